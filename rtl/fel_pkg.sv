@@ -1,0 +1,397 @@
+// Felling-L2 shared parameters, flit formats and internal message types
+package fel_pkg;
+
+  // Sizes
+  parameter int unsigned L1_COUNT = 512;
+  parameter int unsigned SETS = 256;
+  parameter int unsigned WAYS = 16;
+  parameter int unsigned MSHR_N = 24;
+  parameter int unsigned WB_N = 8;
+  parameter int unsigned PWL_N = 16;
+  parameter int unsigned CTAB_N = 16;
+  parameter int unsigned RSV_N = 32;
+  parameter int unsigned WAIT_N = 16;
+  parameter int unsigned PTR_N = 4;
+  parameter int unsigned MSHR_TARGETS = 4;
+  parameter int unsigned RSP_SLOTS = 8;
+  parameter int unsigned RMW_WAVE_GAP = 4;
+  parameter int unsigned RSV_TIMEOUT = 16384;
+  parameter int unsigned WPASS_N = RMW_WAVE_GAP + 6;
+  parameter int unsigned PROTO_SRC_N = 3;
+
+  // Address and line geometry
+  parameter int unsigned ADDR_W = 40;
+  parameter int unsigned OFFSET_W = 6;
+  parameter int unsigned SLICE_W = 6;
+  parameter int unsigned LINE_W = ADDR_W - OFFSET_W;
+  parameter int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  parameter int unsigned TAG_W = LINE_W - SLICE_W - SET_W;
+  parameter int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  parameter int unsigned BEATS = 4;
+  parameter int unsigned BEAT_W = 2;
+  parameter int unsigned FLIT_W = 128;
+  parameter int unsigned BE_W = FLIT_W / 8;
+  parameter int unsigned WORD_W = 64;
+  parameter int unsigned WORDS_PER_BEAT = FLIT_W / WORD_W;
+  parameter int unsigned ECC_W = 8;
+  parameter int unsigned CODE_W = WORD_W + ECC_W;
+  parameter int unsigned BANK_W = WORDS_PER_BEAT * CODE_W;
+
+  // Identifier widths
+  parameter int unsigned L1_ID_W = (L1_COUNT > 1) ? $clog2(L1_COUNT) : 1;
+  parameter int unsigned TID_W = 8;
+  parameter int unsigned CNT_W = 10;
+  parameter int unsigned EPOCH_W = 8;
+  parameter int unsigned MSHR_IDX_W = $clog2(MSHR_N);
+  parameter int unsigned WB_IDX_W = $clog2(WB_N);
+  parameter int unsigned PWL_IDX_W = $clog2(PWL_N);
+  parameter int unsigned CTAB_IDX_W = $clog2(CTAB_N);
+  parameter int unsigned WAIT_IDX_W = $clog2(WAIT_N);
+  parameter int unsigned RSP_IDX_W = $clog2(RSP_SLOTS);
+  parameter int unsigned THRESHOLD_MAX = PTR_N;
+
+  // AXI4 master
+  parameter int unsigned AXI_ID_W = 5;
+  parameter int unsigned AXI_DATA_W = FLIT_W;
+  parameter int unsigned AXI_USER_W = WORDS_PER_BEAT;
+
+  // APB4 slave
+  parameter int unsigned APB_ADDR_W = 12;
+  parameter int unsigned APB_DATA_W = 32;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [FLIT_W-1:0] data_t;
+  typedef logic [BE_W-1:0] be_t;
+  typedef logic [WORDS_PER_BEAT-1:0] poison_t;
+  typedef logic [L1_ID_W-1:0] l1_id_t;
+  typedef logic [TID_W-1:0] tid_t;
+  typedef logic [CNT_W-1:0] count_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [SLICE_W-1:0] slice_t;
+  typedef logic [MSHR_IDX_W-1:0] mshr_idx_t;
+  typedef logic [WB_IDX_W-1:0] wb_idx_t;
+  typedef logic [PWL_IDX_W-1:0] pwl_idx_t;
+  typedef logic [CTAB_IDX_W-1:0] ctab_idx_t;
+  typedef logic [WAIT_IDX_W-1:0] wait_idx_t;
+  typedef logic [RSP_IDX_W-1:0] rsp_idx_t;
+  typedef logic [2:0] threshold_t;
+
+  // Line address fields
+  function automatic set_t line_set(line_t line);
+    return line[SLICE_W+:SET_W];
+  endfunction
+
+  function automatic tag_t line_tag(line_t line);
+    return line[LINE_W-1-:TAG_W];
+  endfunction
+
+  function automatic slice_t line_slice(line_t line);
+    return line[SLICE_W-1:0];
+  endfunction
+
+  function automatic line_t make_line(tag_t tag, set_t set, slice_t slice);
+    return {tag, set, slice};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Direct request network (L1 to slice)
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    DREQ_RD  = 3'd0,
+    DREQ_WR  = 3'd1,
+    DREQ_LL  = 3'd2,
+    DREQ_SC  = 3'd3,
+    DREQ_CAS = 3'd4,
+    DREQ_AMO = 3'd5
+  } dreq_op_e;
+
+  typedef enum logic [3:0] {
+    AMO_SWAP = 4'd0,
+    AMO_ADD  = 4'd1,
+    AMO_AND  = 4'd2,
+    AMO_OR   = 4'd3,
+    AMO_XOR  = 4'd4,
+    AMO_MIN  = 4'd5,
+    AMO_MAX  = 4'd6,
+    AMO_MINU = 4'd7,
+    AMO_MAXU = 4'd8
+  } amo_op_e;
+
+  typedef struct packed {
+    l1_id_t   src;
+    tid_t     tid;
+    dreq_op_e op;
+    amo_op_e  amo;
+    logic     size64;
+    addr_t    addr;
+    beat_t    beat;
+    logic     last;
+    be_t      be;
+    data_t    data;
+  } dreq_flit_t;
+
+  // ---------------------------------------------------------------------
+  // Direct response network (slice to L1)
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    DRSP_LINE   = 3'd0,
+    DRSP_WACK   = 3'd1,
+    DRSP_LL     = 3'd2,
+    DRSP_SC     = 3'd3,
+    DRSP_ATOMIC = 3'd4,
+    DRSP_ERROR  = 3'd5
+  } drsp_op_e;
+
+  typedef enum logic [1:0] {
+    ERR_NONE    = 2'd0,
+    ERR_SLICE   = 2'd1,
+    ERR_ALIGN   = 2'd2,
+    ERR_OPCODE  = 2'd3
+  } drsp_err_e;
+
+  typedef struct packed {
+    l1_id_t    dst;
+    tid_t      tid;
+    drsp_op_e  op;
+    drsp_err_e err;
+    beat_t     beat;
+    logic      last;
+    poison_t   poison;
+    epoch_t    epoch;
+    data_t     data;
+  } drsp_flit_t;
+
+  // ---------------------------------------------------------------------
+  // Coherence request network (slice to L1s)
+  // ---------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CREQ_UPDATE      = 2'd0,
+    CREQ_INVAL       = 2'd1,
+    CREQ_BCAST_INVAL = 2'd2,
+    CREQ_FULL_INVAL  = 2'd3
+  } creq_op_e;
+
+  typedef struct packed {
+    l1_id_t    dst;
+    logic      bcast;
+    creq_op_e  op;
+    line_t     line;
+    ctab_idx_t idx;
+    beat_t     beat;
+    logic      last;
+    be_t       be;
+    data_t     data;
+    epoch_t    epoch;
+  } creq_flit_t;
+
+  // ---------------------------------------------------------------------
+  // Coherence acknowledgment and cleanup networks (L1s to slice)
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    l1_id_t    src;
+    ctab_idx_t idx;
+  } cack_flit_t;
+
+  typedef struct packed {
+    l1_id_t    src;
+    line_t     line;
+    logic      answer;
+    ctab_idx_t idx;
+  } clnup_flit_t;
+
+  // ---------------------------------------------------------------------
+  // Arrays
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    tag_t tag;
+  } tag_entry_t;
+
+  typedef struct packed {
+    count_t            count;
+    logic              mode;
+    l1_id_t [PTR_N-1:0] ptr;
+    logic              parity;
+  } dir_entry_t;
+
+  parameter int unsigned TAG_ENTRY_W = $bits(tag_entry_t);
+  parameter int unsigned DIR_ENTRY_W = $bits(dir_entry_t);
+
+  function automatic logic dir_parity(dir_entry_t entry);
+    return ^{entry.count, entry.mode, entry.ptr};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Pipeline operations
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    OPK_REQ   = 3'd0,
+    OPK_CLNUP = 3'd1,
+    OPK_FILL  = 3'd2,
+    OPK_FLUSH = 3'd3,
+    OPK_SCRUB = 3'd4
+  } op_kind_e;
+
+  // One data flit of a write, SC, CAS or AMO
+  typedef struct packed {
+    beat_t beat;
+    be_t   be;
+    data_t data;
+  } req_part_t;
+
+  // A reassembled direct request
+  typedef struct packed {
+    l1_id_t    src;
+    tid_t      tid;
+    dreq_op_e  op;
+    amo_op_e   amo;
+    logic      size64;
+    line_t     line;
+    logic [OFFSET_W-1:0] offset;
+    drsp_err_e err;
+    logic      two;
+    req_part_t [1:0] part;
+  } req_t;
+
+  typedef struct packed {
+    l1_id_t   dst;
+    tid_t     tid;
+  } rsp_target_t;
+
+  // Why a request left the pipeline for the wait buffer
+  typedef enum logic [2:0] {
+    WAIT_LINE = 3'd0,
+    WAIT_MSHR = 3'd1,
+    WAIT_WB   = 3'd2,
+    WAIT_CTAB = 3'd3,
+    WAIT_WAY  = 3'd4
+  } wait_class_e;
+
+  // Classes a woken waiter may hold a freed resource for
+  typedef struct packed {
+    logic way;
+    logic ctab;
+    logic wb;
+    logic mshr;
+  } hold_t;
+
+  // A completed line from the miss tracker, ready for its fill pass
+  typedef struct packed {
+    mshr_idx_t idx;
+    line_t     line;
+    way_t      way;
+    logic [MSHR_TARGETS-1:0] target_valid;
+    rsp_target_t [MSHR_TARGETS-1:0] target;
+  } fill_req_t;
+
+  // A new miss, sent to the miss tracker in P3
+  typedef struct packed {
+    line_t       line;
+    way_t        way;
+    logic        target_valid;
+    rsp_target_t target;
+    logic        wait_ctab;
+  } mshr_alloc_t;
+
+  // One operation in the pipeline
+  typedef struct packed {
+    op_kind_e  kind;
+    req_t      req;
+    logic      has_slot;
+    wait_idx_t slot;
+    hold_t     holder;
+    fill_req_t fill;
+    l1_id_t    clnup_src;
+    way_t      maint_way;
+  } pipe_op_t;
+
+  // What P2 decided about an operation that owns a wait-buffer slot
+  typedef struct packed {
+    wait_idx_t   slot;
+    logic        park;
+    wait_class_e wclass;
+    line_t       line;
+    hold_t       hold_unused;
+  } p2_outcome_t;
+
+  // ---------------------------------------------------------------------
+  // Coherence table
+  // ---------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TX_UPDATE      = 2'd0,
+    TX_INVAL       = 2'd1,
+    TX_BCAST_INVAL = 2'd2,
+    TX_FULL_INVAL  = 2'd3
+  } tx_type_e;
+
+  // Response held by a transaction until its last answer
+  typedef struct packed {
+    logic     valid;
+    l1_id_t   dst;
+    tid_t     tid;
+    drsp_op_e op;
+    poison_t  poison;
+    logic [WORD_W-1:0] value;
+  } held_rsp_t;
+
+  typedef struct packed {
+    tx_type_e            type_;
+    line_t               line;
+    way_t                way;
+    count_t              count;
+    l1_id_t [PTR_N-1:0]  ptr;
+    logic [2:0]          ptr_n;
+    logic                two;
+    req_part_t [1:0]     part;
+    held_rsp_t           rsp;
+    logic                notify_mshr;
+    mshr_idx_t           mshr;
+    logic                flush;
+  } ctab_open_t;
+
+  // ---------------------------------------------------------------------
+  // Data array operations
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    DOP_READ   = 3'd0,
+    DOP_RMW    = 3'd1,
+    DOP_FILL   = 3'd2,
+    DOP_VICTIM = 3'd3,
+    DOP_SCRUB  = 3'd4
+  } data_op_e;
+
+  typedef struct packed {
+    data_op_e  op;
+    set_t      set;
+    way_t      way;
+    logic      to_rsp;
+    rsp_idx_t  rsp_slot;
+    logic      to_wb;
+    wb_idx_t   wb;
+    mshr_idx_t mshr;
+    req_t      req;
+  } data_cmd_t;
+
+  // ---------------------------------------------------------------------
+  // Response formatter
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    drsp_op_e  op;
+    drsp_err_e err;
+    rsp_idx_t  slot;
+    logic [MSHR_TARGETS-1:0] target_valid;
+    rsp_target_t [MSHR_TARGETS-1:0] target;
+    epoch_t    epoch;
+    poison_t   poison;
+    logic [WORD_W-1:0] value;
+  } rsp_cmd_t;
+
+endpackage
