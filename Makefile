@@ -1,0 +1,37 @@
+# Felling-L2 build and check targets
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+RTL_LIST := rtl/fel_l2.f
+MACRO_LIST := rtl/macros_sim.f
+DV_LIST := dv/dv.f
+TOP := fel_l2
+
+# Simulator, synthesis and equivalence commands
+include tools/tools.mk
+-include model/model.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST)
+
+lint-slang:
+	slang --top $(TOP) -Weverything -Wno-unused-def -f $(RTL_LIST)
+
+test:
+	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) \
+	  --unit-list dv/unit/units.txt --unit-command "$(SIM_UNIT)" \
+	  --top-list dv/tests.txt --top-command "$(SIM_TOP)" \
+	  --known dv/known_issues.txt
+
+elab:
+	$(ELAB)
+
+clean:
+	rm -rf $(BUILD)

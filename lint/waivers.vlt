@@ -1,0 +1,5 @@
+`verilator_config
+// The package holds every shared constant; a given build does not read all of them
+lint_off -rule UNUSEDPARAM -file "*fel_pkg.sv"
+// Package helper functions take whole entries and read only some fields
+lint_off -rule UNUSEDSIGNAL -file "*fel_pkg.sv"
