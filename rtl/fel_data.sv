@@ -1,46 +1,401 @@
 // Four-bank data array with SECDED and the read-modify-write wave
+//
+// Bank k holds beat k of every line at row {set, way}, and an operation that enters in D0 reaches
+// bank k in D0+k, so one line operation can start every cycle and two never meet in a bank. Reads
+// are decoded straight off the RAM and leave on bank port k in D0+1+k. An RMW merges its request
+// in a per-bank lane and writes bank k back in D0+RMW_WAVE_GAP+k, a slot the ingress keeps free.
 module fel_data
   import fel_pkg::*;
+  import fel_secded_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Command in D0
-  input  logic                      i_cmd_valid,
-  input  data_cmd_t                 i_cmd,
+    // Command in D0
+    input logic      i_cmd_valid,
+    input data_cmd_t i_cmd,
 
-  // Fill data from the miss tracker
-  output mshr_idx_t                 o_fill_rd_idx,
-  output beat_t                     o_fill_rd_beat,
-  input  data_t                     i_fill_rd_data,
-  input  poison_t                   i_fill_rd_poison,
+    // Fill data from the miss tracker
+    output mshr_idx_t o_fill_rd_idx,
+    output beat_t     o_fill_rd_beat,
+    input  data_t     i_fill_rd_data,
+    input  poison_t   i_fill_rd_poison,
 
-  // Beats to the response formatter, one port per bank
-  output logic [BEATS-1:0]          o_beat_valid,
-  output rsp_idx_t [BEATS-1:0]      o_beat_slot,
-  output data_t [BEATS-1:0]         o_beat_data,
-  output poison_t [BEATS-1:0]       o_beat_poison,
+    // Beats to the response formatter, one port per bank
+    output logic     [BEATS-1:0] o_beat_valid,
+    output rsp_idx_t [BEATS-1:0] o_beat_slot,
+    output data_t    [BEATS-1:0] o_beat_data,
+    output poison_t  [BEATS-1:0] o_beat_poison,
 
-  // Victim beats to the write-back buffer, one port per bank
-  output logic [BEATS-1:0]          o_wb_valid,
-  output wb_idx_t [BEATS-1:0]       o_wb_idx,
-  output data_t [BEATS-1:0]         o_wb_data,
-  output poison_t [BEATS-1:0]       o_wb_poison,
+    // Victim beats to the write-back buffer, one port per bank
+    output logic    [BEATS-1:0] o_wb_valid,
+    output wb_idx_t [BEATS-1:0] o_wb_idx,
+    output data_t   [BEATS-1:0] o_wb_data,
+    output poison_t [BEATS-1:0] o_wb_poison,
 
-  // Write passes in flight
-  output logic [WPASS_N-1:0]        o_wpass_valid,
-  output set_t [WPASS_N-1:0]        o_wpass_set,
-  output way_t [WPASS_N-1:0]        o_wpass_way,
-  output logic                      o_wpass_done_valid,
-  output set_t                      o_wpass_done_set,
+    // Write passes in flight
+    output logic [WPASS_N-1:0] o_wpass_valid,
+    output set_t [WPASS_N-1:0] o_wpass_set,
+    output way_t [WPASS_N-1:0] o_wpass_way,
+    output logic               o_wpass_done_valid,
+    output set_t               o_wpass_done_set,
 
-  // ECC events
-  output logic                      o_ecc_corr_valid,
-  output addr_t                     o_ecc_corr_addr,
-  output logic [ECC_W-1:0]          o_ecc_corr_synd,
-  output logic                      o_ecc_uncorr_valid,
-  output addr_t                     o_ecc_uncorr_addr,
-  output logic [ECC_W-1:0]          o_ecc_uncorr_synd
+    // ECC events
+    output logic              o_ecc_corr_valid,
+    output addr_t             o_ecc_corr_addr,
+    output logic  [ECC_W-1:0] o_ecc_corr_synd,
+    output logic              o_ecc_uncorr_valid,
+    output addr_t             o_ecc_uncorr_addr,
+    output logic  [ECC_W-1:0] o_ecc_uncorr_synd
 );
+
+  localparam int unsigned ROW_W = SET_W + WAY_W;
+  localparam int unsigned ROWS = 1 << ROW_W;
+  localparam int unsigned MACRO_ROWS = 2048;
+  localparam bit USE_MACRO = (ROWS % MACRO_ROWS) == 0;
+  localparam int unsigned LAST_STAGE = RMW_WAVE_GAP + BEATS - 1;
+  localparam int unsigned REQ_STAGE = BEATS + 1;
+  localparam int unsigned WORD_IDX_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
+  localparam int unsigned EVENT_ADDR_W = ROW_W + BEAT_W + WORD_IDX_W;
+
+  typedef logic [ROW_W-1:0] row_t;
+
+  // Command fields that travel with an operation through the banks
+  typedef struct packed {
+    data_op_e  op;
+    set_t      set;
+    way_t      way;
+    logic      to_rsp;
+    rsp_idx_t  rsp_slot;
+    logic      to_wb;
+    wb_idx_t   wb;
+    mshr_idx_t mshr;
+  } stage_t;
+
+  // Elaboration checks
+  if (RMW_WAVE_GAP != 4) begin : g_bad_gap
+    $error("fel_data: the merge lane is four stages deep, RMW_WAVE_GAP is %0d", RMW_WAVE_GAP);
+  end
+  if (WPASS_N < RMW_WAVE_GAP + BEATS) begin : g_bad_wpass
+    $error("fel_data: WPASS_N %0d is below the pass lifetime %0d", WPASS_N, RMW_WAVE_GAP + BEATS);
+  end
+  if (EVENT_ADDR_W > ADDR_W) begin : g_bad_event
+    $error("fel_data: the ECC event location does not fit the address field");
+  end
+
+  function automatic logic op_reads(data_op_e op);
+    return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB};
+  endfunction
+
+  function automatic logic op_writes_back(data_op_e op);
+    return op inside {DOP_RMW, DOP_SCRUB};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Command stages: stage s is the operation in D0+s
+  // ---------------------------------------------------------------------
+  logic   [LAST_STAGE:0] stage_valid;
+  stage_t [LAST_STAGE:0] stage;
+  logic   [LAST_STAGE:1] stage_valid_r;
+  stage_t [LAST_STAGE:1] stage_r;
+  req_t   [ REQ_STAGE:1] stage_req_r;
+
+  assign stage_valid[0] = i_cmd_valid;
+  assign stage[0] = '{
+          op: i_cmd.op,
+          set: i_cmd.set,
+          way: i_cmd.way,
+          to_rsp: i_cmd.to_rsp,
+          rsp_slot: i_cmd.rsp_slot,
+          to_wb: i_cmd.to_wb,
+          wb: i_cmd.wb,
+          mshr: i_cmd.mshr
+      };
+  assign stage_valid[LAST_STAGE:1] = stage_valid_r;
+  assign stage[LAST_STAGE:1] = stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_r       <= '0;
+    end else begin
+      stage_valid_r <= stage_valid[LAST_STAGE-1:0];
+      for (int unsigned s = 1; s <= LAST_STAGE; s++) begin
+        if (stage_valid[s-1]) begin
+          stage_r[s] <= stage[s-1];
+        end
+      end
+    end
+  end
+
+  // Request data, held while the lanes still merge it
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid && op_writes_back(i_cmd.op)) begin
+      stage_req_r[1] <= i_cmd.req;
+    end
+    for (int unsigned s = 2; s <= REQ_STAGE; s++) begin
+      if (stage_valid[s-1] && op_writes_back(stage[s-1].op)) begin
+        stage_req_r[s] <= stage_req_r[s-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Fill data
+  // ---------------------------------------------------------------------
+  // The miss tracker has a single read port, so the ingress must start fills at least BEATS
+  // cycles apart. A fill ahead in the banks would otherwise need a second beat in the same cycle.
+  logic    [BEATS-1:0] fill_now;
+  data_t               fill_beat_data_r;
+  poison_t             fill_beat_poison_r;
+
+  always_comb begin
+    o_fill_rd_idx  = '0;
+    o_fill_rd_beat = '0;
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      fill_now[k] = stage_valid[k] && stage[k].op == DOP_FILL;
+      if (fill_now[k]) begin
+        o_fill_rd_idx  = stage[k].mshr;
+        o_fill_rd_beat = beat_t'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|fill_now) begin
+      fill_beat_data_r   <= i_fill_rd_data;
+      fill_beat_poison_r <= i_fill_rd_poison;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Banks and their lanes
+  // ---------------------------------------------------------------------
+  logic    [BEATS-1:0]                     bank_read;
+  logic    [BEATS-1:0]                     bank_write_wave;
+  logic    [BEATS-1:0]                     out_read;
+  logic    [BEATS-1:0]                     out_fill;
+  data_t   [BEATS-1:0]                     decoded_data;
+  poison_t [BEATS-1:0]                     decoded_uncorr;
+  poison_t [BEATS-1:0]                     decoded_corr;
+  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
+
+  for (genvar k = 0; k < BEATS; k++) begin : g_bank
+    logic                 ce;
+    logic                 we;
+    row_t                 addr;
+    logic    [BANK_W-1:0] wdata;
+    logic    [BANK_W-1:0] rdata;
+    data_t                write_data;
+    poison_t              write_poison;
+
+    logic                 lane_valid_r;
+    data_t                lane_data_r;
+    poison_t              lane_poison_r;
+    logic                 merge_valid;
+    data_t                merge_data;
+    poison_t              merge_poison;
+
+    // Bank access
+    assign bank_read[k] = stage_valid[k] && op_reads(stage[k].op);
+    assign bank_write_wave[k] = merge_valid;
+    assign ce = bank_read[k] | fill_now[k] | merge_valid;
+    assign we = fill_now[k] | merge_valid;
+    assign addr = merge_valid ? {stage[RMW_WAVE_GAP+k].set, stage[RMW_WAVE_GAP+k].way}
+                              : {stage[k].set, stage[k].way};
+    assign write_data = merge_valid ? merge_data : i_fill_rd_data;
+    assign write_poison = merge_valid ? merge_poison : i_fill_rd_poison;
+
+    for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_word
+      fel_secded_enc u_enc (
+          .i_data  (write_data[w*WORD_W+:WORD_W]),
+          .i_poison(write_poison[w]),
+          .o_code  (wdata[w*CODE_W+:CODE_W])
+      );
+
+      fel_secded_dec u_dec (
+          .i_code         (rdata[w*CODE_W+:CODE_W]),
+          .o_data         (decoded_data[k][w*WORD_W+:WORD_W]),
+          .o_corrected    (decoded_corr[k][w]),
+          .o_uncorrectable(decoded_uncorr[k][w]),
+          .o_syndrome     (decoded_synd[k][w])
+      );
+    end
+
+    fel_ram_1p #(
+        .DEPTH    (ROWS),
+        .WIDTH    (BANK_W),
+        .USE_MACRO(USE_MACRO)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ce   (ce),
+        .i_we   (we),
+        .i_addr (addr),
+        .i_wdata(wdata),
+        .o_rdata(rdata)
+    );
+
+    // Beat out in D0+1+k
+    assign out_read[k] = stage_valid[k+1] && op_reads(stage[k+1].op);
+    assign out_fill[k] = stage_valid[k+1] && stage[k+1].op == DOP_FILL;
+
+    assign o_beat_valid[k]  = (out_read[k] | out_fill[k]) && stage[k+1].to_rsp;
+    assign o_beat_slot[k]   = stage[k+1].rsp_slot;
+    assign o_beat_data[k]   = out_fill[k] ? fill_beat_data_r : decoded_data[k];
+    assign o_beat_poison[k] = out_fill[k] ? fill_beat_poison_r : decoded_uncorr[k];
+
+    assign o_wb_valid[k]  = out_read[k] && stage[k+1].to_wb;
+    assign o_wb_idx[k]    = stage[k+1].wb;
+    assign o_wb_data[k]   = decoded_data[k];
+    assign o_wb_poison[k] = decoded_uncorr[k];
+
+    // Decoded beat into the merge lane
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_valid_r <= 1'b0;
+      end else begin
+        lane_valid_r <= out_read[k] && op_writes_back(stage[k+1].op);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (out_read[k] && op_writes_back(stage[k+1].op)) begin
+        lane_data_r   <= decoded_data[k];
+        lane_poison_r <= decoded_uncorr[k];
+      end
+    end
+
+    fel_atomic #(
+        .BEAT(k)
+    ) u_atomic (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (lane_valid_r),
+        .i_op        (stage[k+2].op),
+        .i_two       (stage_req_r[k+2].two),
+        .i_part      (stage_req_r[k+2].part),
+        .i_old_data  (lane_data_r),
+        .i_old_poison(lane_poison_r),
+        .o_valid     (merge_valid),
+        .o_data      (merge_data),
+        .o_poison    (merge_poison)
+    );
+  end
+
+  // ---------------------------------------------------------------------
+  // Write passes: position p is the RMW that entered p cycles ago
+  // ---------------------------------------------------------------------
+  // Position 0 follows i_cmd directly. The command comes from the P3 register, so this adds no
+  // path through the pipeline, and P1 sees a pass from its first cycle.
+  always_comb begin
+    o_wpass_valid = '0;
+    o_wpass_set   = '0;
+    o_wpass_way   = '0;
+    for (int unsigned p = 0; p <= LAST_STAGE; p++) begin
+      o_wpass_valid[p] = stage_valid[p] && op_writes_back(stage[p].op);
+      o_wpass_set[p]   = stage[p].set;
+      o_wpass_way[p]   = stage[p].way;
+    end
+  end
+
+  assign o_wpass_done_valid = stage_valid[LAST_STAGE] && op_writes_back(stage[LAST_STAGE].op);
+  assign o_wpass_done_set   = stage[LAST_STAGE].set;
+
+  // ---------------------------------------------------------------------
+  // ECC events
+  // ---------------------------------------------------------------------
+  // The location is packed as {set, way, beat, word} in the low bits of the address field, because
+  // the line address is not known here. One event of each kind is reported per cycle, the lowest
+  // bank and word first. A read of a deliberately poisoned word is reported as uncorrectable on
+  // every read.
+  logic   corr_found;
+  logic   uncorr_found;
+  addr_t  corr_addr;
+  addr_t  uncorr_addr;
+  check_t corr_synd;
+  check_t uncorr_synd;
+
+  always_comb begin
+    corr_found   = 1'b0;
+    uncorr_found = 1'b0;
+    corr_addr    = '0;
+    uncorr_addr  = '0;
+    corr_synd    = '0;
+    uncorr_synd  = '0;
+    for (int k = BEATS - 1; k >= 0; k--) begin
+      for (int w = WORDS_PER_BEAT - 1; w >= 0; w--) begin
+        if (out_read[k] && decoded_corr[k][w]) begin
+          corr_found = 1'b1;
+          corr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
+          corr_synd  = decoded_synd[k][w];
+        end
+        if (out_read[k] && decoded_uncorr[k][w]) begin
+          uncorr_found = 1'b1;
+          uncorr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
+          uncorr_synd  = decoded_synd[k][w];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_corr_valid   <= 1'b0;
+      o_ecc_uncorr_valid <= 1'b0;
+    end else begin
+      o_ecc_corr_valid   <= corr_found;
+      o_ecc_uncorr_valid <= uncorr_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (corr_found) begin
+      o_ecc_corr_addr <= corr_addr;
+      o_ecc_corr_synd <= corr_synd;
+    end
+    if (uncorr_found) begin
+      o_ecc_uncorr_addr <= uncorr_addr;
+      o_ecc_uncorr_synd <= uncorr_synd;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // One operation per bank and cycle
+  for (genvar k = 0; k < BEATS; k++) begin : g_bank_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {bank_read[k], fill_now[k], bank_write_wave[k]}
+    ));
+
+    // Write wave in the slot of its own RMW
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_write_wave[k] == (stage_valid[RMW_WAVE_GAP+k]
+                             && op_writes_back(
+        stage[RMW_WAVE_GAP+k].op
+    )));
+  end
+
+  // The reserved slot stays free
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stage_valid[RMW_WAVE_GAP] && op_writes_back(
+      stage[RMW_WAVE_GAP].op
+  )) |-> !i_cmd_valid);
+
+  // One fill on the miss tracker read port
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_now));
+
+  // The slot reservation allows at most one pass per bank lane
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      o_wpass_valid
+  ) <= int'(BEATS));
+
+  // Destinations match the operation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid |-> (i_cmd.to_wb == (i_cmd.op == DOP_VICTIM))
+  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cmd_valid && i_cmd.to_rsp) |-> (i_cmd.op inside {DOP_READ, DOP_RMW, DOP_FILL})
+  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_cmd_valid));
+`endif
 
 endmodule
