@@ -1,82 +1,446 @@
-// Lookup and decision pipeline P0 to P3 with the tag and directory arrays
+// Lookup and decision pipeline P0 to P3 with the tag and directory arrays.
+// P0 reads the tag, directory and PLRU rows of the set, P1 compares and looks the
+// line up in the tables, P2 decides and P3 writes the arrays and sends every command.
+// One operation enters each cycle and the pipeline never stalls: whatever cannot be
+// done parks in the ingress wait buffer and is replayed later.
 module fel_pipe
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  output logic                   o_ready,
-  input  threshold_t             i_threshold,
-  input  epoch_t                 i_epoch,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    output logic       o_ready,
+    input  threshold_t i_threshold,
+    input  epoch_t     i_epoch,
 
-  // From the ingress
-  input  logic                   i_op_valid,
-  input  pipe_op_t               i_op,
-  input  hold_t                  i_hold,
-  input  set_t                   i_hold_set,
+    // From the ingress
+    input logic     i_op_valid,
+    input pipe_op_t i_op,
+    input hold_t    i_hold,
+    input set_t     i_hold_set,
 
-  // To the ingress
-  output logic                   o_p2_valid,
-  output p2_outcome_t            o_p2,
-  output logic                   o_rsp_return,
+    // To the ingress
+    output logic        o_p2_valid,
+    output p2_outcome_t o_p2,
+    output logic        o_rsp_return,
 
-  // Coherence table lookup, P1
-  output line_t                  o_ctab_lookup_line,
-  output set_t                   o_ctab_lookup_set,
-  input  logic                   i_ctab_lookup_hit,
-  input  ctab_idx_t              i_ctab_lookup_idx,
-  input  tx_type_e               i_ctab_lookup_type,
-  input  way_mask_t              i_ctab_way_lock,
-  input  logic [CTAB_N-1:0]      i_ctab_free,
+    // Coherence table lookup, P1
+    output line_t                  o_ctab_lookup_line,
+    output set_t                   o_ctab_lookup_set,
+    input  logic                   i_ctab_lookup_hit,
+    input  ctab_idx_t              i_ctab_lookup_idx,
+    input  tx_type_e               i_ctab_lookup_type,
+    input  way_mask_t              i_ctab_way_lock,
+    input  logic      [CTAB_N-1:0] i_ctab_free,
 
-  // Coherence table commands, P3
-  output logic                   o_ctab_open_valid,
-  output ctab_idx_t              o_ctab_open_idx,
-  output ctab_open_t             o_ctab_open,
-  output logic                   o_ctab_dec_valid,
-  output ctab_idx_t              o_ctab_dec_idx,
+    // Coherence table commands, P3
+    output logic       o_ctab_open_valid,
+    output ctab_idx_t  o_ctab_open_idx,
+    output ctab_open_t o_ctab_open,
+    output logic       o_ctab_dec_valid,
+    output ctab_idx_t  o_ctab_dec_idx,
 
-  // Miss tracker lookup, P1
-  output line_t                  o_mshr_lookup_line,
-  output set_t                   o_mshr_lookup_set,
-  input  logic                   i_mshr_lookup_hit,
-  input  mshr_idx_t              i_mshr_lookup_idx,
-  input  logic                   i_mshr_lookup_mergeable,
-  input  way_mask_t              i_mshr_way_lock,
-  input  logic [MSHR_N-1:0]      i_mshr_free,
+    // Miss tracker lookup, P1
+    output line_t                  o_mshr_lookup_line,
+    output set_t                   o_mshr_lookup_set,
+    input  logic                   i_mshr_lookup_hit,
+    input  mshr_idx_t              i_mshr_lookup_idx,
+    input  logic                   i_mshr_lookup_mergeable,
+    input  way_mask_t              i_mshr_way_lock,
+    input  logic      [MSHR_N-1:0] i_mshr_free,
 
-  // Miss tracker commands, P3
-  output logic                   o_mshr_alloc_valid,
-  output mshr_idx_t              o_mshr_alloc_idx,
-  output mshr_alloc_t            o_mshr_alloc,
-  output logic                   o_mshr_merge_valid,
-  output mshr_idx_t              o_mshr_merge_idx,
-  output rsp_target_t            o_mshr_merge_target,
-  output logic                   o_mshr_fill_done_valid,
-  output mshr_idx_t              o_mshr_fill_done_idx,
+    // Miss tracker commands, P3
+    output logic        o_mshr_alloc_valid,
+    output mshr_idx_t   o_mshr_alloc_idx,
+    output mshr_alloc_t o_mshr_alloc,
+    output logic        o_mshr_merge_valid,
+    output mshr_idx_t   o_mshr_merge_idx,
+    output rsp_target_t o_mshr_merge_target,
+    output logic        o_mshr_fill_done_valid,
+    output mshr_idx_t   o_mshr_fill_done_idx,
 
-  // Write-back buffer
-  input  logic [WB_N-1:0]        i_wb_free_lb,
-  input  logic [PWL_N-1:0]       i_wb_free_pwl,
-  output logic                   o_wb_alloc_valid,
-  output wb_idx_t                o_wb_alloc_lb,
-  output pwl_idx_t               o_wb_alloc_pwl,
-  output line_t                  o_wb_alloc_line,
+    // Write-back buffer
+    input  logic     [ WB_N-1:0] i_wb_free_lb,
+    input  logic     [PWL_N-1:0] i_wb_free_pwl,
+    output logic                 o_wb_alloc_valid,
+    output wb_idx_t              o_wb_alloc_lb,
+    output pwl_idx_t             o_wb_alloc_pwl,
+    output line_t                o_wb_alloc_line,
 
-  // Data array
-  output logic                   o_data_cmd_valid,
-  output data_cmd_t              o_data_cmd,
-  input  logic [WPASS_N-1:0]     i_wpass_valid,
-  input  set_t [WPASS_N-1:0]     i_wpass_set,
-  input  way_t [WPASS_N-1:0]     i_wpass_way,
+    // Data array
+    output logic                    o_data_cmd_valid,
+    output data_cmd_t               o_data_cmd,
+    input  logic      [WPASS_N-1:0] i_wpass_valid,
+    input  set_t      [WPASS_N-1:0] i_wpass_set,
+    input  way_t      [WPASS_N-1:0] i_wpass_way,
 
-  // Response formatter
-  output logic                   o_rsp_cmd_valid,
-  output rsp_cmd_t               o_rsp_cmd,
-  input  rsp_idx_t               i_rsp_alloc_slot,
+    // Response formatter
+    output logic     o_rsp_cmd_valid,
+    output rsp_cmd_t o_rsp_cmd,
+    input  rsp_idx_t i_rsp_alloc_slot,
 
-  // Events
-  output logic                   o_proto_err,
-  output logic                   o_dir_parity_err
+    // Events
+    output logic o_proto_err,
+    output logic o_dir_parity_err
 );
+
+
+  logic       p1_valid_r;
+  pipe_op_t   p1_op_r;
+  line_t      p1_line_r;
+  set_t       p1_set;
+  line_t      p0_line;
+
+  logic       p2_valid_r;
+  p2_state_t  p2_r;
+  p2_state_t  p2_op;
+  p2_state_t  p2_nxt;
+
+  logic       p3_valid_r;
+  p3_state_t  p3_r;
+  p3_state_t  p3_ahead;
+  p3_state_t  p3_nxt;
+  set_t       p3_set;
+
+  logic       tagdir_hit;
+  way_view_t  tagdir_hit_view;
+  way_view_t  tagdir_first;
+  way_view_t  tagdir_second;
+  plru_row_t  tagdir_plru;
+  plru_row_t  touch_row;
+  way_t       touch_way;
+  plru_row_t  touched_row;
+
+  way_mask_t  way_lock;
+  logic       lookup_mshr_hit;
+  mshr_idx_t  lookup_mshr_idx;
+  logic       lookup_mshr_mergeable;
+  logic       lookup_ctab_hit;
+  ctab_idx_t  lookup_ctab_idx;
+  tx_type_e   lookup_ctab_type;
+  dir_entry_t fill_dir;
+  logic       fill_any;
+  logic       want_park;
+
+  // P0
+  assign p0_line = (i_op.kind == OPK_FILL) ? i_op.fill.line : i_op.req.line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= i_op_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_valid) begin
+      p1_op_r   <= i_op;
+      p1_line_r <= p0_line;
+    end
+  end
+
+  // P1 lookups
+  assign p1_set             = line_set(p1_line_r);
+  assign o_ctab_lookup_line = p1_line_r;
+  assign o_ctab_lookup_set  = p1_set;
+  assign o_mshr_lookup_line = p1_line_r;
+  assign o_mshr_lookup_set  = p1_set;
+
+  // The tables take the P3 commands of this cycle only at its end, so we add them here
+  always_comb begin
+    lookup_mshr_hit       = i_mshr_lookup_hit;
+    lookup_mshr_idx       = i_mshr_lookup_idx;
+    lookup_mshr_mergeable = i_mshr_lookup_mergeable;
+    if (p3_valid_r && p3_r.fill_done_valid && p3_r.mshr_idx == i_mshr_lookup_idx) begin
+      lookup_mshr_hit = 1'b0;
+    end
+    if (p3_valid_r && p3_r.mshr_merge_valid && p3_r.mshr_idx == i_mshr_lookup_idx) begin
+      lookup_mshr_mergeable = 1'b0;
+    end
+    if (p3_valid_r && p3_r.mshr_alloc_valid && p3_r.mshr_alloc.line == p1_line_r) begin
+      lookup_mshr_hit       = 1'b1;
+      lookup_mshr_idx       = p3_r.mshr_idx;
+      lookup_mshr_mergeable = MSHR_TARGETS > 1 && p3_r.mshr_alloc.target_valid;
+    end
+  end
+
+  always_comb begin
+    lookup_ctab_hit  = i_ctab_lookup_hit;
+    lookup_ctab_idx  = i_ctab_lookup_idx;
+    lookup_ctab_type = i_ctab_lookup_type;
+    if (p3_valid_r && p3_r.ctab_open_valid && p3_r.ctab_open.line == p1_line_r) begin
+      lookup_ctab_hit  = 1'b1;
+      lookup_ctab_idx  = p3_r.ctab_idx;
+      lookup_ctab_type = p3_r.ctab_open.type_;
+    end
+  end
+
+  // Locked ways of the set
+  always_comb begin
+    way_lock = i_ctab_way_lock | i_mshr_way_lock;
+    for (int unsigned k = 0; k < WPASS_N; k++) begin
+      if (i_wpass_valid[k] && i_wpass_set[k] == p1_set) begin
+        way_lock[i_wpass_way[k]] = 1'b1;
+      end
+    end
+    if (p3_valid_r && p3_r.lock && p3_set == p1_set) begin
+      way_lock[p3_r.way] = 1'b1;
+    end
+  end
+
+  // Directory of a fill with every reader registered
+  always_comb begin
+    int unsigned readers;
+    fill_dir = '0;
+    readers  = 0;
+    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+      if (p1_op_r.fill.target_valid[t]) begin
+        for (int unsigned j = 0; j < PTR_N; j++) begin
+          if (readers == j) begin
+            fill_dir.ptr[j] = p1_op_r.fill.target[t].dst;
+          end
+        end
+        readers = readers + 1;
+      end
+    end
+    fill_dir.count = count_t'(readers);
+    if (readers > 32'(i_threshold)) begin
+      fill_dir.mode = 1'b1;
+      fill_dir.ptr  = '0;
+    end
+    fill_dir.parity = dir_parity(fill_dir);
+    fill_any = |p1_op_r.fill.target_valid;
+  end
+
+  fel_tagdir u_tagdir (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_ready    (o_ready),
+      .i_rd_valid (i_op_valid),
+      .i_rd_set   (line_set(p0_line)),
+      .i_tag      (line_tag(p1_line_r)),
+      .i_lock     (way_lock),
+      .o_hit      (tagdir_hit),
+      .o_hit_view (tagdir_hit_view),
+      .o_first    (tagdir_first),
+      .o_second   (tagdir_second),
+      .o_plru     (tagdir_plru),
+      .i_wr_set   (p3_set),
+      .i_tag_we   (p3_valid_r && p3_r.tag_we),
+      .i_dir_we   (p3_valid_r && p3_r.dir_we),
+      .i_wr_way   (p3_r.way),
+      .i_wr_tag   (p3_r.tag),
+      .i_wr_dir   (p3_r.dir),
+      .i_plru_we  (p3_valid_r && p3_r.plru_we),
+      .i_plru_row (p3_r.plru),
+      .i_touch_row(touch_row),
+      .i_touch_way(touch_way),
+      .o_touch_row(touched_row)
+  );
+
+  always_comb begin
+    p2_nxt                = '0;
+    p2_nxt.valid          = p1_valid_r;
+    p2_nxt.op             = p1_op_r;
+    p2_nxt.line           = p1_line_r;
+    p2_nxt.same_set       = p2_valid_r && line_set(p2_r.line) == p1_set;
+    p2_nxt.same_line      = p2_valid_r && p2_r.line == p1_line_r;
+    p2_nxt.hit            = tagdir_hit;
+    p2_nxt.hit_view       = tagdir_hit_view;
+    p2_nxt.first          = tagdir_first;
+    p2_nxt.second         = tagdir_second;
+    p2_nxt.plru           = tagdir_plru;
+    p2_nxt.ctab_hit       = lookup_ctab_hit;
+    p2_nxt.ctab_idx       = lookup_ctab_idx;
+    p2_nxt.ctab_type      = lookup_ctab_type;
+    p2_nxt.mshr_hit       = lookup_mshr_hit;
+    p2_nxt.mshr_idx       = lookup_mshr_idx;
+    p2_nxt.mshr_mergeable = lookup_mshr_mergeable;
+    p2_nxt.fill_dir       = fill_dir;
+    p2_nxt.fill_any       = fill_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+    end else begin
+      p2_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      p2_r <= p2_nxt;
+    end
+  end
+
+  // P2
+  always_comb begin
+    p2_op          = p2_r;
+    p2_op.valid    = p2_valid_r;
+    p3_ahead       = p3_r;
+    p3_ahead.valid = p3_valid_r;
+  end
+
+  fel_pipe_decide u_decide (
+      .i_op         (p2_op),
+      .i_ahead      (p3_ahead),
+      .i_threshold  (i_threshold),
+      .i_epoch      (i_epoch),
+      .i_ctab_free  (i_ctab_free),
+      .i_mshr_free  (i_mshr_free),
+      .i_wb_free_lb (i_wb_free_lb),
+      .i_wb_free_pwl(i_wb_free_pwl),
+      .i_hold       (i_hold),
+      .i_hold_set   (i_hold_set),
+      .o_touch_row  (touch_row),
+      .o_touch_way  (touch_way),
+      .i_touched_row(touched_row),
+      .o_p3         (p3_nxt),
+      .o_p2_valid   (o_p2_valid),
+      .o_p2         (o_p2),
+      .o_rsp_return (o_rsp_return),
+      .o_want_park  (want_park)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3_valid_r <= 1'b0;
+    end else begin
+      p3_valid_r <= p2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      p3_r <= p3_nxt;
+    end
+  end
+
+  // P3 commands
+  assign p3_set                 = line_set(p3_r.line);
+
+  assign o_ctab_open_valid      = p3_valid_r && p3_r.ctab_open_valid;
+  assign o_ctab_open_idx        = p3_r.ctab_idx;
+  assign o_ctab_open            = p3_r.ctab_open;
+  assign o_ctab_dec_valid       = p3_valid_r && p3_r.ctab_dec_valid;
+  assign o_ctab_dec_idx         = p3_r.ctab_idx;
+
+  assign o_mshr_alloc_valid     = p3_valid_r && p3_r.mshr_alloc_valid;
+  assign o_mshr_alloc_idx       = p3_r.mshr_idx;
+  assign o_mshr_alloc           = p3_r.mshr_alloc;
+  assign o_mshr_merge_valid     = p3_valid_r && p3_r.mshr_merge_valid;
+  assign o_mshr_merge_idx       = p3_r.mshr_idx;
+  assign o_mshr_merge_target    = p3_r.mshr_merge_target;
+  assign o_mshr_fill_done_valid = p3_valid_r && p3_r.fill_done_valid;
+  assign o_mshr_fill_done_idx   = p3_r.mshr_idx;
+
+  assign o_wb_alloc_valid       = p3_valid_r && p3_r.wb_alloc_valid;
+  assign o_wb_alloc_lb          = p3_r.wb_lb;
+  assign o_wb_alloc_pwl         = p3_r.wb_pwl;
+  assign o_wb_alloc_line        = p3_r.wb_line;
+
+  always_comb begin
+    o_data_cmd_valid    = p3_valid_r && p3_r.data_valid;
+    o_data_cmd          = p3_r.data_cmd;
+    o_data_cmd.rsp_slot = i_rsp_alloc_slot;
+    o_rsp_cmd_valid     = p3_valid_r && p3_r.rsp_valid;
+    o_rsp_cmd           = p3_r.rsp_cmd;
+    o_rsp_cmd.slot      = i_rsp_alloc_slot;
+  end
+
+  assign o_proto_err      = p3_valid_r && p3_r.proto_err;
+  assign o_dir_parity_err = p3_valid_r && p3_r.parity_err;
+
+`ifndef SYNTHESIS
+  // Operations only after the array clear
+  a_op_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> o_ready);
+
+  // A park only for an operation that owns a slot; cleanups and fills never park
+  a_park_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_valid_r && want_park) |-> p2_r.op.has_slot);
+  a_no_park_clnup_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_valid_r && (p2_r.op.kind == OPK_CLNUP || p2_r.op.kind == OPK_FILL)) |-> !want_park);
+
+  // At most one command per table per cycle
+  a_mshr_one_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_mshr_alloc_valid, o_mshr_merge_valid, o_mshr_fill_done_valid}
+  ));
+  a_ctab_one_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_ctab_open_valid, o_ctab_dec_valid}
+  ));
+
+  // Allocations only of free entries
+  a_ctab_open_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctab_open_valid |-> i_ctab_free[o_ctab_open_idx]);
+  a_mshr_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid |-> i_mshr_free[o_mshr_alloc_idx]);
+  a_wb_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_alloc_valid |-> (i_wb_free_lb[o_wb_alloc_lb] && i_wb_free_pwl[o_wb_alloc_pwl]));
+
+  // A response credit is either used in P3 or returned in P2
+  a_rsp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_valid_r && (p2_r.op.kind == OPK_REQ || p2_r.op.kind == OPK_FILL)) |=>
+      (o_rsp_cmd_valid != $past(
+      o_rsp_return
+  )));
+
+  // Mode 0 keeps at most PTR_N pointers
+  a_ptr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.dir_we && !p3_r.dir.mode) |-> p3_r.dir.count <= count_t'(PTR_N));
+  a_dir_parity_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.dir_we) |-> p3_r.dir.parity == dir_parity(
+      p3_r.dir
+  ));
+
+  // A merge never targets an entry whose fill is already in the pipeline
+  a_merge_before_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_merge_valid |-> !((p2_valid_r && p2_r.op.kind == OPK_FILL && p2_r.op.fill.idx ==
+      o_mshr_merge_idx) || (p1_valid_r && p1_op_r.kind == OPK_FILL && p1_op_r.fill.idx ==
+      o_mshr_merge_idx) || (i_op_valid && i_op.kind == OPK_FILL && i_op.fill.idx ==
+      o_mshr_merge_idx)));
+
+  // No two miss entries for one line: shadow of the lines we allocated
+  logic  [MSHR_N-1:0] shadow_valid_r;
+  line_t [MSHR_N-1:0] shadow_line_r;
+  logic               shadow_dup;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= '0;
+    end else begin
+      if (o_mshr_fill_done_valid) begin
+        shadow_valid_r[o_mshr_fill_done_idx] <= 1'b0;
+      end
+      if (o_mshr_alloc_valid) begin
+        shadow_valid_r[o_mshr_alloc_idx] <= 1'b1;
+        shadow_line_r[o_mshr_alloc_idx]  <= o_mshr_alloc.line;
+      end
+    end
+  end
+
+  always_comb begin
+    shadow_dup = 1'b0;
+    for (int unsigned k = 0; k < MSHR_N; k++) begin
+      shadow_dup = shadow_dup || (shadow_valid_r[k] && shadow_line_r[k] == o_mshr_alloc.line);
+    end
+  end
+
+  a_mshr_line_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc_valid |-> !shadow_dup);
+`endif
 
 endmodule

@@ -1,0 +1,722 @@
+// Directed smoke testbench of the lookup pipeline with behavioural tables
+module tb_fel_pipe;
+  import fel_pkg::*;
+
+  localparam int unsigned CLOCK_HALF = 5;
+  localparam int unsigned MAX_OPS = 512;
+
+  logic                      i_clk;
+  logic                      i_rst_n;
+
+  // DUT ports
+  logic                      ready;
+  threshold_t                threshold;
+  epoch_t                    epoch;
+  logic                      op_valid;
+  pipe_op_t                  op;
+  hold_t                     hold;
+  set_t                      hold_set;
+  logic                      p2_valid;
+  p2_outcome_t               p2;
+  logic                      rsp_return;
+  line_t                     ctab_lookup_line;
+  set_t                      ctab_lookup_set;
+  logic                      ctab_lookup_hit;
+  ctab_idx_t                 ctab_lookup_idx;
+  tx_type_e                  ctab_lookup_type;
+  way_mask_t                 ctab_way_lock;
+  logic        [ CTAB_N-1:0] ctab_free;
+  logic                      ctab_open_valid;
+  ctab_idx_t                 ctab_open_idx;
+  ctab_open_t                ctab_open;
+  logic                      ctab_dec_valid;
+  ctab_idx_t                 ctab_dec_idx;
+  line_t                     mshr_lookup_line;
+  set_t                      mshr_lookup_set;
+  logic                      mshr_lookup_hit;
+  mshr_idx_t                 mshr_lookup_idx;
+  logic                      mshr_lookup_mergeable;
+  way_mask_t                 mshr_way_lock;
+  logic        [ MSHR_N-1:0] mshr_free;
+  logic                      mshr_alloc_valid;
+  mshr_idx_t                 mshr_alloc_idx;
+  mshr_alloc_t               mshr_alloc;
+  logic                      mshr_merge_valid;
+  mshr_idx_t                 mshr_merge_idx;
+  rsp_target_t               mshr_merge_target;
+  logic                      mshr_fill_done_valid;
+  mshr_idx_t                 mshr_fill_done_idx;
+  logic        [   WB_N-1:0] wb_free_lb;
+  logic        [  PWL_N-1:0] wb_free_pwl;
+  logic                      wb_alloc_valid;
+  wb_idx_t                   wb_alloc_lb;
+  pwl_idx_t                  wb_alloc_pwl;
+  line_t                     wb_alloc_line;
+  logic                      data_cmd_valid;
+  data_cmd_t                 data_cmd;
+  logic        [WPASS_N-1:0] wpass_valid;
+  set_t        [WPASS_N-1:0] wpass_set;
+  way_t        [WPASS_N-1:0] wpass_way;
+  logic                      rsp_cmd_valid;
+  rsp_cmd_t                  rsp_cmd;
+  logic                      proto_err;
+  logic                      dir_parity_err;
+
+  int                        errors;
+
+  fel_pipe u_dut (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .o_ready                (ready),
+      .i_threshold            (threshold),
+      .i_epoch                (epoch),
+      .i_op_valid             (op_valid),
+      .i_op                   (op),
+      .i_hold                 (hold),
+      .i_hold_set             (hold_set),
+      .o_p2_valid             (p2_valid),
+      .o_p2                   (p2),
+      .o_rsp_return           (rsp_return),
+      .o_ctab_lookup_line     (ctab_lookup_line),
+      .o_ctab_lookup_set      (ctab_lookup_set),
+      .i_ctab_lookup_hit      (ctab_lookup_hit),
+      .i_ctab_lookup_idx      (ctab_lookup_idx),
+      .i_ctab_lookup_type     (ctab_lookup_type),
+      .i_ctab_way_lock        (ctab_way_lock),
+      .i_ctab_free            (ctab_free),
+      .o_ctab_open_valid      (ctab_open_valid),
+      .o_ctab_open_idx        (ctab_open_idx),
+      .o_ctab_open            (ctab_open),
+      .o_ctab_dec_valid       (ctab_dec_valid),
+      .o_ctab_dec_idx         (ctab_dec_idx),
+      .o_mshr_lookup_line     (mshr_lookup_line),
+      .o_mshr_lookup_set      (mshr_lookup_set),
+      .i_mshr_lookup_hit      (mshr_lookup_hit),
+      .i_mshr_lookup_idx      (mshr_lookup_idx),
+      .i_mshr_lookup_mergeable(mshr_lookup_mergeable),
+      .i_mshr_way_lock        (mshr_way_lock),
+      .i_mshr_free            (mshr_free),
+      .o_mshr_alloc_valid     (mshr_alloc_valid),
+      .o_mshr_alloc_idx       (mshr_alloc_idx),
+      .o_mshr_alloc           (mshr_alloc),
+      .o_mshr_merge_valid     (mshr_merge_valid),
+      .o_mshr_merge_idx       (mshr_merge_idx),
+      .o_mshr_merge_target    (mshr_merge_target),
+      .o_mshr_fill_done_valid (mshr_fill_done_valid),
+      .o_mshr_fill_done_idx   (mshr_fill_done_idx),
+      .i_wb_free_lb           (wb_free_lb),
+      .i_wb_free_pwl          (wb_free_pwl),
+      .o_wb_alloc_valid       (wb_alloc_valid),
+      .o_wb_alloc_lb          (wb_alloc_lb),
+      .o_wb_alloc_pwl         (wb_alloc_pwl),
+      .o_wb_alloc_line        (wb_alloc_line),
+      .o_data_cmd_valid       (data_cmd_valid),
+      .o_data_cmd             (data_cmd),
+      .i_wpass_valid          (wpass_valid),
+      .i_wpass_set            (wpass_set),
+      .i_wpass_way            (wpass_way),
+      .o_rsp_cmd_valid        (rsp_cmd_valid),
+      .o_rsp_cmd              (rsp_cmd),
+      .i_rsp_alloc_slot       (rsp_idx_t'(3)),
+      .o_proto_err            (proto_err),
+      .o_dir_parity_err       (dir_parity_err)
+  );
+
+  initial begin
+    i_clk = 1'b0;
+    forever #(CLOCK_HALF) i_clk = !i_clk;
+  end
+
+  // ------------------------------------------------------------------
+  // Behavioural miss tracker, coherence table and write-back buffer
+  // ------------------------------------------------------------------
+  logic                    m_valid   [MSHR_N];
+  line_t                   m_line    [MSHR_N];
+  way_t                    m_way     [MSHR_N];
+  int                      m_targets [MSHR_N];
+  rsp_target_t             m_target  [MSHR_N] [MSHR_TARGETS];
+  logic                    mshr_full;
+
+  logic                    c_valid   [CTAB_N];
+  line_t                   c_line    [CTAB_N];
+  way_t                    c_way     [CTAB_N];
+  tx_type_e                c_type    [CTAB_N];
+  int                      c_count   [CTAB_N];
+
+  logic        [ WB_N-1:0] lb_used;
+  logic        [PWL_N-1:0] pwl_used;
+
+  always_comb begin
+    mshr_lookup_hit       = 1'b0;
+    mshr_lookup_idx       = '0;
+    mshr_lookup_mergeable = 1'b0;
+    mshr_way_lock         = '0;
+    for (int k = 0; k < MSHR_N; k++) begin
+      mshr_free[k] = !m_valid[k] && !mshr_full;
+      if (m_valid[k] && m_line[k] == mshr_lookup_line) begin
+        mshr_lookup_hit       = 1'b1;
+        mshr_lookup_idx       = mshr_idx_t'(k);
+        mshr_lookup_mergeable = m_targets[k] < MSHR_TARGETS;
+      end
+      if (m_valid[k] && line_set(m_line[k]) == mshr_lookup_set) begin
+        mshr_way_lock[m_way[k]] = 1'b1;
+      end
+    end
+    ctab_lookup_hit  = 1'b0;
+    ctab_lookup_idx  = '0;
+    ctab_lookup_type = TX_UPDATE;
+    ctab_way_lock    = '0;
+    for (int k = 0; k < CTAB_N; k++) begin
+      ctab_free[k] = !c_valid[k];
+      if (c_valid[k] && c_line[k] == ctab_lookup_line) begin
+        ctab_lookup_hit  = 1'b1;
+        ctab_lookup_idx  = ctab_idx_t'(k);
+        ctab_lookup_type = c_type[k];
+      end
+      if (c_valid[k] && line_set(c_line[k]) == ctab_lookup_set) begin
+        ctab_way_lock[c_way[k]] = 1'b1;
+      end
+    end
+    wb_free_lb  = ~lb_used;
+    wb_free_pwl = ~pwl_used;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] <= 1'b0;
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] <= 1'b0;
+      lb_used  <= '0;
+      pwl_used <= '0;
+    end else begin
+      if (mshr_alloc_valid) begin
+        m_valid[mshr_alloc_idx]     <= 1'b1;
+        m_line[mshr_alloc_idx]      <= mshr_alloc.line;
+        m_way[mshr_alloc_idx]       <= mshr_alloc.way;
+        m_targets[mshr_alloc_idx]   <= mshr_alloc.target_valid ? 1 : 0;
+        m_target[mshr_alloc_idx][0] <= mshr_alloc.target;
+      end
+      if (mshr_merge_valid) begin
+        m_target[mshr_merge_idx][m_targets[mshr_merge_idx]] <= mshr_merge_target;
+        m_targets[mshr_merge_idx] <= m_targets[mshr_merge_idx] + 1;
+      end
+      if (mshr_fill_done_valid) begin
+        m_valid[mshr_fill_done_idx] <= 1'b0;
+      end
+      if (ctab_open_valid) begin
+        c_valid[ctab_open_idx] <= 1'b1;
+        c_line[ctab_open_idx]  <= ctab_open.line;
+        c_way[ctab_open_idx]   <= ctab_open.way;
+        c_type[ctab_open_idx]  <= ctab_open.type_;
+        c_count[ctab_open_idx] <= int'(ctab_open.count);
+      end
+      if (ctab_dec_valid) begin
+        c_count[ctab_dec_idx] <= c_count[ctab_dec_idx] - 1;
+      end
+      if (wb_alloc_valid) begin
+        lb_used[wb_alloc_lb]   <= 1'b1;
+        pwl_used[wb_alloc_pwl] <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Results of every operation, recorded in its P2 and P3
+  // ------------------------------------------------------------------
+  typedef struct {
+    bit          p2_valid;
+    p2_outcome_t p2;
+    bit          rsp_return;
+    bit          ctab_open_valid;
+    ctab_idx_t   ctab_open_idx;
+    ctab_open_t  ctab_open;
+    bit          ctab_dec_valid;
+    ctab_idx_t   ctab_dec_idx;
+    bit          mshr_alloc_valid;
+    mshr_idx_t   mshr_alloc_idx;
+    mshr_alloc_t mshr_alloc;
+    bit          mshr_merge_valid;
+    mshr_idx_t   mshr_merge_idx;
+    rsp_target_t mshr_merge_target;
+    bit          fill_done_valid;
+    mshr_idx_t   fill_done_idx;
+    bit          wb_alloc_valid;
+    line_t       wb_alloc_line;
+    bit          data_valid;
+    data_cmd_t   data;
+    bit          rsp_valid;
+    rsp_cmd_t    rsp;
+    bit          proto_err;
+    bit          parity_err;
+  } result_t;
+
+  result_t res     [MAX_OPS];
+  int      id_p0;
+  int      id_p1;
+  int      id_p2;
+  int      id_p3;
+  int      next_id;
+
+  always @(posedge i_clk) begin
+    id_p3 <= id_p2;
+    id_p2 <= id_p1;
+    id_p1 <= op_valid ? id_p0 : -1;
+  end
+
+  always @(negedge i_clk) begin
+    if (id_p2 >= 0) begin
+      res[id_p2].p2_valid   = p2_valid;
+      res[id_p2].p2         = p2;
+      res[id_p2].rsp_return = rsp_return;
+    end else if (i_rst_n && (p2_valid || rsp_return)) begin
+      $error("P2 outcome without an operation");
+      errors++;
+    end
+    if (id_p3 >= 0) begin
+      res[id_p3].ctab_open_valid   = ctab_open_valid;
+      res[id_p3].ctab_open_idx     = ctab_open_idx;
+      res[id_p3].ctab_open         = ctab_open;
+      res[id_p3].ctab_dec_valid    = ctab_dec_valid;
+      res[id_p3].ctab_dec_idx      = ctab_dec_idx;
+      res[id_p3].mshr_alloc_valid  = mshr_alloc_valid;
+      res[id_p3].mshr_alloc_idx    = mshr_alloc_idx;
+      res[id_p3].mshr_alloc        = mshr_alloc;
+      res[id_p3].mshr_merge_valid  = mshr_merge_valid;
+      res[id_p3].mshr_merge_idx    = mshr_merge_idx;
+      res[id_p3].mshr_merge_target = mshr_merge_target;
+      res[id_p3].fill_done_valid   = mshr_fill_done_valid;
+      res[id_p3].fill_done_idx     = mshr_fill_done_idx;
+      res[id_p3].wb_alloc_valid    = wb_alloc_valid;
+      res[id_p3].wb_alloc_line     = wb_alloc_line;
+      res[id_p3].data_valid        = data_cmd_valid;
+      res[id_p3].data              = data_cmd;
+      res[id_p3].rsp_valid         = rsp_cmd_valid;
+      res[id_p3].rsp               = rsp_cmd;
+      res[id_p3].proto_err         = proto_err;
+      res[id_p3].parity_err        = dir_parity_err;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus helpers
+  // ------------------------------------------------------------------
+  localparam slice_t SLICE = 6'd9;
+
+  function automatic line_t mk_line(int tag, int set);
+    return make_line(tag_t'(tag), set_t'(set), SLICE);
+  endfunction
+
+  function automatic pipe_op_t rd(line_t line, int src, int tid);
+    pipe_op_t o;
+    o          = '0;
+    o.kind     = OPK_REQ;
+    o.req.op   = DREQ_RD;
+    o.req.src  = l1_id_t'(src);
+    o.req.tid  = tid_t'(tid);
+    o.req.line = line;
+    o.req.err  = ERR_NONE;
+    o.has_slot = 1'b1;
+    o.slot     = wait_idx_t'(tid);
+    return o;
+  endfunction
+
+  function automatic pipe_op_t wr(line_t line, int src, int tid);
+    pipe_op_t o;
+    o                  = rd(line, src, tid);
+    o.req.op           = DREQ_WR;
+    o.req.part[0].beat = 2'd1;
+    o.req.part[0].be   = 16'h00FF;
+    o.req.part[0].data = {64'h0, 64'h1122_3344_5566_7788};
+    return o;
+  endfunction
+
+  function automatic pipe_op_t clnup(line_t line, int src);
+    pipe_op_t o;
+    o           = '0;
+    o.kind      = OPK_CLNUP;
+    o.req.line  = line;
+    o.clnup_src = l1_id_t'(src);
+    return o;
+  endfunction
+
+  function automatic pipe_op_t fill_of(int idx, int n);
+    pipe_op_t o;
+    o           = '0;
+    o.kind      = OPK_FILL;
+    o.fill.idx  = mshr_idx_t'(idx);
+    o.fill.line = m_line[idx];
+    o.fill.way  = m_way[idx];
+    for (int t = 0; t < n; t++) begin
+      o.fill.target_valid[t] = 1'b1;
+      o.fill.target[t]       = m_target[idx][t];
+    end
+    return o;
+  endfunction
+
+  // Issue operations in consecutive cycles and wait until all have left P3
+  task automatic issue(pipe_op_t ops[$], output int ids[$]);
+    ids = {};
+    foreach (ops[i]) begin
+      @(negedge i_clk);
+      op_valid = 1'b1;
+      op       = ops[i];
+      id_p0    = next_id;
+      ids.push_back(next_id);
+      res[next_id] = '{default: '0};
+      next_id++;
+    end
+    @(negedge i_clk);
+    op_valid = 1'b0;
+    repeat (4) @(negedge i_clk);
+  endtask
+
+  // Same, with idle cycles before each operation
+  task automatic issue_gaps(pipe_op_t ops[$], int gaps[$], output int ids[$]);
+    ids = {};
+    foreach (ops[i]) begin
+      for (int g = 0; g < gaps[i]; g++) begin
+        @(negedge i_clk);
+        op_valid = 1'b0;
+      end
+      @(negedge i_clk);
+      op_valid = 1'b1;
+      op       = ops[i];
+      id_p0    = next_id;
+      ids.push_back(next_id);
+      res[next_id] = '{default: '0};
+      next_id++;
+    end
+    @(negedge i_clk);
+    op_valid = 1'b0;
+    repeat (4) @(negedge i_clk);
+  endtask
+
+  task automatic one(pipe_op_t o, output result_t r);
+    int ids[$];
+    issue('{o}, ids);
+    r = res[ids[0]];
+  endtask
+
+  task automatic check(bit cond, string what);
+    if (!cond) begin
+      $error("check failed: %s", what);
+      errors++;
+    end
+  endtask
+
+  task automatic close_ctab(int idx);
+    @(negedge i_clk);
+    c_valid[idx] = 1'b0;
+  endtask
+
+  // Miss then fill with the readers the tracker holds; returns the way
+  task automatic bring_in(line_t line, int src, int tid, output way_t way);
+    result_t r;
+    one(rd(line, src, tid), r);
+    check(r.mshr_alloc_valid && r.mshr_alloc.line == line, "miss allocates");
+    one(fill_of(int'(r.mshr_alloc_idx), 1), r);
+    check(r.fill_done_valid && r.rsp_valid && r.rsp.op == DRSP_LINE, "fill answers");
+    way = r.data.way;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests; expected values follow the directory rules of the specification
+  // ------------------------------------------------------------------
+  initial begin
+    result_t r;
+    int      ids    [   $];
+    way_t    way;
+    way_t    ways   [WAYS];
+    line_t   l0;
+    line_t   l1;
+    line_t   l2;
+    int      cycles;
+
+    errors      = 0;
+    next_id     = 0;
+    id_p0       = -1;
+    op_valid    = 1'b0;
+    op          = '0;
+    hold        = '0;
+    hold_set    = '0;
+    threshold   = 3'd2;
+    epoch       = 8'h5A;
+    mshr_full   = 1'b0;
+    wpass_valid = '0;
+    wpass_set   = '0;
+    wpass_way   = '0;
+    i_rst_n     = 1'b0;
+    repeat (3) @(posedge i_clk);
+    i_rst_n = 1'b1;
+
+    // Array clear
+    cycles  = 0;
+    while (!ready) begin
+      @(posedge i_clk);
+      cycles++;
+    end
+    check(cycles >= SETS && cycles <= SETS + 4, "ready after the array clear");
+
+    // Read miss, fill, hit from a second reader
+    l0 = mk_line(100, 5);
+    one(rd(l0, 1, 1), r);
+    check(r.p2_valid && !r.p2.park, "read miss leaves the wait buffer");
+    check(r.rsp_return && !r.rsp_valid, "read miss returns the response credit");
+    check(
+        r.mshr_alloc_valid && r.mshr_alloc.line == l0 && r.mshr_alloc.target_valid &&
+          r.mshr_alloc.target.dst == 1 && !r.mshr_alloc.wait_ctab,
+        "read miss allocation");
+    check(!r.wb_alloc_valid && !r.ctab_open_valid, "empty victim needs nothing");
+    one(fill_of(int'(r.mshr_alloc_idx), 1), r);
+    check(r.fill_done_valid && r.data_valid && r.data.op == DOP_FILL && r.data.to_rsp,
+          "fill data command");
+    check(
+        r.rsp_valid && r.rsp.op == DRSP_LINE && r.rsp.target_valid == 4'b0001 &&
+          r.rsp.target[0].dst == 1 && r.rsp.epoch == 8'h5A && r.rsp.slot == 3,
+        "fill response");
+    way = r.data.way;
+    one(rd(l0, 2, 2), r);
+    check(r.data_valid && r.data.op == DOP_READ && r.data.way == way && r.data.to_rsp,
+          "hit reads the filled way");
+    check(r.rsp_valid && r.rsp.op == DRSP_LINE && r.rsp.target[0].dst == 2 && !r.rsp_return,
+          "hit response");
+
+    // Write to a line with two copies: UPDATE to both, write ack held
+    one(wr(l0, 3, 3), r);
+    check(
+        r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.ctab_open.count == 2 &&
+          r.ctab_open.ptr_n == 2 && r.ctab_open.ptr[0] == 1 && r.ctab_open.ptr[1] == 2,
+        "update opens with both pointers");
+    check(r.ctab_open.rsp.valid && r.ctab_open.rsp.op == DRSP_WACK && r.ctab_open.rsp.dst == 3,
+          "write ack held by the update");
+    check(r.data_valid && r.data.op == DOP_RMW && !r.rsp_valid && r.rsp_return, "write merges");
+
+    // A read behind the open update waits for the line
+    one(rd(l0, 4, 4), r);
+    check(r.p2.park && r.p2.wclass == WAIT_LINE && r.p2.line == l0, "read waits for update");
+    close_ctab(int'(res[ids.size()>0?ids[0] : 0].ctab_open_idx));
+    for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+    // Cleanup from 1, then a cleanup from a non-sharer
+    one(clnup(l0, 1), r);
+    check(!r.proto_err && !r.p2_valid && !r.rsp_return, "cleanup of a sharer");
+    one(clnup(l0, 7), r);
+    check(r.proto_err, "cleanup of a non-sharer is a protocol error");
+    one(wr(l0, 3, 5), r);
+    check(
+        r.ctab_open_valid && r.ctab_open.count == 1 && r.ctab_open.ptr[0] == 2 &&
+          r.ctab_open.ptr_n == 1,
+        "pointer removed by the cleanup");
+    for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    one(clnup(l0, 2), r);
+    one(wr(l0, 3, 6), r);
+    check(!r.ctab_open_valid && r.rsp_valid && r.rsp.op == DRSP_WACK && r.rsp.target[0].dst == 3,
+          "write without copies is acked at once");
+    one(clnup(mk_line(999, 5), 2), r);
+    check(r.proto_err, "cleanup of an absent line");
+
+    // Threshold 1: the second reader switches to broadcast mode
+    threshold = 3'd1;
+    l1 = mk_line(200, 6);
+    bring_in(l1, 4, 7, way);
+    one(rd(l1, 5, 8), r);
+    check(r.rsp_valid, "second reader served");
+    one(wr(l1, 6, 9), r);
+    check(r.ctab_open_valid && r.ctab_open.type_ == TX_BCAST_INVAL && r.ctab_open.count == 2,
+          "broadcast invalidation counts both copies");
+    for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    one(wr(l1, 6, 10), r);
+    check(!r.ctab_open_valid && r.rsp_valid && r.rsp.op == DRSP_WACK,
+          "broadcast write emptied the directory");
+    threshold = 3'd2;
+
+    // Two misses to one line in consecutive cycles: one entry, one merge
+    l2 = mk_line(300, 7);
+    issue('{rd(l2, 1, 11), rd(l2, 2, 12)}, ids);
+    check(
+        res[ids[0]].mshr_alloc_valid && res[ids[1]].mshr_merge_valid &&
+          res[ids[1]].mshr_merge_idx == res[ids[0]].mshr_alloc_idx &&
+          res[ids[1]].mshr_merge_target.dst == 2,
+        "back-to-back misses merge");
+    one(fill_of(int'(res[ids[0]].mshr_alloc_idx), 2), r);
+    check(r.rsp.target_valid == 4'b0011, "fill answers both readers");
+    one(wr(l2, 9, 13), r);
+    check(
+        r.ctab_open_valid && r.ctab_open.count == 2 && r.ctab_open.ptr[0] == 1 &&
+          r.ctab_open.ptr[1] == 2,
+        "fill registered both readers");
+    for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+    // Fill a set, make one line dirty and shared, then evict
+    for (int w = 0; w < WAYS; w++) begin
+      bring_in(mk_line(400 + w, 9), 10 + w, 20 + w, ways[w]);
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      one(wr(mk_line(400 + w, 9), 1, 40), r);
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    end
+    one(rd(mk_line(500, 9), 1, 41), r);
+    check(
+        r.mshr_alloc_valid && r.wb_alloc_valid && r.ctab_open_valid &&
+          r.ctab_open.type_ == TX_INVAL && r.ctab_open.count == 1 && r.ctab_open.notify_mshr &&
+          r.ctab_open.mshr == r.mshr_alloc_idx && r.mshr_alloc.wait_ctab &&
+          r.data.op == DOP_VICTIM && r.data.to_wb && r.wb_alloc_line == r.ctab_open.line &&
+          line_set(
+        r.ctab_open.line) == 9 && r.ctab_open.way == r.mshr_alloc.way,
+        "dirty shared victim: write-back and invalidation");
+    for (int w = 0; w < WAYS; w++) begin
+      if (ways[w] == r.mshr_alloc.way) begin
+        check(r.ctab_open.line == mk_line(400 + w, 9) && r.ctab_open.ptr[0] == l1_id_t'(10 + w),
+              "victim pointer");
+      end
+    end
+
+    // A cleanup crossing that invalidation is counted by it
+    one(clnup(r.ctab_open.line, int'(r.ctab_open.ptr[0])), r);
+    check(r.ctab_dec_valid, "cleanup counted by the invalidation");
+
+    // Every way locked: the miss waits for a way
+    for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+    for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      m_valid[w] = 1'b1;
+      m_line[w] = mk_line(600 + w, 11);
+      m_way[w] = way_t'(w);
+      m_targets[w] = MSHR_TARGETS;
+    end
+    one(rd(mk_line(700, 11), 1, 42), r);
+    check(r.p2.park && r.p2.wclass == WAIT_WAY && !r.mshr_alloc_valid, "all ways locked");
+    for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+    // No free miss entry
+    mshr_full = 1'b1;
+    one(rd(mk_line(701, 12), 1, 43), r);
+    check(r.p2.park && r.p2.wclass == WAIT_MSHR, "miss tracker full");
+    hold.mshr = 1'b1;
+    mshr_full = 1'b0;
+    one(wr(mk_line(702, 12), 1, 44), r);
+    check(r.p2.park && r.p2.wclass == WAIT_LINE && r.mshr_alloc_valid && !r.mshr_alloc.target_valid,
+          "write miss allocates without a target and waits");
+    hold.mshr = 1'b0;
+
+    // A read right behind the fill of its line, and one and two cycles later
+    for (int gap = 0; gap < 3; gap++) begin
+      line_t lf;
+      lf = mk_line(800 + gap, 13);
+      one(rd(lf, 1, 50), r);
+      issue_gaps('{fill_of(int'(r.mshr_alloc_idx), 1), rd(lf, 2, 51), wr(lf, 3, 52)}, '{0, gap, 0},
+                 ids);
+      check(
+          res[ids[1]].data_valid && res[ids[1]].data.op == DOP_READ &&
+            res[ids[1]].data.way == res[ids[0]].data.way && !res[ids[1]].mshr_merge_valid &&
+            !res[ids[1]].p2.park,
+          $sformatf("read after fill, gap %0d", gap));
+      check(
+          res[ids[2]].ctab_open_valid && res[ids[2]].ctab_open.count == 2 &&
+            res[ids[2]].ctab_open.ptr[0] == 1 && res[ids[2]].ctab_open.ptr[1] == 2,
+          $sformatf("write sees both registrations, gap %0d", gap));
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    end
+
+    // Misses to three lines of one set in consecutive cycles take three ways
+    issue('{rd(mk_line(900, 14), 1, 53), rd(mk_line(901, 14), 1, 54), rd(mk_line(902, 14), 1, 55)},
+          ids);
+    check(
+        res[ids[0]].mshr_alloc_valid && res[ids[1]].mshr_alloc_valid &&
+          res[ids[2]].mshr_alloc_valid,
+        "three misses allocate");
+    check(
+        res[ids[0]].mshr_alloc.way != res[ids[1]].mshr_alloc.way &&
+          res[ids[0]].mshr_alloc.way != res[ids[2]].mshr_alloc.way &&
+          res[ids[1]].mshr_alloc.way != res[ids[2]].mshr_alloc.way,
+        "three different ways");
+    check(
+        res[ids[0]].mshr_alloc_idx != res[ids[1]].mshr_alloc_idx &&
+          res[ids[1]].mshr_alloc_idx != res[ids[2]].mshr_alloc_idx &&
+          res[ids[0]].mshr_alloc_idx != res[ids[2]].mshr_alloc_idx,
+        "three different entries");
+    for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+    // Eviction with only one unlocked way, and the victim's cleanup zero to two cycles behind
+    for (int w = 0; w < WAYS; w++) begin
+      bring_in(mk_line(1000 + w, 15), 10 + w, 20, ways[w]);
+    end
+    for (int gap = 0; gap < 3; gap++) begin
+      for (int w = 1; w < WAYS; w++) begin
+        m_valid[MSHR_N-w] = 1'b1;
+        m_line[MSHR_N-w] = mk_line(2000 + w, 15);
+        m_way[MSHR_N-w] = ways[w];
+        m_targets[MSHR_N-w] = MSHR_TARGETS;
+      end
+      issue_gaps('{rd(mk_line(1100 + gap, 15), 1, 56), clnup(mk_line(1000, 15), 10)}, '{0, gap},
+                 ids);
+      check(
+          res[ids[0]].mshr_alloc_valid && res[ids[0]].mshr_alloc.way == ways[0] &&
+            res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.line == mk_line(
+          1000, 15) && !res[ids[0]].wb_alloc_valid, $sformatf(
+          "forced clean shared victim, gap %0d", gap));
+      check(
+          res[ids[1]].ctab_dec_valid && res[ids[1]].ctab_dec_idx == res[ids[0]].ctab_open_idx &&
+            !res[ids[1]].proto_err,
+          $sformatf("crossing cleanup counted, gap %0d", gap));
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(fill_of(int'(res[ids[0]].mshr_alloc_idx), 1), r);
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+      // Put line 1000 back in place of the new line
+      for (int w = 1; w < WAYS; w++) begin
+        m_valid[MSHR_N-w] = 1'b1;
+        m_line[MSHR_N-w] = mk_line(2000 + w, 15);
+        m_way[MSHR_N-w] = ways[w];
+        m_targets[MSHR_N-w] = MSHR_TARGETS;
+      end
+      one(clnup(mk_line(1100 + gap, 15), 1), r);
+      check(!r.proto_err, "new line's reader cleans up");
+      one(rd(mk_line(1000, 15), 10, 58), r);
+      check(r.mshr_alloc_valid && r.mshr_alloc.way == ways[0] && !r.ctab_open_valid,
+            "refetch into the same way");
+      one(fill_of(int'(r.mshr_alloc_idx), 1), r);
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+    end
+
+    // Directory parity error: the entry is used as empty and a request writes it back repaired
+    begin
+      line_t lp;
+      lp = mk_line(1200, 16);
+      bring_in(lp, 1, 60, way);
+      check(way == 0, "first fill of an empty set goes to way 0");
+      one(rd(lp, 2, 61), r);
+      // Flip the low count bit of way 0 in set 16 (tile row 0, column 0, bit 38)
+      u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[16][38] =
+          !u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[16][38];
+      one(clnup(lp, 1), r);
+      check(r.parity_err && !r.proto_err && !r.ctab_dec_valid, "cleanup finds the parity error");
+      one(rd(lp, 3, 62), r);
+      check(r.parity_err && r.rsp_valid && r.rsp.op == DRSP_LINE, "read finds the parity error");
+      one(wr(lp, 4, 63), r);
+      check(!r.parity_err && r.ctab_open_valid && r.ctab_open.count == 1 && r.ctab_open.ptr[0] == 3,
+            "repaired entry holds only the new reader");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+    end
+
+    // Errors and atomics
+    begin
+      pipe_op_t o;
+      o = rd(l0, 5, 45);
+      o.req.err = ERR_SLICE;
+      one(o, r);
+      check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_SLICE && !r.p2.park,
+            "error request");
+      o = rd(l0, 5, 46);
+      o.req.op = DREQ_AMO;
+      one(o, r);
+      check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_OPCODE, "atomic refused");
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED pipe");
+    end else begin
+      $error("TEST FAILED pipe: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

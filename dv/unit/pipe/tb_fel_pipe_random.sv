@@ -1,0 +1,915 @@
+// Random testbench of the lookup pipeline: behavioural tables and a directory model
+module tb_fel_pipe_random;
+  import fel_pkg::*;
+
+  localparam int unsigned CLOCK_HALF = 5;
+  localparam int unsigned CYCLES = 40000;
+  localparam int unsigned MAX_OPS = 65536;
+  localparam int unsigned FIRST_SET = (SETS > 4) ? 3 : 0;
+  localparam int unsigned SET_N = (SETS > 1) ? 2 : 1;
+  localparam int unsigned TAG_N = WAYS + WAYS / 2;
+  localparam int unsigned LINE_N = SET_N * TAG_N;
+  localparam int unsigned SRC_N = (L1_COUNT < 8) ? L1_COUNT : 8;
+  localparam int unsigned SLACK = 6;
+  localparam slice_t SLICE = 6'd21;
+
+  logic                      i_clk;
+  logic                      i_rst_n;
+
+  logic                      ready;
+  threshold_t                threshold;
+  hold_t                     hold;
+  set_t                      hold_set;
+  logic                      op_valid;
+  pipe_op_t                  op;
+  logic                      p2_valid;
+  p2_outcome_t               p2;
+  logic                      rsp_return;
+  line_t                     ctab_lookup_line;
+  set_t                      ctab_lookup_set;
+  logic                      ctab_lookup_hit;
+  ctab_idx_t                 ctab_lookup_idx;
+  tx_type_e                  ctab_lookup_type;
+  way_mask_t                 ctab_way_lock;
+  logic        [ CTAB_N-1:0] ctab_free;
+  logic                      ctab_open_valid;
+  ctab_idx_t                 ctab_open_idx;
+  ctab_open_t                ctab_open;
+  logic                      ctab_dec_valid;
+  ctab_idx_t                 ctab_dec_idx;
+  line_t                     mshr_lookup_line;
+  set_t                      mshr_lookup_set;
+  logic                      mshr_lookup_hit;
+  mshr_idx_t                 mshr_lookup_idx;
+  logic                      mshr_lookup_mergeable;
+  way_mask_t                 mshr_way_lock;
+  logic        [ MSHR_N-1:0] mshr_free;
+  logic                      mshr_alloc_valid;
+  mshr_idx_t                 mshr_alloc_idx;
+  mshr_alloc_t               mshr_alloc;
+  logic                      mshr_merge_valid;
+  mshr_idx_t                 mshr_merge_idx;
+  rsp_target_t               mshr_merge_target;
+  logic                      mshr_fill_done_valid;
+  mshr_idx_t                 mshr_fill_done_idx;
+  logic        [   WB_N-1:0] wb_free_lb;
+  logic        [  PWL_N-1:0] wb_free_pwl;
+  logic                      wb_alloc_valid;
+  wb_idx_t                   wb_alloc_lb;
+  pwl_idx_t                  wb_alloc_pwl;
+  line_t                     wb_alloc_line;
+  logic                      data_cmd_valid;
+  data_cmd_t                 data_cmd;
+  logic        [WPASS_N-1:0] wpass_valid;
+  set_t        [WPASS_N-1:0] wpass_set;
+  way_t        [WPASS_N-1:0] wpass_way;
+  logic                      rsp_cmd_valid;
+  rsp_cmd_t                  rsp_cmd;
+  logic                      proto_err;
+  logic                      dir_parity_err;
+
+  fel_pipe u_dut (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .o_ready                (ready),
+      .i_threshold            (threshold),
+      .i_epoch                (8'd0),
+      .i_op_valid             (op_valid),
+      .i_op                   (op),
+      .i_hold                 (hold),
+      .i_hold_set             (hold_set),
+      .o_p2_valid             (p2_valid),
+      .o_p2                   (p2),
+      .o_rsp_return           (rsp_return),
+      .o_ctab_lookup_line     (ctab_lookup_line),
+      .o_ctab_lookup_set      (ctab_lookup_set),
+      .i_ctab_lookup_hit      (ctab_lookup_hit),
+      .i_ctab_lookup_idx      (ctab_lookup_idx),
+      .i_ctab_lookup_type     (ctab_lookup_type),
+      .i_ctab_way_lock        (ctab_way_lock),
+      .i_ctab_free            (ctab_free),
+      .o_ctab_open_valid      (ctab_open_valid),
+      .o_ctab_open_idx        (ctab_open_idx),
+      .o_ctab_open            (ctab_open),
+      .o_ctab_dec_valid       (ctab_dec_valid),
+      .o_ctab_dec_idx         (ctab_dec_idx),
+      .o_mshr_lookup_line     (mshr_lookup_line),
+      .o_mshr_lookup_set      (mshr_lookup_set),
+      .i_mshr_lookup_hit      (mshr_lookup_hit),
+      .i_mshr_lookup_idx      (mshr_lookup_idx),
+      .i_mshr_lookup_mergeable(mshr_lookup_mergeable),
+      .i_mshr_way_lock        (mshr_way_lock),
+      .i_mshr_free            (mshr_free),
+      .o_mshr_alloc_valid     (mshr_alloc_valid),
+      .o_mshr_alloc_idx       (mshr_alloc_idx),
+      .o_mshr_alloc           (mshr_alloc),
+      .o_mshr_merge_valid     (mshr_merge_valid),
+      .o_mshr_merge_idx       (mshr_merge_idx),
+      .o_mshr_merge_target    (mshr_merge_target),
+      .o_mshr_fill_done_valid (mshr_fill_done_valid),
+      .o_mshr_fill_done_idx   (mshr_fill_done_idx),
+      .i_wb_free_lb           (wb_free_lb),
+      .i_wb_free_pwl          (wb_free_pwl),
+      .o_wb_alloc_valid       (wb_alloc_valid),
+      .o_wb_alloc_lb          (wb_alloc_lb),
+      .o_wb_alloc_pwl         (wb_alloc_pwl),
+      .o_wb_alloc_line        (wb_alloc_line),
+      .o_data_cmd_valid       (data_cmd_valid),
+      .o_data_cmd             (data_cmd),
+      .i_wpass_valid          (wpass_valid),
+      .i_wpass_set            (wpass_set),
+      .i_wpass_way            (wpass_way),
+      .o_rsp_cmd_valid        (rsp_cmd_valid),
+      .o_rsp_cmd              (rsp_cmd),
+      .i_rsp_alloc_slot       ('0),
+      .o_proto_err            (proto_err),
+      .o_dir_parity_err       (dir_parity_err)
+  );
+
+  initial begin
+    i_clk = 1'b0;
+    forever #(CLOCK_HALF) i_clk = !i_clk;
+  end
+
+  int errors;
+  bit pressure;
+  int cycle;
+
+  task automatic fail(string what);
+    $error("cycle %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Lines under test and the reference directory
+  // ------------------------------------------------------------------
+  function automatic line_t line_of(int li);
+    return make_line(tag_t'(li % TAG_N + 7), set_t'(FIRST_SET + li / TAG_N), SLICE);
+  endfunction
+
+  function automatic int index_of(line_t line);
+    for (int li = 0; li < LINE_N; li++) begin
+      if (line_of(li) == line) return li;
+    end
+    return -1;
+  endfunction
+
+  function automatic int set_index(line_t line);
+    return int'(line_set(line)) - FIRST_SET;
+  endfunction
+
+  bit m_present[LINE_N];
+  int m_way[LINE_N];
+  bit m_dirty[LINE_N];
+  int m_count[LINE_N];
+  bit m_mode[LINE_N];
+  int m_ptr[LINE_N][$];
+  int owner[SET_N][WAYS];
+
+  // Registration by the directory rules
+  task automatic model_register(int li, int src, int thr);
+    if (!m_mode[li]) begin
+      if (m_count[li] < thr) begin
+        m_ptr[li].push_back(src);
+      end else begin
+        m_mode[li] = 1'b1;
+        m_ptr[li]  = {};
+      end
+    end
+    m_count[li]++;
+  endtask
+
+  task automatic model_empty(int li);
+    m_count[li] = 0;
+    m_mode[li]  = 1'b0;
+    m_ptr[li]   = {};
+  endtask
+
+  // ------------------------------------------------------------------
+  // Behavioural tables
+  // ------------------------------------------------------------------
+  bit          e_valid      [MSHR_N];
+  int          e_li         [MSHR_N];
+  int          e_way        [MSHR_N];
+  rsp_target_t e_target     [MSHR_N] [$];
+  int          e_ctab       [MSHR_N];
+  int          e_ready_at   [MSHR_N];
+  bit          e_closed     [MSHR_N];
+  int          e_closed_at  [MSHR_N];
+  bit          e_sent       [MSHR_N];
+
+  bit          c_valid      [CTAB_N];
+  int          c_li         [CTAB_N];
+  line_t       c_line       [CTAB_N];
+  int          c_way        [CTAB_N];
+  tx_type_e    c_type       [CTAB_N];
+  int          c_close_at   [CTAB_N];
+  int          c_closed_li  [CTAB_N];
+  int          c_closed_at  [CTAB_N];
+
+  int          lb_free_at   [  WB_N];
+  int          pwl_free_at  [ PWL_N];
+  bit          lb_used      [  WB_N];
+  bit          pwl_used     [ PWL_N];
+
+  int          wp_set       [     $];
+  int          wp_way       [     $];
+  int          wp_until     [     $];
+
+  int          line_release [LINE_N];
+  int          set_release  [ SET_N];
+  int          mshr_release;
+  int          ctab_release;
+  int          wb_release;
+  int          line_hold    [LINE_N];
+
+  always_comb begin
+    mshr_lookup_hit       = 1'b0;
+    mshr_lookup_idx       = '0;
+    mshr_lookup_mergeable = 1'b0;
+    mshr_way_lock         = '0;
+    for (int k = 0; k < MSHR_N; k++) begin
+      mshr_free[k] = !e_valid[k];
+      if (e_valid[k] && line_of(e_li[k]) == mshr_lookup_line) begin
+        mshr_lookup_hit       = 1'b1;
+        mshr_lookup_idx       = mshr_idx_t'(k);
+        mshr_lookup_mergeable = !e_closed[k] && e_target[k].size() < MSHR_TARGETS;
+      end
+      if (e_valid[k] && line_set(line_of(e_li[k])) == mshr_lookup_set) begin
+        mshr_way_lock[e_way[k]] = 1'b1;
+      end
+    end
+    ctab_lookup_hit  = 1'b0;
+    ctab_lookup_idx  = '0;
+    ctab_lookup_type = TX_UPDATE;
+    ctab_way_lock    = '0;
+    for (int k = 0; k < CTAB_N; k++) begin
+      ctab_free[k] = !c_valid[k];
+      if (c_valid[k] && c_line[k] == ctab_lookup_line) begin
+        ctab_lookup_hit  = 1'b1;
+        ctab_lookup_idx  = ctab_idx_t'(k);
+        ctab_lookup_type = c_type[k];
+      end
+      if (c_valid[k] && line_set(c_line[k]) == ctab_lookup_set) begin
+        ctab_way_lock[c_way[k]] = 1'b1;
+      end
+    end
+    for (int k = 0; k < WB_N; k++) wb_free_lb[k] = !lb_used[k];
+    for (int k = 0; k < PWL_N; k++) wb_free_pwl[k] = !pwl_used[k];
+    wpass_valid = '0;
+    wpass_set   = '0;
+    wpass_way   = '0;
+    for (int k = 0; k < wp_set.size() && k < WPASS_N; k++) begin
+      wpass_valid[k] = 1'b1;
+      wpass_set[k]   = set_t'(wp_set[k] + FIRST_SET);
+      wpass_way[k]   = way_t'(wp_way[k]);
+    end
+  end
+
+  function automatic bit line_locked(int li);
+    for (int k = 0; k < MSHR_N; k++) if (e_valid[k] && e_li[k] == li) return 1'b1;
+    for (int k = 0; k < CTAB_N; k++) if (c_valid[k] && c_li[k] == li) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit way_locked(int s, int w);
+    for (int k = 0; k < MSHR_N; k++)
+    if (e_valid[k] && e_li[k] / TAG_N == s && e_way[k] == w) return 1;
+    for (int k = 0; k < CTAB_N; k++)
+    if (c_valid[k] && c_li[k] / TAG_N == s && c_way[k] == w) return 1;
+    foreach (wp_set[k]) if (wp_set[k] == s && wp_way[k] == w) return 1;
+    return 0;
+  endfunction
+
+  function automatic int free_ways(int s);
+    int n;
+    n = 0;
+    for (int w = 0; w < WAYS; w++) if (!way_locked(s, w)) n++;
+    return n;
+  endfunction
+
+  function automatic int count_free(bit used[], int n);
+    int f;
+    f = 0;
+    for (int k = 0; k < n; k++) if (!used[k]) f++;
+    return f;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Operations in flight and their results
+  // ------------------------------------------------------------------
+  pipe_op_t    ops                 [MAX_OPS];
+  int          op_thr              [MAX_OPS];
+  bit          r_p2_valid          [MAX_OPS];
+  p2_outcome_t r_p2                [MAX_OPS];
+  bit          r_rsp_return        [MAX_OPS];
+  hold_t       r_hold              [MAX_OPS];
+  set_t        r_hold_set          [MAX_OPS];
+  int          id_p0;
+  int          id_p1;
+  int          id_p2;
+  int          id_p3;
+  int          next_id;
+  int          done_id;
+
+  // Snapshot of the P3 outputs
+  logic        s_ctab_open_valid;
+  ctab_idx_t   s_ctab_open_idx;
+  ctab_open_t  s_ctab_open;
+  logic        s_ctab_dec_valid;
+  ctab_idx_t   s_ctab_dec_idx;
+  logic        s_mshr_alloc_valid;
+  mshr_idx_t   s_mshr_alloc_idx;
+  mshr_alloc_t s_mshr_alloc;
+  logic        s_mshr_merge_valid;
+  mshr_idx_t   s_mshr_merge_idx;
+  rsp_target_t s_mshr_merge_target;
+  logic        s_fill_done_valid;
+  mshr_idx_t   s_fill_done_idx;
+  logic        s_wb_alloc_valid;
+  wb_idx_t     s_wb_alloc_lb;
+  pwl_idx_t    s_wb_alloc_pwl;
+  line_t       s_wb_alloc_line;
+  logic        s_data_valid;
+  data_cmd_t   s_data;
+  logic        s_rsp_valid;
+  rsp_cmd_t    s_rsp;
+  logic        s_proto_err;
+
+  pipe_op_t    replay_op           [      $];
+  int          replay_at           [      $];
+  int          stat_hit;
+  int          stat_miss;
+  int          stat_merge;
+  int          stat_park;
+  int          stat_evict;
+  int          stat_dec;
+  int          stat_update;
+  int          stat_bcast;
+  int          stat_fill;
+
+  always @(posedge i_clk) begin
+    id_p3 <= id_p2;
+    id_p2 <= id_p1;
+    id_p1 <= op_valid ? id_p0 : -1;
+  end
+
+  always @(negedge i_clk) begin
+    if (id_p2 >= 0) begin
+      r_p2_valid[id_p2]   = p2_valid;
+      r_hold[id_p2]       = hold;
+      r_hold_set[id_p2]   = hold_set;
+      r_p2[id_p2]         = p2;
+      r_rsp_return[id_p2] = rsp_return;
+    end
+    done_id             = id_p3;
+    s_ctab_open_valid   = ctab_open_valid;
+    s_ctab_open_idx     = ctab_open_idx;
+    s_ctab_open         = ctab_open;
+    s_ctab_dec_valid    = ctab_dec_valid;
+    s_ctab_dec_idx      = ctab_dec_idx;
+    s_mshr_alloc_valid  = mshr_alloc_valid;
+    s_mshr_alloc_idx    = mshr_alloc_idx;
+    s_mshr_alloc        = mshr_alloc;
+    s_mshr_merge_valid  = mshr_merge_valid;
+    s_mshr_merge_idx    = mshr_merge_idx;
+    s_mshr_merge_target = mshr_merge_target;
+    s_fill_done_valid   = mshr_fill_done_valid;
+    s_fill_done_idx     = mshr_fill_done_idx;
+    s_wb_alloc_valid    = wb_alloc_valid;
+    s_wb_alloc_lb       = wb_alloc_lb;
+    s_wb_alloc_pwl      = wb_alloc_pwl;
+    s_wb_alloc_line     = wb_alloc_line;
+    s_data_valid        = data_cmd_valid;
+    s_data              = data_cmd;
+    s_rsp_valid         = rsp_cmd_valid;
+    s_rsp               = rsp_cmd;
+    s_proto_err         = proto_err;
+    if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
+                        mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
+                        data_cmd_valid || rsp_cmd_valid || proto_err)) begin
+      fail("command without an operation in P3");
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Checks of one operation against the model, in its P3
+  // ------------------------------------------------------------------
+  // A miss evicts the victim: check the victim's invalidation and write-back
+  task automatic check_alloc(pipe_op_t o, int li, int s);
+    int v;
+    int vli;
+    v = int'(s_mshr_alloc.way);
+    stat_miss++;
+    if (m_present[li]) fail("miss allocation for a present line");
+    if (line_locked(li)) fail("miss allocation for a locked line");
+    if (way_locked(s, v)) fail($sformatf("victim way %0d is locked", v));
+    if (s_mshr_alloc.line != line_of(li)) fail("miss allocation line");
+    if (!s_mshr_free_ok(int'(s_mshr_alloc_idx))) fail("miss entry not free");
+    vli = owner[s][v];
+    if (vli >= 0) begin
+      stat_evict++;
+      if (m_dirty[vli] != s_wb_alloc_valid) fail("write-back of the victim");
+      if (s_wb_alloc_valid && (s_wb_alloc_line != line_of(
+              vli
+          ) || !s_data_valid || s_data.op != DOP_VICTIM || int'(s_data.way) != v)) begin
+        fail("victim write-back command");
+      end
+      if ((m_count[vli] != 0) != s_ctab_open_valid) fail("victim invalidation");
+      if (s_ctab_open_valid) begin
+        if (s_ctab_open.line != line_of(
+                vli
+            ) || int'(s_ctab_open.count) != m_count[vli] || s_ctab_open.type_ !=
+                (m_mode[vli] ? TX_BCAST_INVAL : TX_INVAL) || !s_ctab_open.notify_mshr ||
+                s_ctab_open.mshr != s_mshr_alloc_idx || !s_mshr_alloc.wait_ctab) begin
+          fail("victim invalidation content");
+        end
+        if (!m_mode[vli]) begin
+          for (int j = 0; j < m_ptr[vli].size(); j++) begin
+            if (int'(s_ctab_open.ptr[j]) != m_ptr[vli][j]) fail("victim pointers");
+          end
+        end
+      end
+      m_present[vli] = 1'b0;
+      model_empty(vli);
+      owner[s][v] = -1;
+    end else if (s_wb_alloc_valid || s_ctab_open_valid) begin
+      fail("empty victim with a write-back or invalidation");
+    end
+    e_valid[s_mshr_alloc_idx]  = 1'b1;
+    e_li[s_mshr_alloc_idx]     = li;
+    e_way[s_mshr_alloc_idx]    = v;
+    e_target[s_mshr_alloc_idx] = {};
+    if (s_mshr_alloc.target_valid) e_target[s_mshr_alloc_idx].push_back(s_mshr_alloc.target);
+    e_ctab[s_mshr_alloc_idx]     = s_ctab_open_valid ? int'(s_ctab_open_idx) : -1;
+    e_ready_at[s_mshr_alloc_idx] = cycle + 20 + $urandom_range(0, pressure ? 600 : 60);
+    e_closed[s_mshr_alloc_idx]   = 1'b0;
+    e_sent[s_mshr_alloc_idx]     = 1'b0;
+  endtask
+
+  function automatic bit s_mshr_free_ok(int idx);
+    return !e_valid[idx];
+  endfunction
+
+  task automatic open_ctab(int li, int way);
+    if (c_valid[s_ctab_open_idx]) fail("coherence entry not free");
+    c_valid[s_ctab_open_idx]    = 1'b1;
+    c_line[s_ctab_open_idx]     = s_ctab_open.line;
+    c_li[s_ctab_open_idx]       = index_of(s_ctab_open.line);
+    c_way[s_ctab_open_idx]      = int'(s_ctab_open.way);
+    c_type[s_ctab_open_idx]     = s_ctab_open.type_;
+    c_close_at[s_ctab_open_idx] = cycle + 10 + $urandom_range(0, pressure ? 600 : 80);
+  endtask
+
+  // A non-holder never takes the last free entry of a held class, nor a way of the held set
+  task automatic check_holds(pipe_op_t o, int id, int s);
+    hold_t h;
+    hold_t used;
+    h = r_hold[id];
+    used = '0;
+    used.mshr = s_mshr_alloc_valid;
+    used.way = s_mshr_alloc_valid;
+    used.ctab = s_ctab_open_valid;
+    used.wb = s_wb_alloc_valid;
+    if (h.mshr && !o.holder.mshr && used.mshr && count_free(e_valid, MSHR_N) < 2) begin
+      fail("held miss entry taken");
+    end
+    if (h.ctab && !o.holder.ctab && used.ctab && count_free(c_valid, CTAB_N) < 2) begin
+      fail("held coherence entry taken");
+    end
+    if (h.wb && !o.holder.wb && used.wb && (count_free(
+            lb_used, WB_N
+        ) < 2 || count_free(
+            pwl_used, PWL_N
+        ) < 2)) begin
+      fail("held write-back entry taken");
+    end
+    if (h.way && !o.holder.way && used.way && int'(r_hold_set[id]) == s + FIRST_SET) begin
+      fail("way of the held set taken");
+    end
+    if (r_p2_valid[id] && r_p2[id].hold_unused != (o.holder & ~used)) fail("unused holds");
+  endtask
+
+  task automatic check_park(pipe_op_t o, int li, int s);
+    stat_park++;
+    if (!r_p2_valid[done_id] || !o.has_slot) fail("park without a slot");
+    case (r_p2[done_id].wclass)
+      WAIT_LINE: begin
+        if (!line_locked(li) && cycle - line_release[li] > SLACK && !s_mshr_alloc_valid) begin
+          fail("line wait without a lock");
+        end
+      end
+      WAIT_WAY: begin
+        if (!(r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
+              !o.holder.way) && free_ways(
+                s
+            ) > 1 && cycle - set_release[s] > SLACK)
+          fail("way wait with free ways");
+      end
+      WAIT_MSHR: begin
+        if (count_free(e_valid, MSHR_N) > 1 && cycle - mshr_release > SLACK)
+          fail("needless miss wait");
+      end
+      WAIT_CTAB: begin
+        if (count_free(c_valid, CTAB_N) > 1 && cycle - ctab_release > SLACK)
+          fail("needless table wait");
+      end
+      WAIT_WB: begin
+        if (count_free(
+                lb_used, WB_N
+            ) > 1 && count_free(
+                pwl_used, PWL_N
+            ) > 1 && cycle - wb_release > SLACK) begin
+          fail("needless write-back wait");
+        end
+      end
+      default: fail("unknown wait class");
+    endcase
+    replay_op.push_back(o);
+    replay_at.push_back(cycle + $urandom_range(3, 40));
+  endtask
+
+  task automatic check_op(int id);
+    pipe_op_t o;
+    int       li;
+    int       s;
+    int       src;
+    bit       parked;
+    o = ops[id];
+    li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
+    s = li / TAG_N;
+    src = int'(o.req.src);
+    parked = r_p2_valid[id] && r_p2[id].park;
+    if ((o.kind == OPK_REQ || o.kind == OPK_FILL) && (r_rsp_return[id] == s_rsp_valid)) begin
+      fail("response credit neither used nor returned");
+    end
+    if (o.kind != OPK_REQ && r_p2_valid[id]) fail("outcome for an operation without a slot");
+    check_holds(o, id, s);
+
+    if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
+      if (!s_rsp_valid || s_rsp.op != DRSP_ERROR || s_rsp.err != o.req.err || parked) fail("error");
+    end else if (o.kind == OPK_REQ && o.req.op == DREQ_RD) begin
+      if (s_rsp_valid) begin
+        stat_hit++;
+        if (!m_present[li] || line_locked(li)) fail("read served from an absent or locked line");
+        if (!s_data_valid || s_data.op != DOP_READ || int'(s_data.way) != m_way[li])
+          fail("read way");
+        if (s_rsp.op != DRSP_LINE || int'(s_rsp.target[0].dst) != src) fail("read response");
+        model_register(li, src, op_thr[id]);
+      end else if (s_mshr_merge_valid) begin
+        stat_merge++;
+        // A merge looked up in P1 lands two cycles later, so it may follow the close
+        if (!e_valid[s_mshr_merge_idx] || e_li[s_mshr_merge_idx] != li || e_sent[s_mshr_merge_idx] ||
+            (e_closed[s_mshr_merge_idx] && cycle - e_closed_at[s_mshr_merge_idx] > 2) ||
+            e_target[s_mshr_merge_idx].size() >= MSHR_TARGETS) begin
+          fail("merge into a wrong or closed entry");
+        end else begin
+          if (int'(s_mshr_merge_target.dst) != src || s_mshr_merge_target.tid != o.req.tid) begin
+            fail("merge target");
+          end
+          e_target[s_mshr_merge_idx].push_back(s_mshr_merge_target);
+        end
+      end else if (s_mshr_alloc_valid) begin
+        if (!s_mshr_alloc.target_valid || int'(s_mshr_alloc.target.dst) != src) fail("read target");
+        check_alloc(o, li, s);
+      end else if (parked) begin
+        check_park(o, li, s);
+      end else begin
+        fail("read did nothing");
+      end
+    end else if (o.kind == OPK_REQ && o.req.op == DREQ_WR) begin
+      if (s_data_valid && s_data.op == DOP_RMW) begin
+        if (!m_present[li] || line_locked(li) || int'(s_data.way) != m_way[li]) fail("write hit");
+        if (m_count[li] == 0) begin
+          if (!s_rsp_valid || s_rsp.op != DRSP_WACK || s_ctab_open_valid) fail("write ack");
+        end else begin
+          if (!s_ctab_open_valid || s_rsp_valid || int'(s_ctab_open.count) != m_count[li] ||
+              s_ctab_open.line != line_of(
+                  li
+              ) || !s_ctab_open.rsp.valid || int'(s_ctab_open.rsp.dst) != src) begin
+            fail("write transaction");
+          end
+          if (m_mode[li]) begin
+            stat_bcast++;
+            if (s_ctab_open.type_ != TX_BCAST_INVAL) fail("broadcast type");
+            model_empty(li);
+          end else begin
+            stat_update++;
+            if (s_ctab_open.type_ != TX_UPDATE || int'(s_ctab_open.ptr_n) != m_count[li]) begin
+              fail("update type");
+            end
+            for (int j = 0; j < m_ptr[li].size(); j++) begin
+              if (int'(s_ctab_open.ptr[j]) != m_ptr[li][j]) fail("update pointers");
+            end
+          end
+          open_ctab(li, m_way[li]);
+        end
+        m_dirty[li] = 1'b1;
+        wp_set.push_back(s);
+        wp_way.push_back(m_way[li]);
+        wp_until.push_back(cycle + RMW_WAVE_GAP + 4);
+        if (parked) fail("write hit parked");
+      end else if (s_mshr_alloc_valid) begin
+        if (s_mshr_alloc.target_valid) fail("write miss with a target");
+        if (!parked || r_p2[id].wclass != WAIT_LINE) fail("write miss must wait for its line");
+        check_alloc(o, li, s);
+        replay_op.push_back(o);
+        replay_at.push_back(cycle + $urandom_range(3, 40));
+      end else if (parked) begin
+        check_park(o, li, s);
+      end else begin
+        fail("write did nothing");
+      end
+    end else if (o.kind == OPK_CLNUP) begin
+      int inval;
+      bit expect_err;
+      inval = -1;
+      for (int k = 0; k < CTAB_N; k++) begin
+        if (c_valid[k] && c_li[k] == li && c_type[k] != TX_UPDATE) inval = k;
+      end
+      src = int'(o.clnup_src);
+      if (inval >= 0) begin
+        stat_dec++;
+        if (!s_ctab_dec_valid || int'(s_ctab_dec_idx) != inval || s_proto_err)
+          fail("cleanup count");
+      end else begin
+        expect_err = !m_present[li] || m_count[li] == 0 ||
+                     (!m_mode[li] && !(src inside {m_ptr[li]}));
+        // The table closes invalidations at random times, so a count just after one closed is fine
+        if (s_ctab_dec_valid && !(c_closed_li[s_ctab_dec_idx] == li &&
+                                  cycle - c_closed_at[s_ctab_dec_idx] <= SLACK)) begin
+          fail("cleanup counted without an invalidation");
+        end
+        if (s_ctab_dec_valid) begin
+          stat_dec++;
+        end else if (s_proto_err != expect_err)
+          fail($sformatf("cleanup protocol error %0d", expect_err));
+        if (!expect_err && !s_ctab_dec_valid) begin
+          if (!m_mode[li]) begin
+            int pos;
+            pos = -1;
+            for (int j = 0; j < m_ptr[li].size(); j++) if (pos < 0 && m_ptr[li][j] == src) pos = j;
+            m_ptr[li][pos] = m_ptr[li][$];
+            void'(m_ptr[li].pop_back());
+          end
+          m_count[li]--;
+          if (m_count[li] == 0) m_mode[li] = 1'b0;
+        end
+      end
+    end else if (o.kind == OPK_FILL) begin
+      int e;
+      stat_fill++;
+      e = int'(o.fill.idx);
+      if (!s_fill_done_valid || s_fill_done_idx != o.fill.idx) fail("fill done");
+      if (!s_data_valid || s_data.op != DOP_FILL || int'(s_data.way) != e_way[e]) fail("fill data");
+      if (s_rsp_valid != (e_target[e].size() != 0)) fail("fill response");
+      if (owner[s][e_way[e]] >= 0) fail("fill into an occupied way");
+      m_present[li]      = 1'b1;
+      m_way[li]          = e_way[e];
+      m_dirty[li]        = 1'b0;
+      owner[s][e_way[e]] = li;
+      model_empty(li);
+      for (int t = 0; t < e_target[e].size(); t++) begin
+        if (s_rsp.target_valid[t] != 1'b1 || s_rsp.target[t] != e_target[e][t]) fail("fill target");
+        model_register(li, int'(e_target[e][t].dst), op_thr[id]);
+      end
+      e_valid[e] = 1'b0;
+      line_release[li] = cycle;
+      set_release[s] = cycle;
+      mshr_release = cycle;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Table updates and timed releases, just after each edge
+  // ------------------------------------------------------------------
+  always @(posedge i_clk) begin
+    #1;
+    if (i_rst_n) begin
+      cycle++;
+      if (done_id >= 0) begin
+        check_op(done_id);
+        if (s_wb_alloc_valid) begin
+          if (lb_used[s_wb_alloc_lb] || pwl_used[s_wb_alloc_pwl]) fail("write-back entry not free");
+          lb_used[s_wb_alloc_lb]      = 1'b1;
+          pwl_used[s_wb_alloc_pwl]    = 1'b1;
+          lb_free_at[s_wb_alloc_lb]   = cycle + $urandom_range(5, pressure ? 400 : 40);
+          pwl_free_at[s_wb_alloc_pwl] = cycle + $urandom_range(10, pressure ? 600 : 80);
+        end
+        if (s_ctab_open_valid && ops[done_id].kind == OPK_REQ && ops[done_id].req.op == DREQ_RD) begin
+          open_ctab(-1, -1);
+        end else if (s_ctab_open_valid && s_mshr_alloc_valid) begin
+          open_ctab(-1, -1);
+        end
+      end
+      for (int k = 0; k < CTAB_N; k++) begin
+        if (c_valid[k] && cycle >= c_close_at[k]) begin
+          c_valid[k] = 1'b0;
+          c_closed_li[k] = (c_type[k] == TX_UPDATE) ? -1 : c_li[k];
+          c_closed_at[k] = cycle;
+          if (c_li[k] >= 0) line_release[c_li[k]] = cycle;
+          if (c_li[k] >= 0) set_release[c_li[k]/TAG_N] = cycle;
+          ctab_release = cycle;
+        end
+      end
+      for (int k = 0; k < WB_N; k++) begin
+        if (lb_used[k] && cycle >= lb_free_at[k]) begin
+          lb_used[k] = 1'b0;
+          wb_release = cycle;
+        end
+      end
+      for (int k = 0; k < PWL_N; k++) begin
+        if (pwl_used[k] && cycle >= pwl_free_at[k]) begin
+          pwl_used[k] = 1'b0;
+          wb_release  = cycle;
+        end
+      end
+      for (int k = wp_set.size() - 1; k >= 0; k--) begin
+        if (cycle >= wp_until[k]) begin
+          set_release[wp_set[k]] = cycle;
+          wp_set.delete(k);
+          wp_way.delete(k);
+          wp_until.delete(k);
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus: fills, replays and new operations, one per cycle at most
+  // ------------------------------------------------------------------
+  function automatic pipe_op_t new_op();
+    pipe_op_t o;
+    int       li;
+    int       kind;
+    o    = '0;
+    li   = $urandom_range(0, LINE_N - 1);
+    kind = $urandom_range(0, 99);
+    o.req.line = line_of(li);
+    o.req.src  = l1_id_t'($urandom_range(0, SRC_N - 1));
+    o.req.tid  = tid_t'($urandom);
+    o.req.err  = ERR_NONE;
+    if (kind < 30) begin
+      o.kind = OPK_CLNUP;
+      o.clnup_src = l1_id_t'($urandom_range(0, SRC_N - 1));
+      if (m_present[li] && !m_mode[li] && m_ptr[li].size() != 0 && $urandom_range(0, 9) != 0) begin
+        o.clnup_src = l1_id_t'(m_ptr[li][$urandom_range(0, m_ptr[li].size()-1)]);
+      end
+    end else begin
+      o.kind           = OPK_REQ;
+      o.has_slot       = 1'b1;
+      o.req.op         = (kind < 78) ? DREQ_RD : DREQ_WR;
+      o.req.part[0].be = 16'hFFFF;
+      o.holder         = hold_t'($urandom_range(0, 15) & $urandom_range(0, 15));
+      if (kind >= 97) o.req.err = ERR_ALIGN;
+    end
+    return o;
+  endfunction
+
+  function automatic bit line_held(pipe_op_t o);
+    int li;
+    li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
+    return cycle < line_hold[li];
+  endfunction
+
+  initial begin
+    pipe_op_t o;
+    bit       have;
+    int       drained;
+
+    errors    = 0;
+    cycle     = 0;
+    next_id   = 0;
+    id_p0     = -1;
+    id_p1     = -1;
+    id_p2     = -1;
+    id_p3     = -1;
+    done_id   = -1;
+    op_valid  = 1'b0;
+    op        = '0;
+    threshold = 3'd2;
+    hold      = '0;
+    hold_set  = '0;
+    pressure  = 1'b0;
+    for (int li = 0; li < LINE_N; li++) begin
+      m_present[li] = 1'b0;
+      m_dirty[li]   = 1'b0;
+      model_empty(li);
+      line_release[li] = -100;
+      line_hold[li]    = 0;
+    end
+    for (int s = 0; s < SET_N; s++) begin
+      set_release[s] = -100;
+      for (int w = 0; w < WAYS; w++) owner[s][w] = -1;
+    end
+    for (int k = 0; k < MSHR_N; k++) e_valid[k] = 1'b0;
+    for (int k = 0; k < CTAB_N; k++) begin
+      c_valid[k]     = 1'b0;
+      c_closed_li[k] = -1;
+      c_closed_at[k] = -100;
+    end
+    for (int k = 0; k < WB_N; k++) lb_used[k] = 1'b0;
+    for (int k = 0; k < PWL_N; k++) pwl_used[k] = 1'b0;
+    mshr_release = -100;
+    ctab_release = -100;
+    wb_release = -100;
+    i_rst_n = 1'b0;
+    repeat (3) @(posedge i_clk);
+    i_rst_n = 1'b1;
+    while (!ready) @(posedge i_clk);
+
+    drained = 0;
+    for (int c = 0; c < CYCLES; c++) begin
+      @(negedge i_clk);
+      have = 1'b0;
+
+      // A new threshold only with the pipeline empty, because a fill reads it in P1
+      if (c % 5000 == 4990) drained = 6;
+      if (drained > 0) begin
+        drained--;
+        op_valid = 1'b0;
+        if (drained == 0) threshold = threshold_t'($urandom_range(1, THRESHOLD_MAX));
+        continue;
+      end
+
+      // Fill of a complete line whose invalidation is done, after the entry stopped merging
+      for (int k = 0; k < MSHR_N && !have; k++) begin
+        if (e_valid[k] && !e_sent[k] && cycle >= e_ready_at[k] &&
+            (e_ctab[k] < 0 || !c_valid[e_ctab[k]])) begin
+          if (!e_closed[k]) begin
+            e_closed[k]    = 1'b1;
+            e_closed_at[k] = cycle;
+            e_ready_at[k]  = cycle + 3;
+          end else begin
+            o = '0;
+            o.kind = OPK_FILL;
+            o.fill.idx = mshr_idx_t'(k);
+            o.fill.line = line_of(e_li[k]);
+            o.fill.way = way_t'(e_way[k]);
+            for (int t = 0; t < e_target[k].size(); t++) begin
+              o.fill.target_valid[t] = 1'b1;
+              o.fill.target[t]       = e_target[k][t];
+            end
+            if (!line_held(o)) begin
+              e_sent[k] = 1'b1;
+              have = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Long table lifetimes in every other phase keep the tables nearly full
+      pressure = (c / 4000) % 2 == 1;
+
+      // Holds change now and then
+      if (c % 64 == 0) begin
+        hold     = hold_t'($urandom_range(0, 15) & $urandom_range(0, 15));
+        hold_set = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
+      end
+
+      // Replays, then new operations
+      for (int k = 0; k < replay_op.size() && !have; k++) begin
+        if (cycle >= replay_at[k] && !line_held(replay_op[k])) begin
+          o = replay_op[k];
+          replay_op.delete(k);
+          replay_at.delete(k);
+          have = 1'b1;
+        end
+      end
+      if (!have && $urandom_range(0, 99) < 70) begin
+        o = new_op();
+        have = !line_held(o);
+      end
+
+      op_valid = have;
+      if (have) begin
+        op    = o;
+        id_p0 = next_id;
+        ops[next_id]    = o;
+        op_thr[next_id] = int'(threshold);
+        r_p2_valid[next_id] = 1'b0;
+        next_id = (next_id + 1) % MAX_OPS;
+        if (o.kind == OPK_REQ && o.req.op == DREQ_WR && o.req.err == ERR_NONE) begin
+          line_hold[index_of(o.req.line)] = cycle + RMW_WAVE_GAP + 2;
+        end
+      end
+    end
+    @(negedge i_clk);
+    op_valid = 1'b0;
+    repeat (6) @(negedge i_clk);
+
+    $display("hits %0d misses %0d merges %0d parks %0d evictions %0d counted cleanups %0d",
+             stat_hit, stat_miss, stat_merge, stat_park, stat_evict, stat_dec);
+    $display("updates %0d broadcasts %0d fills %0d", stat_update, stat_bcast, stat_fill);
+    if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5) begin
+      fail("too little traffic of some kind");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED pipe_random");
+    end else begin
+      $error("TEST FAILED pipe_random: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,524 @@
+// P2 of the lookup pipeline: correction for the operation in P3, then the decision.
+// The operation directly ahead has made its choices but not yet written them, so we
+// first fold its tag, directory, lock and allocation effects into what P1 found.
+// The decision then yields every write and command of P3 and the outcome that the
+// ingress needs for the wait-buffer slot and the response credit.
+module fel_pipe_decide
+  import fel_pkg::*;
+  import fel_pipe_pkg::*;
+(
+    // The stage records are read only in the fields that P2 needs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input p2_state_t  i_op,
+    input p3_state_t  i_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input threshold_t i_threshold,
+    input epoch_t     i_epoch,
+
+    // Free entries and holds
+    input logic  [CTAB_N-1:0] i_ctab_free,
+    input logic  [MSHR_N-1:0] i_mshr_free,
+    input logic  [  WB_N-1:0] i_wb_free_lb,
+    input logic  [ PWL_N-1:0] i_wb_free_pwl,
+    input hold_t              i_hold,
+    input set_t               i_hold_set,
+
+    // PLRU touch
+    output plru_row_t o_touch_row,
+    output way_t      o_touch_way,
+    input  plru_row_t i_touched_row,
+
+    // Decision
+    output p3_state_t   o_p3,
+    output logic        o_p2_valid,
+    output p2_outcome_t o_p2,
+    output logic        o_rsp_return,
+    output logic        o_want_park
+);
+
+  if (CTAB_N > PICK_N || MSHR_N > PICK_N || WB_N > PICK_N || PWL_N > PICK_N) begin : g_bad_size
+    $error("fel_pipe_decide: table sizes above %0d are not supported", PICK_N);
+  end
+
+  // Lowest free entry, and whether a second one is free
+  function automatic pick_t pick_free(logic [PICK_N-1:0] free);
+    pick_t              pick;
+    logic  [PICK_N-1:0] lowest;
+    lowest   = free & (~free + 1'b1);
+    pick.any = |free;
+    pick.two = |(free & ~lowest);
+    pick.idx = '0;
+    for (int unsigned i = 0; i < PICK_N; i++) begin
+      if (lowest[i]) begin
+        pick.idx = pick.idx | PICK_W'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  // One more registration
+  function automatic dir_entry_t dir_register(dir_entry_t entry, l1_id_t src,
+                                              threshold_t threshold);
+    dir_entry_t result;
+    result = entry;
+    if (!entry.mode) begin
+      if (entry.count < count_t'(threshold)) begin
+        for (int unsigned j = 0; j < PTR_N; j++) begin
+          if (entry.count == count_t'(j)) begin
+            result.ptr[j] = src;
+          end
+        end
+      end else begin
+        result.mode = 1'b1;
+        result.ptr  = '0;
+      end
+    end
+    result.count  = entry.count + 1'b1;
+    result.parity = dir_parity(result);
+    return result;
+  endfunction
+
+  // One registration fewer; pointers stay packed by moving the last one into the gap
+  function automatic dir_entry_t dir_remove(dir_entry_t entry, l1_id_t src);
+    dir_entry_t             result;
+    logic       [PTR_N-1:0] match;
+    logic       [PTR_N-1:0] match_lowest;
+    count_t                 last;
+    l1_id_t                 last_ptr;
+    result = entry;
+    last = entry.count - 1'b1;
+    last_ptr = '0;
+    for (int unsigned j = 0; j < PTR_N; j++) begin
+      match[j] = count_t'(j) < entry.count && entry.ptr[j] == src;
+      if (last == count_t'(j)) begin
+        last_ptr = entry.ptr[j];
+      end
+    end
+    match_lowest = match & (~match + 1'b1);
+    if (!entry.mode) begin
+      for (int unsigned j = 0; j < PTR_N; j++) begin
+        if (last == count_t'(j)) begin
+          result.ptr[j] = '0;
+        end else if (match_lowest[j]) begin
+          result.ptr[j] = last_ptr;
+        end
+      end
+    end else if (last == '0) begin
+      result.mode = 1'b0;
+    end
+    result.count  = last;
+    result.parity = dir_parity(result);
+    return result;
+  endfunction
+
+  // Parity is checked in P1, not here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic dir_has(dir_entry_t entry, l1_id_t src);
+    logic found;
+    found = 1'b0;
+    if (entry.mode) begin
+      found = entry.count != '0;
+    end else begin
+      for (int unsigned j = 0; j < PTR_N; j++) begin
+        found = found | (count_t'(j) < entry.count && entry.ptr[j] == src);
+      end
+    end
+    return found;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Only some fields of the operation and of the line view are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_op_t                 op;
+  way_view_t                line_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  req_t                     req;
+  set_t                     set;
+
+  logic                     is_req;
+  logic                     is_err;
+  logic                     is_rd;
+  logic                     is_wr;
+  logic                     is_clnup;
+  logic                     is_fill;
+  drsp_err_e                err_code;
+
+  logic                     ahead_touch;
+  logic                     hit_touched;
+  logic                     ahead_installs;
+  logic                     evicted;
+  logic                     hit;
+  dir_entry_t               line_dir;
+
+  logic                     ahead_same;
+  logic                     ahead_ctab_line;
+  logic                     ctab_hit;
+  ctab_idx_t                ctab_idx;
+  tx_type_e                 ctab_type;
+  logic                     mshr_hit;
+  mshr_idx_t                mshr_idx;
+  logic                     mshr_mergeable;
+
+  logic        [PICK_N-1:0] ctab_free;
+  logic        [PICK_N-1:0] mshr_free;
+  logic        [PICK_N-1:0] lb_free;
+  logic        [PICK_N-1:0] pwl_free;
+  pick_t                    ctab_pick;
+  pick_t                    mshr_pick;
+  pick_t                    lb_pick;
+  pick_t                    pwl_pick;
+  logic                     ctab_ok;
+  logic                     mshr_ok;
+  logic                     wb_ok;
+
+  logic                     first_taken;
+  way_view_t                victim;
+  logic                     way_blocked;
+  logic                     victim_ok;
+  logic                     victim_dirty;
+  logic                     victim_shared;
+  logic                     victim_parity;
+  line_t                    victim_line;
+  logic                     miss_go;
+  wait_class_e              miss_class;
+
+  plru_row_t                plru_base;
+  hold_t                    used;
+  logic                     park;
+  wait_class_e              wclass;
+
+  // Operation classes
+  assign op = i_op.op;
+  assign req = i_op.op.req;
+  assign set = line_set(i_op.line);
+  assign is_req = i_op.valid && op.kind == OPK_REQ;
+  assign is_clnup = i_op.valid && op.kind == OPK_CLNUP;
+  assign is_fill = i_op.valid && op.kind == OPK_FILL;
+
+  // The atomic path is not in the pipeline, so LL, SC, CAS and AMO get an opcode error
+  assign is_err = is_req && (req.err != ERR_NONE || (req.op != DREQ_RD && req.op != DREQ_WR));
+  assign err_code = (req.err != ERR_NONE) ? req.err : ERR_OPCODE;
+  assign is_rd = is_req && !is_err && req.op == DREQ_RD;
+  assign is_wr = is_req && !is_err && req.op == DREQ_WR;
+
+  // Our line after the writes of the operation ahead
+  assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
+  assign hit_touched = ahead_touch && i_op.hit && i_ahead.way == i_op.hit_view.way;
+  assign ahead_installs = i_op.same_line && i_ahead.valid && i_ahead.tag_we && i_ahead.tag.valid;
+  assign evicted = hit_touched && i_ahead.tag_we && !i_ahead.tag.valid;
+  assign hit = (i_op.hit && !evicted) || ahead_installs;
+
+  always_comb begin
+    line_view = i_op.hit_view;
+    if (ahead_installs) begin
+      line_view.way = i_ahead.way;
+    end
+    if ((hit_touched || ahead_installs) && i_ahead.tag_we) begin
+      line_view.tag = i_ahead.tag;
+    end
+    if ((hit_touched || ahead_installs) && i_ahead.dir_we) begin
+      line_view.dir        = i_ahead.dir;
+      line_view.parity_err = 1'b0;
+    end
+  end
+
+  // A directory entry with a parity error is used as empty
+  assign line_dir = line_view.parity_err ? '0 : line_view.dir;
+
+  // Locks and lookups after the allocations of the operation ahead
+  assign ahead_same = i_op.same_line && i_ahead.valid;
+  assign ahead_ctab_line = i_ahead.valid && i_ahead.ctab_open_valid &&
+                           ((i_op.same_line && !i_ahead.ctab_victim) ||
+                            (hit_touched && i_ahead.ctab_victim));
+  assign ctab_hit = i_op.ctab_hit || ahead_ctab_line;
+  assign ctab_idx = ahead_ctab_line ? i_ahead.ctab_idx : i_op.ctab_idx;
+  assign ctab_type = ahead_ctab_line ? i_ahead.ctab_open.type_ : i_op.ctab_type;
+
+  always_comb begin
+    mshr_hit       = i_op.mshr_hit && !(ahead_same && i_ahead.fill_done_valid);
+    mshr_idx       = i_op.mshr_idx;
+    mshr_mergeable = i_op.mshr_mergeable && !(ahead_same && i_ahead.mshr_merge_valid);
+    if (ahead_same && i_ahead.mshr_alloc_valid) begin
+      mshr_hit       = 1'b1;
+      mshr_idx       = i_ahead.mshr_idx;
+      mshr_mergeable = MSHR_TARGETS > 1 && i_ahead.mshr_alloc.target_valid;
+    end
+  end
+
+  // Free entries less what the operation ahead takes; a held class keeps its last entry
+  always_comb begin
+    ctab_free = PICK_N'(i_ctab_free);
+    mshr_free = PICK_N'(i_mshr_free);
+    lb_free   = PICK_N'(i_wb_free_lb);
+    pwl_free  = PICK_N'(i_wb_free_pwl);
+    if (i_ahead.valid && i_ahead.ctab_open_valid) begin
+      ctab_free[PICK_W'(i_ahead.ctab_idx)] = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.mshr_alloc_valid) begin
+      mshr_free[PICK_W'(i_ahead.mshr_idx)] = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.wb_alloc_valid) begin
+      lb_free[PICK_W'(i_ahead.wb_lb)]   = 1'b0;
+      pwl_free[PICK_W'(i_ahead.wb_pwl)] = 1'b0;
+    end
+  end
+
+  assign ctab_pick = pick_free(ctab_free);
+  assign mshr_pick = pick_free(mshr_free);
+  assign lb_pick = pick_free(lb_free);
+  assign pwl_pick = pick_free(pwl_free);
+
+  assign ctab_ok = ctab_pick.any && (ctab_pick.two || !i_hold.ctab || op.holder.ctab);
+  assign mshr_ok = mshr_pick.any && (mshr_pick.two || !i_hold.mshr || op.holder.mshr);
+  assign wb_ok   = lb_pick.any && pwl_pick.any &&
+                   ((lb_pick.two && pwl_pick.two) || !i_hold.wb || op.holder.wb);
+
+  // Victim: the second choice when the operation ahead touched the first
+  assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
+  assign victim = (i_op.first.valid && !first_taken) ? i_op.first : i_op.second;
+  assign way_blocked = i_hold.way && i_hold_set == set && !op.holder.way;
+  assign victim_ok = victim.valid && !way_blocked;
+  assign victim_dirty = victim.tag.valid && victim.tag.dirty;
+  assign victim_parity = victim.tag.valid && victim.parity_err;
+  assign victim_shared = victim.tag.valid && !victim.parity_err && victim.dir.count != '0;
+  assign victim_line = make_line(victim.tag.tag, set, line_slice(i_op.line));
+
+  assign miss_go = victim_ok && mshr_ok && (!victim_dirty || wb_ok) && (!victim_shared || ctab_ok);
+
+  always_comb begin
+    if (!victim_ok) begin
+      miss_class = WAIT_WAY;
+    end else if (!mshr_ok) begin
+      miss_class = WAIT_MSHR;
+    end else if (victim_dirty && !wb_ok) begin
+      miss_class = WAIT_WB;
+    end else begin
+      miss_class = WAIT_CTAB;
+    end
+  end
+
+  // PLRU touch on hits and fills
+  assign plru_base = (i_op.same_set && i_ahead.valid && i_ahead.plru_we) ? i_ahead.plru : i_op.plru;
+  assign o_touch_row = plru_base;
+  assign o_touch_way = is_fill ? op.fill.way : line_view.way;
+
+  // Decision
+  always_comb begin
+    o_p3                   = '0;
+    o_p3.valid             = i_op.valid;
+    o_p3.kind              = op.kind;
+    o_p3.line              = i_op.line;
+    used                   = '0;
+    park                   = 1'b0;
+    wclass                 = WAIT_LINE;
+
+    o_p3.data_cmd.set      = set;
+    o_p3.data_cmd.req      = req;
+    o_p3.rsp_cmd.epoch     = i_epoch;
+    o_p3.rsp_cmd.target[0] = '{dst: req.src, tid: req.tid};
+
+    // Errors
+    if (is_err) begin
+      o_p3.rsp_valid            = 1'b1;
+      o_p3.rsp_cmd.op           = DRSP_ERROR;
+      o_p3.rsp_cmd.err          = err_code;
+      o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+    end
+
+    // Read
+    if (is_rd) begin
+      if (ctab_hit || (hit && mshr_hit)) begin
+        park = 1'b1;
+      end else if (hit) begin
+        o_p3.dir_we               = 1'b1;
+        o_p3.way                  = line_view.way;
+        o_p3.dir                  = dir_register(line_dir, req.src, i_threshold);
+        o_p3.plru_we              = 1'b1;
+        o_p3.plru                 = i_touched_row;
+        o_p3.parity_err           = line_view.parity_err;
+        o_p3.data_valid           = 1'b1;
+        o_p3.data_cmd.op          = DOP_READ;
+        o_p3.data_cmd.way         = line_view.way;
+        o_p3.data_cmd.to_rsp      = 1'b1;
+        o_p3.rsp_valid            = 1'b1;
+        o_p3.rsp_cmd.op           = DRSP_LINE;
+        o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+      end else if (mshr_hit) begin
+        if (mshr_mergeable) begin
+          o_p3.mshr_merge_valid  = 1'b1;
+          o_p3.mshr_idx          = mshr_idx;
+          o_p3.mshr_merge_target = '{dst: req.src, tid: req.tid};
+        end else begin
+          park = 1'b1;
+        end
+      end else if (!miss_go) begin
+        park   = 1'b1;
+        wclass = miss_class;
+      end
+    end
+
+    // Write
+    if (is_wr) begin
+      if (ctab_hit || mshr_hit) begin
+        park = 1'b1;
+      end else if (hit) begin
+        if (line_dir.count != '0 && !ctab_ok) begin
+          park   = 1'b1;
+          wclass = WAIT_CTAB;
+        end else begin
+          o_p3.tag_we       = 1'b1;
+          o_p3.lock         = 1'b1;
+          o_p3.way          = line_view.way;
+          o_p3.tag          = line_view.tag;
+          o_p3.tag.dirty    = 1'b1;
+          o_p3.parity_err   = line_view.parity_err;
+          o_p3.data_valid   = 1'b1;
+          o_p3.data_cmd.op  = DOP_RMW;
+          o_p3.data_cmd.way = line_view.way;
+          // A parity error leaves the entry empty, so it is written back repaired
+          o_p3.dir_we       = line_view.parity_err;
+          if (line_dir.count == '0) begin
+            o_p3.rsp_valid            = 1'b1;
+            o_p3.rsp_cmd.op           = DRSP_WACK;
+            o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+          end else begin
+            used.ctab                = 1'b1;
+            o_p3.ctab_open_valid     = 1'b1;
+            o_p3.ctab_idx            = ctab_idx_t'(ctab_pick.idx);
+            o_p3.ctab_open.line      = i_op.line;
+            o_p3.ctab_open.way       = line_view.way;
+            o_p3.ctab_open.count     = line_dir.count;
+            o_p3.ctab_open.two       = req.two;
+            o_p3.ctab_open.part      = req.part;
+            o_p3.ctab_open.rsp.valid = 1'b1;
+            o_p3.ctab_open.rsp.dst   = req.src;
+            o_p3.ctab_open.rsp.tid   = req.tid;
+            o_p3.ctab_open.rsp.op    = DRSP_WACK;
+            if (!line_dir.mode) begin
+              o_p3.ctab_open.type_ = TX_UPDATE;
+              o_p3.ctab_open.ptr   = line_dir.ptr;
+              o_p3.ctab_open.ptr_n = 3'(line_dir.count);
+            end else begin
+              o_p3.ctab_open.type_ = TX_BCAST_INVAL;
+              o_p3.dir_we          = 1'b1;
+            end
+          end
+        end
+      end else if (miss_go) begin
+        park = 1'b1;
+      end else begin
+        park   = 1'b1;
+        wclass = miss_class;
+      end
+    end
+
+    // Miss with every resource: evict the victim and start the fetch
+    if ((is_rd || is_wr) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
+      used.mshr                    = 1'b1;
+      used.way                     = 1'b1;
+      o_p3.tag_we                  = 1'b1;
+      o_p3.dir_we                  = 1'b1;
+      o_p3.lock                    = 1'b1;
+      o_p3.way                     = victim.way;
+      o_p3.parity_err              = victim_parity;
+      o_p3.mshr_alloc_valid        = 1'b1;
+      o_p3.mshr_idx                = mshr_idx_t'(mshr_pick.idx);
+      o_p3.mshr_alloc.line         = i_op.line;
+      o_p3.mshr_alloc.way          = victim.way;
+      o_p3.mshr_alloc.target_valid = is_rd;
+      o_p3.mshr_alloc.target       = '{dst: req.src, tid: req.tid};
+      o_p3.mshr_alloc.wait_ctab    = victim_shared;
+      if (victim_dirty) begin
+        used.wb             = 1'b1;
+        o_p3.wb_alloc_valid = 1'b1;
+        o_p3.wb_lb          = wb_idx_t'(lb_pick.idx);
+        o_p3.wb_pwl         = pwl_idx_t'(pwl_pick.idx);
+        o_p3.wb_line        = victim_line;
+        o_p3.data_valid     = 1'b1;
+        o_p3.data_cmd.op    = DOP_VICTIM;
+        o_p3.data_cmd.way   = victim.way;
+        o_p3.data_cmd.to_wb = 1'b1;
+        o_p3.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
+      end
+      if (victim_shared) begin
+        used.ctab                  = 1'b1;
+        o_p3.ctab_open_valid       = 1'b1;
+        o_p3.ctab_victim           = 1'b1;
+        o_p3.ctab_idx              = ctab_idx_t'(ctab_pick.idx);
+        o_p3.ctab_open.line        = victim_line;
+        o_p3.ctab_open.way         = victim.way;
+        o_p3.ctab_open.count       = victim.dir.count;
+        o_p3.ctab_open.notify_mshr = 1'b1;
+        o_p3.ctab_open.mshr        = mshr_idx_t'(mshr_pick.idx);
+        if (!victim.dir.mode) begin
+          o_p3.ctab_open.type_ = TX_INVAL;
+          o_p3.ctab_open.ptr   = victim.dir.ptr;
+          o_p3.ctab_open.ptr_n = 3'(victim.dir.count);
+        end else begin
+          o_p3.ctab_open.type_ = TX_BCAST_INVAL;
+        end
+      end
+    end
+
+    // Cleanup: an open invalidation counts it, otherwise the directory drops the copy
+    if (is_clnup) begin
+      if (ctab_hit && (ctab_type == TX_INVAL || ctab_type == TX_BCAST_INVAL)) begin
+        o_p3.ctab_dec_valid = 1'b1;
+        o_p3.ctab_idx       = ctab_idx;
+      end else if (!(ctab_hit && ctab_type == TX_FULL_INVAL)) begin
+        // A full invalidation drops plain cleanups of its line
+        if (!hit) begin
+          o_p3.proto_err = 1'b1;
+        end else if (line_view.parity_err) begin
+          // Left unwritten so that the next request finds the error
+          o_p3.parity_err = 1'b1;
+        end else if (!dir_has(line_dir, op.clnup_src)) begin
+          o_p3.proto_err = 1'b1;
+        end else begin
+          o_p3.dir_we = 1'b1;
+          o_p3.way    = line_view.way;
+          o_p3.dir    = dir_remove(line_dir, op.clnup_src);
+        end
+      end
+    end
+
+    // Fill: install the line and answer every reader at once
+    if (is_fill) begin
+      o_p3.tag_we               = 1'b1;
+      o_p3.dir_we               = 1'b1;
+      o_p3.way                  = op.fill.way;
+      o_p3.tag.valid            = 1'b1;
+      o_p3.tag.tag              = line_tag(op.fill.line);
+      o_p3.dir                  = i_op.fill_dir;
+      o_p3.plru_we              = 1'b1;
+      o_p3.plru                 = i_touched_row;
+      o_p3.fill_done_valid      = 1'b1;
+      o_p3.mshr_idx             = op.fill.idx;
+      o_p3.data_valid           = 1'b1;
+      o_p3.data_cmd.op          = DOP_FILL;
+      o_p3.data_cmd.way         = op.fill.way;
+      o_p3.data_cmd.to_rsp      = i_op.fill_any;
+      o_p3.data_cmd.mshr        = op.fill.idx;
+      o_p3.data_cmd.req         = '0;
+      o_p3.rsp_valid            = i_op.fill_any;
+      o_p3.rsp_cmd.op           = DRSP_LINE;
+      o_p3.rsp_cmd.target_valid = op.fill.target_valid;
+      o_p3.rsp_cmd.target       = op.fill.target;
+    end
+  end
+
+  // Outcome for the ingress
+  assign o_want_park = park;
+  assign o_p2_valid = i_op.valid && op.has_slot;
+  assign o_rsp_return = i_op.valid && (op.kind == OPK_REQ || op.kind == OPK_FILL) && !o_p3.rsp_valid;
+
+  always_comb begin
+    o_p2             = '0;
+    o_p2.slot        = op.slot;
+    o_p2.park        = park;
+    o_p2.wclass      = wclass;
+    o_p2.line        = i_op.line;
+    o_p2.hold_unused = op.holder & ~used;
+  end
+
+endmodule
