@@ -12,17 +12,17 @@ TOP := fel_l2
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth clean
 
 all: lint elab test
 
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
 
 lint-slang:
-	slang --top $(TOP) -Weverything -Wno-unused-def -f $(RTL_LIST)
+	slang --top $(TOP) -Weverything -Wno-unused-def -f $(MACRO_LIST) -f $(RTL_LIST)
 
 test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) \
@@ -35,3 +35,8 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Full-size synthesis at the slow corner, outside CI
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH) 2>&1 | tee $(BUILD)/synth/synth.log
