@@ -1,59 +1,564 @@
 // Request, cleanup, fill and maintenance arbitration into the pipeline
+//
+// Direct request flits are reassembled and classified into a short queue, and cleanups from the
+// sink wait in their own queue. Each cycle one operation enters P0, chosen from fills, cleanups,
+// woken waiters of the wait buffer, new requests and maintenance, and only when it holds the
+// response credit, data-array slot and wait slot it may need. A new request to a line that
+// already has a slot in the wait buffer parks there at once, without a pipeline pass.
 module fel_ingress
   import fel_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
-  input  slice_t      i_slice_id,
-  input  logic        i_ready,
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input slice_t i_slice_id,
+    input logic   i_ready,
 
-  // Direct request port
-  input  logic        i_dreq_valid,
-  output logic        o_dreq_ready,
-  input  dreq_flit_t  i_dreq_flit,
+    // Direct request port
+    input  logic       i_dreq_valid,
+    output logic       o_dreq_ready,
+    input  dreq_flit_t i_dreq_flit,
 
-  // Cleanups not counted by the sink
-  input  logic        i_clnup_valid,
-  output logic        o_clnup_ready,
-  input  l1_id_t      i_clnup_src,
-  input  line_t       i_clnup_line,
+    // Cleanups not counted by the sink
+    input  logic   i_clnup_valid,
+    output logic   o_clnup_ready,
+    input  l1_id_t i_clnup_src,
+    input  line_t  i_clnup_line,
 
-  // Fills from the miss tracker
-  input  logic        i_fill_valid,
-  output logic        o_fill_ready,
-  input  fill_req_t   i_fill,
+    // Fills from the miss tracker
+    input  logic      i_fill_valid,
+    output logic      o_fill_ready,
+    input  fill_req_t i_fill,
 
-  // Maintenance operations (flush walk, scrub)
-  input  logic        i_maint_valid,
-  output logic        o_maint_ready,
-  input  pipe_op_t    i_maint_op,
+    // Maintenance operations (flush walk, scrub)
+    input  logic     i_maint_valid,
+    output logic     o_maint_ready,
+    // The ingress assigns the slot and holder itself and reads only kind, req and maint_way
+    // verilator lint_off UNUSEDSIGNAL
+    input  pipe_op_t i_maint_op,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Pipeline P0
-  output logic        o_op_valid,
-  output pipe_op_t    o_op,
+    // Pipeline P0
+    output logic     o_op_valid,
+    output pipe_op_t o_op,
 
-  // P2 outcome of slotted operations
-  input  logic        i_p2_valid,
-  input  p2_outcome_t i_p2,
+    // P2 outcome of slotted operations
+    input logic        i_p2_valid,
+    input p2_outcome_t i_p2,
 
-  // Response space credits
-  input  logic        i_rsp_return,
-  input  logic        i_rsp_slot_free,
+    // Response space credits
+    input logic i_rsp_return,
+    input logic i_rsp_slot_free,
 
-  // Wake-up events
-  input  logic        i_ctab_free_valid,
-  input  line_t       i_ctab_free_line,
-  input  logic        i_mshr_free_valid,
-  input  line_t       i_mshr_free_line,
-  input  logic        i_wb_free,
-  input  logic        i_wpass_done_valid,
-  input  set_t        i_wpass_done_set,
+    // Wake-up events
+    input logic  i_ctab_free_valid,
+    input line_t i_ctab_free_line,
+    input logic  i_mshr_free_valid,
+    input line_t i_mshr_free_line,
+    input logic  i_wb_free,
+    input logic  i_wpass_done_valid,
+    input set_t  i_wpass_done_set,
 
-  // Resources held for woken waiters
-  output hold_t       o_hold,
-  output set_t        o_hold_set,
+    // Resources held for woken waiters
+    output hold_t o_hold,
+    output set_t  o_hold_set,
 
-  output logic        o_idle
+    output logic o_idle
 );
+
+  // Queue depths and fairness limits
+  localparam int unsigned DREQ_DEPTH = 2;
+  localparam int unsigned CLNUP_DEPTH = 4;
+  localparam int unsigned CLNUP_BURST = 4;
+  localparam int unsigned MAINT_PATIENCE = 32;
+  localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
+  localparam int unsigned CREDIT_W = $clog2(RSP_SLOTS + 1);
+  localparam int unsigned BURST_W = $clog2(CLNUP_BURST + 1);
+  localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
+  localparam int unsigned REQ_W = $bits(req_t);
+  localparam int unsigned CLNUP_W = $bits(l1_id_t) + $bits(line_t);
+
+  localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RSP_SLOTS);
+  localparam logic [BURST_W-1:0] BURST_LIMIT = BURST_W'(CLNUP_BURST);
+  localparam logic [PATIENCE_W-1:0] PATIENCE_LIMIT = PATIENCE_W'(MAINT_PATIENCE);
+
+  // Ops that write the data array in a second wave
+  function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err);
+    return (kind == OPK_SCRUB)
+        || (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+  endfunction
+
+  // Ops answered through a response slot
+  function automatic logic needs_credit(op_kind_e kind);
+    return (kind == OPK_REQ) || (kind == OPK_FILL);
+  endfunction
+
+  // Error classification, opcode first, then slice, then alignment
+  function automatic drsp_err_e classify(dreq_op_e op, amo_op_e amo, logic size64, slice_t slice,
+                                         logic [2:0] low, slice_t slice_id);
+    logic atomic;
+    logic misaligned;
+    atomic     = op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO};
+    misaligned = size64 ? (low != 3'd0) : (low[1:0] != 2'd0);
+    if (!(op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO})
+        || (op == DREQ_AMO && amo > AMO_MAXU)) begin
+      return ERR_OPCODE;
+    end else if (slice != slice_id) begin
+      return ERR_SLICE;
+    end else if (atomic && misaligned) begin
+      return ERR_ALIGN;
+    end
+    return ERR_NONE;
+  endfunction
+
+  // Array clear gate, also closed in a reset cycle
+  logic run_r;
+  logic run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= i_ready;
+    end
+  end
+
+  assign run = run_r && i_rst_n;
+
+  // Request from one flit
+  req_t flit_req;
+
+  always_comb begin
+    flit_req = '0;
+    flit_req.src = i_dreq_flit.src;
+    flit_req.tid = i_dreq_flit.tid;
+    flit_req.op = i_dreq_flit.op;
+    flit_req.amo = i_dreq_flit.amo;
+    flit_req.size64 = i_dreq_flit.size64;
+    flit_req.line = i_dreq_flit.addr[ADDR_W-1:OFFSET_W];
+    flit_req.offset = i_dreq_flit.addr[OFFSET_W-1:0];
+    flit_req.err = classify(
+      i_dreq_flit.op,
+      i_dreq_flit.amo,
+      i_dreq_flit.size64,
+      i_dreq_flit.addr[OFFSET_W+:SLICE_W],
+      i_dreq_flit.addr[2:0],
+      i_slice_id
+    );
+    flit_req.part[0].beat = i_dreq_flit.beat;
+    flit_req.part[0].be = i_dreq_flit.be;
+    flit_req.part[0].data = i_dreq_flit.data;
+  end
+
+  // Two-flit write reassembly; the header and error come from the first flit
+  logic dreq_fire;
+  logic first_valid_r;
+  req_t first_r;
+  req_t dreq_in;
+  logic dreq_push;
+  logic dreq_full;
+
+  assign o_dreq_ready = run && !dreq_full;
+  assign dreq_fire    = i_dreq_valid && o_dreq_ready;
+  assign dreq_push    = dreq_fire && (first_valid_r || i_dreq_flit.last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_valid_r <= 1'b0;
+    end else if (dreq_fire) begin
+      first_valid_r <= !first_valid_r && !i_dreq_flit.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dreq_fire && !first_valid_r) begin
+      first_r <= flit_req;
+    end
+  end
+
+  always_comb begin
+    dreq_in = flit_req;
+    if (first_valid_r) begin
+      dreq_in         = first_r;
+      dreq_in.two     = 1'b1;
+      dreq_in.part[1] = flit_req.part[0];
+    end
+  end
+
+  // Request queue
+  logic             dreq_valid;
+  logic             dreq_pop;
+  req_t             dreq_head;
+  logic [REQ_W-1:0] dreq_head_bits;
+
+  fel_ingress_queue #(
+      .WIDTH(REQ_W),
+      .DEPTH(DREQ_DEPTH)
+  ) u_dreq_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dreq_push),
+      .i_data (dreq_in),
+      .o_full (dreq_full),
+      .i_pop  (dreq_pop),
+      .o_valid(dreq_valid),
+      .o_data (dreq_head_bits)
+  );
+
+  assign dreq_head = req_t'(dreq_head_bits);
+
+  // Cleanup queue
+  logic                 clnup_full;
+  logic                 clnup_valid;
+  logic                 clnup_pop;
+  l1_id_t               clnup_src;
+  line_t                clnup_line;
+  logic   [CLNUP_W-1:0] clnup_head_bits;
+
+  fel_ingress_queue #(
+      .WIDTH(CLNUP_W),
+      .DEPTH(CLNUP_DEPTH)
+  ) u_clnup_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_clnup_valid && o_clnup_ready),
+      .i_data ({i_clnup_src, i_clnup_line}),
+      .o_full (clnup_full),
+      .i_pop  (clnup_pop),
+      .o_valid(clnup_valid),
+      .o_data (clnup_head_bits)
+  );
+
+  assign o_clnup_ready = !clnup_full;
+  assign {clnup_src, clnup_line} = clnup_head_bits;
+
+  // Issue history: RMW data slots and same-line holds
+  logic  [HISTORY_N-1:0] issued_r;
+  logic  [HISTORY_N-1:0] issued_rmw_r;
+  line_t [HISTORY_N-1:0] issued_line_r;
+  logic                  slot_reserved;
+
+  // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
+  assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
+
+  function automatic logic line_held(line_t line, logic [HISTORY_N-1:0] rmw,
+                                     line_t [HISTORY_N-1:0] lines);
+    logic held;
+    held = 1'b0;
+    for (int unsigned k = 0; k < HISTORY_N; k++) begin
+      held = held || (rmw[k] && lines[k] == line);
+    end
+    return held;
+  endfunction
+
+  // Response credits
+  logic [CREDIT_W-1:0] credit_r;
+  logic                credit_ok;
+
+  assign credit_ok = (credit_r != '0);
+
+  // Wait buffer
+  line_t     new_line;
+  logic      new_follow;
+  logic      slot_free;
+  wait_idx_t free_slot;
+  logic      alloc_valid;
+  logic      alloc_park;
+  logic      new_ordered;
+  op_kind_e  new_kind;
+  req_t      new_req;
+  way_t      new_maint_way;
+  logic      replay_valid;
+  wait_idx_t replay_slot;
+  op_kind_e  replay_kind;
+  req_t      replay_req;
+  way_t      replay_maint_way;
+  hold_t     replay_holder;
+  logic      replay_issue;
+  logic      wait_busy;
+
+  fel_ingress_wait u_wait (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_new_line        (new_line),
+      .o_new_follow      (new_follow),
+      .o_free_valid      (slot_free),
+      .o_free_slot       (free_slot),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc_park      (alloc_park),
+      .i_alloc_ordered   (new_ordered),
+      .i_alloc_kind      (new_kind),
+      .i_alloc_req       (new_req),
+      .i_alloc_maint_way (new_maint_way),
+      .o_replay_valid    (replay_valid),
+      .o_replay_slot     (replay_slot),
+      .o_replay_kind     (replay_kind),
+      .o_replay_req      (replay_req),
+      .o_replay_maint_way(replay_maint_way),
+      .o_replay_holder   (replay_holder),
+      .i_replay_issue    (replay_issue),
+      .i_p2_valid        (i_p2_valid),
+      .i_p2              (i_p2),
+      .i_ctab_free_valid (i_ctab_free_valid),
+      .i_ctab_free_line  (i_ctab_free_line),
+      .i_mshr_free_valid (i_mshr_free_valid),
+      .i_mshr_free_line  (i_mshr_free_line),
+      .i_wb_free         (i_wb_free),
+      .i_wpass_done_valid(i_wpass_done_valid),
+      .i_wpass_done_set  (i_wpass_done_set),
+      .o_hold            (o_hold),
+      .o_hold_set        (o_hold_set),
+      .o_busy            (wait_busy)
+  );
+
+  // New request or maintenance operation; maintenance takes the port when no request waits or
+  // after MAINT_PATIENCE cycles of waiting.
+  logic [PATIENCE_W-1:0] patience_r;
+  logic                  maint_urgent;
+  logic                  new_is_maint;
+  logic                  new_valid;
+
+  assign maint_urgent  = (patience_r == PATIENCE_LIMIT);
+  assign new_is_maint  = i_maint_valid && (maint_urgent || !dreq_valid);
+  assign new_valid     = new_is_maint || dreq_valid;
+  assign new_kind      = new_is_maint ? i_maint_op.kind : OPK_REQ;
+  assign new_req       = new_is_maint ? i_maint_op.req : dreq_head;
+  assign new_maint_way = new_is_maint ? i_maint_op.maint_way : '0;
+  assign new_line      = new_req.line;
+
+  // Error answers change no state, so they skip the per-line order
+  assign new_ordered   = new_is_maint || (dreq_head.err == ERR_NONE);
+
+  // Candidate checks
+  logic fill_held;
+  logic clnup_held;
+  logic replay_held;
+  logic new_held;
+  logic replay_credit;
+  logic new_credit;
+  logic fill_ok;
+  logic clnup_ok;
+  logic replay_ok;
+  logic new_park;
+  logic new_ok;
+
+  assign fill_held = line_held(i_fill.line, issued_rmw_r, issued_line_r);
+  assign clnup_held = line_held(clnup_line, issued_rmw_r, issued_line_r);
+  assign replay_held = line_held(replay_req.line, issued_rmw_r, issued_line_r);
+  assign new_held = line_held(new_line, issued_rmw_r, issued_line_r);
+  assign replay_credit = credit_ok || !needs_credit(replay_kind);
+  assign new_credit = credit_ok || !needs_credit(new_kind);
+
+  // Fills start at least BEATS cycles apart, because the miss tracker has one fill read port and
+  // a fill reads one beat a cycle through its bank wave.
+  logic [BEATS-2:0] fill_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_gap_r <= '0;
+    end else begin
+      fill_gap_r <= {fill_gap_r[BEATS-3:0], o_fill_ready};
+    end
+  end
+
+  assign fill_ok = run && i_fill_valid && credit_ok && !slot_reserved && !fill_held
+                && !(|fill_gap_r);
+  assign clnup_ok = run && clnup_valid && !clnup_held;
+  assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held;
+  assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
+  assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
+                  && !slot_reserved && !new_held;
+
+  // Arbitration, one op a cycle, in the order fill, cleanup, replay, new operation. Nothing
+  // starves. Fills are bounded because each one belongs to a miss that a request pass opened.
+  // Cleanups give way to a ready replay or new operation after CLNUP_BURST grants in a row. A
+  // replay either leaves or parks until its next wake-up, and wake-ups only follow resource frees,
+  // so replays cannot hold off new requests for ever, and new requests can fill at most the free
+  // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
+  // cycles.
+  logic [BURST_W-1:0] burst_r;
+  logic               lower_ok;
+  logic               clnup_yield;
+  logic               grant_fill;
+  logic               grant_clnup;
+  logic               grant_replay;
+  logic               grant_new;
+
+  assign lower_ok    = replay_ok || new_ok;
+  assign clnup_yield = (burst_r == BURST_LIMIT) && lower_ok;
+
+  always_comb begin
+    grant_fill   = 1'b0;
+    grant_clnup  = 1'b0;
+    grant_replay = 1'b0;
+    grant_new    = 1'b0;
+    if (fill_ok) begin
+      grant_fill = 1'b1;
+    end else if (clnup_ok && !clnup_yield) begin
+      grant_clnup = 1'b1;
+    end else if (new_ok && new_is_maint && maint_urgent) begin
+      grant_new = 1'b1;
+    end else if (replay_ok) begin
+      grant_replay = 1'b1;
+    end else if (new_ok) begin
+      grant_new = 1'b1;
+    end
+  end
+
+  assign o_fill_ready  = grant_fill;
+  assign clnup_pop     = grant_clnup;
+  assign replay_issue  = grant_replay;
+  assign alloc_valid   = grant_new || new_park;
+  assign alloc_park    = new_park;
+  assign dreq_pop      = alloc_valid && !new_is_maint;
+  assign o_maint_ready = alloc_valid && new_is_maint;
+
+  // Operation into P0
+  always_comb begin
+    o_op       = '0;
+    o_op_valid = grant_fill || grant_clnup || grant_replay || grant_new;
+    if (grant_fill) begin
+      o_op.kind     = OPK_FILL;
+      o_op.req.line = i_fill.line;
+      o_op.fill     = i_fill;
+    end else if (grant_clnup) begin
+      o_op.kind      = OPK_CLNUP;
+      o_op.req.line  = clnup_line;
+      o_op.clnup_src = clnup_src;
+    end else if (grant_replay) begin
+      o_op.kind      = replay_kind;
+      o_op.req       = replay_req;
+      o_op.has_slot  = 1'b1;
+      o_op.slot      = replay_slot;
+      o_op.holder    = replay_holder;
+      o_op.maint_way = replay_maint_way;
+    end else if (grant_new) begin
+      o_op.kind      = new_kind;
+      o_op.req       = new_req;
+      o_op.has_slot  = 1'b1;
+      o_op.slot      = free_slot;
+      o_op.maint_way = new_maint_way;
+    end
+  end
+
+  // Credit count
+  logic                take_credit;
+  logic [CREDIT_W-1:0] credit_nxt;
+
+  assign take_credit = o_op_valid && needs_credit(o_op.kind);
+  assign credit_nxt  = credit_r - CREDIT_W'(take_credit)
+                     + CREDIT_W'(i_rsp_return) + CREDIT_W'(i_rsp_slot_free);
+
+  // Fairness counters
+  logic [BURST_W-1:0]    burst_nxt;
+  logic [PATIENCE_W-1:0] patience_nxt;
+
+  always_comb begin
+    burst_nxt = burst_r;
+    if (!lower_ok || grant_replay || grant_new) begin
+      burst_nxt = '0;
+    end else if (grant_clnup && burst_r != BURST_LIMIT) begin
+      burst_nxt = burst_r + 1'b1;
+    end
+
+    patience_nxt = patience_r;
+    if (!i_maint_valid || o_maint_ready) begin
+      patience_nxt = '0;
+    end else if (!maint_urgent) begin
+      patience_nxt = patience_r + 1'b1;
+    end
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r      <= CREDIT_FULL;
+      burst_r       <= '0;
+      patience_r    <= '0;
+      issued_r      <= '0;
+      issued_rmw_r  <= '0;
+      issued_line_r <= '0;
+    end else begin
+      credit_r <= credit_nxt;
+      burst_r <= burst_nxt;
+      patience_r <= patience_nxt;
+      issued_r <= {issued_r[HISTORY_N-2:0], o_op_valid};
+      issued_rmw_r <= {
+        issued_rmw_r[HISTORY_N-2:0], o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err)
+      };
+      issued_line_r[0] <= o_op.req.line;
+      for (int unsigned k = 1; k < HISTORY_N; k++) begin
+        issued_line_r[k] <= issued_line_r[k-1];
+      end
+    end
+  end
+
+  // Nothing queued, parked or between P0 and the outcome
+  assign o_idle = !first_valid_r && !dreq_valid && !clnup_valid && !wait_busy
+               && !o_op_valid && (issued_r == '0);
+
+`ifndef SYNTHESIS
+  logic [CREDIT_W:0] credit_sum;
+  assign credit_sum = {1'b0, credit_r} + (CREDIT_W + 1)'(i_rsp_return)
+                    + (CREDIT_W + 1)'(i_rsp_slot_free);
+
+  a_credit_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_credit |-> credit_r != '0)
+  else $error("fel_ingress: response credit taken with none left");
+
+  a_credit_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    credit_sum - (CREDIT_W + 1)'(take_credit) <= (CREDIT_W + 1)'(RSP_SLOTS))
+  else $error("fel_ingress: more response credits returned than taken");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_fill, grant_clnup, grant_replay, grant_new}
+  ))
+  else $error("fel_ingress: two operations granted in one cycle");
+
+  a_reserved_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid && slot_reserved |-> o_op.kind == OPK_CLNUP)
+  else $error("fel_ingress: data-array op issued into a reserved write slot");
+
+  a_same_line_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !line_held(
+      o_op.req.line, issued_rmw_r, issued_line_r
+  ))
+  else $error("fel_ingress: op issued to a line with a write wave in flight");
+
+  a_fill_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ))
+  else $error("fel_ingress: fill request dropped or changed before it was taken");
+
+  a_fill_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_ready |-> !(|fill_gap_r))
+  else $error("fel_ingress: fills closer than one bank wave");
+
+  a_fill_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_ready |-> i_fill_valid)
+  else $error("fel_ingress: fill ready without a fill");
+
+  a_no_ready_before_clear :
+  assert property (@(posedge i_clk) !run |-> !o_dreq_ready && !o_op_valid)
+  else $error("fel_ingress: request accepted or op issued before the arrays were cleared");
+
+  a_second_flit_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dreq_fire && first_valid_r |-> i_dreq_flit.last)
+  else $error("fel_ingress: direct request longer than two flits");
+
+  a_second_flit_same_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
+  else $error("fel_ingress: second flit of a write from another request");
+
+  a_maint_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)
+  else $error("fel_ingress: maintenance ready without an operation");
+`endif
 
 endmodule

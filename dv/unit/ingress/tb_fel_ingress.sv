@@ -1,0 +1,1501 @@
+// Ingress unit testbench with a behavioural pipeline and a reference model of the wait buffer
+module tb_fel_ingress;
+  import fel_pkg::*;
+
+  // Test shape
+  localparam slice_t SLICE = 6'd5;
+  localparam int LINE_N = 8;
+  localparam int SET_N = 3;
+  localparam int WAYS_PER_SET = 2;
+  localparam int CTAB_POOL = 3;
+  localparam int MSHR_POOL = 3;
+  localparam int WB_POOL = 2;
+  localparam int UID_N = 32768;
+  localparam int SRC_N = 4;
+  localparam longint READY_LIMIT = 400;
+  localparam longint LATENCY_LIMIT = 6000;
+  localparam longint QUEUE_LIMIT = 2000;
+  localparam int CLEAR_CYCLES = 20;
+  localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
+
+  // Model states of a request
+  typedef enum int {
+    M_NONE,
+    M_SENT,
+    M_FLIGHT,
+    M_PARKED,
+    M_READY,
+    M_DONE
+  } mstate_e;
+
+  // Events of one cycle as the reference model sees them
+  typedef struct {
+    bit    ctab_valid;
+    line_t ctab_line;
+    bit    mshr_valid;
+    line_t mshr_line;
+    bit    wb_valid;
+    bit    wpass_valid;
+    set_t  wpass_set;
+    hold_t drop;
+    set_t  drop_set;
+  } tb_event_t;
+
+  // Scheduled resource releases
+  typedef struct {
+    longint due;
+    line_t  line;
+    set_t   set;
+  } release_t;
+
+  // One operation in the behavioural pipeline
+  typedef struct {
+    bit       valid;
+    pipe_op_t op;
+    bit       locked;
+  } stage_t;
+
+  // -------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // -------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  logic        ready;
+  logic        dreq_valid;
+  logic        dreq_ready;
+  dreq_flit_t  dreq_flit;
+  logic        clnup_valid;
+  logic        clnup_ready;
+  l1_id_t      clnup_src;
+  line_t       clnup_line;
+  logic        fill_valid;
+  logic        fill_ready;
+  fill_req_t   fill;
+  logic        maint_valid;
+  logic        maint_ready;
+  pipe_op_t    maint_op;
+  logic        op_valid;
+  pipe_op_t    op;
+  logic        p2_valid;
+  p2_outcome_t p2;
+  logic        rsp_return;
+  logic        rsp_slot_free;
+  logic        ctab_free_valid;
+  line_t       ctab_free_line;
+  logic        mshr_free_valid;
+  line_t       mshr_free_line;
+  logic        wb_free;
+  logic        wpass_done_valid;
+  set_t        wpass_done_set;
+  hold_t       hold;
+  set_t        hold_set;
+  logic        idle;
+
+  fel_ingress dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_slice_id        (SLICE),
+      .i_ready           (ready),
+      .i_dreq_valid      (dreq_valid),
+      .o_dreq_ready      (dreq_ready),
+      .i_dreq_flit       (dreq_flit),
+      .i_clnup_valid     (clnup_valid),
+      .o_clnup_ready     (clnup_ready),
+      .i_clnup_src       (clnup_src),
+      .i_clnup_line      (clnup_line),
+      .i_fill_valid      (fill_valid),
+      .o_fill_ready      (fill_ready),
+      .i_fill            (fill),
+      .i_maint_valid     (maint_valid),
+      .o_maint_ready     (maint_ready),
+      .i_maint_op        (maint_op),
+      .o_op_valid        (op_valid),
+      .o_op              (op),
+      .i_p2_valid        (p2_valid),
+      .i_p2              (p2),
+      .i_rsp_return      (rsp_return),
+      .i_rsp_slot_free   (rsp_slot_free),
+      .i_ctab_free_valid (ctab_free_valid),
+      .i_ctab_free_line  (ctab_free_line),
+      .i_mshr_free_valid (mshr_free_valid),
+      .i_mshr_free_line  (mshr_free_line),
+      .i_wb_free         (wb_free),
+      .i_wpass_done_valid(wpass_done_valid),
+      .i_wpass_done_set  (wpass_done_set),
+      .o_hold            (hold),
+      .o_hold_set        (hold_set),
+      .o_idle            (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // -------------------------------------------------------------------------
+  // Seeded generator
+  // -------------------------------------------------------------------------
+  bit [63:0] rng_state;
+
+  function automatic int unsigned rnd(int unsigned limit);
+    bit [63:0] product;
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    product = rng_state * 64'h2545_F491_4F6C_DD1D;
+    if (limit == 0) return 0;
+    return product[63:32] % limit;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Bookkeeping and reporting
+  // -------------------------------------------------------------------------
+  longint cycle;
+  int     errors;
+
+  task automatic fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  // Coverage of the interesting cases; every one must be seen
+  int cov_window_wake;
+  int cov_pass_on;
+  int cov_promote;
+  int cov_second_wake;
+  int cov_way_dup;
+  int cov_way_second;
+  int cov_direct_park;
+  int cov_holder_issue;
+  int cov_credit_block;
+  int cov_slot_block;
+  int cov_line_block;
+  int cov_two_flit;
+  int cov_err_slice;
+  int cov_err_align;
+  int cov_err_opcode;
+  int cov_token_drop;
+
+  // -------------------------------------------------------------------------
+  // Address pool
+  // -------------------------------------------------------------------------
+  line_t line_pool[LINE_N];
+
+  function automatic line_t pool_line(int index);
+    return line_pool[index];
+  endfunction
+
+  function automatic int set_index(set_t set);
+    for (int i = 0; i < SET_N; i++) begin
+      if (set == set_t'(i + 1)) return i;
+    end
+    return -1;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Requests
+  // -------------------------------------------------------------------------
+  int          uid_next;
+  req_t        exp_req        [ UID_N];
+  bit          is_maint       [ UID_N];
+  bit          ordered        [ UID_N];
+  longint      accept_cycle   [ UID_N];
+  mstate_e     st             [ UID_N];
+  bit          follow         [ UID_N];
+  wait_class_e wcls           [ UID_N];
+  line_t       key            [ UID_N];
+  hold_t       tok            [ UID_N];
+  int          age            [ UID_N];
+  longint      ready_since    [ UID_N];
+  int          slot_of        [ UID_N];
+  int          uid_of_tag     [int];
+  int          age_next;
+  int          slot_owner     [WAIT_N];
+  int          buffer         [     $];
+  int          accepted       [     $];
+  set_t        hold_set_model;
+  tb_event_t   history        [     3];
+
+  function automatic int tag_of(l1_id_t src, tid_t tid);
+    return int'(src) * 256 + int'(tid);
+  endfunction
+
+  // Independent error classification (opcode, then slice, then alignment)
+  function automatic drsp_err_e expected_err(dreq_op_e op_code, amo_op_e amo, bit size64,
+                                             addr_t addr);
+    bit atomic;
+    atomic = (op_code == DREQ_LL) || (op_code == DREQ_SC) || (op_code == DREQ_CAS)
+          || (op_code == DREQ_AMO);
+    if (int'(op_code) > 5 || (op_code == DREQ_AMO && int'(amo) > 8)) return ERR_OPCODE;
+    if (addr[11:6] != SLICE) return ERR_SLICE;
+    if (atomic && (size64 ? addr[2:0] != 0 : addr[1:0] != 0)) return ERR_ALIGN;
+    return ERR_NONE;
+  endfunction
+
+  // Flits waiting for the direct request port
+  dreq_flit_t flit_q    [$];
+  int         flit_uid_q[$];
+
+  task automatic make_request();
+    int         uid;
+    dreq_flit_t flit;
+    dreq_flit_t second;
+    int         kind;
+    int         variant;
+    addr_t      addr;
+    bit         two;
+    req_t       req;
+
+    uid       = uid_next++;
+    kind      = rnd(100);
+    variant   = rnd(100);
+    addr      = {pool_line(rnd(LINE_N)), 6'(rnd(64))};
+    flit      = '0;
+    flit.src  = l1_id_t'(uid % SRC_N);
+    flit.tid  = tid_t'((uid / SRC_N) % 256);
+    flit.last = 1'b1;
+    flit.beat = beat_t'(rnd(4));
+    flit.be   = be_t'({rnd(65536)});
+    flit.data = {rnd(32'hffff_ffff), rnd(32'hffff_ffff), rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
+    two       = 1'b0;
+    if (kind < 40) begin
+      flit.op = DREQ_RD;
+    end else if (kind < 75) begin
+      flit.op = DREQ_WR;
+      two     = chance(50);
+    end else begin
+      flit.op     = dreq_op_e'(2 + rnd(4));
+      flit.size64 = chance(50);
+      flit.amo    = amo_op_e'(rnd(9));
+      addr[2:0]   = flit.size64 ? 3'd0 : {rnd(2) != 0, 2'd0};
+    end
+
+    // Errors
+    if (variant < 3) begin
+      addr[11:6] = SLICE + 6'd1;
+    end else if (variant < 6 && flit.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) begin
+      addr[0] = 1'b1;
+    end else if (variant < 8) begin
+      flit.op = dreq_op_e'(6 + rnd(2));
+    end else if (variant < 10) begin
+      flit.op  = DREQ_AMO;
+      flit.amo = amo_op_e'(9 + rnd(7));
+    end
+    flit.addr   = addr;
+
+    req         = '0;
+    req.src     = flit.src;
+    req.tid     = flit.tid;
+    req.op      = flit.op;
+    req.amo     = flit.amo;
+    req.size64  = flit.size64;
+    req.line    = addr[ADDR_W-1:OFFSET_W];
+    req.offset  = addr[OFFSET_W-1:0];
+    req.err     = expected_err(flit.op, flit.amo, flit.size64, addr);
+    req.part[0] = '{beat: flit.beat, be: flit.be, data: flit.data};
+    case (req.err)
+      ERR_SLICE: cov_err_slice++;
+      ERR_ALIGN: cov_err_align++;
+      ERR_OPCODE: cov_err_opcode++;
+      default: ;
+    endcase
+
+    if (two) begin
+      second      = flit;
+      second.beat = flit.beat + 1'b1;
+      second.be   = be_t'({rnd(65536)});
+      second.data = ~flit.data;
+      flit.last   = 1'b0;
+      req.two     = 1'b1;
+      req.part[1] = '{beat: second.beat, be: second.be, data: second.data};
+      flit_q.push_back(flit);
+      flit_uid_q.push_back(-1);
+      flit_q.push_back(second);
+      flit_uid_q.push_back(uid);
+      cov_two_flit++;
+    end else begin
+      flit_q.push_back(flit);
+      flit_uid_q.push_back(uid);
+    end
+
+    exp_req[uid]                         = req;
+    is_maint[uid]                        = 1'b0;
+    ordered[uid]                         = (req.err == ERR_NONE);
+    st[uid]                              = M_SENT;
+    uid_of_tag[tag_of(req.src, req.tid)] = uid;
+  endtask
+
+  // Maintenance operations use the same tag space
+  pipe_op_t maint_q    [$];
+  int       maint_uid_q[$];
+
+  task automatic make_maint();
+    int       uid;
+    pipe_op_t maint;
+    uid             = uid_next++;
+    maint           = '0;
+    maint.kind      = OPK_FLUSH;
+    maint.req.src   = l1_id_t'(uid % SRC_N);
+    maint.req.tid   = tid_t'((uid / SRC_N) % 256);
+    maint.req.line  = pool_line(rnd(LINE_N));
+    maint.maint_way = way_t'(rnd(WAYS));
+    maint_q.push_back(maint);
+    maint_uid_q.push_back(uid);
+    exp_req[uid]                                     = maint.req;
+    is_maint[uid]                                    = 1'b1;
+    ordered[uid]                                     = 1'b1;
+    st[uid]                                          = M_SENT;
+    uid_of_tag[tag_of(maint.req.src, maint.req.tid)] = uid;
+  endtask
+
+  // Fills and cleanups
+  fill_req_t fill_q            [$];
+  l1_id_t    clnup_src_q       [$];
+  line_t     clnup_line_q      [$];
+  l1_id_t    clnup_sent_src_q  [$];
+  line_t     clnup_sent_line_q [$];
+  longint    clnup_sent_cycle_q[$];
+
+  task automatic make_fill();
+    fill_req_t item;
+    item              = '0;
+    item.idx          = mshr_idx_t'(rnd(MSHR_N));
+    item.line         = pool_line(rnd(LINE_N));
+    item.way          = way_t'(rnd(WAYS));
+    item.target_valid = MSHR_TARGETS'(rnd(16));
+    fill_q.push_back(item);
+  endtask
+
+  task automatic make_cleanup();
+    clnup_src_q.push_back(l1_id_t'(rnd(L1_COUNT)));
+    clnup_line_q.push_back(pool_line(rnd(LINE_N)));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Behavioural pipeline and resources
+  // -------------------------------------------------------------------------
+  int          need_ctab;
+  int          need_miss;
+  int          release_spread;
+  bit          align_releases;
+  int          fire_percent;
+  int          size_ctab;
+  int          size_mshr;
+  int          size_wb;
+  int          size_ways;
+  int          pool_ctab;
+  int          pool_mshr;
+  int          pool_wb;
+  int          pool_way        [ SET_N];
+  int          lock_count      [line_t];
+  release_t    ctab_release    [     $];
+  release_t    mshr_release    [     $];
+  release_t    wb_release      [     $];
+  release_t    wpass_release   [     $];
+  longint      slot_free_due   [     $];
+  stage_t      stage_p1;
+  stage_t      stage_p2;
+  int          p2_uid;
+  bit          out_valid;
+  p2_outcome_t out;
+  int          out_uid;
+  int          credits_out;
+
+  // What this cycle's releases change, applied at the next cycle
+  bit          apply_ctab;
+  line_t       apply_ctab_line;
+  bit          apply_mshr;
+  line_t       apply_mshr_line;
+  bit          apply_wb;
+  bit          apply_wpass;
+  set_t        apply_wpass_set;
+
+  function automatic bit line_locked(line_t line);
+    return lock_count.exists(line) && lock_count[line] > 0;
+  endfunction
+
+  function automatic void lock_line(line_t line);
+    if (lock_count.exists(line)) lock_count[line]++;
+    else lock_count[line] = 1;
+  endfunction
+
+  function automatic void unlock_line(line_t line);
+    lock_count[line]--;
+  endfunction
+
+  function automatic void schedule(ref release_t queue[$], input line_t line, input set_t set);
+    release_t item;
+    item.due  = cycle + 2 + longint'(rnd(release_spread));
+    item.line = line;
+    item.set  = set;
+    queue.push_back(item);
+  endfunction
+
+  // Earliest due release of a port, or -1
+  function automatic int due_index(ref release_t queue[$]);
+    int best;
+    best = -1;
+    foreach (queue[k]) begin
+      if (queue[k].due <= cycle && (best < 0 || queue[k].due < queue[best].due)) best = k;
+    end
+    return best;
+  endfunction
+
+  // A non-holder must leave the last free resource of a held class
+  function automatic bit can_take(int free, bit held, bit holder);
+    return free - ((held && !holder) ? 1 : 0) > 0;
+  endfunction
+
+  // P2 decision of the behavioural pipeline for a slotted operation
+  task automatic decide_p2(stage_t stage);
+    pipe_op_t    item;
+    hold_t       used;
+    int          need;
+    int          set_slot;
+    set_t        set;
+    bit          park;
+    wait_class_e wclass;
+    bit          credit_op;
+    bit          deferred;
+
+    item      = stage.op;
+    used      = '0;
+    park      = 1'b0;
+    wclass    = WAIT_LINE;
+    deferred  = 1'b0;
+    credit_op = (item.kind == OPK_REQ);
+    set       = line_set(item.req.line);
+    set_slot  = set_index(set);
+
+    if (item.kind == OPK_REQ && item.req.err != ERR_NONE) begin
+      park = 1'b0;
+    end else if (stage.locked) begin
+      park   = 1'b1;
+      wclass = WAIT_LINE;
+    end else begin
+      need = rnd(100);
+      if (need < 35) begin
+        park = 1'b0;
+      end else if (need < need_ctab) begin
+        if (can_take(pool_ctab, hold.ctab, item.holder.ctab)) begin
+          pool_ctab--;
+          used.ctab = 1'b1;
+          lock_line(item.req.line);
+          schedule(ctab_release, item.req.line, set);
+          deferred = 1'b1;
+        end else begin
+          park   = 1'b1;
+          wclass = WAIT_CTAB;
+        end
+      end else if (need < need_miss) begin
+        if (!can_take(pool_mshr, hold.mshr, item.holder.mshr)) begin
+          park   = 1'b1;
+          wclass = WAIT_MSHR;
+        end else if (!can_take(
+                pool_way[set_slot], hold.way && hold_set == set, item.holder.way
+            )) begin
+          park   = 1'b1;
+          wclass = WAIT_WAY;
+        end else if (need >= need_miss - 10 && !can_take(pool_wb, hold.wb, item.holder.wb)) begin
+          park   = 1'b1;
+          wclass = WAIT_WB;
+        end else begin
+          pool_mshr--;
+          pool_way[set_slot]--;
+          used.mshr = 1'b1;
+          used.way  = 1'b1;
+          lock_line(item.req.line);
+          schedule(mshr_release, item.req.line, set);
+          if (need >= need_miss - 10) begin
+            pool_wb--;
+            used.wb = 1'b1;
+            schedule(wb_release, '0, '0);
+          end
+          deferred = 1'b1;
+        end
+      end else begin
+        if (can_take(pool_way[set_slot], hold.way && hold_set == set, item.holder.way)) begin
+          pool_way[set_slot]--;
+          used.way = 1'b1;
+          schedule(wpass_release, item.req.line, set);
+          // Line the write pass up with a miss of the set to release two ways at once
+          if (align_releases) begin
+            foreach (mshr_release[k]) begin
+              if (line_set(mshr_release[k].line) == set) wpass_release[$].due = mshr_release[k].due;
+            end
+          end
+        end else begin
+          park   = 1'b1;
+          wclass = WAIT_WAY;
+        end
+      end
+    end
+
+    p2_valid       <= 1'b1;
+    p2.slot        <= item.slot;
+    p2.park        <= park;
+    p2.wclass      <= wclass;
+    p2.line        <= item.req.line;
+    p2.hold_unused <= item.holder & ~used;
+    rsp_return     <= credit_op && (park || deferred);
+    if (credit_op && !park && !deferred) begin
+      slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reference model of the wait buffer
+  // -------------------------------------------------------------------------
+  function automatic bit parked_head(int uid);
+    return st[uid] == M_PARKED && !follow[uid];
+  endfunction
+
+  function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip);
+    int best;
+    best = -1;
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (uid != skip && parked_head(
+              uid
+          ) && wcls[uid] == wclass && (!by_set || line_set(
+              key[uid]
+          ) == set)) begin
+        if (best < 0 || age[uid] < age[best]) best = uid;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic bit event_hit(tb_event_t seen, wait_class_e wclass, line_t wait_key);
+    set_t wait_set;
+    wait_set = line_set(wait_key);
+    case (wclass)
+      WAIT_LINE:
+      return (seen.ctab_valid && seen.ctab_line == wait_key)
+                     || (seen.mshr_valid && seen.mshr_line == wait_key);
+      WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
+      WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
+      WAIT_WB: return seen.wb_valid || seen.drop.wb;
+      WAIT_WAY:
+      return (seen.ctab_valid && line_set(
+          seen.ctab_line
+      ) == wait_set) || (seen.mshr_valid && line_set(
+          seen.mshr_line
+      ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
+          (seen.drop.way && seen.drop_set == wait_set);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit older_in_line(int uid, int leaving);
+    foreach (buffer[k]) begin
+      int other;
+      other = buffer[k];
+      if (other != uid && other != leaving && ordered[other]
+          && exp_req[other].line == exp_req[uid].line && age[other] < age[uid]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void remove_from_buffer(int uid);
+    foreach (buffer[k]) begin
+      if (buffer[k] == uid) begin
+        buffer.delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  // Credit and issue-rule view of the last cycles
+  bit    rmw_hist [RMW_WAVE_GAP+1];
+  line_t line_hist[RMW_WAVE_GAP+1];
+
+  function automatic bit rmw_op(pipe_op_t item);
+    return item.kind == OPK_SCRUB
+        || (item.kind == OPK_REQ && item.req.err == ERR_NONE
+            && item.req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+  endfunction
+
+  function automatic bit credit_kind(op_kind_e kind);
+    return kind == OPK_REQ || kind == OPK_FILL;
+  endfunction
+
+  function automatic bit held_line(line_t line);
+    for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
+      if (rmw_hist[k] && line_hist[k] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One cycle of the reference model, on the values the DUT saw in this cycle
+  task automatic model_step();
+    hold_t       any_token;
+    hold_t       out_token;
+    hold_t       pass;
+    set_t        out_set;
+    int          class_wake    [4] [$];
+    bit          out_park;
+    int          wake          [$];
+    tb_event_t   now;
+    bit          ev_table      [3];
+    bit          pass_table    [3];
+    wait_class_e class_table   [3];
+    int          first;
+    int          second;
+    bit          way_valid     [4];
+    set_t        way_set       [4];
+    int          way_first     [4];
+    int          rank;
+    int          leaving;
+    bit          woken;
+    int          alloc_uid;
+    bit          alloc_park;
+    int          issue_uid;
+    bit          slot_reserved;
+
+    // Tokens at the start of the cycle
+    any_token = '0;
+    foreach (buffer[k]) any_token |= tok[buffer[k]];
+    if (hold !== any_token) fail($sformatf("o_hold %b, model %b", hold, any_token));
+    if (any_token.way && hold_set !== hold_set_model) begin
+      fail($sformatf("o_hold_set %0d, model %0d", hold_set, hold_set_model));
+    end
+
+    // Outcome acted on this cycle
+    out_token = out_valid ? tok[out_uid] : '0;
+    out_park  = out_valid && out.park;
+    pass.ctab = out.hold_unused.ctab && out_token.ctab && !(out_park && out.wclass == WAIT_CTAB);
+    pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
+    pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
+    pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    if (out_valid && (pass != '0)) cov_pass_on++;
+    out_set = out_valid ? line_set(key[out_uid]) : '0;
+    leaving = (out_valid && !out.park) ? out_uid : -1;
+
+    now = '{
+        ctab_valid: ctab_free_valid,
+        ctab_line: ctab_free_line,
+        mshr_valid: mshr_free_valid,
+        mshr_line: mshr_free_line,
+        wb_valid: wb_free,
+        wpass_valid: wpass_done_valid,
+        wpass_set: wpass_done_set,
+        drop: '0,
+        drop_set: out_set
+    };
+
+    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back
+    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free};
+    pass_table = '{pass.ctab, pass.mshr, pass.wb};
+    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB};
+    for (int c = 0; c < 3; c++) begin
+      first  = oldest(class_table[c], 1'b0, '0, -1);
+      second = (first >= 0) ? oldest(class_table[c], 1'b0, '0, first) : -1;
+      if ((ev_table[c] || pass_table[c]) && first >= 0) class_wake[c].push_back(first);
+      if (ev_table[c] && pass_table[c] && second >= 0) begin
+        class_wake[c].push_back(second);
+        cov_second_wake++;
+      end
+      if (pass_table[c] && first < 0) begin
+        cov_token_drop++;
+        case (c)
+          0: now.drop.ctab = 1'b1;
+          1: now.drop.mshr = 1'b1;
+          default: now.drop.wb = 1'b1;
+        endcase
+      end
+    end
+
+    // Ways: coherence free, miss free, write pass, pass-on
+    way_valid = '{ctab_free_valid, mshr_free_valid, wpass_done_valid, pass.way};
+    way_set   = '{line_set(ctab_free_line), line_set(mshr_free_line), wpass_done_set, out_set};
+    for (int w = 0; w < 4; w++) begin
+      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
+      if (!way_valid[w]) continue;
+      rank = 0;
+      for (int v = 0; v < w; v++) begin
+        if (way_valid[v] && way_set[v] == way_set[w]) rank++;
+      end
+      if (rank > 0) cov_way_dup++;
+      if (rank == 0) begin
+        if (way_first[w] >= 0) class_wake[3].push_back(way_first[w]);
+      end else if (rank == 1) begin
+        if (way_first[w] >= 0) begin
+          second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
+          if (second >= 0) begin
+            class_wake[3].push_back(second);
+            cov_way_second++;
+          end
+        end
+      end else begin
+        foreach (buffer[k]) begin
+          if (parked_head(
+                  buffer[k]
+              ) && wcls[buffer[k]] == WAIT_WAY && line_set(
+                  key[buffer[k]]
+              ) == way_set[w]) begin
+            class_wake[3].push_back(buffer[k]);
+          end
+        end
+      end
+    end
+    if (pass.way && way_first[3] < 0) begin
+      now.drop.way = 1'b1;
+      cov_token_drop++;
+    end
+
+    // Released line locks
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (parked_head(
+              uid
+          ) && wcls[uid] == WAIT_LINE && ((ctab_free_valid && key[uid] == ctab_free_line) ||
+                                          (mshr_free_valid && key[uid] == mshr_free_line))) begin
+        wake.push_back(uid);
+      end
+    end
+
+    // Followers whose older slots of the line are all gone
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (st[uid] == M_PARKED && follow[uid] && !older_in_line(uid, leaving)) begin
+        wake.push_back(uid);
+        cov_promote++;
+      end
+    end
+
+    // Park check against the events since P0
+    woken = 1'b0;
+    if (out_park) begin
+      woken = event_hit(now, out.wclass, out.line);
+      for (int d = 0; d < 3; d++) woken = woken || event_hit(history[d], out.wclass, out.line);
+      if (woken) cov_window_wake++;
+    end
+
+    // Replay issued this cycle
+    issue_uid = -1;
+    slot_reserved = rmw_hist[RMW_WAVE_GAP-1];
+    if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
+      int tag;
+      tag = tag_of(op.req.src, op.req.tid);
+      if (!uid_of_tag.exists(tag)) begin
+        fail("replay of an unknown request");
+      end else begin
+        issue_uid = uid_of_tag[tag];
+        if (st[issue_uid] != M_READY) begin
+          fail($sformatf(
+               "replay of request %0d, which the model holds in state %s",
+               issue_uid,
+               st[issue_uid].name()
+               ));
+        end
+        foreach (buffer[k]) begin
+          if (st[buffer[k]] == M_READY && age[buffer[k]] < age[issue_uid]) begin
+            fail($sformatf(
+                 "replay of request %0d ahead of the older woken request %0d", issue_uid, buffer[k]
+                 ));
+          end
+        end
+        if (op.holder !== tok[issue_uid]) begin
+          fail($sformatf("replay holder %b, model %b", op.holder, tok[issue_uid]));
+        end
+        if (op.holder != '0) cov_holder_issue++;
+        if (op.slot != wait_idx_t'(slot_of[issue_uid])) fail("replay from the wrong slot");
+        if (op.req !== exp_req[issue_uid]) fail("replayed request content differs");
+      end
+    end
+
+    // Replays come before new operations
+    begin
+      int best;
+      best = -1;
+      foreach (buffer[k]) begin
+        if (st[buffer[k]] == M_READY && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
+      end
+      if (best >= 0 && op_valid && op.has_slot && dut.u_wait.i_alloc_valid
+          && !dut.u_wait.i_alloc_park && dut.u_wait.i_alloc_kind == OPK_REQ
+          && (!credit_kind(
+              is_maint[best] ? OPK_FLUSH : OPK_REQ
+          ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
+              exp_req[best].line
+          )) begin
+        fail($sformatf("new operation issued while request %0d was woken and eligible", best));
+      end
+      if (best >= 0 && credits_out == RSP_SLOTS) cov_credit_block++;
+      if (best >= 0 && slot_reserved) cov_slot_block++;
+      if (best >= 0 && held_line(exp_req[best].line)) cov_line_block++;
+    end
+
+    // Allocation of a new request or maintenance operation
+    alloc_uid  = -1;
+    alloc_park = dut.u_wait.i_alloc_park;
+    if (dut.u_wait.i_alloc_valid) begin
+      int   expected_uid;
+      req_t alloc_req;
+      alloc_req = dut.u_wait.i_alloc_req;
+      if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
+        if (accepted.size() == 0) begin
+          fail("allocation of a request that was never accepted");
+          expected_uid = -1;
+        end else begin
+          expected_uid = accepted.pop_front();
+        end
+      end else begin
+        expected_uid = uid_of_tag.exists(tag_of(alloc_req.src, alloc_req.tid)) ?
+            uid_of_tag[tag_of(alloc_req.src, alloc_req.tid)] : -1;
+      end
+      if (expected_uid >= 0) begin
+        alloc_uid = expected_uid;
+        if (is_maint[alloc_uid]) accept_cycle[alloc_uid] = cycle;
+        if (alloc_req !== exp_req[alloc_uid]) begin
+          fail($sformatf("request %0d reassembled or classified wrongly", alloc_uid));
+        end
+        if (slot_owner[dut.u_wait.o_free_slot] >= 0) begin
+          fail($sformatf("slot %0d allocated twice", dut.u_wait.o_free_slot));
+        end
+        begin
+          bit must_park;
+          must_park = 1'b0;
+          foreach (buffer[k]) begin
+            int other;
+            other = buffer[k];
+            if (other != leaving && ordered[other] && ordered[alloc_uid]
+                && exp_req[other].line == exp_req[alloc_uid].line) begin
+              must_park = 1'b1;
+            end
+          end
+          if (alloc_park !== must_park) begin
+            fail($sformatf(
+                 "request %0d direct park %0b, model %0b", alloc_uid, alloc_park, must_park));
+          end
+          if (must_park) cov_direct_park++;
+        end
+        if (!alloc_park) begin
+          if (!(op_valid && op.has_slot && op.req === exp_req[alloc_uid])) begin
+            fail($sformatf("request %0d allocated but not issued", alloc_uid));
+          end
+        end
+      end
+    end
+
+    // Apply the outcome
+    if (out_valid) begin
+      tok[out_uid] = '0;
+      if (out.park) begin
+        st[out_uid]   = woken ? M_READY : M_PARKED;
+        wcls[out_uid] = out.wclass;
+        key[out_uid]  = out.line;
+        if (woken) ready_since[out_uid] = cycle;
+      end else begin
+        // Per-line arrival order of performed requests
+        if (ordered[out_uid] && older_in_line(out_uid, -1)) begin
+          fail($sformatf("request %0d performed ahead of an older request to its line", out_uid));
+        end
+        st[out_uid] = M_DONE;
+        slot_owner[slot_of[out_uid]] = -1;
+        remove_from_buffer(out_uid);
+      end
+    end
+
+    // Every waiter woken for a class holds a token of it
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < class_wake[c].size(); k++) begin
+        int uid;
+        uid = class_wake[c][k];
+        if (st[uid] == M_PARKED) begin
+          st[uid]          = M_READY;
+          ready_since[uid] = cycle;
+          case (c)
+            0: tok[uid].ctab = 1'b1;
+            1: tok[uid].mshr = 1'b1;
+            2: tok[uid].wb = 1'b1;
+            default: tok[uid].way = 1'b1;
+          endcase
+        end
+      end
+    end
+    // Other wake-ups
+    foreach (wake[k]) begin
+      if (st[wake[k]] == M_PARKED) begin
+        st[wake[k]]          = M_READY;
+        follow[wake[k]]      = 1'b0;
+        ready_since[wake[k]] = cycle;
+      end
+    end
+
+    if (woken) begin
+      case (out.wclass)
+        WAIT_CTAB: tok[out_uid].ctab = 1'b1;
+        WAIT_MSHR: tok[out_uid].mshr = 1'b1;
+        WAIT_WB:   tok[out_uid].wb = 1'b1;
+        WAIT_WAY:  tok[out_uid].way = 1'b1;
+        default:   ;
+      endcase
+    end
+
+    // Issue
+    if (issue_uid >= 0) st[issue_uid] = M_FLIGHT;
+    if (alloc_uid >= 0) begin
+      st[alloc_uid]                  = alloc_park ? M_PARKED : M_FLIGHT;
+      follow[alloc_uid]              = alloc_park;
+      tok[alloc_uid]                 = '0;
+      age[alloc_uid]                 = age_next++;
+      slot_of[alloc_uid]             = int'(dut.u_wait.o_free_slot);
+      slot_owner[slot_of[alloc_uid]] = alloc_uid;
+      buffer.push_back(alloc_uid);
+    end
+
+    // Protected way set
+    begin
+      int best;
+      best = -1;
+      foreach (buffer[k]) begin
+        if (tok[buffer[k]].way && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
+      end
+      if (best >= 0) hold_set_model = line_set(key[best]);
+    end
+
+    // History of events for later park checks
+    history[2] = history[1];
+    history[1] = history[0];
+    history[0] = now;
+  endtask
+
+  // Issue rules on every operation entering P0
+  task automatic check_issue();
+    if (!op_valid) return;
+    if (op.kind != OPK_CLNUP && rmw_hist[RMW_WAVE_GAP-1]) begin
+      fail("data-array operation issued in a cycle reserved for a write wave");
+    end
+    if (held_line(op.req.line)) begin
+      fail("operation issued to a line whose write wave has not landed");
+    end
+    if (credit_kind(op.kind)) begin
+      if (credits_out >= RSP_SLOTS) fail("operation issued without a response credit");
+      credits_out++;
+    end
+    if (op.kind == OPK_FILL) begin
+      if (fill_q.size() == 0 || !fill_valid) begin
+        fail("fill issued that was never offered");
+      end else if (op.fill !== fill_q[0] || op.req.line !== fill_q[0].line || !fill_ready) begin
+        fail("fill issued out of order or changed");
+      end
+    end
+    if (fill_ready && !(op_valid && op.kind == OPK_FILL)) fail("fill taken but not issued");
+    if (op.kind == OPK_CLNUP) begin
+      if (clnup_sent_src_q.size() == 0) begin
+        fail("cleanup issued that was never accepted");
+      end else begin
+        l1_id_t src;
+        line_t  line;
+        src  = clnup_sent_src_q.pop_front();
+        line = clnup_sent_line_q.pop_front();
+        void'(clnup_sent_cycle_q.pop_front());
+        if (op.clnup_src !== src || op.req.line !== line) fail("cleanup issued out of order");
+      end
+    end
+    if ((op.kind == OPK_FILL || op.kind == OPK_CLNUP) && op.has_slot) begin
+      fail("fill or cleanup issued with a wait slot");
+    end
+  endtask
+
+  // Watchdogs: woken waiters replay, requests finish, queues drain
+  task automatic check_progress();
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (st[uid] == M_READY && cycle - ready_since[uid] > READY_LIMIT) begin
+        fail($sformatf("woken request %0d not replayed for %0d cycles", uid, READY_LIMIT));
+        ready_since[uid] = cycle;
+      end
+      if (cycle - accept_cycle[uid] > LATENCY_LIMIT) begin
+        foreach (buffer[j]) begin
+          $display("  held: request %0d %s class %s follower %0b line %h", buffer[j],
+                   st[buffer[j]].name(), wcls[buffer[j]].name(), follow[buffer[j]],
+                   exp_req[buffer[j]].line);
+        end
+        fail($sformatf(
+             "request %0d not performed within %0d cycles (lost wake-up or starvation)",
+             uid,
+             LATENCY_LIMIT
+             ));
+        accept_cycle[uid] = cycle;
+      end
+    end
+    if (clnup_sent_cycle_q.size() > 0 && cycle - clnup_sent_cycle_q[0] > QUEUE_LIMIT) begin
+      fail("cleanup starved");
+      clnup_sent_cycle_q[0] = cycle;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // End of cycle: handshakes, reference model and checks
+  // -------------------------------------------------------------------------
+  bit ready_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (dreq_ready !== 1'b0) fail("direct request ready during reset");
+      if (op_valid !== 1'b0) fail("operation issued during reset");
+    end else begin
+      if (!ready_last && dreq_ready) fail("direct request ready before the array clear finished");
+      if (!ready_last && op_valid) fail("operation issued before the array clear finished");
+      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0))
+      begin
+        fail("idle while requests or cleanups are held");
+      end
+
+      model_step();
+      check_issue();
+      check_progress();
+      credits_out -= int'(rsp_return) + int'(rsp_slot_free);
+      if (credits_out < 0) fail("more response credits returned than taken");
+
+      // Handshakes of this cycle
+      if (dreq_valid && dreq_ready) begin
+        int uid;
+        uid = flit_uid_q.pop_front();
+        void'(flit_q.pop_front());
+        if (uid >= 0) begin
+          accepted.push_back(uid);
+          accept_cycle[uid] = cycle;
+        end
+      end
+      if (clnup_valid && clnup_ready) begin
+        clnup_sent_src_q.push_back(clnup_src_q.pop_front());
+        clnup_sent_line_q.push_back(clnup_line_q.pop_front());
+        clnup_sent_cycle_q.push_back(cycle);
+      end
+      if (fill_valid && fill_ready) void'(fill_q.pop_front());
+      if (maint_valid && maint_ready) begin
+        int uid;
+        uid = maint_uid_q.pop_front();
+        void'(maint_q.pop_front());
+        if (uid != int'(uid_of_tag[tag_of(maint_op.req.src, maint_op.req.tid)])) begin
+          fail("maintenance operation taken out of order");
+        end
+      end
+
+      // Issue history
+      for (int k = RMW_WAVE_GAP; k > 0; k--) begin
+        rmw_hist[k]  = rmw_hist[k-1];
+        line_hist[k] = line_hist[k-1];
+      end
+      rmw_hist[0]     = op_valid && rmw_op(op);
+      line_hist[0]    = op.req.line;
+
+      // Pipeline stages and the registered outcome
+      out_valid       = p2_valid;
+      out             = p2;
+      out_uid         = p2_uid;
+      stage_p2        = stage_p1;
+      stage_p1.valid  = op_valid;
+      stage_p1.op     = op;
+      stage_p1.locked = 1'b0;
+    end
+    ready_last = ready && rst_n;
+    cycle++;
+  end
+
+  // -------------------------------------------------------------------------
+  // Start of cycle: pipeline decisions, releases and stimulus
+  // -------------------------------------------------------------------------
+  bit traffic;
+  int rate_request;
+  int rate_cleanup;
+  int rate_fill;
+  int rate_maint;
+
+  task automatic drive();
+    int index;
+
+    // Releases of the last cycle take effect
+    if (apply_ctab) begin
+      pool_ctab++;
+      unlock_line(apply_ctab_line);
+    end
+    if (apply_mshr) begin
+      pool_mshr++;
+      pool_way[set_index(line_set(apply_mshr_line))]++;
+      unlock_line(apply_mshr_line);
+    end
+    if (apply_wb) pool_wb++;
+    if (apply_wpass) pool_way[set_index(apply_wpass_set)]++;
+    apply_ctab  = 1'b0;
+    apply_mshr  = 1'b0;
+    apply_wb    = 1'b0;
+    apply_wpass = 1'b0;
+
+    p2_valid         <= 1'b0;
+    rsp_return       <= 1'b0;
+    rsp_slot_free    <= 1'b0;
+    ctab_free_valid  <= 1'b0;
+    mshr_free_valid  <= 1'b0;
+    wb_free          <= 1'b0;
+    wpass_done_valid <= 1'b0;
+
+    // P1 lock lookup
+    if (stage_p1.valid) stage_p1.locked = line_locked(stage_p1.op.req.line);
+
+    // P2 decision
+    if (stage_p2.valid) begin
+      if (stage_p2.op.has_slot) begin
+        p2_uid = uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
+        decide_p2(stage_p2);
+      end else if (stage_p2.op.kind == OPK_FILL) begin
+        slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
+      end
+    end
+
+    // Resource releases, one a port
+    index = due_index(ctab_release);
+    if (index >= 0 && chance(fire_percent)) begin
+      ctab_free_valid <= 1'b1;
+      ctab_free_line  <= ctab_release[index].line;
+      apply_ctab      = 1'b1;
+      apply_ctab_line = ctab_release[index].line;
+      ctab_release.delete(index);
+    end
+    index = due_index(mshr_release);
+    if (index >= 0 && chance(fire_percent)) begin
+      mshr_free_valid <= 1'b1;
+      mshr_free_line  <= mshr_release[index].line;
+      apply_mshr      = 1'b1;
+      apply_mshr_line = mshr_release[index].line;
+      mshr_release.delete(index);
+    end
+    index = due_index(wb_release);
+    if (index >= 0 && chance(fire_percent)) begin
+      wb_free <= 1'b1;
+      apply_wb = 1'b1;
+      wb_release.delete(index);
+    end
+    index = due_index(wpass_release);
+    if (index >= 0 && chance(fire_percent)) begin
+      wpass_done_valid <= 1'b1;
+      wpass_done_set   <= wpass_release[index].set;
+      apply_wpass     = 1'b1;
+      apply_wpass_set = wpass_release[index].set;
+      wpass_release.delete(index);
+    end
+
+    // Response slots drain
+    begin
+      int best;
+      best = -1;
+      foreach (slot_free_due[k]) begin
+        if (slot_free_due[k] <= cycle && best < 0) best = k;
+      end
+      if (best >= 0) begin
+        rsp_slot_free <= 1'b1;
+        slot_free_due.delete(best);
+      end
+    end
+
+    // New stimulus
+    if (traffic) begin
+      if (flit_q.size() < 4 && chance(rate_request)) make_request();
+      if (clnup_src_q.size() < 4 && chance(rate_cleanup)) make_cleanup();
+      if (fill_q.size() < 2 && chance(rate_fill)) make_fill();
+      if (maint_q.size() < 1 && chance(rate_maint)) make_maint();
+    end
+
+    // Port drivers keep valid and data until the handshake
+    if (flit_q.size() > 0 && (dreq_valid || chance(80))) begin
+      dreq_valid <= 1'b1;
+      dreq_flit  <= flit_q[0];
+    end else begin
+      dreq_valid <= 1'b0;
+      dreq_flit  <= '0;
+    end
+    if (clnup_src_q.size() > 0 && (clnup_valid || chance(80))) begin
+      clnup_valid <= 1'b1;
+      clnup_src   <= clnup_src_q[0];
+      clnup_line  <= clnup_line_q[0];
+    end else begin
+      clnup_valid <= 1'b0;
+    end
+    if (fill_q.size() > 0 && (fill_valid || chance(80))) begin
+      fill_valid <= 1'b1;
+      fill       <= fill_q[0];
+    end else begin
+      fill_valid <= 1'b0;
+    end
+    if (maint_q.size() > 0 && (maint_valid || chance(80))) begin
+      maint_valid <= 1'b1;
+      maint_op    <= maint_q[0];
+    end else begin
+      maint_valid <= 1'b0;
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      if (rst_n) drive();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Test sequence
+  // -------------------------------------------------------------------------
+  task automatic clear_state();
+    flit_q.delete();
+    flit_uid_q.delete();
+    maint_q.delete();
+    maint_uid_q.delete();
+    fill_q.delete();
+    clnup_src_q.delete();
+    clnup_line_q.delete();
+    clnup_sent_src_q.delete();
+    clnup_sent_line_q.delete();
+    clnup_sent_cycle_q.delete();
+    buffer.delete();
+    accepted.delete();
+    ctab_release.delete();
+    mshr_release.delete();
+    wb_release.delete();
+    wpass_release.delete();
+    slot_free_due.delete();
+    lock_count.delete();
+    for (int i = 0; i < WAIT_N; i++) slot_owner[i] = -1;
+    for (int i = 0; i < SET_N; i++) pool_way[i] = size_ways;
+    for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
+      rmw_hist[k]  = 1'b0;
+      line_hist[k] = '0;
+    end
+    for (int d = 0; d < 3; d++) history[d] = '{default: '0};
+    pool_ctab      = size_ctab;
+    pool_mshr      = size_mshr;
+    pool_wb        = size_wb;
+    credits_out    = 0;
+    hold_set_model = '0;
+    out_valid      = 1'b0;
+    out            = '0;
+    out_uid        = -1;
+    stage_p1       = '{valid: 1'b0, op: '0, locked: 1'b0};
+    stage_p2       = '{valid: 1'b0, op: '0, locked: 1'b0};
+    apply_ctab     = 1'b0;
+    apply_mshr     = 1'b0;
+    apply_wb       = 1'b0;
+    apply_wpass    = 1'b0;
+    dreq_valid       <= 1'b0;
+    dreq_flit        <= '0;
+    clnup_valid      <= 1'b0;
+    clnup_src        <= '0;
+    clnup_line       <= '0;
+    fill_valid       <= 1'b0;
+    fill             <= '0;
+    maint_valid      <= 1'b0;
+    maint_op         <= '0;
+    p2_valid         <= 1'b0;
+    p2               <= '0;
+    rsp_return       <= 1'b0;
+    rsp_slot_free    <= 1'b0;
+    ctab_free_valid  <= 1'b0;
+    ctab_free_line   <= '0;
+    mshr_free_valid  <= 1'b0;
+    mshr_free_line   <= '0;
+    wb_free          <= 1'b0;
+    wpass_done_valid <= 1'b0;
+    wpass_done_set   <= '0;
+  endtask
+
+  // Reset, then the array clear with i_ready low
+  task automatic reset_slice(int cycles);
+    rst_n <= 1'b0;
+    ready <= 1'b0;
+    traffic = 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_state();
+    #1;
+    rst_n <= 1'b1;
+    repeat (CLEAR_CYCLES) @(posedge clk);
+    #1;
+    ready <= 1'b1;
+  endtask
+
+  function automatic bit drained();
+    return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
+        && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
+        && maint_q.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
+        && wb_release.size() == 0 && wpass_release.size() == 0 && slot_free_due.size() == 0
+        && !stage_p1.valid && !stage_p2.valid;
+  endfunction
+
+  task automatic drain(string phase);
+    int waited;
+    traffic = 1'b0;
+    waited  = 0;
+    while (!drained() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    if (!drained())
+      fail($sformatf("%s: traffic did not drain (%0d requests held)", phase, buffer.size()));
+    if (credits_out != 0)
+      fail($sformatf("%s: %0d response credits not returned", phase, credits_out));
+    if (dut.credit_r !== CREDIT_TOTAL)
+      fail($sformatf("%s: ingress holds %0d credits, expected %0d", phase, dut.credit_r, RSP_SLOTS
+           ));
+    if (idle !== 1'b1) fail($sformatf("%s: ingress not idle after the drain", phase));
+    if (hold !== '0) fail($sformatf("%s: hold %b left after the drain", phase, hold));
+  endtask
+
+  task automatic run_traffic(int requests);
+    int target;
+    target  = uid_next + requests;
+    traffic = 1'b1;
+    while (uid_next < target) @(posedge clk);
+    traffic = 1'b0;
+  endtask
+
+  initial begin
+    bit [63:0] seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng_state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    if (rng_state == 0) rng_state = 1;
+    for (int i = 0; i < LINE_N; i++) begin
+      line_pool[i] = make_line(tag_t'(32'h1_0000 + i * 32'h111), set_t'(1 + i % SET_N), SLICE);
+    end
+    for (int i = 0; i < UID_N; i++) st[i] = M_NONE;
+    errors         = 0;
+    cycle          = 0;
+    uid_next       = 0;
+    age_next       = 0;
+    ready_last     = 1'b0;
+    rst_n          = 1'b0;
+    ready          = 1'b0;
+    size_ctab      = CTAB_POOL;
+    size_mshr      = MSHR_POOL;
+    size_wb        = WB_POOL;
+    size_ways      = WAYS_PER_SET;
+    need_ctab      = 55;
+    need_miss      = 80;
+    release_spread = 40;
+    align_releases = 1'b0;
+    fire_percent   = 70;
+    clear_state();
+
+    // Heavy contention on few lines
+    rate_request = 70;
+    rate_cleanup = 15;
+    rate_fill    = 6;
+    rate_maint   = 2;
+    reset_slice(4);
+    run_traffic(5000);
+    drain("contention");
+
+    // Cleanup storm against requests
+    rate_request = 50;
+    rate_cleanup = 95;
+    rate_fill    = 10;
+    rate_maint   = 5;
+    run_traffic(1500);
+    drain("cleanup storm");
+
+    // Single table entries and ways, so waiters queue up behind every class
+    size_ctab = 2;
+    size_mshr = 2;
+    size_wb   = 1;
+    size_ways = 1;
+    pool_ctab = size_ctab;
+    pool_mshr = size_mshr;
+    pool_wb   = size_wb;
+    for (int i = 0; i < SET_N; i++) pool_way[i] = size_ways;
+    rate_request = 80;
+    rate_cleanup = 5;
+    rate_fill    = 3;
+    rate_maint   = 1;
+    run_traffic(3000);
+    need_ctab = 70;
+    run_traffic(3000);
+    drain("scarce tables");
+    need_ctab = 55;
+
+    // Write passes crowd the ways
+    size_ways = 2;
+    for (int i = 0; i < SET_N; i++) pool_way[i] = size_ways;
+    need_ctab = 40;
+    need_miss = 55;
+    align_releases = 1'b1;
+    fire_percent = 100;
+    run_traffic(3000);
+    drain("scarce ways");
+    align_releases = 1'b0;
+    fire_percent   = 70;
+    need_ctab = 55;
+    need_miss = 80;
+    size_ctab = CTAB_POOL;
+    size_mshr = MSHR_POOL;
+    size_wb   = WB_POOL;
+    size_ways = WAYS_PER_SET;
+
+    // Reset in mid-traffic, then a request in the first cycle after the clear
+    rate_request = 70;
+    rate_cleanup = 15;
+    rate_fill    = 6;
+    rate_maint   = 2;
+    traffic = 1'b1;
+    repeat (300) @(posedge clk);
+    reset_slice(3);
+    make_request();
+    dreq_valid <= 1'b1;
+    dreq_flit  <= flit_q[0];
+    run_traffic(1500);
+    drain("after reset");
+
+    $display("coverage: window wakes %0d, pass-ons %0d, promotions %0d", cov_window_wake,
+             cov_pass_on, cov_promote);
+    $display("coverage: second wakes %0d, same-set releases %0d/%0d, direct parks %0d, holders %0d",
+             cov_second_wake, cov_way_dup, cov_way_second, cov_direct_park, cov_holder_issue);
+    $display(
+        "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
+        cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
+        cov_err_align, cov_err_opcode, cov_token_drop);
+
+    // Every interesting case must have been seen
+    if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
+    if (cov_pass_on == 0) fail("no hold was passed on");
+    if (cov_promote == 0) fail("no follower was promoted");
+    if (cov_second_wake == 0) fail("no free and pass-on met in one cycle");
+    if (cov_way_dup == 0) fail("no two way releases of one set met in one cycle");
+    if (cov_way_second == 0) fail("no second way waiter woken by a second release of its set");
+    if (cov_direct_park == 0) fail("no direct park");
+    if (cov_holder_issue == 0) fail("no replay carried a hold");
+    if (cov_credit_block == 0) fail("response credits never ran out");
+    if (cov_slot_block == 0) fail("no replay met a reserved write slot");
+    if (cov_line_block == 0) fail("no replay met a same-line hold");
+    if (cov_two_flit == 0) fail("no two-flit write");
+    if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
+      fail("an error class was never sent");
+    if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+
+    $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED ingress");
+    end else begin
+      $error("%0d errors", errors);
+      $display("TEST FAILED ingress");
+    end
+    $finish;
+  end
+
+  // Global time-out
+  initial begin
+    #50_000_000;
+    $error("simulation time-out");
+    $display("TEST FAILED ingress");
+    $finish;
+  end
+
+endmodule

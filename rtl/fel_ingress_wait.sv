@@ -1,0 +1,603 @@
+// Ingress wait buffer
+//
+// Every new request or maintenance operation owns a slot from P0 until it leaves at P2, and a slot
+// that parks waits with a class and key until a freed line lock, table entry or way wakes it. An
+// age matrix orders the slots and a predecessor matrix chains the slots of one line, so only the
+// oldest slot of a line ever replays. A parking slot is also checked against every event since it
+// entered P0, which closes the race where its wake-up came while it was still in flight.
+module fel_ingress_wait
+  import fel_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // New request or maintenance operation
+    input  line_t     i_new_line,
+    output logic      o_new_follow,
+    output logic      o_free_valid,
+    output wait_idx_t o_free_slot,
+    input  logic      i_alloc_valid,
+    input  logic      i_alloc_park,
+    input  logic      i_alloc_ordered,
+    input  op_kind_e  i_alloc_kind,
+    input  req_t      i_alloc_req,
+    input  way_t      i_alloc_maint_way,
+
+    // Oldest woken waiter
+    output logic      o_replay_valid,
+    output wait_idx_t o_replay_slot,
+    output op_kind_e  o_replay_kind,
+    output req_t      o_replay_req,
+    output way_t      o_replay_maint_way,
+    output hold_t     o_replay_holder,
+    input  logic      i_replay_issue,
+
+    // P2 outcome of slotted operations
+    input logic        i_p2_valid,
+    input p2_outcome_t i_p2,
+
+    // Wake-up events
+    input logic  i_ctab_free_valid,
+    input line_t i_ctab_free_line,
+    input logic  i_mshr_free_valid,
+    input line_t i_mshr_free_line,
+    input logic  i_wb_free,
+    input logic  i_wpass_done_valid,
+    input set_t  i_wpass_done_set,
+
+    // Resources held for woken waiters
+    output hold_t o_hold,
+    output set_t  o_hold_set,
+
+    output logic o_busy
+);
+
+  // A slotted operation enters P0 in cycle t, reaches P2 in t+2, and we act on its registered
+  // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
+  localparam int unsigned EVENT_DEPTH = 3;
+  localparam int unsigned TABLE_N = 3;
+  localparam int unsigned WAY_SRC_N = 4;
+
+  // Table classes, in this order
+  localparam int unsigned T_CTAB = 0;
+  localparam int unsigned T_MSHR = 1;
+  localparam int unsigned T_WB = 2;
+
+  // Way release sources, in this order
+  localparam int unsigned W_CTAB = 0;
+  localparam int unsigned W_MSHR = 1;
+  localparam int unsigned W_WPASS = 2;
+  localparam int unsigned W_PASS = 3;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_FLIGHT = 2'd1,
+    SLOT_PARKED = 2'd2,
+    SLOT_READY  = 2'd3
+  } slot_state_e;
+
+  // Everything that can end a wait, as seen in one cycle
+  typedef struct packed {
+    logic  ctab_valid;
+    line_t ctab_line;
+    logic  mshr_valid;
+    line_t mshr_line;
+    logic  wb_valid;
+    logic  wpass_valid;
+    set_t  wpass_set;
+    hold_t drop;
+    set_t  drop_set;
+  } wake_event_t;
+
+  typedef logic [WAIT_N-1:0] slot_mask_t;
+
+  // Slot state
+  slot_state_e [WAIT_N-1:0] state_r;
+  slot_state_e [WAIT_N-1:0] state_nxt;
+  logic        [WAIT_N-1:0] follow_r;
+  logic        [WAIT_N-1:0] follow_nxt;
+  logic        [WAIT_N-1:0] ordered_r;
+  logic        [WAIT_N-1:0] ordered_nxt;
+  wait_class_e [WAIT_N-1:0] wclass_r;
+  wait_class_e [WAIT_N-1:0] wclass_nxt;
+  line_t       [WAIT_N-1:0] key_r;
+  line_t       [WAIT_N-1:0] key_nxt;
+  hold_t       [WAIT_N-1:0] token_r;
+  hold_t       [WAIT_N-1:0] token_nxt;
+  slot_mask_t  [WAIT_N-1:0] older_r;
+  slot_mask_t  [WAIT_N-1:0] older_nxt;
+  slot_mask_t  [WAIT_N-1:0] pred_r;
+  slot_mask_t  [WAIT_N-1:0] pred_nxt;
+  set_t                     hold_set_r;
+
+  // Slot payload
+  op_kind_e    [WAIT_N-1:0] kind_r;
+  req_t        [WAIT_N-1:0] req_r;
+  way_t        [WAIT_N-1:0] maint_way_r;
+
+  // Oldest slot of a mask
+  function automatic slot_mask_t pick_first(slot_mask_t mask, slot_mask_t [WAIT_N-1:0] older);
+    slot_mask_t pick;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      pick[i] = mask[i] && ((older[i] & mask) == '0);
+    end
+    return pick;
+  endfunction
+
+  // Second oldest slot of a mask
+  function automatic slot_mask_t pick_second(slot_mask_t mask, slot_mask_t [WAIT_N-1:0] older);
+    slot_mask_t pick;
+    slot_mask_t ahead;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      ahead   = older[i] & mask;
+      pick[i] = mask[i] && (ahead != '0) && ((ahead & (ahead - slot_mask_t'(1))) == '0);
+    end
+    return pick;
+  endfunction
+
+  function automatic wait_idx_t encode(slot_mask_t onehot);
+    wait_idx_t index;
+    index = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (onehot[i]) begin
+        index = index | wait_idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Would this event have ended a wait of this class and key
+  function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key);
+    logic line_hit;
+    logic way_hit;
+    line_hit = (seen.ctab_valid && seen.ctab_line == key)
+            || (seen.mshr_valid && seen.mshr_line == key);
+    way_hit = (seen.ctab_valid && line_set(seen.ctab_line) == line_set(key)) ||
+        (seen.mshr_valid && line_set(seen.mshr_line) == line_set(key)) ||
+        (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
+        (seen.drop.way && seen.drop_set == line_set(key));
+    case (wclass)
+      WAIT_LINE: return line_hit;
+      WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
+      WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
+      WAIT_WB:   return seen.wb_valid || seen.drop.wb;
+      WAIT_WAY:  return way_hit;
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  // Registered P2 outcome and event history
+  logic                          out_valid_r;
+  p2_outcome_t                   out_r;
+  wake_event_t [EVENT_DEPTH-1:0] event_r;
+  wake_event_t                   event_now;
+
+  // Slot masks
+  slot_mask_t                    used;
+  slot_mask_t                    ready;
+  slot_mask_t                    parked_head;
+  slot_mask_t                    leave_mask;
+  slot_mask_t                    out_mask;
+  slot_mask_t                    alloc_mask;
+  slot_mask_t                    issue_mask;
+  slot_mask_t                    new_match;
+  slot_mask_t                    free_first;
+  slot_mask_t                    replay_pick;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      used[i]        = (state_r[i] != SLOT_FREE);
+      ready[i]       = (state_r[i] == SLOT_READY);
+      parked_head[i] = (state_r[i] == SLOT_PARKED) && !follow_r[i];
+      new_match[i]   = used[i] && ordered_r[i] && !leave_mask[i] && (req_r[i].line == i_new_line);
+    end
+  end
+
+  assign o_busy = (used != '0);
+
+  // Free slot, lowest index first
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    free_first = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (!used[i] && !found) begin
+        free_first[i] = 1'b1;
+        found         = 1'b1;
+      end
+    end
+  end
+
+  assign o_free_valid       = (free_first != '0);
+  assign o_free_slot        = encode(free_first);
+  assign o_new_follow       = (new_match != '0);
+  assign alloc_mask         = i_alloc_valid ? free_first : '0;
+
+  // Replay candidate
+  assign replay_pick        = pick_first(ready, older_r);
+  assign o_replay_valid     = (ready != '0);
+  assign o_replay_slot      = encode(replay_pick);
+  assign o_replay_kind      = kind_r[o_replay_slot];
+  assign o_replay_req       = req_r[o_replay_slot];
+  assign o_replay_maint_way = maint_way_r[o_replay_slot];
+  assign o_replay_holder    = token_r[o_replay_slot];
+  assign issue_mask         = i_replay_issue ? replay_pick : '0;
+
+  // Outcome being acted on
+  hold_t out_token;
+  logic  out_park;
+  logic  out_leave;
+  set_t  out_set;
+  hold_t token_back;
+  hold_t pass;
+  hold_t hold_any;
+
+  assign out_mask  = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
+  assign out_token = out_valid_r ? token_r[out_r.slot] : '0;
+  assign out_park  = out_valid_r && out_r.park;
+  assign out_leave = out_valid_r && !out_r.park;
+  assign leave_mask = out_leave ? out_mask : '0;
+  assign out_set    = line_set(key_r[out_r.slot]);
+
+  // Every waiter woken for a class holds a token of it, and a holder that does not take the
+  // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
+  // a waiter sleeps. A holder that parks again for the same class found every resource taken, so
+  // its token is dropped instead. The pipeline keeps one resource of each class back for holders.
+  assign token_back = out_r.hold_unused & out_token;
+  assign pass.ctab  = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
+  assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
+  assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
+  assign pass.way   = token_back.way && !(out_park && out_r.wclass == WAIT_WAY);
+
+  always_comb begin
+    hold_any = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      hold_any = hold_any | token_r[i];
+    end
+  end
+
+  // Table entry wake-up
+  logic       [TABLE_N-1:0] table_event;
+  logic       [TABLE_N-1:0] table_pass;
+  logic       [TABLE_N-1:0] table_drop;
+  slot_mask_t [TABLE_N-1:0] table_mask;
+  slot_mask_t [TABLE_N-1:0] table_first;
+  slot_mask_t [TABLE_N-1:0] table_second;
+  slot_mask_t [TABLE_N-1:0] table_wake;
+
+  assign table_event[T_CTAB] = i_ctab_free_valid;
+  assign table_event[T_MSHR] = i_mshr_free_valid;
+  assign table_event[T_WB]   = i_wb_free;
+  assign table_pass[T_CTAB]  = pass.ctab;
+  assign table_pass[T_MSHR]  = pass.mshr;
+  assign table_pass[T_WB]    = pass.wb;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      table_mask[T_CTAB][i] = parked_head[i] && wclass_r[i] == WAIT_CTAB;
+      table_mask[T_MSHR][i] = parked_head[i] && wclass_r[i] == WAIT_MSHR;
+      table_mask[T_WB][i]   = parked_head[i] && wclass_r[i] == WAIT_WB;
+    end
+  end
+
+  // A free and a pass-on of one class in one cycle wake the two oldest waiters
+  for (genvar t = 0; t < TABLE_N; t++) begin : g_table
+    assign table_first[t] = pick_first(table_mask[t], older_r);
+    assign table_second[t] = pick_second(table_mask[t], older_r);
+    assign table_wake[t]   = ((table_event[t] || table_pass[t]) ? table_first[t] : '0)
+                           | ((table_event[t] && table_pass[t]) ? table_second[t] : '0);
+    assign table_drop[t] = table_pass[t] && (table_mask[t] == '0);
+  end
+
+  // Way wake-up
+  logic       [WAY_SRC_N-1:0] way_event;
+  set_t       [WAY_SRC_N-1:0] way_set;
+  slot_mask_t [WAY_SRC_N-1:0] way_mask;
+  slot_mask_t [WAY_SRC_N-1:0] way_first;
+  slot_mask_t [WAY_SRC_N-1:0] way_second;
+  slot_mask_t [WAY_SRC_N-1:0] way_wake;
+  logic       [          1:0] way_rank   [WAY_SRC_N];
+  slot_mask_t                 way_grant;
+  logic                       way_drop;
+
+  assign way_event[W_CTAB]  = i_ctab_free_valid;
+  assign way_event[W_MSHR]  = i_mshr_free_valid;
+  assign way_event[W_WPASS] = i_wpass_done_valid;
+  assign way_event[W_PASS]  = pass.way;
+  assign way_set[W_CTAB]    = line_set(i_ctab_free_line);
+  assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
+  assign way_set[W_WPASS]   = i_wpass_done_set;
+  assign way_set[W_PASS]    = out_set;
+
+  // Several releases in one set wake that many waiters; past two we wake every waiter of the
+  // set rather than chain more age picks.
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY &&
+            line_set(key_r[i]) == way_set[w];
+      end
+      way_rank[w] = '0;
+      for (int unsigned v = 0; v < w; v++) begin
+        if (way_event[v] && way_set[v] == way_set[w] && way_rank[w] != 2'd2) begin
+          way_rank[w] = way_rank[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WAY_SRC_N; w++) begin : g_way
+    assign way_first[w] = pick_first(way_mask[w], older_r);
+    assign way_second[w] = pick_second(way_mask[w], older_r);
+    assign way_wake[w]   = !way_event[w]         ? '0
+                         : (way_rank[w] == 2'd0) ? way_first[w]
+                         : (way_rank[w] == 2'd1) ? way_second[w]
+                         :                         way_mask[w];
+  end
+
+  always_comb begin
+    way_grant = '0;
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      way_grant = way_grant | way_wake[w];
+    end
+  end
+
+  assign way_drop = pass.way && (way_mask[W_PASS] == '0);
+
+  // Released line locks wake every waiter keyed to the line; for its own line that is the
+  // single oldest slot of the line, because younger ones follow it.
+  slot_mask_t line_wake;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      line_wake[i] = parked_head[i] && wclass_r[i] == WAIT_LINE
+                  && ((i_ctab_free_valid && key_r[i] == i_ctab_free_line)
+                   || (i_mshr_free_valid && key_r[i] == i_mshr_free_line));
+    end
+  end
+
+  // A follower wakes when its last older slot of the line leaves
+  slot_mask_t promote;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      promote[i] = (state_r[i] == SLOT_PARKED) && follow_r[i] && ((pred_r[i] & ~leave_mask) == '0);
+    end
+  end
+
+  // This cycle's events for the history
+  always_comb begin
+    event_now.ctab_valid  = i_ctab_free_valid;
+    event_now.ctab_line   = i_ctab_free_line;
+    event_now.mshr_valid  = i_mshr_free_valid;
+    event_now.mshr_line   = i_mshr_free_line;
+    event_now.wb_valid    = i_wb_free;
+    event_now.wpass_valid = i_wpass_done_valid;
+    event_now.wpass_set   = i_wpass_done_set;
+    event_now.drop.ctab   = table_drop[T_CTAB];
+    event_now.drop.mshr   = table_drop[T_MSHR];
+    event_now.drop.wb     = table_drop[T_WB];
+    event_now.drop.way    = way_drop;
+    event_now.drop_set    = out_set;
+  end
+
+  // Park check against every event since the operation entered P0
+  logic  park_woken;
+  hold_t claim;
+
+  always_comb begin
+    park_woken = event_matches(event_now, out_r.wclass, out_r.line);
+    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
+      park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line);
+    end
+    park_woken = park_woken && out_park;
+  end
+
+  // A parker woken by an event of its own flight holds a token like any woken waiter
+  assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
+  assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
+  assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
+  assign claim.way  = park_woken && out_r.wclass == WAIT_WAY;
+
+  // Next slot state
+  slot_mask_t wake;
+
+  always_comb begin
+    wake = line_wake | promote;
+    for (int unsigned t = 0; t < TABLE_N; t++) begin
+      wake = wake | table_wake[t];
+    end
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      wake = wake | way_wake[w];
+    end
+  end
+
+  always_comb begin
+    state_nxt   = state_r;
+    follow_nxt  = follow_r;
+    ordered_nxt = ordered_r;
+    wclass_nxt  = wclass_r;
+    key_nxt     = key_r;
+    token_nxt   = token_r;
+    older_nxt   = older_r;
+    pred_nxt    = pred_r;
+
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      // Woken waiters
+      if (state_r[i] == SLOT_PARKED && wake[i]) begin
+        state_nxt[i]  = SLOT_READY;
+        follow_nxt[i] = 1'b0;
+      end
+
+      // Replay enters P0
+      if (issue_mask[i]) begin
+        state_nxt[i] = SLOT_FLIGHT;
+      end
+
+      // Registered P2 outcome
+      if (out_mask[i]) begin
+        token_nxt[i] = '0;
+        if (out_r.park) begin
+          state_nxt[i]  = park_woken ? SLOT_READY : SLOT_PARKED;
+          wclass_nxt[i] = out_r.wclass;
+          key_nxt[i]    = out_r.line;
+        end else begin
+          state_nxt[i] = SLOT_FREE;
+        end
+      end
+
+      // Tokens granted this cycle
+      if (state_r[i] == SLOT_PARKED) begin
+        token_nxt[i].ctab = table_wake[T_CTAB][i];
+        token_nxt[i].mshr = table_wake[T_MSHR][i];
+        token_nxt[i].wb   = table_wake[T_WB][i];
+        token_nxt[i].way  = way_grant[i];
+      end
+      if (out_mask[i] && park_woken) begin
+        token_nxt[i] = claim;
+      end
+
+      // Leaving slots drop out of every follower chain
+      pred_nxt[i] = pred_nxt[i] & ~leave_mask;
+
+      // New slot is the youngest of all and follows the older slots of its line
+      if (alloc_mask[i]) begin
+        state_nxt[i]   = i_alloc_park ? SLOT_PARKED : SLOT_FLIGHT;
+        follow_nxt[i]  = i_alloc_park;
+        ordered_nxt[i] = i_alloc_ordered;
+        wclass_nxt[i]  = WAIT_LINE;
+        key_nxt[i]     = i_alloc_req.line;
+        token_nxt[i]   = '0;
+        older_nxt[i]   = used;
+        pred_nxt[i]    = i_alloc_park ? new_match : '0;
+      end
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (alloc_mask[j]) begin
+          older_nxt[i][j] = 1'b0;
+          pred_nxt[i][j]  = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The pipeline protects a way in the set of the oldest way holder
+  slot_mask_t way_holder;
+  slot_mask_t way_oldest;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      way_holder[i] = token_nxt[i].way;
+    end
+  end
+
+  assign way_oldest = pick_first(way_holder, older_r);
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        state_r[i]  <= SLOT_FREE;
+        wclass_r[i] <= WAIT_LINE;
+      end
+      follow_r    <= '0;
+      ordered_r   <= '0;
+      key_r       <= '0;
+      token_r     <= '0;
+      older_r     <= '0;
+      pred_r      <= '0;
+      hold_set_r  <= '0;
+      out_valid_r <= 1'b0;
+      out_r       <= '0;
+      event_r     <= '0;
+    end else begin
+      state_r     <= state_nxt;
+      follow_r    <= follow_nxt;
+      ordered_r   <= ordered_nxt;
+      wclass_r    <= wclass_nxt;
+      key_r       <= key_nxt;
+      token_r     <= token_nxt;
+      older_r     <= older_nxt;
+      pred_r      <= pred_nxt;
+      hold_set_r  <= line_set(key_nxt[encode(way_oldest)]);
+      out_valid_r <= i_p2_valid;
+      out_r       <= i_p2;
+      event_r[0]  <= event_now;
+      for (int unsigned d = 1; d < EVENT_DEPTH; d++) begin
+        event_r[d] <= event_r[d-1];
+      end
+    end
+  end
+
+  // Payload is written only into a free slot
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (alloc_mask[i]) begin
+        kind_r[i]      <= i_alloc_kind;
+        req_r[i]       <= i_alloc_req;
+        maint_way_r[i] <= i_alloc_maint_way;
+      end
+    end
+  end
+
+  assign o_hold     = hold_any;
+  assign o_hold_set = hold_set_r;
+
+`ifndef SYNTHESIS
+  // Checks only
+  logic [WAIT_N-1:0] token_misplaced;
+  logic [WAIT_N-1:0] head_with_pred;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      token_misplaced[i] = (token_r[i] != '0)
+                        && !(state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT);
+      head_with_pred[i]  = (state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT
+                         || (state_r[i] == SLOT_PARKED && !follow_r[i]))
+                        && (pred_r[i] != '0);
+    end
+  end
+
+  a_alloc_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_free_valid)
+  else $error("fel_ingress_wait: allocation without a free slot");
+
+  a_alloc_follow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_alloc_park |-> i_alloc_ordered && o_new_follow)
+  else $error("fel_ingress_wait: direct park without an older slot of the line");
+
+  a_outcome_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_p2_valid |-> ##1 state_r[out_r.slot] == SLOT_FLIGHT)
+  else $error("fel_ingress_wait: P2 outcome for a slot that is not in flight");
+
+  a_outcome_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_p2_valid && i_p2.park
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY})
+  else $error("fel_ingress_wait: park with an unknown class");
+
+  a_alloc_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> state_r[o_free_slot] == SLOT_FREE)
+  else $error("fel_ingress_wait: slot allocated twice");
+
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid)
+  else $error("fel_ingress_wait: replay issued with no woken waiter");
+
+  a_token_placement :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) token_misplaced == '0)
+  else $error("fel_ingress_wait: a token on a slot that is neither woken nor in flight");
+
+  a_only_heads_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
+  else $error("fel_ingress_wait: a slot with an older slot of its line left the follower chain");
+
+  a_hold_unused_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r |-> (out_r.hold_unused & ~token_r[out_r.slot]) == '0)
+  else $error("fel_ingress_wait: hold reported unused by a slot that did not hold it");
+`endif
+
+endmodule
