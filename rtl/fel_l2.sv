@@ -235,6 +235,32 @@ module fel_l2
   line_t                   flush_base;
   line_t                   flush_limit;
 
+
+  // Handshake outputs, held low in every reset cycle so that no port takes a transfer in reset
+  logic                    dreq_ready;
+  logic                    cack_ready;
+  logic                    clnup_port_ready;
+  logic                    apb_pready;
+  logic                    drsp_valid;
+  logic                    creq_valid;
+  logic                    axi_awvalid;
+  logic                    axi_wvalid;
+  logic                    axi_arvalid;
+  logic                    axi_rready;
+  logic                    axi_bready;
+
+  assign o_dreq_ready = dreq_ready & i_rst_n;
+  assign o_cack_ready = cack_ready & i_rst_n;
+  assign o_clnup_ready = clnup_port_ready & i_rst_n;
+  assign o_apb_pready = apb_pready & i_rst_n;
+  assign o_drsp_valid = drsp_valid & i_rst_n;
+  assign o_creq_valid = creq_valid & i_rst_n;
+  assign o_axi_awvalid = axi_awvalid & i_rst_n;
+  assign o_axi_wvalid = axi_wvalid & i_rst_n;
+  assign o_axi_arvalid = axi_arvalid & i_rst_n;
+  assign o_axi_rready = axi_rready & i_rst_n;
+  assign o_axi_bready = axi_bready & i_rst_n;
+
   // Flush walker and scrub are not built yet
   assign maint_valid = 1'b0;
   assign maint_op = '0;
@@ -246,7 +272,7 @@ module fel_l2
     .i_slice_id         (i_slice_id),
     .i_ready            (pipe_ready),
     .i_dreq_valid       (i_dreq_valid),
-    .o_dreq_ready       (o_dreq_ready),
+    .o_dreq_ready       (dreq_ready),
     .i_dreq_flit        (i_dreq_flit),
     .i_clnup_valid      (clnup_valid),
     .o_clnup_ready      (clnup_ready),
@@ -408,7 +434,7 @@ module fel_l2
     .o_wb_lb_pin         (wb_lb_pin),
     .i_wb_b_done_valid   (wb_b_done_valid),
     .i_wb_b_done_idx     (wb_b_done_idx),
-    .o_axi_arvalid       (o_axi_arvalid),
+    .o_axi_arvalid       (axi_arvalid),
     .i_axi_arready       (i_axi_arready),
     .o_axi_arid          (o_axi_arid),
     .o_axi_araddr        (o_axi_araddr),
@@ -418,7 +444,7 @@ module fel_l2
     .o_axi_arcache       (o_axi_arcache),
     .o_axi_arprot        (o_axi_arprot),
     .i_axi_rvalid        (i_axi_rvalid),
-    .o_axi_rready        (o_axi_rready),
+    .o_axi_rready        (axi_rready),
     .i_axi_rid           (i_axi_rid),
     .i_axi_rdata         (i_axi_rdata),
     .i_axi_rresp         (i_axi_rresp),
@@ -455,7 +481,7 @@ module fel_l2
     .o_b_done_idx     (wb_b_done_idx),
     .o_free_pulse     (wb_free_pulse),
     .o_idle           (wb_idle),
-    .o_axi_awvalid    (o_axi_awvalid),
+    .o_axi_awvalid    (axi_awvalid),
     .i_axi_awready    (i_axi_awready),
     .o_axi_awid       (o_axi_awid),
     .o_axi_awaddr     (o_axi_awaddr),
@@ -464,14 +490,14 @@ module fel_l2
     .o_axi_awburst    (o_axi_awburst),
     .o_axi_awcache    (o_axi_awcache),
     .o_axi_awprot     (o_axi_awprot),
-    .o_axi_wvalid     (o_axi_wvalid),
+    .o_axi_wvalid     (axi_wvalid),
     .i_axi_wready     (i_axi_wready),
     .o_axi_wdata      (o_axi_wdata),
     .o_axi_wstrb      (o_axi_wstrb),
     .o_axi_wlast      (o_axi_wlast),
     .o_axi_wuser      (o_axi_wuser),
     .i_axi_bvalid     (i_axi_bvalid),
-    .o_axi_bready     (o_axi_bready),
+    .o_axi_bready     (axi_bready),
     .i_axi_bid        (i_axi_bid),
     .i_axi_bresp      (i_axi_bresp),
     .o_berr           (axi_berr)
@@ -530,7 +556,7 @@ module fel_l2
     .i_opened_valid (opened_valid),
     .i_opened_idx   (opened_idx),
     .i_epoch        (epoch),
-    .o_creq_valid   (o_creq_valid),
+    .o_creq_valid   (creq_valid),
     .i_creq_ready   (i_creq_ready),
     .o_creq_flit    (o_creq_flit)
   );
@@ -541,10 +567,10 @@ module fel_l2
     .i_rst_n          (i_rst_n),
     .i_ready          (pipe_ready),
     .i_cack_valid     (i_cack_valid),
-    .o_cack_ready     (o_cack_ready),
+    .o_cack_ready     (cack_ready),
     .i_cack_flit      (i_cack_flit),
     .i_clnup_valid    (i_clnup_valid),
-    .o_clnup_ready    (o_clnup_ready),
+    .o_clnup_ready    (clnup_port_ready),
     .i_clnup_flit     (i_clnup_flit),
     .o_ack_valid      (ack_valid),
     .o_ack_idx        (ack_idx),
@@ -578,7 +604,7 @@ module fel_l2
     .i_cpl_valid   (cpl_valid),
     .i_cpl         (cpl),
     .o_cpl_ready   (cpl_ready),
-    .o_drsp_valid  (o_drsp_valid),
+    .o_drsp_valid  (drsp_valid),
     .i_drsp_ready  (i_drsp_ready),
     .o_drsp_flit   (o_drsp_flit),
     .o_slot_free   (rsp_slot_free)
@@ -597,7 +623,7 @@ module fel_l2
     .i_apb_pwdata       (i_apb_pwdata),
     .i_apb_pstrb        (i_apb_pstrb),
     .i_apb_pprot        (i_apb_pprot),
-    .o_apb_pready       (o_apb_pready),
+    .o_apb_pready       (apb_pready),
     .o_apb_prdata       (o_apb_prdata),
     .o_apb_pslverr      (o_apb_pslverr),
     .o_threshold        (threshold),

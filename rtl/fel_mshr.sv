@@ -156,7 +156,10 @@ module fel_mshr
   mshr_idx_t                      ar_pick_idx;
 
   // R input stage
-  logic                           rready_r;
+  logic                           rready;
+
+  // Responses are always taken outside reset
+  assign rready = i_rst_n;
   logic                           r_valid_r;
   mshr_idx_t                      r_idx_r;
   data_t                          r_data_r;
@@ -529,18 +532,16 @@ module fel_mshr
   // R input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rready_r  <= 1'b0;
       r_valid_r <= 1'b0;
       rerr_r    <= 1'b0;
     end else begin
-      rready_r  <= 1'b1;
-      r_valid_r <= i_axi_rvalid && rready_r;
+      r_valid_r <= i_axi_rvalid && rready;
       rerr_r    <= r_final && (r_error || r_err_before);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_axi_rvalid && rready_r) begin
+    if (i_axi_rvalid && rready) begin
       r_idx_r  <= i_axi_rid[MSHR_IDX_W-1:0];
       r_data_r <= i_axi_rdata;
       r_resp_r <= i_axi_rresp;
@@ -549,7 +550,7 @@ module fel_mshr
     end
   end
 
-  assign o_axi_rready = rready_r;
+  assign o_axi_rready = rready;
   assign o_rerr       = rerr_r;
 
   // Write-back copy stage

@@ -146,7 +146,10 @@ module fel_wbuf
   poison_t                    store_beat_poison;
 
   // B input stage
-  logic                       bready_r;
+  logic                       bready;
+
+  // Responses are always taken outside reset
+  assign bready = i_rst_n;
   logic                       b_valid_r;
   pwl_idx_t                   b_idx_r;
   logic     [            1:0] b_resp_r;
@@ -449,21 +452,19 @@ module fel_wbuf
   // B input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bready_r  <= 1'b0;
       b_valid_r <= 1'b0;
       b_idx_r   <= '0;
       b_resp_r  <= '0;
     end else begin
-      bready_r  <= 1'b1;
-      b_valid_r <= i_axi_bvalid && bready_r;
-      if (i_axi_bvalid && bready_r) begin
+      b_valid_r <= i_axi_bvalid && bready;
+      if (i_axi_bvalid && bready) begin
         b_idx_r  <= i_axi_bid[PWL_IDX_W-1:0];
         b_resp_r <= i_axi_bresp;
       end
     end
   end
 
-  assign o_axi_bready   = bready_r;
+  assign o_axi_bready   = bready;
   assign o_b_done_valid = b_valid_r;
   assign o_b_done_idx   = b_idx;
   assign o_berr         = b_valid_r && b_resp_r != AXI_RESP_OKAY;
