@@ -1,50 +1,661 @@
 // APB4 control and status registers
+//
+// The APB setup phase decodes the address, checks the write and captures the
+// read data, so PRDATA and PSLVERR come from flops in the access phase. Writes
+// take effect at the end of the access phase. Event inputs are registered once
+// before they reach the counters, the interrupt status and the ECC log.
 module fel_csr
   import fel_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  slice_t                  i_slice_id,
-  input  logic                    i_ready,
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input slice_t i_slice_id,
+    input logic   i_ready,
 
-  // APB4 slave
-  input  logic                    i_apb_psel,
-  input  logic                    i_apb_penable,
-  input  logic                    i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]   i_apb_paddr,
-  input  logic [APB_DATA_W-1:0]   i_apb_pwdata,
-  input  logic [3:0]              i_apb_pstrb,
-  input  logic [2:0]              i_apb_pprot,
-  output logic                    o_apb_pready,
-  output logic [APB_DATA_W-1:0]   o_apb_prdata,
-  output logic                    o_apb_pslverr,
+    // APB4 slave
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic                  o_apb_pready,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
+
+    // Configuration
+    output threshold_t             o_threshold,
+    output logic       [CNT_W-1:0] o_l1_present,
+
+    // Flush control
+    output logic  o_flush_start,
+    output logic  o_flush_range,
+    output line_t o_flush_base,
+    output line_t o_flush_limit,
+    input  logic  i_flush_busy,
+    input  logic  i_flush_done,
+
+    // Events
+    input logic   [PROTO_SRC_N-1:0] i_proto_err,
+    input logic                     i_ecc_corr_valid,
+    input addr_t                    i_ecc_corr_addr,
+    input logic   [      ECC_W-1:0] i_ecc_corr_synd,
+    input logic                     i_ecc_uncorr_valid,
+    input addr_t                    i_ecc_uncorr_addr,
+    input logic   [      ECC_W-1:0] i_ecc_uncorr_synd,
+    input logic                     i_axi_rerr,
+    input logic                     i_axi_berr,
+    input logic                     i_dir_parity,
+    input epoch_t                   i_epoch,
+
+    output logic o_irq
+);
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SLICE = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_L1_PRESENT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PROTO_ERR_COUNT = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_CTRL = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_BASE_LO = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_BASE_HI = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LIMIT_LO = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LIMIT_HI = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_COUNT = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_ADDR_LO = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_ADDR_HI = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_SYND = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_COUNT = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_ADDR_LO = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_ADDR_HI = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_SYND = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CLEAR = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AXI_RERR_COUNT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AXI_BERR_COUNT = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_COUNT = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h070;
+
+  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
+
+  // Field geometry
+  localparam int unsigned THRESHOLD_W = $bits(threshold_t);
+  localparam int unsigned STRB_W = APB_DATA_W / 8;
+  localparam int unsigned WORD_OFFSET_W = 2;
+  localparam int unsigned LINE_LO_W = APB_DATA_W - OFFSET_W;
+  localparam int unsigned LINE_HI_W = LINE_W - LINE_LO_W;
+  localparam int unsigned ECC_ADDR_LSB = 3;
+  localparam int unsigned ECC_ADDR_W = ADDR_W - ECC_ADDR_LSB;
+  localparam int unsigned ECC_ADDR_LO_W = APB_DATA_W - ECC_ADDR_LSB;
+  localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + 1);
+
+  localparam threshold_t THRESHOLD_RESET = THRESHOLD_W'(THRESHOLD_MAX);
+  localparam logic [CNT_W-1:0] L1_PRESENT_RESET = CNT_W'(L1_COUNT);
+
+  // Interrupt bits
+  localparam int unsigned IRQ_PROTO_ERR = 0;
+  localparam int unsigned IRQ_ECC_CORR = 1;
+  localparam int unsigned IRQ_ECC_UNCORR = 2;
+  localparam int unsigned IRQ_AXI_RERR = 3;
+  localparam int unsigned IRQ_AXI_BERR = 4;
+  localparam int unsigned IRQ_FLUSH_DONE = 5;
+  localparam int unsigned IRQ_DIR_PARITY = 6;
+  localparam int unsigned IRQ_N = 7;
+
+  // Writable registers, one select bit each
+  localparam int unsigned WR_THRESHOLD = 0;
+  localparam int unsigned WR_L1_PRESENT = 1;
+  localparam int unsigned WR_IRQ_STATUS = 2;
+  localparam int unsigned WR_IRQ_ENABLE = 3;
+  localparam int unsigned WR_FLUSH_CTRL = 4;
+  localparam int unsigned WR_FLUSH_BASE_LO = 5;
+  localparam int unsigned WR_FLUSH_BASE_HI = 6;
+  localparam int unsigned WR_FLUSH_LIMIT_LO = 7;
+  localparam int unsigned WR_FLUSH_LIMIT_HI = 8;
+  localparam int unsigned WR_ECC_CLEAR = 9;
+  localparam int unsigned WR_N = 10;
+
+  localparam int unsigned FLUSH_CTRL_START = 0;
+  localparam int unsigned FLUSH_CTRL_RANGE = 1;
+  localparam int unsigned STATUS_READY = 0;
+  localparam int unsigned STATUS_FLUSH_BUSY = 1;
+
+  typedef logic [APB_DATA_W-1:0] word_t;
+  typedef logic [STRB_W-1:0] strb_t;
+
+  function automatic word_t merge_strobe(word_t old_value, word_t new_value, strb_t strb);
+    word_t merged;
+    for (int unsigned b = 0; b < STRB_W; b++) begin
+      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic word_t sat_add(word_t count, logic [PROTO_INC_W-1:0] inc);
+    logic [APB_DATA_W:0] sum;
+    sum = {1'b0, count} + (APB_DATA_W + 1)'(inc);
+    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
+  endfunction
+
+  function automatic logic [PROTO_INC_W-1:0] ones(logic [PROTO_SRC_N-1:0] bits);
+    logic [PROTO_INC_W-1:0] total;
+    total = '0;
+    for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
+      total = total + PROTO_INC_W'(bits[k]);
+    end
+    return total;
+  endfunction
+
+  // Registers
+  threshold_t                   threshold_r;
+  logic       [      CNT_W-1:0] l1_present_r;
+  logic       [      IRQ_N-1:0] irq_status_r;
+  logic       [      IRQ_N-1:0] irq_enable_r;
+  word_t                        proto_err_count_r;
+  logic                         flush_range_r;
+  logic                         flush_pending_r;
+  line_t                        flush_base_r;
+  line_t                        flush_limit_r;
+  word_t                        ecc_corr_count_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_corr_addr_r;
+  logic       [      ECC_W-1:0] ecc_corr_synd_r;
+  word_t                        ecc_uncorr_count_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_uncorr_addr_r;
+  logic       [      ECC_W-1:0] ecc_uncorr_synd_r;
+  logic                         ecc_uncorr_armed_r;
+  word_t                        axi_rerr_count_r;
+  word_t                        axi_berr_count_r;
+  word_t                        dir_parity_count_r;
+
+  // Registered events
+  logic       [PROTO_SRC_N-1:0] proto_err_r;
+  logic                         ecc_corr_valid_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_corr_event_addr_r;
+  logic       [      ECC_W-1:0] ecc_corr_event_synd_r;
+  logic                         ecc_uncorr_valid_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_uncorr_event_addr_r;
+  logic       [      ECC_W-1:0] ecc_uncorr_event_synd_r;
+  logic                         axi_rerr_r;
+  logic                         axi_berr_r;
+  logic                         flush_done_r;
+  logic                         dir_parity_r;
+
+  // APB access state
+  logic                         setup;
+  logic                         access;
+  logic       [       WR_N-1:0] write_sel_nxt;
+  logic       [       WR_N-1:0] write_sel_r;
+  logic                         slverr_nxt;
+  logic                         slverr_r;
+  word_t                        rdata_nxt;
+  word_t                        rdata_r;
+  logic       [       WR_N-1:0] write_en;
+  word_t                        wdata;
+  strb_t                        wstrb;
+
+  logic       [ APB_ADDR_W-1:0] addr;
+  logic                         mapped;
+  logic                         read_only;
+  logic                         range_error;
+  word_t                        read_value;
+  // Only the field bits of a merged word are kept
+  // verilator lint_off UNUSEDSIGNAL
+  word_t                        threshold_merged;
+  word_t                        l1_present_merged;
+  word_t                        flush_ctrl_merged;
+  word_t                        flush_base_lo_merged;
+  word_t                        flush_base_hi_merged;
+  word_t                        flush_limit_lo_merged;
+  word_t                        flush_limit_hi_merged;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         flush_busy;
+  logic                         ecc_clear;
+
+  assign setup = i_apb_psel & ~i_apb_penable;
+  assign access = i_apb_psel & i_apb_penable;
+  assign wdata = i_apb_pwdata;
+  assign wstrb = i_apb_pstrb;
+  assign addr = {i_apb_paddr[APB_ADDR_W-1:WORD_OFFSET_W], WORD_OFFSET_W'(0)};
+  assign flush_busy = i_flush_busy | flush_pending_r;
+
+  // Strobed values of the checked registers
+  assign threshold_merged = merge_strobe(word_t'(threshold_r), wdata, wstrb);
+  assign l1_present_merged = merge_strobe(word_t'(l1_present_r), wdata, wstrb);
+
+  // Decode and read data, setup phase
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    range_error = 1'b0;
+    read_value = '0;
+    write_sel_nxt = '0;
+    case (addr)
+      ADDR_ID: begin
+        read_only  = 1'b1;
+        read_value = BLOCK_ID;
+      end
+      ADDR_SLICE: begin
+        read_only  = 1'b1;
+        read_value = word_t'(i_slice_id);
+      end
+      ADDR_THRESHOLD: begin
+        read_value = word_t'(threshold_r);
+        range_error = (threshold_merged[THRESHOLD_W-1:0] == '0) ||
+            (threshold_merged[THRESHOLD_W-1:0] > THRESHOLD_W'(THRESHOLD_MAX));
+        write_sel_nxt[WR_THRESHOLD] = 1'b1;
+      end
+      ADDR_L1_PRESENT: begin
+        read_value = word_t'(l1_present_r);
+        range_error = (l1_present_merged[CNT_W-1:0] == '0) ||
+            (l1_present_merged[CNT_W-1:0] > CNT_W'(L1_COUNT));
+        write_sel_nxt[WR_L1_PRESENT] = 1'b1;
+      end
+      ADDR_STATUS: begin
+        read_only = 1'b1;
+        read_value[STATUS_READY] = i_ready;
+        read_value[STATUS_FLUSH_BUSY] = flush_busy;
+      end
+      ADDR_IRQ_STATUS: begin
+        read_value = word_t'(irq_status_r);
+        write_sel_nxt[WR_IRQ_STATUS] = 1'b1;
+      end
+      ADDR_IRQ_ENABLE: begin
+        read_value = word_t'(irq_enable_r);
+        write_sel_nxt[WR_IRQ_ENABLE] = 1'b1;
+      end
+      ADDR_PROTO_ERR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = proto_err_count_r;
+      end
+      ADDR_FLUSH_CTRL: begin
+        read_value[FLUSH_CTRL_RANGE] = flush_range_r;
+        write_sel_nxt[WR_FLUSH_CTRL] = 1'b1;
+      end
+      ADDR_FLUSH_BASE_LO: begin
+        read_value = {flush_base_r[LINE_LO_W-1:0], OFFSET_W'(0)};
+        write_sel_nxt[WR_FLUSH_BASE_LO] = 1'b1;
+      end
+      ADDR_FLUSH_BASE_HI: begin
+        read_value = word_t'(flush_base_r[LINE_W-1:LINE_LO_W]);
+        write_sel_nxt[WR_FLUSH_BASE_HI] = 1'b1;
+      end
+      ADDR_FLUSH_LIMIT_LO: begin
+        read_value = {flush_limit_r[LINE_LO_W-1:0], OFFSET_W'(0)};
+        write_sel_nxt[WR_FLUSH_LIMIT_LO] = 1'b1;
+      end
+      ADDR_FLUSH_LIMIT_HI: begin
+        read_value = word_t'(flush_limit_r[LINE_W-1:LINE_LO_W]);
+        write_sel_nxt[WR_FLUSH_LIMIT_HI] = 1'b1;
+      end
+      ADDR_ECC_CORR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = ecc_corr_count_r;
+      end
+      ADDR_ECC_CORR_ADDR_LO: begin
+        read_only  = 1'b1;
+        read_value = {ecc_corr_addr_r[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
+      end
+      ADDR_ECC_CORR_ADDR_HI: begin
+        read_only  = 1'b1;
+        read_value = word_t'(ecc_corr_addr_r[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
+      end
+      ADDR_ECC_CORR_SYND: begin
+        read_only  = 1'b1;
+        read_value = word_t'(ecc_corr_synd_r);
+      end
+      ADDR_ECC_UNCORR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = ecc_uncorr_count_r;
+      end
+      ADDR_ECC_UNCORR_ADDR_LO: begin
+        read_only  = 1'b1;
+        read_value = {ecc_uncorr_addr_r[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
+      end
+      ADDR_ECC_UNCORR_ADDR_HI: begin
+        read_only  = 1'b1;
+        read_value = word_t'(ecc_uncorr_addr_r[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
+      end
+      ADDR_ECC_UNCORR_SYND: begin
+        read_only  = 1'b1;
+        read_value = word_t'(ecc_uncorr_synd_r);
+      end
+      ADDR_ECC_CLEAR: begin
+        write_sel_nxt[WR_ECC_CLEAR] = 1'b1;
+      end
+      ADDR_AXI_RERR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = axi_rerr_count_r;
+      end
+      ADDR_AXI_BERR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = axi_berr_count_r;
+      end
+      ADDR_DIR_PARITY_COUNT: begin
+        read_only  = 1'b1;
+        read_value = dir_parity_count_r;
+      end
+      ADDR_EPOCH: begin
+        read_only  = 1'b1;
+        read_value = word_t'(i_epoch);
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+  end
+
+  // An erroneous access has no effect and reads 0
+  always_comb begin
+    if (i_apb_pwrite) begin
+      slverr_nxt = ~mapped | read_only | range_error;
+      rdata_nxt  = '0;
+    end else begin
+      slverr_nxt = ~mapped;
+      rdata_nxt  = read_value;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_sel_r <= '0;
+      slverr_r <= 1'b0;
+      rdata_r <= '0;
+    end else if (setup) begin
+      write_sel_r <= (i_apb_pwrite && !slverr_nxt) ? write_sel_nxt : '0;
+      slverr_r <= slverr_nxt;
+      rdata_r <= rdata_nxt;
+    end else begin
+      write_sel_r <= '0;
+      slverr_r <= 1'b0;
+      rdata_r <= '0;
+    end
+  end
+
+  assign o_apb_pready = 1'b1;
+  assign o_apb_prdata = rdata_r;
+  assign o_apb_pslverr = slverr_r;
+  assign write_en = access ? write_sel_r : '0;
 
   // Configuration
-  output threshold_t              o_threshold,
-  output logic [CNT_W-1:0]        o_l1_present,
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      threshold_r  <= THRESHOLD_RESET;
+      l1_present_r <= L1_PRESENT_RESET;
+      irq_enable_r <= '0;
+    end else begin
+      if (write_en[WR_THRESHOLD]) begin
+        threshold_r <= threshold_merged[THRESHOLD_W-1:0];
+      end
+      if (write_en[WR_L1_PRESENT]) begin
+        l1_present_r <= l1_present_merged[CNT_W-1:0];
+      end
+      if (write_en[WR_IRQ_ENABLE]) begin
+        irq_enable_r <= IRQ_N'(merge_strobe(word_t'(irq_enable_r), wdata, wstrb));
+      end
+    end
+  end
 
   // Flush control
-  output logic                    o_flush_start,
-  output logic                    o_flush_range,
-  output line_t                   o_flush_base,
-  output line_t                   o_flush_limit,
-  input  logic                    i_flush_busy,
-  input  logic                    i_flush_done,
+  logic flush_start_write;
 
-  // Events
-  input  logic [PROTO_SRC_N-1:0]  i_proto_err,
-  input  logic                    i_ecc_corr_valid,
-  input  addr_t                   i_ecc_corr_addr,
-  input  logic [ECC_W-1:0]        i_ecc_corr_synd,
-  input  logic                    i_ecc_uncorr_valid,
-  input  addr_t                   i_ecc_uncorr_addr,
-  input  logic [ECC_W-1:0]        i_ecc_uncorr_synd,
-  input  logic                    i_axi_rerr,
-  input  logic                    i_axi_berr,
-  input  logic                    i_dir_parity,
-  input  epoch_t                  i_epoch,
+  assign flush_ctrl_merged = merge_strobe(word_t'(flush_range_r) << FLUSH_CTRL_RANGE, wdata, wstrb);
+  assign flush_start_write = write_en[WR_FLUSH_CTRL] & wstrb[0] & wdata[FLUSH_CTRL_START];
+  assign flush_base_lo_merged = merge_strobe(
+      {flush_base_r[LINE_LO_W-1:0], OFFSET_W'(0)}, wdata, wstrb
+  );
+  assign flush_base_hi_merged = merge_strobe(
+      word_t'(flush_base_r[LINE_W-1:LINE_LO_W]), wdata, wstrb
+  );
+  assign flush_limit_lo_merged = merge_strobe(
+      {flush_limit_r[LINE_LO_W-1:0], OFFSET_W'(0)}, wdata, wstrb
+  );
+  assign flush_limit_hi_merged = merge_strobe(
+      word_t'(flush_limit_r[LINE_W-1:LINE_LO_W]), wdata, wstrb
+  );
 
-  output logic                    o_irq
-);
+  // A START written during the array clear waits here until the clear is done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_range_r <= 1'b0;
+      flush_pending_r <= 1'b0;
+      flush_base_r <= '0;
+      flush_limit_r <= '0;
+    end else begin
+      if (write_en[WR_FLUSH_CTRL]) begin
+        flush_range_r <= flush_ctrl_merged[FLUSH_CTRL_RANGE];
+      end
+      if (flush_start_write && !flush_busy) begin
+        flush_pending_r <= 1'b1;
+      end else if (flush_pending_r && i_ready) begin
+        flush_pending_r <= 1'b0;
+      end
+      if (write_en[WR_FLUSH_BASE_LO]) begin
+        flush_base_r[LINE_LO_W-1:0] <= flush_base_lo_merged[APB_DATA_W-1:OFFSET_W];
+      end
+      if (write_en[WR_FLUSH_BASE_HI]) begin
+        flush_base_r[LINE_W-1:LINE_LO_W] <= flush_base_hi_merged[LINE_HI_W-1:0];
+      end
+      if (write_en[WR_FLUSH_LIMIT_LO]) begin
+        flush_limit_r[LINE_LO_W-1:0] <= flush_limit_lo_merged[APB_DATA_W-1:OFFSET_W];
+      end
+      if (write_en[WR_FLUSH_LIMIT_HI]) begin
+        flush_limit_r[LINE_W-1:LINE_LO_W] <= flush_limit_hi_merged[LINE_HI_W-1:0];
+      end
+    end
+  end
+
+  assign o_flush_start = flush_pending_r & i_ready;
+  assign o_flush_range = flush_range_r;
+  assign o_flush_base  = flush_base_r;
+  assign o_flush_limit = flush_limit_r;
+  assign o_threshold   = threshold_r;
+  assign o_l1_present  = l1_present_r;
+
+  // Event capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_err_r <= '0;
+      ecc_corr_valid_r <= 1'b0;
+      ecc_uncorr_valid_r <= 1'b0;
+      axi_rerr_r <= 1'b0;
+      axi_berr_r <= 1'b0;
+      flush_done_r <= 1'b0;
+      dir_parity_r <= 1'b0;
+    end else begin
+      proto_err_r <= i_proto_err;
+      ecc_corr_valid_r <= i_ecc_corr_valid;
+      ecc_uncorr_valid_r <= i_ecc_uncorr_valid;
+      axi_rerr_r <= i_axi_rerr;
+      axi_berr_r <= i_axi_berr;
+      flush_done_r <= i_flush_done;
+      dir_parity_r <= i_dir_parity;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ecc_corr_valid) begin
+      ecc_corr_event_addr_r <= i_ecc_corr_addr[ADDR_W-1:ECC_ADDR_LSB];
+      ecc_corr_event_synd_r <= i_ecc_corr_synd;
+    end
+    if (i_ecc_uncorr_valid) begin
+      ecc_uncorr_event_addr_r <= i_ecc_uncorr_addr[ADDR_W-1:ECC_ADDR_LSB];
+      ecc_uncorr_event_synd_r <= i_ecc_uncorr_synd;
+    end
+  end
+
+  // Interrupt status, an event wins over a clear in the same cycle
+  logic [IRQ_N-1:0] irq_event;
+  logic [IRQ_N-1:0] irq_clear;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_PROTO_ERR] = |proto_err_r;
+    irq_event[IRQ_ECC_CORR] = ecc_corr_valid_r;
+    irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_valid_r;
+    irq_event[IRQ_AXI_RERR] = axi_rerr_r;
+    irq_event[IRQ_AXI_BERR] = axi_berr_r;
+    irq_event[IRQ_FLUSH_DONE] = flush_done_r;
+    irq_event[IRQ_DIR_PARITY] = dir_parity_r;
+  end
+
+  assign irq_clear = write_en[WR_IRQ_STATUS] ? IRQ_N'(merge_strobe('0, wdata, wstrb)) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // Error counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_err_count_r  <= '0;
+      axi_rerr_count_r   <= '0;
+      axi_berr_count_r   <= '0;
+      dir_parity_count_r <= '0;
+    end else begin
+      proto_err_count_r  <= sat_add(proto_err_count_r, ones(proto_err_r));
+      axi_rerr_count_r   <= sat_add(axi_rerr_count_r, PROTO_INC_W'(axi_rerr_r));
+      axi_berr_count_r   <= sat_add(axi_berr_count_r, PROTO_INC_W'(axi_berr_r));
+      dir_parity_count_r <= sat_add(dir_parity_count_r, PROTO_INC_W'(dir_parity_r));
+    end
+  end
+
+  // ECC log, an event in the cycle of a clear is logged after it
+  word_t ecc_corr_count_base;
+  word_t ecc_uncorr_count_base;
+  logic  ecc_uncorr_armed_base;
+
+  assign ecc_clear = write_en[WR_ECC_CLEAR] & wstrb[0] & wdata[0];
+  assign ecc_corr_count_base = ecc_clear ? '0 : ecc_corr_count_r;
+  assign ecc_uncorr_count_base = ecc_clear ? '0 : ecc_uncorr_count_r;
+  assign ecc_uncorr_armed_base = ecc_clear | ecc_uncorr_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corr_count_r <= '0;
+      ecc_corr_addr_r <= '0;
+      ecc_corr_synd_r <= '0;
+      ecc_uncorr_count_r <= '0;
+      ecc_uncorr_addr_r <= '0;
+      ecc_uncorr_synd_r <= '0;
+      ecc_uncorr_armed_r <= 1'b1;
+    end else begin
+      ecc_corr_count_r <= sat_add(ecc_corr_count_base, PROTO_INC_W'(ecc_corr_valid_r));
+      if (ecc_corr_valid_r) begin
+        ecc_corr_addr_r <= ecc_corr_event_addr_r;
+        ecc_corr_synd_r <= ecc_corr_event_synd_r;
+      end else if (ecc_clear) begin
+        ecc_corr_addr_r <= '0;
+        ecc_corr_synd_r <= '0;
+      end
+
+      ecc_uncorr_count_r <= sat_add(ecc_uncorr_count_base, PROTO_INC_W'(ecc_uncorr_valid_r));
+      if (ecc_uncorr_valid_r && ecc_uncorr_armed_base) begin
+        ecc_uncorr_addr_r  <= ecc_uncorr_event_addr_r;
+        ecc_uncorr_synd_r  <= ecc_uncorr_event_synd_r;
+        ecc_uncorr_armed_r <= 1'b0;
+      end else if (ecc_clear) begin
+        ecc_uncorr_addr_r  <= '0;
+        ecc_uncorr_synd_r  <= '0;
+        ecc_uncorr_armed_r <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // APB protocol
+  property p_penable_needs_psel;
+    @(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel;
+  endproperty
+  a_penable_needs_psel :
+  assert property (p_penable_needs_psel)
+  else $error("PENABLE without PSEL");
+
+  property p_access_follows_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) setup |=> access;
+  endproperty
+  a_access_follows_setup :
+  assert property (p_access_follows_setup)
+  else $error("APB setup phase not followed by an access phase");
+
+  property p_access_after_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
+        setup
+    );
+  endproperty
+  a_access_after_setup :
+  assert property (p_access_after_setup)
+  else $error("APB access phase without a setup phase");
+
+  property p_stable_in_access;
+    @(posedge i_clk) disable iff (!i_rst_n) access |-> $stable(
+        i_apb_paddr
+    ) && $stable(
+        i_apb_pwrite
+    ) && $stable(
+        i_apb_pprot
+    ) && (!i_apb_pwrite || ($stable(
+        i_apb_pwdata
+    ) && $stable(
+        i_apb_pstrb
+    )));
+  endproperty
+  a_stable_in_access :
+  assert property (p_stable_in_access)
+  else $error("APB address or write data changed between setup and access");
+
+  // Logged addresses are known
+  property p_ecc_addr_known;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ecc_corr_valid |-> !$isunknown(
+        i_ecc_corr_addr
+    )) and(i_ecc_uncorr_valid |-> !$isunknown(
+        i_ecc_uncorr_addr
+    ));
+  endproperty
+  a_ecc_addr_known :
+  assert property (p_ecc_addr_known)
+  else $error("ECC event with an unknown address");
+
+  // Register invariants
+  property p_threshold_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    threshold_r != '0 && threshold_r <= THRESHOLD_W'(THRESHOLD_MAX);
+  endproperty
+  a_threshold_range :
+  assert property (p_threshold_range)
+  else $error("THRESHOLD out of range");
+
+  property p_l1_present_range;
+    @(posedge i_clk) disable iff (!i_rst_n) l1_present_r != '0 && l1_present_r <= CNT_W'(L1_COUNT);
+  endproperty
+  a_l1_present_range :
+  assert property (p_l1_present_range)
+  else $error("L1_PRESENT out of range");
+
+  property p_flush_start_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n) o_flush_start |=> !o_flush_start;
+  endproperty
+  a_flush_start_pulse :
+  assert property (p_flush_start_pulse)
+  else $error("flush start longer than one cycle");
+
+  property p_write_one_hot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        write_sel_r
+    );
+  endproperty
+  a_write_one_hot :
+  assert property (p_write_one_hot)
+  else $error("more than one register selected for a write");
+`endif
 
 endmodule

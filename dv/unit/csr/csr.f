@@ -1,0 +1,3 @@
+rtl/fel_pkg.sv
+rtl/fel_csr.sv
+dv/unit/csr/tb_fel_csr.sv

@@ -1,0 +1,734 @@
+// Unit testbench of the control registers against a register-map model
+module tb_fel_csr;
+  import fel_pkg::*;
+
+  localparam int unsigned CLOCK_HALF = 5;
+  localparam int unsigned RANDOM_ACCESSES = 4000;
+
+  // Register map as the specification gives it
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_SLICE = 12'h004;
+  localparam bit [11:0] REG_THRESHOLD = 12'h008;
+  localparam bit [11:0] REG_L1_PRESENT = 12'h00C;
+  localparam bit [11:0] REG_STATUS = 12'h010;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h014;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h018;
+  localparam bit [11:0] REG_PROTO_ERR_COUNT = 12'h01C;
+  localparam bit [11:0] REG_FLUSH_CTRL = 12'h020;
+  localparam bit [11:0] REG_FLUSH_BASE_LO = 12'h024;
+  localparam bit [11:0] REG_FLUSH_BASE_HI = 12'h028;
+  localparam bit [11:0] REG_FLUSH_LIMIT_LO = 12'h02C;
+  localparam bit [11:0] REG_FLUSH_LIMIT_HI = 12'h030;
+  localparam bit [11:0] REG_ECC_CORR_COUNT = 12'h040;
+  localparam bit [11:0] REG_ECC_CORR_ADDR_LO = 12'h044;
+  localparam bit [11:0] REG_ECC_CORR_ADDR_HI = 12'h048;
+  localparam bit [11:0] REG_ECC_CORR_SYND = 12'h04C;
+  localparam bit [11:0] REG_ECC_UNCORR_COUNT = 12'h050;
+  localparam bit [11:0] REG_ECC_UNCORR_ADDR_LO = 12'h054;
+  localparam bit [11:0] REG_ECC_UNCORR_ADDR_HI = 12'h058;
+  localparam bit [11:0] REG_ECC_UNCORR_SYND = 12'h05C;
+  localparam bit [11:0] REG_ECC_CLEAR = 12'h060;
+  localparam bit [11:0] REG_AXI_RERR_COUNT = 12'h064;
+  localparam bit [11:0] REG_AXI_BERR_COUNT = 12'h068;
+  localparam bit [11:0] REG_DIR_PARITY_COUNT = 12'h06C;
+  localparam bit [11:0] REG_EPOCH = 12'h070;
+
+  localparam int unsigned REG_COUNT = 26;
+  localparam bit [11:0] REG_LIST[REG_COUNT] = '{
+      REG_ID,
+      REG_SLICE,
+      REG_THRESHOLD,
+      REG_L1_PRESENT,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_PROTO_ERR_COUNT,
+      REG_FLUSH_CTRL,
+      REG_FLUSH_BASE_LO,
+      REG_FLUSH_BASE_HI,
+      REG_FLUSH_LIMIT_LO,
+      REG_FLUSH_LIMIT_HI,
+      REG_ECC_CORR_COUNT,
+      REG_ECC_CORR_ADDR_LO,
+      REG_ECC_CORR_ADDR_HI,
+      REG_ECC_CORR_SYND,
+      REG_ECC_UNCORR_COUNT,
+      REG_ECC_UNCORR_ADDR_LO,
+      REG_ECC_UNCORR_ADDR_HI,
+      REG_ECC_UNCORR_SYND,
+      REG_ECC_CLEAR,
+      REG_AXI_RERR_COUNT,
+      REG_AXI_BERR_COUNT,
+      REG_DIR_PARITY_COUNT,
+      REG_EPOCH
+  };
+
+  localparam bit [31:0] ID_VALUE = 32'h464C_3201;
+  localparam bit [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+
+  // DUT signals
+  logic                         clk;
+  logic                         rst_n;
+  slice_t                       slice_id;
+  logic                         ready;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic       [ APB_ADDR_W-1:0] paddr;
+  logic       [ APB_DATA_W-1:0] pwdata;
+  logic       [            3:0] pstrb;
+  logic       [            2:0] pprot;
+  logic                         pready;
+  logic       [ APB_DATA_W-1:0] prdata;
+  logic                         pslverr;
+  threshold_t                   threshold;
+  logic       [      CNT_W-1:0] l1_present;
+  logic                         flush_start;
+  logic                         flush_range;
+  line_t                        flush_base;
+  line_t                        flush_limit;
+  logic                         flush_busy;
+  logic                         flush_done;
+  logic       [PROTO_SRC_N-1:0] proto_err;
+  logic                         ecc_corr_valid;
+  addr_t                        ecc_corr_addr;
+  logic       [      ECC_W-1:0] ecc_corr_synd;
+  logic                         ecc_uncorr_valid;
+  addr_t                        ecc_uncorr_addr;
+  logic       [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                         axi_rerr;
+  logic                         axi_berr;
+  logic                         dir_parity;
+  epoch_t                       epoch;
+  logic                         irq;
+
+  fel_csr u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_slice_id        (slice_id),
+      .i_ready           (ready),
+      .i_apb_psel        (psel),
+      .i_apb_penable     (penable),
+      .i_apb_pwrite      (pwrite),
+      .i_apb_paddr       (paddr),
+      .i_apb_pwdata      (pwdata),
+      .i_apb_pstrb       (pstrb),
+      .i_apb_pprot       (pprot),
+      .o_apb_pready      (pready),
+      .o_apb_prdata      (prdata),
+      .o_apb_pslverr     (pslverr),
+      .o_threshold       (threshold),
+      .o_l1_present      (l1_present),
+      .o_flush_start     (flush_start),
+      .o_flush_range     (flush_range),
+      .o_flush_base      (flush_base),
+      .o_flush_limit     (flush_limit),
+      .i_flush_busy      (flush_busy),
+      .i_flush_done      (flush_done),
+      .i_proto_err       (proto_err),
+      .i_ecc_corr_valid  (ecc_corr_valid),
+      .i_ecc_corr_addr   (ecc_corr_addr),
+      .i_ecc_corr_synd   (ecc_corr_synd),
+      .i_ecc_uncorr_valid(ecc_uncorr_valid),
+      .i_ecc_uncorr_addr (ecc_uncorr_addr),
+      .i_ecc_uncorr_synd (ecc_uncorr_synd),
+      .i_axi_rerr        (axi_rerr),
+      .i_axi_berr        (axi_berr),
+      .i_dir_parity      (dir_parity),
+      .i_epoch           (epoch),
+      .o_irq             (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF) clk = ~clk;
+  end
+
+  // Reference model of the register map
+  bit [ 2:0] m_threshold;
+  bit [ 9:0] m_l1_present;
+  bit [ 6:0] m_irq_status;
+  bit [ 6:0] m_irq_enable;
+  bit [31:0] m_proto_count;
+  bit        m_range;
+  bit [33:0] m_base;
+  bit [33:0] m_limit;
+  bit [31:0] m_corr_count;
+  bit [39:0] m_corr_addr;
+  bit [ 7:0] m_corr_synd;
+  bit [31:0] m_uncorr_count;
+  bit [39:0] m_uncorr_addr;
+  bit [ 7:0] m_uncorr_synd;
+  bit        m_uncorr_armed;
+  bit [31:0] m_rerr_count;
+  bit [31:0] m_berr_count;
+  bit [31:0] m_parity_count;
+  int        m_flush_starts;
+
+  int        errors;
+  int        checks;
+  int        flush_pulses;
+
+  function automatic void model_reset();
+    m_threshold = 3'd4;
+    m_l1_present = 10'd512;
+    m_irq_status = '0;
+    m_irq_enable = '0;
+    m_proto_count = '0;
+    m_range = 1'b0;
+    m_base = '0;
+    m_limit = '0;
+    m_corr_count = '0;
+    m_corr_addr = '0;
+    m_corr_synd = '0;
+    m_uncorr_count = '0;
+    m_uncorr_addr = '0;
+    m_uncorr_synd = '0;
+    m_uncorr_armed = 1'b1;
+    m_rerr_count = '0;
+    m_berr_count = '0;
+    m_parity_count = '0;
+  endfunction
+
+  function automatic bit [31:0] sat(bit [31:0] value, int unsigned inc);
+    bit [32:0] sum = {1'b0, value} + 33'(inc);
+    return sum[32] ? COUNT_MAX : sum[31:0];
+  endfunction
+
+  function automatic bit [31:0] strobe(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] strb);
+    bit [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) result[8*b+:8] = new_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic bit is_mapped(bit [11:0] addr);
+    foreach (REG_LIST[k]) begin
+      if (REG_LIST[k] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected read value, 0 for an unmapped address
+  function automatic bit [31:0] model_read(bit [11:0] addr);
+    case (addr)
+      REG_ID: return ID_VALUE;
+      REG_SLICE: return 32'(slice_id);
+      REG_THRESHOLD: return 32'(m_threshold);
+      REG_L1_PRESENT: return 32'(m_l1_present);
+      REG_STATUS: return {30'd0, flush_busy || (m_flush_starts != flush_pulses), ready};
+      REG_IRQ_STATUS: return 32'(m_irq_status);
+      REG_IRQ_ENABLE: return 32'(m_irq_enable);
+      REG_PROTO_ERR_COUNT: return m_proto_count;
+      REG_FLUSH_CTRL: return {30'd0, m_range, 1'b0};
+      REG_FLUSH_BASE_LO: return {m_base[25:0], 6'd0};
+      REG_FLUSH_BASE_HI: return 32'(m_base[33:26]);
+      REG_FLUSH_LIMIT_LO: return {m_limit[25:0], 6'd0};
+      REG_FLUSH_LIMIT_HI: return 32'(m_limit[33:26]);
+      REG_ECC_CORR_COUNT: return m_corr_count;
+      REG_ECC_CORR_ADDR_LO: return {m_corr_addr[31:3], 3'd0};
+      REG_ECC_CORR_ADDR_HI: return 32'(m_corr_addr[39:32]);
+      REG_ECC_CORR_SYND: return 32'(m_corr_synd);
+      REG_ECC_UNCORR_COUNT: return m_uncorr_count;
+      REG_ECC_UNCORR_ADDR_LO: return {m_uncorr_addr[31:3], 3'd0};
+      REG_ECC_UNCORR_ADDR_HI: return 32'(m_uncorr_addr[39:32]);
+      REG_ECC_UNCORR_SYND: return 32'(m_uncorr_synd);
+      REG_ECC_CLEAR: return '0;
+      REG_AXI_RERR_COUNT: return m_rerr_count;
+      REG_AXI_BERR_COUNT: return m_berr_count;
+      REG_DIR_PARITY_COUNT: return m_parity_count;
+      REG_EPOCH: return 32'(epoch);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Applies a write to the model and returns the expected PSLVERR
+  function automatic bit model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] merged;
+    if (!is_mapped(addr)) return 1'b1;
+    case (addr)
+      REG_THRESHOLD: begin
+        merged = strobe(32'(m_threshold), data, strb);
+        if (merged[2:0] == 0 || merged[2:0] > 4) return 1'b1;
+        m_threshold = merged[2:0];
+      end
+      REG_L1_PRESENT: begin
+        merged = strobe(32'(m_l1_present), data, strb);
+        if (merged[9:0] == 0 || merged[9:0] > 512) return 1'b1;
+        m_l1_present = merged[9:0];
+      end
+      REG_IRQ_STATUS: m_irq_status &= ~7'(strobe('0, data, strb));
+      REG_IRQ_ENABLE: m_irq_enable = 7'(strobe(32'(m_irq_enable), data, strb));
+      REG_FLUSH_CTRL: begin
+        merged  = strobe({30'd0, m_range, 1'b0}, data, strb);
+        m_range = merged[1];
+        if (strb[0] && data[0] && !flush_busy && m_flush_starts == flush_pulses) begin
+          m_flush_starts++;
+        end
+      end
+      REG_FLUSH_BASE_LO: m_base[25:0] = 26'(strobe({m_base[25:0], 6'd0}, data, strb) >> 6);
+      REG_FLUSH_BASE_HI: m_base[33:26] = 8'(strobe(32'(m_base[33:26]), data, strb));
+      REG_FLUSH_LIMIT_LO: m_limit[25:0] = 26'(strobe({m_limit[25:0], 6'd0}, data, strb) >> 6);
+      REG_FLUSH_LIMIT_HI: m_limit[33:26] = 8'(strobe(32'(m_limit[33:26]), data, strb));
+      REG_ECC_CLEAR: begin
+        if (strb[0] && data[0]) begin
+          m_corr_count = '0;
+          m_corr_addr = '0;
+          m_corr_synd = '0;
+          m_uncorr_count = '0;
+          m_uncorr_addr = '0;
+          m_uncorr_synd = '0;
+          m_uncorr_armed = 1'b1;
+        end
+      end
+      default: return 1'b1;
+    endcase
+    return 1'b0;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // APB transfer, setup then access, sampled in the access phase
+  task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] data,
+                     input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (pready !== 1'b1) fail($sformatf("PREADY not 1 at 0x%03h", addr));
+    rdata  = prdata;
+    slverr = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = 12'($urandom);
+    pwdata = 32'($urandom);
+  endtask
+
+  task automatic check_read(bit [11:0] addr);
+    bit [31:0] rdata;
+    bit        slverr;
+    bit [31:0] expected;
+    bit        expected_err;
+    apb(1'b0, addr, '0, '0, rdata, slverr);
+    expected = model_read(addr);
+    expected_err = !is_mapped(addr);
+    checks++;
+    if (rdata !== expected || slverr !== expected_err) begin
+      fail($sformatf(
+           "read 0x%03h: got 0x%08h err %0d, expected 0x%08h err %0d",
+           addr,
+           rdata,
+           slverr,
+           expected,
+           expected_err
+           ));
+    end
+  endtask
+
+  task automatic check_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] rdata;
+    bit        slverr;
+    bit        expected_err;
+    expected_err = model_write(addr, data, strb);
+    apb(1'b1, addr, data, strb, rdata, slverr);
+    checks++;
+    if (slverr !== expected_err || rdata !== '0) begin
+      fail($sformatf(
+           "write 0x%03h data 0x%08h strb %b: got err %0d rdata 0x%08h, expected err %0d",
+           addr,
+           data,
+           strb,
+           slverr,
+           rdata,
+           expected_err
+           ));
+    end
+  endtask
+
+  task automatic check_outputs();
+    bit expected_irq;
+    expected_irq = |(m_irq_status & m_irq_enable);
+    checks++;
+    if (threshold !== m_threshold || l1_present !== m_l1_present || flush_range !== m_range ||
+        flush_base !== m_base || flush_limit !== m_limit || irq !== expected_irq) begin
+      fail($sformatf(
+           "outputs: threshold %0d/%0d l1_present %0d/%0d range %0d/%0d irq %0d/%0d",
+           threshold,
+           m_threshold,
+           l1_present,
+           m_l1_present,
+           flush_range,
+           m_range,
+           irq,
+           expected_irq
+           ));
+    end
+  endtask
+
+  task automatic read_all();
+    foreach (REG_LIST[k]) check_read(REG_LIST[k]);
+    check_outputs();
+  endtask
+
+  task automatic idle_inputs();
+    proto_err = '0;
+    ecc_corr_valid = 1'b0;
+    ecc_uncorr_valid = 1'b0;
+    axi_rerr = 1'b0;
+    axi_berr = 1'b0;
+    dir_parity = 1'b0;
+    flush_done = 1'b0;
+  endtask
+
+  // One random cycle of events, applied to the model; the DUT shows it within two cycles
+  task automatic random_events(int unsigned percent);
+    @(negedge clk);
+    idle_inputs();
+    for (int k = 0; k < PROTO_SRC_N; k++) proto_err[k] = ($urandom_range(99) < percent);
+    ecc_corr_valid = ($urandom_range(99) < percent);
+    ecc_corr_addr = 40'({$urandom, $urandom});
+    ecc_corr_synd = 8'($urandom);
+    ecc_uncorr_valid = ($urandom_range(99) < percent);
+    ecc_uncorr_addr = 40'({$urandom, $urandom});
+    ecc_uncorr_synd = 8'($urandom);
+    axi_rerr = ($urandom_range(99) < percent);
+    axi_berr = ($urandom_range(99) < percent);
+    dir_parity = ($urandom_range(99) < percent);
+    flush_done = ($urandom_range(99) < percent);
+    epoch = 8'($urandom);
+
+    m_proto_count = sat(m_proto_count, $countones(proto_err));
+    if (|proto_err) m_irq_status[0] = 1'b1;
+    if (ecc_corr_valid) begin
+      m_corr_count = sat(m_corr_count, 1);
+      m_corr_addr = ecc_corr_addr;
+      m_corr_synd = ecc_corr_synd;
+      m_irq_status[1] = 1'b1;
+    end
+    if (ecc_uncorr_valid) begin
+      m_uncorr_count = sat(m_uncorr_count, 1);
+      if (m_uncorr_armed) begin
+        m_uncorr_addr  = ecc_uncorr_addr;
+        m_uncorr_synd  = ecc_uncorr_synd;
+        m_uncorr_armed = 1'b0;
+      end
+      m_irq_status[2] = 1'b1;
+    end
+    if (axi_rerr) begin
+      m_rerr_count = sat(m_rerr_count, 1);
+      m_irq_status[3] = 1'b1;
+    end
+    if (axi_berr) begin
+      m_berr_count = sat(m_berr_count, 1);
+      m_irq_status[4] = 1'b1;
+    end
+    if (flush_done) m_irq_status[5] = 1'b1;
+    if (dir_parity) begin
+      m_parity_count  = sat(m_parity_count, 1);
+      m_irq_status[6] = 1'b1;
+    end
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+  endtask
+
+  task automatic do_reset(bit check_first_cycle);
+    bit [31:0] rdata;
+    bit        slverr;
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle_inputs();
+    repeat (3) @(negedge clk);
+    model_reset();
+    m_flush_starts = 0;
+    flush_pulses   = 0;
+    if (check_first_cycle) begin
+      // Setup phase in the first cycle after reset
+      rst_n = 1'b1;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = REG_ID;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      rdata  = prdata;
+      slverr = pslverr;
+      checks++;
+      if (rdata !== ID_VALUE || slverr !== 1'b0) begin
+        fail($sformatf("ID read in the first cycle after reset: 0x%08h err %0d", rdata, slverr));
+      end
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end else begin
+      rst_n = 1'b1;
+    end
+  endtask
+
+  // Flush start pulses
+  always @(posedge clk) begin
+    if (rst_n && flush_start === 1'b1) flush_pulses++;
+  end
+
+  // Directed cases
+  task automatic test_reset_values();
+    read_all();
+  endtask
+
+  task automatic test_errors();
+    // Unmapped reads and writes
+    check_read(12'h034);
+    check_read(12'h03C);
+    check_read(12'h074);
+    check_read(12'hFFC);
+    check_write(12'h038, 32'hFFFF_FFFF, 4'hF);
+    check_write(12'h800, 32'h1, 4'hF);
+    // Read-only registers refuse writes
+    check_write(REG_ID, 32'h0, 4'hF);
+    check_write(REG_PROTO_ERR_COUNT, 32'h5, 4'hF);
+    check_write(REG_STATUS, 32'h3, 4'hF);
+    check_write(REG_EPOCH, 32'h3, 4'hF);
+    check_write(REG_ECC_CORR_ADDR_LO, 32'h100, 4'hF);
+    // Out-of-range configuration keeps the old value
+    check_write(REG_THRESHOLD, 32'h0, 4'hF);
+    check_write(REG_THRESHOLD, 32'h5, 4'hF);
+    check_write(REG_THRESHOLD, 32'h7, 4'hF);
+    check_write(REG_THRESHOLD, 32'h2, 4'hF);
+    check_write(REG_THRESHOLD, 32'hF1, 4'hF);
+    check_write(REG_L1_PRESENT, 32'h0, 4'hF);
+    check_write(REG_L1_PRESENT, 32'h201, 4'hF);
+    check_write(REG_L1_PRESENT, 32'h3FF, 4'hF);
+    check_write(REG_L1_PRESENT, 32'h7, 4'hF);
+    check_write(REG_L1_PRESENT, 32'h200, 4'hF);
+    // Strobes: only the low byte of L1_PRESENT, then only the high byte
+    check_write(REG_L1_PRESENT, 32'h0000_0105, 4'h1);
+    check_write(REG_L1_PRESENT, 32'h0000_0100, 4'h2);
+    check_write(REG_THRESHOLD, 32'h0000_0000, 4'h2);
+    check_write(REG_FLUSH_BASE_LO, 32'hDEAD_BEEF, 4'h5);
+    check_write(REG_FLUSH_LIMIT_HI, 32'h0000_00A5, 4'h0);
+    // Write-only ECC_CLEAR reads 0 without error
+    check_read(REG_ECC_CLEAR);
+    read_all();
+  endtask
+
+  task automatic test_irq();
+    // Every event source sets its bit, W1C clears it
+    m_irq_enable = 7'h7F;
+    check_write(REG_IRQ_ENABLE, 32'h7F, 4'h1);
+    repeat (20) random_events(30);
+    read_all();
+    check_write(REG_IRQ_STATUS, 32'h15, 4'hF);
+    read_all();
+    check_write(REG_IRQ_STATUS, 32'hFF, 4'h2);
+    read_all();
+    check_write(REG_IRQ_STATUS, 32'hFF, 4'h1);
+    read_all();
+    check_write(REG_IRQ_ENABLE, 32'h04, 4'hF);
+    repeat (4) random_events(50);
+    read_all();
+  endtask
+
+  // An event that lands with the clearing write is never lost
+  task automatic test_irq_collision();
+    for (int phase = 0; phase < 2; phase++) begin
+      check_write(REG_IRQ_STATUS, 32'h7F, 4'hF);
+      m_irq_status = '0;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = REG_IRQ_STATUS;
+      pwdata = 32'h0000_0008;
+      pstrb = 4'hF;
+      if (phase == 0) axi_rerr = 1'b1;
+      @(negedge clk);
+      axi_rerr = (phase == 1);
+      penable  = 1'b1;
+      @(negedge clk);
+      axi_rerr = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      m_rerr_count = sat(m_rerr_count, 1);
+      m_irq_status[3] = 1'b1;
+      repeat (2) @(negedge clk);
+      check_read(REG_IRQ_STATUS);
+      check_read(REG_AXI_RERR_COUNT);
+    end
+  endtask
+
+  task automatic test_flush();
+    int pulses_before;
+    // Start while the array clear runs: held until ready
+    ready = 1'b0;
+    flush_busy = 1'b0;
+    check_write(REG_FLUSH_BASE_LO, 32'h1234_5678, 4'hF);
+    check_write(REG_FLUSH_BASE_HI, 32'h0000_00AB, 4'hF);
+    check_write(REG_FLUSH_LIMIT_LO, 32'hFFFF_FFFF, 4'hF);
+    check_write(REG_FLUSH_LIMIT_HI, 32'h0000_00CD, 4'hF);
+    pulses_before = flush_pulses;
+    check_write(REG_FLUSH_CTRL, 32'h3, 4'hF);
+    repeat (5) @(negedge clk);
+    if (flush_pulses != pulses_before) fail("flush started during the array clear");
+    check_read(REG_STATUS);
+    check_read(REG_FLUSH_CTRL);
+    ready = 1'b1;
+    repeat (3) @(negedge clk);
+    if (flush_pulses != pulses_before + 1) fail("held flush start not issued once");
+    check_read(REG_STATUS);
+    check_outputs();
+    // START ignored while busy
+    flush_busy = 1'b1;
+    check_write(REG_FLUSH_CTRL, 32'h1, 4'hF);
+    check_read(REG_STATUS);
+    repeat (3) @(negedge clk);
+    if (flush_pulses != m_flush_starts) fail("START accepted while busy");
+    flush_busy = 1'b0;
+    // START without its byte strobe does nothing
+    check_write(REG_FLUSH_CTRL, 32'h3, 4'h2);
+    repeat (3) @(negedge clk);
+    if (flush_pulses != m_flush_starts) fail("START written without its strobe");
+    // Normal start, one pulse
+    check_write(REG_FLUSH_CTRL, 32'h1, 4'hF);
+    repeat (3) @(negedge clk);
+    if (flush_pulses != m_flush_starts) fail("flush start count");
+    read_all();
+  endtask
+
+  task automatic test_ecc_log();
+    repeat (10) random_events(40);
+    read_all();
+    check_write(REG_ECC_CLEAR, 32'h0, 4'hF);
+    read_all();
+    check_write(REG_ECC_CLEAR, 32'h1, 4'hE);
+    read_all();
+    check_write(REG_ECC_CLEAR, 32'h1, 4'h1);
+    read_all();
+    repeat (10) random_events(40);
+    read_all();
+  endtask
+
+  // Counters stop at all ones
+  task automatic test_saturation();
+    @(negedge clk);
+    u_dut.proto_err_count_r = COUNT_MAX - 32'd2;
+    u_dut.ecc_corr_count_r = COUNT_MAX - 32'd1;
+    u_dut.ecc_uncorr_count_r = COUNT_MAX;
+    u_dut.axi_rerr_count_r = COUNT_MAX - 32'd1;
+    u_dut.axi_berr_count_r = COUNT_MAX;
+    u_dut.dir_parity_count_r = COUNT_MAX - 32'd3;
+    m_proto_count = COUNT_MAX - 32'd2;
+    m_corr_count = COUNT_MAX - 32'd1;
+    m_uncorr_count = COUNT_MAX;
+    m_rerr_count = COUNT_MAX - 32'd1;
+    m_berr_count = COUNT_MAX;
+    m_parity_count = COUNT_MAX - 32'd3;
+    repeat (6) random_events(100);
+    read_all();
+  endtask
+
+  task automatic test_random();
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [ 3:0] strb;
+    for (int n = 0; n < RANDOM_ACCESSES; n++) begin
+      case ($urandom_range(
+          9
+      ))
+        0: addr = 12'($urandom) & 12'hFFC;
+        1, 2: addr = REG_THRESHOLD + 12'(4 * $urandom_range(1));
+        default: addr = REG_LIST[$urandom_range(REG_COUNT-1)];
+      endcase
+      data = $urandom;
+      if ($urandom_range(3) == 0) data = 32'($urandom_range(8));
+      if (addr == REG_L1_PRESENT && $urandom_range(1) == 1) data = 32'($urandom_range(600));
+      if (addr == REG_FLUSH_CTRL) data[0] = 1'b0;
+      strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      // Low address bits select nothing
+      addr[1:0] = 2'($urandom);
+      if ($urandom_range(1) == 1) begin
+        check_write({addr[11:2], 2'b00}, data, strb);
+      end else begin
+        check_read({addr[11:2], 2'b00});
+      end
+      if ($urandom_range(7) == 0) random_events(20);
+      if ($urandom_range(63) == 0) begin
+        ready = 1'($urandom_range(1));
+        slice_id = 6'($urandom);
+      end
+      if ($urandom_range(31) == 0) check_outputs();
+    end
+    ready = 1'b1;
+    read_all();
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    flush_pulses = 0;
+    m_flush_starts = 0;
+    rst_n = 1'b0;
+    slice_id = 6'h2A;
+    ready = 1'b0;
+    flush_busy = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    epoch = 8'h5C;
+    ecc_corr_addr = '0;
+    ecc_corr_synd = '0;
+    ecc_uncorr_addr = '0;
+    ecc_uncorr_synd = '0;
+    idle_inputs();
+
+    do_reset(1'b1);
+    test_reset_values();
+    ready = 1'b1;
+    test_errors();
+    test_irq();
+    test_irq_collision();
+    test_flush();
+    test_ecc_log();
+    test_saturation();
+
+    // Reset in mid-traffic, then everything again from reset values
+    repeat (5) random_events(50);
+    check_write(REG_THRESHOLD, 32'h1, 4'hF);
+    do_reset(1'b1);
+    ready = 1'b0;
+    read_all();
+    ready = 1'b1;
+    test_random();
+    do_reset(1'b0);
+    check_read(REG_THRESHOLD);
+    read_all();
+
+    repeat (4) @(negedge clk);
+    if (checks < 1000) fail($sformatf("only %0d checks ran", checks));
+    if (errors == 0) begin
+      $display("TEST PASSED csr (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED csr (%0d errors in %0d checks)", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
