@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults once, and run each on a copy of the design against its test."""
+import argparse
+import csv
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import zlib
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r" == ", " != "),
+    ("ne-to-eq", r" != ", " == "),
+    ("and-to-or", r" && ", " || "),
+    ("or-to-and", r" \|\| ", " && "),
+    ("lt-to-ge", r" < ", " >= "),
+    ("gt-to-le", r" > ", " <= "),
+    ("plus-one-to-minus", r" \+ 1\b", " - 1"),
+    ("minus-one-to-plus", r" - 1\b", " + 1"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+    ("bitand-to-bitor", r" & ", " | "),
+    ("bitor-to-bitand", r" \| ", " & "),
+    ("xor-to-or", r" \^ ", " | "),
+]
+
+# A line that steers a decision or a handshake counts as control logic
+CONTROL_WORDS = re.compile(
+    r"\bif\b|\bcase\b|valid|ready|state|lock|free|hold|park|credit|wake|busy|pending|count|done|grant|pick")
+
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+
+def candidate_lines(path):
+    """Yield (number, text) of logic lines outside assertions, comments and declarations."""
+    in_check = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_check = True
+            elif in_check and stripped.startswith("`endif"):
+                in_check = False
+                continue
+            if in_check or not stripped or stripped.startswith("//") or stripped.startswith("`"):
+                continue
+            if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|function|"
+                        r"return|for|generate|genvar|assert|cover|\.)", stripped):
+                continue
+            yield number, text.rstrip("\n")
+
+
+def first_operator(text, rng_word):
+    code = text.split("//", 1)[0]
+    fits = [(name, pattern, new) for name, pattern, new in OPERATORS if re.search(pattern, code)]
+    if not fits:
+        return None
+    name, pattern, new = fits[int(rng_word, 16) % len(fits)]
+    mutated = re.sub(pattern, new, code, count=1) + (text[len(code):] if "//" in text else "")
+    return name, mutated
+
+
+def shuffled(items, seed):
+    """Shuffle with shuf, seeded, so the draw can be repeated."""
+    source = f"/tmp/fel_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(items) + "\n",
+                            stdout=subprocess.PIPE, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    units = {}
+    with open(args.units) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                units[words[0]] = (words[1].split(","), words[2])
+    rows = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            rows = [row for row in csv.DictReader(filter(lambda l: not l.startswith("#"), handle),
+                                                   delimiter="\t")]
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "data": []}
+    for unit, (files, _) in units.items():
+        for path in files:
+            for number, text in candidate_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                pools[kind].append(f"{unit}\t{path}\t{number}")
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        wanted = args.count // 2
+        for entry in shuffled(pools[kind], args.seed):
+            if wanted == 0:
+                break
+            unit, path, number = entry.split("\t")
+            with open(path) as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            word = f"{zlib.crc32(f'{path}:{number}:{args.seed}'.encode()) & 0xffff:04x}"
+            fault = first_operator(text, word)
+            if fault is None:
+                continue
+            name, mutated = fault
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
+                         "class": kind, "operator": name, "old": text.strip(), "new": mutated.strip(),
+                         "test": units[unit][1]})
+            next_id += 1
+            wanted -= 1
+    with open(args.table, "w") as handle:
+        handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in {args.table}")
+    return 0
+
+
+def run(args):
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), handle), delimiter="\t"))
+    enabled = set(args.units.split(",")) if args.units else None
+    tests = {}
+    for line in open(args.tests):
+        words = line.split("#", 1)[0].split()
+        if words:
+            tests[words[0]] = words[1:]
+    killed = survived = 0
+    failures = []
+    for row in rows:
+        if enabled is not None and row["unit"] not in enabled:
+            continue
+        copy = os.path.join(args.out, row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(copy, "rtl"))
+        for folder in ("dv",):
+            os.symlink(os.path.abspath(folder), os.path.join(copy, folder))
+        target = os.path.join(copy, row["file"])
+        lines = open(target).read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']}: line gone, the row must leave the table")
+            failures.append(row["id"])
+            continue
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        open(target, "w").write("\n".join(lines))
+        command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
+        try:
+            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    text=True, errors="replace", timeout=args.timeout)
+            log, code = result.stdout, result.returncode
+        except subprocess.TimeoutExpired:
+            log, code = "wall-clock time-out\n", -1
+        open(copy + ".log", "w").write(log)
+        if "TEST PASSED" in log and code == 0:
+            state = "SURVIVED"
+            survived += 1
+            failures.append(row["id"])
+        elif "TEST FAILED" in log:
+            state = "killed"
+            killed += 1
+        else:
+            state = "no verdict (build error or crash), see " + copy + ".log"
+            failures.append(row["id"])
+        print(f"{row['id']} {row['unit']:8s} {row['operator']:18s} {state}")
+    print(f"mutants: {killed} killed, {survived} survived, {len(failures) - survived} without verdict")
+    print(f"{killed} passed, {len(failures)} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="step", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", required=True, help="unit, its files, its test per line")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--tests", required=True, help="test name and simulator words per line")
+    run_parser.add_argument("--command", required=True)
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--out", required=True)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    return draw(args) if args.step == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
