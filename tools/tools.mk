@@ -1,6 +1,6 @@
 # Commands of the team's simulator (Poppy) and synthesis tool (gatesyn)
 
-SIM_CACHE ?= $(BUILD)/simcache
+SIM_CACHE ?= $(abspath $(BUILD))/simcache
 
 SIM_TOP = poppy sim --cache $(SIM_CACHE) -f $(MACRO_LIST) -f $(RTL_LIST) -f $(DV_LIST) --top fel_tb
 SIM_UNIT = poppy sim --cache $(SIM_CACHE)
