@@ -12,7 +12,7 @@ TOP := fel_l2
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth mutants clean
 
 all: lint elab test
 
@@ -40,3 +40,8 @@ clean:
 synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH) 2>&1 | tee $(BUILD)/synth/synth.log
+
+# Deliberate one-line faults, each run on a copy of the RTL against its test
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --tests dv/mutants/tests.txt \
+	  --waived dv/mutants/waived.txt --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS)

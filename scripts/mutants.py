@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults once, and run each on a copy of the design against its test."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -9,6 +10,8 @@ import shutil
 import subprocess
 import sys
 import zlib
+
+from run_capped import run_capped
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -133,44 +136,48 @@ def run(args):
         words = line.split("#", 1)[0].split()
         if words:
             tests[words[0]] = words[1:]
-    killed = survived = 0
-    failures = []
-    for row in rows:
-        if enabled is not None and row["unit"] not in enabled:
-            continue
+    def one(row):
         copy = os.path.join(args.out, row["id"])
         shutil.rmtree(copy, ignore_errors=True)
         shutil.copytree("rtl", os.path.join(copy, "rtl"))
-        for folder in ("dv",):
-            os.symlink(os.path.abspath(folder), os.path.join(copy, folder))
+        os.symlink(os.path.abspath("dv"), os.path.join(copy, "dv"))
         target = os.path.join(copy, row["file"])
         lines = open(target).read().split("\n")
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']}: line gone, the row must leave the table")
-            failures.append(row["id"])
-            continue
+            return row, "line gone, the row must leave the table"
         lines[index] = lines[index].replace(row["old"], row["new"])
         open(target, "w").write("\n".join(lines))
         command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
-        try:
-            result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, errors="replace", timeout=args.timeout)
-            log, code = result.stdout, result.returncode
-        except subprocess.TimeoutExpired:
-            log, code = "wall-clock time-out\n", -1
+        log, code, _ = run_capped(command, cwd=copy, timeout=args.timeout)
         open(copy + ".log", "w").write(log)
         if "TEST PASSED" in log and code == 0:
-            state = "SURVIVED"
-            survived += 1
-            failures.append(row["id"])
-        elif "TEST FAILED" in log:
-            state = "killed"
-            killed += 1
-        else:
-            state = "no verdict (build error or crash), see " + copy + ".log"
-            failures.append(row["id"])
-        print(f"{row['id']} {row['unit']:8s} {row['operator']:18s} {state}")
+            return row, "SURVIVED"
+        # A failed check, a failed assertion or the cycle watchdog of the testbench is a kill;
+        # a build error or a wall-clock time-out is not
+        if "TEST FAILED" in log or (code != 0 and re.search(r"^\s*Time: \d+", log, re.M)):
+            return row, "killed"
+        return row, "no verdict (build error, crash or time-out), see " + copy + ".log"
+
+    waived = {}
+    if args.waived and os.path.exists(args.waived):
+        for line in open(args.waived):
+            words = line.split("#", 1)[0].split(None, 1)
+            if words:
+                waived[words[0]] = words[1].strip()
+    selected = [row for row in rows if enabled is None or row["unit"] in enabled]
+    killed = survived = 0
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state in pool.map(one, selected):
+            if state == "killed":
+                killed += 1
+            elif state == "SURVIVED" and row["id"] in waived:
+                state = "survived, waived: " + waived[row["id"]]
+            else:
+                failures.append(row["id"])
+                survived += state == "SURVIVED"
+            print(f"{row['id']} {row['unit']:8s} {row['operator']:18s} {state}", flush=True)
     print(f"mutants: {killed} killed, {survived} survived, {len(failures) - survived} without verdict")
     print(f"{killed} passed, {len(failures)} failed")
     return 1 if failures else 0
@@ -189,8 +196,10 @@ def main():
     run_parser.add_argument("--tests", required=True, help="test name and simulator words per line")
     run_parser.add_argument("--command", required=True)
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--waived", help="mutant id and the reason it may survive, per line")
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     return draw(args) if args.step == "draw" else run(args)
 

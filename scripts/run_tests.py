@@ -4,9 +4,10 @@ import argparse
 import concurrent.futures
 import os
 import shlex
-import subprocess
 import sys
 import time
+
+from run_capped import run_capped
 
 
 def read_rows(path):
@@ -31,15 +32,7 @@ def run_one(job, out_dir, timeout):
     label, command, marker = job
     log_path = os.path.join(out_dir, label + ".log")
     started = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, text=True, errors="replace")
-        text, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        text += "\nwall-clock time-out\n"
-        code = -1
+    text, code, _ = run_capped(command, timeout=timeout)
     with open(log_path, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + text)
     passed = code == 0 and ("TEST PASSED " + marker) in text and "TEST FAILED" not in text
