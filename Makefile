@@ -21,8 +21,12 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
 
+# slang waivers: unused-def because every module of the lists is elaborated under one top, and the
+# two unused-signal checks because Verilator's UNUSEDSIGNAL covers them with a reason per waiver
+SLANG_WAIVERS := -Wno-unused-def -Wno-unused-but-set-variable -Wno-unused-package-parameter
+
 lint-slang:
-	slang --top $(TOP) -Weverything -Wno-unused-def -f $(MACRO_LIST) -f $(RTL_LIST)
+	slang --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS) -f $(MACRO_LIST) -f $(RTL_LIST)
 
 test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) \
