@@ -1,7 +1,22 @@
 rtl/fel_pkg.sv
+rtl/fel_ingress_queue.sv
+rtl/fel_ingress_wait.sv
 rtl/fel_ingress.sv
+rtl/fel_pipe_pkg.sv
+rtl/fel_ram_1r1w.sv
+rtl/fel_plru.sv
+rtl/fel_tagdir.sv
+rtl/fel_pipe_decide.sv
 rtl/fel_pipe.sv
+rtl/fel_secded_pkg.sv
+rtl/fel_secded_enc.sv
+rtl/fel_secded_dec.sv
+rtl/fel_ram_1p.sv
+rtl/fel_atomic.sv
 rtl/fel_data.sv
+rtl/fel_rr_pick.sv
+rtl/fel_mshr_store.sv
+rtl/fel_wbuf_store.sv
 rtl/fel_mshr.sv
 rtl/fel_wbuf.sv
 rtl/fel_ctab.sv
