@@ -1,0 +1,346 @@
+// Top-level testbench of the slice
+module fel_tb;
+  import fel_pkg::*;
+  import fel_tb_pkg::*;
+
+
+  localparam longint CYCLE_LIMIT_DEFAULT = 3_000_000;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  tb_drive_t drive_q = '0;
+  slice_t slice_id;
+
+  // Slice outputs
+  logic o_dreq_ready;
+  logic o_drsp_valid;
+  drsp_flit_t o_drsp_flit;
+  logic o_creq_valid;
+  creq_flit_t o_creq_flit;
+  logic o_cack_ready;
+  logic o_clnup_ready;
+  logic o_axi_awvalid;
+  logic [AXI_ID_W-1:0] o_axi_awid;
+  addr_t o_axi_awaddr;
+  logic [7:0] o_axi_awlen;
+  logic [2:0] o_axi_awsize;
+  logic [1:0] o_axi_awburst;
+  logic [3:0] o_axi_awcache;
+  logic [2:0] o_axi_awprot;
+  logic o_axi_wvalid;
+  data_t o_axi_wdata;
+  be_t o_axi_wstrb;
+  logic o_axi_wlast;
+  logic [AXI_USER_W-1:0] o_axi_wuser;
+  logic o_axi_bready;
+  logic o_axi_arvalid;
+  logic [AXI_ID_W-1:0] o_axi_arid;
+  addr_t o_axi_araddr;
+  logic [7:0] o_axi_arlen;
+  logic [2:0] o_axi_arsize;
+  logic [1:0] o_axi_arburst;
+  logic [3:0] o_axi_arcache;
+  logic [2:0] o_axi_arprot;
+  logic o_axi_rready;
+  logic o_apb_pready;
+  logic [APB_DATA_W-1:0] o_apb_prdata;
+  logic o_apb_pslverr;
+  logic o_irq;
+
+  // APB drive
+  logic apb_psel = 0;
+  logic apb_penable = 0;
+  logic apb_pwrite = 0;
+  logic [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [APB_DATA_W-1:0] apb_pwdata = '0;
+
+  tb_cfg cfg;
+  tb_env env;
+  string test_name;
+  bit [63:0] seed;
+  longint cycle_limit;
+  bit finished;
+
+  always #5 clk = ~clk;
+
+  fel_l2 dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_slice_id(slice_id),
+      .i_dreq_valid(drive_q.dreq_valid),
+      .o_dreq_ready(o_dreq_ready),
+      .i_dreq_flit(drive_q.dreq_flit),
+      .o_drsp_valid(o_drsp_valid),
+      .i_drsp_ready(drive_q.drsp_ready),
+      .o_drsp_flit(o_drsp_flit),
+      .o_creq_valid(o_creq_valid),
+      .i_creq_ready(drive_q.creq_ready),
+      .o_creq_flit(o_creq_flit),
+      .i_cack_valid(drive_q.cack_valid),
+      .o_cack_ready(o_cack_ready),
+      .i_cack_flit(drive_q.cack_flit),
+      .i_clnup_valid(drive_q.clnup_valid),
+      .o_clnup_ready(o_clnup_ready),
+      .i_clnup_flit(drive_q.clnup_flit),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(drive_q.awready),
+      .o_axi_awid(o_axi_awid),
+      .o_axi_awaddr(o_axi_awaddr),
+      .o_axi_awlen(o_axi_awlen),
+      .o_axi_awsize(o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awcache(o_axi_awcache),
+      .o_axi_awprot(o_axi_awprot),
+      .o_axi_wvalid(o_axi_wvalid),
+      .i_axi_wready(drive_q.wready),
+      .o_axi_wdata(o_axi_wdata),
+      .o_axi_wstrb(o_axi_wstrb),
+      .o_axi_wlast(o_axi_wlast),
+      .o_axi_wuser(o_axi_wuser),
+      .i_axi_bvalid(drive_q.bvalid),
+      .o_axi_bready(o_axi_bready),
+      .i_axi_bid(drive_q.bid),
+      .i_axi_bresp(drive_q.bresp),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(drive_q.arready),
+      .o_axi_arid(o_axi_arid),
+      .o_axi_araddr(o_axi_araddr),
+      .o_axi_arlen(o_axi_arlen),
+      .o_axi_arsize(o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot(o_axi_arprot),
+      .i_axi_rvalid(drive_q.rvalid),
+      .o_axi_rready(o_axi_rready),
+      .i_axi_rid(drive_q.rid),
+      .i_axi_rdata(drive_q.rdata),
+      .i_axi_rresp(drive_q.rresp),
+      .i_axi_rlast(drive_q.rlast),
+      .i_axi_ruser(drive_q.ruser),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
+      .i_apb_pstrb(4'hF),
+      .i_apb_pprot(3'b000),
+      .o_apb_pready(o_apb_pready),
+      .o_apb_prdata(o_apb_prdata),
+      .o_apb_pslverr(o_apb_pslverr),
+      .o_irq(o_irq)
+  );
+
+  // Handshake rules on every channel
+  fel_handshake_checker #(
+      .NAME ("direct request"),
+      .WIDTH($bits(dreq_flit_t))
+  ) dreq_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.dreq_valid),
+      .i_ready(o_dreq_ready),
+      .i_payload(drive_q.dreq_flit)
+  );
+
+  fel_handshake_checker #(
+      .NAME ("direct response"),
+      .WIDTH($bits(drsp_flit_t))
+  ) drsp_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_drsp_valid),
+      .i_ready(drive_q.drsp_ready),
+      .i_payload(o_drsp_flit)
+  );
+
+  fel_handshake_checker #(
+      .NAME ("coherence request"),
+      .WIDTH($bits(creq_flit_t))
+  ) creq_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_creq_valid),
+      .i_ready(drive_q.creq_ready),
+      .i_payload(o_creq_flit)
+  );
+
+  fel_handshake_checker #(
+      .NAME ("coherence ack"),
+      .WIDTH($bits(cack_flit_t))
+  ) cack_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.cack_valid),
+      .i_ready(o_cack_ready),
+      .i_payload(drive_q.cack_flit)
+  );
+
+  fel_handshake_checker #(
+      .NAME ("cleanup"),
+      .WIDTH($bits(clnup_flit_t))
+  ) clnup_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.clnup_valid),
+      .i_ready(o_clnup_ready),
+      .i_payload(drive_q.clnup_flit)
+  );
+
+  fel_handshake_checker #(
+      .NAME ("AXI AW"),
+      .WIDTH(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+  ) aw_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_axi_awvalid),
+      .i_ready(drive_q.awready),
+      .i_payload({
+        o_axi_awid,
+        o_axi_awaddr,
+        o_axi_awlen,
+        o_axi_awsize,
+        o_axi_awburst,
+        o_axi_awcache,
+        o_axi_awprot
+      })
+  );
+
+  fel_handshake_checker #(
+      .NAME ("AXI W"),
+      .WIDTH(FLIT_W + BE_W + 1 + AXI_USER_W)
+  ) w_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_axi_wvalid),
+      .i_ready(drive_q.wready),
+      .i_payload({o_axi_wdata, o_axi_wstrb, o_axi_wlast, o_axi_wuser})
+  );
+
+  fel_handshake_checker #(
+      .NAME ("AXI AR"),
+      .WIDTH(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3)
+  ) ar_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_axi_arvalid),
+      .i_ready(drive_q.arready),
+      .i_payload({
+        o_axi_arid,
+        o_axi_araddr,
+        o_axi_arlen,
+        o_axi_arsize,
+        o_axi_arburst,
+        o_axi_arcache,
+        o_axi_arprot
+      })
+  );
+
+  fel_handshake_checker #(
+      .NAME ("AXI R"),
+      .WIDTH(AXI_ID_W + FLIT_W + 2 + 1 + AXI_USER_W)
+  ) r_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.rvalid),
+      .i_ready(o_axi_rready),
+      .i_payload({drive_q.rid, drive_q.rdata, drive_q.rresp, drive_q.rlast, drive_q.ruser})
+  );
+
+  fel_handshake_checker #(
+      .NAME ("AXI B"),
+      .WIDTH(AXI_ID_W + 2)
+  ) b_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.bvalid),
+      .i_ready(o_axi_bready),
+      .i_payload({drive_q.bid, drive_q.bresp})
+  );
+
+  fel_apb_checker apb_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_psel(apb_psel),
+      .i_penable(apb_penable),
+      .i_pready(o_apb_pready),
+      .i_prdata(o_apb_prdata),
+      .i_pslverr(o_apb_pslverr)
+  );
+
+  // Models step on every edge with the values of the cycle that ended
+  always @(posedge clk) begin
+    dut_out_t sample;
+    if (env != null && !finished) begin
+      sample.dreq_ready = o_dreq_ready;
+      sample.drsp_valid = o_drsp_valid;
+      sample.drsp_flit = o_drsp_flit;
+      sample.creq_valid = o_creq_valid;
+      sample.creq_flit = o_creq_flit;
+      sample.cack_ready = o_cack_ready;
+      sample.clnup_ready = o_clnup_ready;
+      sample.awvalid = o_axi_awvalid;
+      sample.awid = o_axi_awid;
+      sample.awaddr = o_axi_awaddr;
+      sample.awlen = o_axi_awlen;
+      sample.awsize = o_axi_awsize;
+      sample.awburst = o_axi_awburst;
+      sample.awcache = o_axi_awcache;
+      sample.awprot = o_axi_awprot;
+      sample.wvalid = o_axi_wvalid;
+      sample.wdata = o_axi_wdata;
+      sample.wstrb = o_axi_wstrb;
+      sample.wlast = o_axi_wlast;
+      sample.wuser = o_axi_wuser;
+      sample.bready = o_axi_bready;
+      sample.arvalid = o_axi_arvalid;
+      sample.arid = o_axi_arid;
+      sample.araddr = o_axi_araddr;
+      sample.arlen = o_axi_arlen;
+      sample.arsize = o_axi_arsize;
+      sample.arburst = o_axi_arburst;
+      sample.arcache = o_axi_arcache;
+      sample.arprot = o_axi_arprot;
+      sample.rready = o_axi_rready;
+      sample.pready = o_apb_pready;
+      sample.irq = o_irq;
+      drive_q <= env.step(sample, !rst_n);
+      if (tb_log::errors != 0) finish_test();
+      if (env.now >= cycle_limit) begin
+        tb_log::error($sformatf("cycle limit %0d reached:%s", cycle_limit, env.outstanding_summary()
+                      ));
+        finish_test();
+      end
+    end
+  end
+
+  function automatic void finish_test();
+    if (finished) return;
+    finished = 1;
+    env.print_counts();
+    env.print_cover();
+    if (tb_log::errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $error("%0d check(s) failed, first: %s", tb_log::errors, tb_log::first_error);
+      $display("TEST FAILED %s", test_name);
+    end
+    $finish;
+  endfunction
+
+  `include "fel_tb_tasks.svh"
+  `include "fel_tb_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycle_limit)) cycle_limit = CYCLE_LIMIT_DEFAULT;
+    tb_log::test_name = test_name;
+    cfg = new();
+    slice_id = cfg.slice_id;
+    env = new(cfg, seed);
+    $display("test %s seed %0d", test_name, seed);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,57 @@
+// Tests, selected by +TEST
+
+`include "fel_tb_tests_basic.svh"
+`include "fel_tb_tests_coherence.svh"
+`include "fel_tb_tests_performance.svh"
+`include "fel_tb_tests_limits.svh"
+`include "fel_tb_tests_atomics.svh"
+`include "fel_tb_tests_memory.svh"
+
+task automatic run_test(string name);
+  int unsigned threshold = plus_value("THRESHOLD", 4);
+  case (name)
+    "smoke": test_smoke();
+    "test_reset_clear": test_reset_clear();
+    "test_reset_mid_traffic": test_reset_mid_traffic();
+    "test_apb_registers": test_apb_registers();
+    "test_request_errors": test_request_errors();
+    "test_protocol_errors": test_protocol_errors();
+    "test_hit_latency": test_hit_latency();
+    "test_hit_stream_bandwidth": test_hit_stream_bandwidth();
+    "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80));
+    "test_merged_reads": test_merged_reads();
+    "test_shared_random":
+    test_shared_random(plus_value("L1S", 12), threshold, plus_value("OPS", 250));
+    "test_message_counts": test_message_counts(threshold);
+    "test_write_ack_latency": test_write_ack_latency(threshold);
+    "test_crossing_cleanup_latency": test_crossing_cleanup_latency();
+    "test_lock_counter": test_lock_counter();
+    "test_amo_cas_ops": test_amo_cas_ops();
+    "test_sc_evicted_reservation": test_sc_evicted_reservation();
+    "test_sc_fail_own_only": test_sc_fail_own_only();
+    "test_reservation_table_full": test_reservation_table_full();
+    "test_contention_latency": test_contention_latency();
+    "test_same_line_back_to_back": test_same_line_back_to_back();
+    "test_same_set_back_to_back": test_same_set_back_to_back();
+    "test_partial_write_then_miss": test_partial_write_then_miss();
+    "test_way_locked_set": test_way_locked_set();
+    "test_wait_buffer_full": test_wait_buffer_full();
+    "test_tables_full": test_tables_full();
+    "test_table_full_waiter_chain": test_table_full_waiter_chain();
+    "test_hold_pass_on": test_hold_pass_on();
+    "test_late_inval_newer_copy": test_late_inval_newer_copy();
+    "test_cleanup_crossing": test_cleanup_crossing(threshold);
+    "test_sharer_during_update": test_sharer_during_update();
+    "test_threshold_runtime": test_threshold_runtime();
+    "test_mode1_back_to_mode0": test_mode1_back_to_mode0();
+    "test_poison_writeback": test_poison_writeback();
+    "test_axi_read_error": test_axi_read_error();
+    "test_axi_write_error": test_axi_write_error();
+    "test_flush_whole": test_flush(0, 0);
+    "test_flush_range": test_flush(1, 0);
+    "test_flush_out_of_order_b": test_flush(0, 1);
+    "test_flush_under_traffic": test_flush_under_traffic();
+    "test_duplicate_pointer": test_duplicate_pointer();
+    default: tb_log::error($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,1009 @@
+// Networks, models and monitors around one slice
+typedef class tb_coherence_tx;
+
+class tb_req_info;
+  dreq_op_e op;
+  line_key_t line;
+  longint accept_cycle;
+  int unsigned beats;
+  dreq_flit_t part[2];
+  int unsigned parts;
+  epoch_t epoch;
+  tb_coherence_tx tx;
+endclass
+
+class tb_coherence_tx;
+  creq_op_e kind;
+  line_key_t line;
+  beat_t beat;
+  be_t be;
+  data_t data;
+  int unsigned messages;
+  int unsigned answers;
+  longint last_answer_cycle;
+  bit closed;
+  tb_req_info candidates[$];
+endclass
+
+class tb_creq_record;
+  longint cycle;
+  creq_op_e op;
+  l1_id_t dst;
+  bit bcast;
+  line_key_t line;
+  int unsigned idx;
+  epoch_t epoch;
+endclass
+
+class tb_env;
+  tb_cfg cfg;
+  tb_rng rng;
+  tb_dram dram;
+  tb_ref_model ref_model;
+  tb_l1 l1s[$];
+  int l1_index[int];
+
+  longint now;
+  bit trace;
+  bit in_reset;
+  bit was_in_reset;
+  longint reset_release_cycle;
+  bit ready_seen;
+  longint ready_cycle;
+  bit clear_done;
+  bit ready_reported;
+  longint last_progress;
+  bit unknown_reported;
+
+  // Drive state
+  tb_drive_t drive;
+  bit dreq_busy;
+  bit dreq_second;
+  dreq_unit_t dreq_unit;
+
+  // Outgoing deliveries per modelled L1
+  tb_delay_fifo #(drsp_flit_t) drsp_net[$];
+  tb_delay_fifo #(creq_flit_t) creq_net[$];
+
+  // Monitors
+  tb_req_info requests[longint unsigned];
+  longint drsp_valid_since;
+  bit drsp_tracking;
+  tb_creq_record creq_log[$];
+  tb_coherence_tx line_tx[line_key_t];
+  tb_coherence_tx idx_tx[int];
+  bit update_open[longint unsigned];
+  dreq_flit_t first_part[int];
+  int unsigned served_reads[line_key_t];
+  int unsigned plain_cleanups[line_key_t];
+  int unsigned flagged_cleanups;
+  int unsigned creq_messages[4];
+  int unsigned update_flits;
+  int unsigned acks_in;
+  int unsigned cleanups_in;
+  int unsigned requests_in;
+  int unsigned responses_out;
+  int unsigned drsp_beats;
+  longint window_first = -1;
+  longint window_last = -1;
+  longint first_accept;
+  int unsigned full_inval_seen;
+
+  // Cover points
+  int unsigned cover_count[string];
+  int unsigned open_writes;
+  int unsigned peak_open_writes;
+
+  // Latency figures
+  int unsigned latency_histogram[12];
+  longint latency_max;
+  longint first_beat_max;
+  longint last_first_beat;
+  int unsigned first_beat_count;
+  longint update_ack_latency_max;
+  int unsigned update_ack_latency_count;
+  longint bcast_ack_latency_max;
+  int unsigned bcast_ack_latency_count;
+
+  function new(tb_cfg cfg, bit [63:0] seed);
+    this.cfg = cfg;
+    rng = new(seed);
+    dram = new(cfg, rng);
+    ref_model = new(dram);
+    latency_max = 0;
+    trace = $test$plusargs("TRACE");
+  endfunction
+
+  function tb_l1 add_l1(l1_id_t id);
+    tb_l1 l1 = new(l1s.size(), id, cfg, rng, ref_model);
+    tb_delay_fifo #(drsp_flit_t) drsp_queue = new();
+    tb_delay_fifo #(creq_flit_t) creq_queue = new();
+    l1_index[id] = l1s.size();
+    l1s.push_back(l1);
+    drsp_net.push_back(drsp_queue);
+    creq_net.push_back(creq_queue);
+    return l1;
+  endfunction
+
+  function longint hop();
+    return now + rng.between(cfg.hop_min, cfg.hop_max);
+  endfunction
+
+  // Everything in flight is lost when the slice is reset
+  function void reset_models();
+    foreach (l1s[i]) l1s[i].reset();
+    foreach (drsp_net[i]) drsp_net[i].clear();
+    foreach (creq_net[i]) creq_net[i].clear();
+    dram.reset();
+    ref_model.reset();
+    requests.delete();
+    line_tx.delete();
+    idx_tx.delete();
+    open_writes = 0;
+    update_open.delete();
+    first_part.delete();
+    served_reads.delete();
+    plain_cleanups.delete();
+    drive = '0;
+    dreq_busy = 0;
+    dreq_second = 0;
+    drsp_tracking = 0;
+    ready_seen = 0;
+    clear_done = 0;
+    first_accept = -1;
+  endfunction
+
+  function bit quiet();
+    foreach (l1s[i]) if (!l1s[i].idle()) return 0;
+    foreach (drsp_net[i]) if (drsp_net[i].size() != 0) return 0;
+    foreach (creq_net[i]) if (creq_net[i].size() != 0) return 0;
+    return !dreq_busy && !drive.cack_valid && !drive.clnup_valid && dram.idle() &&
+        requests.size() == 0 && !drive.rvalid && !drive.bvalid;
+  endfunction
+
+  function string outstanding_summary();
+    string text = "";
+    foreach (l1s[i]) begin
+      if (!l1s[i].idle()) begin
+        int unsigned pending_lines = 0;
+        foreach (l1s[i].lines[line]) if (l1s[i].lines[line].state == L1_PENDING) pending_lines++;
+        text = {
+          text,
+          $sformatf(
+              " L1 %0d: %0d queued (next %s), %0d in flight (%0d loads), %0d stores, %0d reads, %0d of %0d lines pending%s;",
+              l1s[i].id,
+              l1s[i].workload.size(),
+              l1s[i].workload.size() != 0 ? l1s[i].workload[0].kind.name() : "none",
+              l1s[i].in_flight,
+              l1s[i].loads_in_flight,
+              l1s[i].store_buffer.size(),
+              l1s[i].read_line.size(),
+              pending_lines,
+              l1s[i].lines.size(),
+              l1s[i].blocking != null ? ", blocked by an atomic" : ""
+          )
+        };
+      end
+    end
+    text = {
+      text,
+      $sformatf(
+          " slice owes %0d responses, DRAM %0d reads %0d writes %0d B",
+          requests.size(),
+          dram.reads.size(),
+          dram.writes.size(),
+          dram.responses.size()
+      )
+    };
+    return text;
+  endfunction
+
+  function void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  function int unsigned covered(string name);
+    return cover_count.exists(name) ? cover_count[name] : 0;
+  endfunction
+
+  // Cleanups sent while a coherence request for the line was on its way to the same L1
+  function void note_crossings();
+    foreach (l1s[i]) begin
+      foreach (l1s[i].own_drops[k]) begin
+        line_key_t line = l1s[i].own_drops[k];
+        foreach (creq_net[i].items[j]) begin
+          if (creq_net[i].items[j].line == line) begin
+            case (creq_net[i].items[j].op)
+              CREQ_UPDATE: cover_hit("cleanup crossing an UPDATE");
+              CREQ_BCAST_INVAL: cover_hit("cleanup crossing a BCAST_INVAL");
+              CREQ_INVAL: cover_hit("cleanup crossing an INVAL");
+              default: cover_hit("cleanup crossing a FULL_INVAL");
+            endcase
+          end
+        end
+      end
+      l1s[i].own_drops.delete();
+    end
+  endfunction
+
+  function void print_cover();
+    int unsigned dropped = 0;
+    int unsigned epoch_dropped = 0;
+    int unsigned pending_full = 0;
+    foreach (l1s[i]) begin
+      dropped += l1s[i].fills_dropped;
+      epoch_dropped += l1s[i].fills_epoch_dropped;
+      pending_full += l1s[i].full_inval_pending;
+    end
+    if (dropped != 0) cover_count["fill dropped on a drop-on-fill mark"] = dropped;
+    if (epoch_dropped != 0) cover_count["fill dropped on an older epoch"] = epoch_dropped;
+    if (pending_full != 0) cover_count["FULL_INVAL with a read of the line pending"] = pending_full;
+    if (dram.peak_set_reads >= WAYS)
+      cover_count["every way of a set locked by misses"] = dram.peak_set_reads;
+    if (dram.peak_reads >= MSHR_N) cover_count["miss tracker full"] = dram.peak_reads;
+    if (peak_open_writes >= CTAB_N)
+      cover_count["coherence table full of writes"] = peak_open_writes;
+    if (creq_messages[CREQ_BCAST_INVAL] != 0)
+      cover_count["threshold crossed on a read (write broadcast)"] = creq_messages[CREQ_BCAST_INVAL];
+    foreach (cover_count[name]) $display("COVER %s: %0d", name, cover_count[name]);
+  endfunction
+
+  function void record_latency(longint cycles);
+    int unsigned bucket;
+    longint edges[11] = '{8, 16, 32, 64, 128, 256, 512, 1024, 2048, 4000, 8000};
+    bucket = 11;
+    for (int i = 0; i < 11; i++) begin
+      if (cycles < edges[i]) begin
+        bucket = i;
+        break;
+      end
+    end
+    latency_histogram[bucket]++;
+    if (cycles > latency_max) latency_max = cycles;
+  endfunction
+
+  // Start a measurement window
+  function void clear_figures();
+    foreach (latency_histogram[i]) latency_histogram[i] = 0;
+    latency_max = 0;
+    first_beat_max = 0;
+    first_beat_count = 0;
+    update_ack_latency_max = 0;
+    update_ack_latency_count = 0;
+    bcast_ack_latency_max = 0;
+    bcast_ack_latency_count = 0;
+    drsp_beats = 0;
+    window_first = -1;
+    window_last = -1;
+    dram.peak_reads = dram.reads.size();
+  endfunction
+
+  function void print_histogram();
+    string names[12] = '{
+        "0-7",
+        "8-15",
+        "16-31",
+        "32-63",
+        "64-127",
+        "128-255",
+        "256-511",
+        "512-1023",
+        "1024-2047",
+        "2048-3999",
+        "4000-7999",
+        "8000+"
+    };
+    $display("MEASURED request latency histogram (cycles: requests), max %0d", latency_max);
+    foreach (latency_histogram[i])
+    if (latency_histogram[i] != 0) $display("MEASURED   %10s: %0d", names[i], latency_histogram[i]);
+  endfunction
+
+  // Handshakes seen at the slice ports
+  function void dreq_accepted(dreq_flit_t flit);
+    longint unsigned key = {flit.src, flit.tid};
+    tb_req_info info;
+    if (trace)
+      $display(
+          "%0d dreq %s src %0d tid %0d addr %h beat %0d be %h last %0d data %h",
+          now,
+          flit.op.name(),
+          flit.src,
+          flit.tid,
+          flit.addr,
+          flit.beat,
+          flit.be,
+          flit.last,
+          flit.data
+      );
+    if (first_accept < 0) first_accept = now;
+    if (!flit.last) begin
+      first_part[flit.src] = flit;
+      return;
+    end
+    tb_log::check(!requests.exists(key), $sformatf(
+                  "testbench reused tid %0d of L1 %0d", flit.tid, flit.src));
+    if (flit.op == DREQ_RD && line_tx.exists(flit.addr[ADDR_W-1:OFFSET_W])) begin
+      tb_coherence_tx tx = line_tx[flit.addr[ADDR_W-1:OFFSET_W]];
+      if (tx.kind == CREQ_UPDATE && !tx.closed) begin
+        cover_hit("read arriving during an UPDATE of its line");
+        if (tx.messages >= PTR_N) cover_hit("fifth sharer joining while an UPDATE is pending");
+      end
+    end
+    info = new();
+    info.op = flit.op;
+    info.line = flit.addr[ADDR_W-1:OFFSET_W];
+    info.accept_cycle = now;
+    if (first_part.exists(flit.src) && first_part[flit.src].tid == flit.tid) begin
+      info.part[0] = first_part[flit.src];
+      info.part[1] = flit;
+      info.parts   = 2;
+      first_part.delete(flit.src);
+    end else begin
+      info.part[0] = flit;
+      info.parts   = 1;
+    end
+    requests[key] = info;
+    requests_in++;
+  endfunction
+
+  function void count_open_write();
+    open_writes++;
+    if (open_writes > peak_open_writes) peak_open_writes = open_writes;
+  endfunction
+
+  function void close_tx(tb_coherence_tx tx, longint cycle);
+    tx.closed = 1;
+    open_writes--;
+    foreach (tx.candidates[i]) if (tx.candidates[i].tx == tx) tx.candidates[i].tx = null;
+    if (tx.kind == CREQ_UPDATE) begin
+      if (tx.answers != tx.messages) begin
+        tb_log::error($sformatf(
+                      "line %h: write answered at %0d with %0d of %0d UPDATE acks in",
+                      tx.line,
+                      cycle,
+                      tx.answers,
+                      tx.messages
+                      ));
+      end
+      if (cycle - tx.last_answer_cycle > update_ack_latency_max)
+        update_ack_latency_max = cycle - tx.last_answer_cycle;
+      update_ack_latency_count++;
+    end else begin
+      if (tx.answers != 0 && cycle - tx.last_answer_cycle > bcast_ack_latency_max)
+        bcast_ack_latency_max = cycle - tx.last_answer_cycle;
+      bcast_ack_latency_count++;
+    end
+    if (line_tx.exists(tx.line) && line_tx[tx.line] == tx) line_tx.delete(tx.line);
+  endfunction
+
+  // Word lanes an atomic request writes, and the value it wrote given its answer
+  function be_t atomic_lanes(dreq_flit_t request);
+    int unsigned offset = request.addr[OFFSET_W-1:0];
+    be_t lanes = '0;
+    for (int b = 0; b < (request.size64 ? 8 : 4); b++) lanes[(offset%16)+b] = 1;
+    return lanes;
+  endfunction
+
+  function data_t in_lanes(dreq_flit_t request, bit [63:0] value);
+    int unsigned offset = request.addr[OFFSET_W-1:0];
+    data_t data = '0;
+    for (int b = 0; b < (request.size64 ? 8 : 4); b++) data[8*((offset%16)+b)+:8] = value[8*b+:8];
+    return data;
+  endfunction
+
+  function bit atomic_writes(dreq_flit_t request, drsp_flit_t answer, output bit [63:0] value);
+    bit [63:0] mask = request.size64 ? '1 : 64'h0000_0000_FFFF_FFFF;
+    bit [63:0] old_value = answer.data[63:0];
+    if (answer.op == DRSP_ERROR || answer.poison[0]) return 0;
+    case (request.op)
+      DREQ_SC: begin
+        value = request.data[63:0];
+        return answer.data[0] == 0;
+      end
+      DREQ_CAS: begin
+        value = request.size64 ? request.data[127:64] : {32'h0, request.data[95:64]};
+        return ((old_value ^ request.data[63:0]) & mask) == 0;
+      end
+      default: begin
+        value =
+            tb_ref_model::amo_result(request.amo, old_value, request.data[63:0], request.size64);
+        return 1;
+      end
+    endcase
+  endfunction
+
+  // A candidate's answer tells whether it was the transaction's writer
+  function void note_completion(tb_req_info info, drsp_flit_t answer, longint cycle);
+    tb_coherence_tx tx = info.tx;
+    bit wrote = 1;
+    if (tx == null) return;
+    if (info.op != DREQ_WR) begin
+      bit [63:0] value;
+      wrote = atomic_writes(info.part[0], answer, value);
+      if (tx.kind == CREQ_UPDATE)
+        wrote = wrote && ((in_lanes(info.part[0], value) ^ tx.data) & expand_lanes(tx.be)) == 0;
+    end
+    if (wrote) begin
+      close_tx(tx, cycle);
+      return;
+    end
+    info.tx = null;
+    foreach (tx.candidates[i]) begin
+      if (tx.candidates[i] == info) begin
+        tx.candidates.delete(i);
+        break;
+      end
+    end
+    if (tx.candidates.size() == 0)
+      tb_log::error($sformatf(
+                    "%s on line %h answered by no request that wrote", tx.kind.name(), tx.line));
+  endfunction
+
+  function data_t expand_lanes(be_t be);
+    data_t mask = '0;
+    for (int b = 0; b < BE_W; b++) if (be[b]) mask[8*b+:8] = 8'hFF;
+    return mask;
+  endfunction
+
+  // A new transaction on a line means an open broadcast there was an eviction's, not a write's
+  function void supersede(line_key_t line);
+    tb_coherence_tx old;
+    if (!line_tx.exists(line)) return;
+    old = line_tx[line];
+    if (old.kind != CREQ_BCAST_INVAL || old.closed) return;
+    old.closed = 1;
+    foreach (old.candidates[i]) if (old.candidates[i].tx == old) old.candidates[i].tx = null;
+    if (old.candidates.size() != 0) open_writes--;
+    line_tx.delete(line);
+  endfunction
+
+  // Unanswered requests that could have opened a transaction on the line
+  function void find_candidates(tb_coherence_tx tx, creq_flit_t flit);
+    supersede(tx.line);
+    foreach (requests[key]) begin
+      tb_req_info info = requests[key];
+      bit fits = 0;
+      if (info.line != tx.line || info.tx != null || info.beats != 0) continue;
+      if (info.op == DREQ_WR) begin
+        if (tx.kind != CREQ_UPDATE) fits = 1;
+        else
+          for (int p = 0; p < info.parts; p++)
+          if (info.part[p].beat == flit.beat && info.part[p].be == flit.be && info.part[p].data == flit.data)
+            fits = 1;
+      end else if (info.op inside {DREQ_SC, DREQ_CAS, DREQ_AMO}) begin
+        if (tx.kind != CREQ_UPDATE) fits = 1;
+        else fits = flit.beat == info.part[0].addr[5:4] && flit.be == atomic_lanes(info.part[0]);
+      end
+      if (fits) begin
+        tx.candidates.push_back(info);
+        info.tx = tx;
+      end
+    end
+    // An eviction or flush also broadcasts, with no write behind it
+    if (tx.candidates.size() != 0) count_open_write();
+    else if (tx.kind == CREQ_UPDATE)
+      tb_log::error($sformatf("UPDATE for line %h fits no unanswered write", tx.line));
+  endfunction
+
+  function void check_response_fields(drsp_flit_t flit, tb_req_info info);
+    string what = $sformatf("%s to L1 %0d tid %0d", flit.op.name(), flit.dst, flit.tid);
+    if (flit.op == DRSP_ERROR) begin
+      tb_log::check(flit.err != ERR_NONE, {what, " without an error code"});
+    end else begin
+      tb_log::check(flit.err == ERR_NONE, $sformatf("%s with error code %s", what, flit.err.name()
+                    ));
+    end
+    if (flit.op == DRSP_LINE) begin
+      tb_log::check(info.op == DREQ_RD, $sformatf("%s answers a %s", what, info.op.name()));
+      if (info.beats == 0) info.epoch = flit.epoch;
+      tb_log::check(flit.epoch == info.epoch, $sformatf("%s: epoch changes between beats", what));
+      if (full_inval_seen == 0)
+        tb_log::check(flit.epoch == 0, $sformatf(
+                      "%s: epoch %0d with no FULL_INVAL", what, flit.epoch));
+    end else begin
+      tb_log::check(flit.beat == 0 && flit.last, $sformatf(
+                    "%s: beat %0d last %0d on a single flit", what, flit.beat, flit.last));
+      tb_log::check(flit.epoch == 0, $sformatf("%s: epoch %0d", what, flit.epoch));
+    end
+    if (flit.op inside {DRSP_WACK, DRSP_ERROR})
+      tb_log::check(flit.data == 0 && flit.poison == 0, $sformatf(
+                    "%s: data or poison not zero", what));
+    case (flit.op)
+      DRSP_WACK:
+      tb_log::check(info.op == DREQ_WR, $sformatf("%s answers a %s", what, info.op.name()));
+      DRSP_LL:
+      tb_log::check(info.op == DREQ_LL, $sformatf("%s answers a %s", what, info.op.name()));
+      DRSP_SC:
+      tb_log::check(info.op == DREQ_SC, $sformatf("%s answers a %s", what, info.op.name()));
+      DRSP_ATOMIC:
+      tb_log::check(info.op inside {DREQ_CAS, DREQ_AMO}, $sformatf(
+                    "%s answers a %s", what, info.op.name()));
+      default: ;
+    endcase
+  endfunction
+
+  function void drsp_taken(drsp_flit_t flit, longint valid_since);
+    longint unsigned key = {flit.dst, flit.tid};
+    tb_req_info info;
+    drsp_beats++;
+    if (window_first < 0) window_first = now;
+    window_last = now;
+    if (trace)
+      $display(
+          "%0d drsp %s dst %0d tid %0d beat %0d last %0d err %s data %h",
+          now,
+          flit.op.name(),
+          flit.dst,
+          flit.tid,
+          flit.beat,
+          flit.last,
+          flit.err.name(),
+          flit.data
+      );
+    if (!l1_index.exists(flit.dst)) begin
+      tb_log::error($sformatf("response to L1 %0d, which does not exist", flit.dst));
+      return;
+    end
+    if (!requests.exists(key)) begin
+      tb_log::error($sformatf(
+                    "unsolicited %s response to L1 %0d tid %0d", flit.op.name(), flit.dst, flit.tid
+                    ));
+      return;
+    end
+    info = requests[key];
+    check_response_fields(flit, info);
+    if (info.beats == 0) begin
+      if (info.op == DREQ_RD) begin
+        last_first_beat = valid_since - info.accept_cycle;
+        if (last_first_beat > first_beat_max) first_beat_max = last_first_beat;
+        first_beat_count++;
+      end
+    end
+    info.beats++;
+    if (flit.last) begin
+      record_latency(valid_since - info.accept_cycle);
+      responses_out++;
+      if (flit.op == DRSP_LINE) served_reads[info.line]++;
+      if (flit.op inside {DRSP_WACK, DRSP_SC, DRSP_ATOMIC, DRSP_ERROR})
+        note_completion(info, flit, valid_since);
+      requests.delete(key);
+    end
+    drsp_net[l1_index[flit.dst]].push(flit, hop());
+  endfunction
+
+  function void check_coherence_fields(creq_flit_t flit);
+    string what = $sformatf("%s for line %h", flit.op.name(), flit.line);
+    case (flit.op)
+      CREQ_UPDATE: tb_log::check(flit.epoch == 0 && flit.be != 0, {what, ": epoch set or no byte"});
+      CREQ_INVAL, CREQ_BCAST_INVAL:
+      tb_log::check(
+          flit.last && flit.idx == 0 && flit.beat == 0 && flit.be == 0 && flit.data == 0 &&
+                        flit.epoch == 0 && (flit.op == CREQ_INVAL || flit.dst == 0),
+          {what, ": a field that must be zero is set"});
+      default:
+      tb_log::check(flit.last && flit.beat == 0 && flit.be == 0 && flit.data == 0 && flit.dst == 0,
+                    {what, ": a field that must be zero is set"});
+    endcase
+  endfunction
+
+  function void creq_taken(creq_flit_t flit);
+    tb_creq_record record = new();
+    line_key_t line = flit.line;
+    record.cycle = now;
+    record.op = flit.op;
+    record.dst = flit.dst;
+    record.bcast = flit.bcast;
+    record.line = line;
+    record.idx = flit.idx;
+    record.epoch = flit.epoch;
+    if (trace)
+      $display(
+          "%0d creq %s dst %0d line %h idx %0d beat %0d be %h last %0d data %h",
+          now,
+          flit.op.name(),
+          flit.dst,
+          flit.line,
+          flit.idx,
+          flit.beat,
+          flit.be,
+          flit.last,
+          flit.data
+      );
+    tb_log::check(line_slice(line) == cfg.slice_id, $sformatf(
+                  "%s for line %h of another slice", flit.op.name(), line));
+    tb_log::check(flit.bcast == (flit.op inside {CREQ_BCAST_INVAL, CREQ_FULL_INVAL}), $sformatf(
+                  "%s with bcast %0d", flit.op.name(), flit.bcast));
+    check_coherence_fields(flit);
+    if (flit.op == CREQ_UPDATE) update_flits++;
+    if (flit.op != CREQ_UPDATE || flit.last) begin
+      creq_messages[flit.op]++;
+      creq_log.push_back(record);
+    end
+
+    // Transactions for the write-ack timing
+    case (flit.op)
+      CREQ_UPDATE: begin
+        longint unsigned message = {flit.dst, flit.idx};
+        if (!update_open.exists(message)) begin
+          tb_coherence_tx tx;
+          if (line_tx.exists(
+                  line
+              ) && line_tx[line].kind == CREQ_UPDATE && !line_tx[line].closed && update_matches(
+                  line_tx[line], flit
+              )) begin
+            tx = line_tx[line];
+          end else begin
+            tx = new();
+            tx.kind = CREQ_UPDATE;
+            tx.line = line;
+            tx.beat = flit.beat;
+            tx.be = flit.be;
+            tx.data = flit.data;
+            find_candidates(tx, flit);
+            foreach (tx.candidates[i]) check_update_shape(tx.candidates[i], flit);
+            line_tx[line] = tx;
+          end
+          idx_tx[flit.idx] = tx;
+          update_open[message] = 1;
+        end
+        if (flit.last) begin
+          idx_tx[flit.idx].messages++;
+          update_open.delete(message);
+        end
+      end
+      CREQ_BCAST_INVAL: begin
+        tb_coherence_tx tx = new();
+        tx.kind = flit.op;
+        tx.line = line;
+        tx.messages = 1;
+        find_candidates(tx, flit);
+        line_tx[line] = tx;
+      end
+      CREQ_FULL_INVAL: full_inval_seen++;
+      default: ;
+    endcase
+
+    // Delivery
+    if (flit.bcast) begin
+      foreach (l1s[i]) creq_net[i].push(flit, hop() + l1s[i].coherence_delay);
+    end else if (l1_index.exists(flit.dst)) begin
+      int unsigned i = l1_index[flit.dst];
+      creq_net[i].push(flit, hop() + l1s[i].coherence_delay);
+    end else begin
+      tb_log::error($sformatf("%s to L1 %0d, which does not exist", flit.op.name(), flit.dst));
+    end
+  endfunction
+
+  function void check_update_shape(tb_req_info writer, creq_flit_t flit);
+    if (writer.op == DREQ_WR) begin
+      tb_log::check(flit.last == (writer.parts == 1), $sformatf(
+                    "UPDATE for line %h: first flit has last %0d for a %0d-flit write",
+                    flit.line,
+                    flit.last,
+                    writer.parts
+                    ));
+    end else begin
+      int unsigned offset = writer.part[0].addr[OFFSET_W-1:0];
+      int unsigned size = writer.part[0].size64 ? 8 : 4;
+      be_t word = '0;
+      for (int b = 0; b < size; b++) word[(offset%16)+b] = 1;
+      tb_log::check(flit.last && flit.beat == beat_t'(offset / 16) && flit.be == word, $sformatf(
+                    "UPDATE for a %s at offset %0d: beat %0d be %h last %0d",
+                    writer.op.name(),
+                    offset,
+                    flit.beat,
+                    flit.be,
+                    flit.last
+                    ));
+    end
+  endfunction
+
+  function bit update_matches(tb_coherence_tx tx, creq_flit_t flit);
+    return tx.beat == flit.beat && tx.be == flit.be && tx.data == flit.data;
+  endfunction
+
+  function void cack_accepted(cack_flit_t flit);
+    acks_in++;
+    if (trace) $display("%0d cack src %0d idx %0d", now, flit.src, flit.idx);
+    if (idx_tx.exists(flit.idx)) begin
+      idx_tx[flit.idx].answers++;
+      idx_tx[flit.idx].last_answer_cycle = now;
+    end
+  endfunction
+
+  function void clnup_accepted(clnup_flit_t flit);
+    line_key_t line = flit.line;
+    cleanups_in++;
+    if (trace)
+      $display(
+          "%0d clnup src %0d line %h answer %0d idx %0d",
+          now,
+          flit.src,
+          flit.line,
+          flit.answer,
+          flit.idx
+      );
+    if (flit.answer) begin
+      flagged_cleanups++;
+      return;
+    end
+    plain_cleanups[line]++;
+    if (line_tx.exists(line) && line_tx[line].kind == CREQ_BCAST_INVAL) begin
+      line_tx[line].answers++;
+      line_tx[line].last_answer_cycle = now;
+    end
+  endfunction
+
+  function void check_reset_outputs(dut_out_t s);
+    check_quiet(s, "in reset");
+    if (s.dreq_ready !== 1'b0 || s.cack_ready !== 1'b0 || s.clnup_ready !== 1'b0)
+      tb_log::error($sformatf(
+                    "port ready in reset (dreq %b cack %b cleanup %b)",
+                    s.dreq_ready,
+                    s.cack_ready,
+                    s.clnup_ready
+                    ));
+    if (s.rready !== 1'b0 || s.bready !== 1'b0 || s.pready !== 1'b0)
+      tb_log::error($sformatf(
+                    "RREADY %b, BREADY %b or PREADY %b high in reset", s.rready, s.bready, s.pready
+                    ));
+  endfunction
+
+  // Outputs must be quiet while the slice is in reset or clearing its arrays
+  function void check_quiet(dut_out_t s, string phase);
+    if (s.drsp_valid === 1'b1 || s.creq_valid === 1'b1 || s.awvalid === 1'b1 ||
+        s.wvalid === 1'b1 || s.arvalid === 1'b1)
+      tb_log::error($sformatf(
+                    "slice output valid %s (drsp %b creq %b aw %b w %b ar %b)",
+                    phase,
+                    s.drsp_valid,
+                    s.creq_valid,
+                    s.awvalid,
+                    s.wvalid,
+                    s.arvalid
+                    ));
+  endfunction
+
+  function void check_known(dut_out_t s);
+    if (unknown_reported) return;
+    if ($isunknown(
+            {
+              s.dreq_ready,
+              s.drsp_valid,
+              s.creq_valid,
+              s.cack_ready,
+              s.clnup_ready,
+              s.awvalid,
+              s.wvalid,
+              s.arvalid,
+              s.rready,
+              s.bready
+            }
+        )) begin
+      unknown_reported = 1;
+      tb_log::error($sformatf(
+                    "slice handshake outputs unknown after reset: dreq_ready %b drsp_valid %b creq_valid %b cack_ready %b clnup_ready %b",
+                    s.dreq_ready,
+                    s.drsp_valid,
+                    s.creq_valid,
+                    s.cack_ready,
+                    s.clnup_ready
+                    ));
+    end
+  endfunction
+
+  // One clock edge: take the handshakes of the cycle that ended, then drive the next
+  function tb_drive_t step(dut_out_t s, bit reset_active);
+    tb_drive_t next;
+    now++;
+
+    if (reset_active) begin
+      if (!was_in_reset) reset_models();
+      check_reset_outputs(s);
+      was_in_reset = 1;
+      in_reset = 1;
+      drive = '0;
+      return drive;
+    end
+    if (was_in_reset) begin
+      was_in_reset = 0;
+      in_reset = 0;
+      reset_release_cycle = now;
+      last_progress = now;
+    end
+    check_known(s);
+
+    // Array clear after reset
+    if (!clear_done) begin
+      if (s.dreq_ready === 1'b1 || s.cack_ready === 1'b1 || s.clnup_ready === 1'b1) begin
+        clear_done = 1;
+      end else begin
+        check_quiet(s, "during the array clear");
+        if (now - reset_release_cycle == SETS + 64)
+          tb_log::error($sformatf("ports not ready %0d cycles after reset", SETS + 64));
+      end
+    end
+    if (clear_done && (s.cack_ready !== 1'b1 || s.clnup_ready !== 1'b1) && !ready_reported) begin
+      ready_reported = 1;
+      tb_log::error($sformatf(
+                    "ack port ready %b, cleanup port ready %b at cycle %0d, outside reset and the clear",
+                    s.cack_ready,
+                    s.clnup_ready,
+                    now
+                    ));
+    end
+    if ((s.rready !== 1'b1 || s.bready !== 1'b1) && !ready_reported) begin
+      ready_reported = 1;
+      tb_log::error($sformatf("RREADY %b or BREADY %b low outside reset", s.rready, s.bready));
+    end
+    if (!ready_seen && s.dreq_ready === 1'b1) begin
+      ready_seen  = 1;
+      ready_cycle = now;
+    end
+
+    // Handshakes into the slice
+    if (drive.dreq_valid && s.dreq_ready === 1'b1) begin
+      dreq_accepted(drive.dreq_flit);
+      last_progress = now;
+      if (dreq_unit.two && !dreq_second) dreq_second = 1;
+      else begin
+        dreq_busy   = 0;
+        dreq_second = 0;
+      end
+    end
+    if (drive.cack_valid && s.cack_ready === 1'b1) begin
+      cack_accepted(drive.cack_flit);
+      drive.cack_valid = 0;
+      last_progress = now;
+    end
+    if (drive.clnup_valid && s.clnup_ready === 1'b1) begin
+      clnup_accepted(drive.clnup_flit);
+      drive.clnup_valid = 0;
+      last_progress = now;
+    end
+
+    // Handshakes out of the slice
+    if (s.drsp_valid === 1'b1) begin
+      if (!drsp_tracking) begin
+        drsp_tracking = 1;
+        drsp_valid_since = now;
+      end
+      if (drive.drsp_ready) begin
+        drsp_taken(s.drsp_flit, drsp_valid_since);
+        drsp_tracking = 0;
+        last_progress = now;
+      end
+    end
+    if (s.creq_valid === 1'b1 && drive.creq_ready) begin
+      creq_taken(s.creq_flit);
+      last_progress = now;
+    end
+    if ((drive.rvalid && s.rready === 1'b1) || (drive.bvalid && s.bready === 1'b1) ||
+        (drive.arready && s.arvalid === 1'b1) || (drive.awready && s.awvalid === 1'b1) ||
+        (drive.wready && s.wvalid === 1'b1))
+      last_progress = now;
+    dram.sample(s, drive, now);
+
+    // Deliveries, then the cores
+    foreach (l1s[i]) begin
+      l1s[i].now = now;
+      while (drsp_net[i].ready(now)) l1s[i].receive_response(drsp_net[i].pop());
+      while (creq_net[i].ready(now)) l1s[i].receive_coherence(creq_net[i].pop());
+    end
+    foreach (l1s[i]) l1s[i].step(now);
+    note_crossings();
+    ref_model.process_checks(0);
+
+    // Wait buffer pressure: many requests owed while the port holds a request back
+    if (drive.dreq_valid && s.dreq_ready === 1'b0 && requests.size() >= WAIT_N)
+      cover_hit("request port held with the wait buffer's worth of requests owed");
+
+    // Watchdog
+    if (!quiet() && now - last_progress > cfg.watchdog_cycles) begin
+      tb_log::error($sformatf(
+                    "no progress for %0d cycles:%s", cfg.watchdog_cycles, outstanding_summary()));
+      last_progress = now;
+    end
+
+    // Next drive
+    next = drive;
+    if (!dreq_busy) begin
+      if (!rng.chance(cfg.source_gap_percent)) begin
+        int unsigned start = rng.below(l1s.size());
+        foreach (l1s[k]) begin
+          int unsigned i = (start + k) % l1s.size();
+          if (l1s[i].dreq_out.ready(now)) begin
+            dreq_unit   = l1s[i].dreq_out.pop();
+            dreq_busy   = 1;
+            dreq_second = 0;
+            break;
+          end
+        end
+      end
+    end
+    next.dreq_valid = dreq_busy;
+    next.dreq_flit  = !dreq_busy ? '0 : dreq_second ? dreq_unit.second : dreq_unit.first;
+
+    if (!drive.cack_valid && !rng.chance(cfg.source_gap_percent)) begin
+      int unsigned start = rng.below(l1s.size());
+      foreach (l1s[k]) begin
+        int unsigned i = (start + k) % l1s.size();
+        if (l1s[i].cack_out.ready(now)) begin
+          next.cack_valid = 1;
+          next.cack_flit  = l1s[i].cack_out.pop();
+          break;
+        end
+      end
+    end
+    if (!drive.clnup_valid && !rng.chance(cfg.source_gap_percent)) begin
+      int unsigned start = rng.below(l1s.size());
+      foreach (l1s[k]) begin
+        int unsigned i = (start + k) % l1s.size();
+        if (l1s[i].clnup_out.ready(now)) begin
+          next.clnup_valid = 1;
+          next.clnup_flit  = l1s[i].clnup_out.pop();
+          break;
+        end
+      end
+    end
+
+    next.drsp_ready = !rng.chance(cfg.sink_stall_percent);
+    next.creq_ready = !rng.chance(cfg.sink_stall_percent);
+    dram.drive(next, now);
+    drive = next;
+    return next;
+  endfunction
+
+  // Registrations at quiescence: served reads less plain cleanups must equal the copies held
+  function void check_registrations();
+    foreach (served_reads[line]) begin
+      int unsigned holders = 0;
+      int unsigned cleaned = plain_cleanups.exists(line) ? plain_cleanups[line] : 0;
+      foreach (l1s[i]) if (l1s[i].holds(line)) holders++;
+      if (full_inval_seen == 0)
+        tb_log::check(served_reads[line] == cleaned + holders, $sformatf(
+                      "line %h: %0d reads served, %0d cleanups, but %0d copies held",
+                      line,
+                      served_reads[line],
+                      cleaned,
+                      holders
+                      ));
+    end
+  endfunction
+
+  function void print_counts();
+    int unsigned loads = 0;
+    int unsigned hits = 0;
+    int unsigned stores = 0;
+    int unsigned reads = 0;
+    int unsigned fills = 0;
+    int unsigned dropped = 0;
+    int unsigned own = 0;
+    int unsigned cleanups = 0;
+    int unsigned acks = 0;
+    foreach (l1s[i]) begin
+      loads += l1s[i].loads_done;
+      hits += l1s[i].load_hits;
+      stores += l1s[i].stores_done;
+      reads += l1s[i].reads_sent;
+      fills += l1s[i].fills;
+      dropped += l1s[i].fills_dropped + l1s[i].fills_epoch_dropped;
+      own += l1s[i].voluntary_drops;
+      cleanups += l1s[i].cleanups_sent + l1s[i].flagged_cleanups_sent;
+      acks += l1s[i].acks_sent;
+    end
+    $display(
+        "L1s: %0d loads (%0d L1 hits), %0d stores acked, %0d reads sent, %0d fills (%0d dropped), %0d own drops, %0d cleanups and %0d acks sent",
+        loads, hits, stores, reads, fills, dropped, own, cleanups, acks);
+    $display(
+        "messages: %0d requests, %0d responses, %0d UPDATE (%0d flits), %0d INVAL, %0d BCAST_INVAL, %0d FULL_INVAL, %0d acks, %0d cleanups (%0d flagged)",
+        requests_in, responses_out, creq_messages[CREQ_UPDATE], update_flits,
+        creq_messages[CREQ_INVAL], creq_messages[CREQ_BCAST_INVAL], creq_messages[CREQ_FULL_INVAL],
+        acks_in, cleanups_in, flagged_cleanups);
+    $display(
+        "memory: %0d reads (%0d error beats), %0d writes (%0d error responses), peak %0d reads in flight; %0d loads and %0d bytes checked",
+        dram.reads_done, dram.read_errors_sent, dram.writes_done, dram.write_errors_sent,
+        dram.peak_reads, ref_model.loads_checked, ref_model.bytes_checked);
+  endfunction
+endclass

@@ -1,0 +1,340 @@
+// Transaction-level reference: memory image and the values each read may return
+class tb_write_record;
+  longint issue_cycle;
+  longint ack_cycle;
+  bit acked;
+  int unsigned l1_index;
+endclass
+
+typedef struct packed {
+  int unsigned write_id;
+  bit [7:0] value;
+} tb_byte_write_t;
+
+class tb_ref_model;
+  tb_dram dram;
+
+  line_data_t base[line_key_t];
+  line_poison_t maybe_poison[line_key_t];
+  tb_byte_write_t history[longint unsigned][$];
+  tb_write_record writes[$];
+  bit touched[line_key_t];
+
+  // Loads wait for their check until every older atomic has answered
+  tb_op unchecked[$];
+  tb_op atomics[$];
+
+  int unsigned loads_checked;
+  int unsigned bytes_checked;
+
+  function new(tb_dram dram);
+    this.dram = dram;
+  endfunction
+
+  // Forget every write; the memory side now holds the image
+  function void reset();
+    base.delete();
+    maybe_poison.delete();
+    history.delete();
+    writes.delete();
+    unchecked.delete();
+    atomics.delete();
+  endfunction
+
+  function void touch(line_key_t line);
+    if (!base.exists(line)) begin
+      base[line] = dram.peek(line);
+      maybe_poison[line] = dram.peek_poison(line);
+      if (dram.error_lines.exists(line)) maybe_poison[line] = '1;
+    end
+    touched[line] = 1;
+  endfunction
+
+  function longint unsigned byte_key(line_key_t line, int unsigned index);
+    return {line, 6'(index)};
+  endfunction
+
+  function int unsigned add_write(line_key_t line, beat_t beat, be_t be, data_t data,
+                                  longint issue_cycle, int unsigned l1_index);
+    tb_write_record record = new();
+    int unsigned id = writes.size();
+    record.issue_cycle = issue_cycle;
+    record.l1_index = l1_index;
+    writes.push_back(record);
+    touch(line);
+    add_bytes(id, line, beat, be, data);
+    return id;
+  endfunction
+
+  function void add_bytes(int unsigned id, line_key_t line, beat_t beat, be_t be, data_t data);
+    for (int b = 0; b < BE_W; b++) begin
+      if (be[b]) begin
+        tb_byte_write_t entry;
+        entry.write_id = id;
+        entry.value = data[8*b+:8];
+        history[byte_key(line, 16*beat+b)].push_back(entry);
+      end
+    end
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      if (be[8*w+:8] == 8'hFF) maybe_poison[line][2*beat+w] = 0;
+    end
+  endfunction
+
+  function void ack_write(int unsigned id, longint cycle);
+    tb_log::check(!writes[id].acked, $sformatf("write %0d acknowledged twice", id));
+    writes[id].acked = 1;
+    writes[id].ack_cycle = cycle;
+  endfunction
+
+  // The latest acked value, or any value whose write was not known complete when the read began
+  function bit byte_allowed(line_key_t line, int unsigned index, bit [7:0] value,
+                            longint issue_cycle, longint done_cycle);
+    longint unsigned key = byte_key(line, index);
+    bit any_acked = 0;
+    tb_byte_write_t entries[$];
+    touch(line);
+    if (history.exists(key)) entries = history[key];
+    foreach (entries[i]) begin
+      tb_write_record w = writes[entries[i].write_id];
+      if (w.acked && w.ack_cycle <= issue_cycle) any_acked = 1;
+    end
+    if (!any_acked && base[line][8*index+:8] == value) return 1;
+    foreach (entries[i]) begin
+      tb_write_record w = writes[entries[i].write_id];
+      bit dominated = 0;
+      if (entries[i].value != value || w.issue_cycle > done_cycle) continue;
+      if (w.acked) begin
+        foreach (entries[j]) begin
+          tb_write_record later = writes[entries[j].write_id];
+          if (later.acked && later.ack_cycle <= issue_cycle && later.issue_cycle > w.ack_cycle) begin
+            dominated = 1;
+            break;
+          end
+        end
+      end
+      if (!dominated) return 1;
+    end
+    return 0;
+  endfunction
+
+  function string byte_choices(line_key_t line, int unsigned index);
+    longint unsigned key = byte_key(line, index);
+    string text = $sformatf("base %h", base[line][8*index+:8]);
+    tb_byte_write_t entries[$];
+    if (history.exists(key)) entries = history[key];
+    begin
+      foreach (entries[i]) begin
+        tb_write_record w = writes[entries[i].write_id];
+        text = {
+          text,
+          $sformatf(
+              ", %h (L1 %0d issued %0d acked %0d)",
+              entries[i].value,
+              w.l1_index,
+              w.issue_cycle,
+              w.acked ? w.ack_cycle : -1
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
+  function bit check_bytes(string what, line_key_t line, int unsigned first, int unsigned count,
+                           bit [511:0] value, longint issue_cycle, longint done_cycle);
+    for (int b = 0; b < count; b++) begin
+      bit [7:0] got = value[8*b+:8];
+      bytes_checked++;
+      if (!byte_allowed(line, first + b, got, issue_cycle, done_cycle)) begin
+        tb_log::error($sformatf(
+                      "%s line %h byte %0d returned %h, issued %0d done %0d; allowed among: %s",
+                      what,
+                      line,
+                      first + b,
+                      got,
+                      issue_cycle,
+                      done_cycle,
+                      byte_choices(
+                          line, first + b
+                      )
+                      ));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Loads
+  function void load_done(tb_op op);
+    unchecked.push_back(op);
+  endfunction
+
+  // Data bits of a poisoned word are meaningless, so only its poison flag is checked
+  function void check_load(tb_op op);
+    bit [511:0] value;
+    loads_checked++;
+    if (op.kind inside {OP_LL, OP_CAS, OP_AMO}) begin
+      int unsigned offset = op.addr[OFFSET_W-1:0];
+      check_poison(op.kind.name(), op.line, offset / 8, op.poison);
+      value = 512'(op.value);
+      if (!op.poison)
+        void'(check_bytes(
+            $sformatf(
+                "%s old value", op.kind.name()
+            ),
+            op.line,
+            offset,
+            op.size64 ? 8 : 4,
+            value,
+            op.issue_cycle,
+            op.done_cycle
+        ));
+    end else if (op.kind == OP_READLINE) begin
+      for (int w = 0; w < WORDS_PER_LINE; w++) begin
+        check_poison("line read", op.line, w, op.line_poison[w]);
+        if (!op.line_poison[w])
+          void'(check_bytes(
+              "line read",
+              op.line,
+              8 * w,
+              8,
+              op.line_value >> (64 * w),
+              op.issue_cycle,
+              op.done_cycle
+          ));
+      end
+    end else begin
+      check_poison("load", op.line, op.word, op.poison);
+      value = 512'(op.value);
+      if (!op.poison)
+        void'(check_bytes(
+            $sformatf(
+                "load of L1 %0d", op.l1_id
+            ),
+            op.line,
+            8 * op.word,
+            8,
+            value,
+            op.issue_cycle,
+            op.done_cycle
+        ));
+    end
+  endfunction
+
+  function void check_poison(string what, line_key_t line, int unsigned word, bit poison);
+    touch(line);
+    if (poison && !maybe_poison[line][word])
+      tb_log::error($sformatf("%s %h word %0d poisoned unexpectedly", what, line, word));
+  endfunction
+
+  // Atomics
+  function void atomic_issued(tb_op op);
+    touch(op.line);
+    atomics.push_back(op);
+  endfunction
+
+  function void atomic_done(tb_op op);
+    int unsigned offset = op.addr[OFFSET_W-1:0];
+    int unsigned size = op.size64 ? 8 : 4;
+    bit [63:0] old_value = op.value;
+    bit [63:0] mask = op.size64 ? '1 : 64'h0000_0000_FFFF_FFFF;
+    bit writes_word = 0;
+    bit [63:0] new_value;
+    foreach (atomics[i]) begin
+      if (atomics[i] == op) begin
+        atomics.delete(i);
+        break;
+      end
+    end
+    if (op.rsp_op == DRSP_ERROR) return;
+    if (op.kind != OP_SC) unchecked.push_back(op);
+
+    case (op.kind)
+      OP_SC: begin
+        writes_word = (op.value[0] == 1'b0);
+        new_value   = op.operand;
+      end
+      OP_CAS: begin
+        writes_word = ((old_value ^ op.compare) & mask) == 0;
+        new_value   = op.operand;
+      end
+      OP_AMO: begin
+        writes_word = 1;
+        new_value   = amo_result(op.amo, old_value, op.operand, op.size64);
+      end
+      default: writes_word = 0;
+    endcase
+    if (op.poison) writes_word = 0;
+
+    if (writes_word) begin
+      tb_write_record record = new();
+      int unsigned id = writes.size();
+      beat_t beat = beat_t'(offset / 16);
+      be_t be = '0;
+      data_t data = '0;
+      for (int b = 0; b < size; b++) begin
+        be[(offset%16)+b] = 1;
+        data[8*((offset%16)+b)+:8] = new_value[8*b+:8];
+      end
+      record.issue_cycle = op.issue_cycle;
+      record.ack_cycle = op.done_cycle;
+      record.acked = 1;
+      writes.push_back(record);
+      add_bytes(id, op.line, beat, be, data);
+    end
+  endfunction
+
+  static function bit [63:0] amo_result(amo_op_e amo, bit [63:0] old_value, bit [63:0] operand,
+                                        bit size64);
+    bit [63:0] result;
+    bit [63:0] a = old_value;
+    bit [63:0] b = operand;
+    if (!size64) begin
+      a = {32'h0, old_value[31:0]};
+      b = {32'h0, operand[31:0]};
+    end
+    case (amo)
+      AMO_SWAP: result = b;
+      AMO_ADD: result = a + b;
+      AMO_AND: result = a & b;
+      AMO_OR: result = a | b;
+      AMO_XOR: result = a ^ b;
+      AMO_MIN:
+      result = size64 ?
+          (($signed(a) < $signed(b)) ? a : b) : (($signed(a[31:0]) < $signed(b[31:0])) ? a : b);
+      AMO_MAX:
+      result = size64 ?
+          (($signed(a) > $signed(b)) ? a : b) : (($signed(a[31:0]) > $signed(b[31:0])) ? a : b);
+      AMO_MINU: result = (a < b) ? a : b;
+      AMO_MAXU: result = (a > b) ? a : b;
+      default: result = a;
+    endcase
+    if (!size64) result[63:32] = 0;
+    return result;
+  endfunction
+
+  // Check loads that no open atomic can still explain
+  function void process_checks(bit all);
+    longint oldest_atomic = 64'h7FFF_FFFF_FFFF_FFFF;
+    foreach (atomics[i])
+    if (atomics[i].issue_cycle < oldest_atomic) oldest_atomic = atomics[i].issue_cycle;
+    for (int i = 0; i < unchecked.size();) begin
+      if (all || unchecked[i].done_cycle < oldest_atomic) begin
+        check_load(unchecked[i]);
+        unchecked.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  // Quiescent value check of a whole line, poisoned words left out
+  function bit check_line(string what, line_key_t line, line_data_t value, line_poison_t poison,
+                          longint now);
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      check_poison(what, line, w, poison[w]);
+      if (!poison[w] && !check_bytes(what, line, 8 * w, 8, value >> (64 * w), now, now)) return 0;
+    end
+    return 1;
+  endfunction
+endclass
