@@ -1,0 +1,387 @@
+=======================
+Felling-L2 slice design
+=======================
+
+The slice is built around one in-order pipeline. The ingress picks one
+operation a cycle (a new request, a replayed request, a cleanup, a fill or a
+maintenance operation), the pipeline looks up the tag and directory rows of
+its set, decides what to do, and in the same pass makes every array update
+the operation needs. Anything that has to outlive the pass is handed to one
+of three tables: the miss tracker for lines coming from memory, the
+write-back buffer for lines going to memory, and the coherence table for
+lines waiting for L1 answers. The tables hold per-line locks, and a request
+that meets a lock or a full table leaves the pipeline for the wait buffer and
+is replayed later. The pipeline itself never stalls.
+
+What the slice does at its ports is specified in the interface document
+(Felling-L2 slice interface). This document explains how we build it.
+
+Block diagram
+=============
+
+::
+
+     direct request        ack, cleanup                       APB
+          |                     |                              |
+          v                     v                              v
+    +------------+       +-------------+                +-------------+
+    |  ingress   |<------| ack and     |                |  control    |--> o_irq
+    |  wait      | clnup | cleanup     |                |  registers  |
+    |  buffer    |       | sink        |                +-------------+
+    +------------+       +-------------+
+       |      ^ fill           | count
+       v      |                v
+    +------------+  open  +-------------+      +-------------+
+    | P0..P3     |------->| coherence   |----->| coherence   |--> coherence
+    | tag, dir,  |        | table       |      | request     |    request
+    | PLRU       |        +-------------+      | engine      |
+    +------------+               | complete    +-------------+
+       |     |    |              v
+       |     |    |        +-------------+
+       |     |    |        | response    |--> direct response
+       |     |    |        | formatter   |
+       |     |    |        +-------------+
+       |     |    v              ^ beats, results
+       |     |  +----------------+------+
+       |     |  | data array D0..D3,    |
+       |     |  | SECDED, merge, atomics|
+       |     |  | reservation table     |
+       |     |  +-----------------------+
+       |     |        | victim    ^ fill data
+       |     v        v           |
+       |  +-------------+    +-------------+
+       |  | write-back  |--->| miss        |----+
+       |  | buffer,     |    | tracker     |    |
+       |  | pending     |    +-------------+    |
+       |  | writes      |      AR  |  ^ R       |
+       |  +-------------+          v  |         |
+       |     AW, W | ^ B        AXI4 master     |
+       |           v |                          |
+       |        AXI4 master                     |
+       +-------------- miss --------------------+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - Job
+   * - Ingress
+     - Reassembles two-flit writes, arbitrates new requests, replays,
+       cleanups, fills and maintenance operations into P0, holds the
+       16-entry wait buffer and the credits for response slots and data
+       slots, and reserves the write-wave slot of read-modify-write
+       operations.
+   * - Tag and directory
+     - The 16-way lookup, directory parity check, tree pseudo-LRU victim
+       choice that steers around locked ways, the directory update and the
+       threshold crossing. This is the pipeline P0 to P3.
+   * - Data array
+     - Four banks, SECDED per 64-bit word, byte-masked writes and the
+       scrub of corrected words.
+   * - Miss tracker
+     - 24 entries with up to four reader targets each, and the AXI read
+       engine. It also takes a line from the write-back buffer when the
+       buffer still holds it.
+   * - Write-back buffer
+     - Eight line buffers and the AXI write engine, plus the 16-entry
+       pending-write list that holds each line address until its B
+       response.
+   * - Coherence table
+     - 16 entries, one per open transaction, each with the line, type,
+       expected count, pointer snapshot, UPDATE payload and the response
+       or miss tracker entry waiting on it.
+   * - Coherence request engine
+     - Walks the open entries round-robin and sends their UPDATE, INVAL,
+       BCAST_INVAL and FULL_INVAL flits, one flit a cycle.
+   * - Ack and cleanup sink
+     - Decrements counts. Acks and flagged cleanups go by table index,
+       plain cleanups by line, and a plain cleanup that matches no open
+       invalidation goes to the pipeline as a directory update.
+   * - Atomics
+     - The merge stage of the data path with its ALU stage, and the
+       32-entry reservation table.
+   * - Response formatter
+     - Eight response slots and the completion queue, which drive the
+       direct response port.
+   * - Control registers
+     - The APB block: threshold, L1 count, flush walker, ECC log, error
+       counters and interrupt.
+
+Pipeline
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - The ingress picks one operation. Tag and directory RAM reads and the
+       PLRU read are issued.
+   * - P1
+     - RAM data arrives. Tag compare, directory parity, lock lookups in the
+       coherence table and miss tracker by line, way-lock masks for the set,
+       victim first and second choice. Forwarding from P3 and from the
+       previous cycle's P3 write.
+   * - P2
+     - Correction for the operation now in P3, the decision, the new
+       directory entry, and the choice of table indices from the tables'
+       free masks, less the index P3 is allocating and less held entries.
+   * - P3
+     - Tag, directory and PLRU write with a per-way mask. Commands to the
+       miss tracker, write-back buffer, coherence table, response formatter
+       and data array. The data command is valid in P3, which is D0.
+   * - D0 to D3
+     - Bank ``k`` is accessed in cycle D\ ``k``. Read data is corrected
+       in the bank cycle and beat ``k`` reaches the response formatter in
+       D0 + 1 + ``k``.
+
+A hit read accepted in cycle 0 is in P0 in cycle 1, in P3 (D0) in cycle 4,
+delivers beat 0 to the formatter in cycle 5, and the formatter drives the
+first flit in cycle 6. The specified figure is 8 cycles, and we measure it
+with no completions pending because completions have flit priority.
+
+P1 cannot see what P2 is allocating in the same cycle, and forwarding it
+would not fit the clock. So P2 corrects for the operation directly ahead of
+it. If that operation has the same line, the one in P2 merges with it or
+parks behind its new lock. If it took the first-choice victim, P2 uses the
+second choice. P2 also repeats the lock check against the allocation
+just made. Same-set traffic therefore never stalls.
+
+Resources and credits
+---------------------
+
+An operation enters P0 only when it holds what it may need downstream, so
+the pipeline never has to stall.
+
+* A RD, WR, LL, SC, CAS, AMO, error answer or fill takes a response slot at
+  P0. P2 returns it when no response command is sent at P3 (the operation
+  parked, was deferred to the coherence table, or missed), and the formatter
+  returns it when the slot's last flit leaves.
+* A new direct request or maintenance operation takes a wait-buffer slot at
+  P0, and the ingress writes the request into it. P2 reports each slotted
+  operation's outcome, park (with class and key) or leave. A replay keeps
+  its slot.
+* Cleanups and fills never park, need no wait slot, and cleanups need no
+  data or response slot.
+* Completions from the coherence table use their own queue, 16 deep, and
+  take the next flit slot ahead of the response slots, those completed by an
+  ack first.
+
+Tables allocate at P3 with the index chosen at P2. Each table exposes a free
+mask and lookup ports (by line, and a way-lock mask by set) that are
+combinational on the P1 register.
+
+Locks and waiting
+=================
+
+A line is locked while it has an open coherence transaction or is being
+fetched. A way is locked while it is reserved for a fill, while its line has
+an open transaction, and while a write pass to it is in flight. Requests to
+one line are performed in arrival order, and the wait buffer keeps that
+order.
+
+* A request whose line already has a waiter or an in-flight replay parks
+  directly, without a pipeline pass.
+* A read that misses on a line being fetched becomes one of the four targets
+  of that miss. Other requests to the line park, and a read behind a parked
+  write parks too.
+* A request parks with a class (line, miss tracker, write-back buffer,
+  coherence table, way) and a key (its line, or its set for the way class).
+  Waiters replay oldest first and keep their age when they park again.
+
+Wake-up follows the resource that frees.
+
+* A released line lock wakes the waiters of that line.
+* A waiter that leaves the buffer wakes the next waiter of its line. This
+  matters when a write waiting for a table entry finishes without opening a
+  transaction, so the read behind it is not left asleep.
+* A freed table entry wakes the oldest waiter for that kind of entry, and a
+  released way wakes the oldest waiter for a way of that set.
+* The freed entry or way is held for the woken waiter until its replay
+  passes P2, so a newcomer cannot take it.
+* If the woken waiter passes P2 without taking the held entry or way (it
+  now hits, or parks on a line lock), the hold passes to the next waiter of
+  that resource class and wakes it. Without this the entry stays held and
+  the next waiter sleeps.
+
+Data array
+==========
+
+The data array has four banks, and bank ``k`` holds beat ``k`` of every line,
+addressed by set and way. Every operation walks the banks in beat order, one
+bank a cycle, so two operations issued in different cycles never meet in a
+bank and one line operation can start every cycle.
+
+Writes, atomics and scrubs are read-modify-write. The read wave runs D0 to
+D3, the merge and the ALU stage follow, and the write wave starts at D0 +
+``RMW_WAVE_GAP`` (4). When the ingress issues such an operation at P0 in
+cycle ``t``, it reserves the slot by letting no data-array operation into P0
+in cycle ``t + 4``, whose wave would meet the write wave bank for bank. It
+also holds any operation to the same line at P0 until the write wave has
+landed, which takes ``RMW_WAVE_GAP`` + 1 cycles after issue. The data unit
+publishes the ways with a write pass in flight, and victim choice treats
+them as locked, so a same-set miss cannot copy a line to the write-back
+buffer before a merge into it has landed.
+
+The merge keeps poison. A word that decodes as uncorrectable stays poisoned
+unless all eight of its bytes are written, a scrub of such a word writes
+nothing, and CAS, AMO and SC on it write nothing and answer poisoned. A
+corrected single-bit error queues a scrub, which the ingress issues as a
+maintenance read-modify-write of that word.
+
+Misses and write-backs
+======================
+
+A miss needs a miss tracker entry, a victim way that is not locked, a
+write-back entry if the victim is dirty, and a coherence entry if the victim
+has sharers. With all of them, one pass reserves the way, invalidates the
+victim tag, sends dirty victim data to the write-back buffer, opens the
+victim's invalidation and issues the AXI read. If the victim's directory
+entry fails parity, the pass opens a FULL_INVAL instead.
+
+When the line is in and the victim's invalidation is done, the fill pass
+writes tag, directory and data, registers every reader target at once and
+copies their answers into the response formatter, whose space it reserved
+like a hit. The miss tracker entry is free once the fill pass is in P3. A
+write, LL, SC or atomic that missed replays as a hit after the fill.
+
+A line buffer of the write-back buffer frees when its last W beat is
+accepted, and the line address stays in the pending-write list (AWID is its
+index) until the B response. A miss to a line in the list waits for its B
+before it reads, so memory never sees a read overtake a write of the same
+line. A miss to a line still in a line buffer takes the data from there
+once the buffered line is complete.
+
+With 80 cycles to DRAM, one line every four cycles needs 20 lines in flight.
+An entry lives about 89 cycles from AR to fill P3, so 24 entries sustain the
+rate.
+
+Coherence table, engine and sink
+================================
+
+Each open transaction holds one coherence table entry: the line, the type
+(``TX_UPDATE``, ``TX_INVAL``, ``TX_BCAST_INVAL``, ``TX_FULL_INVAL``), the
+expected count, the pointer snapshot, the UPDATE payload and either the held
+response or the miss tracker entry to notify. There is at most one entry per
+line and one FULL_INVAL at a time.
+
+The request engine sends one flit a cycle and depends on nothing but the
+table and ``i_creq_ready``. The sink is always ready outside reset. An ack
+decrements its entry by index. A flagged cleanup decrements its FULL_INVAL
+by index. A plain cleanup is matched by line. An open INVAL or BCAST_INVAL
+counts it at once, an open FULL_INVAL drops it, and otherwise it goes into
+the pipeline as a directory update. A cleanup that reaches P2 checks the
+table again, so a transaction allocated after the sink's first look still
+counts it, and counts it once.
+
+When a count reaches zero the held response goes to the completion queue.
+An ack completes at most one entry a cycle, and the path is ack register,
+count zero, formatter slot, flit out, which is how the write ack leaves
+within four cycles of the last coherence ack. A cleanup that went through
+the pipeline completes its entry at its own P2, and the four cycles are
+counted from there.
+
+Invalidations are answered by plain cleanups and not by indexed acks. A late
+INVAL that reaches an L1 holding a newer copy of the line then acts as an
+ordinary drop and retires the newer registration, instead of acking a table
+index that may by then belong to another transaction.
+
+Atomics
+=======
+
+The atomic unit is the merge stage of the data path. Plain writes use it for
+the byte-masked merge, and CAS and the AMOs use its ALU, which has a stage of
+its own so the 64-bit compare and add stay out of the bank cycle.
+
+The reservation table holds one entry per L1 with the line and the cycle it
+was set. When it is full, a new LL replaces only the oldest entry older than
+``RSV_TIMEOUT`` (16384 cycles) and otherwise gets no reservation. Plain LRU
+replacement let many contending cores evict each other's reservations
+forever. A failed SC clears only its own reservation, because clearing the
+line's reservations would let two failing SCs kill each other.
+
+Error handling
+==============
+
+Directory entries carry one parity bit over count, mode and pointers. A
+request that finds bad parity starts a FULL_INVAL, writes the entry empty and
+parks until the FULL_INVAL completes. The 8-bit epoch advances when a
+FULL_INVAL starts and rides on every line response, which lets a Pending L1
+drop a fill whose registration the FULL_INVAL wiped, without the FULL_INVAL
+waiting for that read. This is what keeps FULL_INVAL from depending on
+direct traffic. A cleanup that finds bad parity leaves the entry unwritten
+so the next request repairs it.
+
+An AXI read error installs the line with every word carrying the poison check
+pattern, which decodes as uncorrectable. RUSER and WUSER carry poison per
+64-bit word, so poison survives write-back and refetch.
+
+RAMs
+====
+
+Every array sits behind a wrapper that maps to ASAP7 SRAM macros in the
+layout flow and to a behavioral model in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Array
+     - Organization
+     - ASAP7 macro
+   * - Tag
+     - 256 rows of 16 x 22 bits (valid, dirty, 20-bit tag), per-way write
+       mask
+     - ``fakeregfile_128x64`` (1R1W), 2 deep by 6 wide
+   * - Directory
+     - 256 rows of 16 x 48 bits (count, mode, four pointers, parity),
+       per-way write mask
+     - ``fakeregfile_128x64``, 2 deep by 12 wide
+   * - Data
+     - 4 banks of 4096 x 144 bits (two 72-bit code words)
+     - ``fakeram7_2048x39``, 2 deep by 4 wide per bank
+   * - PLRU
+     - 256 x 15 bits
+     - Flip-flops
+
+Reset and array clear
+=====================
+
+Reset puts every table, queue, lock and counter in its empty state. The
+arrays have no reset, so after ``i_rst_n`` rises a clear engine writes the
+256 tag and directory rows invalid and empty, one row a cycle. The network
+ports stay not ready and the output valids low until it is done, and
+STATUS.READY tells software. Data contents are left as they are,
+because an invalid tag makes them unreachable and a fill rewrites them. The
+PLRU bits are flip-flops and are reset with the rest of the control state.
+
+Deadlock freedom
+================
+
+Acks and cleanups are consumed without producing any output, so their
+channels always drain. Coherence requests depend only on the coherence
+table, and the L1s accept coherence requests and direct responses
+unconditionally and answer them without waiting for their own requests,
+FULL_INVAL included. AXI R and B are always accepted. Every wait inside the
+slice is for a line lock or a table entry that frees through one of these
+answers or through a memory response, and none of them waits for a direct
+request. No cycle of waits can form.
+
+The wait buffer can fill up, but then only new direct requests are refused.
+Replays, cleanups and fills keep moving, and a woken waiter holds the entry
+freed for it, so every waiter is eventually served. The hold pass-on rule
+closes the last hole, where a woken waiter did not need the entry. The
+message model and the pipeline model check these arguments at small sizes.
+
+What is built
+=============
+
+Broadcast mode, atomics, ECC scrub and flush are specified here. The
+known-issues list in the README says which of them the RTL does not yet
+implement.

@@ -1,0 +1,1126 @@
+==========================
+Felling-L2 slice interface
+==========================
+
+A Felling-L2 slice is the home of one line-interleaved share of physical
+memory. It holds 256 KiB in 256 sets of 16 ways of 64-byte lines, it always
+holds the latest value of every line it caches, and it keeps a directory of
+the copies held by up to 512 write-through L1 caches. A write to a line with
+few copies is sent to them as a multicast update, and a write to a line with
+more copies than the threshold invalidates them with a broadcast. In both
+cases the slice counts the answers before it acknowledges the write. LL/SC,
+compare-and-swap and the RISC-V AMOs execute in the slice.
+
+This document specifies what is seen at the ports and registers. The names of
+fields, messages and sizes are those of the package ``fel_pkg``. Everything
+runs on one clock, ``i_clk``, and is reset by one synchronous active-low
+reset, ``i_rst_n``.
+
+Addresses
+=========
+
+A physical address is 40 bits. A line is 64 bytes, or four 128-bit beats,
+and beat ``k`` holds bytes ``16k`` to ``16k+15`` of the line. Within a beat,
+byte ``i`` is ``data[8i+7:8i]`` and 64-bit word ``w`` is
+``data[64w+63:64w]``.
+
+.. list-table:: Address fields
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Name
+     - Use
+   * - [5:0]
+     - offset
+     - Byte in the line. [5:4] is the beat, [3:0] the byte in the beat.
+   * - [11:6]
+     - slice
+     - Must equal ``i_slice_id``.
+   * - [19:12]
+     - set
+     - One of 256 sets.
+   * - [39:20]
+     - tag
+     - 20 bits.
+
+A line address (``line_t``, 34 bits) is ``addr[39:6]``. Its low six bits are
+the slice field.
+
+Ports
+=====
+
+The five network channels, the AXI4 master and the APB4 slave use the usual
+valid/ready rule. A transfer happens in a cycle in which valid and ready are
+both high. Once the sender raises valid it keeps valid high and the payload
+stable until the transfer. The receiver may make ready depend on valid.
+
+.. list-table:: Ports of ``fel_l2``
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock for the slice and every port (533 MHz in the reference flow).
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_slice_id``
+     - in
+     - 6
+     - Static strap. The slice owns the lines whose address bits [11:6]
+       equal it.
+   * - ``i_dreq_valid``, ``o_dreq_ready``, ``i_dreq_flit``
+     - in, out, in
+     - 1, 1, 212
+     - Direct request, L1 to slice (``dreq_flit_t``).
+   * - ``o_drsp_valid``, ``i_drsp_ready``, ``o_drsp_flit``
+     - out, in, out
+     - 1, 1, 163
+     - Direct response, slice to L1 (``drsp_flit_t``).
+   * - ``o_creq_valid``, ``i_creq_ready``, ``o_creq_flit``
+     - out, in, out
+     - 1, 1, 205
+     - Coherence request, slice to L1s (``creq_flit_t``).
+   * - ``i_cack_valid``, ``o_cack_ready``, ``i_cack_flit``
+     - in, out, in
+     - 1, 1, 13
+     - Coherence acknowledgment, L1 to slice (``cack_flit_t``).
+   * - ``i_clnup_valid``, ``o_clnup_ready``, ``i_clnup_flit``
+     - in, out, in
+     - 1, 1, 48
+     - Cleanup, L1 to slice (``clnup_flit_t``).
+   * - ``o_axi_*``, ``i_axi_*``
+     - out, in
+     - see `AXI4 master`_
+     - AXI4 master to the memory controller.
+   * - ``i_apb_*``, ``o_apb_*``
+     - in, out
+     - see `APB4 slave`_
+     - Configuration registers.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+Outside reset and the array clear, ``o_cack_ready`` and ``o_clnup_ready``
+are always high, because the slice accepts acknowledgments and cleanups in
+every state. ``o_dreq_ready`` can be low at any time, and the slice makes no
+promise about when it returns high other than the latency bound in
+`Performance`_.
+
+Direct request
+--------------
+
+.. list-table:: ``dreq_flit_t`` (212 bits, first field at the top)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``src``
+     - [211:203]
+     - Sending L1, 0 to 511. Responses go back to it.
+   * - ``tid``
+     - [202:195]
+     - Transaction id, chosen by the L1.
+   * - ``op``
+     - [194:192]
+     - ``DREQ_RD``, ``DREQ_WR``, ``DREQ_LL``, ``DREQ_SC``, ``DREQ_CAS``,
+       ``DREQ_AMO`` (0 to 5). Values 6 and 7 are bad opcodes.
+   * - ``amo``
+     - [191:188]
+     - ``AMO_SWAP``, ``AMO_ADD``, ``AMO_AND``, ``AMO_OR``, ``AMO_XOR``,
+       ``AMO_MIN``, ``AMO_MAX``, ``AMO_MINU``, ``AMO_MAXU`` (0 to 8).
+   * - ``size64``
+     - [187]
+     - Word size of LL, SC, CAS and AMO: 0 for 32 bits, 1 for 64 bits.
+   * - ``addr``
+     - [186:147]
+     - Byte address.
+   * - ``beat``
+     - [146:145]
+     - Beat of the line written by this flit (WR only).
+   * - ``last``
+     - [144]
+     - 1 on the final flit of the request.
+   * - ``be``
+     - [143:128]
+     - Byte mask of this flit (WR only). Bit ``i`` enables byte ``i``.
+   * - ``data``
+     - [127:0]
+     - Write data or operands.
+
+.. list-table:: Valid fields per request (others must be driven to zero)
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - ``op``
+     - Flits
+     - Fields and meaning
+   * - RD
+     - 1
+     - ``src``, ``tid``, ``addr``, ``last`` = 1. Reads the line holding
+       ``addr``, whose offset is ignored. Registers ``src`` as a sharer.
+   * - WR
+     - 1 or 2
+     - ``src``, ``tid``, ``addr``, ``beat``, ``last``, ``be``, ``data``.
+       Each flit writes the bytes of beat ``beat`` enabled by ``be``. Both
+       flits of a two-flit write carry the same ``src``, ``tid``, ``op`` and
+       ``addr``, flit 0 has ``last`` = 0 and flit 1 has ``last`` = 1. The
+       offset of ``addr`` is ignored. A flit with ``be`` = 0 writes nothing
+       but the request is still a write. If both flits name the same beat,
+       they are applied in order.
+   * - LL
+     - 1
+     - ``src``, ``tid``, ``size64``, ``addr``, ``last`` = 1. Reads the word
+       and sets a reservation. Does not register a sharer.
+   * - SC
+     - 1
+     - As LL, plus the store value in ``data[63:0]`` (32-bit:
+       ``data[31:0]``).
+   * - CAS
+     - 1
+     - As LL, plus the compare value in ``data[63:0]`` and the new value in
+       ``data[127:64]`` (32-bit: ``data[31:0]`` and ``data[95:64]``).
+   * - AMO
+     - 1
+     - As LL, plus ``amo`` and the operand in ``data[63:0]`` (32-bit:
+       ``data[31:0]``).
+
+LL, SC, CAS and AMO need ``addr`` naturally aligned to the word size. The
+slice frames requests by ``last``. Only a WR may have two flits, and a
+request of any other length is outside this specification.
+
+Direct response
+---------------
+
+.. list-table:: ``drsp_flit_t`` (163 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dst``
+     - [162:154]
+     - The ``src`` of the request.
+   * - ``tid``
+     - [153:146]
+     - The ``tid`` of the request.
+   * - ``op``
+     - [145:143]
+     - ``DRSP_LINE``, ``DRSP_WACK``, ``DRSP_LL``, ``DRSP_SC``,
+       ``DRSP_ATOMIC``, ``DRSP_ERROR``.
+   * - ``err``
+     - [142:141]
+     - ``ERR_SLICE``, ``ERR_ALIGN`` or ``ERR_OPCODE`` on ``DRSP_ERROR``,
+       ``ERR_NONE`` otherwise.
+   * - ``beat``
+     - [140:139]
+     - Beat number, 0 on single-flit responses.
+   * - ``last``
+     - [138]
+     - 1 on the final flit of the response.
+   * - ``poison``
+     - [137:136]
+     - Bit ``w`` set: 64-bit word ``w`` of this beat is uncorrectable and
+       its data bits are meaningless.
+   * - ``epoch``
+     - [135:128]
+     - FULL_INVAL epoch current when the read was served (``DRSP_LINE``).
+   * - ``data``
+     - [127:0]
+     - Line beat or result.
+
+.. list-table:: Responses
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - ``op``
+     - Flits
+     - Content
+   * - ``DRSP_LINE``
+     - 4
+     - Answer to RD. Beats 0, 1, 2, 3 in that order, ``last`` = 1 on beat
+       3, ``poison`` per beat, the same ``epoch`` on every beat.
+   * - ``DRSP_WACK``
+     - 1
+     - Answer to WR, sent when the write is complete (see
+       `Directory and answer counting`_).
+   * - ``DRSP_LL``
+     - 1
+     - ``data[63:0]`` holds the word, a 32-bit word zero-extended.
+       ``poison[0]`` is set when the word is uncorrectable.
+   * - ``DRSP_SC``
+     - 1
+     - ``data[0]`` is 0 on success and 1 on failure, following the RISC-V
+       ``sc`` convention. ``poison[0]`` is set when an SC that held its
+       reservation found its word uncorrectable.
+   * - ``DRSP_ATOMIC``
+     - 1
+     - Answer to CAS and AMO. ``data[63:0]`` holds the old value, a 32-bit
+       value zero-extended. CAS returns the old value whether or not it
+       matched. ``poison[0]`` as for LL.
+   * - ``DRSP_ERROR``
+     - 1
+     - ``err`` gives the reason (see `Errors`_).
+
+Single-flit responses have ``beat`` = 0 and ``last`` = 1. Fields not listed
+for a response are zero. Flits of different responses may interleave on the
+port in any way, and the L1 reassembles a line by ``tid``. The four beats of
+one line keep their order. The slice gives no order between responses to
+different requests, even from one L1 to one line, except what follows from
+the order in which the requests are performed.
+
+Coherence request
+-----------------
+
+.. list-table:: ``creq_flit_t`` (205 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dst``
+     - [204:196]
+     - Destination L1 when ``bcast`` = 0.
+   * - ``bcast``
+     - [195]
+     - 1: the network delivers the flit to every present L1.
+   * - ``op``
+     - [194:193]
+     - ``CREQ_UPDATE``, ``CREQ_INVAL``, ``CREQ_BCAST_INVAL``,
+       ``CREQ_FULL_INVAL``.
+   * - ``line``
+     - [192:159]
+     - Line address.
+   * - ``idx``
+     - [158:155]
+     - Coherence table index, echoed in the answer (UPDATE, FULL_INVAL).
+   * - ``beat``
+     - [154:153]
+     - Beat written by this UPDATE flit.
+   * - ``last``
+     - [152]
+     - 1 on the final flit of the message.
+   * - ``be``
+     - [151:136]
+     - Bytes written by this UPDATE flit.
+   * - ``data``
+     - [135:8]
+     - Written bytes, in their byte lanes.
+   * - ``epoch``
+     - [7:0]
+     - New FULL_INVAL epoch (FULL_INVAL).
+
+.. list-table:: Coherence messages
+   :header-rows: 1
+   :widths: 18 10 30 42
+
+   * - ``op``
+     - Flits
+     - Valid fields
+     - Answer
+   * - ``CREQ_UPDATE``
+     - 1 or 2
+     - ``dst``, ``line``, ``idx``, ``beat``, ``last``, ``be``, ``data``
+     - One ack per message, after its last flit.
+   * - ``CREQ_INVAL``
+     - 1
+     - ``dst``, ``line``, ``last`` = 1
+     - A plain cleanup from a Valid line only.
+   * - ``CREQ_BCAST_INVAL``
+     - 1
+     - ``bcast`` = 1, ``line``, ``last`` = 1
+     - A plain cleanup from every Valid line only.
+   * - ``CREQ_FULL_INVAL``
+     - 1
+     - ``bcast`` = 1, ``line``, ``idx``, ``epoch``, ``last`` = 1
+     - A flagged cleanup from every L1, at once.
+
+Fields not listed for a message are zero. An UPDATE for a WR carries the same flits as the write (same ``beat``,
+``be`` and ``data``), with ``last`` on the final one. An UPDATE for an SC,
+CAS or AMO is one flit: ``beat`` is ``addr[5:4]``, ``be`` covers the 4 or 8
+bytes of the word and the new value sits in those byte lanes. An L1 named
+twice by the directory gets two UPDATE messages and answers both.
+
+Coherence acknowledgment and cleanup
+------------------------------------
+
+.. list-table:: ``cack_flit_t`` (13 bits) and ``clnup_flit_t`` (48 bits)
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cack_flit_t.src``
+     - [12:4]
+     - Answering L1.
+   * - ``cack_flit_t.idx``
+     - [3:0]
+     - ``idx`` of the UPDATE answered.
+   * - ``clnup_flit_t.src``
+     - [47:39]
+     - L1 that dropped the line.
+   * - ``clnup_flit_t.line``
+     - [38:5]
+     - Line address.
+   * - ``clnup_flit_t.answer``
+     - [4]
+     - 1: answer to a FULL_INVAL (flagged cleanup). 0: plain cleanup.
+   * - ``clnup_flit_t.idx``
+     - [3:0]
+     - ``idx`` of the FULL_INVAL when ``answer`` = 1, zero otherwise.
+
+Obligations of the L1 and the network
+=====================================
+
+The protocol is correct only if every L1 and the network keep the rules
+below. The L1 models of the testbench follow them, and an integrator's L1
+must too.
+
+L1 line states
+--------------
+
+An L1 line is Invalid, Valid or Pending. Pending means the L1 has sent an RD
+for the line and has not yet received its last beat. A Pending line can
+carry a drop-on-fill mark and can hold the epoch of the last FULL_INVAL it
+saw for the line.
+
+.. list-table:: L1 reaction to coherence requests
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Message
+     - Valid
+     - Pending
+     - Invalid
+   * - UPDATE
+     - Apply the bytes, send an ack.
+     - Set drop-on-fill, send an ack.
+     - Send an ack.
+   * - INVAL, BCAST_INVAL
+     - Invalidate, send a plain cleanup.
+     - Set drop-on-fill, no answer.
+     - Ignore.
+   * - FULL_INVAL
+     - Invalidate, send a flagged cleanup.
+     - Record ``epoch``, send a flagged cleanup.
+     - Send a flagged cleanup.
+
+The rules for a Pending line's fill are these.
+
+* A fill whose ``epoch`` is older than the recorded FULL_INVAL epoch
+  satisfies the core reads that were waiting for it, is not kept, and sends
+  no cleanup, because the FULL_INVAL wiped its registration. Epoch ``e`` is
+  older than ``r`` when ``(r - e) mod 256`` lies in 1 to 127.
+* Otherwise a fill with the drop-on-fill mark satisfies the core reads that
+  were waiting for it, is not kept, and sends a plain cleanup. Core reads
+  issued after the mark was set wait for a new RD.
+* Otherwise the line becomes Valid.
+
+An L1 must also keep these rules.
+
+* Dropping a Valid line for any reason of its own (replacement, a core's
+  invalidate) sends a plain cleanup for it.
+* The L1 never writes its own copy of a line. A writer that holds the line
+  receives its own UPDATE, in order with the other L1s, and serves its core's
+  reads of pending writes from its store buffer until the ``DRSP_WACK``.
+* Coherence requests and direct responses are accepted and answered whatever
+  the L1's own requests are waiting for. An answer never waits for a direct
+  response.
+* A ``tid`` is not reused by one L1 until the last flit of the response to
+  it has arrived.
+* A line is read with RD only while it is Invalid in the L1. An L1 with a
+  Pending line does not send a second RD for it.
+
+The network must keep these rules.
+
+* Each of the five channels delivers flits from one source to one
+  destination in the order they were sent. There is no order between
+  channels, or between different source and destination pairs.
+* The two flits of a WR are delivered back to back, with no other flit
+  between them on the slice's request port. The flits of one UPDATE reach
+  their L1 back to back.
+* A flit with ``bcast`` = 1 is delivered exactly once to every present L1.
+  The number of present L1s must equal the L1_PRESENT register.
+* Every flit is delivered within a bounded time, and the network never drops
+  or duplicates a flit.
+
+Requests and their order
+========================
+
+A request is performed at one point inside the slice. A read takes the line's
+value and registers its sender at that point. A write (WR, successful SC, CAS
+that matches, AMO) changes the line's value there. The reference model can
+treat every request as atomic at its perform point.
+
+Requests to one line are performed in the order in which their last flits
+were accepted at ``o_dreq_ready``. Requests to different lines are performed
+in any order. A write that finds registered copies opens a transaction for
+its line, and the line stays locked until the transaction completes. No
+other request to the line is performed while it is locked, so a read
+performed after a write always sees it, and the write's ``DRSP_WACK`` leaves
+only after every copy has been updated or invalidated. A transaction is also
+opened by an eviction or flush of a line with copies, and by a directory
+parity error. A miss locks its line from the lookup to the fill.
+
+.. list-table:: Where requests meet
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Several requests to one line
+     - Performed in arrival order.
+   * - Reads to a line being fetched
+     - Up to four RDs that arrive while the line is being fetched, and that
+       have no older request for the line waiting, are merged into the miss
+       and served at the fill in arrival order. A fifth RD, and any RD
+       behind a waiting non-read, waits and is performed after the fill in
+       arrival order.
+   * - WR, LL, SC, CAS or AMO to a line being fetched
+     - Waits for the fill and is then performed as a hit, in arrival order.
+   * - WR, SC, CAS or AMO during an UPDATE or invalidation of the line
+     - Waits for the transaction to complete, then is performed in arrival
+       order. Each write opens its own transaction.
+   * - A new sharer's RD during an UPDATE
+     - Waits, is served after the UPDATE completes with the updated data and
+       is registered then. If the reader is still named by a pointer from
+       an earlier registration and the UPDATE reaches it while its RD is
+       outstanding, the line takes the drop-on-fill mark, so the fill is
+       dropped with a cleanup.
+   * - A fifth sharer joining while an UPDATE is pending
+     - The RD waits for the UPDATE to complete and is then registered by the
+       directory rules. From count 4 in mode 0 this always switches the entry
+       to mode 1 with count 5, whatever the threshold.
+   * - Cleanup crossing an UPDATE
+     - The UPDATE still expects one ack per pointer. The cleanup updates the
+       directory as if no transaction were open.
+   * - Cleanup crossing an INVAL or BCAST_INVAL
+     - Counted as one answer of the invalidation.
+   * - Cleanup crossing a FULL_INVAL
+     - A plain cleanup for the line is dropped. It is not a protocol error.
+   * - Late INVAL meeting a newer copy
+     - If an invalidation completes on other answers and its INVAL reaches an
+       L1 after that L1 has re-read the line, the L1 invalidates its new copy
+       (or marks it drop-on-fill if it is still Pending) and sends a plain
+       cleanup. The cleanup retires the new registration as an ordinary
+       drop.
+   * - LL and SC against a WR, CAS, AMO or another SC on the line
+     - Performed in arrival order. A write performed between an LL and its
+       SC clears the reservation and the SC fails. Of two SCs holding
+       reservations on one line, the first to arrive succeeds and the second
+       fails. A CAS that does not match and a failed SC of another L1 leave
+       the reservation alone.
+   * - Eviction or flush of a reserved line
+     - Clears every reservation on the line, and the next SC to it fails.
+   * - Every way of a set locked
+     - A miss to that set waits until a way of the set is released, then is
+       performed in order. No error is reported.
+   * - Miss tracker, write-back buffer or coherence table full
+     - The request waits for an entry and keeps its place among requests to
+       its line.
+   * - Wait buffer full
+     - ``o_dreq_ready`` stays low until a slot frees. Acks and cleanups are
+       still accepted.
+   * - Eviction of a line with copies
+     - The victim is invalidated before its way is refilled. Requests to the
+       victim line wait for the invalidation and then miss.
+   * - Flush under traffic
+     - Flush operations are ordered with requests like any request to their
+       line. A line in range that is valid when the walk reaches its way is
+       evicted. A line fetched again after the walk passed it may stay valid
+       at the end of the flush.
+   * - Threshold written while reads are in flight
+     - A read accepted after the APB write has completed uses the new value.
+       A read accepted earlier uses either value. Entries keep their mode
+       until their count reaches zero.
+   * - L1_PRESENT written while a FULL_INVAL runs
+     - The running FULL_INVAL keeps the count it started with.
+
+Directory and answer counting
+=============================
+
+Every cached line has a directory entry with a 10-bit count, a mode bit and
+four 9-bit pointers. The count is the number of registrations, one per served
+RD, not yet retired by a cleanup or an invalidation. In mode 0 (multicast)
+each registration has a pointer, duplicates allowed, so the count equals the
+number of pointers and is at most four. In mode 1 (broadcast) only the count
+is kept. The threshold ``T`` is the THRESHOLD register, 1 to 4.
+
+.. list-table:: Directory rules
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Event
+     - Mode 0
+     - Mode 1
+   * - RD from X served
+     - If count < T, add pointer X. Otherwise switch to mode 1 and drop the
+       pointers. Count + 1.
+     - Count + 1.
+   * - Plain cleanup from X, no invalidation or FULL_INVAL of the line open
+     - Remove one pointer equal to X, count - 1. With no such pointer, or a
+       line not cached, it is a protocol error and is dropped.
+     - Count - 1. Back to mode 0 with no pointers when the count reaches
+       zero. With count 0 or a line not cached it is a protocol error.
+   * - WR, successful SC, matching CAS or AMO with count > 0
+     - UPDATE to every pointer. Expect count acks. Directory unchanged.
+     - BCAST_INVAL. Expect count cleanups. Directory emptied.
+   * - Eviction or flush with count > 0
+     - INVAL to every pointer. Expect count cleanups. Directory emptied.
+     - BCAST_INVAL. Expect count cleanups. Directory emptied.
+   * - Directory parity error found by a request, a flush or a miss on its
+       victim
+     - FULL_INVAL. Expect L1_PRESENT flagged cleanups. Entry written empty.
+     - Same.
+
+UPDATE and INVAL go once to every pointer, duplicates included, so an L1
+named twice gets two messages. An emptied entry has count 0, mode 0 and no
+pointers. A fill registers its
+merged readers as if each were served in turn, so ``k`` readers give mode 0
+with ``k`` pointers when ``k <= T`` and mode 1 with count ``k`` otherwise. A
+write with count 0 completes at once. A failed SC, a CAS that does not match,
+LL, and every error answer leave the directory alone and open no
+transaction.
+
+.. list-table:: What each transaction counts
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Transaction
+     - Ack with its ``idx``
+     - Plain cleanup for its line
+     - Flagged cleanup with its ``idx``
+   * - UPDATE
+     - Counts one.
+     - Not counted. Updates the directory.
+     - Protocol error.
+   * - INVAL, BCAST_INVAL
+     - Protocol error.
+     - Counts one.
+     - Protocol error.
+   * - FULL_INVAL
+     - Protocol error.
+     - Dropped.
+     - Counts one.
+
+A transaction completes when its count reaches zero. The slice holds at most
+one transaction per line and at most one FULL_INVAL at a time. Acks and
+flagged cleanups find their transaction by ``idx``, plain cleanups by line.
+An ack or cleanup that matches nothing expected, including one whose ``idx``
+names a free entry, a flagged cleanup whose ``line`` differs from its
+FULL_INVAL's, or one that would take a count below zero, increments
+PROTO_ERR_COUNT, sets ``IRQ_STATUS.PROTO_ERR`` and is otherwise dropped.
+
+When a write's transaction completes, its ``DRSP_WACK`` (or the ``DRSP_SC``
+or ``DRSP_ATOMIC``) is sent. The write itself was performed in the array when
+the transaction opened.
+
+Correctness rests on three invariants, which the reference model checks.
+
+* For every line with no FULL_INVAL open, the directory count plus the
+  remaining count of an open INVAL or BCAST_INVAL equals the number of Valid
+  L1 copies, plus the reads served since the line's last FULL_INVAL whose
+  fill has not yet reached its L1, plus the plain cleanups in flight.
+* No read issued after a write's acknowledgment returns older data.
+* Every request gets exactly one response, and every ack or cleanup retires
+  exactly one count or is reported as a protocol error.
+
+FULL_INVAL epoch
+----------------
+
+An 8-bit epoch counter (register EPOCH, reset 0) is incremented when a
+FULL_INVAL starts, and the FULL_INVAL carries the new value. Every
+``DRSP_LINE`` carries the value current when its read was served. A Pending
+L1 that sees a FULL_INVAL for its line records the epoch and later drops a
+fill served before it without a cleanup (see `L1 line states`_). Epochs are
+compared modulo 256, so a line response must be delivered before 128 later
+full invalidations have started. Full invalidations happen only on directory
+parity errors and run one at a time, so the slice itself does not enforce
+this bound.
+
+Examples
+--------
+
+**Shared write in mode 0.** The threshold is 4 and L1s 3, 7 and 9 have read
+line L, so its entry is count 3, mode 0, pointers 3, 7, 9. L1 12 sends a
+one-flit WR of 8 bytes. The slice writes the bytes into the array, opens
+table entry 5 as an UPDATE expecting 3 acks, and sends one UPDATE flit to
+each of L1s 3, 7 and 9 with ``idx`` = 5 and the write's ``beat``, ``be`` and
+``data``. Each L1 applies the bytes and acks with ``idx`` = 5. On the third
+ack the count reaches zero and ``DRSP_WACK`` goes to L1 12. The messages are
+1 request, 3 coherence requests, 3 acks and 1 response. If L1 7 had dropped
+L just before the UPDATE reached it, its plain cleanup passes through the
+pipeline and leaves the entry at count 2, pointers 3 and 9, while L1 7 still
+acks the UPDATE from its Invalid line and the transaction still takes 3
+acks.
+
+**Shared write in mode 1.** The threshold is 2. RDs from L1s 3, 7 and 9 give
+pointer 3 (count 1), pointer 7 (count 2), then mode 1 (count 3). A WR from
+L1 12 sends one BCAST_INVAL flit, which the network replicates to every
+present L1, and empties the entry. L1s 3, 7 and 9 invalidate and send plain
+cleanups, the others ignore it. The third cleanup completes the
+transaction and ``DRSP_WACK`` goes to L1 12. The messages are 1 request, 1
+coherence request (one delivery per present L1), 3 cleanups and 1 response.
+
+**Cleanup crossing an invalidation.** Line L has count 2, mode 0, pointers 3
+and 7, and is chosen as a victim. At the same time L1 3 drops L and sends a
+plain cleanup. The miss opens an INVAL expecting 2 cleanups, empties the
+entry and sends INVAL to L1s 3 and 7. L1 3 is Invalid and ignores its INVAL.
+The crossing cleanup from L1 3 counts as one answer and L1 7 answers its
+INVAL with the second, which completes the invalidation and lets the fill
+use the way. Had the cleanup been processed before the miss looked up the
+entry, the INVAL would have expected 1 cleanup and been sent to L1 7 alone.
+The reference model must accept both.
+
+Atomics
+=======
+
+LL, SC, CAS and AMO act on one naturally aligned 32-bit or 64-bit word.
+A 32-bit AMO acts on the 32-bit word alone, with MIN and MAX signed on 32
+bits. CAS writes its new value only when the word equals the compare value.
+An AMO always writes, even when the value does not change.
+
+The slice keeps a reservation table of 32 entries, at most one per L1, each
+with a line address and the cycle it was set. Reservations are kept per line.
+
+* LL reads the word and sets a reservation for its L1 on its line, replacing
+  that L1's own entry if it has one.
+* If the table is full and the L1 has no entry, the LL replaces the oldest
+  entry older than 16384 cycles. If no entry is that old, the LL returns its
+  data without a reservation and its SC will fail.
+* SC succeeds only when its L1 holds a reservation on the SC's line. It then
+  writes like a WR of its word and is answered when its transaction
+  completes.
+* A successful SC, any WR, a CAS that writes, any AMO, and any eviction or
+  flush of the line clear every reservation on the line.
+* A failed SC clears only its own L1's reservation, writes nothing and is
+  answered at once.
+
+Evictions are not visible at the ports in every case (a clean line with no
+copies leaves silently), so the reference model must accept a failed SC
+wherever the line could have been evicted since the LL. It flags an SC that
+succeeds without a reservation the model allows. Because an eviction clears
+reservations, an SC to a line not cached in the slice always fails.
+
+Errors
+======
+
+Request errors
+--------------
+
+A request with an error is answered by one ``DRSP_ERROR`` flit with the
+request's ``tid`` and changes no state. Its order against other responses is
+free. A two-flit WR with an error is answered once, after both flits. When
+more than one error applies, the first in this table is reported.
+
+.. list-table:: Request errors
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``err``
+     - Cause
+   * - ``ERR_OPCODE``
+     - ``op`` is 6 or 7, or an AMO has ``amo`` above 8.
+   * - ``ERR_SLICE``
+     - ``addr[11:6]`` differs from ``i_slice_id``.
+   * - ``ERR_ALIGN``
+     - LL, SC, CAS or AMO whose ``addr`` is not aligned to its word size.
+
+Data errors and poison
+----------------------
+
+Data is protected by a SECDED (72,64) code per 64-bit word.
+
+* A single-bit error is corrected on the way out, counted in
+  ECC_CORR_COUNT, logged with its word address and syndrome, and the word is
+  rewritten (scrubbed) by a maintenance read-modify-write.
+* A double-bit error returns the word with its ``poison`` bit, is counted in
+  ECC_UNCORR_COUNT, and its word address and syndrome are logged if it is
+  the first since the last ECC_CLEAR.
+* Every data-array read that decodes an error counts it, so one faulty word
+  read by several operations before its scrub lands can be counted more than
+  once. A poisoned word is counted on every read.
+
+Poison travels with the data and is never laundered.
+
+* A merge into a poisoned word keeps it poisoned unless all 8 bytes of the
+  word are written.
+* A scrub never writes a poisoned word.
+* SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set, write
+  nothing and open no transaction. Such an SC also reports failure and
+  clears only its own L1's reservation. LL on a poisoned word answers
+  poisoned and sets its reservation as usual.
+* A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
+  word ``w`` of the beat. The memory side must store it and return it on
+  ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
+  without an error count.
+* A read burst with RRESP SLVERR or DECERR on any beat installs the whole
+  line poisoned, increments AXI_RERR_COUNT once and sets
+  ``IRQ_STATUS.AXI_RERR``. Readers get the line with every ``poison`` bit
+  set.
+* A BRESP of SLVERR or DECERR increments AXI_BERR_COUNT and sets
+  ``IRQ_STATUS.AXI_BERR``. The line's data is not retried.
+
+The L1 copies a word's poison bit with its fill, and the reference model
+treats a word as poisoned until all 8 of its bytes are written.
+
+Directory parity
+----------------
+
+Every directory entry has a parity bit. A request, flush operation or miss
+that finds a parity error on the entry it reads (for a miss, the victim's
+entry) writes the entry empty and starts a FULL_INVAL of that line. A
+request or flush operation that found the error on its own line waits and is
+performed after the FULL_INVAL completes. A miss that found it on its victim
+goes on, and its fill waits for the FULL_INVAL as it would for the victim's
+invalidation. While the FULL_INVAL runs,
+every request to the line waits, and the FULL_INVAL itself waits for no
+request. A second parity error found while a FULL_INVAL runs waits for it to
+complete. A cleanup that finds a parity error is dropped and leaves the
+entry unwritten, so the next request repairs it. Every lookup that finds a
+parity error, the cleanup's included, increments DIR_PARITY_COUNT and sets
+``IRQ_STATUS.DIR_PARITY``.
+
+AXI4 master
+===========
+
+.. list-table:: AXI4 signals (``AXI_ID_W`` = 5, ``AXI_USER_W`` = 2)
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signals
+     - Width
+     - Value
+   * - ``o_axi_awvalid``, ``i_axi_awready``, ``o_axi_wvalid``,
+       ``i_axi_wready``, ``i_axi_bvalid``, ``o_axi_bready``,
+       ``o_axi_arvalid``, ``i_axi_arready``, ``i_axi_rvalid``,
+       ``o_axi_rready``
+     - 1
+     - Handshakes of the five AXI channels.
+   * - ``i_axi_bid``, ``i_axi_rid``
+     - 5
+     - ID of the write or read the response belongs to.
+   * - ``o_axi_wlast``, ``i_axi_rlast``
+     - 1
+     - Set on beat 3 of a burst.
+   * - ``o_axi_arid``, ``o_axi_awid``
+     - 5
+     - ARID is the miss tracker index (0 to 23). AWID is the pending-write
+       list index (0 to 15).
+   * - ``o_axi_araddr``, ``o_axi_awaddr``
+     - 40
+     - Line-aligned address of a line of this slice.
+   * - ``o_axi_arlen``, ``o_axi_awlen``
+     - 8
+     - 3 (four beats).
+   * - ``o_axi_arsize``, ``o_axi_awsize``
+     - 3
+     - 4 (16 bytes).
+   * - ``o_axi_arburst``, ``o_axi_awburst``
+     - 2
+     - INCR.
+   * - ``o_axi_arcache``, ``o_axi_awcache``
+     - 4
+     - 4'b0011.
+   * - ``o_axi_arprot``, ``o_axi_awprot``
+     - 3
+     - 3'b000.
+   * - ``o_axi_wdata``, ``i_axi_rdata``
+     - 128
+     - Beat ``k`` of the burst is beat ``k`` of the line.
+   * - ``o_axi_wstrb``
+     - 16
+     - All ones.
+   * - ``o_axi_wuser``, ``i_axi_ruser``
+     - 2
+     - Bit ``w`` is the poison of 64-bit word ``w`` of the beat.
+   * - ``i_axi_rresp``, ``i_axi_bresp``
+     - 2
+     - Bit 1 set (SLVERR, DECERR) is an error. OKAY and EXOKAY are success.
+
+``o_axi_rready`` and ``o_axi_bready`` are high in every cycle outside reset,
+so R beats and B responses are always accepted. R beats of different IDs may
+interleave, and B responses may return in any order. The memory side must
+return exactly four R beats per read, with RLAST on the fourth, and one B per
+write. The slice may offer W beats before their AW is accepted, as AXI4
+allows, so the memory side must not require AW first.
+
+The slice guarantees this order on the memory side.
+
+* At most one read of a line is outstanding.
+* No two writes of one line are outstanding.
+* No read of a line is issued while a write of it is outstanding. A miss to
+  such a line waits for the B response.
+* A miss to a line still held in the write-back buffer is served from the
+  buffer without an AXI read.
+
+Memory contents are the backing store of the slice. With no flush, memory can
+hold stale data for any line the slice holds dirty.
+
+APB4 slave
+==========
+
+.. list-table:: APB4 signals
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Use
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - 1
+     - Standard APB4 access phases.
+   * - ``i_apb_paddr``
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``i_apb_pwdata``, ``o_apb_prdata``
+     - 32
+     - Data.
+   * - ``i_apb_pstrb``
+     - 4
+     - Byte strobes. A write changes only the strobed bytes of a read-write register.
+   * - ``i_apb_pprot``
+     - 3
+     - Ignored.
+   * - ``o_apb_pready``
+     - 1
+     - 1 outside reset, no wait states.
+   * - ``o_apb_pslverr``
+     - 1
+     - Set on an access to an unmapped address, a write to a read-only
+       register, and a write of an out-of-range value to THRESHOLD or
+       L1_PRESENT. The access has no effect and a read returns 0.
+
+Registers
+---------
+
+Fields not listed read 0 and ignore writes. Counters saturate at
+0xFFFFFFFF and are cleared only by reset, except the ECC counters, which
+ECC_CLEAR also clears. An address range is a 34-bit line address split into
+a low register holding ``addr[31:6]`` in bits [31:6] (bits [5:0] read 0) and
+a high register holding ``addr[39:32]`` in bits [7:0].
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 9 20 8 12 51
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x000
+     - ID
+     - RO
+     - 0x464C3201
+     - Block identifier.
+   * - 0x004
+     - SLICE
+     - RO
+     - strap
+     - [5:0] ``i_slice_id``.
+   * - 0x008
+     - THRESHOLD
+     - RW
+     - 4
+     - [2:0] multicast threshold, 1 to 4. Any other written value gives
+       PSLVERR and the register keeps its value.
+   * - 0x00C
+     - L1_PRESENT
+     - RW
+     - 512
+     - [9:0] number of present L1s, 1 to 512, the answer count of a
+       FULL_INVAL. Any other written value gives PSLVERR.
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - [0] READY, set when the array clear after reset is done. [1]
+       FLUSH_BUSY.
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] PROTO_ERR, [1] ECC_CORR, [2] ECC_UNCORR, [3] AXI_RERR,
+       [4] AXI_BERR, [5] FLUSH_DONE, [6] DIR_PARITY. A bit is set by each
+       event of its kind and cleared by writing 1.
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS.
+   * - 0x01C
+     - PROTO_ERR_COUNT
+     - RO
+     - 0
+     - Unexpected acks and cleanups.
+   * - 0x020
+     - FLUSH_CTRL
+     - RW
+     - 0
+     - [0] START, write 1 to start a flush, reads 0. [1] RANGE, 1 flushes
+       only lines with FLUSH_BASE <= line address <= FLUSH_LIMIT, 0 flushes
+       the whole slice. Writes to this register and the four range
+       registers are ignored while FLUSH_BUSY is set.
+   * - 0x024, 0x028
+     - FLUSH_BASE_LO, FLUSH_BASE_HI
+     - RW
+     - 0
+     - First line address of the range.
+   * - 0x02C, 0x030
+     - FLUSH_LIMIT_LO, FLUSH_LIMIT_HI
+     - RW
+     - 0
+     - Last line address of the range.
+   * - 0x040
+     - ECC_CORR_COUNT
+     - RO
+     - 0
+     - Corrected words.
+   * - 0x044, 0x048
+     - ECC_CORR_ADDR_LO, ECC_CORR_ADDR_HI
+     - RO
+     - 0
+     - Address of the last corrected word, ``addr[31:0]`` (bits [2:0]
+       read 0) and ``addr[39:32]``.
+   * - 0x04C
+     - ECC_CORR_SYND
+     - RO
+     - 0
+     - [7:0] syndrome of the last corrected word.
+   * - 0x050
+     - ECC_UNCORR_COUNT
+     - RO
+     - 0
+     - Uncorrectable words read.
+   * - 0x054, 0x058
+     - ECC_UNCORR_ADDR_LO, ECC_UNCORR_ADDR_HI
+     - RO
+     - 0
+     - Address of the first uncorrectable word since the last clear.
+   * - 0x05C
+     - ECC_UNCORR_SYND
+     - RO
+     - 0
+     - [7:0] syndrome of that word.
+   * - 0x060
+     - ECC_CLEAR
+     - WO
+     - 0
+     - Writing 1 to [0] clears the registers 0x040 to 0x05C and re-arms
+       the first-error capture. Reads 0.
+   * - 0x064
+     - AXI_RERR_COUNT
+     - RO
+     - 0
+     - Read bursts with an error response.
+   * - 0x068
+     - AXI_BERR_COUNT
+     - RO
+     - 0
+     - Write responses with an error.
+   * - 0x06C
+     - DIR_PARITY_COUNT
+     - RO
+     - 0
+     - Directory parity errors found.
+   * - 0x070
+     - EPOCH
+     - RO
+     - 0
+     - [7:0] current FULL_INVAL epoch.
+
+Writing ECC_CLEAR with [0] = 0 has no effect. A read of a WO register
+returns 0 without PSLVERR.
+
+Interrupt
+---------
+
+``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It
+is a level, so software clears the status bits it has handled.
+
+Flush
+-----
+
+A flush walks every set and way of the slice as maintenance operations. Each
+valid line in range is evicted: its copies are invalidated as the directory
+rules say, its reservations are cleared, and a dirty line is written back
+with its poison. STATUS.FLUSH_BUSY is set from the START write until the
+walk has finished, every invalidation the flush opened has completed, and
+the write-back buffer and the AXI writes are all done. At that point
+FLUSH_BUSY clears and ``IRQ_STATUS.FLUSH_DONE`` is set. A START written
+during the array clear after reset begins its walk when the clear is done.
+
+For power-down, software stops L1 traffic to the range before it starts the
+flush. Memory then equals the reference image for every line in range and
+the directory holds no entry in range when FLUSH_DONE is set.
+
+Reset
+=====
+
+A reset empties the slice. Every line becomes invalid, every directory entry
+empty, every table and the reservation table empty, the epoch 0 and every
+register its reset value. After ``i_rst_n`` rises the slice clears its tag
+and directory arrays, which takes 256 cycles plus a few. STATUS.READY is set
+when the clear is done.
+
+In every cycle in which ``i_rst_n`` is low, and during the array clear,
+``o_dreq_ready``, ``o_cack_ready`` and ``o_clnup_ready`` are low, and
+``o_drsp_valid``, ``o_creq_valid`` and every AXI valid are low. This holds
+from the first cycle of reset, before any register has been reset, so no
+port accepts a transfer while the logic behind it is in reset.
+``o_axi_rready``, ``o_axi_bready`` and ``o_apb_pready`` are low in every
+cycle in which ``i_rst_n`` is low. A transfer offered in the first cycle
+after the clear is accepted normally. The APB port works from the first
+cycle after reset, during the array clear included.
+
+Data in the slice is lost by a reset, dirty lines included. A slice reset is
+only meaningful together with a reset of every L1 (every line Invalid,
+nothing outstanding, recorded epochs cleared), of the five networks (no flit
+in flight), and of the memory side's outstanding AXI transactions. Memory
+contents may stay.
+
+Performance
+===========
+
+These figures are the specification's targets. They are measured by the
+tests named in the test plan and are not claimed here as met.
+
+.. list-table:: Performance targets
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Target
+   * - Clock
+     - 533 MHz in the ASAP7 reference flow, slow and fast corners.
+   * - Hit latency
+     - First ``DRSP_LINE`` beat offered within 8 cycles of the request's
+       acceptance, with ``i_drsp_ready`` high and no completions pending.
+   * - Hit bandwidth
+     - An all-hit RD stream from eight L1s, with ``i_drsp_ready`` high,
+       keeps at least 90% of the direct-response cycles carrying a beat in
+       steady state.
+   * - Outstanding misses
+     - 24.
+   * - Write acknowledgment
+     - ``DRSP_WACK`` (or the SC or atomic answer) leaves within 4 cycles of
+       the last coherence ack. For a transaction completed by a cleanup that
+       passed through the pipeline, within 4 cycles of that cleanup's P2
+       stage.
+   * - Latency bound
+     - No request over 4,000 cycles in the contention test, with network
+       hops up to 64 cycles and DRAM latency up to 200 cycles.

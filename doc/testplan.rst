@@ -1,0 +1,325 @@
+=========
+Test plan
+=========
+
+The slice is verified against one transaction-level reference model written
+from the interface document (Felling-L2 slice interface). The top-level
+testbench contains behavioral models of the write-through L1s and their
+cores, the five networks with random delay and backpressure, and an AXI
+DRAM that stores poison. Expected values come from the reference model,
+never from the design. Every test runs on fixed seeds with assertions on,
+and the random ones also run with backpressure on every port.
+
+The three invariants of the interface document (Directory and answer
+counting) are checked throughout by the reference model. At the end of
+every top-level test, each L1 copy must match the slice and the directory
+must match the copies.
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 20 10
+
+   * - Test
+     - What it checks
+     - Figure or invariant
+     - State
+   * - test_data_array_ecc
+     - Data array unit: single and double errors in every bit position,
+       byte-masked merges, poison kept through partial writes, scrub of a
+       poisoned word writes nothing.
+     - Poison never laundered
+     - planned
+   * - test_ctab_sink_unit
+     - Coherence table and sink unit: acks by index, plain cleanups by line,
+       flagged cleanups, counts to zero, completion order.
+     - One count per answer
+     - planned
+   * - test_ingress_wait_buffer
+     - Ingress unit: wait classes, oldest-first replay, wake-up rules,
+       holds and hold pass-on.
+     - Arrival order per line
+     - planned
+   * - test_reset_clear
+     - Ports not ready and valids low during reset and the array clear,
+       STATUS.READY, an access on every port in the first cycle after the
+       clear, APB in the first cycle after reset.
+     - Reset rules
+     - planned
+   * - test_reset_mid_traffic
+     - Reset asserted under random traffic on every channel, then a
+       second run from empty.
+     - Reset rules
+     - planned
+   * - test_apb_registers
+     - Reset values, access types, PSLVERR cases, W1C, interrupt level and
+       enable.
+     - Register map
+     - planned
+   * - test_request_errors
+     - ERR_SLICE, ERR_ALIGN, ERR_OPCODE and their priority, a two-flit WR
+       with an error answered once.
+     - Request errors
+     - planned
+   * - test_protocol_errors
+     - Acks and cleanups that match nothing are counted and dropped, and
+       traffic continues.
+     - PROTO_ERR_COUNT
+     - planned
+   * - test_hit_latency
+     - First beat of every hit with no completions pending.
+     - 8 cycles
+     - planned
+   * - test_hit_stream_bandwidth
+     - All-hit RD stream from eight L1s, ready always high.
+     - 90% of response cycles busy
+     - planned
+   * - test_miss_throughput
+     - Misses with dirty victims against 80-cycle DRAM, printing lines per
+       cycle and the peak outstanding count.
+     - 24 misses, one line per 4 cycles
+     - planned
+   * - test_merged_reads
+     - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
+       waiting write.
+     - Arrival order per line
+     - planned
+   * - test_shared_random
+     - Twelve L1s, random traffic over few lines, every read checked.
+     - All three invariants
+     - planned
+   * - test_message_counts
+     - Shared writes in both modes at thresholds 1 to 4, message counts
+       compared with the reference model.
+     - Counting rules
+     - planned
+   * - test_write_ack_latency
+     - Cycles from the last coherence ack to the write ack for every shared
+       write.
+     - 4 cycles
+     - planned
+   * - test_crossing_cleanup_latency
+     - Transactions completed by a cleanup that went through the pipeline,
+       cycles from its P2 to the write ack.
+     - 4 cycles
+     - planned
+   * - test_lock_counter
+     - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD.
+     - Exact final sum
+     - planned
+   * - test_amo_cas_ops
+     - Every AMO and CAS on 32 and 64 bits, matching and not matching,
+       signed and unsigned limits.
+     - Atomic results
+     - planned
+   * - test_sc_evicted_reservation
+     - An SC whose reservation died when the line was evicted.
+     - SC fails, writes nothing
+     - planned
+   * - test_sc_fail_own_only
+     - Two L1s alternating LL and SC on one line, one SC failing.
+     - Other reservation survives
+     - planned
+   * - test_reservation_table_full
+     - More than 32 L1s taking reservations, with and without expired
+       entries.
+     - Expired-only replacement
+     - planned
+   * - test_contention_latency
+     - Hot lines with full tables, network hops up to 64 cycles and DRAM
+       up to 200, prints the latency histogram.
+     - 4,000 cycles
+     - planned
+   * - test_same_line_back_to_back
+     - Requests to one line in consecutive cycles, hitting and missing.
+     - No two ways hold one tag
+     - planned
+   * - test_same_set_back_to_back
+     - Misses to one set in consecutive cycles with victim choices
+       colliding.
+     - No two ways hold one tag
+     - planned
+   * - test_partial_write_then_miss
+     - A partial write followed by a same-set miss with every other way
+       valid.
+     - Write lands before eviction
+     - planned
+   * - test_way_locked_set
+     - Every way of a set locked by misses and transactions, then one more
+       miss to the set.
+     - Waiter is served
+     - planned
+   * - test_wait_buffer_full
+     - A long UPDATE on one hot line until the wait buffer fills.
+     - Park never finds it full
+     - planned
+   * - test_tables_full
+     - Miss tracker, write-back buffer and coherence table each kept full.
+     - Arrival order, no loss
+     - planned
+   * - test_table_full_waiter_chain
+     - Coherence table full, a write and a read to one line, the write's
+       last sharer cleans up first.
+     - Read is woken
+     - planned
+   * - test_hold_pass_on
+     - A woken waiter that no longer needs the held entry.
+     - Next waiter is woken
+     - planned
+   * - test_late_inval_newer_copy
+     - An invalidation that completes on other answers while its INVAL is
+       still on its way to an L1 that re-reads the line.
+     - Count invariant
+     - planned
+   * - test_threshold_runtime
+     - THRESHOLD changed under traffic, up and down.
+     - Directory rules
+     - planned
+   * - test_mode1_back_to_mode0
+     - A mode-1 entry drained by cleanups to zero, then registered again.
+     - Directory rules
+     - planned
+   * - test_ecc_single_scrub
+     - Injected single-bit errors are corrected, logged and scrubbed.
+     - ECC log
+     - planned
+   * - test_ecc_double
+     - Injected double-bit errors return poison and log the first address.
+     - ECC log
+     - planned
+   * - test_ecc_poison_merge
+     - A double-bit error followed by a partial write, a full-word write, an
+       AMO, a CAS, an SC and a scrub.
+     - Poison never laundered
+     - planned
+   * - test_poison_writeback
+     - A poisoned word evicted and flushed, then read back from memory.
+     - WUSER and RUSER
+     - planned
+   * - test_axi_read_error
+     - SLVERR and DECERR on one beat of a read burst.
+     - Whole line poisoned
+     - planned
+   * - test_axi_write_error
+     - SLVERR and DECERR on B.
+     - AXI_BERR_COUNT
+     - planned
+   * - test_dir_parity
+     - A parity error on a hit's entry with copies present.
+     - FULL_INVAL, entry empty
+     - planned
+   * - test_dir_parity_victim
+     - A parity error on the victim of a miss with a read of the victim in
+       flight.
+     - No deadlock
+     - planned
+   * - test_full_inval_pending_read
+     - A parity error while a read of the line is in flight and the wait
+       buffer is full.
+     - Epoch rule
+     - planned
+   * - test_flush_whole
+     - Whole-slice flush after random traffic, traffic stopped.
+     - Memory equals the reference image, directory empty
+     - planned
+   * - test_flush_range
+     - Range flush, lines outside the range stay.
+     - Memory equals the reference image
+     - planned
+   * - test_flush_out_of_order_b
+     - DRAM returns B out of order and a dirty eviction happens just before
+       the walk.
+     - Done only after every B
+     - planned
+   * - test_flush_under_traffic
+     - Flush while L1s keep reading and writing the range.
+     - All three invariants
+     - planned
+   * - message model at 3/2/2
+     - Message-level protocol model, three L1s, two addresses, threshold
+       two, with a parity event.
+     - No deadlock, data and count invariants
+     - planned
+   * - message model at 3/3/3 and 4/2/2
+     - The same model at the larger sizes.
+     - No deadlock
+     - planned
+   * - pipeline model
+     - Cycle-level model of the pipeline, its tables, stalls and bypasses.
+     - No deadlock, arrival order
+     - planned
+   * - formal at 3 L1s, two sets of two ways
+     - Proof on the RTL that every request gets exactly one response and
+       every answer retires exactly one count, with its depth stated.
+     - One response, one count
+     - planned
+   * - gate-level top-level test
+     - The synthesized netlist runs test_shared_random briefly and, started
+       from X, leaves reset with every control output known.
+     - Reset rules
+     - planned
+   * - timing at 533 MHz
+     - Synthesis and layout at the slow and fast corners.
+     - 533 MHz
+     - planned
+
+Cover points
+============
+
+Each cover point is collected in the top-level tests and must be hit at
+least once for coverage to pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Cover point
+     - Where it is expected
+     - State
+   * - Cleanup crossing an UPDATE
+     - test_shared_random, test_message_counts
+     - planned
+   * - Cleanup crossing a BCAST_INVAL
+     - test_shared_random, test_message_counts
+     - planned
+   * - Cleanup crossing an INVAL
+     - test_shared_random, test_late_inval_newer_copy
+     - planned
+   * - A new sharer's read arriving during an UPDATE of its line
+     - test_shared_random
+     - planned
+   * - A fifth sharer joining while an UPDATE is pending
+     - test_message_counts
+     - planned
+   * - Every way of a set locked
+     - test_way_locked_set
+     - planned
+   * - An SC whose reservation died in an L2 eviction
+     - test_sc_evicted_reservation
+     - planned
+   * - Wait buffer full
+     - test_wait_buffer_full
+     - planned
+   * - Miss tracker, write-back buffer and coherence table each full
+     - test_tables_full
+     - planned
+   * - Threshold crossing on a read (mode 0 to mode 1)
+     - test_message_counts, test_threshold_runtime
+     - planned
+   * - Mode 1 back to mode 0 at count zero
+     - test_mode1_back_to_mode0
+     - planned
+   * - FULL_INVAL with reads of the line pending
+     - test_full_inval_pending_read
+     - planned
+   * - Fill dropped on an older epoch
+     - test_full_inval_pending_read
+     - planned
+   * - Fill dropped on a drop-on-fill mark
+     - test_shared_random
+     - planned
+   * - Hold passed on to the next waiter
+     - test_hold_pass_on
+     - planned
