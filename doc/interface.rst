@@ -415,7 +415,7 @@ saw for the line.
      - Ignore.
    * - FULL_INVAL
      - Invalidate, send a flagged cleanup.
-     - Record ``epoch``, send a flagged cleanup.
+     - Record ``epoch``, set drop-on-fill, send a flagged cleanup.
      - Send a flagged cleanup.
 
 The rules for a Pending line's fill are these.
@@ -427,6 +427,11 @@ The rules for a Pending line's fill are these.
 * Otherwise a fill with the drop-on-fill mark satisfies the core reads that
   were waiting for it, is not kept, and sends a plain cleanup. Core reads
   issued after the mark was set wait for a new RD.
+
+The mark matters after a FULL_INVAL too. Without it, a core read issued after
+the FULL_INVAL could join the Pending line and take a fill that is older than
+a write acknowledged in the meantime, because the FULL_INVAL emptied the
+directory and the write found no copy to update.
 * Otherwise the line becomes Valid.
 
 An L1 must also keep these rules.

@@ -1,0 +1,281 @@
+Protocol and pipeline models
+============================
+
+The coherence protocol and the slice pipeline are checked with two explicit-state
+models written for the rumur model checker. The message model (``model/fel_msg.m``)
+holds the L1s, the five network channels and the slice as atomic steps, and checks
+the directory count, the data seen by reads, the one-response rule and progress.
+The pipeline model (``model/fel_pipe.m``) holds P0 to P3 cycle by cycle with the
+tag array, the miss tracker, the write-back buffer, the coherence table and the
+wait buffer, and checks tags, locks, same-line order and lost wake-ups.
+
+``make model`` builds and runs every configuration. Each model is copied into
+``$(BUILD)/model`` with its constants replaced, translated to C by rumur, compiled
+with ``-O2 -mcx16`` and run with a five-minute limit. The target fails when rumur,
+the compiler or a run fails or reports an error, and it prints one result line per
+configuration.
+
+Message model
+-------------
+
+Every L1 line is Invalid, Valid or Pending, and a Pending line carries the
+drop-on-fill mark and the epoch of the last FULL_INVAL it answered. The L1s answer
+exactly as the specification requires: UPDATE always with an ack, INVAL and
+BCAST_INVAL with a plain cleanup only when Valid, FULL_INVAL with a flagged cleanup
+from every L1, and a drop of a Valid line with a plain cleanup. A core has at most
+one write, LL or SC outstanding, which stands in for its store buffer, and it can
+read any line at any time. A read of a Pending line without a mark waits for the
+same fill.
+
+Each L1 has five channels, each a bounded FIFO: direct request, direct response,
+coherence request, ack and cleanup. A message is taken only from the head, so each
+channel keeps its order and the channels are unordered against each other. Direct
+channels are sized so that they cannot fill (one write and one read per line), and
+the model reports an overflow as an error. The coherence request, ack and cleanup
+channels apply back-pressure.
+
+The slice performs one request per step. A line holds the directory (count, mode,
+one pointer count per L1 with duplicates), its coherence table entry (type, expected
+answers, pending sends, waiting response) and a queue of waiting requests in arrival
+order. A request to a line with an open transaction or older waiters joins the
+queue, and the oldest waiter replays once the line is free. Eviction, the LL/SC
+reservations (one per L1), CAS and the directory parity fault are modelled as well.
+A parity fault marks the entry, and the next request or eviction that reads it
+starts the FULL_INVAL, one at a time, with the epoch advanced.
+
+Data is abstracted as an age per copy. A copy in an L1 or in a line response is
+current, behind (older than a write that is performed but not yet acknowledged) or
+stale (older than an acknowledged write). A write makes every current copy behind,
+its acknowledgment makes every behind copy stale, and an UPDATE brings a behind copy
+back to current. A Pending line counts the acknowledgments since its latest waiting
+read was issued, so a fill may be stale only if an acknowledgment came after that
+read. A write acknowledgment is counted when the slice sends it, which is stronger
+than when the writer receives it.
+
+The properties are:
+
+- The directory count equals the registrations. A registration is a Valid copy, a
+  line response in flight that its L1 will keep or clean up (one older than the
+  line's recorded FULL_INVAL epoch is not counted), or a plain cleanup in flight.
+  In mode 0 each L1's pointer count equals its own registrations. While an INVAL or
+  BCAST_INVAL is open the directory is empty and the expected count equals the
+  registrations, and while a FULL_INVAL is open the expected count equals the
+  flagged cleanups still to come.
+- Every write, LL or SC has exactly one request or response on its way, and every
+  Pending line has exactly one read or line response on its way.
+- An ack, cleanup or response that no state expects is an error, so every answer
+  retires exactly one count.
+- A Valid copy is never stale, and a fill never returns data older than a write
+  acknowledged before the read was issued.
+- One FULL_INVAL at a time.
+- From every reachable state the system can return to quiescence (no request
+  outstanding, nothing in flight, no transaction open). This is checked as a
+  rumur liveness property, so a request stuck forever fails even though the cores
+  can still issue work. Deadlock detection reports a state with no enabled rule.
+
+To bound the state space the cores issue work in episodes. Between two quiescent
+states at most two events (reads that miss, writes, LL, SC, drops and evictions)
+are started in total. Everything they cause, and the parity fault, runs with no
+limit, and quiescence starts the next episode with the L1 copies, directory and
+reservations carried over.
+
+Pipeline model
+--------------
+
+The pipeline model runs one set of two ways with three lines, two miss tracker
+entries, one write-back entry, one coherence table entry and a wait buffer of two.
+Each clock rule moves every stage at once. P3 writes the tag array and allocates
+table entries, P2 decides with the correction for the op in P3, P1 compares tags
+after the P3 write of the same cycle and looks up the table locks as registered,
+and P0 picks a fill, then the oldest woken waiter, then a new request. Memory
+returns, write-back completions and coherence completions are requested by the
+environment at any time and take effect at the next clock edge.
+
+Requests are reads and writes. A read that misses allocates a miss entry, a victim
+way and, if the victim needs it, the write-back entry and the coherence entry for
+the victim's invalidation. A write that hits a shared line opens a coherence
+transaction. A write that misses allocates the miss and waits for the fill. The
+wait buffer keeps each request's age (its rank among live requests), its wait class
+(line, miss entry, write-back entry, coherence entry, way of the set) and whether
+it is woken. Every wake-up rule of the plan is present: the line lock release, the
+waiter that leaves, the freed entry or way held for the woken waiter, and the
+pass-on of a hold that the woken waiter did not take.
+
+The checks are: no two valid ways hold one line, no miss for a present line, no two
+misses or transactions for one line, no entry or way allocated twice, same-line
+requests performed in arrival order, and (as a liveness property) that the system
+can always return to an empty wait buffer and pipeline.
+
+What the models leave out
+-------------------------
+
+The message model leaves out:
+
+- CAS, because a matching CAS is a write with another response and a failing one is
+  answered at once like a failed SC.
+- LL and SC in the 3/2/2 configuration. The ``3_2_2_atomics`` configuration adds
+  them, without the parity fault and with one-deep coherence request channels.
+- Runs with more than two events started between quiescent states, and the
+  threshold register changing at run time.
+- The reservation table filling up, because it has one entry per L1 at these sizes.
+- The pipeline, so a request is performed in one step and the cleanup check at P2
+  is not needed.
+- Data values, which are replaced by the ages above. The ages saturate at one
+  acknowledged write, so a read that waited through an acknowledgment is not checked.
+- At 3/3/3 and 4/2/2 the full state space does not fit in five minutes. These
+  configurations run without the parity fault, with one-deep coherence request
+  channels, and to a depth of 48 steps. They check the invariants and deadlock but
+  not the return to quiescence, because a state cut off by the bound cannot show it.
+
+The pipeline model leaves out the data banks and the read-modify-write timing
+(rule 6), cleanups as pipeline operations, atomics, the response credits and more
+than one set. The environment starts at most one event (a request, a memory
+return, a write-back or coherence completion) per clock edge. The full state space
+of the tiny configuration does not fit in five minutes either, so ``make model``
+runs it to a depth of 20 steps with the invariants and deadlock detection. The
+counterexamples below were found in unbounded runs.
+
+Decisions
+---------
+
+The plan leaves these points open. The models take the following choices, and the
+specification should state them.
+
+- An INVAL is sent once per distinct pointer, not once per pointer. A duplicate
+  registration is answered by its own cleanup, which is already in flight.
+- A coherence table entry completes only when its count is zero and all its
+  messages have been sent. A BCAST_INVAL can reach a zero count through crossing
+  cleanups before its last message leaves.
+- An SC waits for the line like every other request, and fails only when it is
+  performed. Deciding it at arrival would break arrival order.
+- An eviction of a line whose entry has a parity error opens the FULL_INVAL, and the
+  line is invalid when it completes.
+- A fill reads its target list in its own P3, so a read may still merge while the
+  fill is in P0 or P1.
+- P2 repeats the whole lock lookup against the registered tables and does not trust
+  the lock bit from P1, because a lock can be released between the two stages.
+- A hit on a way that is reserved as a victim, including a reservation by the op
+  directly ahead, parks for a way of the set and replays after the fill.
+- A write that misses allocates the miss entry and parks on the line lock, and it
+  replays as a hit after the fill.
+- A new request parks directly behind a parked waiter or an in-flight replay of its
+  line, but not behind a new request of the line still in the pipeline. That one is
+  ordered by the P2 checks.
+
+Where the RTL takes another choice
+----------------------------------
+
+The RTL differs from the models on four of these points. Each difference keeps the
+protocol safe by the argument given, but the models have not been run with it.
+
+- The request engine sends INVAL once per pointer, duplicates included. The extra
+  flit reaches an L1 that is already Invalid or marked drop-on-fill, which ignores
+  it, so the cleanup count is unchanged.
+- A transaction completes as soon as its count reaches zero, and invalidation flits
+  not yet sent are dropped. A flit that is already on its way can reach an L1 that
+  has read the line again since. That L1 invalidates and sends a plain cleanup,
+  which retires its newer registration like any drop (test_late_inval_newer_copy).
+- The miss tracker stops taking reader targets two cycles before it offers the fill,
+  rather than at the fill's P3. A read that comes later waits on the line and is
+  served as a hit after the fill.
+- P2 uses the lookups of P1, corrected for the operation directly ahead. A lock
+  released between P1 and P2 makes the operation park, and the ingress checks every
+  parking operation against the releases from its P0 to one cycle after its P2, so
+  it is woken at once.
+
+Counterexamples and the rules they led to
+-----------------------------------------
+
+Each case below was found by a model, fixed in the rules, and must become a directed
+test. In the pipeline model the constants ``VICTIM_STATE_CHECK``,
+``REPLAY_ORDER_CHECK`` and ``SAME_EDGE_WAKE`` switch off the rules of cases 2, 4
+and 5 to reproduce them.
+
+1. A read joins a fill that a FULL_INVAL has already wiped (message model, two L1s
+   and one line). L1 B reads, and its line response leaves with epoch 0. A request
+   from A finds a parity error, and the FULL_INVAL with epoch 1 reaches B while B is
+   Pending, so B records the epoch and answers. The FULL_INVAL completes with an
+   empty directory, and a write from A then completes at once because the count is
+   zero. B's core reads the line, joins the Pending line and receives the old fill,
+   which is older than the acknowledged write. Rule: a Pending line that answers a
+   FULL_INVAL also takes the drop-on-fill mark, so a read issued after it waits for
+   a new read.
+2. A miss evicts a line that the op directly ahead has just made shared (pipeline
+   model). A read hit on line 0 is in P3 and registers a sharer in way 1, while a
+   read miss to line 1 in P2 chose way 1 as its victim from the P1 directory, which
+   had no sharers. The miss needs no invalidation by its own view and the coherence
+   entry it finds is already taken, so the victim would be dropped with a live copy.
+   A write hit ahead sets the dirty bit in the same way and loses the write-back.
+   Rule: P2 applies the directory and dirty update of the op directly ahead to its
+   victim before it decides whether the victim needs a write-back or an
+   invalidation.
+3. Two reads merge into one miss entry in consecutive cycles and overflow its target
+   list (pipeline model). The first merge is in P3 when the second decides in P2
+   from the registered target count. Rule: P2 counts a merge by the op directly
+   ahead when it checks the target list.
+4. A younger read overtakes an older woken waiter of its line (pipeline model). Read
+   A parks behind a coherence transaction on line 1, and read B to line 1 enters the
+   pipeline right after it. The transaction completes and wakes A, A leaves the
+   buffer for its replay, and B in P2 no longer sees an older waiter and performs
+   first. Rule: a waiter counts as a waiter of its line until its replay has passed
+   P2, so a younger request of the line parks behind it.
+5. A request parks in the cycle its resource is released and is never woken
+   (pipeline model, deadlock). Both ways are reserved by fills, a read to line 1
+   finds no victim in P1, and it parks for a way in P2 in the cycle when a fill in
+   P3 frees one way. The fill's wake-up looks at the wait buffer as registered and
+   does not see the new waiter, and a second read of line 1 then parks behind it for
+   ever. Rule: a request that parks in the cycle a resource of its class (or the
+   lock of its line) is released parks already woken.
+
+Results
+-------
+
+The table gives the configurations that ``make model`` runs, with the states, the
+rules fired and the time rumur reported. They were measured with ``make -j2 model``
+on a shared 8-thread machine, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Configuration
+     - Limits
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - fel_msg
+     - 3/2/2
+     - 3 L1s, 2 lines, threshold 2, parity fault, two events per episode, full
+     - 1,089,387
+     - 4,143,041
+     - 152 s
+     - pass
+   * - fel_msg
+     - 3/2/2_atomics
+     - as 3/2/2 with LL and SC, no parity fault, one-deep coherence requests, full
+     - 1,564,540
+     - 5,380,381
+     - 165 s
+     - pass
+   * - fel_msg
+     - 3/3/3
+     - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence requests, depth 48
+     - 786,817
+     - 2,525,590
+     - 24 s
+     - pass
+   * - fel_msg
+     - 4/2/2
+     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests, depth 48
+     - 1,063,823
+     - 4,801,315
+     - 76 s
+     - pass
+   * - fel_pipe
+     - tiny
+     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, depth 20
+     - 2,785,918
+     - 3,773,381
+     - 40 s
+     - pass

@@ -1,0 +1,1051 @@
+-- Felling-L2 coherence protocol, message level
+
+const
+  L1_N: 3;
+  ADDR_N: 2;
+  THRESHOLD: 2;
+  FAULT_N: 1;
+  PTR_N: 4;
+  COH_DEPTH: 2;
+  ANSWER_DEPTH: 1;
+  ATOMICS: false;
+  DIRECT_DEPTH: ADDR_N + 1;
+  QUEUE_DEPTH: 2 * L1_N;
+  COUNT_MAX: L1_N * (ANSWER_DEPTH + 1);
+  ACK_SAT: 1;
+  CAS_ON: false;
+  EPISODE_EVENTS: 2;
+
+type
+  L1: scalarset(L1_N);
+  Addr: scalarset(ADDR_N);
+  Epoch: 0..FAULT_N;
+  Count: 0..COUNT_MAX;
+  Pointers: 0..PTR_N;
+  AckCount: 0..ACK_SAT;
+
+  -- Age of a copy against the writes performed and acknowledged at the slice
+  Datum: enum { CURRENT, BEHIND, STALE };
+
+  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS };
+  RspKind: enum { RS_LINE, RS_WACK, RS_LL, RS_SC, RS_CAS };
+  CohKind: enum { CR_UPDATE, CR_INVAL, CR_BCAST, CR_FULL };
+  TxnKind: enum { TX_NONE, TX_UPDATE, TX_INVAL, TX_BCAST, TX_FULL };
+  LineState: enum { L1_I, L1_V, L1_P };
+
+  DirectRequest: record
+    kind: ReqKind;
+    addr: Addr;
+  end;
+
+  DirectResponse: record
+    kind: RspKind;
+    addr: Addr;
+    datum: Datum;
+    epoch: Epoch;
+  end;
+
+  CoherenceRequest: record
+    kind: CohKind;
+    addr: Addr;
+    epoch: Epoch;
+  end;
+
+  Cleanup: record
+    addr: Addr;
+    flagged: boolean;
+  end;
+
+  DirectRequestQueue: record
+    count: 0..DIRECT_DEPTH;
+    slot: array [0..DIRECT_DEPTH-1] of DirectRequest;
+  end;
+
+  DirectResponseQueue: record
+    count: 0..DIRECT_DEPTH;
+    slot: array [0..DIRECT_DEPTH-1] of DirectResponse;
+  end;
+
+  CoherenceQueue: record
+    count: 0..COH_DEPTH;
+    slot: array [0..COH_DEPTH-1] of CoherenceRequest;
+  end;
+
+  AckQueue: record
+    count: 0..ANSWER_DEPTH;
+    slot: array [0..ANSWER_DEPTH-1] of Addr;
+  end;
+
+  CleanupQueue: record
+    count: 0..ANSWER_DEPTH;
+    slot: array [0..ANSWER_DEPTH-1] of Cleanup;
+  end;
+
+  Waiter: record
+    who: L1;
+    kind: ReqKind;
+  end;
+
+  Transaction: record
+    kind: TxnKind;
+    expect: Count;
+    to_send: array [L1] of Pointers;
+    requester: L1;
+    reply: RspKind;
+    evict: boolean;
+  end;
+
+  SliceLine: record
+    present: boolean;
+    corrupt: boolean;
+    count: Count;
+    broadcast: boolean;
+    pointer: array [L1] of Pointers;
+    txn: Transaction;
+    waiters: 0..QUEUE_DEPTH;
+    queue: array [0..QUEUE_DEPTH-1] of Waiter;
+  end;
+
+  L1Line: record
+    state: LineState;
+    datum: Datum;
+    mark: boolean;
+    full_epoch: Epoch;
+    acks: AckCount;
+  end;
+
+var
+  dreq: array [L1] of DirectRequestQueue;
+  drsp: array [L1] of DirectResponseQueue;
+  creq: array [L1] of CoherenceQueue;
+  cack: array [L1] of AckQueue;
+  clnup: array [L1] of CleanupQueue;
+
+  slice: array [Addr] of SliceLine;
+  reservation: array [L1] of Addr;
+  epoch: Epoch;
+  full_busy: boolean;
+  faults_left: 0..FAULT_N;
+
+  l1: array [L1] of array [Addr] of L1Line;
+  core_op: array [L1] of ReqKind;
+  issued: 0..EPISODE_EVENTS;
+
+-- Channel helpers
+
+procedure PushRequest(i: L1; kind: ReqKind; a: Addr);
+begin
+  if dreq[i].count = DIRECT_DEPTH then
+    error "direct request channel overflow";
+  end;
+  dreq[i].slot[dreq[i].count].kind := kind;
+  dreq[i].slot[dreq[i].count].addr := a;
+  dreq[i].count := dreq[i].count + 1;
+end;
+
+procedure PopRequest(i: L1);
+begin
+  for k := 0 to DIRECT_DEPTH - 1 do
+    if k + 1 < dreq[i].count then
+      dreq[i].slot[k] := dreq[i].slot[k + 1];
+    end;
+  end;
+  dreq[i].count := dreq[i].count - 1;
+  undefine dreq[i].slot[dreq[i].count];
+end;
+
+procedure PushResponse(i: L1; kind: RspKind; a: Addr);
+begin
+  if drsp[i].count = DIRECT_DEPTH then
+    error "direct response channel overflow";
+  end;
+  drsp[i].slot[drsp[i].count].kind := kind;
+  drsp[i].slot[drsp[i].count].addr := a;
+  if kind = RS_LINE then
+    drsp[i].slot[drsp[i].count].datum := CURRENT;
+    drsp[i].slot[drsp[i].count].epoch := epoch;
+  end;
+  drsp[i].count := drsp[i].count + 1;
+end;
+
+procedure PopResponse(i: L1);
+begin
+  for k := 0 to DIRECT_DEPTH - 1 do
+    if k + 1 < drsp[i].count then
+      drsp[i].slot[k] := drsp[i].slot[k + 1];
+    end;
+  end;
+  drsp[i].count := drsp[i].count - 1;
+  undefine drsp[i].slot[drsp[i].count];
+end;
+
+procedure PushCoherence(i: L1; kind: CohKind; a: Addr);
+begin
+  assert creq[i].count < COH_DEPTH "coherence request channel overflow";
+  creq[i].slot[creq[i].count].kind := kind;
+  creq[i].slot[creq[i].count].addr := a;
+  if kind = CR_FULL then
+    creq[i].slot[creq[i].count].epoch := epoch;
+  end;
+  creq[i].count := creq[i].count + 1;
+end;
+
+procedure PopCoherence(i: L1);
+begin
+  for k := 0 to COH_DEPTH - 1 do
+    if k + 1 < creq[i].count then
+      creq[i].slot[k] := creq[i].slot[k + 1];
+    end;
+  end;
+  creq[i].count := creq[i].count - 1;
+  undefine creq[i].slot[creq[i].count];
+end;
+
+procedure PushAck(i: L1; a: Addr);
+begin
+  assert cack[i].count < ANSWER_DEPTH "ack channel overflow";
+  cack[i].slot[cack[i].count] := a;
+  cack[i].count := cack[i].count + 1;
+end;
+
+procedure PopAck(i: L1);
+begin
+  for k := 0 to ANSWER_DEPTH - 1 do
+    if k + 1 < cack[i].count then
+      cack[i].slot[k] := cack[i].slot[k + 1];
+    end;
+  end;
+  cack[i].count := cack[i].count - 1;
+  undefine cack[i].slot[cack[i].count];
+end;
+
+procedure PushCleanup(i: L1; a: Addr; flagged: boolean);
+begin
+  assert clnup[i].count < ANSWER_DEPTH "cleanup channel overflow";
+  clnup[i].slot[clnup[i].count].addr := a;
+  clnup[i].slot[clnup[i].count].flagged := flagged;
+  clnup[i].count := clnup[i].count + 1;
+end;
+
+procedure PopCleanup(i: L1);
+begin
+  for k := 0 to ANSWER_DEPTH - 1 do
+    if k + 1 < clnup[i].count then
+      clnup[i].slot[k] := clnup[i].slot[k + 1];
+    end;
+  end;
+  clnup[i].count := clnup[i].count - 1;
+  undefine clnup[i].slot[clnup[i].count];
+end;
+
+-- Data ages
+
+function Age(d: Datum): AckCount;
+begin
+  return d = STALE ? 1 : 0;
+end;
+
+function Older(d: Datum): Datum;
+begin
+  return d = CURRENT ? CURRENT : STALE;
+end;
+
+-- Every copy of the line, held or in flight, falls behind the new value
+procedure WritePerformed(a: Addr);
+begin
+  for i: L1 do
+    if l1[i][a].state = L1_V & l1[i][a].datum = CURRENT then
+      l1[i][a].datum := BEHIND;
+    end;
+    for k := 0 to DIRECT_DEPTH - 1 do
+      if k < drsp[i].count then
+        if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a
+           & drsp[i].slot[k].datum = CURRENT then
+          drsp[i].slot[k].datum := BEHIND;
+        end;
+      end;
+    end;
+  end;
+
+  for i: L1 do
+    if !isundefined(reservation[i]) then
+      if reservation[i] = a then
+        undefine reservation[i];
+      end;
+    end;
+  end;
+end;
+
+-- Copies that missed the write become stale, and pending reads see one more ack
+procedure WriteAcknowledged(a: Addr);
+begin
+  for i: L1 do
+    if l1[i][a].state = L1_V then
+      l1[i][a].datum := Older(l1[i][a].datum);
+    end;
+    if l1[i][a].state = L1_P & l1[i][a].acks < ACK_SAT then
+      l1[i][a].acks := l1[i][a].acks + 1;
+    end;
+    for k := 0 to DIRECT_DEPTH - 1 do
+      if k < drsp[i].count then
+        if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a then
+          drsp[i].slot[k].datum := Older(drsp[i].slot[k].datum);
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Directory and transactions
+
+procedure ClearDirectory(a: Addr);
+begin
+  slice[a].count := 0;
+  slice[a].broadcast := false;
+  for i: L1 do
+    slice[a].pointer[i] := 0;
+  end;
+end;
+
+procedure ClearTransaction(a: Addr);
+begin
+  undefine slice[a].txn;
+  slice[a].txn.kind := TX_NONE;
+end;
+
+procedure OpenTransaction(a: Addr; kind: TxnKind; expect: Count);
+begin
+  slice[a].txn.kind := kind;
+  slice[a].txn.expect := expect;
+  slice[a].txn.evict := false;
+  for i: L1 do
+    slice[a].txn.to_send[i] := 0;
+  end;
+end;
+
+procedure StartFullInval(a: Addr; evict: boolean);
+begin
+  assert !full_busy "second full invalidation";
+  epoch := epoch + 1;
+  full_busy := true;
+  OpenTransaction(a, TX_FULL, L1_N);
+  slice[a].txn.evict := evict;
+  for i: L1 do
+    slice[a].txn.to_send[i] := 1;
+  end;
+  ClearDirectory(a);
+  slice[a].corrupt := false;
+end;
+
+procedure TryComplete(a: Addr);
+begin
+  if slice[a].txn.expect != 0 then
+    return;
+  end;
+  for i: L1 do
+    if slice[a].txn.to_send[i] != 0 then
+      return;
+    end;
+  end;
+
+  if slice[a].txn.kind = TX_FULL then
+    full_busy := false;
+  end;
+  if !isundefined(slice[a].txn.requester) then
+    WriteAcknowledged(a);
+    PushResponse(slice[a].txn.requester, slice[a].txn.reply, a);
+  end;
+  if slice[a].txn.evict then
+    slice[a].present := false;
+    ClearDirectory(a);
+  end;
+  ClearTransaction(a);
+end;
+
+procedure Write(a: Addr; who: L1; reply: RspKind);
+begin
+  WritePerformed(a);
+  if slice[a].count = 0 then
+    WriteAcknowledged(a);
+    PushResponse(who, reply, a);
+  elsif !slice[a].broadcast then
+    OpenTransaction(a, TX_UPDATE, slice[a].count);
+    slice[a].txn.requester := who;
+    slice[a].txn.reply := reply;
+    for i: L1 do
+      slice[a].txn.to_send[i] := slice[a].pointer[i];
+    end;
+  else
+    OpenTransaction(a, TX_BCAST, slice[a].count);
+    slice[a].txn.requester := who;
+    slice[a].txn.reply := reply;
+    for i: L1 do
+      slice[a].txn.to_send[i] := 1;
+    end;
+    ClearDirectory(a);
+  end;
+end;
+
+-- One request performed on a line with no lock and a good directory entry
+procedure Perform(a: Addr; who: L1; kind: ReqKind; match: boolean);
+begin
+  if !slice[a].present then
+    slice[a].present := true;
+    ClearDirectory(a);
+  end;
+
+  switch kind
+  case RQ_RD:
+    if !slice[a].broadcast then
+      if slice[a].count < THRESHOLD then
+        slice[a].pointer[who] := slice[a].pointer[who] + 1;
+      else
+        slice[a].broadcast := true;
+        for i: L1 do
+          slice[a].pointer[i] := 0;
+        end;
+      end;
+    end;
+    slice[a].count := slice[a].count + 1;
+    PushResponse(who, RS_LINE, a);
+
+  case RQ_WR:
+    Write(a, who, RS_WACK);
+
+  case RQ_LL:
+    reservation[who] := a;
+    PushResponse(who, RS_LL, a);
+
+  case RQ_SC:
+    if !isundefined(reservation[who]) then
+      if reservation[who] = a then
+        Write(a, who, RS_SC);
+        return;
+      end;
+    end;
+    undefine reservation[who];
+    PushResponse(who, RS_SC, a);
+
+  case RQ_CAS:
+    if match then
+      Write(a, who, RS_CAS);
+    else
+      PushResponse(who, RS_CAS, a);
+    end;
+  end;
+end;
+
+procedure Dequeue(a: Addr);
+begin
+  for k := 0 to QUEUE_DEPTH - 1 do
+    if k + 1 < slice[a].waiters then
+      slice[a].queue[k] := slice[a].queue[k + 1];
+    end;
+  end;
+  slice[a].waiters := slice[a].waiters - 1;
+  undefine slice[a].queue[slice[a].waiters];
+end;
+
+function Locked(a: Addr): boolean;
+begin
+  return slice[a].txn.kind != TX_NONE;
+end;
+
+-- Invariant helpers
+
+function Registrations(a: Addr; i: L1): Count;
+var
+  n: Count;
+begin
+  n := 0;
+  if l1[i][a].state = L1_V then
+    n := n + 1;
+  end;
+  for k := 0 to DIRECT_DEPTH - 1 do
+    if k < drsp[i].count then
+      if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a then
+        if isundefined(l1[i][a].full_epoch) then
+          n := n + 1;
+        elsif drsp[i].slot[k].epoch >= l1[i][a].full_epoch then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  for k := 0 to ANSWER_DEPTH - 1 do
+    if k < clnup[i].count then
+      if clnup[i].slot[k].addr = a & !clnup[i].slot[k].flagged then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function FullAnswersDue(a: Addr; i: L1): Count;
+var
+  n: Count;
+begin
+  n := slice[a].txn.to_send[i];
+  for k := 0 to COH_DEPTH - 1 do
+    if k < creq[i].count then
+      if creq[i].slot[k].kind = CR_FULL & creq[i].slot[k].addr = a then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for k := 0 to ANSWER_DEPTH - 1 do
+    if k < clnup[i].count then
+      if clnup[i].slot[k].addr = a & clnup[i].slot[k].flagged then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function CountHolds(a: Addr): boolean;
+var
+  held: Count;
+  total: 0..L1_N * COUNT_MAX;
+begin
+  if slice[a].corrupt then
+    return true;
+  end;
+
+  total := 0;
+  switch slice[a].txn.kind
+  case TX_FULL:
+    for i: L1 do
+      total := total + FullAnswersDue(a, i);
+    end;
+    return slice[a].count = 0 & slice[a].txn.expect = total;
+
+  case TX_INVAL, TX_BCAST:
+    for i: L1 do
+      total := total + Registrations(a, i);
+    end;
+    return slice[a].count = 0 & slice[a].txn.expect = total;
+
+  else
+    for i: L1 do
+      held := Registrations(a, i);
+      total := total + held;
+      if !slice[a].broadcast & slice[a].pointer[i] != held then
+        return false;
+      end;
+    end;
+    return slice[a].count = total;
+  end;
+end;
+
+function WriteRequestsHeld(i: L1): 0..DIRECT_DEPTH + 2 * QUEUE_DEPTH + ADDR_N;
+var
+  n: 0..DIRECT_DEPTH + 2 * QUEUE_DEPTH + ADDR_N;
+begin
+  n := 0;
+  for k := 0 to DIRECT_DEPTH - 1 do
+    if k < dreq[i].count then
+      if dreq[i].slot[k].kind != RQ_RD then
+        n := n + 1;
+      end;
+    end;
+    if k < drsp[i].count then
+      if drsp[i].slot[k].kind != RS_LINE then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for a: Addr do
+    for k := 0 to QUEUE_DEPTH - 1 do
+      if k < slice[a].waiters then
+        if slice[a].queue[k].who = i & slice[a].queue[k].kind != RQ_RD then
+          n := n + 1;
+        end;
+      end;
+    end;
+    if !isundefined(slice[a].txn.requester) then
+      if slice[a].txn.requester = i then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function ReadRequestsHeld(i: L1; a: Addr): 0..DIRECT_DEPTH * 2 + QUEUE_DEPTH;
+var
+  n: 0..DIRECT_DEPTH * 2 + QUEUE_DEPTH;
+begin
+  n := 0;
+  for k := 0 to DIRECT_DEPTH - 1 do
+    if k < dreq[i].count then
+      if dreq[i].slot[k].kind = RQ_RD & dreq[i].slot[k].addr = a then
+        n := n + 1;
+      end;
+    end;
+    if k < drsp[i].count then
+      if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for k := 0 to QUEUE_DEPTH - 1 do
+    if k < slice[a].waiters then
+      if slice[a].queue[k].who = i & slice[a].queue[k].kind = RQ_RD then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function Quiescent(): boolean;
+begin
+  for i: L1 do
+    if dreq[i].count + drsp[i].count + creq[i].count + cack[i].count
+       + clnup[i].count != 0 then
+      return false;
+    end;
+    if !isundefined(core_op[i]) then
+      return false;
+    end;
+    for a: Addr do
+      if l1[i][a].state = L1_P then
+        return false;
+      end;
+    end;
+  end;
+  for a: Addr do
+    if slice[a].txn.kind != TX_NONE | slice[a].waiters != 0 then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function ResponseFits(kind: RspKind; op: ReqKind): boolean;
+begin
+  switch kind
+  case RS_WACK:
+    return op = RQ_WR;
+  case RS_LL:
+    return op = RQ_LL;
+  case RS_SC:
+    return op = RQ_SC;
+  case RS_CAS:
+    return op = RQ_CAS;
+  else
+    return false;
+  end;
+end;
+
+-- Initial state
+
+startstate
+begin
+  for i: L1 do
+    undefine dreq[i];
+    dreq[i].count := 0;
+    undefine drsp[i];
+    drsp[i].count := 0;
+    undefine creq[i];
+    creq[i].count := 0;
+    undefine cack[i];
+    cack[i].count := 0;
+    undefine clnup[i];
+    clnup[i].count := 0;
+    undefine reservation[i];
+    undefine core_op[i];
+    for a: Addr do
+      undefine l1[i][a];
+      l1[i][a].state := L1_I;
+    end;
+  end;
+
+  for a: Addr do
+    undefine slice[a];
+    slice[a].present := false;
+    slice[a].corrupt := false;
+    slice[a].waiters := 0;
+    ClearDirectory(a);
+    ClearTransaction(a);
+  end;
+
+  issued := 0;
+  epoch := 0;
+  full_busy := false;
+  faults_left := FAULT_N;
+end;
+
+-- Cores and L1s
+
+ruleset i: L1; a: Addr do
+
+  rule "core read misses"
+    l1[i][a].state = L1_I & dreq[i].count < DIRECT_DEPTH
+    & issued < EPISODE_EVENTS
+  ==>
+  begin
+    PushRequest(i, RQ_RD, a);
+    issued := issued + 1;
+    l1[i][a].state := L1_P;
+    l1[i][a].mark := false;
+    l1[i][a].acks := 0;
+  end;
+
+  -- A read issued while the line is pending and unmarked waits for the same fill
+  rule "core read joins pending fill"
+    l1[i][a].state = L1_P & !l1[i][a].mark & l1[i][a].acks != 0
+  ==>
+  begin
+    l1[i][a].acks := 0;
+  end;
+
+  rule "L1 drops valid line"
+    l1[i][a].state = L1_V & clnup[i].count < ANSWER_DEPTH
+    & issued < EPISODE_EVENTS
+  ==>
+  begin
+    issued := issued + 1;
+    undefine l1[i][a];
+    l1[i][a].state := L1_I;
+    PushCleanup(i, a, false);
+  end;
+
+  ruleset kind: ReqKind do
+    rule "core issues write or atomic"
+      kind != RQ_RD & (ATOMICS | kind = RQ_WR) & (CAS_ON | kind != RQ_CAS)
+      & isundefined(core_op[i]) & dreq[i].count < DIRECT_DEPTH
+      & issued < EPISODE_EVENTS
+    ==>
+    begin
+      core_op[i] := kind;
+      issued := issued + 1;
+      PushRequest(i, kind, a);
+    end;
+  end;
+
+end;
+
+rule "cores may issue again once the system is quiet"
+  issued != 0 & Quiescent()
+==>
+begin
+  issued := 0;
+end;
+
+ruleset i: L1 do
+
+  rule "L1 takes direct response"
+    drsp[i].count > 0
+    & (drsp[i].slot[0].kind != RS_LINE | clnup[i].count < ANSWER_DEPTH)
+  ==>
+  var
+    m: DirectResponse;
+  begin
+    m := drsp[i].slot[0];
+    PopResponse(i);
+
+    if m.kind != RS_LINE then
+      if isundefined(core_op[i]) then
+        error "response with no request waiting for it";
+      end;
+      if !ResponseFits(m.kind, core_op[i]) then
+        error "response of the wrong kind";
+      end;
+      undefine core_op[i];
+      return;
+    end;
+
+    alias line: l1[i][m.addr] do
+      if line.state != L1_P then
+        error "line data for a line that is not pending";
+      end;
+      if Age(m.datum) > line.acks then
+        error "read returned data older than an acknowledged write";
+      end;
+
+      if !isundefined(line.full_epoch) & m.epoch < line.full_epoch then
+        undefine line;
+        line.state := L1_I;
+      elsif line.mark then
+        undefine line;
+        line.state := L1_I;
+        PushCleanup(i, m.addr, false);
+      else
+        undefine line;
+        line.state := L1_V;
+        line.datum := m.datum;
+      end;
+    end;
+  end;
+
+  rule "L1 takes coherence request"
+    creq[i].count > 0
+    & (creq[i].slot[0].kind != CR_UPDATE | cack[i].count < ANSWER_DEPTH)
+    & (creq[i].slot[0].kind = CR_UPDATE | clnup[i].count < ANSWER_DEPTH)
+  ==>
+  var
+    m: CoherenceRequest;
+  begin
+    m := creq[i].slot[0];
+    PopCoherence(i);
+
+    alias line: l1[i][m.addr] do
+      switch m.kind
+      case CR_UPDATE:
+        if line.state = L1_V & line.datum = BEHIND then
+          line.datum := CURRENT;
+        elsif line.state = L1_P then
+          line.mark := true;
+        end;
+        PushAck(i, m.addr);
+
+      case CR_INVAL, CR_BCAST:
+        if line.state = L1_V then
+          undefine line;
+          line.state := L1_I;
+          PushCleanup(i, m.addr, false);
+        elsif line.state = L1_P then
+          line.mark := true;
+        end;
+
+      case CR_FULL:
+        if line.state = L1_V then
+          undefine line;
+          line.state := L1_I;
+        elsif line.state = L1_P then
+          line.full_epoch := m.epoch;
+          line.mark := true;
+        end;
+        PushCleanup(i, m.addr, true);
+      end;
+    end;
+  end;
+
+end;
+
+-- Slice
+
+ruleset i: L1; match: boolean do
+
+  rule "slice takes direct request"
+    dreq[i].count > 0 & (match | dreq[i].slot[0].kind = RQ_CAS)
+  ==>
+  var
+    m: DirectRequest;
+  begin
+    m := dreq[i].slot[0];
+    PopRequest(i);
+
+    if slice[m.addr].waiters = 0 & !Locked(m.addr) & !slice[m.addr].corrupt then
+      Perform(m.addr, i, m.kind, match);
+    else
+      if slice[m.addr].waiters = QUEUE_DEPTH then
+        error "wait queue overflow";
+      end;
+      slice[m.addr].queue[slice[m.addr].waiters].who := i;
+      slice[m.addr].queue[slice[m.addr].waiters].kind := m.kind;
+      slice[m.addr].waiters := slice[m.addr].waiters + 1;
+    end;
+  end;
+
+end;
+
+ruleset a: Addr; match: boolean do
+
+  rule "slice replays oldest waiter"
+    slice[a].waiters > 0 & !Locked(a) & !slice[a].corrupt
+    & (match | slice[a].queue[0].kind = RQ_CAS)
+  ==>
+  var
+    w: Waiter;
+  begin
+    w := slice[a].queue[0];
+    Dequeue(a);
+    Perform(a, w.who, w.kind, match);
+  end;
+
+end;
+
+ruleset a: Addr do
+
+  rule "request finds directory parity error"
+    slice[a].waiters > 0 & !Locked(a) & slice[a].corrupt & !full_busy
+  ==>
+  begin
+    StartFullInval(a, false);
+  end;
+
+  rule "directory parity fault"
+    slice[a].present & !Locked(a) & !slice[a].corrupt & faults_left > 0
+  ==>
+  begin
+    faults_left := faults_left - 1;
+    slice[a].corrupt := true;
+  end;
+
+  rule "slice evicts line"
+    slice[a].present & !Locked(a) & (!slice[a].corrupt | !full_busy)
+    & issued < EPISODE_EVENTS
+  ==>
+  begin
+    issued := issued + 1;
+    for i: L1 do
+      if !isundefined(reservation[i]) then
+        if reservation[i] = a then
+          undefine reservation[i];
+        end;
+      end;
+    end;
+
+    if slice[a].corrupt then
+      StartFullInval(a, true);
+    elsif slice[a].count = 0 then
+      slice[a].present := false;
+      ClearDirectory(a);
+    elsif !slice[a].broadcast then
+      OpenTransaction(a, TX_INVAL, slice[a].count);
+      slice[a].txn.evict := true;
+      for i: L1 do
+        if slice[a].pointer[i] > 0 then
+          slice[a].txn.to_send[i] := 1;
+        end;
+      end;
+      ClearDirectory(a);
+    else
+      OpenTransaction(a, TX_BCAST, slice[a].count);
+      slice[a].txn.evict := true;
+      for i: L1 do
+        slice[a].txn.to_send[i] := 1;
+      end;
+      ClearDirectory(a);
+    end;
+  end;
+
+end;
+
+ruleset a: Addr; i: L1 do
+
+  rule "slice sends coherence request"
+    Locked(a) & slice[a].txn.to_send[i] > 0 & creq[i].count < COH_DEPTH
+  ==>
+  begin
+    switch slice[a].txn.kind
+    case TX_UPDATE:
+      PushCoherence(i, CR_UPDATE, a);
+    case TX_INVAL:
+      PushCoherence(i, CR_INVAL, a);
+    case TX_BCAST:
+      PushCoherence(i, CR_BCAST, a);
+    case TX_FULL:
+      PushCoherence(i, CR_FULL, a);
+    end;
+    slice[a].txn.to_send[i] := slice[a].txn.to_send[i] - 1;
+    TryComplete(a);
+  end;
+
+end;
+
+ruleset i: L1 do
+
+  rule "slice takes ack"
+    cack[i].count > 0
+  ==>
+  var
+    a: Addr;
+  begin
+    a := cack[i].slot[0];
+    PopAck(i);
+    if slice[a].txn.kind != TX_UPDATE then
+      error "ack with no update waiting for it";
+    end;
+    if slice[a].txn.expect = 0 then
+      error "ack beyond the expected count";
+    end;
+    slice[a].txn.expect := slice[a].txn.expect - 1;
+    TryComplete(a);
+  end;
+
+  rule "slice takes cleanup"
+    clnup[i].count > 0
+  ==>
+  var
+    m: Cleanup;
+  begin
+    m := clnup[i].slot[0];
+    PopCleanup(i);
+
+    alias line: slice[m.addr] do
+      if m.flagged then
+        if line.txn.kind != TX_FULL | line.txn.expect = 0 then
+          error "flagged cleanup with no full invalidation waiting for it";
+        end;
+        line.txn.expect := line.txn.expect - 1;
+        TryComplete(m.addr);
+        return;
+      end;
+
+      switch line.txn.kind
+      case TX_INVAL, TX_BCAST:
+        if line.txn.expect = 0 then
+          error "cleanup beyond the expected count";
+        end;
+        line.txn.expect := line.txn.expect - 1;
+        TryComplete(m.addr);
+
+      case TX_FULL:
+
+      else
+        if !line.present then
+          error "cleanup for a line the slice does not hold";
+        end;
+        if line.corrupt then
+          return;
+        end;
+        if !line.broadcast then
+          if line.pointer[i] = 0 then
+            error "cleanup from an L1 with no pointer";
+          end;
+          line.pointer[i] := line.pointer[i] - 1;
+          line.count := line.count - 1;
+        else
+          if line.count = 0 then
+            error "cleanup with a zero count";
+          end;
+          line.count := line.count - 1;
+          if line.count = 0 then
+            line.broadcast := false;
+          end;
+        end;
+      end;
+    end;
+  end;
+
+end;
+
+-- Properties
+
+invariant "directory count equals registrations"
+  forall a: Addr do CountHolds(a) end;
+
+invariant "valid copy is never older than an acknowledged write"
+  forall i: L1 do forall a: Addr do
+    l1[i][a].state != L1_V | Age(l1[i][a].datum) = 0
+  end end;
+
+invariant "every write or atomic has exactly one response on its way"
+  forall i: L1 do
+    WriteRequestsHeld(i) = (isundefined(core_op[i]) ? 0 : 1)
+  end;
+
+invariant "every pending read has exactly one response on its way"
+  forall i: L1 do forall a: Addr do
+    ReadRequestsHeld(i, a) = (l1[i][a].state = L1_P ? 1 : 0)
+  end end;
+
+invariant "one full invalidation at a time"
+  (exists a: Addr do slice[a].txn.kind = TX_FULL end) = full_busy;
+
+liveness "every request can complete" Quiescent();

@@ -1,0 +1,1004 @@
+-- Felling-L2 slice pipeline P0..P3, cycle level
+
+const
+  LINE_N: 3;
+  WAY_N: 2;
+  MSHR_N: 2;
+  WAIT_N: 2;
+  TARGET_N: 2;
+  LIVE_MAX: 3;
+  AGE_N: 8;
+  HIT_WAY_CHECK: true;
+  RELEASE_CHECK: true;
+  VICTIM_STATE_CHECK: true;
+  REPLAY_ORDER_CHECK: true;
+  SAME_EDGE_WAKE: true;
+
+type
+  Line: 0..LINE_N - 1;
+  Way: 0..WAY_N - 1;
+  MissIndex: 0..MSHR_N - 1;
+  Slot: 0..WAIT_N - 1;
+  Age: 0..AGE_N - 1;
+
+  OpKind: enum { OP_RD, OP_WR, OP_FILL };
+  Action: enum { ACT_HIT, ACT_WRITE_TXN, ACT_MISS, ACT_MERGE, ACT_FILL };
+  WaitClass: enum { CL_LINE, CL_MSHR, CL_WB, CL_CTAB, CL_WAY };
+
+  Op: record
+    valid: boolean;
+    kind: OpKind;
+    line: Line;
+    age: Age;
+    slot: Slot;
+    replay: boolean;
+    entry: MissIndex;
+    -- lookup results
+    hit: boolean;
+    hit_way: Way;
+    locked: boolean;
+    first: Way;
+    second: Way;
+    -- decision
+    action: Action;
+    victim: Way;
+  end;
+
+  Waiter: record
+    valid: boolean;
+    kind: OpKind;
+    line: Line;
+    age: Age;
+    class: WaitClass;
+    woken: boolean;
+    inflight: boolean;
+    replay: boolean;
+  end;
+
+  TagEntry: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    sharers: boolean;
+  end;
+
+  MissEntry: record
+    valid: boolean;
+    line: Line;
+    way: Way;
+    targets: 0..TARGET_N;
+    returned: boolean;
+    fill_sent: boolean;
+    inval_wait: boolean;
+  end;
+
+  CoherenceEntry: record
+    valid: boolean;
+    line: Line;
+    victim: boolean;
+  end;
+
+var
+  p0: Op;
+  p1: Op;
+  p2: Op;
+  p3: Op;
+
+  tag: array [Way] of TagEntry;
+  lru: Way;
+  mshr: array [MissIndex] of MissEntry;
+  wb_busy: boolean;
+  ctab: CoherenceEntry;
+
+  waiting: array [Slot] of Waiter;
+  mshr_hold: array [MissIndex] of Slot;
+  wb_hold: Slot;
+  ctab_hold: Slot;
+  way_hold: array [Way] of Slot;
+
+  incoming: Op;
+  ctab_finish: boolean;
+  wb_finish: boolean;
+  event_taken: boolean;
+
+  -- resources released at this clock edge
+  released_line: array [Line] of boolean;
+  released_class: array [WaitClass] of boolean;
+
+-- Helpers
+
+procedure ClearOp(var op: Op);
+begin
+  undefine op;
+  op.valid := false;
+end;
+
+procedure ClearWaiter(s: Slot);
+begin
+  undefine waiting[s];
+  waiting[s].valid := false;
+end;
+
+function LineLocked(l: Line): boolean;
+begin
+  for k: MissIndex do
+    if mshr[k].valid & mshr[k].line = l then
+      return true;
+    end;
+  end;
+  return ctab.valid & ctab.line = l;
+end;
+
+function WayReserved(w: Way): boolean;
+begin
+  for k: MissIndex do
+    if mshr[k].valid & mshr[k].way = w then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function IsRequest(op: Op): boolean;
+begin
+  return op.valid & op.kind != OP_FILL;
+end;
+
+function LiveRequests(): 0..LIVE_MAX + 8;
+var
+  n: 0..LIVE_MAX + 8;
+begin
+  n := 0;
+  if incoming.valid then n := n + 1; end;
+  if IsRequest(p0) then n := n + 1; end;
+  if IsRequest(p1) then n := n + 1; end;
+  if IsRequest(p2) then n := n + 1; end;
+  if IsRequest(p3) then n := n + 1; end;
+  for s: Slot do
+    if waiting[s].valid & !waiting[s].inflight then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Ages are ranks among live requests, so equal histories give equal states
+procedure CompactAges();
+var
+  used: boolean;
+begin
+  for v := AGE_N - 2 to 0 by -1 do
+    used := false;
+    if IsRequest(p0) & p0.age = v then used := true; end;
+    if IsRequest(p1) & p1.age = v then used := true; end;
+    if IsRequest(p2) & p2.age = v then used := true; end;
+    if IsRequest(p3) & p3.age = v then used := true; end;
+    if incoming.valid & incoming.age = v then used := true; end;
+    for s: Slot do
+      if waiting[s].valid & waiting[s].age = v then
+        used := true;
+      end;
+    end;
+    if !used then
+      if IsRequest(p0) & p0.age > v then p0.age := p0.age - 1; end;
+      if IsRequest(p1) & p1.age > v then p1.age := p1.age - 1; end;
+      if IsRequest(p2) & p2.age > v then p2.age := p2.age - 1; end;
+      if IsRequest(p3) & p3.age > v then p3.age := p3.age - 1; end;
+      if incoming.valid & incoming.age > v then incoming.age := incoming.age - 1; end;
+      for s: Slot do
+        if waiting[s].valid & waiting[s].age > v then
+          waiting[s].age := waiting[s].age - 1;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Oldest parked waiter of a class (and line, for line waiters)
+function OldestWaiter(class: WaitClass; l: Line; by_line: boolean): 0..WAIT_N;
+var
+  best: 0..WAIT_N;
+begin
+  best := WAIT_N;
+  for s: Slot do
+    if waiting[s].valid & !waiting[s].inflight & !waiting[s].woken
+       & waiting[s].class = class & (!by_line | waiting[s].line = l) then
+      if best = WAIT_N then
+        best := s;
+      elsif waiting[s].age < waiting[best].age then
+        best := s;
+      end;
+    end;
+  end;
+  return best;
+end;
+
+procedure WakeLine(l: Line);
+var
+  s: 0..WAIT_N;
+begin
+  released_line[l] := true;
+  s := OldestWaiter(CL_LINE, l, true);
+  if s != WAIT_N then
+    waiting[s].woken := true;
+  end;
+end;
+
+function WakeForHold(class: WaitClass): 0..WAIT_N;
+var
+  s: 0..WAIT_N;
+begin
+  released_class[class] := true;
+  s := OldestWaiter(class, 0, false);
+  if s != WAIT_N then
+    waiting[s].woken := true;
+  end;
+  return s;
+end;
+
+function HoldsFor(h: Slot; op: Op): boolean;
+begin
+  if isundefined(h) then
+    return false;
+  end;
+  return op.replay & h = op.slot;
+end;
+
+function FreeFor(h: Slot; op: Op): boolean;
+begin
+  return isundefined(h) | HoldsFor(h, op);
+end;
+
+-- A woken waiter that did not take its held resource passes the hold on
+procedure PassHolds(op: Op);
+var
+  s: 0..WAIT_N;
+begin
+  if !op.replay then
+    return;
+  end;
+  for k: MissIndex do
+    if HoldsFor(mshr_hold[k], op) then
+      undefine mshr_hold[k];
+      s := WakeForHold(CL_MSHR);
+      if s != WAIT_N then mshr_hold[k] := s; end;
+    end;
+  end;
+  if HoldsFor(wb_hold, op) then
+    undefine wb_hold;
+    s := WakeForHold(CL_WB);
+    if s != WAIT_N then wb_hold := s; end;
+  end;
+  if HoldsFor(ctab_hold, op) then
+    undefine ctab_hold;
+    s := WakeForHold(CL_CTAB);
+    if s != WAIT_N then ctab_hold := s; end;
+  end;
+  for w: Way do
+    if HoldsFor(way_hold[w], op) then
+      undefine way_hold[w];
+      s := WakeForHold(CL_WAY);
+      if s != WAIT_N then way_hold[w] := s; end;
+    end;
+  end;
+end;
+
+procedure ReleaseMissEntry(k: MissIndex);
+var
+  s: 0..WAIT_N;
+begin
+  s := WakeForHold(CL_MSHR);
+  if s != WAIT_N then
+    mshr_hold[k] := s;
+  end;
+end;
+
+procedure ReleaseWay(w: Way);
+var
+  s: 0..WAIT_N;
+begin
+  s := WakeForHold(CL_WAY);
+  if s != WAIT_N then
+    way_hold[w] := s;
+  end;
+end;
+
+-- Lookup in P1: tags after the P3 write of this cycle, table locks as registered
+
+procedure Lookup(var op: Op; locked: boolean; reserved: array [Way] of boolean);
+begin
+  op.hit := false;
+  undefine op.hit_way;
+  for w: Way do
+    if tag[w].valid & tag[w].line = op.line then
+      op.hit := true;
+      op.hit_way := w;
+    end;
+  end;
+  op.locked := locked;
+
+  -- invalid ways first, then the LRU way
+  undefine op.first;
+  undefine op.second;
+  for w: Way do
+    if !reserved[w] & !tag[w].valid & isundefined(op.first) then
+      op.first := w;
+    end;
+  end;
+  if isundefined(op.first) & !reserved[lru] then
+    op.first := lru;
+  end;
+  for w: Way do
+    if !reserved[w] & isundefined(op.first) then
+      op.first := w;
+    end;
+  end;
+  for w: Way do
+    if !reserved[w] & !isundefined(op.first) then
+      if w != op.first & isundefined(op.second) then
+        op.second := w;
+      end;
+    end;
+  end;
+end;
+
+-- Decision in P2, with the correction for the op directly ahead in P3
+
+function Dirty(w: Way): boolean;
+begin
+  return tag[w].valid & tag[w].dirty;
+end;
+
+function Shared(w: Way): boolean;
+begin
+  return tag[w].valid & tag[w].sharers;
+end;
+
+-- Victim state including the directory write of the op directly ahead
+function VictimDirty(w: Way; ahead: Op): boolean;
+begin
+  if VICTIM_STATE_CHECK & ahead.valid & ahead.kind = OP_WR
+     & (ahead.action = ACT_HIT | ahead.action = ACT_WRITE_TXN) & ahead.hit_way = w then
+    return true;
+  end;
+  return Dirty(w);
+end;
+
+function VictimShared(w: Way; ahead: Op): boolean;
+begin
+  if VICTIM_STATE_CHECK & ahead.valid & ahead.kind = OP_RD
+     & ahead.action = ACT_HIT & ahead.hit_way = w then
+    return true;
+  end;
+  return Shared(w);
+end;
+
+function Usable(w: Way; op: Op; ahead: Op): boolean;
+begin
+  if WayReserved(w) then
+    return false;
+  end;
+  if ahead.valid & ahead.action = ACT_MISS & ahead.victim = w then
+    return false;
+  end;
+  return FreeFor(way_hold[w], op);
+end;
+
+function FreeMissEntry(op: Op; ahead: Op): 0..MSHR_N;
+begin
+  for k: MissIndex do
+    if !mshr[k].valid & FreeFor(mshr_hold[k], op) then
+      if !(ahead.valid & ahead.action = ACT_MISS & ahead.entry = k) then
+        return k;
+      end;
+    end;
+  end;
+  return MSHR_N;
+end;
+
+-- Returns the class to park on, or undefined when the op goes on
+procedure Decide(var op: Op; ahead: Op; var park: WaitClass);
+var
+  k: 0..MSHR_N;
+  v: Way;
+  ahead_line_busy: boolean;
+begin
+  undefine park;
+  if op.kind = OP_FILL then
+    op.action := ACT_FILL;
+    return;
+  end;
+
+  -- older waiters of the line go first
+  for s: Slot do
+    if waiting[s].valid & waiting[s].line = op.line & s != op.slot
+       & (REPLAY_ORDER_CHECK | !waiting[s].inflight) then
+      if waiting[s].age < op.age then
+        park := CL_LINE;
+        return;
+      end;
+    end;
+  end;
+
+  -- same line as the op ahead
+  ahead_line_busy := ahead.valid & ahead.line = op.line
+    & (ahead.action = ACT_MISS | ahead.action = ACT_WRITE_TXN
+       | ahead.action = ACT_MERGE | (RELEASE_CHECK & ahead.action = ACT_FILL));
+  if ahead_line_busy then
+    if ahead.action = ACT_MERGE & op.kind = OP_RD then
+      if mshr[ahead.entry].targets + 1 < TARGET_N then
+        op.action := ACT_MERGE;
+        op.entry := ahead.entry;
+        return;
+      end;
+    end;
+    if ahead.action = ACT_MISS & op.kind = OP_RD & ahead.kind = OP_RD
+       & TARGET_N > 1 then
+      op.action := ACT_MERGE;
+      op.entry := ahead.entry;
+      return;
+    end;
+    if RELEASE_CHECK & ahead.action = ACT_FILL then
+      park := CL_LINE;
+      return;
+    end;
+    park := CL_LINE;
+    return;
+  end;
+
+  -- lock check repeated against the allocation just made
+  if (op.locked & !RELEASE_CHECK) | LineLocked(op.line) then
+    if op.kind = OP_RD then
+      for m: MissIndex do
+        if mshr[m].valid & mshr[m].line = op.line & mshr[m].targets < TARGET_N then
+          op.action := ACT_MERGE;
+          op.entry := m;
+          return;
+        end;
+      end;
+    end;
+    park := CL_LINE;
+    return;
+  end;
+
+  if op.hit then
+    if HIT_WAY_CHECK then
+      if WayReserved(op.hit_way)
+         | (ahead.valid & ahead.action = ACT_MISS & ahead.victim = op.hit_way) then
+        park := CL_WAY;
+        return;
+      end;
+    end;
+    if op.kind = OP_WR & tag[op.hit_way].sharers then
+      if ctab.valid | !FreeFor(ctab_hold, op)
+         | (ahead.valid & (ahead.action = ACT_WRITE_TXN
+                           | (ahead.action = ACT_MISS & Shared(ahead.victim)))) then
+        park := CL_CTAB;
+        return;
+      end;
+      op.action := ACT_WRITE_TXN;
+      return;
+    end;
+    op.action := ACT_HIT;
+    return;
+  end;
+
+  -- miss: entry, victim, then the victim's write-back and invalidation
+  k := FreeMissEntry(op, ahead);
+  if k = MSHR_N then
+    park := CL_MSHR;
+    return;
+  end;
+  if !isundefined(op.first) & Usable(op.first, op, ahead) then
+    v := op.first;
+  elsif !isundefined(op.second) & Usable(op.second, op, ahead) then
+    v := op.second;
+  else
+    park := CL_WAY;
+    return;
+  end;
+  if VictimDirty(v, ahead) then
+    if wb_busy | !FreeFor(wb_hold, op)
+       | (ahead.valid & ahead.action = ACT_MISS & Dirty(ahead.victim)) then
+      park := CL_WB;
+      return;
+    end;
+  end;
+  if VictimShared(v, ahead) then
+    if ctab.valid | !FreeFor(ctab_hold, op)
+       | (ahead.valid & (ahead.action = ACT_WRITE_TXN
+                         | (ahead.action = ACT_MISS & Shared(ahead.victim)))) then
+      park := CL_CTAB;
+      return;
+    end;
+  end;
+  op.action := ACT_MISS;
+  op.entry := k;
+  op.victim := v;
+end;
+
+-- P3 commit
+
+procedure CheckOrder(op: Op);
+begin
+  for s: Slot do
+    if waiting[s].valid & waiting[s].line = op.line & waiting[s].age < op.age then
+      error "same-line requests performed out of arrival order";
+    end;
+  end;
+  if IsRequest(p2) & p2.line = op.line & p2.age < op.age then
+    error "same-line requests performed out of arrival order";
+  end;
+  if IsRequest(p1) & p1.line = op.line & p1.age < op.age then
+    error "same-line requests performed out of arrival order";
+  end;
+  if IsRequest(p0) & p0.line = op.line & p0.age < op.age then
+    error "same-line requests performed out of arrival order";
+  end;
+end;
+
+procedure Commit(op: Op);
+var
+  k: MissIndex;
+begin
+  switch op.action
+  case ACT_HIT, ACT_WRITE_TXN:
+    if !tag[op.hit_way].valid | tag[op.hit_way].line != op.line then
+      error "hit on a way that does not hold the line";
+    end;
+    CheckOrder(op);
+    if op.kind = OP_RD then
+      tag[op.hit_way].sharers := true;
+    else
+      tag[op.hit_way].dirty := true;
+    end;
+    if op.action = ACT_WRITE_TXN then
+      if ctab.valid then
+        error "coherence entry taken twice";
+      end;
+      ctab.valid := true;
+      ctab.line := op.line;
+      ctab.victim := false;
+    end;
+    lru := (op.hit_way = 0 ? 1 : 0);
+
+  case ACT_MERGE:
+    k := op.entry;
+    if !mshr[k].valid | mshr[k].line != op.line | mshr[k].targets = TARGET_N then
+      error "merge into a miss that cannot take it";
+    end;
+    CheckOrder(op);
+    mshr[k].targets := mshr[k].targets + 1;
+
+  case ACT_MISS:
+    k := op.entry;
+    if mshr[k].valid | WayReserved(op.victim) then
+      error "miss entry or victim way taken twice";
+    end;
+    if LineLocked(op.line) then
+      error "two transactions or misses for one line";
+    end;
+    if op.kind = OP_RD then
+      CheckOrder(op);
+    end;
+    mshr[k].valid := true;
+    mshr[k].line := op.line;
+    mshr[k].way := op.victim;
+    mshr[k].targets := (op.kind = OP_RD ? 1 : 0);
+    mshr[k].returned := false;
+    mshr[k].fill_sent := false;
+    mshr[k].inval_wait := false;
+    if tag[op.victim].valid then
+      if tag[op.victim].dirty then
+        if wb_busy then
+          error "write-back entry taken twice";
+        end;
+        wb_busy := true;
+      end;
+      if tag[op.victim].sharers then
+        if ctab.valid then
+          error "coherence entry taken twice";
+        end;
+        ctab.valid := true;
+        ctab.line := tag[op.victim].line;
+        ctab.victim := true;
+        mshr[k].inval_wait := true;
+      end;
+    end;
+    undefine tag[op.victim];
+    tag[op.victim].valid := false;
+    lru := (op.victim = 0 ? 1 : 0);
+
+  case ACT_FILL:
+    k := op.entry;
+    for w: Way do
+      if tag[w].valid & tag[w].line = op.line then
+        error "two ways hold one line";
+      end;
+    end;
+    tag[mshr[k].way].valid := true;
+    tag[mshr[k].way].line := op.line;
+    tag[mshr[k].way].dirty := false;
+    tag[mshr[k].way].sharers := mshr[k].targets > 0;
+    undefine mshr[k];
+    mshr[k].valid := false;
+    WakeLine(op.line);
+    ReleaseMissEntry(k);
+    ReleaseWay(op.victim);
+  end;
+end;
+
+-- Holds taken by an op that leaves P2 with its action
+
+procedure TakeHolds(op: Op);
+begin
+  if !op.replay then
+    return;
+  end;
+  if op.action = ACT_MISS then
+    if HoldsFor(mshr_hold[op.entry], op) then
+      undefine mshr_hold[op.entry];
+    end;
+    if HoldsFor(way_hold[op.victim], op) then
+      undefine way_hold[op.victim];
+    end;
+    if tag[op.victim].valid & tag[op.victim].dirty & HoldsFor(wb_hold, op) then
+      undefine wb_hold;
+    end;
+    if tag[op.victim].valid & tag[op.victim].sharers & HoldsFor(ctab_hold, op) then
+      undefine ctab_hold;
+    end;
+  end;
+  if op.action = ACT_WRITE_TXN & HoldsFor(ctab_hold, op) then
+    undefine ctab_hold;
+  end;
+  PassHolds(op);
+end;
+
+-- P0 selection: fills, then the oldest woken waiter, then a new request
+
+procedure Select();
+var
+  best: 0..WAIT_N;
+  free: 0..WAIT_N;
+  parks: boolean;
+begin
+  ClearOp(p0);
+
+  for k: MissIndex do
+    if !p0.valid & mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
+       & !mshr[k].inval_wait then
+      p0.valid := true;
+      p0.kind := OP_FILL;
+      p0.line := mshr[k].line;
+      p0.entry := k;
+      p0.victim := mshr[k].way;
+      p0.replay := false;
+      mshr[k].fill_sent := true;
+    end;
+  end;
+  if p0.valid then
+    return;
+  end;
+
+  best := WAIT_N;
+  for s: Slot do
+    if waiting[s].valid & waiting[s].woken & !waiting[s].inflight then
+      if best = WAIT_N then
+        best := s;
+      elsif waiting[s].age < waiting[best].age then
+        best := s;
+      end;
+    end;
+  end;
+  if best != WAIT_N then
+    waiting[best].inflight := true;
+    waiting[best].replay := true;
+    waiting[best].woken := false;
+    undefine waiting[best].class;
+    p0.valid := true;
+    p0.kind := waiting[best].kind;
+    p0.line := waiting[best].line;
+    p0.age := waiting[best].age;
+    p0.slot := best;
+    p0.replay := true;
+    return;
+  end;
+
+  if !incoming.valid then
+    return;
+  end;
+  free := WAIT_N;
+  parks := false;
+  for s: Slot do
+    if !waiting[s].valid & free = WAIT_N then
+      free := s;
+    end;
+    if waiting[s].valid & waiting[s].line = incoming.line
+       & (!waiting[s].inflight | waiting[s].replay) then
+      parks := true;
+    end;
+  end;
+  if free = WAIT_N then
+    return;
+  end;
+
+  waiting[free].valid := true;
+  waiting[free].kind := incoming.kind;
+  waiting[free].line := incoming.line;
+  waiting[free].age := incoming.age;
+  waiting[free].woken := false;
+  waiting[free].replay := false;
+  if parks then
+    waiting[free].inflight := false;
+    waiting[free].class := CL_LINE;
+  else
+    waiting[free].inflight := true;
+    p0 := incoming;
+    p0.slot := free;
+    p0.replay := false;
+  end;
+  ClearOp(incoming);
+end;
+
+-- Initial state
+
+startstate
+begin
+  ClearOp(p0);
+  ClearOp(p1);
+  ClearOp(p2);
+  ClearOp(p3);
+  ClearOp(incoming);
+  for w: Way do
+    undefine tag[w];
+    tag[w].valid := false;
+    undefine way_hold[w];
+  end;
+  lru := 0;
+  for k: MissIndex do
+    undefine mshr[k];
+    mshr[k].valid := false;
+    undefine mshr_hold[k];
+  end;
+  wb_busy := false;
+  undefine wb_hold;
+  undefine ctab;
+  ctab.valid := false;
+  undefine ctab_hold;
+  for s: Slot do
+    ClearWaiter(s);
+  end;
+  ctab_finish := false;
+  wb_finish := false;
+  event_taken := false;
+  for l: Line do
+    released_line[l] := false;
+  end;
+  for c: WaitClass do
+    released_class[c] := false;
+  end;
+end;
+
+procedure FinishWriteBack();
+var
+  s: 0..WAIT_N;
+begin
+  wb_busy := false;
+  wb_finish := false;
+  s := WakeForHold(CL_WB);
+  if s != WAIT_N then
+    wb_hold := s;
+  end;
+end;
+
+procedure FinishCoherence();
+var
+  s: 0..WAIT_N;
+  l: Line;
+begin
+  l := ctab.line;
+  for k: MissIndex do
+    if mshr[k].valid & mshr[k].inval_wait then
+      mshr[k].inval_wait := false;
+    end;
+  end;
+  undefine ctab;
+  ctab.valid := false;
+  ctab_finish := false;
+  WakeLine(l);
+  s := WakeForHold(CL_CTAB);
+  if s != WAIT_N then
+    ctab_hold := s;
+  end;
+end;
+
+-- Clock edge
+
+rule "clock"
+  p0.valid | p1.valid | p2.valid | p3.valid | incoming.valid | ctab_finish | wb_finish
+  | event_taken
+  | exists s: Slot do waiting[s].valid & waiting[s].woken end
+  | exists k: MissIndex do mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
+                          & !mshr[k].inval_wait end
+==>
+var
+  x: Op;
+  y: Op;
+  z: Op;
+  park: WaitClass;
+  locked: boolean;
+  reserved: array [Way] of boolean;
+  allocation: Op;
+begin
+  x := p1;
+  y := p2;
+  z := p3;
+  ClearOp(allocation);
+
+  if x.valid then
+    locked := LineLocked(x.line);
+    for w: Way do
+      reserved[w] := WayReserved(w);
+    end;
+  end;
+
+  if y.valid then
+    Decide(y, z, park);
+  end;
+
+  for l: Line do
+    released_line[l] := false;
+  end;
+  for c: WaitClass do
+    released_class[c] := false;
+  end;
+
+  if z.valid then
+    Commit(z);
+  end;
+  if wb_finish then
+    FinishWriteBack();
+  end;
+  if ctab_finish then
+    FinishCoherence();
+  end;
+
+  -- P2 outcome
+  if y.valid & y.kind != OP_FILL then
+    if y.kind = OP_WR & isundefined(park) & y.action = ACT_MISS then
+      -- the write allocates the miss and waits for the fill
+      allocation := y;
+      park := CL_LINE;
+      TakeHolds(y);
+    end;
+    if !isundefined(park) then
+      if !allocation.valid then
+        PassHolds(y);
+      end;
+      waiting[y.slot].inflight := false;
+      waiting[y.slot].replay := false;
+      waiting[y.slot].age := y.age;
+      waiting[y.slot].woken := false;
+      waiting[y.slot].class := park;
+
+      -- the wake-up of this edge did not see this park, so it parks woken
+      if SAME_EDGE_WAKE then
+        if (park = CL_LINE & released_line[waiting[y.slot].line])
+           | (park != CL_LINE & released_class[park]) then
+          waiting[y.slot].woken := true;
+        end;
+      end;
+      y := allocation;
+    else
+      TakeHolds(y);
+      ClearWaiter(y.slot);
+      if y.replay then
+        WakeLine(y.line);
+      end;
+    end;
+  end;
+
+  if x.valid & x.kind != OP_FILL then
+    Lookup(x, locked, reserved);
+  end;
+
+  -- only the decision travels on to P3
+  if y.valid then
+    undefine y.hit;
+    undefine y.locked;
+    undefine y.first;
+    undefine y.second;
+    undefine y.slot;
+    undefine y.replay;
+    if y.action != ACT_HIT & y.action != ACT_WRITE_TXN then
+      undefine y.hit_way;
+    end;
+  end;
+
+  p3 := y;
+  p2 := x;
+  p1 := p0;
+  Select();
+  CompactAges();
+
+  for l: Line do
+    released_line[l] := false;
+  end;
+  for c: WaitClass do
+    released_class[c] := false;
+  end;
+  event_taken := false;
+end;
+
+-- Environment
+
+ruleset kind: OpKind; l: Line do
+  rule "request arrives"
+    kind != OP_FILL & !incoming.valid & LiveRequests() < LIVE_MAX & !event_taken
+  ==>
+  begin
+    event_taken := true;
+    incoming.valid := true;
+    incoming.kind := kind;
+    incoming.line := l;
+    incoming.age := AGE_N - 1;
+    CompactAges();
+  end;
+end;
+
+ruleset k: MissIndex do
+  rule "memory returns line"
+    mshr[k].valid & !mshr[k].returned & !event_taken
+  ==>
+  begin
+    event_taken := true;
+    mshr[k].returned := true;
+  end;
+end;
+
+rule "write-back completes"
+  wb_busy & !wb_finish & !event_taken
+==>
+begin
+  event_taken := true;
+  wb_finish := true;
+end;
+
+rule "coherence transaction completes"
+  ctab.valid & !ctab_finish & !event_taken
+==>
+begin
+  event_taken := true;
+  ctab_finish := true;
+end;
+
+-- Properties
+
+function Idle(): boolean;
+begin
+  return !incoming.valid & !p0.valid & !p1.valid & !p2.valid & !p3.valid
+    & forall s: Slot do !waiting[s].valid end;
+end;
+
+invariant "no two valid ways hold one line"
+  forall v: Way do forall w: Way do
+    v = w | !tag[v].valid | !tag[w].valid | tag[v].line != tag[w].line
+  end end;
+
+invariant "no two misses for one line"
+  forall j: MissIndex do forall k: MissIndex do
+    j = k | !mshr[j].valid | !mshr[k].valid | mshr[j].line != mshr[k].line
+  end end;
+
+invariant "no miss for a line that is present"
+  forall k: MissIndex do forall w: Way do
+    !mshr[k].valid | !tag[w].valid | tag[w].line != mshr[k].line
+  end end;
+
+invariant "no write transaction and miss for one line"
+  forall k: MissIndex do
+    !mshr[k].valid | !ctab.valid | ctab.victim | ctab.line != mshr[k].line
+  end;
+
+liveness "every parked request replays" Idle();

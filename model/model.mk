@@ -1,0 +1,67 @@
+# Protocol and pipeline models, run by make model
+
+model_saved_goal := $(.DEFAULT_GOAL)
+
+BUILD ?= build
+MODEL_SRC := model
+MODEL_OUT := $(BUILD)/model
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_TIMEOUT ?= 300
+MODEL_RUMUR_FLAGS ?= --quiet --deadlock-detection stuck
+
+# Constant overrides per configuration (name=value, substituted into the model's const block).
+# A configuration with a depth bound checks the invariants only, because a cut-off state cannot
+# show that it reaches quiescence.
+MSG_CONFIGS := 3_2_2 3_2_2_atomics 3_3_3 4_2_2
+MSG_SET_3_2_2 := L1_N=3 ADDR_N=2 THRESHOLD=2
+MSG_SET_3_2_2_atomics := L1_N=3 ADDR_N=2 THRESHOLD=2 ATOMICS=true FAULT_N=0 COH_DEPTH=1
+MSG_SET_3_3_3 := L1_N=3 ADDR_N=3 THRESHOLD=3 FAULT_N=0 COH_DEPTH=1
+MSG_SET_4_2_2 := L1_N=4 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1
+MSG_BOUND_3_3_3 := 48
+MSG_BOUND_4_2_2 := 48
+
+PIPE_CONFIGS := tiny
+PIPE_SET_tiny :=
+PIPE_BOUND_tiny := 20
+
+model_sed = $(foreach kv,$(1),-e 's/^\(  $(word 1,$(subst =, ,$(kv))):\) .*;/\1 $(word 2,$(subst =, ,$(kv)));/')
+model_unlive = $(if $(1),-e 's/^liveness /-- liveness /')
+model_bound = $(if $(1),--bound $(1))
+
+# Build, run and check one model configuration
+define model_rules
+$(MODEL_OUT)/$(1)_$(2).m: $(MODEL_SRC)/$(1).m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed -e '' $(call model_sed,$(3)) $(call model_unlive,$(4)) $$< > $$@
+
+$(MODEL_OUT)/$(1)_$(2).c: $(MODEL_OUT)/$(1)_$(2).m
+	$(RUMUR) $(MODEL_RUMUR_FLAGS) $(call model_bound,$(4)) --output $$@ $$<
+
+$(MODEL_OUT)/$(1)_$(2): $(MODEL_OUT)/$(1)_$(2).c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
+
+.PHONY: model-$(1)-$(2)
+model-$(1)-$(2): $(MODEL_OUT)/$(1)_$(2)
+	@echo "running $(1) $(2)"
+	@start=$$$$(date +%s); \
+	timeout $(MODEL_TIMEOUT) $(MODEL_OUT)/$(1)_$(2) > $(MODEL_OUT)/$(1)_$(2).log 2>&1; \
+	status=$$$$?; end=$$$$(date +%s); \
+	states=$$$$(grep -A2 'State Space Explored' $(MODEL_OUT)/$(1)_$(2).log | tail -1 | sed 's/^[[:space:]]*//'); \
+	if [ $$$$status -eq 0 ] && grep -q 'No error found' $(MODEL_OUT)/$(1)_$(2).log; then \
+	  echo "$(1) $(2): PASS, $$$$states (wall $$$$((end - start)) s)$(if $(4), depth bound $(4))"; \
+	else \
+	  grep -A3 'error trace for' $(MODEL_OUT)/$(1)_$(2).log; \
+	  echo "$(1) $(2): FAIL (exit $$$$status), $$$$states, log in $(MODEL_OUT)/$(1)_$(2).log"; \
+	  exit 1; \
+	fi
+
+model: model-$(1)-$(2)
+endef
+
+.PHONY: model
+$(foreach cfg,$(MSG_CONFIGS),$(eval $(call model_rules,fel_msg,$(cfg),$(MSG_SET_$(cfg)),$(MSG_BOUND_$(cfg)))))
+$(foreach cfg,$(PIPE_CONFIGS),$(eval $(call model_rules,fel_pipe,$(cfg),$(PIPE_SET_$(cfg)),$(PIPE_BOUND_$(cfg)))))
+
+.DEFAULT_GOAL := $(model_saved_goal)
