@@ -109,11 +109,17 @@ stable until the transfer. The receiver may make ready depend on valid.
      - 1
      - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
-Outside reset and the array clear, ``o_cack_ready`` and ``o_clnup_ready``
-are always high, because the slice accepts acknowledgments and cleanups in
-every state. ``o_dreq_ready`` can be low at any time, and the slice makes no
-promise about when it returns high other than the latency bound in
-`Performance`_.
+Outside reset and the array clear, ``o_cack_ready`` is always high, because
+an acknowledgment only decrements a table entry. ``o_clnup_ready`` is high
+whenever the slice's cleanup queue has room. A cleanup that no open
+invalidation counts goes through the pipeline, which takes queued cleanups
+ahead of requests and gives way only to a fill, to one other operation after
+four cleanups in a row, and for a few cycles after a write to the same line.
+The port is therefore low only while a burst of plain cleanups arrives faster
+than that. No protocol state and no other port keeps it low, which is what
+the deadlock argument needs.
+``o_dreq_ready`` can be low at any time, and the slice makes no promise about
+when it returns high other than the latency bound in `Performance`_.
 
 Direct request
 --------------
