@@ -272,7 +272,10 @@ response or the miss tracker entry to notify. There is at most one entry per
 line and one FULL_INVAL at a time.
 
 The request engine sends one flit a cycle and depends on nothing but the
-table and ``i_creq_ready``. The sink is always ready outside reset. An ack
+table and ``i_creq_ready``. The sink takes an ack every cycle outside reset.
+It takes a cleanup whenever its small queue towards the ingress has room, and
+the ingress drains that queue ahead of requests, so the cleanup port is low
+only during a burst of plain cleanups and never because of other traffic. An ack
 decrements its entry by index. A flagged cleanup decrements its FULL_INVAL
 by index. A plain cleanup is matched by line. An open INVAL or BCAST_INVAL
 counts it at once, an open FULL_INVAL drops it, and otherwise it goes into
