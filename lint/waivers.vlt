@@ -3,8 +3,7 @@
 lint_off -rule UNUSEDPARAM -file "*fel_pkg.sv"
 // Package helper functions take whole entries and read only some fields
 lint_off -rule UNUSEDSIGNAL -file "*fel_pkg.sv"
-// The flush walker is not built yet, so the flush controls and the idle flags that its done
-// condition needs have no reader in the top
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'flush_*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'*_idle'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'maint_ready'*"
+// The ingress and coherence-table idle flags serve their unit testbenches and have no reader
+// in the top
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ingress_idle'*"
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ctab_idle'*"

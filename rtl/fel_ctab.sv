@@ -63,6 +63,7 @@ module fel_ctab
 
     output epoch_t o_epoch,
     output logic   o_idle,
+    output logic   o_flush_open,
     output logic   o_proto_err
 );
 
@@ -337,6 +338,14 @@ module fel_ctab
   assign o_free = ~valid_r;
   assign o_epoch = epoch_r;
   assign o_idle = (valid_r == '0);
+
+  // Invalidations opened by the flush walk, closed ones included until they retire
+  always_comb begin
+    o_flush_open = 1'b0;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      o_flush_open = o_flush_open | (valid_r[k] & entry_r[k].flush);
+    end
+  end
 
 `ifndef SYNTHESIS
   entry_mask_t line_taken;

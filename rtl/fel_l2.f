@@ -24,4 +24,5 @@ rtl/fel_creq.sv
 rtl/fel_sink.sv
 rtl/fel_rsp.sv
 rtl/fel_csr.sv
+rtl/fel_flush.sv
 rtl/fel_l2.sv

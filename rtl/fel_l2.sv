@@ -234,6 +234,10 @@ module fel_l2
   logic                          flush_range;
   line_t                         flush_base;
   line_t                         flush_limit;
+  logic                          flush_busy;
+  logic                          flush_done;
+  logic                          flush_leave;
+  logic                          ctab_flush_open;
 
 
   // Handshake outputs, held low in every reset cycle so that no port takes a transfer in reset
@@ -249,21 +253,33 @@ module fel_l2
   logic                          axi_rready;
   logic                          axi_bready;
 
-  assign o_dreq_ready = dreq_ready & i_rst_n;
-  assign o_cack_ready = cack_ready & i_rst_n;
+  assign o_dreq_ready  = dreq_ready & i_rst_n;
+  assign o_cack_ready  = cack_ready & i_rst_n;
   assign o_clnup_ready = clnup_port_ready & i_rst_n;
-  assign o_apb_pready = apb_pready & i_rst_n;
-  assign o_drsp_valid = drsp_valid & i_rst_n;
-  assign o_creq_valid = creq_valid & i_rst_n;
+  assign o_apb_pready  = apb_pready & i_rst_n;
+  assign o_drsp_valid  = drsp_valid & i_rst_n;
+  assign o_creq_valid  = creq_valid & i_rst_n;
   assign o_axi_awvalid = axi_awvalid & i_rst_n;
-  assign o_axi_wvalid = axi_wvalid & i_rst_n;
+  assign o_axi_wvalid  = axi_wvalid & i_rst_n;
   assign o_axi_arvalid = axi_arvalid & i_rst_n;
-  assign o_axi_rready = axi_rready & i_rst_n;
-  assign o_axi_bready = axi_bready & i_rst_n;
+  assign o_axi_rready  = axi_rready & i_rst_n;
+  assign o_axi_bready  = axi_bready & i_rst_n;
 
-  // Flush walker and scrub are not built yet
-  assign maint_valid = 1'b0;
-  assign maint_op = '0;
+  // Flush walker
+  fel_flush u_flush (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_slice_id       (i_slice_id),
+      .i_start          (flush_start),
+      .o_busy           (flush_busy),
+      .o_done           (flush_done),
+      .o_maint_valid    (maint_valid),
+      .i_maint_ready    (maint_ready),
+      .o_maint_op       (maint_op),
+      .i_leave          (flush_leave),
+      .i_ctab_flush_open(ctab_flush_open),
+      .i_wb_idle        (wb_idle)
+  );
 
   // Ingress
   fel_ingress u_ingress (
@@ -309,6 +325,9 @@ module fel_l2
       .o_ready                (pipe_ready),
       .i_threshold            (threshold),
       .i_epoch                (epoch),
+      .i_flush_range          (flush_range),
+      .i_flush_base           (flush_base),
+      .i_flush_limit          (flush_limit),
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
@@ -316,6 +335,7 @@ module fel_l2
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
+      .o_flush_leave          (flush_leave),
       .o_ctab_lookup_line     (ctab_lookup_line),
       .o_ctab_lookup_set      (ctab_lookup_set),
       .i_ctab_lookup_hit      (ctab_lookup_hit),
@@ -544,6 +564,7 @@ module fel_l2
       .o_free_line        (ctab_free_line),
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
+      .o_flush_open       (ctab_flush_open),
       .o_proto_err        (proto_err[1])
   );
 
@@ -632,8 +653,8 @@ module fel_l2
       .o_flush_range     (flush_range),
       .o_flush_base      (flush_base),
       .o_flush_limit     (flush_limit),
-      .i_flush_busy      (1'b0),
-      .i_flush_done      (1'b0),
+      .i_flush_busy      (flush_busy),
+      .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
       .i_ecc_corr_valid  (ecc_corr_valid),
       .i_ecc_corr_addr   (ecc_corr_addr),

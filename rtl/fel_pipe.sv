@@ -13,6 +13,11 @@ module fel_pipe
     input  threshold_t i_threshold,
     input  epoch_t     i_epoch,
 
+    // Flush range, stable while a flush runs
+    input logic  i_flush_range,
+    input line_t i_flush_base,
+    input line_t i_flush_limit,
+
     // From the ingress
     input logic     i_op_valid,
     input pipe_op_t i_op,
@@ -23,6 +28,7 @@ module fel_pipe
     output logic        o_p2_valid,
     output p2_outcome_t o_p2,
     output logic        o_rsp_return,
+    output logic        o_flush_leave,
 
     // Coherence table lookup, P1
     output line_t                  o_ctab_lookup_line,
@@ -122,6 +128,10 @@ module fel_pipe
   logic       fill_any;
   logic       want_park;
 
+  logic       maint_select;
+  line_t      maint_line;
+  logic       maint_in_range;
+
   // P0
   assign p0_line = (i_op.kind == OPK_FILL) ? i_op.fill.line : i_op.req.line;
 
@@ -213,30 +223,38 @@ module fel_pipe
     fill_any = |p1_op_r.fill.target_valid;
   end
 
+  // A flush names a way, not a line, so its line comes from the tag it finds there
+  assign maint_select = p1_op_r.kind == OPK_FLUSH;
+  assign maint_line = make_line(tagdir_hit_view.tag.tag, p1_set, line_slice(p1_line_r));
+  assign maint_in_range = !i_flush_range ||
+      (maint_line >= i_flush_base && maint_line <= i_flush_limit);
+
   fel_tagdir u_tagdir (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_ready    (o_ready),
-      .i_rd_valid (i_op_valid),
-      .i_rd_set   (line_set(p0_line)),
-      .i_tag      (line_tag(p1_line_r)),
-      .i_lock     (way_lock),
-      .o_hit      (tagdir_hit),
-      .o_hit_view (tagdir_hit_view),
-      .o_first    (tagdir_first),
-      .o_second   (tagdir_second),
-      .o_plru     (tagdir_plru),
-      .i_wr_set   (p3_set),
-      .i_tag_we   (p3_valid_r && p3_r.tag_we),
-      .i_dir_we   (p3_valid_r && p3_r.dir_we),
-      .i_wr_way   (p3_r.way),
-      .i_wr_tag   (p3_r.tag),
-      .i_wr_dir   (p3_r.dir),
-      .i_plru_we  (p3_valid_r && p3_r.plru_we),
-      .i_plru_row (p3_r.plru),
-      .i_touch_row(touch_row),
-      .i_touch_way(touch_way),
-      .o_touch_row(touched_row)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_ready     (o_ready),
+      .i_rd_valid  (i_op_valid),
+      .i_rd_set    (line_set(p0_line)),
+      .i_tag       (line_tag(p1_line_r)),
+      .i_select    (maint_select),
+      .i_select_way(p1_op_r.maint_way),
+      .i_lock      (way_lock),
+      .o_hit       (tagdir_hit),
+      .o_hit_view  (tagdir_hit_view),
+      .o_first     (tagdir_first),
+      .o_second    (tagdir_second),
+      .o_plru      (tagdir_plru),
+      .i_wr_set    (p3_set),
+      .i_tag_we    (p3_valid_r && p3_r.tag_we),
+      .i_dir_we    (p3_valid_r && p3_r.dir_we),
+      .i_wr_way    (p3_r.way),
+      .i_wr_tag    (p3_r.tag),
+      .i_wr_dir    (p3_r.dir),
+      .i_plru_we   (p3_valid_r && p3_r.plru_we),
+      .i_plru_row  (p3_r.plru),
+      .i_touch_row (touch_row),
+      .i_touch_way (touch_way),
+      .o_touch_row (touched_row)
   );
 
   always_comb begin
@@ -259,6 +277,8 @@ module fel_pipe
     p2_nxt.mshr_mergeable = lookup_mshr_mergeable;
     p2_nxt.fill_dir       = fill_dir;
     p2_nxt.fill_any       = fill_any;
+    p2_nxt.maint_locked   = way_lock[p1_op_r.maint_way];
+    p2_nxt.maint_in_range = maint_in_range;
   end
 
   always_ff @(posedge i_clk) begin
@@ -317,6 +337,8 @@ module fel_pipe
       p3_r <= p3_nxt;
     end
   end
+
+  assign o_flush_leave          = p2_valid_r && p2_r.op.kind == OPK_FLUSH && !want_park;
 
   // P3 commands
   assign p3_set                 = line_set(p3_r.line);
@@ -441,6 +463,30 @@ module fel_pipe
 
   a_mshr_line_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc_valid |-> !shadow_dup);
+
+  // A flush that leaves has evicted every valid line in range it found unlocked
+  logic flush_p2;
+  logic flush_ahead_way;
+
+  assign flush_p2 = p2_valid_r && p2_r.op.kind == OPK_FLUSH;
+  assign flush_ahead_way = p3_valid_r && p3_r.tag_we && p2_r.same_set &&
+      p3_r.way == p2_r.op.maint_way;
+
+  a_flush_no_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flush_p2 && !want_park && p2_r.hit && p2_r.maint_in_range && !p2_r.maint_locked &&
+      !flush_ahead_way) |-> (p3_nxt.tag_we && !p3_nxt.tag.valid));
+
+  // The range was judged in P1, so the operation ahead must not have put another line there
+  a_flush_range_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flush_p2 && !want_park && flush_ahead_way && p3_r.tag.valid) |->
+      (p2_r.hit && p3_r.tag.tag == p2_r.hit_view.tag.tag));
+
+  // A flush never answers, allocates a miss or touches the pseudo-LRU
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush_p2 |-> !p3_nxt.rsp_valid && !p3_nxt.mshr_alloc_valid && !p3_nxt.plru_we);
 `endif
 
 endmodule

@@ -141,6 +141,7 @@ module fel_pipe_decide
   logic                     is_wr;
   logic                     is_clnup;
   logic                     is_fill;
+  logic                     is_flush;
   drsp_err_e                err_code;
 
   logic                     ahead_touch;
@@ -182,6 +183,14 @@ module fel_pipe_decide
   logic                     miss_go;
   wait_class_e              miss_class;
 
+  logic                     flush_locked;
+  logic                     flush_wanted;
+  logic                     flush_dirty;
+  logic                     flush_shared;
+  line_t                    flush_line;
+  logic                     flush_go;
+  wait_class_e              flush_class;
+
   plru_row_t                plru_base;
   hold_t                    used;
   logic                     park;
@@ -194,6 +203,7 @@ module fel_pipe_decide
   assign is_req = i_op.valid && op.kind == OPK_REQ;
   assign is_clnup = i_op.valid && op.kind == OPK_CLNUP;
   assign is_fill = i_op.valid && op.kind == OPK_FILL;
+  assign is_flush = i_op.valid && op.kind == OPK_FLUSH;
 
   // The atomic path is not in the pipeline, so LL, SC, CAS and AMO get an opcode error
   assign is_err = is_req && (req.err != ERR_NONE || (req.op != DREQ_RD && req.op != DREQ_WR));
@@ -204,7 +214,9 @@ module fel_pipe_decide
   // Our line after the writes of the operation ahead
   assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
   assign hit_touched = ahead_touch && i_op.hit && i_ahead.way == i_op.hit_view.way;
-  assign ahead_installs = i_op.same_line && i_ahead.valid && i_ahead.tag_we && i_ahead.tag.valid;
+  // A flush line holds the way in its tag field, so a flush sees the ahead by way only
+  assign ahead_installs = op.kind != OPK_FLUSH && i_op.same_line && i_ahead.valid &&
+      i_ahead.tag_we && i_ahead.tag.valid;
   assign evicted = hit_touched && i_ahead.tag_we && !i_ahead.tag.valid;
   assign hit = (i_op.hit && !evicted) || ahead_installs;
 
@@ -296,6 +308,16 @@ module fel_pipe_decide
       miss_class = WAIT_CTAB;
     end
   end
+
+  // Flush of the selected way, with the lock the operation ahead has just taken
+  assign flush_locked = i_op.maint_locked ||
+      (i_op.same_set && i_ahead.valid && i_ahead.lock && i_ahead.way == op.maint_way);
+  assign flush_wanted = hit && i_op.maint_in_range;
+  assign flush_dirty = line_view.tag.dirty;
+  assign flush_shared = line_dir.count != '0;
+  assign flush_line = make_line(line_view.tag.tag, set, line_slice(i_op.line));
+  assign flush_go = (!flush_dirty || wb_ok) && (!flush_shared || ctab_ok);
+  assign flush_class = (flush_dirty && !wb_ok) ? WAIT_WB : WAIT_CTAB;
 
   // PLRU touch on hits and fills
   assign plru_base = (i_op.same_set && i_ahead.valid && i_ahead.plru_we) ? i_ahead.plru : i_op.plru;
@@ -478,6 +500,53 @@ module fel_pipe_decide
           o_p3.dir_we = 1'b1;
           o_p3.way    = line_view.way;
           o_p3.dir    = dir_remove(line_dir, op.clnup_src);
+        end
+      end
+    end
+
+    // Flush: a locked way may be about to hold a line in range, so we wait for it. A free way
+    // with a line in range is evicted like a miss victim.
+    if (is_flush) begin
+      if (flush_locked && !(hit && !i_op.maint_in_range)) begin
+        park   = 1'b1;
+        wclass = WAIT_WAY;
+      end else if (flush_wanted && !flush_go) begin
+        park   = 1'b1;
+        wclass = flush_class;
+      end else if (flush_wanted) begin
+        o_p3.tag_we     = 1'b1;
+        o_p3.dir_we     = 1'b1;
+        o_p3.way        = op.maint_way;
+        o_p3.parity_err = line_view.parity_err;
+        if (flush_dirty) begin
+          used.wb             = 1'b1;
+          o_p3.wb_alloc_valid = 1'b1;
+          o_p3.wb_lb          = wb_idx_t'(lb_pick.idx);
+          o_p3.wb_pwl         = pwl_idx_t'(pwl_pick.idx);
+          o_p3.wb_line        = flush_line;
+          o_p3.data_valid     = 1'b1;
+          o_p3.data_cmd.op    = DOP_VICTIM;
+          o_p3.data_cmd.way   = op.maint_way;
+          o_p3.data_cmd.to_wb = 1'b1;
+          o_p3.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
+        end
+        if (flush_shared) begin
+          used.ctab            = 1'b1;
+          o_p3.lock            = 1'b1;
+          o_p3.ctab_open_valid = 1'b1;
+          o_p3.ctab_victim     = 1'b1;
+          o_p3.ctab_idx        = ctab_idx_t'(ctab_pick.idx);
+          o_p3.ctab_open.line  = flush_line;
+          o_p3.ctab_open.way   = op.maint_way;
+          o_p3.ctab_open.count = line_dir.count;
+          o_p3.ctab_open.flush = 1'b1;
+          if (!line_dir.mode) begin
+            o_p3.ctab_open.type_ = TX_INVAL;
+            o_p3.ctab_open.ptr   = line_dir.ptr;
+            o_p3.ctab_open.ptr_n = 3'(line_dir.count);
+          end else begin
+            o_p3.ctab_open.type_ = TX_BCAST_INVAL;
+          end
         end
       end
     end

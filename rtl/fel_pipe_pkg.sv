@@ -45,6 +45,8 @@ package fel_pipe_pkg;
     logic       mshr_mergeable;
     dir_entry_t fill_dir;
     logic       fill_any;
+    logic       maint_locked;
+    logic       maint_in_range;
   } p2_state_t;
 
   // What an operation in P3 writes and sends

@@ -1,7 +1,8 @@
 // Tag and directory arrays with the P1 lookup of the pipeline.
 // Rows are read in P0 and written one way at a time in P3. In P1 we bypass the
 // write of the current cycle and the write that met our read on the RAM edge,
-// compare all ways, check directory parity and pick two victim candidates.
+// compare all ways, check directory parity and pick two victim candidates. A
+// maintenance operation selects its own way instead of comparing tags.
 // After reset every row is written empty before o_ready rises.
 module fel_tagdir
   import fel_pkg::*;
@@ -15,8 +16,10 @@ module fel_tagdir
     input logic i_rd_valid,
     input set_t i_rd_set,
 
-    // P1 lookup
+    // P1 lookup, by tag or of one selected way
     input  tag_t      i_tag,
+    input  logic      i_select,
+    input  way_t      i_select_way,
     input  way_mask_t i_lock,
     output logic      o_hit,
     output way_view_t o_hit_view,
@@ -199,7 +202,8 @@ module fel_tagdir
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
       valid_mask[w] = tag_view[w].valid;
-      hit_mask[w]   = tag_view[w].valid && tag_view[w].tag == i_tag;
+      hit_mask[w]   = tag_view[w].valid &&
+          (i_select ? i_select_way == way_t'(w) : tag_view[w].tag == i_tag);
       parity_err[w] = tag_view[w].valid && dir_parity(dir_view[w]) != dir_view[w].parity;
     end
   end
