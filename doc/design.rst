@@ -108,8 +108,11 @@ Units
      - Eight response slots and the completion queue, which drive the
        direct response port.
    * - Control registers
-     - The APB block: threshold, L1 count, flush walker, ECC log, error
+     - The APB block: threshold, L1 count, flush control, ECC log, error
        counters and interrupt.
+   * - Flush walker
+     - Offers one flush operation per set and way to the ingress and tells
+       the registers when the flush has drained.
 
 Pipeline
 ========
@@ -291,6 +294,69 @@ Invalidations are answered by plain cleanups and not by indexed acks. A late
 INVAL that reaches an L1 holding a newer copy of the line then acts as an
 ordinary drop and retires the newer registration, instead of acking a table
 index that may by then belong to another transaction.
+
+Flush
+=====
+
+A START from the registers makes the walker offer one flush operation per
+way on the ingress maintenance port, set 0 way 0 first, way by way and then
+set by set, at up to one a cycle. Each operation takes a wait-buffer slot
+like a new request. The walker knows the set and the way but not the tag, so
+it puts the way number in the tag field of the operation's line. The sixteen
+operations of a set then have distinct lines, and the wait buffer does not
+chain them in line order. A request to a real line with that tag can only
+delay the operation.
+
+In P1 a flush operation reads its own way instead of comparing tags. P1 also
+registers whether the way is locked and whether the line found there lies
+between FLUSH_BASE and FLUSH_LIMIT (every line does for a whole-slice
+flush). P2 adds the lock the operation directly ahead may have just taken
+and decides.
+
+.. list-table:: Flush operation in P2
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Way
+     - Outcome
+   * - Invalid and unlocked, or holding a line out of range
+     - Leaves.
+   * - Locked and not holding a line out of range
+     - Parks in the way class and replays when a way of the set is
+       released.
+   * - Valid, in range and unlocked
+     - Evicted like a miss victim. The tag is invalidated, the directory
+       written empty, an INVAL or BCAST_INVAL with the flush mark is opened
+       when the count is not zero, and a dirty line goes to the write-back
+       buffer. Without a free coherence or write-back entry it parks in that
+       class instead.
+
+A locked invalid way is waited for because a miss may be about to fill it
+with a line in range. We judge the range in P1 on the tag just read, which
+keeps the 34-bit compares out of P2. The only write that could change the tag
+between P1 and P2 is a fill, and the fill's way is still locked by its miss
+when the flush operation reads it.
+
+The walker counts the operations it has handed over and not yet seen leave
+P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these
+hold:
+
+* the last operation has been taken by the ingress,
+* no flush operation is in the pipeline or the wait buffer,
+* no coherence entry with the flush mark is open,
+* the write-back buffer and the pending-write list are empty.
+
+The invalidation and the write-back of an eviction are issued in P3, one
+cycle after the P2 pass that ends the operation, so the walker counts that
+pass a cycle late and sees both before its count reaches zero. Waiting for
+the whole write-back buffer also covers a dirty victim that a miss evicted
+just before the walk, whose B response may come after those of the flush.
+
+With no direct traffic the walk issues one operation a cycle, so a whole
+slice takes 4,096 cycles plus the drain of the last write-backs and
+invalidations. Direct requests go ahead of the walk, and a maintenance
+operation that has waited 32 cycles goes ahead of them. A line fetched
+again after the walk has passed its way stays valid.
 
 Atomics
 =======
