@@ -143,9 +143,12 @@ def run(args):
         os.symlink(os.path.abspath("dv"), os.path.join(copy, "dv"))
         target = os.path.join(copy, row["file"])
         lines = open(target).read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved since the draw is found by its text, nearest to where it was
+        recorded = int(row["line"]) - 1
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not places:
             return row, "line gone, the row must leave the table"
+        index = min(places, key=lambda i: abs(i - recorded))
         lines[index] = lines[index].replace(row["old"], row["new"])
         open(target, "w").write("\n".join(lines))
         command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
