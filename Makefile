@@ -48,4 +48,4 @@ synth:
 # Deliberate one-line faults, each run on a copy of the RTL against its test
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --tests dv/mutants/tests.txt \
-	  --waived dv/mutants/waived.txt --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS)
+	  --waived dv/mutants/waived.txt --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300

@@ -13,6 +13,7 @@ module tb_fel_coh;
   localparam int unsigned PIPE_DELAY_MIN = 4;
   localparam int unsigned ACK_LATENCY_LIMIT = 2;
   localparam int unsigned WATCHDOG = 5000;
+  localparam int unsigned CYCLE_LIMIT = 200_000;
   localparam int unsigned LINE_POOL = 32;
   localparam int unsigned DRAIN_LIMIT = 20000;
 
@@ -1166,6 +1167,11 @@ module tb_fel_coh;
       @(posedge clk);
       #1;
       cycle++;
+      if (cycle > CYCLE_LIMIT) begin
+        fail($sformatf("cycle limit %0d reached", CYCLE_LIMIT));
+        $display("TEST FAILED coh (cycle limit)");
+        $finish;
+      end
       drive();
     end
   end
