@@ -87,7 +87,7 @@ Units
        engine. It also takes a line from the write-back buffer when the
        buffer still holds it.
    * - Write-back buffer
-     - Eight line buffers and the AXI write engine, plus the 16-entry
+     - Eight line buffers and the AXI write engine, plus the 24-entry
        pending-write list that holds each line address until its B
        response.
    * - Coherence table
@@ -264,6 +264,15 @@ once the buffered line is complete.
 With 80 cycles to DRAM, one line every four cycles needs 20 lines in flight.
 An entry lives about 89 cycles from AR to fill P3, so 24 entries sustain the
 rate.
+
+The pending-write list is sized by the same argument. When every victim is
+dirty, each miss also takes a pending-write entry, and that entry lives from
+the miss pass through the W burst and the 80 cycles of memory latency to the
+B response, then a few more cycles until a waiting miss replays and takes
+it. That is about 95 cycles, so one dirty victim every four cycles needs 24
+entries. With 16 entries the misses were held to about one line every five
+cycles, waiting for the write-back class. The eight line buffers are not a
+limit because they free at the last W beat.
 
 Coherence table, engine and sink
 ================================

@@ -830,7 +830,7 @@ AXI4 master
    * - ``o_axi_arid``, ``o_axi_awid``
      - 5
      - ARID is the miss tracker index (0 to 23). AWID is the pending-write
-       list index (0 to 15).
+       list index (0 to 23).
    * - ``o_axi_araddr``, ``o_axi_awaddr``
      - 40
      - Line-aligned address of a line of this slice.
