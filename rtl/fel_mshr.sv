@@ -93,6 +93,7 @@ module fel_mshr
   localparam logic [2:0] AXI_PROT = 3'b000;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam beat_t LAST_BEAT = beat_t'(BEATS - 1);
+  localparam beat_t BEFORE_LAST_BEAT = beat_t'(BEATS - 2);
 
   // Cycles between closing an entry to merges and offering its fill. A merge looked up in P1 just
   // before the close lands in P3 two cycles later, and the fill request picks it up from the
@@ -145,6 +146,8 @@ module fel_mshr
   logic        [      MSHR_N-1:0] line_match;
   logic        [      MSHR_N-1:0] accepting;
   logic        [      MSHR_N-1:0] line_in;
+  logic        [      MSHR_N-1:0] r_staged;
+  logic        [      MSHR_N-1:0] r_last_on_port;
 
   // AR output stage
   logic                           ar_valid_r;
@@ -266,13 +269,24 @@ module fel_mshr
 
   assign o_wb_lb_pin = pin;
 
+  // The fill is offered as the last R beat arrives on the port, a cycle before it reaches the
+  // input stage. The beat is in the store from the cycle after, and the fill pass reads bank 3 no
+  // earlier than four cycles later. We count the beats ourselves rather than trust RLAST.
+  always_comb begin
+    for (int unsigned e = 0; e < MSHR_N; e++) begin
+      r_staged[e] = r_valid_r && r_idx == mshr_idx_t'(e);
+      r_last_on_port[e] = i_axi_rvalid && rready && i_axi_rid[MSHR_IDX_W-1:0] == mshr_idx_t'(e)
+                       && beat_r[e] == (r_staged[e] ? BEFORE_LAST_BEAT : LAST_BEAT);
+    end
+  end
+
   // Ready vectors
   always_comb begin
     for (int unsigned e = 0; e < MSHR_N; e++) begin
       issue_ready[e] = valid_r[e] && phase_r[e] == PH_ISSUE;
       copy_ready[e] = valid_r[e] && phase_r[e] == PH_WAIT_LB && i_wb_lb_complete[lb_r[e]];
       line_in[e]     = phase_r[e] == PH_DONE || (r_final && r_idx == mshr_idx_t'(e))
-                    || (copy_valid_r && copy_idx_r == mshr_idx_t'(e));
+                    || (copy_valid_r && copy_idx_r == mshr_idx_t'(e)) || r_last_on_port[e];
       fill_ready[e]  = valid_r[e] && line_in[e] && ctab_done_r[e] && settle_r[e] == SETTLE_READY
                     && !fill_sent_r[e];
     end
