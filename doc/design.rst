@@ -269,10 +269,10 @@ The pending-write list is sized by the same argument. When every victim is
 dirty, each miss also takes a pending-write entry, and that entry lives from
 the miss pass through the W burst and the 80 cycles of memory latency to the
 B response, then a few more cycles until a waiting miss replays and takes
-it. That is about 95 cycles, so one dirty victim every four cycles needs 24
-entries. With 16 entries the misses were held to about one line every five
-cycles, waiting for the write-back class. The eight line buffers are not a
-limit because they free at the last W beat.
+it. That is 90 to 95 cycles, so one dirty victim every four cycles needs 24
+entries. Sixteen entries would hold such misses to about one line every five
+cycles. The eight line buffers are not a limit because they free at the last
+W beat.
 
 Coherence table, engine and sink
 ================================
