@@ -8,7 +8,8 @@ cases through it (operations meeting on the same state, full queues, errors
 and resets in mid-operation) and recomputed its budgets. A second review
 covered the changes made after the first. Every finding below was fixed in
 the architecture, and the interface and design documents describe the fixed
-version. A test marked planned is not yet written.
+version. A test marked planned is not yet written, and the state after each
+test is that of the last ``make test`` run.
 
 .. list-table::
    :header-rows: 1
@@ -28,15 +29,16 @@ version. A test marked planned is not yet written.
        each FULL_INVAL and rides on it and on every line response, so a
        Pending L1 drops a fill served before the FULL_INVAL without a
        cleanup. One FULL_INVAL runs at a time.
-     - message model at 3/2/2 with a parity event (planned),
-       test_full_inval_pending_read with the wait buffer full (planned)
+     - message model at 3/2/2 with a parity event (passes);
+       test_full_inval_pending_read with the wait buffer full (planned,
+       FULL_INVAL is not built)
    * - 2
      - A parity error on a victim's directory entry made the FULL_INVAL wait
        for an L1's read of the victim, which waited for the victim's lock.
      - high
      - Covered by 1, since FULL_INVAL waits for no request. The miss pass
        opens the FULL_INVAL for a bad victim entry.
-     - test_dir_parity_victim (planned)
+     - test_dir_parity_victim (planned, FULL_INVAL is not built)
    * - 3
      - A partial write or AMO into an uncorrectable word re-encoded it with
        fresh check bits, so later reads returned corrupt bytes as good data.
@@ -44,7 +46,8 @@ version. A test marked planned is not yet written.
      - A merge keeps a word poisoned unless all 8 bytes are written. A scrub
        of a poisoned word writes nothing. CAS, AMO and SC on it answer
        poisoned and write nothing.
-     - test_data_array_ecc, test_ecc_poison_merge (planned)
+     - unit test tb_fel_data (passes); test_poison_writeback (fails until
+       the atomics are built)
    * - 4
      - Flush reported done at the B of the last write-back it issued, while
        B responses of other IDs and a dirty line evicted just before the
@@ -52,7 +55,7 @@ version. A test marked planned is not yet written.
      - medium
      - Done when the walk has finished, no invalidation it opened is
        running, and the write-back buffer and pending-write list are empty.
-     - test_flush_out_of_order_b (planned)
+     - test_flush_out_of_order_b (passes)
    * - 5
      - A request waiting for a way in a set whose ways were all locked was
        never woken, because fills release a line and a table entry, not a
@@ -60,7 +63,7 @@ version. A test marked planned is not yet written.
      - high
      - A wait class keyed by set. A released way wakes the oldest waiter of
        that set.
-     - test_way_locked_set (planned), formal run at two sets of two ways
+     - test_way_locked_set (passes); formal run at two sets of two ways
        (planned)
    * - 6
      - The wait buffer could be full when a request had to park at P2, and
@@ -68,15 +71,15 @@ version. A test marked planned is not yet written.
      - high
      - A new direct request or maintenance operation takes its wait slot at
        P0 and returns it at P2 if it does not park. A replay keeps its slot.
-     - test_wait_buffer_full (planned), assertion that a park never finds
-       the buffer full (planned)
+     - test_wait_buffer_full (passes); wait-buffer assertions in the
+       ingress
    * - 7
      - A freed table entry or way could be taken by a newcomer ahead of the
        woken waiter, again and again, with no latency bound.
      - high
      - The freed entry or way is held for the woken waiter until its replay
        passes P2.
-     - test_contention_latency with full tables (planned)
+     - test_contention_latency and test_tables_full (pass)
    * - 8
      - The miss path could not sustain one line every four cycles. Entries
        lived 96 cycles, and write-back entries held until B allowed one
@@ -84,8 +87,11 @@ version. A test marked planned is not yet written.
      - high
      - The miss entry frees when its fill pass reaches P3, with the answers
        copied into reserved response space. Line buffers free at the last W
-       beat, and a 16-entry pending-write list holds the address until B.
-     - test_miss_throughput with dirty victims (planned)
+       beat, and a pending-write list holds the address until B. The list
+       was later sized to 24 entries, because at one dirty victim every four
+       cycles each entry lives about 95 cycles.
+     - test_miss_throughput with dirty victims (passes its checks; the
+       0.25 lines per cycle figure is not reached, see the README)
    * - 9
      - A transaction completed by a crossing cleanup acked about 7 cycles
        after the cleanup arrived, and several completions in one cycle
@@ -94,7 +100,7 @@ version. A test marked planned is not yet written.
      - Completions are queued with ack-completed ones first, and an ack
        completes at most one entry a cycle. For a cleanup-completed
        transaction the bound is given from the cleanup's P2.
-     - test_write_ack_latency, test_crossing_cleanup_latency (planned)
+     - test_write_ack_latency, test_crossing_cleanup_latency (pass)
    * - 10
      - P1 could not see what P2 allocated in the same cycle. Two reads of
        one missing line took two miss entries and installed the line twice,
@@ -103,21 +109,21 @@ version. A test marked planned is not yet written.
      - P1 computes a first and second victim choice. P2 corrects for the
        operation directly ahead and repeats the lock check against the
        allocation just made.
-     - test_same_line_back_to_back, test_same_set_back_to_back (planned),
-       assertion that no two valid ways of a set hold one tag (planned)
+     - test_same_line_back_to_back, test_same_set_back_to_back (pass);
+       pipeline assertion that no two valid ways of a set hold one tag
    * - 11
      - A partial write to a line with no copies held no lock, so a miss in
        the next cycle could pick its way and copy the line out before the
        merge landed.
      - high
      - Victim choice treats a way with a write pass in flight as locked.
-     - test_partial_write_then_miss (planned)
+     - test_partial_write_then_miss (passes)
    * - 12
      - A read parked behind a write that waited for a table entry was never
        woken when the write completed without opening a transaction.
      - medium
      - A waiter that leaves the buffer wakes the next waiter of its line.
-     - test_table_full_waiter_chain (planned)
+     - test_table_full_waiter_chain (passes)
    * - 13
      - A late INVAL reached an L1 that had since re-read the line. The L1
        acked with the old table index, which could by then belong to
@@ -125,15 +131,16 @@ version. A test marked planned is not yet written.
      - high
      - INVAL and BCAST_INVAL are answered by plain cleanups matched by line.
        A late INVAL retires the newer registration as an ordinary drop.
-     - message model at 3/2/2 (planned), test_late_inval_newer_copy
-       (planned)
+     - message model at 3/2/2 (passes), test_late_inval_newer_copy
+       (passes)
    * - 14
      - A poisoned word written back to memory lost its poison, and the line
        came back from memory as good data.
      - high
      - WUSER and RUSER carry poison per 64-bit word, and the memory side
        stores it.
-     - test_poison_writeback (planned)
+     - unit test axi for WUSER and RUSER (passes); test_poison_writeback
+       (fails until the atomics are built)
    * - 15
      - With more contending L1s than reservation entries, LRU replacement
        let each LL evict another L1's reservation before its SC, so no SC
@@ -141,20 +148,22 @@ version. A test marked planned is not yet written.
      - medium
      - A full table replaces only an entry older than 16384 cycles.
        Otherwise the LL gets no reservation.
-     - test_reservation_table_full (planned)
+     - test_reservation_table_full (fails, the atomics are not built)
    * - 16
      - A woken waiter whose replay did not use the entry or way held for it
        left the hold in place, and the next waiter slept.
      - high
      - The hold passes to the next waiter of that resource class, which is
        woken.
-     - test_hold_pass_on (planned), pipeline model (planned)
+     - test_hold_pass_on (passes), unit test ingress (passes), pipeline
+       model to a bounded depth (passes)
    * - 17
      - A failed SC cleared every reservation on its line, so two L1s
        alternating LL and SC could fail each other forever.
      - medium
      - A failed SC clears only its own L1's reservation.
-     - test_sc_fail_own_only, test_lock_counter (planned)
+     - test_sc_fail_own_only, test_lock_counter (fail, the atomics are
+       not built)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

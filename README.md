@@ -38,7 +38,7 @@ Specified (doc/interface.rst gives the behaviour at the ports):
 - 256 sets of 16 ways, 64-byte lines, 40-bit physical addresses, tree pseudo-LRU that skips locked ways.
 - Directory entry per line: 10-bit registration count, mode bit and four 9-bit L1 pointers, with parity.
 - Multicast UPDATE to the pointers up to a threshold of 1 to 4 sharers, counted broadcast invalidation above it.
-- 24 outstanding misses with merged readers, an 8-line write-back buffer and a 16-entry pending-write list.
+- 24 outstanding misses with merged readers, an 8-line write-back buffer and a 24-entry pending-write list.
 - A 16-entry coherence table; the write acknowledgment leaves when the last answer is counted.
 - LL/SC with a 32-entry reservation table, compare-and-swap and the RISC-V AMOs on 32 and 64 bits.
 - SECDED per 64-bit word with scrub, poison carried to memory on the AXI user signals.
