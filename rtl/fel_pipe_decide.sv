@@ -324,6 +324,43 @@ module fel_pipe_decide
   assign o_touch_row = plru_base;
   assign o_touch_way = is_fill ? op.fill.way : line_view.way;
 
+  // Eviction shared by a miss victim and a flushed way: the write-back of a dirty line and the
+  // invalidation of its registered copies. The entry's parity was checked in P1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic p3_state_t evict(p3_state_t p3, way_t way, line_t line, dir_entry_t dir,
+                                      logic dirty, logic shared);
+    p3_state_t result;
+    result = p3;
+    if (dirty) begin
+      result.wb_alloc_valid = 1'b1;
+      result.wb_lb          = wb_idx_t'(lb_pick.idx);
+      result.wb_pwl         = pwl_idx_t'(pwl_pick.idx);
+      result.wb_line        = line;
+      result.data_valid     = 1'b1;
+      result.data_cmd.op    = DOP_VICTIM;
+      result.data_cmd.way   = way;
+      result.data_cmd.to_wb = 1'b1;
+      result.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
+    end
+    if (shared) begin
+      result.ctab_open_valid = 1'b1;
+      result.ctab_victim     = 1'b1;
+      result.ctab_idx        = ctab_idx_t'(ctab_pick.idx);
+      result.ctab_open.line  = line;
+      result.ctab_open.way   = way;
+      result.ctab_open.count = dir.count;
+      if (!dir.mode) begin
+        result.ctab_open.type_ = TX_INVAL;
+        result.ctab_open.ptr   = dir.ptr;
+        result.ctab_open.ptr_n = 3'(dir.count);
+      end else begin
+        result.ctab_open.type_ = TX_BCAST_INVAL;
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Decision
   always_comb begin
     o_p3                   = '0;
@@ -436,50 +473,25 @@ module fel_pipe_decide
 
     // Miss with every resource: evict the victim and start the fetch
     if ((is_rd || is_wr) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
-      used.mshr                    = 1'b1;
-      used.way                     = 1'b1;
-      o_p3.tag_we                  = 1'b1;
-      o_p3.dir_we                  = 1'b1;
-      o_p3.lock                    = 1'b1;
-      o_p3.way                     = victim.way;
-      o_p3.parity_err              = victim_parity;
-      o_p3.mshr_alloc_valid        = 1'b1;
-      o_p3.mshr_idx                = mshr_idx_t'(mshr_pick.idx);
-      o_p3.mshr_alloc.line         = i_op.line;
-      o_p3.mshr_alloc.way          = victim.way;
+      used.mshr = 1'b1;
+      used.way = 1'b1;
+      o_p3.tag_we = 1'b1;
+      o_p3.dir_we = 1'b1;
+      o_p3.lock = 1'b1;
+      o_p3.way = victim.way;
+      o_p3.parity_err = victim_parity;
+      o_p3.mshr_alloc_valid = 1'b1;
+      o_p3.mshr_idx = mshr_idx_t'(mshr_pick.idx);
+      o_p3.mshr_alloc.line = i_op.line;
+      o_p3.mshr_alloc.way = victim.way;
       o_p3.mshr_alloc.target_valid = is_rd;
-      o_p3.mshr_alloc.target       = '{dst: req.src, tid: req.tid};
-      o_p3.mshr_alloc.wait_ctab    = victim_shared;
-      if (victim_dirty) begin
-        used.wb             = 1'b1;
-        o_p3.wb_alloc_valid = 1'b1;
-        o_p3.wb_lb          = wb_idx_t'(lb_pick.idx);
-        o_p3.wb_pwl         = pwl_idx_t'(pwl_pick.idx);
-        o_p3.wb_line        = victim_line;
-        o_p3.data_valid     = 1'b1;
-        o_p3.data_cmd.op    = DOP_VICTIM;
-        o_p3.data_cmd.way   = victim.way;
-        o_p3.data_cmd.to_wb = 1'b1;
-        o_p3.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
-      end
-      if (victim_shared) begin
-        used.ctab                  = 1'b1;
-        o_p3.ctab_open_valid       = 1'b1;
-        o_p3.ctab_victim           = 1'b1;
-        o_p3.ctab_idx              = ctab_idx_t'(ctab_pick.idx);
-        o_p3.ctab_open.line        = victim_line;
-        o_p3.ctab_open.way         = victim.way;
-        o_p3.ctab_open.count       = victim.dir.count;
-        o_p3.ctab_open.notify_mshr = 1'b1;
-        o_p3.ctab_open.mshr        = mshr_idx_t'(mshr_pick.idx);
-        if (!victim.dir.mode) begin
-          o_p3.ctab_open.type_ = TX_INVAL;
-          o_p3.ctab_open.ptr   = victim.dir.ptr;
-          o_p3.ctab_open.ptr_n = 3'(victim.dir.count);
-        end else begin
-          o_p3.ctab_open.type_ = TX_BCAST_INVAL;
-        end
-      end
+      o_p3.mshr_alloc.target = '{dst: req.src, tid: req.tid};
+      o_p3.mshr_alloc.wait_ctab = victim_shared;
+      used.wb = victim_dirty;
+      used.ctab = victim_shared;
+      o_p3 = evict(o_p3, victim.way, victim_line, victim.dir, victim_dirty, victim_shared);
+      o_p3.ctab_open.notify_mshr = victim_shared;
+      o_p3.ctab_open.mshr = mshr_idx_t'(mshr_pick.idx);
     end
 
     // Cleanup: an open invalidation counts it, otherwise the directory drops the copy
@@ -514,40 +526,15 @@ module fel_pipe_decide
         park   = 1'b1;
         wclass = flush_class;
       end else if (flush_wanted) begin
-        o_p3.tag_we     = 1'b1;
-        o_p3.dir_we     = 1'b1;
-        o_p3.way        = op.maint_way;
+        o_p3.tag_we = 1'b1;
+        o_p3.dir_we = 1'b1;
+        o_p3.way = op.maint_way;
         o_p3.parity_err = line_view.parity_err;
-        if (flush_dirty) begin
-          used.wb             = 1'b1;
-          o_p3.wb_alloc_valid = 1'b1;
-          o_p3.wb_lb          = wb_idx_t'(lb_pick.idx);
-          o_p3.wb_pwl         = pwl_idx_t'(pwl_pick.idx);
-          o_p3.wb_line        = flush_line;
-          o_p3.data_valid     = 1'b1;
-          o_p3.data_cmd.op    = DOP_VICTIM;
-          o_p3.data_cmd.way   = op.maint_way;
-          o_p3.data_cmd.to_wb = 1'b1;
-          o_p3.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
-        end
-        if (flush_shared) begin
-          used.ctab            = 1'b1;
-          o_p3.lock            = 1'b1;
-          o_p3.ctab_open_valid = 1'b1;
-          o_p3.ctab_victim     = 1'b1;
-          o_p3.ctab_idx        = ctab_idx_t'(ctab_pick.idx);
-          o_p3.ctab_open.line  = flush_line;
-          o_p3.ctab_open.way   = op.maint_way;
-          o_p3.ctab_open.count = line_dir.count;
-          o_p3.ctab_open.flush = 1'b1;
-          if (!line_dir.mode) begin
-            o_p3.ctab_open.type_ = TX_INVAL;
-            o_p3.ctab_open.ptr   = line_dir.ptr;
-            o_p3.ctab_open.ptr_n = 3'(line_dir.count);
-          end else begin
-            o_p3.ctab_open.type_ = TX_BCAST_INVAL;
-          end
-        end
+        used.wb = flush_dirty;
+        used.ctab = flush_shared;
+        o_p3.lock = flush_shared;
+        o_p3 = evict(o_p3, op.maint_way, flush_line, line_dir, flush_dirty, flush_shared);
+        o_p3.ctab_open.flush = flush_shared;
       end
     end
 
