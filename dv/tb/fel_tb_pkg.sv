@@ -7,7 +7,8 @@ package fel_tb_pkg;
   localparam int unsigned TID_COUNT = 256;
   localparam int unsigned AXI_READ_IDS = MSHR_N;
   localparam int unsigned AXI_WRITE_IDS = PWL_N;
-  localparam int unsigned REGISTRATION_LIMIT = 1023;
+  // Longest pause of the cleanup port that a burst of cleanups may cause
+  localparam int unsigned CLEANUP_STALL_LIMIT = 64;
 
   // Register offsets
   localparam bit [11:0] REG_ID = 12'h000;

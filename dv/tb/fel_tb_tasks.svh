@@ -213,13 +213,27 @@ function automatic tb_op atomic_op(core_op_e kind, line_key_t line, int unsigned
 endfunction
 
 function automatic void random_program(int unsigned l1, int unsigned count, line_key_t pool[$],
-                                       int unsigned store_percent, int unsigned two_percent);
+                                       int unsigned store_percent, int unsigned two_percent,
+                                       int unsigned atomic_percent = 0);
   for (int i = 0; i < count; i++) begin
     line_key_t line = pool[env.rng.below(pool.size())];
-    if (env.rng.chance(store_percent))
+    if (env.rng.chance(atomic_percent)) env.l1s[l1].workload.push_back(random_atomic(line));
+    else if (env.rng.chance(store_percent))
       env.l1s[l1].workload.push_back(random_store(line, two_percent));
     else env.l1s[l1].workload.push_back(load_op(line, env.rng.below(WORDS_PER_LINE)));
   end
+endfunction
+
+// CAS compares with a small value so that some of them match counters kept small
+function automatic tb_op random_atomic(line_key_t line);
+  bit size64 = env.rng.chance(50);
+  int unsigned offset = size64 ? 8 * env.rng.below(8) : 4 * env.rng.below(16);
+  core_op_e kinds[4] = '{OP_LL, OP_SC, OP_CAS, OP_AMO};
+  core_op_e kind = kinds[env.rng.below(4)];
+  bit [63:0] operand = env.rng.chance(50) ? 64'(env.rng.below(4)) : env.rng.next64();
+  return atomic_op(
+      kind, line, offset, size64, amo_op_e'(env.rng.below(9)), operand, 64'(env.rng.below(4))
+  );
 endfunction
 
 function automatic line_list_t pool_of_sets(int unsigned first_set, int unsigned sets,

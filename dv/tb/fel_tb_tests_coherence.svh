@@ -7,7 +7,7 @@ task automatic test_shared_random(int unsigned count, int unsigned threshold, in
   cfg.l1_drop_permille = 2;
   pool = pool_of_sets(9, 2, 20);
   start(count, threshold);
-  for (int i = 0; i < count; i++) random_program(i, ops, pool, 40, 30);
+  for (int i = 0; i < count; i++) random_program(i, ops, pool, 40, 30, plus_value("ATOMICS", 0));
   started = env.now;
   run_programs();
   $display("MEASURED %0d L1s, threshold %0d: %0d operations in %0d cycles", count, threshold,
@@ -149,6 +149,8 @@ endtask
 
 // Reads merged into a miss, a fifth waiting, and reads behind a waiting write
 task automatic test_merged_reads();
+  int unsigned ordered = 0;
+  cfg.core_issue_percent = 100;
   cfg.dram_latency_min = 120;
   cfg.dram_latency_max = 120;
   cfg.source_gap_percent = 0;
@@ -178,11 +180,18 @@ task automatic test_merged_reads();
         env.dram.line_reads[line] == 1, $sformatf(
         "%0d memory reads for five reads and a write to one missing line", env.dram.line_reads[line]
         ));
-    tb_log::check(
-        late_read.value == write.data[0][63:0], $sformatf(
-        "read behind a waiting write returned %h, written %h", late_read.value, write.data[0][63:0]
-        ));
+
+    // A read that reached the slice ahead of the write may return the old data
+    if (late_read.accept_cycle > write.accept_cycle) begin
+      ordered++;
+      tb_log::check(late_read.value == write.data[0][63:0], $sformatf(
+                    "read behind a waiting write returned %h, written %h",
+                    late_read.value,
+                    write.data[0][63:0]
+                    ));
+    end
   end
+  tb_log::check(ordered >= 2, $sformatf("only %0d of 4 reads arrived behind their write", ordered));
   end_checks();
 endtask
 
@@ -218,6 +227,8 @@ task automatic test_sharer_during_update();
   env.l1s[5].workload.push_back(reader);
   wait_op(write);
   wait_op(reader);
+  tb_log::check(reader.accept_cycle > write.accept_cycle,
+                "new sharer's read reached the slice before the write");
   tb_log::check(
       reader.value == write.data[0][63:0], $sformatf(
       "read that waited for an UPDATE returned %h, written %h", reader.value, write.data[0][63:0]));

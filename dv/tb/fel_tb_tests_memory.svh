@@ -26,6 +26,17 @@ task automatic test_poison_writeback();
   run_op(probe, read);
   tb_log::check(!read.line_poison[2], "full-word write left the word poisoned");
 
+  // Evicted dirty: the poison travels on WUSER
+  run_op(1, store_op(line, 0, 16'h00FF, random_data()));
+  for (int t = 2; t <= 40; t++) pressure.push_back(pool_line(190, t));
+  warm_lines(pressure);
+  tb_log::check(env.dram.poison[line] == 8'b0010_0000, $sformatf(
+                "write-back stored poison %b, expected only word 5", env.dram.poison[line]));
+  read = readline_op(line);
+  run_op(probe, read);
+  tb_log::check(read.line_poison == 8'b0010_0000, $sformatf(
+                "line read from memory after the write-back has poison %b", read.line_poison));
+
   // Atomics on a poisoned word answer poisoned and write nothing
   atomic = atomic_op(OP_AMO, line, 40, 1, AMO_ADD, 1);
   run_op(1, atomic);
@@ -45,16 +56,6 @@ task automatic test_poison_writeback();
   run_op(probe, read);
   tb_log::check(read.line_poison[5], "atomics cleared the poison of word 5");
 
-  // Evicted dirty: the poison travels on WUSER
-  run_op(1, store_op(line, 0, 16'h00FF, random_data()));
-  for (int t = 2; t <= 40; t++) pressure.push_back(pool_line(190, t));
-  warm_lines(pressure);
-  tb_log::check(env.dram.poison[line] == 8'b0010_0000, $sformatf(
-                "write-back stored poison %b, expected only word 5", env.dram.poison[line]));
-  read = readline_op(line);
-  run_op(probe, read);
-  tb_log::check(read.line_poison == 8'b0010_0000, $sformatf(
-                "line read from memory after the write-back has poison %b", read.line_poison));
   end_checks();
 endtask
 

@@ -52,6 +52,9 @@ class tb_env;
   longint ready_cycle;
   bit clear_done;
   bit ready_reported;
+  int unsigned cleanup_stall;
+  int unsigned cleanup_stall_max;
+  longint last_cleanup_offer;
   longint last_progress;
   bit unknown_reported;
 
@@ -317,6 +320,7 @@ class tb_env;
           flit.data
       );
     if (first_accept < 0) first_accept = now;
+    if (flit.last && l1_index.exists(flit.src)) l1s[l1_index[flit.src]].note_accept(flit.tid, now);
     if (!flit.last) begin
       first_part[flit.src] = flit;
       return;
@@ -435,9 +439,14 @@ class tb_env;
         break;
       end
     end
-    if (tx.candidates.size() == 0)
-      tb_log::error($sformatf(
-                    "%s on line %h answered by no request that wrote", tx.kind.name(), tx.line));
+    // A broadcast with no writer left was an eviction's
+    if (tx.candidates.size() == 0 && tx.kind == CREQ_UPDATE)
+      tb_log::error($sformatf("UPDATE on line %h answered by no request that wrote", tx.line));
+    if (tx.candidates.size() == 0 && tx.kind != CREQ_UPDATE) begin
+      tx.closed = 1;
+      open_writes--;
+      if (line_tx.exists(tx.line) && line_tx[tx.line] == tx) line_tx.delete(tx.line);
+    end
   endfunction
 
   function data_t expand_lanes(be_t be);
@@ -824,15 +833,32 @@ class tb_env;
           tb_log::error($sformatf("ports not ready %0d cycles after reset", SETS + 64));
       end
     end
-    if (clear_done && (s.cack_ready !== 1'b1 || s.clnup_ready !== 1'b1) && !ready_reported) begin
+    if (clear_done && s.cack_ready !== 1'b1 && !ready_reported) begin
       ready_reported = 1;
-      tb_log::error($sformatf(
-                    "ack port ready %b, cleanup port ready %b at cycle %0d, outside reset and the clear",
-                    s.cack_ready,
-                    s.clnup_ready,
-                    now
-                    ));
+      tb_log::error($sformatf("ack port not ready at cycle %0d, outside reset and the clear", now));
     end
+
+    // The cleanup port may only pause for a burst of cleanups
+    if (clear_done && s.clnup_ready !== 1'b1) begin
+      cleanup_stall++;
+      if (cleanup_stall > cleanup_stall_max) cleanup_stall_max = cleanup_stall;
+      if (cleanup_stall == CLEANUP_STALL_LIMIT)
+        tb_log::error(
+            $sformatf(
+            "cleanup port not ready for %0d cycles in a row at cycle %0d", CLEANUP_STALL_LIMIT, now
+            ));
+      if (!drive.clnup_valid && now - last_cleanup_offer > CLEANUP_STALL_LIMIT && !ready_reported) begin
+        ready_reported = 1;
+        tb_log::error($sformatf(
+                      "cleanup port not ready at cycle %0d with no cleanup offered for %0d cycles",
+                      now,
+                      now - last_cleanup_offer
+                      ));
+      end
+    end else begin
+      cleanup_stall = 0;
+    end
+    if (drive.clnup_valid) last_cleanup_offer = now;
     if ((s.rready !== 1'b1 || s.bready !== 1'b1) && !ready_reported) begin
       ready_reported = 1;
       tb_log::error($sformatf("RREADY %b or BREADY %b low outside reset", s.rready, s.bready));
@@ -982,6 +1008,7 @@ class tb_env;
     int unsigned own = 0;
     int unsigned cleanups = 0;
     int unsigned acks = 0;
+    $display("MEASURED cleanup port: longest pause %0d cycles", cleanup_stall_max);
     foreach (l1s[i]) begin
       loads += l1s[i].loads_done;
       hits += l1s[i].load_hits;

@@ -414,7 +414,7 @@ class tb_l1;
         end
         OP_LL, OP_SC, OP_CAS, OP_AMO: begin
           drsp_op_e expected = (op.kind == OP_LL) ? DRSP_LL : (op.kind == OP_SC) ? DRSP_SC : DRSP_ATOMIC;
-          tb_log::check(flit.op == expected || flit.op == DRSP_ERROR, $sformatf(
+          tb_log::check(flit.op == expected, $sformatf(
                         "L1 %0d: %s tid %0d answered by %s", id, op.kind.name(), tid, flit.op.name()
                         ));
           if (!op.size64) op.value[63:32] = 0;
@@ -547,6 +547,7 @@ class tb_l1;
           if (lines[line].state == L1_VALID) lines.delete(line);
           else begin
             mark_waiting(lines[line]);
+            lines[line].drop       = 1;
             lines[line].full_seen  = 1;
             lines[line].full_epoch = flit.epoch;
           end
@@ -554,6 +555,17 @@ class tb_l1;
         send_cleanup(line, 1, flit.idx);
       end
     endcase
+  endfunction
+
+  // Acceptance at the slice port, for tests that depend on arrival order
+  function void note_accept(int tid, longint cycle);
+    if (pending.exists(tid)) begin
+      if (pending[tid].accept_cycle < 0) pending[tid].accept_cycle = cycle;
+    end else if (read_line.exists(tid) && lines.exists(read_line[tid])) begin
+      tb_l1_line entry = lines[read_line[tid]];
+      foreach (entry.waiting[i])
+      if (entry.waiting[i].accept_cycle < 0) entry.waiting[i].accept_cycle = cycle;
+    end
   endfunction
 
   function bit holds(line_key_t line);
