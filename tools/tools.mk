@@ -22,3 +22,6 @@ SYNTH_LIBS := \
 SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/fel_l2.sdc --same-polarity \
   --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --stat $(BUILD)/synth/fel_l2.stat -o $(BUILD)/synth/fel_l2.v -f $(RTL_LIST)
+
+# The same testbench with every register of the slice starting from a random value
+SIM_TOP_RANDOM_START = $(SIM_TOP) --two-state=random:7 --two-state-module fel_l2
