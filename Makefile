@@ -33,6 +33,9 @@ test:
 	  --unit-list dv/unit/units.txt --unit-command "$(SIM_UNIT)" \
 	  --top-list dv/tests.txt --top-command "$(SIM_TOP)" \
 	  --known dv/known_issues.txt
+	python3 scripts/run_tests.py --out $(BUILD)/test_random_start --jobs $(JOBS) \
+	  --top-list dv/tests_random_start.txt --top-command "$(SIM_TOP_RANDOM_START)" \
+	  --known dv/known_issues.txt
 
 elab:
 	$(ELAB)
