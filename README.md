@@ -83,7 +83,8 @@ column says so.
 | Hit, first beat after acceptance (test_hit_latency) | 6 cycles | at most 8 | met |
 | All-hit read stream from eight L1s, response beats busy (test_hit_stream_bandwidth) | 100% | at least 90% | met |
 | Misses in flight, 80-cycle memory (test_miss_throughput) | peak 24 | 24 | met |
-| Lines per cycle, 80-cycle memory, dirty victims (test_miss_throughput) | 0.180 whole run, 0.211 middle half | 0.25 | not met |
+| Lines per cycle, 80-cycle memory, dirty victims (test_miss_throughput) | 0.206 whole run, 0.242 middle half | 0.25 | not met |
+| Lines per cycle, 200-cycle memory, dirty victims (test_miss_throughput) | 0.104 whole run, 0.107 middle half | not specified | |
 | Lines per cycle, miss tracker and write-back buffer alone (unit test axi) | 0.250 | 0.25 | met by the units |
 | Write ack after the last coherence ack (test_write_ack_latency, test_message_counts) | 4 cycles | at most 4 | met |
 | Write ack after a crossing cleanup's P2 (test_crossing_cleanup_latency) | 4 cycles after the cleanup | at most 4 after its P2 | met |
@@ -102,7 +103,8 @@ Features not built yet (the specification in doc/interface.rst describes them):
 
 - Atomics: LL, SC, CAS and the AMOs are answered with `DRSP_ERROR` and `ERR_OPCODE`, and there is no reservation
   table. The tests test_lock_counter, test_amo_cas_ops, test_sc_evicted_reservation, test_sc_fail_own_only,
-  test_reservation_table_full and test_poison_writeback (whose atomic part needs them) fail for this reason.
+  test_reservation_table_full, test_poison_writeback (whose atomic part needs them) and the test_shared_random run
+  with atomics in its mix fail for this reason.
 - FULL_INVAL: a directory parity error is counted and the entry is used as empty, but no FULL_INVAL is sent, so the
   copies registered in a corrupted entry are lost from the directory. This is a known data-coherence hole until the
   FULL_INVAL path is built.
@@ -111,9 +113,16 @@ Features not built yet (the specification in doc/interface.rst describes them):
 
 Targets not met:
 
-- Miss throughput with 80-cycle memory: 0.211 lines per cycle over the middle of test_miss_throughput against 0.25.
+- Miss throughput with 80-cycle memory: 0.242 lines per cycle over the middle of test_miss_throughput against 0.25.
+  The testbench's memory interleaves the beats of different read bursts, so a line takes about 7.6 cycles to arrive,
+  and the fills then queue behind the four-cycle spacing that the single fill read port needs. With bursts returned
+  whole, the same RTL reached 0.246 to 0.250 in a trial outside the repository.
 
 Checks not run yet: line and branch coverage, formal proofs, gate-level simulation, layout and equivalence checks
-(the release flow). The message model runs 3/3/3 and 4/2/2 and the pipeline model only to a bounded depth.
+(the release flow). The message model runs 3/3/3 and 4/2/2 and the pipeline model only to a bounded depth. The
+top-level testbench builds in Verilator, where smoke, test_hit_latency and test_shared_random were run by hand, but
+CI runs it only in the team simulator. ECC and directory parity have no error-injection tests yet, because the
+interface gives no injection point.
 
-Tests listed in dv/known_issues.txt run in `make test` and are reported there, but do not fail it.
+Tests listed in dv/known_issues.txt run in `make test` and are reported there, but do not fail it. `make test` also
+runs six of the top-level tests with every register of the slice starting from a random value.
