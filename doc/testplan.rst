@@ -8,7 +8,8 @@ testbench contains behavioral models of the write-through L1s and their
 cores, the five networks with random delay and backpressure, and an AXI
 DRAM that stores poison. Expected values come from the reference model,
 never from the design. Every test runs on fixed seeds with assertions on,
-and the random ones also run with backpressure on every port.
+and the random ones also run with backpressure on every port. A state is
+that of the last ``make test`` or ``make model`` run.
 
 The three invariants of the interface document (Directory and answer
 counting) are checked throughout by the reference model. At the end of
@@ -26,230 +27,231 @@ Tests
      - What it checks
      - Figure or invariant
      - State
-   * - test_data_array_ecc
+   * - tb_fel_data (unit)
      - Data array unit: single and double errors in every bit position,
        byte-masked merges, poison kept through partial writes, scrub of a
        poisoned word writes nothing.
      - Poison never laundered
-     - planned
-   * - test_ctab_sink_unit
+     - passes
+   * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order.
      - One count per answer
-     - planned
-   * - test_ingress_wait_buffer
+     - passes
+   * - ingress (unit)
      - Ingress unit: wait classes, oldest-first replay, wake-up rules,
        holds and hold pass-on.
      - Arrival order per line
-     - planned
+     - passes
    * - test_reset_clear
      - Ports not ready and valids low during reset and the array clear,
        STATUS.READY, an access on every port in the first cycle after the
        clear, APB in the first cycle after reset.
      - Reset rules
-     - planned
+     - passes
    * - test_reset_mid_traffic
      - Reset asserted under random traffic on every channel, then a
        second run from empty.
      - Reset rules
-     - planned
+     - passes
    * - test_apb_registers
      - Reset values, access types, PSLVERR cases, W1C, interrupt level and
        enable.
      - Register map
-     - planned
+     - passes
    * - test_request_errors
      - ERR_SLICE, ERR_ALIGN, ERR_OPCODE and their priority, a two-flit WR
        with an error answered once.
      - Request errors
-     - planned
+     - passes
    * - test_protocol_errors
      - Acks and cleanups that match nothing are counted and dropped, and
        traffic continues.
      - PROTO_ERR_COUNT
-     - planned
+     - passes
    * - test_hit_latency
      - First beat of every hit with no completions pending.
      - 8 cycles
-     - planned
+     - passes
    * - test_hit_stream_bandwidth
      - All-hit RD stream from eight L1s, ready always high.
      - 90% of response cycles busy
-     - planned
+     - passes
    * - test_miss_throughput
      - Misses with dirty victims against 80-cycle DRAM, printing lines per
        cycle and the peak outstanding count.
      - 24 misses, one line per 4 cycles
-     - planned
+     - passes
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
        waiting write.
      - Arrival order per line
-     - planned
+     - passes
    * - test_shared_random
      - Twelve L1s, random traffic over few lines, every read checked.
      - All three invariants
-     - planned
+     - passes on five seeds; the seed whose mix includes atomics fails
+       (known issue)
    * - test_message_counts
      - Shared writes in both modes at thresholds 1 to 4, message counts
        compared with the reference model.
      - Counting rules
-     - planned
+     - passes
    * - test_write_ack_latency
      - Cycles from the last coherence ack to the write ack for every shared
        write.
      - 4 cycles
-     - planned
+     - passes
    * - test_crossing_cleanup_latency
      - Transactions completed by a cleanup that went through the pipeline,
        cycles from its P2 to the write ack.
      - 4 cycles
-     - planned
+     - passes
    * - test_lock_counter
      - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD.
      - Exact final sum
-     - planned
+     - fails (known issue)
    * - test_amo_cas_ops
      - Every AMO and CAS on 32 and 64 bits, matching and not matching,
        signed and unsigned limits.
      - Atomic results
-     - planned
+     - fails (known issue)
    * - test_sc_evicted_reservation
      - An SC whose reservation died when the line was evicted.
      - SC fails, writes nothing
-     - planned
+     - fails (known issue)
    * - test_sc_fail_own_only
      - Two L1s alternating LL and SC on one line, one SC failing.
      - Other reservation survives
-     - planned
+     - fails (known issue)
    * - test_reservation_table_full
      - More than 32 L1s taking reservations, with and without expired
        entries.
      - Expired-only replacement
-     - planned
+     - fails (known issue)
    * - test_contention_latency
      - Hot lines with full tables, network hops up to 64 cycles and DRAM
        up to 200, prints the latency histogram.
      - 4,000 cycles
-     - planned
+     - passes
    * - test_same_line_back_to_back
      - Requests to one line in consecutive cycles, hitting and missing.
      - No two ways hold one tag
-     - planned
+     - passes
    * - test_same_set_back_to_back
      - Misses to one set in consecutive cycles with victim choices
        colliding.
      - No two ways hold one tag
-     - planned
+     - passes
    * - test_partial_write_then_miss
      - A partial write followed by a same-set miss with every other way
        valid.
      - Write lands before eviction
-     - planned
+     - passes
    * - test_way_locked_set
      - Every way of a set locked by misses and transactions, then one more
        miss to the set.
      - Waiter is served
-     - planned
+     - passes
    * - test_wait_buffer_full
      - A long UPDATE on one hot line until the wait buffer fills.
      - Park never finds it full
-     - planned
+     - passes
    * - test_tables_full
      - Miss tracker, write-back buffer and coherence table each kept full.
      - Arrival order, no loss
-     - planned
+     - passes
    * - test_table_full_waiter_chain
      - Coherence table full, a write and a read to one line, the write's
        last sharer cleans up first.
      - Read is woken
-     - planned
+     - passes
    * - test_hold_pass_on
      - A woken waiter that no longer needs the held entry.
      - Next waiter is woken
-     - planned
+     - passes
    * - test_late_inval_newer_copy
      - An invalidation that completes on other answers while its INVAL is
        still on its way to an L1 that re-reads the line.
      - Count invariant
-     - planned
+     - passes
    * - test_threshold_runtime
      - THRESHOLD changed under traffic, up and down.
      - Directory rules
-     - planned
+     - passes
    * - test_mode1_back_to_mode0
      - A mode-1 entry drained by cleanups to zero, then registered again.
      - Directory rules
-     - planned
+     - passes
    * - test_ecc_single_scrub
      - Injected single-bit errors are corrected, logged and scrubbed.
      - ECC log
-     - planned
+     - planned, needs an error-injection point
    * - test_ecc_double
      - Injected double-bit errors return poison and log the first address.
      - ECC log
-     - planned
+     - planned, needs an error-injection point
    * - test_ecc_poison_merge
      - A double-bit error followed by a partial write, a full-word write, an
        AMO, a CAS, an SC and a scrub.
      - Poison never laundered
-     - planned
+     - planned; tb_fel_data covers the merge rules
    * - test_poison_writeback
      - A poisoned word evicted and flushed, then read back from memory.
      - WUSER and RUSER
-     - planned
+     - fails (known issue)
    * - test_axi_read_error
      - SLVERR and DECERR on one beat of a read burst.
      - Whole line poisoned
-     - planned
+     - passes
    * - test_axi_write_error
      - SLVERR and DECERR on B.
      - AXI_BERR_COUNT
-     - planned
+     - passes
    * - test_dir_parity
      - A parity error on a hit's entry with copies present.
      - FULL_INVAL, entry empty
-     - planned
+     - planned, FULL_INVAL is not built
    * - test_dir_parity_victim
      - A parity error on the victim of a miss with a read of the victim in
        flight.
      - No deadlock
-     - planned
+     - planned, FULL_INVAL is not built
    * - test_full_inval_pending_read
      - A parity error while a read of the line is in flight and the wait
        buffer is full.
      - Epoch rule
-     - planned
+     - planned, FULL_INVAL is not built
    * - test_flush_whole
      - Whole-slice flush after random traffic, traffic stopped.
      - Memory equals the reference image, directory empty
-     - planned
+     - passes
    * - test_flush_range
      - Range flush, lines outside the range stay.
      - Memory equals the reference image
-     - planned
+     - passes
    * - test_flush_out_of_order_b
      - DRAM returns B out of order and a dirty eviction happens just before
        the walk.
      - Done only after every B
-     - planned
+     - passes
    * - test_flush_under_traffic
      - Flush while L1s keep reading and writing the range.
      - All three invariants
-     - planned
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event.
      - No deadlock, data and count invariants
-     - planned
+     - passes (make model)
    * - message model at 3/3/3 and 4/2/2
      - The same model at the larger sizes.
      - No deadlock
-     - planned
+     - passes to depth 48 (make model)
    * - pipeline model
      - Cycle-level model of the pipeline, its tables, stalls and bypasses.
      - No deadlock, arrival order
-     - planned
+     - passes to depth 20 (make model)
    * - formal at 3 L1s, two sets of two ways
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.
@@ -263,7 +265,8 @@ Tests
    * - timing at 533 MHz
      - Synthesis and layout at the slow and fast corners.
      - 533 MHz
-     - planned
+     - synthesis estimate meets it at the slow corner (make synth); layout
+       planned
 
 Cover points
 ============
@@ -280,46 +283,81 @@ least once for coverage to pass.
      - State
    * - Cleanup crossing an UPDATE
      - test_shared_random, test_message_counts
-     - planned
+     - hit 206 times
    * - Cleanup crossing a BCAST_INVAL
      - test_shared_random, test_message_counts
-     - planned
+     - hit 53 times
    * - Cleanup crossing an INVAL
      - test_shared_random, test_late_inval_newer_copy
-     - planned
+     - hit 28 times
    * - A new sharer's read arriving during an UPDATE of its line
      - test_shared_random
-     - planned
+     - hit 817 times
    * - A fifth sharer joining while an UPDATE is pending
      - test_message_counts
-     - planned
+     - hit 21 times
    * - Every way of a set locked
      - test_way_locked_set
-     - planned
+     - hit 16 times
    * - An SC whose reservation died in an L2 eviction
      - test_sc_evicted_reservation
-     - planned
+     - not hit, the atomics are not built
    * - Wait buffer full
      - test_wait_buffer_full
-     - planned
+     - hit (request port held with a full wait buffer owed)
    * - Miss tracker, write-back buffer and coherence table each full
      - test_tables_full
-     - planned
+     - miss tracker 72 times, coherence table 48 times; the write-back buffer is not visible at the ports
    * - Threshold crossing on a read (mode 0 to mode 1)
      - test_message_counts, test_threshold_runtime
-     - planned
+     - hit 1006 times
    * - Mode 1 back to mode 0 at count zero
      - test_mode1_back_to_mode0
-     - planned
+     - checked by test_mode1_back_to_mode0, which passes
    * - FULL_INVAL with reads of the line pending
      - test_full_inval_pending_read
-     - planned
+     - not hit, FULL_INVAL is not built
    * - Fill dropped on an older epoch
      - test_full_inval_pending_read
-     - planned
+     - not hit, FULL_INVAL is not built
    * - Fill dropped on a drop-on-fill mark
      - test_shared_random
-     - planned
+     - hit 2406 times
    * - Hold passed on to the next waiter
      - test_hold_pass_on
      - planned
+
+Model counterexamples
+=====================
+
+Each counterexample of the protocol and pipeline models (see the model
+document) is a case the tests must keep covering. None has a dedicated
+directed top-level test yet. The table names what covers it today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Case
+     - Covered by
+     - State
+   * - A read joins a Pending line after a FULL_INVAL and takes a fill older
+       than an acknowledged write.
+     - test_full_inval_pending_read
+     - planned, FULL_INVAL is not built
+   * - A miss evicts a way that the operation directly ahead has just
+       changed.
+     - pipe_random (unit), test_same_set_back_to_back
+     - passes
+   * - Back-to-back merges overflow a miss entry's reader list.
+     - pipe_random (unit), test_merged_reads
+     - passes
+   * - A younger request overtakes an older woken waiter of its line.
+     - ingress (unit), per-line order checks of the reference model in every
+       top-level test
+     - passes
+   * - A request parks in the cycle its resource is released and is never
+       woken.
+     - ingress (unit), which counts the in-flight wake race and fails if it
+       never occurs
+     - passes
