@@ -460,6 +460,8 @@ message model and the pipeline model check these arguments at small sizes.
 What is built
 =============
 
-Broadcast mode, atomics, ECC scrub and flush are specified here. The
-known-issues list in the README says which of them the RTL does not yet
-implement.
+Every unit above is built and wired into the top, with multicast update,
+broadcast invalidation, misses and write-backs, and flush. The atomics and
+their reservation table, the FULL_INVAL on a directory parity error and the
+scrub of corrected words are specified here but not built yet, and the
+known-issues list in the README says what that means at the ports.

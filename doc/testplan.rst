@@ -325,7 +325,7 @@ least once for coverage to pass.
      - hit 2406 times
    * - Hold passed on to the next waiter
      - test_hold_pass_on
-     - planned
+     - passes
 
 Model counterexamples
 =====================
