@@ -33,7 +33,7 @@ run-time threshold. Misses go to memory over a 128-bit AXI4 master port, and sof
 
 ## Features
 
-Specified (doc/interface.rst gives the behaviour at the ports):
+Specified (the Felling-L2 slice interface document in doc/ gives the behaviour at the ports):
 
 - 256 sets of 16 ways, 64-byte lines, 40-bit physical addresses, tree pseudo-LRU that skips locked ways.
 - Directory entry per line: 10-bit registration count, mode bit and four 9-bit L1 pointers, with parity.
@@ -69,7 +69,7 @@ make lint elab test mutants
 
 `make lint` runs Verilator (-Wall) and slang on the design, `make elab` reads the whole design with synthesis and
 refuses latches, combinational loops, undriven and multiply driven nets, and `make test` runs the unit testbenches and
-the top-level tests on fixed seeds. `make model` runs the protocol models outside CI. tools/README.rst names the tools
+the top-level tests on fixed seeds. `make model` runs the protocol models outside CI. The README in tools/ names the tools
 behind each target.
 
 ## Measured results
@@ -94,12 +94,12 @@ column says so.
 | Message model 3 L1s, 2 lines, threshold 2 (make model) | 1,089,387 states, no error | deadlock free | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
-is randomly held not ready, which the 4-cycle bound excludes. doc/model.rst gives the results of the other model
+is randomly held not ready, which the 4-cycle bound excludes. The document Protocol and pipeline models gives the results of the other model
 configurations and what each leaves out.
 
 ## Known issues
 
-Features not built yet (the specification in doc/interface.rst describes them):
+Features not built yet (the Felling-L2 slice interface specifies them):
 
 - Atomics: LL, SC, CAS and the AMOs are answered with `DRSP_ERROR` and `ERR_OPCODE`, and there is no reservation
   table. The tests test_lock_counter, test_amo_cas_ops, test_sc_evicted_reservation, test_sc_fail_own_only,
@@ -124,5 +124,5 @@ top-level testbench builds in Verilator, where smoke, test_hit_latency and test_
 CI runs it only in the team simulator. ECC and directory parity have no error-injection tests yet, because the
 interface gives no injection point.
 
-Tests listed in dv/known_issues.txt run in `make test` and are reported there, but do not fail it. `make test` also
+Tests listed in the known-issues file of dv/ run in `make test` and are reported there, but do not fail it. `make test` also
 runs six of the top-level tests with every register of the slice starting from a random value.
