@@ -58,6 +58,23 @@ def candidate_lines(path):
             yield number, text.rstrip("\n")
 
 
+
+def drawn_context(path, index, reach=3):
+    """Lines around a drawn line in the file as it stood when the table was first committed."""
+    first = subprocess.run(["git", "log", "--format=%H", "--diff-filter=A", "--", "dv/mutants/table.tsv"],
+                           stdout=subprocess.PIPE, text=True).stdout.split()
+    if not first:
+        return []
+    text = subprocess.run(["git", "show", first[-1] + ":" + path], stdout=subprocess.PIPE,
+                          stderr=subprocess.DEVNULL, text=True).stdout.split("\n")
+    return [(offset, text[index + offset].strip()) for offset in range(-reach, reach + 1)
+            if offset and 0 <= index + offset < len(text)]
+
+
+def context_score(lines, index, drawn):
+    return sum(1 for offset, text in drawn
+               if 0 <= index + offset < len(lines) and lines[index + offset].strip() == text)
+
 def first_operator(text, rng_word):
     code = text.split("//", 1)[0]
     fits = [(name, pattern, new) for name, pattern, new in OPERATORS if re.search(pattern, code)]
@@ -143,12 +160,14 @@ def run(args):
         os.symlink(os.path.abspath("dv"), os.path.join(copy, "dv"))
         target = os.path.join(copy, row["file"])
         lines = open(target).read().split("\n")
-        # A line that moved since the draw is found by its text, nearest to where it was
+        # A line that moved since the draw is found by its text and, where the text repeats, by the
+        # lines around it in the file as drawn
         recorded = int(row["line"]) - 1
         places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if not places:
             return row, "line gone, the row must leave the table"
-        index = min(places, key=lambda i: abs(i - recorded))
+        drawn = drawn_context(row["file"], recorded)
+        index = max(places, key=lambda i: (context_score(lines, i, drawn), -abs(i - recorded)))
         lines[index] = lines[index].replace(row["old"], row["new"])
         open(target, "w").write("\n".join(lines))
         command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
