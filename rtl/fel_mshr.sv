@@ -160,9 +160,6 @@ module fel_mshr
 
   // R input stage
   logic                           rready;
-
-  // Responses are always taken outside reset
-  assign rready = i_rst_n;
   logic                           r_valid_r;
   mshr_idx_t                      r_idx_r;
   data_t                          r_data_r;
@@ -564,6 +561,8 @@ module fel_mshr
     end
   end
 
+  // Responses are always taken outside reset
+  assign rready = i_rst_n;
   assign o_axi_rready = rready;
   assign o_rerr       = rerr_r;
 

@@ -147,9 +147,6 @@ module fel_wbuf
 
   // B input stage
   logic                       bready;
-
-  // Responses are always taken outside reset
-  assign bready = i_rst_n;
   logic                       b_valid_r;
   pwl_idx_t                   b_idx_r;
   logic     [            1:0] b_resp_r;
@@ -464,6 +461,8 @@ module fel_wbuf
     end
   end
 
+  // Responses are always taken outside reset
+  assign bready = i_rst_n;
   assign o_axi_bready   = bready;
   assign o_b_done_valid = b_valid_r;
   assign o_b_done_idx   = b_idx;
