@@ -327,8 +327,15 @@ module fel_tb;
     $finish;
   endfunction
 
-  `include "fel_tb_tasks.svh"
-  `include "fel_tb_tests.svh"
+  // Keep the tests in a class so that every task is compiled as a function of its own. Verilator
+  // inlines module tasks into the one initial process, and that process then takes the C++
+  // compiler tens of minutes.
+  class tb_tests;
+    `include "fel_tb_tasks.svh"
+    `include "fel_tb_tests.svh"
+  endclass
+
+  tb_tests tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -339,7 +346,8 @@ module fel_tb;
     slice_id = cfg.slice_id;
     env = new(cfg, seed);
     $display("test %s seed %0d", test_name, seed);
-    run_test(test_name);
+    tests = new();
+    tests.run_test(test_name);
     finish_test();
   end
 
