@@ -12,7 +12,7 @@ TOP := fel_l2
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test test-open coverage elab model synth mutants clean
 
 all: lint elab test
 
@@ -36,6 +36,38 @@ test:
 	python3 scripts/run_tests.py --out $(BUILD)/test_random_start --jobs $(JOBS) \
 	  --top-list dv/tests_random_start.txt --top-command "$(SIM_TOP_RANDOM_START)" \
 	  --known dv/known_issues.txt
+
+# The same testbenches in Verilator, built once per file list under $(BUILD)/open. The C++ is
+# compiled at -O1 to keep the build short, and ccache (where installed) serves the Verilator
+# runtime that every build compiles again.
+OPEN_CCACHE := $(shell command -v ccache)
+OPEN_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+  $(if $(OPEN_CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+OPEN_SIM = python3 scripts/verilator_sim.py --build $(BUILD)/open --jobs $(JOBS) --flags '$(OPEN_FLAGS)'
+OPEN_TOP = $(OPEN_SIM) -f $(MACRO_LIST) -f $(RTL_LIST) -f $(DV_LIST) --top fel_tb
+
+test-open:
+	python3 scripts/run_tests.py --out $(BUILD)/test_open --jobs $(JOBS) --known dv/known_issues.txt --simulator verilator \
+	  --unit-list dv/unit/units.txt --unit-command "$(OPEN_SIM)" \
+	  --top-list dv/tests_open.txt --top-command "$(OPEN_TOP)"
+
+# Line and branch coverage of the RTL over every unit and top-level test. COVERAGE_REPORT_ONLY=1
+# prints the figures without failing below the target.
+COVERAGE_TARGET := 90
+COVERAGE_REPORT_ONLY ?= 0
+COVERAGE_DATA = $(BUILD)/coverage/data
+
+coverage:
+	rm -rf $(COVERAGE_DATA)
+	python3 scripts/run_tests.py --out $(BUILD)/coverage/logs --jobs $(JOBS) --known dv/known_issues.txt --simulator verilator \
+	  --unit-list dv/unit/units.txt --unit-command "$(OPEN_SIM) --coverage $(COVERAGE_DATA)" \
+	  --top-list dv/tests.txt --top-command "$(OPEN_TOP) --coverage $(COVERAGE_DATA)"
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(COVERAGE_DATA)/*.dat
+	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
+	python3 scripts/coverage_summary.py --data $(BUILD)/coverage/merged.dat --waivers dv/coverage_waivers.txt \
+	  --logs $(BUILD)/coverage/logs --cover-points dv/cover_points.txt \
+	  --target $(COVERAGE_TARGET) --report-only $(COVERAGE_REPORT_ONLY)
 
 elab:
 	$(ELAB)

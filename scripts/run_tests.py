@@ -47,6 +47,7 @@ def main():
     parser.add_argument("--unit-list", help="name top file-list seed per line")
     parser.add_argument("--unit-command", help="simulator command prefix for unit testbenches")
     parser.add_argument("--known", help="known issues: test label and reason per line")
+    parser.add_argument("--simulator", help="also take known issues labelled SIMULATOR:label")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
@@ -60,17 +61,25 @@ def main():
             name, seed, extra = words[0], words[1], words[2:]
             command = prefix + ["--seed", seed, "+TEST=" + name, "+SEED=" + seed] + extra
             jobs.append((name + "_" + seed, command, name))
+    unit_jobs = []
     if args.unit_list:
         prefix = shlex.split(args.unit_command)
         for _, words in read_rows(args.unit_list):
             name, top, file_list, seed = words[0], words[1], words[2], words[3]
             command = prefix + ["-f", file_list, "--top", top, "--seed", seed, "+SEED=" + seed]
-            jobs.append(("unit_" + name, command, name))
+            unit_jobs.append(("unit_" + name, command, name))
+
+    # The first top-level test goes ahead of the unit tests, so a simulator that builds once per
+    # file list starts its longest build first
+    jobs = jobs[:1] + unit_jobs + jobs[1:]
     if not jobs:
         print("no test in the lists")
         return 1
 
     known = read_known(args.known)
+    if args.simulator:
+        tag = args.simulator + ":"
+        known.update({label[len(tag):]: reason for label, reason in known.items() if label.startswith(tag)})
     failed = passed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = pool.map(lambda job: run_one(job, args.out, args.timeout), jobs)
