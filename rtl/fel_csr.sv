@@ -47,6 +47,7 @@ module fel_csr
     input logic                     i_axi_rerr,
     input logic                     i_axi_berr,
     input logic                     i_dir_parity,
+    input line_t                    i_dir_parity_line,
     input epoch_t                   i_epoch,
 
     output logic o_irq
@@ -79,6 +80,8 @@ module fel_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_AXI_BERR_COUNT = 12'h068;
   localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_COUNT = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_ADDR_LO = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_ADDR_HI = 12'h078;
 
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
 
@@ -170,6 +173,7 @@ module fel_csr
   word_t                        axi_rerr_count_r;
   word_t                        axi_berr_count_r;
   word_t                        dir_parity_count_r;
+  line_t                        dir_parity_line_r;
 
   // Registered events
   logic       [PROTO_SRC_N-1:0] proto_err_r;
@@ -183,6 +187,7 @@ module fel_csr
   logic                         axi_berr_r;
   logic                         flush_done_r;
   logic                         dir_parity_r;
+  line_t                        dir_parity_event_line_r;
 
   // APB access state
   logic                         setup;
@@ -342,6 +347,14 @@ module fel_csr
         read_only  = 1'b1;
         read_value = word_t'(i_epoch);
       end
+      ADDR_DIR_PARITY_ADDR_LO: begin
+        read_only  = 1'b1;
+        read_value = {dir_parity_line_r[LINE_LO_W-1:0], OFFSET_W'(0)};
+      end
+      ADDR_DIR_PARITY_ADDR_HI: begin
+        read_only  = 1'b1;
+        read_value = word_t'(dir_parity_line_r[LINE_W-1:LINE_LO_W]);
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -485,6 +498,9 @@ module fel_csr
       ecc_uncorr_event_addr_r <= i_ecc_uncorr_addr[ADDR_W-1:ECC_ADDR_LSB];
       ecc_uncorr_event_synd_r <= i_ecc_uncorr_synd;
     end
+    if (i_dir_parity) begin
+      dir_parity_event_line_r <= i_dir_parity_line;
+    end
   end
 
   // Interrupt status, an event wins over a clear in the same cycle
@@ -526,6 +542,15 @@ module fel_csr
       axi_rerr_count_r   <= sat_add(axi_rerr_count_r, PROTO_INC_W'(axi_rerr_r));
       axi_berr_count_r   <= sat_add(axi_berr_count_r, PROTO_INC_W'(axi_berr_r));
       dir_parity_count_r <= sat_add(dir_parity_count_r, PROTO_INC_W'(dir_parity_r));
+    end
+  end
+
+  // Line of the last directory parity error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dir_parity_line_r <= '0;
+    end else if (dir_parity_r) begin
+      dir_parity_line_r <= dir_parity_event_line_r;
     end
   end
 

@@ -60,6 +60,8 @@ module fel_ctab
     // Entry freed
     output logic  o_free_valid,
     output line_t o_free_line,
+    output logic  o_free_full,
+    output logic  o_full_open,
 
     output epoch_t o_epoch,
     output logic   o_idle,
@@ -111,6 +113,7 @@ module fel_ctab
   count_t      [CTAB_N-1:0] count_r;
   ctab_open_t  [CTAB_N-1:0] entry_r;
   epoch_t                   epoch_r;
+  logic                     full_open_r;
   backlog_t                 backlog_r;
 
   // Retirement state
@@ -266,6 +269,7 @@ module fel_ctab
   assign o_mshr_notify_idx = entry_r[grant_idx].mshr;
   assign o_free_valid = retire;
   assign o_free_line = entry_r[grant_idx].line;
+  assign o_free_full = retire && (entry_r[grant_idx].type_ == TX_FULL_INVAL);
 
   always_comb begin
     above_nxt = above_r;
@@ -284,6 +288,7 @@ module fel_ctab
       by_ack_r <= '0;
       count_r <= '0;
       epoch_r <= '0;
+      full_open_r <= 1'b0;
       backlog_r <= '0;
       hold_r <= 1'b0;
       hold_grant_r <= '0;
@@ -308,6 +313,9 @@ module fel_ctab
       end
       if (i_open_valid && (i_open.type_ == TX_FULL_INVAL)) begin
         epoch_r <= epoch_r + epoch_t'(1);
+        full_open_r <= 1'b1;
+      end else if (o_free_full) begin
+        full_open_r <= 1'b0;
       end
       backlog_r <= backlog_sum[ERR_BACKLOG_W] ? '1 : backlog_sum[ERR_BACKLOG_W-1:0];
       hold_r <= o_cpl_valid && !i_cpl_ready;
@@ -337,6 +345,7 @@ module fel_ctab
   assign o_opened_idx = i_open_idx;
   assign o_free = ~valid_r;
   assign o_epoch = epoch_r;
+  assign o_full_open = full_open_r;
   assign o_idle = (valid_r == '0);
 
   // Invalidations opened by the flush walk, closed ones included until they retire
@@ -376,6 +385,10 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_open_valid && (i_open.type_ == TX_FULL_INVAL) |-> !full_open)
   else $error("fel_ctab: second FULL_INVAL");
+
+  a_full_open_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_open_r == full_open)
+  else $error("fel_ctab: FULL_INVAL flag disagrees with the entries");
 
   a_pointer_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

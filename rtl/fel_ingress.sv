@@ -52,6 +52,7 @@ module fel_ingress
     // Wake-up events
     input logic  i_ctab_free_valid,
     input line_t i_ctab_free_line,
+    input logic  i_ctab_free_full,
     input logic  i_mshr_free_valid,
     input line_t i_mshr_free_line,
     input logic  i_wb_free,
@@ -300,6 +301,7 @@ module fel_ingress
       .i_p2              (i_p2),
       .i_ctab_free_valid (i_ctab_free_valid),
       .i_ctab_free_line  (i_ctab_free_line),
+      .i_ctab_free_full  (i_ctab_free_full),
       .i_mshr_free_valid (i_mshr_free_valid),
       .i_mshr_free_line  (i_mshr_free_line),
       .i_wb_free         (i_wb_free),

@@ -1,9 +1,9 @@
 // Ingress wait buffer
 //
 // Every new request or maintenance operation owns a slot from P0 until it leaves at P2, and a slot
-// that parks waits with a class and key until a freed line lock, table entry or way wakes it. An
-// age matrix orders the slots and a predecessor matrix chains the slots of one line, so only the
-// oldest slot of a line ever replays. A parking slot is also checked against every event since it
+// that parks waits with a class and key until a freed line lock, table entry, way or FULL_INVAL
+// slot wakes it. An age matrix orders the slots and a predecessor matrix chains the slots of one
+// line, so only the oldest slot of a line ever replays. A parking slot is also checked against every event since it
 // entered P0, which closes the race where its wake-up came while it was still in flight.
 module fel_ingress_wait
   import fel_pkg::*;
@@ -39,6 +39,7 @@ module fel_ingress_wait
     // Wake-up events
     input logic  i_ctab_free_valid,
     input line_t i_ctab_free_line,
+    input logic  i_ctab_free_full,
     input logic  i_mshr_free_valid,
     input line_t i_mshr_free_line,
     input logic  i_wb_free,
@@ -55,13 +56,14 @@ module fel_ingress_wait
   // A slotted operation enters P0 in cycle t, reaches P2 in t+2, and we act on its registered
   // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
   localparam int unsigned EVENT_DEPTH = 3;
-  localparam int unsigned TABLE_N = 3;
+  localparam int unsigned TABLE_N = 4;
   localparam int unsigned WAY_SRC_N = 4;
 
   // Table classes, in this order
   localparam int unsigned T_CTAB = 0;
   localparam int unsigned T_MSHR = 1;
   localparam int unsigned T_WB = 2;
+  localparam int unsigned T_FULL = 3;
 
   // Way release sources, in this order
   localparam int unsigned W_CTAB = 0;
@@ -80,6 +82,7 @@ module fel_ingress_wait
   typedef struct packed {
     logic  ctab_valid;
     line_t ctab_line;
+    logic  full_valid;
     logic  mshr_valid;
     line_t mshr_line;
     logic  wb_valid;
@@ -162,6 +165,7 @@ module fel_ingress_wait
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB:   return seen.wb_valid || seen.drop.wb;
       WAIT_WAY:  return way_hit;
+      WAIT_FULL: return seen.full_valid || seen.drop.full;
       default:   return 1'b1;
     endcase
   endfunction
@@ -248,6 +252,7 @@ module fel_ingress_wait
   assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
   assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
   assign pass.way   = token_back.way && !(out_park && out_r.wclass == WAIT_WAY);
+  assign pass.full  = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
     hold_any = '0;
@@ -268,15 +273,18 @@ module fel_ingress_wait
   assign table_event[T_CTAB] = i_ctab_free_valid;
   assign table_event[T_MSHR] = i_mshr_free_valid;
   assign table_event[T_WB]   = i_wb_free;
+  assign table_event[T_FULL] = i_ctab_free_full;
   assign table_pass[T_CTAB]  = pass.ctab;
   assign table_pass[T_MSHR]  = pass.mshr;
   assign table_pass[T_WB]    = pass.wb;
+  assign table_pass[T_FULL]  = pass.full;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       table_mask[T_CTAB][i] = parked_head[i] && wclass_r[i] == WAIT_CTAB;
       table_mask[T_MSHR][i] = parked_head[i] && wclass_r[i] == WAIT_MSHR;
       table_mask[T_WB][i]   = parked_head[i] && wclass_r[i] == WAIT_WB;
+      table_mask[T_FULL][i] = parked_head[i] && wclass_r[i] == WAIT_FULL;
     end
   end
 
@@ -369,6 +377,7 @@ module fel_ingress_wait
   always_comb begin
     event_now.ctab_valid  = i_ctab_free_valid;
     event_now.ctab_line   = i_ctab_free_line;
+    event_now.full_valid  = i_ctab_free_full;
     event_now.mshr_valid  = i_mshr_free_valid;
     event_now.mshr_line   = i_mshr_free_line;
     event_now.wb_valid    = i_wb_free;
@@ -377,6 +386,7 @@ module fel_ingress_wait
     event_now.drop.ctab   = table_drop[T_CTAB];
     event_now.drop.mshr   = table_drop[T_MSHR];
     event_now.drop.wb     = table_drop[T_WB];
+    event_now.drop.full   = table_drop[T_FULL];
     event_now.drop.way    = way_drop;
     event_now.drop_set    = out_set;
   end
@@ -398,6 +408,7 @@ module fel_ingress_wait
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
   assign claim.way  = park_woken && out_r.wclass == WAIT_WAY;
+  assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
   slot_mask_t wake;
@@ -451,6 +462,7 @@ module fel_ingress_wait
         token_nxt[i].ctab = table_wake[T_CTAB][i];
         token_nxt[i].mshr = table_wake[T_MSHR][i];
         token_nxt[i].wb   = table_wake[T_WB][i];
+        token_nxt[i].full = table_wake[T_FULL][i];
         token_nxt[i].way  = way_grant[i];
       end
       if (out_mask[i] && park_woken) begin
@@ -574,7 +586,7 @@ module fel_ingress_wait
   a_outcome_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_p2_valid && i_p2.park
-    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY})
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL})
   else $error("fel_ingress_wait: park with an unknown class");
 
   a_alloc_slot_free :

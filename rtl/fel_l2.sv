@@ -154,6 +154,8 @@ module fel_l2
   mshr_idx_t                     mshr_notify_idx;
   logic                          ctab_free_valid;
   line_t                         ctab_free_line;
+  logic                          ctab_free_full;
+  logic                          ctab_full_open;
   logic                          ctab_idle;
 
   line_t                         mshr_lookup_line;
@@ -227,6 +229,7 @@ module fel_l2
 
   logic        [PROTO_SRC_N-1:0] proto_err;
   logic                          dir_parity_err;
+  line_t                         dir_parity_line;
   logic                          axi_rerr;
   logic                          axi_berr;
 
@@ -308,6 +311,7 @@ module fel_l2
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free_pulse),
@@ -343,6 +347,7 @@ module fel_l2
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -378,7 +383,8 @@ module fel_l2
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_alloc_slot),
       .o_proto_err            (proto_err[2]),
-      .o_dir_parity_err       (dir_parity_err)
+      .o_dir_parity_err       (dir_parity_err),
+      .o_dir_parity_line      (dir_parity_line)
   );
 
   // Data array
@@ -562,6 +568,8 @@ module fel_l2
       .o_mshr_notify_idx  (mshr_notify_idx),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
+      .o_free_full        (ctab_free_full),
+      .o_full_open        (ctab_full_open),
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
@@ -665,6 +673,7 @@ module fel_l2
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity_err),
+      .i_dir_parity_line (dir_parity_line),
       .i_epoch           (epoch),
       .o_irq             (o_irq)
   );

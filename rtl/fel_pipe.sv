@@ -38,6 +38,7 @@ module fel_pipe
     input  tx_type_e               i_ctab_lookup_type,
     input  way_mask_t              i_ctab_way_lock,
     input  logic      [CTAB_N-1:0] i_ctab_free,
+    input  logic                   i_ctab_full_open,
 
     // Coherence table commands, P3
     output logic       o_ctab_open_valid,
@@ -86,8 +87,9 @@ module fel_pipe
     input  rsp_idx_t i_rsp_alloc_slot,
 
     // Events
-    output logic o_proto_err,
-    output logic o_dir_parity_err
+    output logic  o_proto_err,
+    output logic  o_dir_parity_err,
+    output line_t o_dir_parity_line
 );
 
 
@@ -124,6 +126,7 @@ module fel_pipe
   logic       lookup_ctab_hit;
   ctab_idx_t  lookup_ctab_idx;
   tx_type_e   lookup_ctab_type;
+  logic       full_busy;
   dir_entry_t fill_dir;
   logic       fill_any;
   logic       want_park;
@@ -185,6 +188,10 @@ module fel_pipe
       lookup_ctab_type = p3_r.ctab_open.type_;
     end
   end
+
+  // A FULL_INVAL open in the table or being opened in P3
+  assign full_busy = i_ctab_full_open ||
+      (p3_valid_r && p3_r.ctab_open_valid && p3_r.ctab_open.type_ == TX_FULL_INVAL);
 
   // Locked ways of the set
   always_comb begin
@@ -279,6 +286,7 @@ module fel_pipe
     p2_nxt.fill_any       = fill_any;
     p2_nxt.maint_locked   = way_lock[p1_op_r.maint_way];
     p2_nxt.maint_in_range = maint_in_range;
+    p2_nxt.full_busy      = full_busy;
   end
 
   always_ff @(posedge i_clk) begin
@@ -372,8 +380,9 @@ module fel_pipe
     o_rsp_cmd.slot      = i_rsp_alloc_slot;
   end
 
-  assign o_proto_err      = p3_valid_r && p3_r.proto_err;
-  assign o_dir_parity_err = p3_valid_r && p3_r.parity_err;
+  assign o_proto_err       = p3_valid_r && p3_r.proto_err;
+  assign o_dir_parity_err  = p3_valid_r && p3_r.parity_err;
+  assign o_dir_parity_line = p3_r.parity_line;
 
 `ifndef SYNTHESIS
   // Operations only after the array clear
@@ -426,6 +435,18 @@ module fel_pipe
     (p3_valid_r && p3_r.dir_we) |-> p3_r.dir.parity == dir_parity(
       p3_r.dir
   ));
+
+  // One FULL_INVAL at a time, and the pass that opens it writes the entry empty
+  logic full_opening;
+
+  assign full_opening = p3_valid_r && p3_r.ctab_open_valid && p3_r.ctab_open.type_ == TX_FULL_INVAL;
+
+  a_full_inval_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_opening |-> !i_ctab_full_open);
+  a_full_inval_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    full_opening |-> p3_r.dir_we && p3_r.dir == '0 && p3_r.parity_err &&
+      p3_r.parity_line == p3_r.ctab_open.line);
 
   // A merge never targets an entry whose fill is already in the pipeline
   a_merge_before_fill :

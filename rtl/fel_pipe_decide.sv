@@ -171,6 +171,9 @@ module fel_pipe_decide
   logic                     ctab_ok;
   logic                     mshr_ok;
   logic                     wb_ok;
+  logic                     full_busy;
+  logic                     full_ok;
+  logic                     parity_own;
 
   logic                     first_taken;
   way_view_t                victim;
@@ -187,6 +190,7 @@ module fel_pipe_decide
   logic                     flush_wanted;
   logic                     flush_dirty;
   logic                     flush_shared;
+  logic                     flush_parity;
   line_t                    flush_line;
   logic                     flush_go;
   wait_class_e              flush_class;
@@ -285,6 +289,14 @@ module fel_pipe_decide
   assign wb_ok   = lb_pick.any && pwl_pick.any &&
                    ((lb_pick.two && pwl_pick.two) || !i_hold.wb || op.holder.wb);
 
+  // One FULL_INVAL at a time, counting the one the operation ahead opens on any line
+  assign full_busy = i_op.full_busy ||
+      (i_ahead.valid && i_ahead.ctab_open_valid && i_ahead.ctab_open.type_ == TX_FULL_INVAL);
+  assign full_ok = !full_busy && (!i_hold.full || op.holder.full);
+
+  // Bad parity on the request's own line, with no lock on the line
+  assign parity_own = is_req && !is_err && hit && line_view.parity_err && !ctab_hit && !mshr_hit;
+
   // Victim: the second choice when the operation ahead touched the first
   assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
   assign victim = (i_op.first.valid && !first_taken) ? i_op.first : i_op.second;
@@ -295,7 +307,8 @@ module fel_pipe_decide
   assign victim_shared = victim.tag.valid && !victim.parity_err && victim.dir.count != '0;
   assign victim_line = make_line(victim.tag.tag, set, line_slice(i_op.line));
 
-  assign miss_go = victim_ok && mshr_ok && (!victim_dirty || wb_ok) && (!victim_shared || ctab_ok);
+  assign miss_go = victim_ok && mshr_ok && (!victim_dirty || wb_ok) &&
+      (!victim_shared || ctab_ok) && (!victim_parity || (full_ok && ctab_ok));
 
   always_comb begin
     if (!victim_ok) begin
@@ -304,6 +317,8 @@ module fel_pipe_decide
       miss_class = WAIT_MSHR;
     end else if (victim_dirty && !wb_ok) begin
       miss_class = WAIT_WB;
+    end else if (victim_parity && !full_ok) begin
+      miss_class = WAIT_FULL;
     end else begin
       miss_class = WAIT_CTAB;
     end
@@ -315,9 +330,20 @@ module fel_pipe_decide
   assign flush_wanted = hit && i_op.maint_in_range;
   assign flush_dirty = line_view.tag.dirty;
   assign flush_shared = line_dir.count != '0;
+  assign flush_parity = line_view.parity_err;
   assign flush_line = make_line(line_view.tag.tag, set, line_slice(i_op.line));
-  assign flush_go = (!flush_dirty || wb_ok) && (!flush_shared || ctab_ok);
-  assign flush_class = (flush_dirty && !wb_ok) ? WAIT_WB : WAIT_CTAB;
+  assign flush_go = (!flush_dirty || wb_ok) && (!flush_shared || ctab_ok) &&
+      (!flush_parity || (full_ok && ctab_ok));
+
+  always_comb begin
+    if (flush_dirty && !wb_ok) begin
+      flush_class = WAIT_WB;
+    end else if (flush_parity && !full_ok) begin
+      flush_class = WAIT_FULL;
+    end else begin
+      flush_class = WAIT_CTAB;
+    end
+  end
 
   // PLRU touch on hits and fills
   assign plru_base = (i_op.same_set && i_ahead.valid && i_ahead.plru_we) ? i_ahead.plru : i_op.plru;
@@ -361,6 +387,22 @@ module fel_pipe_decide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // FULL_INVAL of a line with bad directory parity, in the coherence entry picked for this pass.
+  // The table takes its count from L1_PRESENT.
+  function automatic p3_state_t open_full(p3_state_t p3, line_t line, way_t way, logic by_way);
+    p3_state_t result;
+    result                 = p3;
+    result.ctab_open_valid = 1'b1;
+    result.ctab_victim     = by_way;
+    result.ctab_idx        = ctab_idx_t'(ctab_pick.idx);
+    result.ctab_open.type_ = TX_FULL_INVAL;
+    result.ctab_open.line  = line;
+    result.ctab_open.way   = way;
+    result.parity_err      = 1'b1;
+    result.parity_line     = line;
+    return result;
+  endfunction
+
   // Decision
   always_comb begin
     o_p3                   = '0;
@@ -394,7 +436,6 @@ module fel_pipe_decide
         o_p3.dir                  = dir_register(line_dir, req.src, i_threshold);
         o_p3.plru_we              = 1'b1;
         o_p3.plru                 = i_touched_row;
-        o_p3.parity_err           = line_view.parity_err;
         o_p3.data_valid           = 1'b1;
         o_p3.data_cmd.op          = DOP_READ;
         o_p3.data_cmd.way         = line_view.way;
@@ -430,12 +471,9 @@ module fel_pipe_decide
           o_p3.way          = line_view.way;
           o_p3.tag          = line_view.tag;
           o_p3.tag.dirty    = 1'b1;
-          o_p3.parity_err   = line_view.parity_err;
           o_p3.data_valid   = 1'b1;
           o_p3.data_cmd.op  = DOP_RMW;
           o_p3.data_cmd.way = line_view.way;
-          // A parity error leaves the entry empty, so it is written back repaired
-          o_p3.dir_we       = line_view.parity_err;
           if (line_dir.count == '0) begin
             o_p3.rsp_valid            = 1'b1;
             o_p3.rsp_cmd.op           = DRSP_WACK;
@@ -479,18 +517,21 @@ module fel_pipe_decide
       o_p3.dir_we = 1'b1;
       o_p3.lock = 1'b1;
       o_p3.way = victim.way;
-      o_p3.parity_err = victim_parity;
       o_p3.mshr_alloc_valid = 1'b1;
       o_p3.mshr_idx = mshr_idx_t'(mshr_pick.idx);
       o_p3.mshr_alloc.line = i_op.line;
       o_p3.mshr_alloc.way = victim.way;
       o_p3.mshr_alloc.target_valid = is_rd;
       o_p3.mshr_alloc.target = '{dst: req.src, tid: req.tid};
-      o_p3.mshr_alloc.wait_ctab = victim_shared;
+      o_p3.mshr_alloc.wait_ctab = victim_shared || victim_parity;
       used.wb = victim_dirty;
-      used.ctab = victim_shared;
+      used.ctab = victim_shared || victim_parity;
+      used.full = victim_parity;
       o_p3 = evict(o_p3, victim.way, victim_line, victim.dir, victim_dirty, victim_shared);
-      o_p3.ctab_open.notify_mshr = victim_shared;
+      if (victim_parity) begin
+        o_p3 = open_full(o_p3, victim_line, victim.way, 1'b1);
+      end
+      o_p3.ctab_open.notify_mshr = victim_shared || victim_parity;
       o_p3.ctab_open.mshr = mshr_idx_t'(mshr_pick.idx);
     end
 
@@ -505,7 +546,8 @@ module fel_pipe_decide
           o_p3.proto_err = 1'b1;
         end else if (line_view.parity_err) begin
           // Left unwritten so that the next request finds the error
-          o_p3.parity_err = 1'b1;
+          o_p3.parity_err  = 1'b1;
+          o_p3.parity_line = i_op.line;
         end else if (!dir_has(line_dir, op.clnup_src)) begin
           o_p3.proto_err = 1'b1;
         end else begin
@@ -529,12 +571,15 @@ module fel_pipe_decide
         o_p3.tag_we = 1'b1;
         o_p3.dir_we = 1'b1;
         o_p3.way = op.maint_way;
-        o_p3.parity_err = line_view.parity_err;
         used.wb = flush_dirty;
-        used.ctab = flush_shared;
-        o_p3.lock = flush_shared;
+        used.ctab = flush_shared || flush_parity;
+        used.full = flush_parity;
+        o_p3.lock = flush_shared || flush_parity;
         o_p3 = evict(o_p3, op.maint_way, flush_line, line_dir, flush_dirty, flush_shared);
-        o_p3.ctab_open.flush = flush_shared;
+        if (flush_parity) begin
+          o_p3 = open_full(o_p3, flush_line, op.maint_way, 1'b1);
+        end
+        o_p3.ctab_open.flush = flush_shared || flush_parity;
       end
     end
 
@@ -560,6 +605,30 @@ module fel_pipe_decide
       o_p3.rsp_cmd.op           = DRSP_LINE;
       o_p3.rsp_cmd.target_valid = op.fill.target_valid;
       o_p3.rsp_cmd.target       = op.fill.target;
+    end
+
+    // Bad parity on the request's own line: whatever its kind, the request opens the line's
+    // FULL_INVAL, writes the entry empty and waits under the new lock to be performed afterward.
+    if (parity_own) begin
+      o_p3       = '0;
+      o_p3.valid = i_op.valid;
+      o_p3.kind  = op.kind;
+      o_p3.line  = i_op.line;
+      used       = '0;
+      park       = 1'b1;
+      if (!full_ok) begin
+        wclass = WAIT_FULL;
+      end else if (!ctab_ok) begin
+        wclass = WAIT_CTAB;
+      end else begin
+        wclass      = WAIT_LINE;
+        used.ctab   = 1'b1;
+        used.full   = 1'b1;
+        o_p3.dir_we = 1'b1;
+        o_p3.lock   = 1'b1;
+        o_p3.way    = line_view.way;
+        o_p3        = open_full(o_p3, i_op.line, line_view.way, 1'b0);
+      end
     end
   end
 

@@ -47,6 +47,7 @@ package fel_pipe_pkg;
     logic       fill_any;
     logic       maint_locked;
     logic       maint_in_range;
+    logic       full_busy;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -83,6 +84,7 @@ package fel_pipe_pkg;
     rsp_cmd_t    rsp_cmd;
     logic        proto_err;
     logic        parity_err;
+    line_t       parity_line;
   } p3_state_t;
 
 endpackage

@@ -271,11 +271,13 @@ package fel_pkg;
     WAIT_MSHR = 3'd1,
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
-    WAIT_WAY  = 3'd4
+    WAIT_WAY  = 3'd4,
+    WAIT_FULL = 3'd5
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
   typedef struct packed {
+    logic full;
     logic way;
     logic ctab;
     logic wb;

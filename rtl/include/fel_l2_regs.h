@@ -29,6 +29,8 @@
 #define FEL_L2_AXI_BERR_COUNT      0x068u
 #define FEL_L2_DIR_PARITY_COUNT    0x06Cu
 #define FEL_L2_EPOCH               0x070u
+#define FEL_L2_DIR_PARITY_ADDR_LO  0x074u
+#define FEL_L2_DIR_PARITY_ADDR_HI  0x078u
 
 /* Reset values */
 #define FEL_L2_ID_VALUE            0x464C3201u
@@ -42,6 +44,7 @@
 #define FEL_L2_FLUSH_ADDR_RESET    0x00000000u
 #define FEL_L2_ECC_LOG_RESET       0x00000000u
 #define FEL_L2_EPOCH_RESET         0x00000000u
+#define FEL_L2_DIR_PARITY_ADDR_RESET 0x00000000u
 #define FEL_L2_COUNT_MAX           0xFFFFFFFFu
 
 /* SLICE */
@@ -106,6 +109,12 @@
 /* ECC_CLEAR */
 #define FEL_L2_ECC_CLEAR_SHIFT     0u
 #define FEL_L2_ECC_CLEAR_MASK      0x00000001u
+
+/* DIR_PARITY_ADDR holds a line address, addr[31:6] and addr[39:32] */
+#define FEL_L2_DIR_PARITY_ADDR_LO_SHIFT  6u
+#define FEL_L2_DIR_PARITY_ADDR_LO_MASK   0xFFFFFFC0u
+#define FEL_L2_DIR_PARITY_ADDR_HI_SHIFT  0u
+#define FEL_L2_DIR_PARITY_ADDR_HI_MASK   0x000000FFu
 
 /* EPOCH */
 #define FEL_L2_EPOCH_SHIFT         0u

@@ -107,6 +107,8 @@ module tb_fel_coh;
   mshr_idx_t                notify_idx;
   logic                     free_valid;
   line_t                    free_line;
+  logic                     free_full;
+  logic                     full_open_flag;
   epoch_t                   epoch;
   logic                     idle;
   logic                     ctab_proto_err;
@@ -164,6 +166,8 @@ module tb_fel_coh;
       .o_mshr_notify_idx  (notify_idx),
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
+      .o_free_full        (free_full),
+      .o_full_open        (full_open_flag),
       .o_epoch            (epoch),
       .o_idle             (idle),
       .o_proto_err        (ctab_proto_err)
@@ -728,6 +732,16 @@ module tb_fel_coh;
     end
     if (idle !== model_idle()) fail($sformatf("idle %0d", idle));
     if (epoch !== model_epoch) fail($sformatf("epoch %0d, expected %0d", epoch, model_epoch));
+    begin
+      bit full_in_table;
+      full_in_table = 1'b0;
+      for (int k = 0; k < CTAB_N; k++) begin
+        if (by_idx[k] != null && by_idx[k].open.type_ == TX_FULL_INVAL) full_in_table = 1'b1;
+      end
+      if (full_open_flag !== full_in_table) begin
+        fail($sformatf("FULL_INVAL open flag %0d, expected %0d", full_open_flag, full_in_table));
+      end
+    end
 
     // Protocol errors reported this cycle
     seen_errors += int'(ctab_proto_err) + int'(sink_proto_err);
@@ -777,6 +791,9 @@ module tb_fel_coh;
       end else begin
         completion_seen(freed_txn, "free");
         checks++;
+        if (free_full !== (freed_txn.open.type_ == TX_FULL_INVAL)) begin
+          fail($sformatf("free of txn %0d with FULL_INVAL flag %0d", freed_txn.id, free_full));
+        end
         if (freed_txn.open.rsp.valid && !freed_txn.cpl_done) begin
           fail($sformatf("txn %0d freed before its completion was taken", freed_txn.id));
         end

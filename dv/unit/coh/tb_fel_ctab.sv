@@ -43,6 +43,8 @@ module tb_fel_ctab;
   mshr_idx_t               notify_idx;
   logic                    free_valid;
   line_t                   free_line;
+  logic                    free_full;
+  logic                    full_open_flag;
   epoch_t                  epoch;
   logic                    idle;
   logic                    proto_err;
@@ -85,6 +87,8 @@ module tb_fel_ctab;
       .o_mshr_notify_idx  (notify_idx),
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
+      .o_free_full        (free_full),
+      .o_full_open        (full_open_flag),
       .o_epoch            (epoch),
       .o_idle             (idle),
       .o_proto_err        (proto_err)

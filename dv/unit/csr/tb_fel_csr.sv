@@ -32,8 +32,10 @@ module tb_fel_csr;
   localparam bit [11:0] REG_AXI_BERR_COUNT = 12'h068;
   localparam bit [11:0] REG_DIR_PARITY_COUNT = 12'h06C;
   localparam bit [11:0] REG_EPOCH = 12'h070;
+  localparam bit [11:0] REG_DIR_PARITY_ADDR_LO = 12'h074;
+  localparam bit [11:0] REG_DIR_PARITY_ADDR_HI = 12'h078;
 
-  localparam int unsigned REG_COUNT = 26;
+  localparam int unsigned REG_COUNT = 28;
   localparam bit [11:0] REG_LIST[REG_COUNT] = '{
       REG_ID,
       REG_SLICE,
@@ -60,7 +62,9 @@ module tb_fel_csr;
       REG_AXI_RERR_COUNT,
       REG_AXI_BERR_COUNT,
       REG_DIR_PARITY_COUNT,
-      REG_EPOCH
+      REG_EPOCH,
+      REG_DIR_PARITY_ADDR_LO,
+      REG_DIR_PARITY_ADDR_HI
   };
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
@@ -99,6 +103,7 @@ module tb_fel_csr;
   logic                         axi_rerr;
   logic                         axi_berr;
   logic                         dir_parity;
+  line_t                        dir_parity_line;
   epoch_t                       epoch;
   logic                         irq;
 
@@ -135,6 +140,7 @@ module tb_fel_csr;
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity),
+      .i_dir_parity_line (dir_parity_line),
       .i_epoch           (epoch),
       .o_irq             (irq)
   );
@@ -163,6 +169,7 @@ module tb_fel_csr;
   bit [31:0] m_rerr_count;
   bit [31:0] m_berr_count;
   bit [31:0] m_parity_count;
+  bit [33:0] m_parity_line;
   int        m_flush_starts;
 
   int        errors;
@@ -188,6 +195,7 @@ module tb_fel_csr;
     m_rerr_count = '0;
     m_berr_count = '0;
     m_parity_count = '0;
+    m_parity_line = '0;
   endfunction
 
   function automatic bit [31:0] sat(bit [31:0] value, int unsigned inc);
@@ -239,6 +247,8 @@ module tb_fel_csr;
       REG_AXI_BERR_COUNT: return m_berr_count;
       REG_DIR_PARITY_COUNT: return m_parity_count;
       REG_EPOCH: return 32'(epoch);
+      REG_DIR_PARITY_ADDR_LO: return {m_parity_line[25:0], 6'd0};
+      REG_DIR_PARITY_ADDR_HI: return 32'(m_parity_line[33:26]);
       default: return '0;
     endcase
   endfunction
@@ -389,6 +399,7 @@ module tb_fel_csr;
     axi_rerr = 1'b0;
     axi_berr = 1'b0;
     dir_parity = 1'b0;
+    dir_parity_line = '0;
     flush_done = 1'b0;
   endtask
 
@@ -406,6 +417,7 @@ module tb_fel_csr;
     axi_rerr = ($urandom_range(99) < percent);
     axi_berr = ($urandom_range(99) < percent);
     dir_parity = ($urandom_range(99) < percent);
+    dir_parity_line = 34'({$urandom, $urandom});
     flush_done = ($urandom_range(99) < percent);
     epoch = 8'($urandom);
 
@@ -437,6 +449,7 @@ module tb_fel_csr;
     if (flush_done) m_irq_status[5] = 1'b1;
     if (dir_parity) begin
       m_parity_count  = sat(m_parity_count, 1);
+      m_parity_line   = dir_parity_line;
       m_irq_status[6] = 1'b1;
     end
     @(negedge clk);
@@ -494,7 +507,7 @@ module tb_fel_csr;
     // Unmapped reads and writes
     check_read(12'h034);
     check_read(12'h03C);
-    check_read(12'h074);
+    check_read(12'h07C);
     check_read(12'hFFC);
     check_write(12'h038, 32'hFFFF_FFFF, 4'hF);
     check_write(12'h800, 32'h1, 4'hF);
@@ -503,6 +516,8 @@ module tb_fel_csr;
     check_write(REG_PROTO_ERR_COUNT, 32'h5, 4'hF);
     check_write(REG_STATUS, 32'h3, 4'hF);
     check_write(REG_EPOCH, 32'h3, 4'hF);
+    check_write(REG_DIR_PARITY_ADDR_LO, 32'h40, 4'hF);
+    check_write(REG_DIR_PARITY_ADDR_HI, 32'h1, 4'hF);
     check_write(REG_ECC_CORR_ADDR_LO, 32'h100, 4'hF);
     // Out-of-range configuration keeps the old value
     check_write(REG_THRESHOLD, 32'h0, 4'hF);

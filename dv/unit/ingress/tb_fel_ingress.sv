@@ -32,6 +32,7 @@ module tb_fel_ingress;
   typedef struct {
     bit    ctab_valid;
     line_t ctab_line;
+    bit    full_valid;
     bit    mshr_valid;
     line_t mshr_line;
     bit    wb_valid;
@@ -46,6 +47,7 @@ module tb_fel_ingress;
     longint due;
     line_t  line;
     set_t   set;
+    bit     full;
   } release_t;
 
   // One operation in the behavioural pipeline
@@ -82,6 +84,7 @@ module tb_fel_ingress;
   logic        rsp_slot_free;
   logic        ctab_free_valid;
   line_t       ctab_free_line;
+  logic        ctab_free_full;
   logic        mshr_free_valid;
   line_t       mshr_free_line;
   logic        wb_free;
@@ -117,6 +120,7 @@ module tb_fel_ingress;
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free),
@@ -177,6 +181,9 @@ module tb_fel_ingress;
   int cov_err_align;
   int cov_err_opcode;
   int cov_token_drop;
+  int cov_full_open;
+  int cov_full_park;
+  int cov_full_wake;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -388,6 +395,8 @@ module tb_fel_ingress;
   int          pool_ctab;
   int          pool_mshr;
   int          pool_wb;
+  int          pool_full;
+  int          full_percent;
   int          pool_way        [ SET_N];
   int          lock_count      [line_t];
   release_t    ctab_release    [     $];
@@ -405,6 +414,7 @@ module tb_fel_ingress;
 
   // What this cycle's releases change, applied at the next cycle
   bit          apply_ctab;
+  bit          apply_full;
   line_t       apply_ctab_line;
   bit          apply_mshr;
   line_t       apply_mshr_line;
@@ -430,6 +440,7 @@ module tb_fel_ingress;
     item.due  = cycle + 2 + longint'(rnd(release_spread));
     item.line = line;
     item.set  = set;
+    item.full = 1'b0;
     queue.push_back(item);
   endfunction
 
@@ -474,6 +485,26 @@ module tb_fel_ingress;
     end else if (stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
+    end else if (chance(full_percent)) begin
+      // Bad directory parity: the FULL_INVAL takes the slice's one slot and a table entry, then
+      // the operation waits under its line lock
+      park = 1'b1;
+      if (!can_take(pool_full, hold.full, item.holder.full)) begin
+        wclass = WAIT_FULL;
+        cov_full_park++;
+      end else if (!can_take(pool_ctab, hold.ctab, item.holder.ctab)) begin
+        wclass = WAIT_CTAB;
+      end else begin
+        pool_full--;
+        pool_ctab--;
+        used.full = 1'b1;
+        used.ctab = 1'b1;
+        wclass    = WAIT_LINE;
+        lock_line(item.req.line);
+        schedule(ctab_release, item.req.line, set);
+        ctab_release[$].full = 1'b1;
+        cov_full_open++;
+      end
     end else begin
       need = rnd(100);
       if (need < 35) begin
@@ -579,6 +610,7 @@ module tb_fel_ingress;
       WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
+      WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
       return (seen.ctab_valid && line_set(
           seen.ctab_line
@@ -638,13 +670,13 @@ module tb_fel_ingress;
     hold_t       out_token;
     hold_t       pass;
     set_t        out_set;
-    int          class_wake    [4] [$];
+    int          class_wake    [5] [$];
     bit          out_park;
     int          wake          [$];
     tb_event_t   now;
-    bit          ev_table      [3];
-    bit          pass_table    [3];
-    wait_class_e class_table   [3];
+    bit          ev_table      [4];
+    bit          pass_table    [4];
+    wait_class_e class_table   [4];
     int          first;
     int          second;
     bit          way_valid     [4];
@@ -673,6 +705,7 @@ module tb_fel_ingress;
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
     pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
@@ -680,6 +713,7 @@ module tb_fel_ingress;
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
+        full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
         wb_valid: wb_free,
@@ -689,11 +723,11 @@ module tb_fel_ingress;
         drop_set: out_set
     };
 
-    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back
-    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free};
-    pass_table = '{pass.ctab, pass.mshr, pass.wb};
-    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB};
-    for (int c = 0; c < 3; c++) begin
+    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
+    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free, ctab_free_valid && ctab_free_full};
+    pass_table = '{pass.ctab, pass.mshr, pass.wb, pass.full};
+    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB, WAIT_FULL};
+    for (int c = 0; c < 4; c++) begin
       first  = oldest(class_table[c], 1'b0, '0, -1);
       second = (first >= 0) ? oldest(class_table[c], 1'b0, '0, first) : -1;
       if ((ev_table[c] || pass_table[c]) && first >= 0) class_wake[c].push_back(first);
@@ -706,7 +740,8 @@ module tb_fel_ingress;
         case (c)
           0: now.drop.ctab = 1'b1;
           1: now.drop.mshr = 1'b1;
-          default: now.drop.wb = 1'b1;
+          2: now.drop.wb = 1'b1;
+          default: now.drop.full = 1'b1;
         endcase
       end
     end
@@ -723,12 +758,12 @@ module tb_fel_ingress;
       end
       if (rank > 0) cov_way_dup++;
       if (rank == 0) begin
-        if (way_first[w] >= 0) class_wake[3].push_back(way_first[w]);
+        if (way_first[w] >= 0) class_wake[4].push_back(way_first[w]);
       end else if (rank == 1) begin
         if (way_first[w] >= 0) begin
           second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
           if (second >= 0) begin
-            class_wake[3].push_back(second);
+            class_wake[4].push_back(second);
             cov_way_second++;
           end
         end
@@ -739,7 +774,7 @@ module tb_fel_ingress;
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
               ) == way_set[w]) begin
-            class_wake[3].push_back(buffer[k]);
+            class_wake[4].push_back(buffer[k]);
           end
         end
       end
@@ -905,7 +940,7 @@ module tb_fel_ingress;
     end
 
     // Every waiter woken for a class holds a token of it
-    for (int c = 0; c < 4; c++) begin
+    for (int c = 0; c < 5; c++) begin
       for (int k = 0; k < class_wake[c].size(); k++) begin
         int uid;
         uid = class_wake[c][k];
@@ -916,6 +951,10 @@ module tb_fel_ingress;
             0: tok[uid].ctab = 1'b1;
             1: tok[uid].mshr = 1'b1;
             2: tok[uid].wb = 1'b1;
+            3: begin
+              tok[uid].full = 1'b1;
+              cov_full_wake++;
+            end
             default: tok[uid].way = 1'b1;
           endcase
         end
@@ -936,6 +975,7 @@ module tb_fel_ingress;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
         WAIT_WAY:  tok[out_uid].way = 1'b1;
+        WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
     end
@@ -1119,6 +1159,7 @@ module tb_fel_ingress;
     // Releases of the last cycle take effect
     if (apply_ctab) begin
       pool_ctab++;
+      if (apply_full) pool_full++;
       unlock_line(apply_ctab_line);
     end
     if (apply_mshr) begin
@@ -1129,6 +1170,7 @@ module tb_fel_ingress;
     if (apply_wb) pool_wb++;
     if (apply_wpass) pool_way[set_index(apply_wpass_set)]++;
     apply_ctab  = 1'b0;
+    apply_full  = 1'b0;
     apply_mshr  = 1'b0;
     apply_wb    = 1'b0;
     apply_wpass = 1'b0;
@@ -1137,6 +1179,7 @@ module tb_fel_ingress;
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
@@ -1159,7 +1202,9 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       ctab_free_valid <= 1'b1;
       ctab_free_line  <= ctab_release[index].line;
+      ctab_free_full  <= ctab_release[index].full;
       apply_ctab      = 1'b1;
+      apply_full      = ctab_release[index].full;
       apply_ctab_line = ctab_release[index].line;
       ctab_release.delete(index);
     end
@@ -1276,6 +1321,7 @@ module tb_fel_ingress;
     pool_ctab      = size_ctab;
     pool_mshr      = size_mshr;
     pool_wb        = size_wb;
+    pool_full      = 1;
     credits_out    = 0;
     hold_set_model = '0;
     out_valid      = 1'b0;
@@ -1284,6 +1330,7 @@ module tb_fel_ingress;
     stage_p1       = '{valid: 1'b0, op: '0, locked: 1'b0};
     stage_p2       = '{valid: 1'b0, op: '0, locked: 1'b0};
     apply_ctab     = 1'b0;
+    apply_full     = 1'b0;
     apply_mshr     = 1'b0;
     apply_wb       = 1'b0;
     apply_wpass    = 1'b0;
@@ -1302,6 +1349,7 @@ module tb_fel_ingress;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
     ctab_free_line   <= '0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     mshr_free_line   <= '0;
     wb_free          <= 1'b0;
@@ -1384,6 +1432,7 @@ module tb_fel_ingress;
     release_spread = 40;
     align_releases = 1'b0;
     fire_percent   = 70;
+    full_percent   = 4;
     clear_state();
 
     // Heavy contention on few lines
@@ -1462,6 +1511,8 @@ module tb_fel_ingress;
         "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
         cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
         cov_err_align, cov_err_opcode, cov_token_drop);
+    $display("coverage: FULL_INVAL opened %0d, second errors parked %0d, slot handed on %0d",
+             cov_full_open, cov_full_park, cov_full_wake);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1479,6 +1530,9 @@ module tb_fel_ingress;
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
       fail("an error class was never sent");
     if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+    if (cov_full_open == 0 || cov_full_park == 0 || cov_full_wake == 0) begin
+      fail("no FULL_INVAL opened, waited for and handed on");
+    end
 
     $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
     if (errors == 0) begin

@@ -61,6 +61,8 @@ module tb_fel_pipe;
   rsp_cmd_t                  rsp_cmd;
   logic                      proto_err;
   logic                      dir_parity_err;
+  line_t                     dir_parity_line;
+  logic                      ctab_full_open;
 
   int                        errors;
 
@@ -70,6 +72,9 @@ module tb_fel_pipe;
       .o_ready                (ready),
       .i_threshold            (threshold),
       .i_epoch                (epoch),
+      .i_flush_range          (1'b0),
+      .i_flush_base           ('0),
+      .i_flush_limit          ('0),
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
@@ -84,6 +89,7 @@ module tb_fel_pipe;
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -119,7 +125,8 @@ module tb_fel_pipe;
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_idx_t'(3)),
       .o_proto_err            (proto_err),
-      .o_dir_parity_err       (dir_parity_err)
+      .o_dir_parity_err       (dir_parity_err),
+      .o_dir_parity_line      (dir_parity_line)
   );
 
   initial begin
@@ -166,8 +173,10 @@ module tb_fel_pipe;
     ctab_lookup_idx  = '0;
     ctab_lookup_type = TX_UPDATE;
     ctab_way_lock    = '0;
+    ctab_full_open   = 1'b0;
     for (int k = 0; k < CTAB_N; k++) begin
       ctab_free[k] = !c_valid[k];
+      if (c_valid[k] && c_type[k] == TX_FULL_INVAL) ctab_full_open = 1'b1;
       if (c_valid[k] && c_line[k] == ctab_lookup_line) begin
         ctab_lookup_hit  = 1'b1;
         ctab_lookup_idx  = ctab_idx_t'(k);
@@ -247,6 +256,7 @@ module tb_fel_pipe;
     rsp_cmd_t    rsp;
     bit          proto_err;
     bit          parity_err;
+    line_t       parity_line;
   } result_t;
 
   result_t res     [MAX_OPS];
@@ -293,6 +303,7 @@ module tb_fel_pipe;
       res[id_p3].rsp               = rsp_cmd;
       res[id_p3].proto_err         = proto_err;
       res[id_p3].parity_err        = dir_parity_err;
+      res[id_p3].parity_line       = dir_parity_line;
     end
   end
 
@@ -403,6 +414,47 @@ module tb_fel_pipe;
     end
   endtask
 
+  function automatic pipe_op_t flush_of(int set, int way);
+    pipe_op_t o;
+    o           = '0;
+    o.kind      = OPK_FLUSH;
+    o.req.line  = mk_line(way, set);
+    o.req.tid   = tid_t'(200 + way);
+    o.maint_way = way_t'(way);
+    o.has_slot  = 1'b1;
+    o.slot      = wait_idx_t'(way);
+    return o;
+  endfunction
+
+  // Flip the low count bit of one directory entry in the array model (sets below 128)
+  task automatic flip_dir(int set, int way);
+    int position;
+    position = 48 * way + 38;
+    case (position / 64)
+      0: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[set][position%64] ^= 1'b1;
+      1: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[1].u_macro.mem[set][position%64] ^= 1'b1;
+      2: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[2].u_macro.mem[set][position%64] ^= 1'b1;
+      3: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[3].u_macro.mem[set][position%64] ^= 1'b1;
+      4: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[4].u_macro.mem[set][position%64] ^= 1'b1;
+      5: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[5].u_macro.mem[set][position%64] ^= 1'b1;
+      6: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[6].u_macro.mem[set][position%64] ^= 1'b1;
+      7: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[7].u_macro.mem[set][position%64] ^= 1'b1;
+      8: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[8].u_macro.mem[set][position%64] ^= 1'b1;
+      9: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[9].u_macro.mem[set][position%64] ^= 1'b1;
+      10: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[10].u_macro.mem[set][position%64] ^= 1'b1;
+      default:
+      u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[11].u_macro.mem[set][position%64] ^= 1'b1;
+    endcase
+  endtask
+
+  // A FULL_INVAL of a line elsewhere, held by the behavioural table
+  task automatic fake_full(bit on);
+    c_valid[CTAB_N-1] = on;
+    c_line[CTAB_N-1]  = mk_line(3333, 99);
+    c_way[CTAB_N-1]   = '0;
+    c_type[CTAB_N-1]  = TX_FULL_INVAL;
+  endtask
+
   task automatic close_ctab(int idx);
     @(negedge i_clk);
     c_valid[idx] = 1'b0;
@@ -430,6 +482,7 @@ module tb_fel_pipe;
     line_t   l1;
     line_t   l2;
     int      cycles;
+    pipe_op_t o;
 
     errors      = 0;
     next_id     = 0;
@@ -677,29 +730,159 @@ module tb_fel_pipe;
       for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
     end
 
-    // Directory parity error: the entry is used as empty and a request writes it back repaired
+    // Directory parity: a cleanup drops itself, a request opens the line's FULL_INVAL
     begin
       line_t lp;
+      line_t lq;
+      line_t lv;
       lp = mk_line(1200, 16);
       bring_in(lp, 1, 60, way);
       check(way == 0, "first fill of an empty set goes to way 0");
       one(rd(lp, 2, 61), r);
-      // Flip the low count bit of way 0 in set 16 (tile row 0, column 0, bit 38)
-      u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[16][38] =
-          !u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[16][38];
+      flip_dir(16, 0);
+
       one(clnup(lp, 1), r);
-      check(r.parity_err && !r.proto_err && !r.ctab_dec_valid, "cleanup finds the parity error");
+      check(r.parity_err && r.parity_line == lp && !r.proto_err && !r.ctab_dec_valid,
+            "cleanup finds the parity error and is dropped");
+
+      // Another FULL_INVAL open, or the slot held for another waiter
+      fake_full(1'b1);
       one(rd(lp, 3, 62), r);
-      check(r.parity_err && r.rsp_valid && r.rsp.op == DRSP_LINE, "read finds the parity error");
-      one(wr(lp, 4, 63), r);
-      check(!r.parity_err && r.ctab_open_valid && r.ctab_open.count == 1 && r.ctab_open.ptr[0] == 3,
-            "repaired entry holds only the new reader");
+      check(r.p2.park && r.p2.wclass == WAIT_FULL && !r.ctab_open_valid && !r.parity_err &&
+              !r.rsp_valid && r.rsp_return, "second FULL_INVAL waits in its own class");
+      fake_full(1'b0);
+      hold.full = 1'b1;
+      one(rd(lp, 3, 62), r);
+      check(r.p2.park && r.p2.wclass == WAIT_FULL, "held FULL_INVAL slot is left to its holder");
+
+      // No free coherence entry
+      for (int k = 0; k < CTAB_N; k++) begin
+        c_valid[k] = 1'b1;
+        c_line[k]  = mk_line(3400 + k, 98);
+        c_type[k]  = TX_UPDATE;
+      end
+      o = rd(lp, 3, 62);
+      o.holder.full = 1'b1;
+      one(o, r);
+      check(r.p2.park && r.p2.wclass == WAIT_CTAB && !r.ctab_open_valid &&
+              r.p2.hold_unused.full, "FULL_INVAL without a table entry waits for one");
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // The holder opens it: count from L1_PRESENT in the table, entry written empty
+      one(o, r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lp &&
+              r.ctab_open.way == 0 && !r.ctab_open.rsp.valid && !r.ctab_open.notify_mshr &&
+              r.parity_err && r.parity_line == lp, "read opens the FULL_INVAL");
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && r.p2.line == lp && r.p2.hold_unused == '0 &&
+              !r.rsp_valid && r.rsp_return && !r.data_valid, "read waits for the FULL_INVAL");
+      hold.full = 1'b0;
+      one(wr(lp, 4, 63), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.parity_err, "write waits under the lock");
+      one(clnup(lp, 2), r);
+      check(!r.proto_err && !r.parity_err && !r.ctab_dec_valid && !r.p2_valid,
+            "plain cleanup dropped under the FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(rd(lp, 3, 62), r);
+      check(r.rsp_valid && r.rsp.op == DRSP_LINE && !r.parity_err, "read performed afterward");
+      one(wr(lp, 4, 63), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.ctab_open.count == 1 &&
+              r.ctab_open.ptr[0] == 3, "repaired entry holds only the new reader");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // An open transaction on the line comes first: its cleanup still counts, requests wait
+      flip_dir(16, 0);
+      c_valid[3] = 1'b1;
+      c_line[3]  = lp;
+      c_way[3]   = '0;
+      c_type[3]  = TX_INVAL;
+      one(clnup(lp, 3), r);
+      check(r.ctab_dec_valid && r.ctab_dec_idx == 3 && !r.parity_err && !r.proto_err,
+            "cleanup counted by the invalidation despite bad parity");
+      c_type[3] = TX_UPDATE;
+      one(wr(lp, 4, 63), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.ctab_open_valid && !r.parity_err,
+            "request waits for the transaction before it looks at parity");
+      c_valid[3] = 1'b0;
+      one(rd(lp, 3, 62), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.parity_err,
+            "first pass after the transaction opens the FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Back to back: the operation behind on the same line, then on another line
+      lq = mk_line(1300, 17);
+      bring_in(lq, 1, 64, way);
+      flip_dir(16, 0);
+      flip_dir(17, 0);
+      issue('{wr(lp, 5, 65), rd(lp, 6, 66), clnup(lp, 3), rd(lq, 7, 67)}, ids);
+      check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.type_ == TX_FULL_INVAL &&
+              res[ids[0]].p2.park && !res[ids[0]].data_valid,
+            "write opens the FULL_INVAL instead of writing");
+      check(res[ids[1]].p2.park && res[ids[1]].p2.wclass == WAIT_LINE &&
+              !res[ids[1]].parity_err && !res[ids[1]].ctab_open_valid,
+            "read right behind parks on the new lock");
+      check(!res[ids[2]].proto_err && !res[ids[2]].parity_err && !res[ids[2]].ctab_dec_valid,
+            "cleanup two behind is dropped");
+      check(res[ids[3]].p2.park && res[ids[3]].p2.wclass == WAIT_FULL && !res[ids[3]].parity_err,
+            "parity error on another line waits for the open FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      flip_dir(16, 0);
+      issue('{rd(lq, 7, 67), rd(lp, 5, 65)}, ids);
+      check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.line == lq,
+            "first of two errors opens");
+      check(res[ids[1]].p2.park && res[ids[1]].p2.wclass == WAIT_FULL && !res[ids[1]].ctab_open_valid,
+            "second error right behind waits for it");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      flip_dir(17, 0);
+      issue('{rd(lp, 5, 65), rd(l0, 8, 68), wr(lq, 7, 69)}, ids);
+      check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.line == lp,
+            "error of the first line opens");
+      check(res[ids[2]].p2.park && res[ids[2]].p2.wclass == WAIT_FULL,
+            "error two behind waits for it");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(rd(lq, 7, 69), r);
+      check(r.ctab_open_valid && r.ctab_open.line == lq && r.parity_err,
+            "second line opens its own FULL_INVAL once the first is done");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(rd(lq, 7, 69), r);
+      check(r.rsp_valid && !r.parity_err, "second line repaired");
+      flip_dir(16, 0);
+      one(flush_of(16, 0), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lp &&
+              r.ctab_open.flush && !r.p2.park && r.parity_err && r.parity_line == lp &&
+              r.wb_alloc_valid && r.wb_alloc_line == lp, "flush evicts and opens the FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+      for (int k = 0; k < WB_N; k++) lb_used[k] = 1'b0;
+      for (int k = 0; k < PWL_N; k++) pwl_used[k] = 1'b0;
+
+      // Miss whose victim has bad parity: every other way of the set is locked
+      lv = mk_line(1400, 18);
+      bring_in(lv, 9, 70, way);
+      one(rd(lv, 10, 71), r);
+      for (int w = 1; w < WAYS; w++) begin
+        m_valid[MSHR_N-w] = 1'b1;
+        m_line[MSHR_N-w] = mk_line(2100 + w, 18);
+        m_way[MSHR_N-w] = way_t'(w);
+        m_targets[MSHR_N-w] = MSHR_TARGETS;
+      end
+      flip_dir(18, 0);
+      fake_full(1'b1);
+      one(rd(mk_line(1401, 18), 11, 72), r);
+      check(r.p2.park && r.p2.wclass == WAIT_FULL && !r.mshr_alloc_valid && !r.parity_err,
+            "miss with a bad victim waits for the open FULL_INVAL");
+      fake_full(1'b0);
+      one(rd(mk_line(1401, 18), 11, 72), r);
+      check(r.mshr_alloc_valid && r.mshr_alloc.way == 0 && r.mshr_alloc.wait_ctab &&
+              r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lv &&
+              r.ctab_open.notify_mshr && r.ctab_open.mshr == r.mshr_alloc_idx &&
+              r.parity_err && r.parity_line == lv && !r.p2.park,
+            "miss opens the FULL_INVAL of its victim and goes on");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
     end
 
     // Errors and atomics
     begin
-      pipe_op_t o;
       o = rd(l0, 5, 45);
       o.req.err = ERR_SLICE;
       one(o, r);

@@ -67,6 +67,8 @@ module tb_fel_pipe_random;
   rsp_cmd_t                  rsp_cmd;
   logic                      proto_err;
   logic                      dir_parity_err;
+  line_t                     dir_parity_line;
+  logic                      ctab_full_open;
 
   fel_pipe u_dut (
       .i_clk                  (i_clk),
@@ -88,6 +90,7 @@ module tb_fel_pipe_random;
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -123,7 +126,8 @@ module tb_fel_pipe_random;
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       ('0),
       .o_proto_err            (proto_err),
-      .o_dir_parity_err       (dir_parity_err)
+      .o_dir_parity_err       (dir_parity_err),
+      .o_dir_parity_line      (dir_parity_line)
   );
 
   initial begin
@@ -243,8 +247,10 @@ module tb_fel_pipe_random;
     ctab_lookup_idx  = '0;
     ctab_lookup_type = TX_UPDATE;
     ctab_way_lock    = '0;
+    ctab_full_open   = 1'b0;
     for (int k = 0; k < CTAB_N; k++) begin
       ctab_free[k] = !c_valid[k];
+      if (c_valid[k] && c_type[k] == TX_FULL_INVAL) ctab_full_open = 1'b1;
       if (c_valid[k] && c_line[k] == ctab_lookup_line) begin
         ctab_lookup_hit  = 1'b1;
         ctab_lookup_idx  = ctab_idx_t'(k);
