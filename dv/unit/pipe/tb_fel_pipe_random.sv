@@ -163,6 +163,7 @@ module tb_fel_pipe_random;
   endfunction
 
   bit m_present[LINE_N];
+  bit m_bad[LINE_N];
   int m_way[LINE_N];
   bit m_dirty[LINE_N];
   int m_count[LINE_N];
@@ -224,6 +225,7 @@ module tb_fel_pipe_random;
   int          set_release  [ SET_N];
   int          mshr_release;
   int          ctab_release;
+  int          full_release;
   int          wb_release;
   int          line_hold    [LINE_N];
 
@@ -341,6 +343,8 @@ module tb_fel_pipe_random;
   logic        s_rsp_valid;
   rsp_cmd_t    s_rsp;
   logic        s_proto_err;
+  logic        s_parity_err;
+  line_t       s_parity_line;
 
   pipe_op_t    replay_op           [      $];
   int          replay_at           [      $];
@@ -353,6 +357,10 @@ module tb_fel_pipe_random;
   int          stat_update;
   int          stat_bcast;
   int          stat_fill;
+  int          stat_full_own;
+  int          stat_full_victim;
+  int          stat_full_wait;
+  int          stat_parity_clnup;
 
   always @(posedge i_clk) begin
     id_p3 <= id_p2;
@@ -391,6 +399,8 @@ module tb_fel_pipe_random;
     s_rsp_valid         = rsp_cmd_valid;
     s_rsp               = rsp_cmd;
     s_proto_err         = proto_err;
+    s_parity_err        = dir_parity_err;
+    s_parity_line       = dir_parity_line;
     if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
                         mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
                         data_cmd_valid || rsp_cmd_valid || proto_err)) begin
@@ -421,8 +431,16 @@ module tb_fel_pipe_random;
           ) || !s_data_valid || s_data.op != DOP_VICTIM || int'(s_data.way) != v)) begin
         fail("victim write-back command");
       end
-      if ((m_count[vli] != 0) != s_ctab_open_valid) fail("victim invalidation");
-      if (s_ctab_open_valid) begin
+      if ((m_count[vli] != 0 || m_bad[vli]) != s_ctab_open_valid) fail("victim invalidation");
+      if (m_bad[vli]) begin
+        stat_full_victim++;
+        if (s_ctab_open.type_ != TX_FULL_INVAL || s_ctab_open.line != line_of(vli) ||
+            !s_ctab_open.notify_mshr || s_ctab_open.mshr != s_mshr_alloc_idx ||
+            !s_mshr_alloc.wait_ctab || !s_parity_err || s_parity_line != line_of(vli)) begin
+          fail("FULL_INVAL of a victim with bad parity");
+        end
+        m_bad[vli] = 1'b0;
+      end else if (s_ctab_open_valid) begin
         if (s_ctab_open.line != line_of(
                 vli
             ) || int'(s_ctab_open.count) != m_count[vli] || s_ctab_open.type_ !=
@@ -457,8 +475,14 @@ module tb_fel_pipe_random;
     return !e_valid[idx];
   endfunction
 
+  function automatic bit full_open();
+    for (int k = 0; k < CTAB_N; k++) if (c_valid[k] && c_type[k] == TX_FULL_INVAL) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic open_ctab(int li, int way);
     if (c_valid[s_ctab_open_idx]) fail("coherence entry not free");
+    if (s_ctab_open.type_ == TX_FULL_INVAL && full_open()) fail("second FULL_INVAL opened");
     c_valid[s_ctab_open_idx]    = 1'b1;
     c_line[s_ctab_open_idx]     = s_ctab_open.line;
     c_li[s_ctab_open_idx]       = index_of(s_ctab_open.line);
@@ -477,6 +501,8 @@ module tb_fel_pipe_random;
     used.way = s_mshr_alloc_valid;
     used.ctab = s_ctab_open_valid;
     used.wb = s_wb_alloc_valid;
+    used.full = s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL;
+    if (h.full && !o.holder.full && used.full) fail("held FULL_INVAL slot taken");
     if (h.mshr && !o.holder.mshr && used.mshr && count_free(e_valid, MSHR_N) < 2) begin
       fail("held miss entry taken");
     end
@@ -529,6 +555,13 @@ module tb_fel_pipe_random;
           fail("needless write-back wait");
         end
       end
+      WAIT_FULL: begin
+        stat_full_wait++;
+        if (!full_open() && cycle - full_release > SLACK &&
+            !(r_hold[done_id].full && !o.holder.full)) begin
+          fail("FULL_INVAL wait with none open or held");
+        end
+      end
       default: fail("unknown wait class");
     endcase
     replay_op.push_back(o);
@@ -552,8 +585,35 @@ module tb_fel_pipe_random;
     if (o.kind != OPK_REQ && r_p2_valid[id]) fail("outcome for an operation without a slot");
     check_holds(o, id, s);
 
+    if (s_parity_err && !(s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL) &&
+        o.kind != OPK_CLNUP) begin
+      fail("parity error reported without a FULL_INVAL");
+    end
+    if (o.kind == OPK_REQ && o.req.err == ERR_NONE && m_present[li] && m_bad[li] &&
+        (s_rsp_valid || s_data_valid)) begin
+      fail("request performed on an entry with bad parity");
+    end
+
     if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
       if (!s_rsp_valid || s_rsp.op != DRSP_ERROR || s_rsp.err != o.req.err || parked) fail("error");
+    end else if (o.kind == OPK_REQ && s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL &&
+                 !s_mshr_alloc_valid) begin
+      // Bad parity on its own line: the FULL_INVAL opens and the request waits under its lock
+      stat_full_own++;
+      if (!m_present[li] || !m_bad[li] || line_locked(li)) fail("FULL_INVAL without a bad entry");
+      if (s_ctab_open.line != line_of(li) || int'(s_ctab_open.way) != m_way[li] ||
+          s_ctab_open.rsp.valid || s_ctab_open.notify_mshr || !s_parity_err ||
+          s_parity_line != line_of(li)) begin
+        fail("own-line FULL_INVAL content");
+      end
+      if (!parked || r_p2[id].wclass != WAIT_LINE || s_rsp_valid || s_data_valid) begin
+        fail("request must wait for its FULL_INVAL");
+      end
+      model_empty(li);
+      m_bad[li] = 1'b0;
+      open_ctab(li, m_way[li]);
+      replay_op.push_back(o);
+      replay_at.push_back(cycle + $urandom_range(3, 40));
     end else if (o.kind == OPK_REQ && o.req.op == DREQ_RD) begin
       if (s_rsp_valid) begin
         stat_hit++;
@@ -634,7 +694,14 @@ module tb_fel_pipe_random;
         if (c_valid[k] && c_li[k] == li && c_type[k] != TX_UPDATE) inval = k;
       end
       src = int'(o.clnup_src);
-      if (inval >= 0) begin
+      if (inval >= 0 && c_type[inval] == TX_FULL_INVAL) begin
+        if (s_ctab_dec_valid || s_proto_err || s_parity_err) fail("cleanup under a FULL_INVAL");
+      end else if (inval < 0 && m_present[li] && m_bad[li] && !s_ctab_dec_valid) begin
+        stat_parity_clnup++;
+        if (!s_parity_err || s_parity_line != line_of(li) || s_proto_err) begin
+          fail("cleanup that meets bad parity");
+        end
+      end else if (inval >= 0) begin
         stat_dec++;
         if (!s_ctab_dec_valid || int'(s_ctab_dec_idx) != inval || s_proto_err)
           fail("cleanup count");
@@ -671,6 +738,7 @@ module tb_fel_pipe_random;
       if (s_rsp_valid != (e_target[e].size() != 0)) fail("fill response");
       if (owner[s][e_way[e]] >= 0) fail("fill into an occupied way");
       m_present[li]      = 1'b1;
+      m_bad[li]          = 1'b0;
       m_way[li]          = e_way[e];
       m_dirty[li]        = 1'b0;
       owner[s][e_way[e]] = li;
@@ -702,9 +770,7 @@ module tb_fel_pipe_random;
           lb_free_at[s_wb_alloc_lb]   = cycle + $urandom_range(5, pressure ? 400 : 40);
           pwl_free_at[s_wb_alloc_pwl] = cycle + $urandom_range(10, pressure ? 600 : 80);
         end
-        if (s_ctab_open_valid && ops[done_id].kind == OPK_REQ && ops[done_id].req.op == DREQ_RD) begin
-          open_ctab(-1, -1);
-        end else if (s_ctab_open_valid && s_mshr_alloc_valid) begin
+        if (s_ctab_open_valid && s_mshr_alloc_valid) begin
           open_ctab(-1, -1);
         end
       end
@@ -716,6 +782,7 @@ module tb_fel_pipe_random;
           if (c_li[k] >= 0) line_release[c_li[k]] = cycle;
           if (c_li[k] >= 0) set_release[c_li[k]/TAG_N] = cycle;
           ctab_release = cycle;
+          if (c_type[k] == TX_FULL_INVAL) full_release = cycle;
         end
       end
       for (int k = 0; k < WB_N; k++) begin
@@ -766,11 +833,35 @@ module tb_fel_pipe_random;
       o.has_slot       = 1'b1;
       o.req.op         = (kind < 78) ? DREQ_RD : DREQ_WR;
       o.req.part[0].be = 16'hFFFF;
-      o.holder         = hold_t'($urandom_range(0, 15) & $urandom_range(0, 15));
+      o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
       if (kind >= 97) o.req.err = ERR_ALIGN;
     end
     return o;
   endfunction
+
+  // Flip the low count bit of a present line's directory entry in the array model
+  task automatic flip_dir(int li);
+    int set;
+    int position;
+    set      = FIRST_SET + li / TAG_N;
+    position = 48 * m_way[li] + 38;
+    case (position / 64)
+      0: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[set][position%64] ^= 1'b1;
+      1: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[1].u_macro.mem[set][position%64] ^= 1'b1;
+      2: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[2].u_macro.mem[set][position%64] ^= 1'b1;
+      3: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[3].u_macro.mem[set][position%64] ^= 1'b1;
+      4: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[4].u_macro.mem[set][position%64] ^= 1'b1;
+      5: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[5].u_macro.mem[set][position%64] ^= 1'b1;
+      6: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[6].u_macro.mem[set][position%64] ^= 1'b1;
+      7: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[7].u_macro.mem[set][position%64] ^= 1'b1;
+      8: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[8].u_macro.mem[set][position%64] ^= 1'b1;
+      9: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[9].u_macro.mem[set][position%64] ^= 1'b1;
+      10: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[10].u_macro.mem[set][position%64] ^= 1'b1;
+      default:
+      u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[11].u_macro.mem[set][position%64] ^= 1'b1;
+    endcase
+    m_bad[li] = 1'b1;
+  endtask
 
   function automatic bit line_held(pipe_op_t o);
     int li;
@@ -782,6 +873,7 @@ module tb_fel_pipe_random;
     pipe_op_t o;
     bit       have;
     int       drained;
+    bit       inject;
 
     errors    = 0;
     cycle     = 0;
@@ -799,6 +891,7 @@ module tb_fel_pipe_random;
     pressure  = 1'b0;
     for (int li = 0; li < LINE_N; li++) begin
       m_present[li] = 1'b0;
+      m_bad[li]     = 1'b0;
       m_dirty[li]   = 1'b0;
       model_empty(li);
       line_release[li] = -100;
@@ -818,6 +911,7 @@ module tb_fel_pipe_random;
     for (int k = 0; k < PWL_N; k++) pwl_used[k] = 1'b0;
     mshr_release = -100;
     ctab_release = -100;
+    full_release = -100;
     wb_release = -100;
     i_rst_n = 1'b0;
     repeat (3) @(posedge i_clk);
@@ -825,16 +919,35 @@ module tb_fel_pipe_random;
     while (!ready) @(posedge i_clk);
 
     drained = 0;
+    inject  = 1'b0;
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge i_clk);
       have = 1'b0;
 
-      // A new threshold only with the pipeline empty, because a fill reads it in P1
+      // A new threshold only with the pipeline empty, because a fill reads it in P1. Directory
+      // bits are flipped with the pipeline empty too, so no operation in flight half sees it.
       if (c % 5000 == 4990) drained = 6;
+      if (c % 250 == 120) begin
+        drained = 6;
+        inject  = 1'b1;
+      end
       if (drained > 0) begin
         drained--;
         op_valid = 1'b0;
-        if (drained == 0) threshold = threshold_t'($urandom_range(1, THRESHOLD_MAX));
+        if (drained == 0 && inject) begin
+          int tries;
+          int li;
+          inject = 1'b0;
+          for (tries = 0; tries < 8; tries++) begin
+            li = $urandom_range(0, LINE_N - 1);
+            if (m_present[li] && !m_bad[li]) begin
+              flip_dir(li);
+              break;
+            end
+          end
+        end else if (drained == 0) begin
+          threshold = threshold_t'($urandom_range(1, THRESHOLD_MAX));
+        end
         continue;
       end
 
@@ -869,7 +982,7 @@ module tb_fel_pipe_random;
 
       // Holds change now and then
       if (c % 64 == 0) begin
-        hold     = hold_t'($urandom_range(0, 15) & $urandom_range(0, 15));
+        hold     = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
         hold_set = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
       end
 
@@ -907,7 +1020,10 @@ module tb_fel_pipe_random;
     $display("hits %0d misses %0d merges %0d parks %0d evictions %0d counted cleanups %0d",
              stat_hit, stat_miss, stat_merge, stat_park, stat_evict, stat_dec);
     $display("updates %0d broadcasts %0d fills %0d", stat_update, stat_bcast, stat_fill);
-    if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5) begin
+    $display("FULL_INVAL own line %0d victim %0d waits %0d, parity cleanups %0d", stat_full_own,
+             stat_full_victim, stat_full_wait, stat_parity_clnup);
+    if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
+        stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
