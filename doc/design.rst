@@ -195,8 +195,9 @@ order.
   of that miss. Other requests to the line park, and a read behind a parked
   write parks too.
 * A request parks with a class (line, miss tracker, write-back buffer,
-  coherence table, way) and a key (its line, or its set for the way class).
-  Waiters replay oldest first and keep their age when they park again.
+  coherence table, way, FULL_INVAL) and a key (its line, or its set for the
+  way class). Waiters replay oldest first and keep their age when they park
+  again.
 
 Wake-up follows the resource that frees.
 
@@ -205,9 +206,11 @@ Wake-up follows the resource that frees.
   matters when a write waiting for a table entry finishes without opening a
   transaction, so the read behind it is not left asleep.
 * A freed table entry wakes the oldest waiter for that kind of entry, and a
-  released way wakes the oldest waiter for a way of that set.
-* The freed entry or way is held for the woken waiter until its replay
-  passes P2, so a newcomer cannot take it.
+  released way wakes the oldest waiter for a way of that set. A completed
+  FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
+  frees the slice's one FULL_INVAL slot.
+* The freed entry, way or FULL_INVAL slot is held for the woken waiter until
+  its replay passes P2, so a newcomer cannot take it.
 * If the woken waiter passes P2 without taking the held entry or way (it
   now hits, or parks on a line lock), the hold passes to the next waiter of
   that resource class and wakes it. Without this the entry stays held and
@@ -246,7 +249,8 @@ write-back entry if the victim is dirty, and a coherence entry if the victim
 has sharers. With all of them, one pass reserves the way, invalidates the
 victim tag, sends dirty victim data to the write-back buffer, opens the
 victim's invalidation and issues the AXI read. If the victim's directory
-entry fails parity, the pass opens a FULL_INVAL instead.
+entry fails parity, the pass opens a FULL_INVAL of the victim line in place
+of the invalidation, and the fill waits for it the same way.
 
 When the line is in and the victim's invalidation is done, the fill pass
 writes tag, directory and data, registers every reader target at once and
@@ -339,9 +343,10 @@ and decides.
    * - Valid, in range and unlocked
      - Evicted like a miss victim. The tag is invalidated, the directory
        written empty, an INVAL or BCAST_INVAL with the flush mark is opened
-       when the count is not zero, and a dirty line goes to the write-back
-       buffer. Without a free coherence or write-back entry it parks in that
-       class instead.
+       when the count is not zero (a FULL_INVAL with the flush mark when the
+       entry fails parity), and a dirty line goes to the write-back buffer.
+       Without a free coherence or write-back entry, or the FULL_INVAL slot,
+       it parks in that class instead.
 
 A locked invalid way is waited for because a miss may be about to fill it
 with a line in range. We judge the range in P1 on the tag just read, which
@@ -387,14 +392,48 @@ line's reservations would let two failing SCs kill each other.
 Error handling
 ==============
 
-Directory entries carry one parity bit over count, mode and pointers. A
-request that finds bad parity starts a FULL_INVAL, writes the entry empty and
-parks until the FULL_INVAL completes. The 8-bit epoch advances when a
-FULL_INVAL starts and rides on every line response, which lets a Pending L1
-drop a fill whose registration the FULL_INVAL wiped, without the FULL_INVAL
-waiting for that read. This is what keeps FULL_INVAL from depending on
-direct traffic. A cleanup that finds bad parity leaves the entry unwritten
-so the next request repairs it.
+Directory entries carry one parity bit over count, mode and pointers, and
+P1 checks it on every way it reads. A bad entry has lost the registrations
+it held, so the only safe repair is a FULL_INVAL of its line. It goes to
+every L1, and every L1 answers it, whether it holds the line or not.
+
+In P2 the parity path overrides the normal decision. A request that hits
+its own line with bad parity, and finds no line lock there, does none of
+its own work. It opens a ``TX_FULL_INVAL`` entry, writes the directory entry
+empty with good parity, locks the way and parks in the line class. It is
+replayed when the FULL_INVAL completes and is then performed on the empty
+entry. Because this sits after the normal decision, it covers every request
+kind, the atomics included. The line lock is checked first on purpose. A
+line with an open UPDATE or invalidation must finish it before anyone looks
+at the entry, otherwise the slice would hold two transactions for one line.
+A miss whose victim fails parity and a flush of such a line evict as usual
+and open the FULL_INVAL in place of the INVAL (with the flush mark for a
+flush), so they do not park at all.
+
+Only one FULL_INVAL may be open. The request engine puts the current epoch
+on a FULL_INVAL flit, which is that FULL_INVAL's own epoch only while no
+other has started, and the epoch bound in the interface rests on the same
+rule. The coherence table keeps a flag while one is open, P1 adds the one that P3 is opening
+that cycle, and P2 adds the one the operation directly ahead is opening, on
+any line. A pass that finds bad parity while the slot is busy, or held for
+an older waiter, parks in the FULL_INVAL class, and a pass that finds no
+free coherence entry parks in the coherence table class. The count of the
+FULL_INVAL is loaded from L1_PRESENT when the table opens the entry, so a
+later write of the register does not change it.
+
+The 8-bit epoch advances when a FULL_INVAL opens and rides on the
+FULL_INVAL flit and on every line response, which lets a Pending L1 drop a
+fill whose registration the FULL_INVAL wiped, without the FULL_INVAL waiting
+for that read. This is what keeps FULL_INVAL from depending on direct
+traffic.
+
+A cleanup that an open transaction counts or drops never reaches the
+directory, so a parity error under an open INVAL cannot lose its answer. A
+plain cleanup that does reach a bad entry is dropped and leaves it
+unwritten, so the next request repairs it. The error is reported (count,
+interrupt and line address) only by a pass that opens the FULL_INVAL and by
+such a cleanup. A pass that parks first reports nothing, which keeps the
+count independent of how often a waiter is replayed.
 
 An AXI read error installs the line with every word carrying the poison check
 pattern, which decodes as uncorrectable. RUSER and WUSER carry poison per
@@ -461,7 +500,7 @@ What is built
 =============
 
 Every unit above is built and wired into the top, with multicast update,
-broadcast invalidation, misses and write-backs, and flush. The atomics and
-their reservation table, the FULL_INVAL on a directory parity error and the
+broadcast invalidation, misses and write-backs, flush, and the FULL_INVAL on
+a directory parity error. The atomics and their reservation table and the
 scrub of corrected words are specified here but not built yet, and the
 known-issues list in the README says what that means at the ports.

@@ -30,15 +30,15 @@ test is that of the last ``make test`` run.
        Pending L1 drops a fill served before the FULL_INVAL without a
        cleanup. One FULL_INVAL runs at a time.
      - message model at 3/2/2 with a parity event (passes);
-       test_full_inval_pending_read with the wait buffer full (planned,
-       FULL_INVAL is not built)
+       test_full_inval_pending_read with the wait buffer full (planned)
    * - 2
      - A parity error on a victim's directory entry made the FULL_INVAL wait
        for an L1's read of the victim, which waited for the victim's lock.
      - high
      - Covered by 1, since FULL_INVAL waits for no request. The miss pass
        opens the FULL_INVAL for a bad victim entry.
-     - test_dir_parity_victim (planned, FULL_INVAL is not built)
+     - unit tests pipe and pipe_random (pass); test_dir_parity_victim
+       (planned)
    * - 3
      - A partial write or AMO into an uncorrectable word re-encoded it with
        fresh check bits, so later reads returned corrupt bytes as good data.
@@ -164,6 +164,32 @@ test is that of the last ``make test`` run.
      - A failed SC clears only its own L1's reservation.
      - test_sc_fail_own_only, test_lock_counter (fail, the atomics are
        not built)
+   * - 18
+     - A cleanup that met bad directory parity while a BCAST_INVAL of its
+       line was open was dropped without counting, so the write was never
+       answered and the line stayed locked.
+     - high
+     - A cleanup that an open transaction counts or drops never reads the
+       entry. A request checks the line lock before parity, so the first
+       pass after the transaction completes opens the FULL_INVAL.
+     - unit test pipe (passes); test_dir_parity_during_bcast_inval and
+       test_dir_parity_during_full_inval (planned)
+   * - 19
+     - A flush that opened a FULL_INVAL parked under a key that the
+       completion of the FULL_INVAL never matched, so the flush never
+       finished.
+     - high
+     - A flush of a line with bad parity evicts it at once and opens the
+       FULL_INVAL with the flush mark, so it does not park.
+     - unit test pipe (passes); test_flush_dir_parity (planned)
+   * - 20
+     - DIR_PARITY_COUNT counted every pass that met the error, so its value
+       depended on how often waiters were replayed.
+     - low
+     - Only a pass that opens a FULL_INVAL and a plain cleanup dropped for
+       bad parity report the error.
+     - unit test pipe_random (passes); test_dir_parity_count_single_flip
+       (planned)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

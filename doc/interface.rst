@@ -559,6 +559,12 @@ parity error. A miss locks its line from the lookup to the fill.
        until their count reaches zero.
    * - L1_PRESENT written while a FULL_INVAL runs
      - The running FULL_INVAL keeps the count it started with.
+   * - Request to a line whose directory entry has bad parity
+     - Starts the line's FULL_INVAL, waits for it and is then performed in
+       arrival order.
+   * - Parity error found while a FULL_INVAL of another line runs
+     - Waits for it to complete, then starts its own FULL_INVAL. Several
+       such waiters go oldest first.
 
 Directory and answer counting
 =============================
@@ -647,7 +653,16 @@ Correctness rests on three invariants, which the reference model checks.
   fill has not yet reached its L1, plus the plain cleanups in flight.
 * No read issued after a write's acknowledgment returns older data.
 * Every request gets exactly one response, and every ack or cleanup retires
-  exactly one count or is reported as a protocol error.
+  exactly one count or is reported as a protocol error. The exceptions are
+  plain cleanups dropped under a FULL_INVAL of their line or for bad parity,
+  which retire none.
+
+The first invariant is suspended for a line while its FULL_INVAL is open.
+The entry is then empty, while copies registered before the FULL_INVAL and
+the flagged cleanups that answer it are still outstanding. The line is
+locked, so no read registers a copy meanwhile. When the FULL_INVAL completes
+every L1 has dropped its copy (a Pending L1 drops its fill by the epoch
+rule), and the invariant holds again from a count of zero.
 
 FULL_INVAL epoch
 ----------------
@@ -791,19 +806,60 @@ treats a word as poisoned until all 8 of its bytes are written.
 Directory parity
 ----------------
 
-Every directory entry has a parity bit. A request, flush operation or miss
-that finds a parity error on the entry it reads (for a miss, the victim's
-entry) writes the entry empty and starts a FULL_INVAL of that line. A
-request or flush operation that found the error on its own line waits and is
-performed after the FULL_INVAL completes. A miss that found it on its victim
-goes on, and its fill waits for the FULL_INVAL as it would for the victim's
-invalidation. While the FULL_INVAL runs,
-every request to the line waits, and the FULL_INVAL itself waits for no
-request. A second parity error found while a FULL_INVAL runs waits for it to
-complete. A cleanup that finds a parity error is dropped and leaves the
-entry unwritten, so the next request repairs it. Every lookup that finds a
-parity error, the cleanup's included, increments DIR_PARITY_COUNT and sets
-``IRQ_STATUS.DIR_PARITY``.
+Every directory entry has a parity bit over its count, mode and pointers. A
+request, a flush operation or a miss that finds bad parity on the entry it
+reads (for a miss, the entry of its victim) writes the entry empty with good
+parity and starts a FULL_INVAL of the line. Every present L1 answers the
+FULL_INVAL with a flagged cleanup, and the FULL_INVAL completes after as many
+of them as L1_PRESENT held when it started. The line is locked until then.
+
+.. list-table:: Where a parity error is found
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Found by
+     - Outcome
+   * - RD, WR, LL, SC, CAS or AMO hitting its own line
+     - The request does nothing else in that pass. It waits under the line
+       lock and is performed after the FULL_INVAL completes, in arrival
+       order with the other requests to the line.
+   * - Miss, on its victim
+     - The victim is evicted as usual (tag invalidated, a dirty line written
+       back), and the fill waits for the FULL_INVAL as it would for an
+       invalidation of the victim.
+   * - Flush operation
+     - The line is evicted as usual. The FULL_INVAL counts as an
+       invalidation opened by the flush, so FLUSH_BUSY stays set until it
+       completes.
+   * - Plain cleanup with no transaction open on its line
+     - The cleanup is dropped and the entry is left unwritten, so the next
+       request to the line repairs it.
+
+A line lock comes before parity. A request to a line with an open
+transaction or a miss waits for it as usual, and the first request performed
+after the lock is released finds the error. A cleanup that an open INVAL,
+BCAST_INVAL or FULL_INVAL counts or drops never reads the entry, so it is
+handled the same way whatever the entry's parity.
+
+At most one FULL_INVAL is open in the slice. An operation that finds a
+parity error while a FULL_INVAL of any line is open waits until that one
+completes. Such operations go on oldest first, one FULL_INVAL after the
+other. An operation that finds the error when no coherence table entry is
+free waits for one. While a FULL_INVAL runs, requests to its line wait and
+the FULL_INVAL itself waits for no request.
+
+DIR_PARITY_COUNT is incremented, ``IRQ_STATUS.DIR_PARITY`` is set and
+DIR_PARITY_ADDR takes the line address once for each FULL_INVAL started and
+once for each plain cleanup dropped for bad parity. An operation that finds
+the error but has to wait reports nothing, so one flipped entry that no
+cleanup meets before the next request to the line is counted exactly once.
+
+For example, line L is registered by L1s 3 and 7 (count 2, mode 0) when a
+bit of its entry flips. An RD from L1 9 finds the error. The slice writes the
+entry empty, raises EPOCH from ``e`` to ``e + 1`` and sends one FULL_INVAL
+flit with ``epoch`` = ``e + 1``. L1s 3 and 7 invalidate their copies, every
+present L1 sends a flagged cleanup, and after the last one the RD is
+performed on the empty entry. L1 9 is then the only registration.
 
 AXI4 master
 ===========
@@ -920,9 +976,10 @@ Registers
 
 Fields not listed read 0 and ignore writes. Counters saturate at
 0xFFFFFFFF and are cleared only by reset, except the ECC counters, which
-ECC_CLEAR also clears. An address range is a 34-bit line address split into
-a low register holding ``addr[31:6]`` in bits [31:6] (bits [5:0] read 0) and
-a high register holding ``addr[39:32]`` in bits [7:0].
+ECC_CLEAR also clears. A line address (the flush range and DIR_PARITY_ADDR)
+is 34 bits, split into a low register holding ``addr[31:6]`` in bits [31:6]
+(bits [5:0] read 0) and a high register holding ``addr[39:32]`` in bits
+[7:0].
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1047,12 +1104,20 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - DIR_PARITY_COUNT
      - RO
      - 0
-     - Directory parity errors found.
+     - Directory parity errors, counted as the Directory parity section
+       says.
    * - 0x070
      - EPOCH
      - RO
      - 0
      - [7:0] current FULL_INVAL epoch.
+   * - 0x074, 0x078
+     - DIR_PARITY_ADDR_LO, DIR_PARITY_ADDR_HI
+     - RO
+     - 0
+     - Line address of the last directory parity error counted,
+       ``addr[31:6]`` in bits [31:6] of LO and ``addr[39:32]`` in bits [7:0]
+       of HI.
 
 Writing ECC_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.
