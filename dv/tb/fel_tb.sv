@@ -327,6 +327,7 @@ module fel_tb;
     $finish;
   endfunction
 
+  `include "fel_tb_backdoor.svh"
   `include "fel_tb_tasks.svh"
   `include "fel_tb_tests.svh"
 

@@ -358,14 +358,77 @@ task automatic check_protocol_errors(int unsigned expected = 0);
       ));
 endtask
 
+// Lines whose directory entry still has a parity error are read once, which must repair them
+task automatic repair_directory();
+  line_key_t lines[$];
+  foreach (env.ref_model.touched[line]) lines.push_back(line);
+  foreach (lines[i]) begin
+    way_t way;
+    if (backdoor_find(lines[i], way) && !dir_parity_good(backdoor_dir(line_set(lines[i]), way))) begin
+      int unsigned sent = env.full_inval_seen;
+      run_op(probe, readline_op(lines[i]));
+      wait_quiet();
+      tb_log::check(env.full_inval_seen == sent + 1, $sformatf(
+                    "read of line %h with a directory parity error sent %0d FULL_INVAL",
+                    lines[i],
+                    env.full_inval_seen - sent
+                    ));
+    end
+  end
+endtask
+
+// Every directory entry of a cached line must name exactly the copies held, with good parity,
+// and no L1 may hold a line that the slice does not
+task automatic check_directory_backdoor();
+  line_key_t lines[$];
+  int unsigned entries = 0;
+  foreach (env.ref_model.touched[line]) lines.push_back(line);
+  foreach (lines[i]) begin
+    way_t way;
+    int unsigned holders[$];
+    foreach (env.l1s[k]) if (env.l1s[k].holds(lines[i])) holders.push_back(env.l1s[k].id);
+    if (!backdoor_find(lines[i], way)) begin
+      tb_log::check(holders.size() == 0, $sformatf(
+                    "line %h is not in the slice but held by L1s %p", lines[i], holders));
+      continue;
+    end
+    entries++;
+    begin
+      dir_entry_t entry = backdoor_dir(line_set(lines[i]), way);
+      int unsigned pointers[$];
+      tb_log::check(dir_parity_good(entry), $sformatf(
+                    "line %h: directory entry %h has bad parity at the end", lines[i], entry));
+      tb_log::check(entry.count == holders.size(), $sformatf(
+                    "line %h: directory count %0d, mode %0d, but %0d copies held by %p",
+                    lines[i],
+                    entry.count,
+                    entry.mode,
+                    holders.size(),
+                    holders
+                    ));
+      if (entry.mode == 0 && entry.count <= PTR_N) begin
+        for (int p = 0; p < entry.count; p++) pointers.push_back(entry.ptr[p]);
+        pointers.sort();
+        holders.sort();
+        tb_log::check(same_ids(pointers, holders), $sformatf(
+                      "line %h: directory points to %p, copies held by %p", lines[i], pointers,
+                      holders));
+      end
+    end
+  end
+  $display("directory backdoor: %0d cached lines checked", entries);
+endtask
+
 task automatic end_checks(bit probe_directory = 1, int unsigned protocol_errors = 0);
   if (tb_log::errors != 0) return;
 
   // Own drops would race the probe writes below
   cfg.l1_drop_permille = 0;
   wait_quiet();
+  repair_directory();
   env.ref_model.process_checks(1);
   env.check_registrations();
+  check_directory_backdoor();
   if (tb_log::errors != 0) return;
   if (probe_directory) begin
     directory_probe();

@@ -77,9 +77,18 @@ class tb_env;
   tb_coherence_tx idx_tx[int];
   bit update_open[longint unsigned];
   dreq_flit_t first_part[int];
-  int unsigned served_reads[line_key_t];
+  epoch_t served_epochs[line_key_t][$];
   int unsigned plain_cleanups[line_key_t];
   int unsigned flagged_cleanups;
+
+  // Full invalidations: at most one open, answered by every present L1
+  epoch_t epoch_seen;
+  epoch_t line_full_epoch[line_key_t];
+  bit full_open;
+  line_key_t full_line;
+  ctab_idx_t full_idx;
+  int unsigned full_answers;
+  longint full_close_cycle;
   int unsigned creq_messages[4];
   int unsigned update_flits;
   int unsigned acks_in;
@@ -145,8 +154,11 @@ class tb_env;
     open_writes = 0;
     update_open.delete();
     first_part.delete();
-    served_reads.delete();
+    served_epochs.delete();
     plain_cleanups.delete();
+    line_full_epoch.delete();
+    epoch_seen = 0;
+    full_open = 0;
     drive = '0;
     dreq_busy = 0;
     dreq_second = 0;
@@ -507,9 +519,9 @@ class tb_env;
       tb_log::check(info.op == DREQ_RD, $sformatf("%s answers a %s", what, info.op.name()));
       if (info.beats == 0) info.epoch = flit.epoch;
       tb_log::check(flit.epoch == info.epoch, $sformatf("%s: epoch changes between beats", what));
-      if (full_inval_seen == 0)
-        tb_log::check(flit.epoch == 0, $sformatf(
-                      "%s: epoch %0d with no FULL_INVAL", what, flit.epoch));
+      tb_log::check(!epoch_older(epoch_t'(epoch_seen + 1), flit.epoch), $sformatf(
+                    "%s: epoch %0d, ahead of the last FULL_INVAL's %0d", what, flit.epoch, epoch_seen
+                    ));
     end else begin
       tb_log::check(flit.beat == 0 && flit.last, $sformatf(
                     "%s: beat %0d last %0d on a single flit", what, flit.beat, flit.last));
@@ -573,12 +585,35 @@ class tb_env;
     if (flit.last) begin
       record_latency(valid_since - info.accept_cycle);
       responses_out++;
-      if (flit.op == DRSP_LINE) served_reads[info.line]++;
+      if (flit.op == DRSP_LINE) served_epochs[info.line].push_back(info.epoch);
       if (flit.op inside {DRSP_WACK, DRSP_SC, DRSP_ATOMIC, DRSP_ERROR})
         note_completion(info, flit, valid_since);
       requests.delete(key);
     end
     drsp_net[l1_index[flit.dst]].push(flit, hop());
+  endfunction
+
+  function void full_inval_taken(creq_flit_t flit);
+    full_inval_seen++;
+    tb_log::check(!full_open, $sformatf(
+                  "FULL_INVAL of line %h sent while the one of line %h has %0d of %0d answers",
+                  flit.line,
+                  full_line,
+                  full_answers,
+                  l1s.size()
+                  ));
+    tb_log::check(flit.epoch == epoch_t'(epoch_seen + 1), $sformatf(
+                  "FULL_INVAL of line %h carries epoch %0d after epoch %0d",
+                  flit.line,
+                  flit.epoch,
+                  epoch_seen
+                  ));
+    epoch_seen = flit.epoch;
+    line_full_epoch[flit.line] = flit.epoch;
+    full_open = 1;
+    full_line = flit.line;
+    full_idx = flit.idx;
+    full_answers = 0;
   endfunction
 
   function void check_coherence_fields(creq_flit_t flit);
@@ -669,7 +704,7 @@ class tb_env;
         find_candidates(tx, flit);
         line_tx[line] = tx;
       end
-      CREQ_FULL_INVAL: full_inval_seen++;
+      CREQ_FULL_INVAL: full_inval_taken(flit);
       default: ;
     endcase
 
@@ -735,6 +770,16 @@ class tb_env;
       );
     if (flit.answer) begin
       flagged_cleanups++;
+      tb_log::check(full_open && flit.idx == full_idx && flit.line == full_line, $sformatf(
+                    "flagged cleanup from L1 %0d for line %h idx %0d matches no open FULL_INVAL",
+                    flit.src,
+                    flit.line,
+                    flit.idx
+                    ));
+      if (full_open && ++full_answers == l1s.size()) begin
+        full_open = 0;
+        full_close_cycle = now;
+      end
       return;
     end
     plain_cleanups[line]++;
@@ -981,21 +1026,37 @@ class tb_env;
     return next;
   endfunction
 
-  // Registrations at quiescence: served reads less plain cleanups must equal the copies held
+  // Registrations at quiescence: reads served since the line's last FULL_INVAL, less the plain
+  // cleanups that retired them, must equal the copies held
   function void check_registrations();
-    foreach (served_reads[line]) begin
+    foreach (served_epochs[line]) begin
+      int unsigned served = 0;
+      int unsigned cleaned = 0;
       int unsigned holders = 0;
-      int unsigned cleaned = plain_cleanups.exists(line) ? plain_cleanups[line] : 0;
-      foreach (l1s[i]) if (l1s[i].holds(line)) holders++;
-      if (full_inval_seen == 0)
-        tb_log::check(served_reads[line] == cleaned + holders, $sformatf(
-                      "line %h: %0d reads served, %0d cleanups, but %0d copies held",
-                      line,
-                      served_reads[line],
-                      cleaned,
-                      holders
-                      ));
+      bit wiped = line_full_epoch.exists(line);
+      epoch_t last_full = wiped ? line_full_epoch[line] : '0;
+      foreach (served_epochs[line][k])
+        if (!wiped || !epoch_older(served_epochs[line][k], last_full)) served++;
+      foreach (l1s[i]) begin
+        if (l1s[i].holds(line)) holders++;
+        if (l1s[i].cleanup_epochs.exists(line))
+          foreach (l1s[i].cleanup_epochs[line][k])
+            if (!wiped || !epoch_older(l1s[i].cleanup_epochs[line][k], last_full)) cleaned++;
+      end
+      tb_log::check(served == cleaned + holders, $sformatf(
+                    "line %h: %0d reads served since its last FULL_INVAL, %0d cleanups, but %0d copies held",
+                    line,
+                    served,
+                    cleaned,
+                    holders
+                    ));
     end
+    tb_log::check(!full_open, $sformatf(
+                  "FULL_INVAL of line %h still open with %0d of %0d answers",
+                  full_line,
+                  full_answers,
+                  l1s.size()
+                  ));
   endfunction
 
   function void print_counts();

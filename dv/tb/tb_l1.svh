@@ -6,6 +6,7 @@ class tb_l1_line;
   bit drop;
   bit full_seen;
   epoch_t full_epoch;
+  epoch_t fill_epoch;
   tb_op waiting[$];
 endclass
 
@@ -34,6 +35,7 @@ class tb_l1;
 
   tb_op workload[$];
   line_key_t own_drops[$];
+  epoch_t cleanup_epochs[line_key_t][$];
   tb_op blocking;
   int unsigned in_flight;
   int unsigned loads_in_flight;
@@ -80,6 +82,7 @@ class tb_l1;
       abandoned[i].aborted = 1;
     end
     lines.delete();
+    cleanup_epochs.delete();
     store_buffer.delete();
     pending.delete();
     read_line.delete();
@@ -181,6 +184,7 @@ class tb_l1;
 
   // Drop a line we hold, with its cleanup
   function void drop_line(line_key_t line);
+    cleanup_epochs[line].push_back(lines[line].fill_epoch);
     lines.delete(line);
     send_cleanup(line, 0, '0);
     own_drops.push_back(line);
@@ -478,6 +482,7 @@ class tb_l1;
       end
       fills_dropped++;
       lines.delete(line);
+      cleanup_epochs[line].push_back(epoch);
       send_cleanup(line, 0, '0);
     end else begin
       keep = 1;
@@ -487,6 +492,7 @@ class tb_l1;
       end
       entry.waiting.delete();
       entry.state  = L1_VALID;
+      entry.fill_epoch = epoch;
       entry.data   = data;
       entry.poison = poison;
       if (!keep) drop_line(line);
@@ -534,6 +540,7 @@ class tb_l1;
       CREQ_INVAL, CREQ_BCAST_INVAL: begin
         if (lines.exists(line)) begin
           if (lines[line].state == L1_VALID) begin
+            cleanup_epochs[line].push_back(lines[line].fill_epoch);
             lines.delete(line);
             send_cleanup(line, 0, '0);
           end else begin
@@ -550,6 +557,7 @@ class tb_l1;
             lines[line].drop       = 1;
             lines[line].full_seen  = 1;
             lines[line].full_epoch = flit.epoch;
+            full_inval_pending++;
           end
         end
         send_cleanup(line, 1, flit.idx);

@@ -164,6 +164,12 @@ class tb_ref_model;
     return 1;
   endfunction
 
+  // A word made uncorrectable in the array reads poisoned until all its bytes are written
+  function void poison_injected(line_key_t line, int unsigned word);
+    touch(line);
+    maybe_poison[line][word] = 1;
+  endfunction
+
   // Loads
   function void load_done(tb_op op);
     unchecked.push_back(op);

@@ -1,0 +1,324 @@
+// Backdoor access to the array macros and error injection
+
+// Macro tiling of the RAM wrappers: 1R1W tiles of 128 rows by 64 bits, 1P tiles of 2048 by 39
+localparam int unsigned REGFILE_DEPTH = 128;
+localparam int unsigned REGFILE_WIDTH = 64;
+localparam int unsigned REGFILE_ROWS = SETS / REGFILE_DEPTH;
+localparam int unsigned TAG_COLS = (TAG_ENTRY_W * WAYS + REGFILE_WIDTH - 1) / REGFILE_WIDTH;
+localparam int unsigned DIR_COLS = (DIR_ENTRY_W * WAYS + REGFILE_WIDTH - 1) / REGFILE_WIDTH;
+localparam int unsigned SRAM_DEPTH = 2048;
+localparam int unsigned SRAM_WIDTH = 39;
+localparam int unsigned DATA_ROWS = SETS * WAYS / SRAM_DEPTH;
+localparam int unsigned DATA_COLS = (BANK_W + SRAM_WIDTH - 1) / SRAM_WIDTH;
+
+typedef logic [CODE_W-1:0] codeword_t;
+
+// Hierarchical views, one function pair per macro
+for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_tag_view
+  for (genvar col = 0; col < TAG_COLS; col++) begin : g_col
+    function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned addr);
+      return dut.u_pipe.u_tagdir.u_tag_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
+    endfunction
+  end
+
+  function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
+    case (col)
+      0: return g_col[0].peek(addr);
+      1: return g_col[1].peek(addr);
+      2: return g_col[2].peek(addr);
+      3: return g_col[3].peek(addr);
+      4: return g_col[4].peek(addr);
+      default: return g_col[5].peek(addr);
+    endcase
+  endfunction
+end
+
+for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_dir_view
+  for (genvar col = 0; col < DIR_COLS; col++) begin : g_col
+    function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned addr);
+      return dut.u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
+    endfunction
+
+    function automatic void poke(int unsigned addr, logic [REGFILE_WIDTH-1:0] value);
+      dut.u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr] = value;
+    endfunction
+  end
+
+  function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
+    case (col)
+      0: return g_col[0].peek(addr);
+      1: return g_col[1].peek(addr);
+      2: return g_col[2].peek(addr);
+      3: return g_col[3].peek(addr);
+      4: return g_col[4].peek(addr);
+      5: return g_col[5].peek(addr);
+      6: return g_col[6].peek(addr);
+      7: return g_col[7].peek(addr);
+      8: return g_col[8].peek(addr);
+      9: return g_col[9].peek(addr);
+      10: return g_col[10].peek(addr);
+      default: return g_col[11].peek(addr);
+    endcase
+  endfunction
+
+  function automatic void poke(int unsigned col, int unsigned addr,
+                               logic [REGFILE_WIDTH-1:0] value);
+    case (col)
+      0: g_col[0].poke(addr, value);
+      1: g_col[1].poke(addr, value);
+      2: g_col[2].poke(addr, value);
+      3: g_col[3].poke(addr, value);
+      4: g_col[4].poke(addr, value);
+      5: g_col[5].poke(addr, value);
+      6: g_col[6].poke(addr, value);
+      7: g_col[7].poke(addr, value);
+      8: g_col[8].poke(addr, value);
+      9: g_col[9].poke(addr, value);
+      10: g_col[10].poke(addr, value);
+      default: g_col[11].poke(addr, value);
+    endcase
+  endfunction
+end
+
+for (genvar bank = 0; bank < BEATS; bank++) begin : g_data_view
+  for (genvar row = 0; row < DATA_ROWS; row++) begin : g_row
+    for (genvar col = 0; col < DATA_COLS; col++) begin : g_col
+      function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned addr);
+        return dut.u_data.g_bank[bank].u_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
+      endfunction
+
+      function automatic void poke(int unsigned addr, logic [SRAM_WIDTH-1:0] value);
+        dut.u_data.g_bank[bank].u_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr] = value;
+      endfunction
+    end
+
+    function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
+      case (col)
+        0: return g_col[0].peek(addr);
+        1: return g_col[1].peek(addr);
+        2: return g_col[2].peek(addr);
+        default: return g_col[3].peek(addr);
+      endcase
+    endfunction
+
+    function automatic void poke(int unsigned col, int unsigned addr,
+                                 logic [SRAM_WIDTH-1:0] value);
+      case (col)
+        0: g_col[0].poke(addr, value);
+        1: g_col[1].poke(addr, value);
+        2: g_col[2].poke(addr, value);
+        default: g_col[3].poke(addr, value);
+      endcase
+    endfunction
+  end
+
+  function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned row, int unsigned col,
+                                                  int unsigned addr);
+    case (row)
+      0: return g_row[0].peek(col, addr);
+      default: return g_row[1].peek(col, addr);
+    endcase
+  endfunction
+
+  function automatic void poke(int unsigned row, int unsigned col, int unsigned addr,
+                               logic [SRAM_WIDTH-1:0] value);
+    case (row)
+      0: g_row[0].poke(col, addr, value);
+      default: g_row[1].poke(col, addr, value);
+    endcase
+  endfunction
+end
+
+// Bit access by position in a wrapper's flat row
+function automatic logic tag_bit(set_t set, int unsigned position);
+  int unsigned row = set / REGFILE_DEPTH;
+  int unsigned addr = set % REGFILE_DEPTH;
+  logic [REGFILE_WIDTH-1:0] word;
+  case (row)
+    0: word = g_tag_view[0].peek(position / REGFILE_WIDTH, addr);
+    default: word = g_tag_view[1].peek(position / REGFILE_WIDTH, addr);
+  endcase
+  return word[position%REGFILE_WIDTH];
+endfunction
+
+function automatic logic dir_bit(set_t set, int unsigned position);
+  int unsigned row = set / REGFILE_DEPTH;
+  int unsigned addr = set % REGFILE_DEPTH;
+  logic [REGFILE_WIDTH-1:0] word;
+  case (row)
+    0: word = g_dir_view[0].peek(position / REGFILE_WIDTH, addr);
+    default: word = g_dir_view[1].peek(position / REGFILE_WIDTH, addr);
+  endcase
+  return word[position%REGFILE_WIDTH];
+endfunction
+
+function automatic void flip_dir_bit(set_t set, int unsigned position);
+  int unsigned row = set / REGFILE_DEPTH;
+  int unsigned addr = set % REGFILE_DEPTH;
+  int unsigned col = position / REGFILE_WIDTH;
+  logic [REGFILE_WIDTH-1:0] word;
+  case (row)
+    0: begin
+      word = g_dir_view[0].peek(col, addr);
+      word[position%REGFILE_WIDTH] = ~word[position%REGFILE_WIDTH];
+      g_dir_view[0].poke(col, addr, word);
+    end
+    default: begin
+      word = g_dir_view[1].peek(col, addr);
+      word[position%REGFILE_WIDTH] = ~word[position%REGFILE_WIDTH];
+      g_dir_view[1].poke(col, addr, word);
+    end
+  endcase
+endfunction
+
+// A data word is the codeword of 64-bit word w of bank k, at row {set, way}
+function automatic int unsigned data_row(set_t set, way_t way);
+  return int'(set) * WAYS + int'(way);
+endfunction
+
+function automatic logic data_bit(int unsigned bank, int unsigned row_addr, int unsigned position);
+  int unsigned row = row_addr / SRAM_DEPTH;
+  int unsigned addr = row_addr % SRAM_DEPTH;
+  int unsigned col = position / SRAM_WIDTH;
+  logic [SRAM_WIDTH-1:0] word;
+  case (bank)
+    0: word = g_data_view[0].peek(row, col, addr);
+    1: word = g_data_view[1].peek(row, col, addr);
+    2: word = g_data_view[2].peek(row, col, addr);
+    default: word = g_data_view[3].peek(row, col, addr);
+  endcase
+  return word[position%SRAM_WIDTH];
+endfunction
+
+function automatic void flip_data_bit(int unsigned bank, int unsigned row_addr,
+                                      int unsigned position);
+  int unsigned row = row_addr / SRAM_DEPTH;
+  int unsigned addr = row_addr % SRAM_DEPTH;
+  int unsigned col = position / SRAM_WIDTH;
+  int unsigned offset = position % SRAM_WIDTH;
+  logic [SRAM_WIDTH-1:0] word;
+  case (bank)
+    0: begin
+      word = g_data_view[0].peek(row, col, addr);
+      word[offset] = ~word[offset];
+      g_data_view[0].poke(row, col, addr, word);
+    end
+    1: begin
+      word = g_data_view[1].peek(row, col, addr);
+      word[offset] = ~word[offset];
+      g_data_view[1].poke(row, col, addr, word);
+    end
+    2: begin
+      word = g_data_view[2].peek(row, col, addr);
+      word[offset] = ~word[offset];
+      g_data_view[2].poke(row, col, addr, word);
+    end
+    default: begin
+      word = g_data_view[3].peek(row, col, addr);
+      word[offset] = ~word[offset];
+      g_data_view[3].poke(row, col, addr, word);
+    end
+  endcase
+endfunction
+
+// Entries by line
+function automatic tag_entry_t backdoor_tag(set_t set, way_t way);
+  tag_entry_t entry;
+  for (int b = 0; b < TAG_ENTRY_W; b++) entry[b] = tag_bit(set, TAG_ENTRY_W * way + b);
+  return entry;
+endfunction
+
+function automatic dir_entry_t backdoor_dir(set_t set, way_t way);
+  dir_entry_t entry;
+  for (int b = 0; b < DIR_ENTRY_W; b++) entry[b] = dir_bit(set, DIR_ENTRY_W * way + b);
+  return entry;
+endfunction
+
+function automatic bit backdoor_find(line_key_t line, output way_t way);
+  set_t set = line_set(line);
+  for (int w = 0; w < WAYS; w++) begin
+    tag_entry_t entry = backdoor_tag(set, way_t'(w));
+    if (entry.valid === 1'b1 && entry.tag === line_tag(line)) begin
+      way = way_t'(w);
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+function automatic bit dir_parity_good(dir_entry_t entry);
+  return ^entry === 1'b0;
+endfunction
+
+// Stored codeword of 64-bit word w of a line, check bits above the data bits
+function automatic codeword_t backdoor_code(set_t set, way_t way, int unsigned word);
+  codeword_t code;
+  int unsigned bank = word / WORDS_PER_BEAT;
+  int unsigned base = CODE_W * (word % WORDS_PER_BEAT);
+  for (int b = 0; b < CODE_W; b++) code[b] = data_bit(bank, data_row(set, way), base + b);
+  return code;
+endfunction
+
+function automatic bit backdoor_read_code(line_key_t line, int unsigned word,
+                                          output logic [ECC_W-1:0] check,
+                                          output logic [WORD_W-1:0] data);
+  way_t way;
+  codeword_t code;
+  if (!backdoor_find(line, way)) return 0;
+  code  = backdoor_code(line_set(line), way, word);
+  data  = code[WORD_W-1:0];
+  check = code[CODE_W-1:WORD_W];
+  return 1;
+endfunction
+
+// Syndrome of a stored codeword: zero when clean
+function automatic logic [ECC_W-1:0] code_syndrome(codeword_t code);
+  return code[CODE_W-1:WORD_W] ^ fel_secded_pkg::secded_check(code[WORD_W-1:0]);
+endfunction
+
+// Flip chosen bits of a stored data word (0 to 63 data, 64 to 71 check); between clock edges,
+// so that no array write of the same edge is lost
+task automatic inject_data_bits(line_key_t line, int unsigned word, int unsigned positions[$]);
+  way_t way;
+  @(negedge clk);
+  if (!backdoor_find(line, way)) begin
+    tb_log::error($sformatf("injection: line %h is not in the slice", line));
+    return;
+  end
+  foreach (positions[i])
+    flip_data_bit(word / WORDS_PER_BEAT, data_row(line_set(line), way),
+                  CODE_W * (word % WORDS_PER_BEAT) + positions[i]);
+  if (env.trace)
+    $display("%0d inject line %h set %0d way %0d word %0d bits %p", env.now, line,
+             line_set(line), way, word, positions);
+endtask
+
+task automatic inject_correctable(line_key_t line, int unsigned word, int position = -1);
+  int unsigned positions[$];
+  positions.push_back(position < 0 ? env.rng.below(CODE_W) : position);
+  inject_data_bits(line, word, positions);
+endtask
+
+task automatic inject_uncorrectable(line_key_t line, int unsigned word);
+  int unsigned positions[$];
+  int unsigned first = env.rng.below(CODE_W);
+  positions.push_back(first);
+  positions.push_back((first + 1 + env.rng.below(CODE_W - 1)) % CODE_W);
+  inject_data_bits(line, word, positions);
+  env.ref_model.poison_injected(line, word);
+endtask
+
+// Flip one bit of a line's directory entry (a random bit when none is named)
+task automatic inject_dir_parity(line_key_t line, int position = -1);
+  way_t way;
+  int unsigned chosen = position < 0 ? env.rng.below(DIR_ENTRY_W) : position;
+  @(negedge clk);
+  if (!backdoor_find(line, way)) begin
+    tb_log::error($sformatf("injection: line %h is not in the slice", line));
+    return;
+  end
+  flip_dir_bit(line_set(line), DIR_ENTRY_W * way + chosen);
+  if (env.trace)
+    $display("%0d inject directory line %h set %0d way %0d bit %0d", env.now, line,
+             line_set(line), way, chosen);
+endtask
