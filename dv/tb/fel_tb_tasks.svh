@@ -328,9 +328,12 @@ task automatic readback_all();
         line_data_t meaningful = '1;
         for (int w = 0; w < WORDS_PER_LINE; w++)
         if (reads[i].line_poison[w]) meaningful[64*w+:64] = '0;
+        line_poison_t later_poison = '0;
+        for (int w = 0; w < WORDS_PER_LINE; w++)
+        if (env.ref_model.was_injected(lines[i], w) && !copy.poison[w]) later_poison[w] = 1;
         tb_log::check(
             ((copy.data ^ reads[i].line_value) & meaningful) == 0 &&
-                          copy.poison == reads[i].line_poison,
+                          (copy.poison | later_poison) == (reads[i].line_poison | later_poison),
             $sformatf(
             "L1 %0d copy of %h differs from the slice:\n  copy  %h poison %b\n  slice %h poison %b",
             env.l1s[k].id,

@@ -89,6 +89,7 @@ class tb_env;
   ctab_idx_t full_idx;
   int unsigned full_answers;
   longint full_close_cycle;
+  longint line_full_close[line_key_t];
   int unsigned creq_messages[4];
   int unsigned update_flits;
   int unsigned acks_in;
@@ -590,7 +591,7 @@ class tb_env;
         note_completion(info, flit, valid_since);
       requests.delete(key);
     end
-    drsp_net[l1_index[flit.dst]].push(flit, hop());
+    drsp_net[l1_index[flit.dst]].push(flit, hop() + l1s[l1_index[flit.dst]].response_delay);
   endfunction
 
   function void full_inval_taken(creq_flit_t flit);
@@ -779,6 +780,7 @@ class tb_env;
       if (full_open && ++full_answers == l1s.size()) begin
         full_open = 0;
         full_close_cycle = now;
+        line_full_close[full_line] = now;
       end
       return;
     end

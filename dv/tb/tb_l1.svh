@@ -42,6 +42,7 @@ class tb_l1;
   int unsigned capacity;
   int unsigned answer_delay;
   int unsigned coherence_delay;
+  int unsigned response_delay;
   longint now;
 
   // Counters

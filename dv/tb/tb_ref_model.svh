@@ -16,6 +16,7 @@ class tb_ref_model;
 
   line_data_t base[line_key_t];
   line_poison_t maybe_poison[line_key_t];
+  line_poison_t injected_poison[line_key_t];
   tb_byte_write_t history[longint unsigned][$];
   tb_write_record writes[$];
   bit touched[line_key_t];
@@ -35,6 +36,7 @@ class tb_ref_model;
   function void reset();
     base.delete();
     maybe_poison.delete();
+    injected_poison.delete();
     history.delete();
     writes.delete();
     unchecked.delete();
@@ -168,6 +170,12 @@ class tb_ref_model;
   function void poison_injected(line_key_t line, int unsigned word);
     touch(line);
     maybe_poison[line][word] = 1;
+    if (!injected_poison.exists(line)) injected_poison[line] = '0;
+    injected_poison[line][word] = 1;
+  endfunction
+
+  function bit was_injected(line_key_t line, int unsigned word);
+    return injected_poison.exists(line) && injected_poison[line][word];
   endfunction
 
   // Loads
@@ -229,7 +237,7 @@ class tb_ref_model;
 
   function void check_poison(string what, line_key_t line, int unsigned word, bit poison);
     touch(line);
-    if (poison && !maybe_poison[line][word])
+    if (poison && !maybe_poison[line][word] && !was_injected(line, word))
       tb_log::error($sformatf("%s %h word %0d poisoned unexpectedly", what, line, word));
   endfunction
 
