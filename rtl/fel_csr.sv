@@ -38,12 +38,13 @@ module fel_csr
 
     // Events
     input logic   [PROTO_SRC_N-1:0] i_proto_err,
-    input logic                     i_ecc_corr_valid,
+    input logic   [ECC_EVENT_W-1:0] i_ecc_corr_count,
     input addr_t                    i_ecc_corr_addr,
     input logic   [      ECC_W-1:0] i_ecc_corr_synd,
-    input logic                     i_ecc_uncorr_valid,
+    input logic   [ECC_EVENT_W-1:0] i_ecc_uncorr_count,
     input addr_t                    i_ecc_uncorr_addr,
     input logic   [      ECC_W-1:0] i_ecc_uncorr_synd,
+    input logic                     i_scrub_drop,
     input logic                     i_axi_rerr,
     input logic                     i_axi_berr,
     input logic                     i_dir_parity,
@@ -79,6 +80,8 @@ module fel_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_AXI_BERR_COUNT = 12'h068;
   localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_COUNT = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_OVERFLOW = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_SCRUB_DROP_COUNT = 12'h080;
 
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
 
@@ -92,6 +95,7 @@ module fel_csr
   localparam int unsigned ECC_ADDR_W = ADDR_W - ECC_ADDR_LSB;
   localparam int unsigned ECC_ADDR_LO_W = APB_DATA_W - ECC_ADDR_LSB;
   localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + 1);
+  localparam int unsigned INC_W = (PROTO_INC_W > ECC_EVENT_W) ? PROTO_INC_W : ECC_EVENT_W;
 
   localparam threshold_t THRESHOLD_RESET = THRESHOLD_W'(THRESHOLD_MAX);
   localparam logic [CNT_W-1:0] L1_PRESENT_RESET = CNT_W'(L1_COUNT);
@@ -135,17 +139,17 @@ module fel_csr
     return merged;
   endfunction
 
-  function automatic word_t sat_add(word_t count, logic [PROTO_INC_W-1:0] inc);
+  function automatic word_t sat_add(word_t count, logic [INC_W-1:0] inc);
     logic [APB_DATA_W:0] sum;
     sum = {1'b0, count} + (APB_DATA_W + 1)'(inc);
     return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
   endfunction
 
-  function automatic logic [PROTO_INC_W-1:0] ones(logic [PROTO_SRC_N-1:0] bits);
-    logic [PROTO_INC_W-1:0] total;
+  function automatic logic [INC_W-1:0] ones(logic [PROTO_SRC_N-1:0] bits);
+    logic [INC_W-1:0] total;
     total = '0;
     for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
-      total = total + PROTO_INC_W'(bits[k]);
+      total = total + INC_W'(bits[k]);
     end
     return total;
   endfunction
@@ -167,18 +171,23 @@ module fel_csr
   logic       [ ECC_ADDR_W-1:0] ecc_uncorr_addr_r;
   logic       [      ECC_W-1:0] ecc_uncorr_synd_r;
   logic                         ecc_uncorr_armed_r;
+  logic                         ecc_uncorr_overflow_r;
+  word_t                        ecc_scrub_drop_count_r;
   word_t                        axi_rerr_count_r;
   word_t                        axi_berr_count_r;
   word_t                        dir_parity_count_r;
 
   // Registered events
   logic       [PROTO_SRC_N-1:0] proto_err_r;
-  logic                         ecc_corr_valid_r;
+  logic       [ECC_EVENT_W-1:0] ecc_corr_event_count_r;
   logic       [ ECC_ADDR_W-1:0] ecc_corr_event_addr_r;
   logic       [      ECC_W-1:0] ecc_corr_event_synd_r;
-  logic                         ecc_uncorr_valid_r;
+  logic       [ECC_EVENT_W-1:0] ecc_uncorr_event_count_r;
   logic       [ ECC_ADDR_W-1:0] ecc_uncorr_event_addr_r;
   logic       [      ECC_W-1:0] ecc_uncorr_event_synd_r;
+  logic                         ecc_corr_valid_r;
+  logic                         ecc_uncorr_valid_r;
+  logic                         scrub_drop_r;
   logic                         axi_rerr_r;
   logic                         axi_berr_r;
   logic                         flush_done_r;
@@ -342,6 +351,14 @@ module fel_csr
         read_only  = 1'b1;
         read_value = word_t'(i_epoch);
       end
+      ADDR_ECC_UNCORR_OVERFLOW: begin
+        read_only  = 1'b1;
+        read_value = word_t'(ecc_uncorr_overflow_r);
+      end
+      ADDR_ECC_SCRUB_DROP_COUNT: begin
+        read_only  = 1'b1;
+        read_value = ecc_scrub_drop_count_r;
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -459,16 +476,18 @@ module fel_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       proto_err_r <= '0;
-      ecc_corr_valid_r <= 1'b0;
-      ecc_uncorr_valid_r <= 1'b0;
+      ecc_corr_event_count_r <= '0;
+      ecc_uncorr_event_count_r <= '0;
+      scrub_drop_r <= 1'b0;
       axi_rerr_r <= 1'b0;
       axi_berr_r <= 1'b0;
       flush_done_r <= 1'b0;
       dir_parity_r <= 1'b0;
     end else begin
       proto_err_r <= i_proto_err;
-      ecc_corr_valid_r <= i_ecc_corr_valid;
-      ecc_uncorr_valid_r <= i_ecc_uncorr_valid;
+      ecc_corr_event_count_r <= i_ecc_corr_count;
+      ecc_uncorr_event_count_r <= i_ecc_uncorr_count;
+      scrub_drop_r <= i_scrub_drop;
       axi_rerr_r <= i_axi_rerr;
       axi_berr_r <= i_axi_berr;
       flush_done_r <= i_flush_done;
@@ -477,15 +496,18 @@ module fel_csr
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ecc_corr_valid) begin
+    if (i_ecc_corr_count != '0) begin
       ecc_corr_event_addr_r <= i_ecc_corr_addr[ADDR_W-1:ECC_ADDR_LSB];
       ecc_corr_event_synd_r <= i_ecc_corr_synd;
     end
-    if (i_ecc_uncorr_valid) begin
+    if (i_ecc_uncorr_count != '0) begin
       ecc_uncorr_event_addr_r <= i_ecc_uncorr_addr[ADDR_W-1:ECC_ADDR_LSB];
       ecc_uncorr_event_synd_r <= i_ecc_uncorr_synd;
     end
   end
+
+  assign ecc_corr_valid_r   = ecc_corr_event_count_r != '0;
+  assign ecc_uncorr_valid_r = ecc_uncorr_event_count_r != '0;
 
   // Interrupt status, an event wins over a clear in the same cycle
   logic [IRQ_N-1:0] irq_event;
@@ -523,21 +545,32 @@ module fel_csr
       dir_parity_count_r <= '0;
     end else begin
       proto_err_count_r  <= sat_add(proto_err_count_r, ones(proto_err_r));
-      axi_rerr_count_r   <= sat_add(axi_rerr_count_r, PROTO_INC_W'(axi_rerr_r));
-      axi_berr_count_r   <= sat_add(axi_berr_count_r, PROTO_INC_W'(axi_berr_r));
-      dir_parity_count_r <= sat_add(dir_parity_count_r, PROTO_INC_W'(dir_parity_r));
+      axi_rerr_count_r   <= sat_add(axi_rerr_count_r, INC_W'(axi_rerr_r));
+      axi_berr_count_r   <= sat_add(axi_berr_count_r, INC_W'(axi_berr_r));
+      dir_parity_count_r <= sat_add(dir_parity_count_r, INC_W'(dir_parity_r));
     end
   end
 
-  // ECC log, an event in the cycle of a clear is logged after it
+  // ECC log, an event in the cycle of a clear is logged after it. The uncorrectable address and
+  // syndrome keep the first event, and any later one, or a second in the same cycle, only sets
+  // the overflow flag.
   word_t ecc_corr_count_base;
   word_t ecc_uncorr_count_base;
+  word_t ecc_scrub_drop_count_base;
   logic  ecc_uncorr_armed_base;
+  logic  ecc_uncorr_overflow_base;
+  logic  ecc_uncorr_capture;
+  logic  ecc_uncorr_spill;
 
   assign ecc_clear = write_en[WR_ECC_CLEAR] & wstrb[0] & wdata[0];
   assign ecc_corr_count_base = ecc_clear ? '0 : ecc_corr_count_r;
   assign ecc_uncorr_count_base = ecc_clear ? '0 : ecc_uncorr_count_r;
+  assign ecc_scrub_drop_count_base = ecc_clear ? '0 : ecc_scrub_drop_count_r;
   assign ecc_uncorr_armed_base = ecc_clear | ecc_uncorr_armed_r;
+  assign ecc_uncorr_overflow_base = !ecc_clear && ecc_uncorr_overflow_r;
+  assign ecc_uncorr_capture = ecc_uncorr_valid_r && ecc_uncorr_armed_base;
+  assign ecc_uncorr_spill = ecc_uncorr_valid_r &&
+      (!ecc_uncorr_armed_base || ecc_uncorr_event_count_r[ECC_EVENT_W-1:1] != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -548,8 +581,10 @@ module fel_csr
       ecc_uncorr_addr_r <= '0;
       ecc_uncorr_synd_r <= '0;
       ecc_uncorr_armed_r <= 1'b1;
+      ecc_uncorr_overflow_r <= 1'b0;
+      ecc_scrub_drop_count_r <= '0;
     end else begin
-      ecc_corr_count_r <= sat_add(ecc_corr_count_base, PROTO_INC_W'(ecc_corr_valid_r));
+      ecc_corr_count_r <= sat_add(ecc_corr_count_base, ecc_corr_event_count_r);
       if (ecc_corr_valid_r) begin
         ecc_corr_addr_r <= ecc_corr_event_addr_r;
         ecc_corr_synd_r <= ecc_corr_event_synd_r;
@@ -558,8 +593,8 @@ module fel_csr
         ecc_corr_synd_r <= '0;
       end
 
-      ecc_uncorr_count_r <= sat_add(ecc_uncorr_count_base, PROTO_INC_W'(ecc_uncorr_valid_r));
-      if (ecc_uncorr_valid_r && ecc_uncorr_armed_base) begin
+      ecc_uncorr_count_r <= sat_add(ecc_uncorr_count_base, ecc_uncorr_event_count_r);
+      if (ecc_uncorr_capture) begin
         ecc_uncorr_addr_r  <= ecc_uncorr_event_addr_r;
         ecc_uncorr_synd_r  <= ecc_uncorr_event_synd_r;
         ecc_uncorr_armed_r <= 1'b0;
@@ -568,6 +603,9 @@ module fel_csr
         ecc_uncorr_synd_r  <= '0;
         ecc_uncorr_armed_r <= 1'b1;
       end
+      ecc_uncorr_overflow_r  <= ecc_uncorr_overflow_base || ecc_uncorr_spill;
+
+      ecc_scrub_drop_count_r <= sat_add(ecc_scrub_drop_count_base, INC_W'(scrub_drop_r));
     end
   end
 
@@ -615,9 +653,9 @@ module fel_csr
 
   // Logged addresses are known
   property p_ecc_addr_known;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_ecc_corr_valid |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ecc_corr_count != '0 |-> !$isunknown(
         i_ecc_corr_addr
-    )) and(i_ecc_uncorr_valid |-> !$isunknown(
+    )) and(i_ecc_uncorr_count != '0 |-> !$isunknown(
         i_ecc_uncorr_addr
     ));
   endproperty
@@ -656,6 +694,14 @@ module fel_csr
   a_write_one_hot :
   assert property (p_write_one_hot)
   else $error("more than one register selected for a write");
+
+  // The overflow flag needs a held first error
+  property p_overflow_held;
+    @(posedge i_clk) disable iff (!i_rst_n) ecc_uncorr_overflow_r |-> !ecc_uncorr_armed_r;
+  endproperty
+  a_overflow_held :
+  assert property (p_overflow_held)
+  else $error("ECC_UNCORR_OVERFLOW set with no first error held");
 `endif
 
 endmodule

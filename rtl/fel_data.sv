@@ -40,13 +40,17 @@ module fel_data
     output logic               o_wpass_done_valid,
     output set_t               o_wpass_done_set,
 
-    // ECC events
-    output logic              o_ecc_corr_valid,
-    output addr_t             o_ecc_corr_addr,
-    output logic  [ECC_W-1:0] o_ecc_corr_synd,
-    output logic              o_ecc_uncorr_valid,
-    output addr_t             o_ecc_uncorr_addr,
-    output logic  [ECC_W-1:0] o_ecc_uncorr_synd
+    // ECC events of one cycle: counts, and the first word of each kind
+    output logic  [ECC_EVENT_W-1:0] o_ecc_corr_count,
+    output addr_t                   o_ecc_corr_addr,
+    output logic  [      ECC_W-1:0] o_ecc_corr_synd,
+    output logic  [ECC_EVENT_W-1:0] o_ecc_uncorr_count,
+    output addr_t                   o_ecc_uncorr_addr,
+    output logic  [      ECC_W-1:0] o_ecc_uncorr_synd,
+
+    // Line of a read that corrected a word
+    output logic  o_scrub_valid,
+    output line_t o_scrub_line
 );
 
   localparam int unsigned ROW_W = SET_W + WAY_W;
@@ -56,13 +60,14 @@ module fel_data
   localparam int unsigned LAST_STAGE = RMW_WAVE_GAP + BEATS - 1;
   localparam int unsigned REQ_STAGE = BEATS + 1;
   localparam int unsigned WORD_IDX_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
-  localparam int unsigned EVENT_ADDR_W = ROW_W + BEAT_W + WORD_IDX_W;
+  localparam int unsigned BYTE_IDX_W = $clog2(WORD_W / 8);
 
   typedef logic [ROW_W-1:0] row_t;
 
   // Command fields that travel with an operation through the banks
   typedef struct packed {
     data_op_e  op;
+    line_t     line;
     set_t      set;
     way_t      way;
     logic      to_rsp;
@@ -79,8 +84,8 @@ module fel_data
   if (WPASS_N < RMW_WAVE_GAP + BEATS) begin : g_bad_wpass
     $error("fel_data: WPASS_N %0d is below the pass lifetime %0d", WPASS_N, RMW_WAVE_GAP + BEATS);
   end
-  if (EVENT_ADDR_W > ADDR_W) begin : g_bad_event
-    $error("fel_data: the ECC event location does not fit the address field");
+  if (BEAT_W + WORD_IDX_W + BYTE_IDX_W != OFFSET_W) begin : g_bad_offset
+    $error("fel_data: beat, word and byte do not make up the line offset");
   end
 
   function automatic logic op_reads(data_op_e op);
@@ -89,6 +94,20 @@ module fel_data
 
   function automatic logic op_writes_back(data_op_e op);
     return op inside {DOP_RMW, DOP_SCRUB};
+  endfunction
+
+  // A scrub rereads an error that its own request has already reported
+  function automatic logic op_reports(data_op_e op);
+    return op_reads(op) && op != DOP_SCRUB;
+  endfunction
+
+  // Read-modify-writes rewrite every word themselves, and a victim leaves the array
+  function automatic logic op_queues_scrub(data_op_e op);
+    return op_reads(op) && !op_writes_back(op) && op != DOP_VICTIM;
+  endfunction
+
+  function automatic addr_t word_addr(line_t line, beat_t beat, logic [WORD_IDX_W-1:0] word);
+    return {line, beat, word, BYTE_IDX_W'(0)};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -103,6 +122,7 @@ module fel_data
   assign stage_valid[0] = i_cmd_valid;
   assign stage[0] = '{
           op: i_cmd.op,
+          line: i_cmd.line,
           set: i_cmd.set,
           way: i_cmd.way,
           to_rsp: i_cmd.to_rsp,
@@ -302,37 +322,61 @@ module fel_data
   assign o_wpass_done_set   = stage[LAST_STAGE].set;
 
   // ---------------------------------------------------------------------
-  // ECC events
+  // ECC events and scrub requests
   // ---------------------------------------------------------------------
-  // The location is packed as {set, way, beat, word} in the low bits of the address field, because
-  // the line address is not known here. One event of each kind is reported per cycle, the lowest
-  // bank and word first. A read of a deliberately poisoned word is reported as uncorrectable on
-  // every read.
-  logic   corr_found;
-  logic   uncorr_found;
-  addr_t  corr_addr;
-  addr_t  uncorr_addr;
-  check_t corr_synd;
-  check_t uncorr_synd;
+  // The decode flags are registered before they are counted or selected, because the bank cycle
+  // already holds the RAM read and the SECDED decode. One cycle later the flags of bank k belong
+  // to the operation in stage k+2.
+  poison_t [BEATS-1:0]                     corr_r;
+  poison_t [BEATS-1:0]                     uncorr_r;
+  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] synd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_r   <= '0;
+      uncorr_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < BEATS; k++) begin
+        corr_r[k]   <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_corr[k] : '0;
+        uncorr_r[k] <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_uncorr[k] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      if (out_read[k]) begin
+        synd_r[k] <= decoded_synd[k];
+      end
+    end
+  end
+
+  // Counts and the lowest bank and word of each kind
+  logic   [ECC_EVENT_W-1:0] corr_count;
+  logic   [ECC_EVENT_W-1:0] uncorr_count;
+  addr_t                    corr_addr;
+  addr_t                    uncorr_addr;
+  check_t                   corr_synd;
+  check_t                   uncorr_synd;
 
   always_comb begin
-    corr_found   = 1'b0;
-    uncorr_found = 1'b0;
+    corr_count   = '0;
+    uncorr_count = '0;
     corr_addr    = '0;
     uncorr_addr  = '0;
     corr_synd    = '0;
     uncorr_synd  = '0;
     for (int k = BEATS - 1; k >= 0; k--) begin
       for (int w = WORDS_PER_BEAT - 1; w >= 0; w--) begin
-        if (out_read[k] && decoded_corr[k][w]) begin
-          corr_found = 1'b1;
-          corr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
-          corr_synd  = decoded_synd[k][w];
+        corr_count   = corr_count + ECC_EVENT_W'(corr_r[k][w]);
+        uncorr_count = uncorr_count + ECC_EVENT_W'(uncorr_r[k][w]);
+        if (corr_r[k][w]) begin
+          corr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
+          corr_synd = synd_r[k][w];
         end
-        if (out_read[k] && decoded_uncorr[k][w]) begin
-          uncorr_found = 1'b1;
-          uncorr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
-          uncorr_synd  = decoded_synd[k][w];
+        if (uncorr_r[k][w]) begin
+          uncorr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
+          uncorr_synd = synd_r[k][w];
         end
       end
     end
@@ -340,22 +384,52 @@ module fel_data
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc_corr_valid   <= 1'b0;
-      o_ecc_uncorr_valid <= 1'b0;
+      o_ecc_corr_count   <= '0;
+      o_ecc_uncorr_count <= '0;
     end else begin
-      o_ecc_corr_valid   <= corr_found;
-      o_ecc_uncorr_valid <= uncorr_found;
+      o_ecc_corr_count   <= corr_count;
+      o_ecc_uncorr_count <= uncorr_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (corr_found) begin
+    if (corr_r != '0) begin
       o_ecc_corr_addr <= corr_addr;
       o_ecc_corr_synd <= corr_synd;
     end
-    if (uncorr_found) begin
+    if (uncorr_r != '0) begin
       o_ecc_uncorr_addr <= uncorr_addr;
       o_ecc_uncorr_synd <= uncorr_synd;
+    end
+  end
+
+  // A read collects its corrections over the four banks and asks for one scrub of its line after
+  // the last bank, so at most one request leaves per cycle.
+  logic [BEATS-1:0] scrub_seen;
+  logic [BEATS-1:1] scrub_seen_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      scrub_seen[k] = (corr_r[k] != '0) && op_queues_scrub(stage[k+2].op);
+      if (k > 0) begin
+        scrub_seen[k] = scrub_seen[k] || scrub_seen_r[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_seen_r  <= '0;
+      o_scrub_valid <= 1'b0;
+    end else begin
+      scrub_seen_r  <= scrub_seen[BEATS-2:0];
+      o_scrub_valid <= scrub_seen[BEATS-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_seen[BEATS-1]) begin
+      o_scrub_line <= stage[BEATS+1].line;
     end
   end
 
@@ -396,6 +470,21 @@ module fel_data
     (i_cmd_valid && i_cmd.to_rsp) |-> (i_cmd.op inside {DOP_READ, DOP_RMW, DOP_FILL})
   );
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_cmd_valid));
+
+  // Scrubs and victims never queue a scrub
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scrub_seen[BEATS-1] |-> stage_valid[BEATS+1] && op_queues_scrub(
+      stage[BEATS+1].op
+  ));
+
+  // Event flags only in the stage of a reading operation
+  for (genvar k = 0; k < BEATS; k++) begin : g_event_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (corr_r[k] != '0 || uncorr_r[k] != '0) |-> stage_valid[k+2] && op_reports(
+        stage[k+2].op
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (corr_r[k] & uncorr_r[k]) == '0);
+  end
 `endif
 
 endmodule

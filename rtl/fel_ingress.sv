@@ -29,13 +29,18 @@ module fel_ingress
     output logic      o_fill_ready,
     input  fill_req_t i_fill,
 
-    // Maintenance operations (flush walk, scrub)
+    // Flush walk operations
     input  logic     i_maint_valid,
     output logic     o_maint_ready,
     // The ingress assigns the slot and holder itself and reads only kind, req and maint_way
     // verilator lint_off UNUSEDSIGNAL
     input  pipe_op_t i_maint_op,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Lines to scrub, from the data array
+    input  logic  i_scrub_valid,
+    input  line_t i_scrub_line,
+    output logic  o_scrub_drop,
 
     // Pipeline P0
     output logic     o_op_valid,
@@ -70,6 +75,7 @@ module fel_ingress
   localparam int unsigned CLNUP_DEPTH = 4;
   localparam int unsigned CLNUP_BURST = 4;
   localparam int unsigned MAINT_PATIENCE = 32;
+  localparam int unsigned SCRUB_DEPTH = 4;
   localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
   localparam int unsigned CREDIT_W = $clog2(RSP_SLOTS + 1);
   localparam int unsigned BURST_W = $clog2(CLNUP_BURST + 1);
@@ -310,19 +316,61 @@ module fel_ingress
       .o_busy            (wait_busy)
   );
 
+  // Scrub queue
+  logic  scrub_valid;
+  line_t scrub_line;
+  logic  scrub_pop;
+
+  fel_ingress_scrub #(
+      .DEPTH(SCRUB_DEPTH)
+  ) u_scrub_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_scrub_valid),
+      .i_push_line (i_scrub_line),
+      .o_drop      (o_scrub_drop),
+      .o_valid     (scrub_valid),
+      .o_line      (scrub_line),
+      .i_pop       (scrub_pop)
+  );
+
+  // Maintenance source: flush walk and scrubs take turns while both wait
+  logic     scrub_turn_r;
+  logic     maint_valid;
+  logic     maint_is_scrub;
+  op_kind_e maint_kind;
+  req_t     maint_req;
+  way_t     maint_way;
+
+  assign maint_valid    = i_maint_valid || scrub_valid;
+  assign maint_is_scrub = scrub_valid && (!i_maint_valid || scrub_turn_r);
+
+  always_comb begin
+    maint_kind = i_maint_op.kind;
+    maint_req  = i_maint_op.req;
+    maint_way  = i_maint_op.maint_way;
+    if (maint_is_scrub) begin
+      maint_kind     = OPK_SCRUB;
+      maint_req      = '0;
+      maint_req.line = scrub_line;
+      maint_way      = '0;
+    end
+  end
+
   // New request or maintenance operation; maintenance takes the port when no request waits or
   // after MAINT_PATIENCE cycles of waiting.
   logic [PATIENCE_W-1:0] patience_r;
   logic                  maint_urgent;
   logic                  new_is_maint;
   logic                  new_valid;
+  logic                  maint_grant;
 
   assign maint_urgent  = (patience_r == PATIENCE_LIMIT);
-  assign new_is_maint  = i_maint_valid && (maint_urgent || !dreq_valid);
+  assign new_is_maint  = maint_valid && (maint_urgent || !dreq_valid);
   assign new_valid     = new_is_maint || dreq_valid;
-  assign new_kind      = new_is_maint ? i_maint_op.kind : OPK_REQ;
-  assign new_req       = new_is_maint ? i_maint_op.req : dreq_head;
-  assign new_maint_way = new_is_maint ? i_maint_op.maint_way : '0;
+  assign new_kind      = new_is_maint ? maint_kind : OPK_REQ;
+  assign new_req       = new_is_maint ? maint_req : dreq_head;
+  assign new_maint_way = new_is_maint ? maint_way : '0;
   assign new_line      = new_req.line;
 
   // Error answers change no state, so they skip the per-line order
@@ -410,7 +458,9 @@ module fel_ingress
   assign alloc_valid   = grant_new || new_park;
   assign alloc_park    = new_park;
   assign dreq_pop      = alloc_valid && !new_is_maint;
-  assign o_maint_ready = alloc_valid && new_is_maint;
+  assign maint_grant   = alloc_valid && new_is_maint;
+  assign o_maint_ready = maint_grant && !maint_is_scrub;
+  assign scrub_pop     = maint_grant && maint_is_scrub;
 
   // Operation into P0
   always_comb begin
@@ -461,7 +511,7 @@ module fel_ingress
     end
 
     patience_nxt = patience_r;
-    if (!i_maint_valid || o_maint_ready) begin
+    if (!maint_valid || maint_grant) begin
       patience_nxt = '0;
     end else if (!maint_urgent) begin
       patience_nxt = patience_r + 1'b1;
@@ -474,6 +524,7 @@ module fel_ingress
       credit_r      <= CREDIT_FULL;
       burst_r       <= '0;
       patience_r    <= '0;
+      scrub_turn_r  <= 1'b0;
       issued_r      <= '0;
       issued_rmw_r  <= '0;
       issued_line_r <= '0;
@@ -481,6 +532,9 @@ module fel_ingress
       credit_r <= credit_nxt;
       burst_r <= burst_nxt;
       patience_r <= patience_nxt;
+      if (maint_grant) begin
+        scrub_turn_r <= !maint_is_scrub;
+      end
       issued_r <= {issued_r[HISTORY_N-2:0], o_op_valid};
       issued_rmw_r <= {
         issued_rmw_r[HISTORY_N-2:0], o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err)
@@ -494,7 +548,7 @@ module fel_ingress
 
   // Nothing queued, parked or between P0 and the outcome
   assign o_idle = !first_valid_r && !dreq_valid && !clnup_valid && !wait_busy
-               && !o_op_valid && (issued_r == '0);
+               && !o_op_valid && (issued_r == '0) && !scrub_valid;
 
 `ifndef SYNTHESIS
   logic [CREDIT_W:0] credit_sum;

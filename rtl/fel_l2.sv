@@ -214,12 +214,15 @@ module fel_l2
   way_t        [    WPASS_N-1:0] wpass_way;
   logic                          wpass_done_valid;
   set_t                          wpass_done_set;
-  logic                          ecc_corr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                         ecc_corr_addr;
   logic        [      ECC_W-1:0] ecc_corr_synd;
-  logic                          ecc_uncorr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_uncorr_count;
   addr_t                         ecc_uncorr_addr;
   logic        [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                          scrub_valid;
+  line_t                         scrub_line;
+  logic                          scrub_drop;
 
   logic                          rsp_cmd_valid;
   rsp_cmd_t                      rsp_cmd;
@@ -300,6 +303,9 @@ module fel_l2
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -404,12 +410,14 @@ module fel_l2
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
-      .o_ecc_corr_valid  (ecc_corr_valid),
+      .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
-      .o_ecc_uncorr_valid(ecc_uncorr_valid),
+      .o_ecc_uncorr_count(ecc_uncorr_count),
       .o_ecc_uncorr_addr (ecc_uncorr_addr),
-      .o_ecc_uncorr_synd (ecc_uncorr_synd)
+      .o_ecc_uncorr_synd (ecc_uncorr_synd),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_line      (scrub_line)
   );
 
   // Miss tracker
@@ -656,12 +664,13 @@ module fel_l2
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
-      .i_ecc_corr_valid  (ecc_corr_valid),
+      .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_valid(ecc_uncorr_valid),
+      .i_ecc_uncorr_count(ecc_uncorr_count),
       .i_ecc_uncorr_addr (ecc_uncorr_addr),
       .i_ecc_uncorr_synd (ecc_uncorr_synd),
+      .i_scrub_drop      (scrub_drop),
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity_err),

@@ -142,6 +142,7 @@ module fel_pipe_decide
   logic                     is_clnup;
   logic                     is_fill;
   logic                     is_flush;
+  logic                     is_scrub;
   drsp_err_e                err_code;
 
   logic                     ahead_touch;
@@ -204,6 +205,7 @@ module fel_pipe_decide
   assign is_clnup = i_op.valid && op.kind == OPK_CLNUP;
   assign is_fill = i_op.valid && op.kind == OPK_FILL;
   assign is_flush = i_op.valid && op.kind == OPK_FLUSH;
+  assign is_scrub = i_op.valid && op.kind == OPK_SCRUB;
 
   // The atomic path is not in the pipeline, so LL, SC, CAS and AMO get an opcode error
   assign is_err = is_req && (req.err != ERR_NONE || (req.op != DREQ_RD && req.op != DREQ_WR));
@@ -338,6 +340,7 @@ module fel_pipe_decide
       result.wb_line        = line;
       result.data_valid     = 1'b1;
       result.data_cmd.op    = DOP_VICTIM;
+      result.data_cmd.line  = line;
       result.data_cmd.way   = way;
       result.data_cmd.to_wb = 1'b1;
       result.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
@@ -371,6 +374,7 @@ module fel_pipe_decide
     park                   = 1'b0;
     wclass                 = WAIT_LINE;
 
+    o_p3.data_cmd.line     = i_op.line;
     o_p3.data_cmd.set      = set;
     o_p3.data_cmd.req      = req;
     o_p3.rsp_cmd.epoch     = i_epoch;
@@ -535,6 +539,22 @@ module fel_pipe_decide
         o_p3.lock = flush_shared;
         o_p3 = evict(o_p3, op.maint_way, flush_line, line_dir, flush_dirty, flush_shared);
         o_p3.ctab_open.flush = flush_shared;
+      end
+    end
+
+    // Scrub: rewrite a present, unlocked line in place. The tag is written back unchanged so that
+    // a same-set miss right behind sees the way as taken and picks another victim.
+    if (is_scrub && hit) begin
+      if (ctab_hit || mshr_hit) begin
+        park = 1'b1;
+      end else begin
+        o_p3.tag_we       = 1'b1;
+        o_p3.lock         = 1'b1;
+        o_p3.way          = line_view.way;
+        o_p3.tag          = line_view.tag;
+        o_p3.data_valid   = 1'b1;
+        o_p3.data_cmd.op  = DOP_SCRUB;
+        o_p3.data_cmd.way = line_view.way;
       end
     end
 

@@ -36,6 +36,7 @@ package fel_pkg;
   parameter int unsigned ECC_W = 8;
   parameter int unsigned CODE_W = WORD_W + ECC_W;
   parameter int unsigned BANK_W = WORDS_PER_BEAT * CODE_W;
+  parameter int unsigned ECC_EVENT_W = $clog2(BEATS * WORDS_PER_BEAT + 1);
 
   // Identifier widths
   parameter int unsigned L1_ID_W = (L1_COUNT > 1) ? $clog2(L1_COUNT) : 1;
@@ -369,6 +370,7 @@ package fel_pkg;
 
   typedef struct packed {
     data_op_e  op;
+    line_t     line;
     set_t      set;
     way_t      way;
     logic      to_rsp;

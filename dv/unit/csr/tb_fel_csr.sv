@@ -32,8 +32,10 @@ module tb_fel_csr;
   localparam bit [11:0] REG_AXI_BERR_COUNT = 12'h068;
   localparam bit [11:0] REG_DIR_PARITY_COUNT = 12'h06C;
   localparam bit [11:0] REG_EPOCH = 12'h070;
+  localparam bit [11:0] REG_ECC_UNCORR_OVERFLOW = 12'h07C;
+  localparam bit [11:0] REG_ECC_SCRUB_DROP_COUNT = 12'h080;
 
-  localparam int unsigned REG_COUNT = 26;
+  localparam int unsigned REG_COUNT = 28;
   localparam bit [11:0] REG_LIST[REG_COUNT] = '{
       REG_ID,
       REG_SLICE,
@@ -60,7 +62,9 @@ module tb_fel_csr;
       REG_AXI_RERR_COUNT,
       REG_AXI_BERR_COUNT,
       REG_DIR_PARITY_COUNT,
-      REG_EPOCH
+      REG_EPOCH,
+      REG_ECC_UNCORR_OVERFLOW,
+      REG_ECC_SCRUB_DROP_COUNT
   };
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
@@ -90,12 +94,13 @@ module tb_fel_csr;
   logic                         flush_busy;
   logic                         flush_done;
   logic       [PROTO_SRC_N-1:0] proto_err;
-  logic                         ecc_corr_valid;
+  logic       [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                        ecc_corr_addr;
   logic       [      ECC_W-1:0] ecc_corr_synd;
-  logic                         ecc_uncorr_valid;
+  logic       [ECC_EVENT_W-1:0] ecc_uncorr_count;
   addr_t                        ecc_uncorr_addr;
   logic       [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                         scrub_drop;
   logic                         axi_rerr;
   logic                         axi_berr;
   logic                         dir_parity;
@@ -126,12 +131,13 @@ module tb_fel_csr;
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
-      .i_ecc_corr_valid  (ecc_corr_valid),
+      .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_valid(ecc_uncorr_valid),
+      .i_ecc_uncorr_count(ecc_uncorr_count),
       .i_ecc_uncorr_addr (ecc_uncorr_addr),
       .i_ecc_uncorr_synd (ecc_uncorr_synd),
+      .i_scrub_drop      (scrub_drop),
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity),
@@ -160,6 +166,8 @@ module tb_fel_csr;
   bit [39:0] m_uncorr_addr;
   bit [ 7:0] m_uncorr_synd;
   bit        m_uncorr_armed;
+  bit        m_uncorr_overflow;
+  bit [31:0] m_scrub_drop_count;
   bit [31:0] m_rerr_count;
   bit [31:0] m_berr_count;
   bit [31:0] m_parity_count;
@@ -185,6 +193,8 @@ module tb_fel_csr;
     m_uncorr_addr = '0;
     m_uncorr_synd = '0;
     m_uncorr_armed = 1'b1;
+    m_uncorr_overflow = 1'b0;
+    m_scrub_drop_count = '0;
     m_rerr_count = '0;
     m_berr_count = '0;
     m_parity_count = '0;
@@ -239,6 +249,8 @@ module tb_fel_csr;
       REG_AXI_BERR_COUNT: return m_berr_count;
       REG_DIR_PARITY_COUNT: return m_parity_count;
       REG_EPOCH: return 32'(epoch);
+      REG_ECC_UNCORR_OVERFLOW: return 32'(m_uncorr_overflow);
+      REG_ECC_SCRUB_DROP_COUNT: return m_scrub_drop_count;
       default: return '0;
     endcase
   endfunction
@@ -280,6 +292,8 @@ module tb_fel_csr;
           m_uncorr_addr = '0;
           m_uncorr_synd = '0;
           m_uncorr_armed = 1'b1;
+          m_uncorr_overflow = 1'b0;
+          m_scrub_drop_count = '0;
         end
       end
       default: return 1'b1;
@@ -384,8 +398,9 @@ module tb_fel_csr;
 
   task automatic idle_inputs();
     proto_err = '0;
-    ecc_corr_valid = 1'b0;
-    ecc_uncorr_valid = 1'b0;
+    ecc_corr_count = '0;
+    ecc_uncorr_count = '0;
+    scrub_drop = 1'b0;
     axi_rerr = 1'b0;
     axi_berr = 1'b0;
     dir_parity = 1'b0;
@@ -397,12 +412,13 @@ module tb_fel_csr;
     @(negedge clk);
     idle_inputs();
     for (int k = 0; k < PROTO_SRC_N; k++) proto_err[k] = ($urandom_range(99) < percent);
-    ecc_corr_valid = ($urandom_range(99) < percent);
+    if ($urandom_range(99) < percent) ecc_corr_count = ECC_EVENT_W'(random_count());
     ecc_corr_addr = 40'({$urandom, $urandom});
     ecc_corr_synd = 8'($urandom);
-    ecc_uncorr_valid = ($urandom_range(99) < percent);
+    if ($urandom_range(99) < percent) ecc_uncorr_count = ECC_EVENT_W'(random_count());
     ecc_uncorr_addr = 40'({$urandom, $urandom});
     ecc_uncorr_synd = 8'($urandom);
+    scrub_drop = ($urandom_range(99) < percent);
     axi_rerr = ($urandom_range(99) < percent);
     axi_berr = ($urandom_range(99) < percent);
     dir_parity = ($urandom_range(99) < percent);
@@ -411,21 +427,7 @@ module tb_fel_csr;
 
     m_proto_count = sat(m_proto_count, $countones(proto_err));
     if (|proto_err) m_irq_status[0] = 1'b1;
-    if (ecc_corr_valid) begin
-      m_corr_count = sat(m_corr_count, 1);
-      m_corr_addr = ecc_corr_addr;
-      m_corr_synd = ecc_corr_synd;
-      m_irq_status[1] = 1'b1;
-    end
-    if (ecc_uncorr_valid) begin
-      m_uncorr_count = sat(m_uncorr_count, 1);
-      if (m_uncorr_armed) begin
-        m_uncorr_addr  = ecc_uncorr_addr;
-        m_uncorr_synd  = ecc_uncorr_synd;
-        m_uncorr_armed = 1'b0;
-      end
-      m_irq_status[2] = 1'b1;
-    end
+    model_ecc_events();
     if (axi_rerr) begin
       m_rerr_count = sat(m_rerr_count, 1);
       m_irq_status[3] = 1'b1;
@@ -443,6 +445,32 @@ module tb_fel_csr;
     idle_inputs();
     @(negedge clk);
   endtask
+
+  // Several words of one kind in a cycle: 1 to 3 mostly, sometimes all eight
+  function automatic int unsigned random_count();
+    return ($urandom_range(7) == 0) ? BEATS * WORDS_PER_BEAT : $urandom_range(1, 3);
+  endfunction
+
+  // ECC events of the driven cycle: every word counts, the first uncorrectable one is held
+  function automatic void model_ecc_events();
+    if (ecc_corr_count != 0) begin
+      m_corr_count = sat(m_corr_count, int'(ecc_corr_count));
+      m_corr_addr = ecc_corr_addr;
+      m_corr_synd = ecc_corr_synd;
+      m_irq_status[1] = 1'b1;
+    end
+    if (ecc_uncorr_count != 0) begin
+      m_uncorr_count = sat(m_uncorr_count, int'(ecc_uncorr_count));
+      if (!m_uncorr_armed || ecc_uncorr_count > 1) m_uncorr_overflow = 1'b1;
+      if (m_uncorr_armed) begin
+        m_uncorr_addr  = ecc_uncorr_addr;
+        m_uncorr_synd  = ecc_uncorr_synd;
+        m_uncorr_armed = 1'b0;
+      end
+      m_irq_status[2] = 1'b1;
+    end
+    if (scrub_drop) m_scrub_drop_count = sat(m_scrub_drop_count, 1);
+  endfunction
 
   task automatic do_reset(bit check_first_cycle);
     bit [31:0] rdata;
@@ -620,6 +648,69 @@ module tb_fel_csr;
     read_all();
     repeat (10) random_events(40);
     read_all();
+
+    // First error held, a later one only sets the overflow flag
+    check_write(REG_ECC_CLEAR, 32'h1, 4'hF);
+    ecc_single(1, 40'hAB_1234_5678, 8'h33);
+    read_all();
+    ecc_single(1, 40'h01_0000_0040, 8'h44);
+    read_all();
+
+    // Two words in the first event overflow at once
+    check_write(REG_ECC_CLEAR, 32'h1, 4'hF);
+    ecc_single(2, 40'h7F_FFFF_FFF8, 8'h55);
+    read_all();
+  endtask
+
+  // One uncorrectable event of count words and a corrected event beside it
+  task automatic ecc_single(int unsigned count, bit [39:0] addr, bit [7:0] synd);
+    @(negedge clk);
+    idle_inputs();
+    ecc_uncorr_count = ECC_EVENT_W'(count);
+    ecc_uncorr_addr = addr;
+    ecc_uncorr_synd = synd;
+    ecc_corr_count = ECC_EVENT_W'(count + 1);
+    ecc_corr_addr = addr ^ 40'h8;
+    ecc_corr_synd = synd ^ 8'h1;
+    model_ecc_events();
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+  endtask
+
+  // An ECC event that lands with ECC_CLEAR is logged after the clear
+  task automatic test_ecc_collision();
+    for (int phase = 0; phase < 2; phase++) begin
+      ecc_single(1, 40'h12_3456_7800, 8'h0F);
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = REG_ECC_CLEAR;
+      pwdata = 32'h1;
+      pstrb = 4'hF;
+      if (phase == 0) begin
+        ecc_uncorr_count = ECC_EVENT_W'(3);
+        scrub_drop = 1'b1;
+      end
+      ecc_uncorr_addr = 40'h00_0000_1000 + 40'(phase * 8);
+      ecc_uncorr_synd = 8'h80 + 8'(phase);
+      @(negedge clk);
+      ecc_uncorr_count = ECC_EVENT_W'(phase == 1 ? 3 : 0);
+      scrub_drop = (phase == 1);
+      penable = 1'b1;
+      @(negedge clk);
+      idle_inputs();
+      psel = 1'b0;
+      penable = 1'b0;
+      void'(model_write(REG_ECC_CLEAR, 32'h1, 4'hF));
+      ecc_uncorr_count = ECC_EVENT_W'(3);
+      scrub_drop = 1'b1;
+      model_ecc_events();
+      idle_inputs();
+      repeat (2) @(negedge clk);
+      read_all();
+    end
   endtask
 
   // Counters stop at all ones
@@ -631,6 +722,8 @@ module tb_fel_csr;
     u_dut.axi_rerr_count_r = COUNT_MAX - 32'd1;
     u_dut.axi_berr_count_r = COUNT_MAX;
     u_dut.dir_parity_count_r = COUNT_MAX - 32'd3;
+    u_dut.ecc_scrub_drop_count_r = COUNT_MAX - 32'd1;
+    m_scrub_drop_count = COUNT_MAX - 32'd1;
     m_proto_count = COUNT_MAX - 32'd2;
     m_corr_count = COUNT_MAX - 32'd1;
     m_uncorr_count = COUNT_MAX;
@@ -707,6 +800,7 @@ module tb_fel_csr;
     test_irq_collision();
     test_flush();
     test_ecc_log();
+    test_ecc_collision();
     test_saturation();
 
     // Reset in mid-traffic, then everything again from reset values

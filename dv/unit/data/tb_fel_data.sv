@@ -15,6 +15,10 @@ module tb_fel_data;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned RESET_AT = 9000;
   localparam int unsigned POOL_N = 24;
+  localparam slice_t SLICE = 6'h15;
+  // Events leave two cycles after the bank cycle, a scrub request two cycles after the last bank
+  localparam int unsigned EVENT_DELAY = 2;
+  localparam int unsigned SCRUB_DELAY = BEATS + 2;
 
   typedef logic [ROW_W-1:0] row_t;
 
@@ -35,33 +39,35 @@ module tb_fel_data;
   // ---------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------
-  logic                    clk;
-  logic                    rst_n;
-  logic                    cmd_valid;
-  data_cmd_t               cmd;
-  mshr_idx_t               fill_rd_idx;
-  beat_t                   fill_rd_beat;
-  data_t                   fill_rd_data;
-  poison_t                 fill_rd_poison;
-  logic      [  BEATS-1:0] beat_valid;
-  rsp_idx_t  [  BEATS-1:0] beat_slot;
-  data_t     [  BEATS-1:0] beat_data;
-  poison_t   [  BEATS-1:0] beat_poison;
-  logic      [  BEATS-1:0] wb_valid;
-  wb_idx_t   [  BEATS-1:0] wb_idx;
-  data_t     [  BEATS-1:0] wb_data;
-  poison_t   [  BEATS-1:0] wb_poison;
-  logic      [WPASS_N-1:0] wpass_valid;
-  set_t      [WPASS_N-1:0] wpass_set;
-  way_t      [WPASS_N-1:0] wpass_way;
-  logic                    wpass_done_valid;
-  set_t                    wpass_done_set;
-  logic                    ecc_corr_valid;
-  addr_t                   ecc_corr_addr;
-  logic      [  ECC_W-1:0] ecc_corr_synd;
-  logic                    ecc_uncorr_valid;
-  addr_t                   ecc_uncorr_addr;
-  logic      [  ECC_W-1:0] ecc_uncorr_synd;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        cmd_valid;
+  data_cmd_t                   cmd;
+  mshr_idx_t                   fill_rd_idx;
+  beat_t                       fill_rd_beat;
+  data_t                       fill_rd_data;
+  poison_t                     fill_rd_poison;
+  logic      [      BEATS-1:0] beat_valid;
+  rsp_idx_t  [      BEATS-1:0] beat_slot;
+  data_t     [      BEATS-1:0] beat_data;
+  poison_t   [      BEATS-1:0] beat_poison;
+  logic      [      BEATS-1:0] wb_valid;
+  wb_idx_t   [      BEATS-1:0] wb_idx;
+  data_t     [      BEATS-1:0] wb_data;
+  poison_t   [      BEATS-1:0] wb_poison;
+  logic      [    WPASS_N-1:0] wpass_valid;
+  set_t      [    WPASS_N-1:0] wpass_set;
+  way_t      [    WPASS_N-1:0] wpass_way;
+  logic                        wpass_done_valid;
+  set_t                        wpass_done_set;
+  logic      [ECC_EVENT_W-1:0] ecc_corr_count;
+  addr_t                       ecc_corr_addr;
+  logic      [      ECC_W-1:0] ecc_corr_synd;
+  logic      [ECC_EVENT_W-1:0] ecc_uncorr_count;
+  addr_t                       ecc_uncorr_addr;
+  logic      [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                        scrub_valid;
+  line_t                       scrub_line;
 
   fel_data dut (
       .i_clk             (clk),
@@ -85,12 +91,14 @@ module tb_fel_data;
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
-      .o_ecc_corr_valid  (ecc_corr_valid),
+      .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
-      .o_ecc_uncorr_valid(ecc_uncorr_valid),
+      .o_ecc_uncorr_count(ecc_uncorr_count),
       .o_ecc_uncorr_addr (ecc_uncorr_addr),
-      .o_ecc_uncorr_synd (ecc_uncorr_synd)
+      .o_ecc_uncorr_synd (ecc_uncorr_synd),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_line      (scrub_line)
   );
 
   initial clk = 1'b0;
@@ -123,6 +131,7 @@ module tb_fel_data;
   exp_beat_t  exp_wb                [int];
   exp_event_t exp_corr_candidate    [int];
   exp_event_t exp_uncorr_candidate  [int];
+  line_t      exp_scrub             [int];
   int         rmw_issue_cycle       [     $];
   row_t       rmw_issue_row         [     $];
   int         fill_issue_cycle;
@@ -148,6 +157,8 @@ module tb_fel_data;
   int         cov_rmw_to_rsp;
   int         cov_wpass_max;
   int         cov_two_events;
+  int         cov_scrub_request;
+  int         cov_scrub_silent;
 
   task automatic require(bit condition, string message);
     if (!condition) begin
@@ -160,8 +171,13 @@ module tb_fel_data;
     return {set, way};
   endfunction
 
+  // Every row stands for one line of its set, with a tag made up from the row
+  function automatic line_t line_of(row_t row);
+    return make_line(tag_t'(32'h5A5A5 ^ (32'(row) * 32'h9E3)), row[ROW_W-1:WAY_W], SLICE);
+  endfunction
+
   function automatic addr_t event_addr(row_t row, int beat, int word);
-    return ADDR_W'({row, beat_t'(beat), 1'(word)});
+    return {line_of(row), beat_t'(beat), 1'(word), 3'b000};
   endfunction
 
   function automatic data_t random_data();
@@ -180,7 +196,13 @@ module tb_fel_data;
   // ---------------------------------------------------------------------
   // Expected read wave of an operation entering in cycle d0
   // ---------------------------------------------------------------------
-  task automatic expect_read(int d0, row_t row, bit to_rsp, rsp_idx_t slot, bit to_wb, wb_idx_t wb);
+  // A scrub reports nothing, and only a plain read asks for a scrub of its corrected words
+  task automatic expect_read(int d0, row_t row, bit to_rsp, rsp_idx_t slot, bit to_wb, wb_idx_t wb,
+                             data_op_e op);
+    bit reports;
+    bit corrects;
+    reports  = op != DOP_SCRUB;
+    corrects = 1'b0;
     for (int k = 0; k < BEATS; k++) begin
       exp_beat_t beat;
       beat.valid = 1'b1;
@@ -191,14 +213,17 @@ module tb_fel_data;
         beat.poison[w] = word_uncorrectable(row, k, w);
         beat.dont_care[w] = beat.poison[w];
         if (model_flips[row][k][w] == 1 && !model_poison[row][k][w]) begin
-          exp_corr_candidate[(d0+1+k)*8+k*2+w] = '{1'b1, event_addr(row, k, w)};
-        end else if (beat.poison[w]) begin
+          corrects = 1'b1;
+          if (reports) exp_corr_candidate[(d0+1+k)*8+k*2+w] = '{1'b1, event_addr(row, k, w)};
+        end else if (beat.poison[w] && reports) begin
           exp_uncorr_candidate[(d0+1+k)*8+k*2+w] = '{1'b1, event_addr(row, k, w)};
         end
       end
       if (to_rsp) exp_rsp[(d0+1+k)*4+k] = beat;
       if (to_wb) exp_wb[(d0+1+k)*4+k] = beat;
     end
+    if (corrects && op == DOP_READ) exp_scrub[d0+SCRUB_DELAY] = line_of(row);
+    if (corrects && op != DOP_READ) cov_scrub_silent++;
   endtask
 
   // ---------------------------------------------------------------------
@@ -260,6 +285,7 @@ module tb_fel_data;
     if (!found) return;
 
     next.op = op;
+    next.line = line_of(row);
     next.set = row[ROW_W-1:WAY_W];
     next.way = row[WAY_W-1:0];
     row_last_op[row] = d0;
@@ -268,13 +294,13 @@ module tb_fel_data;
       DOP_READ: begin
         next.to_rsp   = 1'b1;
         next.rsp_slot = rsp_idx_t'($urandom());
-        expect_read(d0, row, 1'b1, next.rsp_slot, 1'b0, '0);
+        expect_read(d0, row, 1'b1, next.rsp_slot, 1'b0, '0, op);
       end
 
       DOP_VICTIM: begin
         next.to_wb = 1'b1;
         next.wb = wb_idx_t'($urandom());
-        expect_read(d0, row, 1'b0, '0, 1'b1, next.wb);
+        expect_read(d0, row, 1'b0, '0, 1'b1, next.wb, op);
         cov_victim++;
       end
 
@@ -333,7 +359,7 @@ module tb_fel_data;
         end else begin
           cov_scrub++;
         end
-        expect_read(d0, row, next.to_rsp, next.rsp_slot, 1'b0, '0);
+        expect_read(d0, row, next.to_rsp, next.rsp_slot, 1'b0, '0, op);
 
         // Merge into the model
         for (int k = 0; k < BEATS; k++) begin
@@ -472,26 +498,29 @@ module tb_fel_data;
     end
   endtask
 
-  task automatic check_event(string kind, logic valid, addr_t addr, logic [ECC_W-1:0] synd,
-                             ref exp_event_t candidates[int], input bit corrected);
+  task automatic check_event(string kind, logic [ECC_EVENT_W-1:0] count, addr_t addr,
+                             logic [ECC_W-1:0] synd, ref exp_event_t candidates[int],
+                             input bit corrected);
     exp_event_t expected;
     int found;
+    int bank_cycle;
     expected = '0;
     found = 0;
+    bank_cycle = cycle - EVENT_DELAY;
     for (int i = 0; i < BEATS * WORDS_PER_BEAT; i++) begin
-      if (candidates.exists((cycle - 1) * 8 + i)) begin
-        if (found == 0) expected = candidates[(cycle-1)*8+i];
+      if (candidates.exists(bank_cycle * 8 + i)) begin
+        if (found == 0) expected = candidates[bank_cycle*8+i];
         found++;
-        candidates.delete((cycle - 1) * 8 + i);
+        candidates.delete(bank_cycle * 8 + i);
       end
     end
     if (found > 1) cov_two_events++;
-    if (valid !== expected.valid) begin
-      $error("cycle %0d %s event: valid %b, expected %b", cycle, kind, valid, expected.valid);
+    if (count !== ECC_EVENT_W'(found)) begin
+      $error("cycle %0d %s events: %0d, expected %0d", cycle, kind, count, found);
       errors++;
       return;
     end
-    if (!valid) return;
+    if (found == 0) return;
     if (addr !== expected.addr) begin
       $error("cycle %0d %s event: location %h, expected %h", cycle, kind, addr, expected.addr);
       errors++;
@@ -501,6 +530,20 @@ module tb_fel_data;
       $error("cycle %0d %s event: syndrome %h", cycle, kind, synd);
       errors++;
     end
+  endtask
+
+  task automatic check_scrub();
+    bit expected;
+    expected = exp_scrub.exists(cycle);
+    if (scrub_valid !== expected) begin
+      $error("cycle %0d: scrub request %b, expected %b", cycle, scrub_valid, expected);
+      errors++;
+    end else if (expected && scrub_line !== exp_scrub[cycle]) begin
+      $error("cycle %0d: scrub of line %h, expected %h", cycle, scrub_line, exp_scrub[cycle]);
+      errors++;
+    end
+    if (scrub_valid) cov_scrub_request++;
+    if (expected) exp_scrub.delete(cycle);
   endtask
 
   task automatic check_wpass();
@@ -574,11 +617,12 @@ module tb_fel_data;
       check_beat("wb", k, wb_valid[k], int'(wb_idx[k]), wb_data[k], wb_poison[k], expected, 1'b1);
       if (beat_valid[k] && |beat_poison[k]) cov_uncorrectable++;
     end
-    check_event("corrected", ecc_corr_valid, ecc_corr_addr, ecc_corr_synd, exp_corr_candidate,
+    check_event("corrected", ecc_corr_count, ecc_corr_addr, ecc_corr_synd, exp_corr_candidate,
                 1'b1);
-    check_event("uncorrectable", ecc_uncorr_valid, ecc_uncorr_addr, ecc_uncorr_synd,
+    check_event("uncorrectable", ecc_uncorr_count, ecc_uncorr_addr, ecc_uncorr_synd,
                 exp_uncorr_candidate, 1'b0);
-    if (ecc_corr_valid) cov_corrected++;
+    if (ecc_corr_count != 0) cov_corrected++;
+    check_scrub();
     check_wpass();
     check_fill_port();
   endtask
@@ -591,6 +635,7 @@ module tb_fel_data;
     exp_wb.delete();
     exp_corr_candidate.delete();
     exp_uncorr_candidate.delete();
+    exp_scrub.delete();
     rmw_issue_cycle.delete();
     rmw_issue_row.delete();
     reserved_cycle.delete();
@@ -676,6 +721,8 @@ module tb_fel_data;
     require(cov_rmw_to_rsp > 0, "no RMW to a response slot");
     require(cov_wpass_max >= BEATS, "the write pass list never held one pass per bank");
     require(cov_two_events > 0, "never two ECC events of a kind in one cycle");
+    require(cov_scrub_request > 0, "no read asked for a scrub");
+    require(cov_scrub_silent > 0, "no write, scrub or victim read a corrected word");
 
     $display("corrected %0d, uncorrectable beats %0d, poisoned partial %0d, poisoned full %0d",
              cov_corrected, cov_uncorrectable, cov_double_partial, cov_double_full);

@@ -16,6 +16,7 @@ module tb_fel_ingress;
   localparam longint LATENCY_LIMIT = 6000;
   localparam longint QUEUE_LIMIT = 2000;
   localparam int CLEAR_CYCLES = 20;
+  localparam int SCRUB_DEPTH = 4;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
   // Model states of a request
@@ -74,6 +75,9 @@ module tb_fel_ingress;
   logic        maint_valid;
   logic        maint_ready;
   pipe_op_t    maint_op;
+  logic        scrub_valid;
+  line_t       scrub_line;
+  logic        scrub_drop;
   logic        op_valid;
   pipe_op_t    op;
   logic        p2_valid;
@@ -109,6 +113,9 @@ module tb_fel_ingress;
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -177,6 +184,10 @@ module tb_fel_ingress;
   int cov_err_align;
   int cov_err_opcode;
   int cov_token_drop;
+  int cov_scrub_issue;
+  int cov_scrub_merge;
+  int cov_scrub_drop;
+  int cov_scrub_beside_flush;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -349,6 +360,10 @@ module tb_fel_ingress;
     st[uid]                                          = M_SENT;
     uid_of_tag[tag_of(maint.req.src, maint.req.tid)] = uid;
   endtask
+
+  // Scrub queue model: lines in issue order, and whether the head left this cycle
+  line_t     scrub_model       [$];
+  bit        scrub_taken;
 
   // Fills and cleanups
   fill_req_t fill_q            [$];
@@ -785,10 +800,10 @@ module tb_fel_ingress;
     if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
       int tag;
       tag = tag_of(op.req.src, op.req.tid);
-      if (!uid_of_tag.exists(tag)) begin
+      if (op.kind != OPK_SCRUB && !uid_of_tag.exists(tag)) begin
         fail("replay of an unknown request");
       end else begin
-        issue_uid = uid_of_tag[tag];
+        issue_uid = (op.kind == OPK_SCRUB) ? slot_owner[op.slot] : uid_of_tag[tag];
         if (st[issue_uid] != M_READY) begin
           fail($sformatf(
                "replay of request %0d, which the model holds in state %s",
@@ -840,7 +855,23 @@ module tb_fel_ingress;
       int   expected_uid;
       req_t alloc_req;
       alloc_req = dut.u_wait.i_alloc_req;
-      if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
+      if (dut.u_wait.i_alloc_kind == OPK_SCRUB) begin
+        // A scrub carries only its line, and it is the oldest queued one
+        if (scrub_model.size() == 0) begin
+          fail("scrub issued with no line queued");
+          expected_uid = -1;
+        end else begin
+          expected_uid               = uid_next++;
+          exp_req[expected_uid]      = '0;
+          exp_req[expected_uid].line = scrub_model[0];
+          is_maint[expected_uid]     = 1'b1;
+          ordered[expected_uid]      = 1'b1;
+          st[expected_uid]           = M_SENT;
+          scrub_taken                = 1'b1;
+          cov_scrub_issue++;
+          if (maint_valid) cov_scrub_beside_flush++;
+        end
+      end else if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
         if (accepted.size() == 0) begin
           fail("allocation of a request that was never accepted");
           expected_uid = -1;
@@ -968,6 +999,28 @@ module tb_fel_ingress;
     history[0] = now;
   endtask
 
+  // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
+  // leaves in the same cycle
+  task automatic check_scrub_queue();
+    bit merged;
+    bit drop;
+    merged = 1'b0;
+    drop   = 1'b0;
+    if (scrub_valid) begin
+      foreach (scrub_model[k]) begin
+        if (scrub_model[k] == scrub_line) merged = 1'b1;
+      end
+      drop = !merged && scrub_model.size() == SCRUB_DEPTH && !scrub_taken;
+      if (merged) cov_scrub_merge++;
+      if (drop) cov_scrub_drop++;
+      if (!merged && !drop) scrub_model.push_back(scrub_line);
+    end
+    if (scrub_drop !== drop) begin
+      fail($sformatf("scrub drop %b, model %b", scrub_drop, drop));
+    end
+    if (scrub_taken) void'(scrub_model.pop_front());
+  endtask
+
   // Issue rules on every operation entering P0
   task automatic check_issue();
     if (!op_valid) return;
@@ -1047,12 +1100,15 @@ module tb_fel_ingress;
     end else begin
       if (!ready_last && dreq_ready) fail("direct request ready before the array clear finished");
       if (!ready_last && op_valid) fail("operation issued before the array clear finished");
-      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0))
+      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0
+                   || scrub_model.size() != 0))
       begin
         fail("idle while requests or cleanups are held");
       end
 
+      scrub_taken = 1'b0;
       model_step();
+      check_scrub_queue();
       check_issue();
       check_progress();
       credits_out -= int'(rsp_return) + int'(rsp_slot_free);
@@ -1112,6 +1168,7 @@ module tb_fel_ingress;
   int rate_cleanup;
   int rate_fill;
   int rate_maint;
+  int rate_scrub;
 
   task automatic drive();
     int index;
@@ -1147,7 +1204,8 @@ module tb_fel_ingress;
     // P2 decision
     if (stage_p2.valid) begin
       if (stage_p2.op.has_slot) begin
-        p2_uid = uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
+        p2_uid = (stage_p2.op.kind == OPK_SCRUB) ? slot_owner[stage_p2.op.slot] :
+            uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
         decide_p2(stage_p2);
       end else if (stage_p2.op.kind == OPK_FILL) begin
         slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
@@ -1234,6 +1292,14 @@ module tb_fel_ingress;
     end else begin
       maint_valid <= 1'b0;
     end
+
+    // Scrub requests are single-cycle pulses from the data array
+    if (traffic && chance(rate_scrub)) begin
+      scrub_valid <= 1'b1;
+      scrub_line  <= pool_line(rnd(LINE_N));
+    end else begin
+      scrub_valid <= 1'b0;
+    end
   endtask
 
   initial begin
@@ -1252,6 +1318,7 @@ module tb_fel_ingress;
     flit_uid_q.delete();
     maint_q.delete();
     maint_uid_q.delete();
+    scrub_model.delete();
     fill_q.delete();
     clnup_src_q.delete();
     clnup_line_q.delete();
@@ -1296,6 +1363,8 @@ module tb_fel_ingress;
     fill             <= '0;
     maint_valid      <= 1'b0;
     maint_op         <= '0;
+    scrub_valid      <= 1'b0;
+    scrub_line       <= '0;
     p2_valid         <= 1'b0;
     p2               <= '0;
     rsp_return       <= 1'b0;
@@ -1326,7 +1395,7 @@ module tb_fel_ingress;
   function automatic bit drained();
     return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
         && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
-        && maint_q.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
+        && maint_q.size() == 0 && scrub_model.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
         && wb_release.size() == 0 && wpass_release.size() == 0 && slot_free_due.size() == 0
         && !stage_p1.valid && !stage_p2.valid;
   endfunction
@@ -1391,6 +1460,7 @@ module tb_fel_ingress;
     rate_cleanup = 15;
     rate_fill    = 6;
     rate_maint   = 2;
+    rate_scrub   = 6;
     reset_slice(4);
     run_traffic(5000);
     drain("contention");
@@ -1400,6 +1470,7 @@ module tb_fel_ingress;
     rate_cleanup = 95;
     rate_fill    = 10;
     rate_maint   = 5;
+    rate_scrub   = 2;
     run_traffic(1500);
     drain("cleanup storm");
 
@@ -1462,6 +1533,8 @@ module tb_fel_ingress;
         "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
         cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
         cov_err_align, cov_err_opcode, cov_token_drop);
+    $display("coverage: scrubs issued %0d, merged %0d, dropped %0d, beside a flush %0d",
+             cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1479,6 +1552,10 @@ module tb_fel_ingress;
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
       fail("an error class was never sent");
     if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+    if (cov_scrub_issue == 0) fail("no scrub issued");
+    if (cov_scrub_merge == 0) fail("no scrub merged with a queued line");
+    if (cov_scrub_drop == 0) fail("no scrub dropped at a full queue");
+    if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
 
     $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
     if (errors == 0) begin
