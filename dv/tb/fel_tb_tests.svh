@@ -6,6 +6,8 @@
 `include "fel_tb_tests_limits.svh"
 `include "fel_tb_tests_atomics.svh"
 `include "fel_tb_tests_memory.svh"
+`include "fel_tb_tests_errors.svh"
+`include "fel_tb_tests_models.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -52,6 +54,25 @@ task automatic run_test(string name);
     "test_flush_out_of_order_b": test_flush(0, 1);
     "test_flush_under_traffic": test_flush_under_traffic();
     "test_duplicate_pointer": test_duplicate_pointer();
+    "test_ecc_single_scrub": test_ecc_single_scrub();
+    "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
+    "test_ecc_double": test_ecc_double();
+    "test_error_registers": test_error_registers();
+    "test_dir_parity": test_dir_parity();
+    "test_full_inval_pending_read": test_full_inval_pending_read();
+    "test_full_inval_stale_fill": test_full_inval_stale_fill();
+    "test_dir_parity_victim": test_dir_parity_victim();
+    "test_dir_parity_second": test_dir_parity_second();
+    "test_dir_parity_during_bcast_inval": test_dir_parity_during_transaction(0);
+    "test_dir_parity_during_full_inval": test_dir_parity_during_transaction(1);
+    "test_flush_dir_parity": test_flush_dir_parity();
+    "test_dir_parity_count_single_flip": test_dir_parity_count_single_flip();
+    "test_scrub_queue_full": test_scrub_queue_full();
+    "test_error_random": test_error_random(threshold);
+    "test_victim_changed_ahead": test_victim_changed_ahead();
+    "test_merge_back_to_back": test_merge_back_to_back();
+    "test_woken_waiter_order": test_woken_waiter_order();
+    "test_park_at_release": test_park_at_release();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
