@@ -233,10 +233,72 @@ them as locked, so a same-set miss cannot copy a line to the write-back
 buffer before a merge into it has landed.
 
 The merge keeps poison. A word that decodes as uncorrectable stays poisoned
-unless all eight of its bytes are written, a scrub of such a word writes
-nothing, and CAS, AMO and SC on it write nothing and answer poisoned. A
-corrected single-bit error queues a scrub, which the ingress issues as a
-maintenance read-modify-write of that word.
+unless all eight of its bytes are written, and CAS, AMO and SC on it write
+nothing and answer poisoned. The macros have no write mask, so every
+read-modify-write writes the whole row back: a corrected word gets fresh
+check bits and a poisoned word gets the poison pattern again.
+
+The data command carries the line address as well as the set and way, so
+the data unit can name the word of an ECC event by its byte address,
+``{line, beat, word, 3'b000}``. Bank ``k`` decodes in D\ ``k``\ +1, which
+is already a RAM read plus a SECDED decode, so we register the per-word
+corrected and uncorrectable flags and the syndromes first. In the next
+cycle we count the flags of all four banks (up to eight words of each
+kind), pick the lowest bank and word of each kind for the log, and register
+that too. The registers then register the counts once more before they add
+them. A scrub operation's own read is left out of the flags, because the
+read that queued it has already reported the error.
+
+Scrub
+-----
+
+A read-modify-write rewrites every word of its line, so a WR or an atomic
+that corrects a word has written it back by the time its write wave lands.
+A plain read does not, so it queues a scrub. Each read ORs the corrected
+flags of its banks into a bit that travels with it down the stages, and
+after bank 3 the data unit sends the line to the ingress. Only one
+operation finishes its read wave per cycle, so there is at most one request
+a cycle. Victim reads queue nothing, because their line is leaving.
+
+The ingress keeps the requests in a four-entry queue (``fel_ingress_scrub``).
+A line already queued is merged, even when the queue is full. A new line
+that finds it full is dropped and counted in ECC_SCRUB_DROP_COUNT, and the
+next read of the word corrects it again. The head of the queue is offered
+beside the flush walker on the maintenance path, and when both wait they
+take turns. Like a flush operation, a scrub takes a wait-buffer slot and
+goes ahead of new requests only after 32 cycles of waiting. Unlike a flush
+operation, it carries its real line, so the wait buffer chains it behind
+older requests to that line and a new request to the line follows it.
+
+At P0 the ingress treats a scrub as a read-modify-write: it keeps the write
+slot four cycles later free and holds other operations to the line until
+the write wave has landed. P2 decides from the lookup:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Line
+     - Scrub
+   * - Present, no open transaction, not being fetched
+     - ``DOP_SCRUB`` of the way, a read-modify-write that writes no bytes.
+       The tag is written back unchanged with the way lock set, like a
+       WR, so a flush or a same-set miss right behind it treats the way as
+       taken until the write pass is visible.
+   * - Present but locked by a transaction or a fetch
+     - Parks in the line class keyed by its line, and replays when the lock
+       is released.
+   * - Not present
+     - Leaves without effect.
+
+The scrub never touches the directory, so it finds no parity error, and it
+takes no response slot and opens no transaction. Because its read reports
+nothing and queues nothing, a stuck bit costs one scrub per plain read of
+the line and never a loop of scrubs.
+
+In an idle slice the line reaches the queue in D0 + 6 of the read, the scrub
+can enter P0 one cycle later, and its write wave ends seven cycles after
+its own D0. The specification allows 32 cycles from the last response flit.
 
 Misses and write-backs
 ======================
@@ -400,6 +462,15 @@ An AXI read error installs the line with every word carrying the poison check
 pattern, which decodes as uncorrectable. RUSER and WUSER carry poison per
 64-bit word, so poison survives write-back and refetch.
 
+Data errors go to the ECC log in the registers. Every word is counted, so
+two banks that report in one cycle add two. The corrected log keeps the
+last event, while the uncorrectable log keeps the first one since
+ECC_CLEAR and sets ECC_UNCORR_OVERFLOW for any later one, including the
+others of the capturing cycle. A clear that meets an event in the same
+cycle clears first and then logs the event. Each kind of event sets its own
+bit in IRQ_STATUS, which software clears by writing 1, and IRQ_ENABLE
+selects the bits that drive ``o_irq``.
+
 RAMs
 ====
 
@@ -461,7 +532,7 @@ What is built
 =============
 
 Every unit above is built and wired into the top, with multicast update,
-broadcast invalidation, misses and write-backs, and flush. The atomics and
-their reservation table, the FULL_INVAL on a directory parity error and the
-scrub of corrected words are specified here but not built yet, and the
+broadcast invalidation, misses and write-backs, flush, and the scrub of
+corrected words. The atomics and their reservation table and the FULL_INVAL
+on a directory parity error are specified here but not built yet, and the
 known-issues list in the README says what that means at the ports.

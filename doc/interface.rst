@@ -753,23 +753,59 @@ more than one error applies, the first in this table is reported.
 Data errors and poison
 ----------------------
 
-Data is protected by a SECDED (72,64) code per 64-bit word.
+Data is protected by a SECDED (72,64) code per 64-bit word. Every operation
+that reads a line from the data array (a request, the eviction of a victim or
+a flushed line) decodes all four beats, and each word with an error is an
+event for the ECC log. The log gives the byte address of the word, which is
+``{line, beat, word, 3'b000}``. For example, word 1 of beat 2 of the line at
+``0x12_3456_7840`` is logged as ``0x12_3456_7868``.
 
-* A single-bit error is corrected on the way out, counted in
-  ECC_CORR_COUNT, logged with its word address and syndrome, and the word is
-  rewritten (scrubbed) by a maintenance read-modify-write.
-* A double-bit error returns the word with its ``poison`` bit, is counted in
-  ECC_UNCORR_COUNT, and its word address and syndrome are logged if it is
-  the first since the last ECC_CLEAR.
-* Every data-array read that decodes an error counts it, so one faulty word
-  read by several operations before its scrub lands can be counted more than
-  once. A poisoned word is counted on every read.
+* A single-bit error, in a data bit or a check bit, is corrected on the way
+  out, counted in ECC_CORR_COUNT and logged in ECC_CORR_ADDR and
+  ECC_CORR_SYND, which hold the last corrected word.
+* A double-bit error, or a word stored with the poison pattern, returns the
+  word with its ``poison`` bit and is counted in ECC_UNCORR_COUNT. The
+  address and syndrome of the first such word since the last ECC_CLEAR are
+  held in ECC_UNCORR_ADDR and ECC_UNCORR_SYND. Every later one sets
+  ECC_UNCORR_OVERFLOW. When several are decoded in the cycle that captures
+  the first, the one in the lowest beat (then the lower word) is held and the
+  others set the overflow flag.
+* Every word is counted, also when several words or several operations
+  report in one cycle. A faulty word read by several operations before its
+  scrub lands is counted once per read, and a poisoned word on every read.
+
+A corrected word is written back by a scrub, which rewrites the whole line
+with fresh check bits.
+
+* A WR, SC, CAS or AMO rewrites every word of its line in its own
+  read-modify-write, so the corrected word is written back at once.
+* A RD or LL that corrects a word queues its line for a scrub. A queue of 4
+  lines holds the scrubs. A line already queued is merged with its entry and
+  not counted. A new line that finds the queue full is dropped and counted in
+  ECC_SCRUB_DROP_COUNT, the word stays as it is, and the next read corrects
+  it again and queues it again.
+* A victim or flushed line leaves the slice with its corrected data and is
+  not scrubbed.
+* A scrub waits behind earlier requests to its line and for the line's open
+  transaction or fetch, like a request. If the line has left the slice by
+  then, the scrub does nothing. A word found uncorrectable is written back
+  with the poison pattern.
+* The scrub's own read reports no event and queues no scrub.
+* A scrub changes no data, so its order against requests to the line cannot
+  be seen at the ports. It sends no flit and takes no response slot.
+* When the slice is otherwise idle, the line has been rewritten within 32
+  cycles of the last flit of the response that found the error. A read after
+  that reports no event for the word unless a new error has arisen.
+* Queued scrubs compete with new requests for the pipeline like flush
+  operations. They go first only when no request waits or after waiting 32
+  cycles, and they take turns with a running flush.
 
 Poison travels with the data and is never laundered.
 
 * A merge into a poisoned word keeps it poisoned unless all 8 bytes of the
   word are written.
-* A scrub never writes a poisoned word.
+* A scrub writes a poisoned word back with the poison pattern, so it stays
+  poisoned.
 * SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set, write
   nothing and open no transaction. Such an SC also reports failure and
   clears only its own L1's reservation. LL on a poisoned word answers
@@ -919,8 +955,9 @@ Registers
 ---------
 
 Fields not listed read 0 and ignore writes. Counters saturate at
-0xFFFFFFFF and are cleared only by reset, except the ECC counters, which
-ECC_CLEAR also clears. An address range is a 34-bit line address split into
+0xFFFFFFFF and are cleared only by reset, except the ECC counters
+(ECC_CORR_COUNT, ECC_UNCORR_COUNT and ECC_SCRUB_DROP_COUNT), which ECC_CLEAR
+also clears. An address range is a 34-bit line address split into
 a low register holding ``addr[31:6]`` in bits [31:6] (bits [5:0] read 0) and
 a high register holding ``addr[39:32]`` in bits [7:0].
 
@@ -1000,13 +1037,13 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_CORR_COUNT
      - RO
      - 0
-     - Corrected words.
+     - Corrected words, every word counted.
    * - 0x044, 0x048
      - ECC_CORR_ADDR_LO, ECC_CORR_ADDR_HI
      - RO
      - 0
-     - Address of the last corrected word, ``addr[31:0]`` (bits [2:0]
-       read 0) and ``addr[39:32]``.
+     - Byte address of the last corrected word, ``addr[31:0]`` (bits [2:0]
+       read 0) and ``addr[39:32]`` in bits [7:0].
    * - 0x04C
      - ECC_CORR_SYND
      - RO
@@ -1016,12 +1053,13 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_UNCORR_COUNT
      - RO
      - 0
-     - Uncorrectable words read.
+     - Uncorrectable words read, every word counted.
    * - 0x054, 0x058
      - ECC_UNCORR_ADDR_LO, ECC_UNCORR_ADDR_HI
      - RO
      - 0
-     - Address of the first uncorrectable word since the last clear.
+     - Byte address of the first uncorrectable word since the last clear,
+       split as for ECC_CORR_ADDR.
    * - 0x05C
      - ECC_UNCORR_SYND
      - RO
@@ -1031,8 +1069,10 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_CLEAR
      - WO
      - 0
-     - Writing 1 to [0] clears the registers 0x040 to 0x05C and re-arms
-       the first-error capture. Reads 0.
+     - Writing 1 to [0] clears the registers 0x040 to 0x05C,
+       ECC_UNCORR_OVERFLOW and ECC_SCRUB_DROP_COUNT, and re-arms the
+       first-error capture. An event in the cycle of the clear is logged
+       after it. Reads 0.
    * - 0x064
      - AXI_RERR_COUNT
      - RO
@@ -1053,6 +1093,17 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - RO
      - 0
      - [7:0] current FULL_INVAL epoch.
+   * - 0x07C
+     - ECC_UNCORR_OVERFLOW
+     - RO
+     - 0
+     - [0] set when an uncorrectable word is decoded while the first one is
+       held, or with it in the same cycle.
+   * - 0x080
+     - ECC_SCRUB_DROP_COUNT
+     - RO
+     - 0
+     - Scrubs dropped at a full scrub queue.
 
 Writing ECC_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.

@@ -29,6 +29,8 @@
 #define FEL_L2_AXI_BERR_COUNT      0x068u
 #define FEL_L2_DIR_PARITY_COUNT    0x06Cu
 #define FEL_L2_EPOCH               0x070u
+#define FEL_L2_ECC_UNCORR_OVERFLOW 0x07Cu
+#define FEL_L2_ECC_SCRUB_DROP_COUNT 0x080u
 
 /* Reset values */
 #define FEL_L2_ID_VALUE            0x464C3201u
@@ -95,7 +97,7 @@
 #define FEL_L2_FLUSH_HI_SHIFT      0u
 #define FEL_L2_FLUSH_HI_MASK       0x000000FFu
 
-/* ECC log addresses, addr[31:3] and addr[39:32] */
+/* ECC log addresses: the byte address of the word, addr[31:3] and addr[39:32] */
 #define FEL_L2_ECC_ADDR_LO_SHIFT   3u
 #define FEL_L2_ECC_ADDR_LO_MASK    0xFFFFFFF8u
 #define FEL_L2_ECC_ADDR_HI_SHIFT   0u
@@ -103,9 +105,13 @@
 #define FEL_L2_ECC_SYND_SHIFT      0u
 #define FEL_L2_ECC_SYND_MASK       0x000000FFu
 
-/* ECC_CLEAR */
+/* ECC_CLEAR, also clears ECC_UNCORR_OVERFLOW and ECC_SCRUB_DROP_COUNT */
 #define FEL_L2_ECC_CLEAR_SHIFT     0u
 #define FEL_L2_ECC_CLEAR_MASK      0x00000001u
+
+/* ECC_UNCORR_OVERFLOW */
+#define FEL_L2_ECC_UNCORR_OVERFLOW_SHIFT  0u
+#define FEL_L2_ECC_UNCORR_OVERFLOW_MASK   0x00000001u
 
 /* EPOCH */
 #define FEL_L2_EPOCH_SHIFT         0u
