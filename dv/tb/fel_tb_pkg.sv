@@ -37,6 +37,8 @@ package fel_tb_pkg;
   localparam bit [11:0] REG_AXI_BERR_COUNT = 12'h068;
   localparam bit [11:0] REG_DIR_PARITY_COUNT = 12'h06C;
   localparam bit [11:0] REG_EPOCH = 12'h070;
+  localparam bit [11:0] REG_ECC_UNCORR_OVERFLOW = 12'h07C;
+  localparam bit [11:0] REG_ECC_SCRUB_DROP_COUNT = 12'h080;
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
   localparam int unsigned THRESHOLD_RESET = 4;

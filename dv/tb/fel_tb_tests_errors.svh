@@ -1,6 +1,8 @@
 // Data errors, directory parity and FULL_INVAL
 
 localparam int unsigned SCRUB_WAIT_LIMIT = 2000;
+// Rewrite bound of a scrub on an idle slice, from the last flit of the response
+localparam int unsigned SCRUB_IDLE_LIMIT = 32;
 
 // Byte address of 64-bit word w of a line, as the ECC log reports it
 function automatic addr_t word_addr(line_key_t line, int unsigned word);
@@ -27,11 +29,12 @@ task automatic expect_log_address(bit [11:0] low, bit [11:0] high, addr_t expect
 endtask
 
 // Wait for the scrub to rewrite a word, then check the stored codeword against the corrected data
-task automatic wait_scrubbed(line_key_t line, int unsigned word, bit [63:0] corrected);
+task automatic wait_scrubbed(line_key_t line, int unsigned word, bit [63:0] corrected,
+                             int unsigned limit = SCRUB_WAIT_LIMIT);
   logic [ECC_W-1:0] check;
   logic [WORD_W-1:0] data;
   int unsigned waited = 0;
-  while (stored_syndrome(line, word) != 0 && waited < SCRUB_WAIT_LIMIT) begin
+  while (stored_syndrome(line, word) != 0 && waited < limit) begin
     @(posedge clk);
     waited++;
   end
@@ -69,7 +72,7 @@ task automatic test_ecc_single_scrub();
     run_op(probe, read);
     tb_log::check(read.line_poison == 0, $sformatf(
                   "corrected line %h read with poison %b", lines[i], read.line_poison));
-    wait_scrubbed(lines[i], word, read.line_value[64*word+:64]);
+    wait_scrubbed(lines[i], word, read.line_value[64*word+:64], SCRUB_IDLE_LIMIT);
     apb_value(REG_ECC_CORR_COUNT, after);
     tb_log::check(after == count + 1, $sformatf(
                   "ECC_CORR_COUNT went from %0d to %0d for one corrected word and its scrub",
@@ -105,7 +108,7 @@ task automatic test_ecc_single_bit_scrub_once();
   inject_correctable(line, 5);
   read = readline_op(line);
   run_op(probe, read);
-  wait_scrubbed(line, 5, read.line_value[64*5+:64]);
+  wait_scrubbed(line, 5, read.line_value[64*5+:64], SCRUB_IDLE_LIMIT);
   apb_value(REG_ECC_CORR_COUNT, count);
   wait_cycles(200);
   apb_value(REG_ECC_CORR_COUNT, later);
@@ -137,6 +140,7 @@ task automatic test_ecc_double();
   tb_log::check(read.line_poison == 8'b0000_1000, $sformatf(
                 "line with word 3 uncorrectable read with poison %b", read.line_poison));
   apb_expect(REG_ECC_UNCORR_COUNT, 1, "ECC_UNCORR_COUNT after one read");
+  apb_expect(REG_ECC_UNCORR_OVERFLOW, 0, "ECC_UNCORR_OVERFLOW after the first event");
   expect_log_address(REG_ECC_UNCORR_ADDR_LO, REG_ECC_UNCORR_ADDR_HI, word_addr(lines[0], 3),
                      "ECC_UNCORR_ADDR");
   apb_expect(REG_ECC_UNCORR_SYND, 32'(first_syndrome), "ECC_UNCORR_SYND");
@@ -149,6 +153,7 @@ task automatic test_ecc_double();
   run_op(0, load);
   tb_log::check(load.poison, "load of an uncorrectable word returned without poison");
   apb_expect(REG_ECC_UNCORR_COUNT, 2, "ECC_UNCORR_COUNT after a second read of the word");
+  apb_expect(REG_ECC_UNCORR_OVERFLOW, 1, "ECC_UNCORR_OVERFLOW after a second event");
 
   // A later event counts but leaves the held address
   inject_uncorrectable(lines[1], 6);
@@ -170,11 +175,13 @@ task automatic test_ecc_double();
   expect_log_address(REG_ECC_UNCORR_ADDR_LO, REG_ECC_UNCORR_ADDR_HI, '0,
                      "ECC_UNCORR_ADDR after ECC_CLEAR");
   apb_expect(REG_ECC_UNCORR_SYND, 0, "ECC_UNCORR_SYND after ECC_CLEAR");
+  apb_expect(REG_ECC_UNCORR_OVERFLOW, 0, "ECC_UNCORR_OVERFLOW after ECC_CLEAR");
   run_op(probe, readline_op(lines[1]));
   apb_expect(REG_ECC_UNCORR_COUNT, 1, "ECC_UNCORR_COUNT after ECC_CLEAR and a read");
   expect_log_address(REG_ECC_UNCORR_ADDR_LO, REG_ECC_UNCORR_ADDR_HI, word_addr(lines[1], 6),
                      "ECC_UNCORR_ADDR re-armed");
   apb_expect(REG_ECC_UNCORR_SYND, 32'(second_syndrome), "ECC_UNCORR_SYND re-armed");
+  apb_expect(REG_ECC_UNCORR_OVERFLOW, 0, "ECC_UNCORR_OVERFLOW after one event since ECC_CLEAR");
 
   // A partial write keeps the poison, a full-word write removes it
   run_op(1, store_op(lines[1], 3, 16'h000F, random_data()));
@@ -231,6 +238,8 @@ task automatic test_error_registers();
   apb_write(REG_ECC_UNCORR_COUNT, 0, 1);
   apb_write(REG_DIR_PARITY_COUNT, 0, 1);
   apb_write(REG_EPOCH, 0, 1);
+  apb_write(REG_ECC_UNCORR_OVERFLOW, 0, 1);
+  apb_write(REG_ECC_SCRUB_DROP_COUNT, 0, 1);
   apb_expect(REG_ECC_CORR_COUNT, 1, "ECC_CORR_COUNT after a write");
   apb_expect(REG_DIR_PARITY_COUNT, 1, "DIR_PARITY_COUNT after a write");
   apb_write(REG_ECC_CLEAR, 1);
@@ -625,6 +634,7 @@ task automatic test_scrub_queue_full();
   tb_log::check(count == lines.size(), $sformatf(
                 "ECC_CORR_COUNT %0d after %0d corrected words", count, lines.size()));
   tb_log::check(left != 0, "twelve corrections at once never filled the scrub queue");
+  apb_expect(REG_ECC_SCRUB_DROP_COUNT, left, "ECC_SCRUB_DROP_COUNT, one per line left unscrubbed");
 
   // The next read of each line left corrects again and scrubs it
   foreach (lines[i]) begin
@@ -642,6 +652,9 @@ task automatic test_scrub_queue_full();
                 left,
                 count
                 ));
+  apb_expect(REG_ECC_SCRUB_DROP_COUNT, left, "ECC_SCRUB_DROP_COUNT after the reads one at a time");
+  apb_write(REG_ECC_CLEAR, 1);
+  apb_expect(REG_ECC_SCRUB_DROP_COUNT, 0, "ECC_SCRUB_DROP_COUNT after ECC_CLEAR");
   end_checks();
 endtask
 
