@@ -14,7 +14,19 @@ that of the last ``make test`` or ``make model`` run.
 The three invariants of the interface document (Directory and answer
 counting) are checked throughout by the reference model. At the end of
 every top-level test, each L1 copy must match the slice and the directory
-must match the copies.
+must match the copies. The directory is checked twice: the reads served
+since each line's last FULL_INVAL, less the plain cleanups that retired
+them, must equal the copies held, and every entry read through the
+backdoor must have good parity, a count equal to the copies and, in mode 0,
+pointers naming exactly the holders. A line whose entry still has bad
+parity is read once first, which must repair it with one FULL_INVAL.
+
+Errors are injected through hierarchical references into the simulation
+models of the array macros, between clock edges. The testbench finds a
+line's set and way by reading the tag array and then flips one or two bits
+of a data codeword (check bits above the 64 data bits, row ``{set, way}``
+of bank ``k``) or one bit of the directory entry. The same path reads a
+word's stored check bits back. The product has no port or mode for this.
 
 Tests
 =====
@@ -184,13 +196,38 @@ Tests
      - Directory rules
      - passes
    * - test_ecc_single_scrub
-     - Injected single-bit errors are corrected, logged and scrubbed.
-     - ECC log
-     - planned, needs an error-injection point
+     - Single-bit errors injected in a data bit, a check bit and random bits
+       of resident lines. Each read returns corrected data, the log holds
+       the word's byte address and syndrome, ECC_CORR raises the interrupt,
+       the backdoor shows the word rewritten with fresh check bits within
+       32 cycles, and a second read reports nothing.
+     - ECC log, scrub
+     - passes
+   * - test_ecc_single_bit_scrub_once
+     - One corrected word, then 200 idle cycles. ECC_CORR_COUNT stays at 1,
+       so the scrub does not queue itself again.
+     - Scrub reads report nothing
+     - passes
    * - test_ecc_double
-     - Injected double-bit errors return poison and log the first address.
-     - ECC log
-     - planned, needs an error-injection point
+     - Double-bit errors: only the bad word is poisoned, the L1 gets the
+       poison bit, every read counts, the first address and syndrome are
+       held with ECC_UNCORR_OVERFLOW set by the next event, ECC_CLEAR with
+       bit 0 low does nothing and with it high clears and re-arms, a partial
+       write keeps the poison and a full-word write removes it.
+     - ECC log, poison never laundered
+     - passes
+   * - test_scrub_queue_full
+     - Twelve lines with one corrected word each are read at once. The
+       lines left unscrubbed equal ECC_SCRUB_DROP_COUNT, and a second read
+       of each corrects it again and scrubs it.
+     - Scrub queue of 4
+     - passes
+   * - test_error_registers
+     - Each error kind sets only its own IRQ_STATUS bit, drives ``o_irq``
+       through its enable and clears by writing 1. The counters and EPOCH
+       are read-only and ECC_CLEAR leaves DIR_PARITY_COUNT and EPOCH alone.
+     - Register map
+     - fails (known issue)
    * - test_ecc_poison_merge
      - A double-bit error followed by a partial write, a full-word write, an
        AMO, a CAS, an SC and a scrub.
@@ -209,19 +246,54 @@ Tests
      - AXI_BERR_COUNT
      - passes
    * - test_dir_parity
-     - A parity error on a hit's entry with copies present.
+     - A parity error found by a read, a write from an outsider, a write
+       from a sharer, a cleanup (dropped, counted, repaired by the next
+       read) and a range flush, in both directory modes. One FULL_INVAL per
+       error with the next epoch, every L1 copy dropped, the request
+       answered after the FULL_INVAL completes, the entry written back with
+       good parity.
      - FULL_INVAL, entry empty
-     - planned, FULL_INVAL is not built
+     - fails (known issue)
    * - test_dir_parity_victim
-     - A parity error on the victim of a miss with a read of the victim in
-       flight.
+     - Every way of a set has bad parity and copies, a miss evicts one, and
+       a read of the victim arrives while its FULL_INVAL runs.
      - No deadlock
-     - planned, FULL_INVAL is not built
+     - fails (known issue)
    * - test_full_inval_pending_read
-     - A parity error while a read of the line is in flight and the wait
-       buffer is full.
+     - A read served before the error is delivered after the FULL_INVAL,
+       which slow answers keep open while 18 writes fill the wait buffer.
      - Epoch rule
-     - planned, FULL_INVAL is not built
+     - fails (known issue)
+   * - test_full_inval_stale_fill
+     - Message model counterexample 1 (see the model counterexamples below).
+     - Epoch rule, read after a write's ack
+     - fails (known issue)
+   * - test_dir_parity_second
+     - Five lines with bad parity requested at once while each FULL_INVAL
+       runs for 200 cycles.
+     - One FULL_INVAL at a time
+     - fails (known issue)
+   * - test_dir_parity_during_bcast_inval, test_dir_parity_during_full_inval
+     - A directory bit flips while the line's BCAST_INVAL or FULL_INVAL
+       waits for answers. The transaction still completes and the next
+       request starts a FULL_INVAL.
+     - One count per answer
+     - fail (known issue)
+   * - test_flush_dir_parity
+     - A range flush over four lines, one with bad parity and dirty.
+     - Flush finishes, range empty
+     - fails (known issue)
+   * - test_dir_parity_count_single_flip
+     - One flipped entry met by a read, a cleanup and a write while another
+       line's FULL_INVAL runs.
+     - DIR_PARITY_COUNT, one FULL_INVAL per entry
+     - fails (known issue)
+   * - test_error_random
+     - Twelve L1s of random traffic at thresholds 2 and 4, with a
+       correctable, uncorrectable or parity error injected every 200 to
+       1200 cycles into a resident line.
+     - All three invariants
+     - passes at threshold 4; fails at threshold 2 (known issue)
    * - test_flush_whole
      - Whole-slice flush after random traffic, traffic stopped.
      - Memory equals the reference image, directory empty
@@ -315,10 +387,10 @@ least once for coverage to pass.
      - test_mode1_back_to_mode0
      - checked by test_mode1_back_to_mode0, which passes
    * - FULL_INVAL with reads of the line pending
-     - test_full_inval_pending_read
+     - test_full_inval_pending_read, test_full_inval_stale_fill
      - not hit, FULL_INVAL is not built
    * - Fill dropped on an older epoch
-     - test_full_inval_pending_read
+     - test_full_inval_pending_read, test_full_inval_stale_fill
      - not hit, FULL_INVAL is not built
    * - Fill dropped on a drop-on-fill mark
      - test_shared_random
@@ -331,8 +403,8 @@ Model counterexamples
 =====================
 
 Each counterexample of the protocol and pipeline models (see the model
-document) is a case the tests must keep covering. None has a dedicated
-directed top-level test yet. The table names what covers it today.
+document) has a directed top-level test, and the unit tests still cover
+the pipeline cases.
 
 .. list-table::
    :header-rows: 1
@@ -343,21 +415,26 @@ directed top-level test yet. The table names what covers it today.
      - State
    * - A read joins a Pending line after a FULL_INVAL and takes a fill older
        than an acknowledged write.
-     - test_full_inval_pending_read
-     - planned, FULL_INVAL is not built
+     - test_full_inval_stale_fill, test_full_inval_pending_read
+     - fail (known issue)
    * - A miss evicts a way that the operation directly ahead has just
        changed.
-     - pipe_random (unit), test_same_set_back_to_back
-     - passes
+     - test_victim_changed_ahead (a hit or partial write directly ahead of
+       a miss on the way a lone miss would take, 16 pairs in consecutive
+       cycles), pipe_random (unit), test_same_set_back_to_back
+     - passes; the RTL never evicted that way in the race, which the
+       directory and memory checks accept
    * - Back-to-back merges overflow a miss entry's reader list.
-     - pipe_random (unit), test_merged_reads
+     - test_merge_back_to_back (seven reads of one missing line in
+       consecutive cycles, one memory read), pipe_random (unit)
      - passes
    * - A younger request overtakes an older woken waiter of its line.
-     - ingress (unit), per-line order checks of the reference model in every
-       top-level test
+     - test_woken_waiter_order (a write waits behind an UPDATE and a read
+       arrives in a 24-cycle window around the last ack, and must see the
+       write), ingress (unit)
      - passes
    * - A request parks in the cycle its resource is released and is never
        woken.
-     - ingress (unit), which counts the in-flight wake race and fails if it
-       never occurs
+     - test_park_at_release (16 misses lock a set and two reads of a 17th
+       line arrive across the first fills, 12 timings), ingress (unit)
      - passes
