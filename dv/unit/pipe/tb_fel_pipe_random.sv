@@ -76,6 +76,9 @@ module tb_fel_pipe_random;
       .o_ready                (ready),
       .i_threshold            (threshold),
       .i_epoch                (8'd0),
+      .i_flush_range          (1'b0),
+      .i_flush_base           ('0),
+      .i_flush_limit          ('0),
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
@@ -345,6 +348,8 @@ module tb_fel_pipe_random;
   logic        s_proto_err;
   logic        s_parity_err;
   line_t       s_parity_line;
+  logic        s_tag_we;
+  logic        s_tag_valid;
 
   pipe_op_t    replay_op           [      $];
   int          replay_at           [      $];
@@ -361,6 +366,8 @@ module tb_fel_pipe_random;
   int          stat_full_victim;
   int          stat_full_wait;
   int          stat_parity_clnup;
+  int          stat_flush;
+  int          stat_flush_full;
 
   always @(posedge i_clk) begin
     id_p3 <= id_p2;
@@ -401,6 +408,8 @@ module tb_fel_pipe_random;
     s_proto_err         = proto_err;
     s_parity_err        = dir_parity_err;
     s_parity_line       = dir_parity_line;
+    s_tag_we            = u_dut.p3_valid_r && u_dut.p3_r.tag_we;
+    s_tag_valid         = u_dut.p3_r.tag.valid;
     if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
                         mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
                         data_cmd_valid || rsp_cmd_valid || proto_err)) begin
@@ -568,6 +577,53 @@ module tb_fel_pipe_random;
     replay_at.push_back(cycle + $urandom_range(3, 40));
   endtask
 
+  // A flush of one way evicts the line it finds there like a miss victim
+  task automatic check_flush(pipe_op_t o, int id, int s);
+    int  w;
+    int  vli;
+    bit  parked;
+    w      = int'(o.maint_way);
+    vli    = owner[s][w];
+    parked = r_p2_valid[id] && r_p2[id].park;
+    if (s_rsp_valid || s_mshr_alloc_valid || s_mshr_merge_valid) fail("flush answered or missed");
+    if (parked && r_p2[id].wclass == WAIT_WAY) begin
+      stat_park++;
+      if (!way_locked(s, w) && cycle - set_release[s] > SLACK) fail("flush waits for a free way");
+      replay_op.push_back(o);
+      replay_at.push_back(cycle + $urandom_range(3, 40));
+    end else if (parked) begin
+      if (vli < 0) fail("flush of an empty way parked for a table");
+      check_park(o, vli, s);
+    end else if (vli < 0) begin
+      if (s_tag_we || s_ctab_open_valid || s_wb_alloc_valid) fail("flush of an empty way wrote");
+      if (way_locked(s, w) && cycle - set_release[s] > SLACK) fail("flush passed a locked way");
+    end else begin
+      stat_flush++;
+      if (way_locked(s, w)) fail("flush evicted a locked way");
+      if (!s_tag_we || s_tag_valid) fail("flush did not invalidate the tag");
+      if (m_dirty[vli] != s_wb_alloc_valid || (s_wb_alloc_valid && s_wb_alloc_line != line_of(vli)))
+        fail("flush write-back");
+      if (m_bad[vli]) begin
+        stat_flush_full++;
+        if (!s_ctab_open_valid || s_ctab_open.type_ != TX_FULL_INVAL ||
+            s_ctab_open.line != line_of(vli) || !s_ctab_open.flush || !s_parity_err ||
+            s_parity_line != line_of(vli)) begin
+          fail("flush of a line with bad parity");
+        end
+      end else if ((m_count[vli] != 0) != s_ctab_open_valid) begin
+        fail("flush invalidation");
+      end else if (s_ctab_open_valid && (s_ctab_open.type_ != (m_mode[vli] ? TX_BCAST_INVAL :
+          TX_INVAL) || int'(s_ctab_open.count) != m_count[vli] || !s_ctab_open.flush)) begin
+        fail("flush invalidation content");
+      end
+      if (s_ctab_open_valid) open_ctab(vli, w);
+      m_present[vli] = 1'b0;
+      m_bad[vli]     = 1'b0;
+      model_empty(vli);
+      owner[s][w] = -1;
+    end
+  endtask
+
   task automatic check_op(int id);
     pipe_op_t o;
     int       li;
@@ -576,13 +632,13 @@ module tb_fel_pipe_random;
     bit       parked;
     o = ops[id];
     li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
-    s = li / TAG_N;
+    s = (o.kind == OPK_FLUSH) ? set_index(o.req.line) : li / TAG_N;
     src = int'(o.req.src);
     parked = r_p2_valid[id] && r_p2[id].park;
     if ((o.kind == OPK_REQ || o.kind == OPK_FILL) && (r_rsp_return[id] == s_rsp_valid)) begin
       fail("response credit neither used nor returned");
     end
-    if (o.kind != OPK_REQ && r_p2_valid[id]) fail("outcome for an operation without a slot");
+    if (!o.has_slot && r_p2_valid[id]) fail("outcome for an operation without a slot");
     check_holds(o, id, s);
 
     if (s_parity_err && !(s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL) &&
@@ -729,6 +785,8 @@ module tb_fel_pipe_random;
           if (m_count[li] == 0) m_mode[li] = 1'b0;
         end
       end
+    end else if (o.kind == OPK_FLUSH) begin
+      check_flush(o, id, s);
     end else if (o.kind == OPK_FILL) begin
       int e;
       stat_fill++;
@@ -822,7 +880,20 @@ module tb_fel_pipe_random;
     o.req.src  = l1_id_t'($urandom_range(0, SRC_N - 1));
     o.req.tid  = tid_t'($urandom);
     o.req.err  = ERR_NONE;
-    if (kind < 30) begin
+    if (kind < 5) begin
+      int s;
+      int w;
+      s = $urandom_range(0, SET_N - 1);
+      w = $urandom_range(0, WAYS - 1);
+      for (int k = 0; k < WAYS; k++) begin
+        if (owner[s][k] >= 0 && m_bad[owner[s][k]] && $urandom_range(0, 1) == 0) w = k;
+      end
+      o.kind      = OPK_FLUSH;
+      o.has_slot  = 1'b1;
+      o.maint_way = way_t'(w);
+      o.req.line  = make_line(tag_t'(w), set_t'(FIRST_SET + s), SLICE);
+      o.holder    = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
+    end else if (kind < 30) begin
       o.kind = OPK_CLNUP;
       o.clnup_src = l1_id_t'($urandom_range(0, SRC_N - 1));
       if (m_present[li] && !m_mode[li] && m_ptr[li].size() != 0 && $urandom_range(0, 9) != 0) begin
@@ -866,7 +937,7 @@ module tb_fel_pipe_random;
   function automatic bit line_held(pipe_op_t o);
     int li;
     li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
-    return cycle < line_hold[li];
+    return li >= 0 && cycle < line_hold[li];
   endfunction
 
   initial begin
@@ -1022,8 +1093,10 @@ module tb_fel_pipe_random;
     $display("updates %0d broadcasts %0d fills %0d", stat_update, stat_bcast, stat_fill);
     $display("FULL_INVAL own line %0d victim %0d waits %0d, parity cleanups %0d", stat_full_own,
              stat_full_victim, stat_full_wait, stat_parity_clnup);
+    $display("flush evictions %0d, of them with bad parity %0d", stat_flush, stat_flush_full);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
-        stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2) begin
+        stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
+        stat_flush < 20 || stat_flush_full < 2) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
