@@ -4,6 +4,8 @@
 // bank k in D0+k, so one line operation can start every cycle and two never meet in a bank. Reads
 // are decoded straight off the RAM and leave on bank port k in D0+1+k. An RMW merges its request
 // in a per-bank lane and writes bank k back in D0+RMW_WAVE_GAP+k, a slot the ingress keeps free.
+// Decode errors are counted for the ECC log a cycle after the bank, and a plain read that
+// corrected a word asks for a scrub of its line after its last bank.
 module fel_data
   import fel_pkg::*;
   import fel_secded_pkg::*;

@@ -2,9 +2,10 @@
 //
 // Direct request flits are reassembled and classified into a short queue, and cleanups from the
 // sink wait in their own queue. Each cycle one operation enters P0, chosen from fills, cleanups,
-// woken waiters of the wait buffer, new requests and maintenance, and only when it holds the
-// response credit, data-array slot and wait slot it may need. A new request to a line that
-// already has a slot in the wait buffer parks there at once, without a pipeline pass.
+// woken waiters of the wait buffer, new requests and maintenance (flush walk and queued scrubs),
+// and only when it holds the response credit, data-array slot and wait slot it may need. A new
+// request to a line that already has a slot in the wait buffer parks there at once, without a
+// pipeline pass.
 module fel_ingress
   import fel_pkg::*;
 (

@@ -329,6 +329,16 @@ module tb_fel_pipe;
     return o;
   endfunction
 
+  function automatic pipe_op_t scrub(line_t line, int slot);
+    pipe_op_t o;
+    o          = '0;
+    o.kind     = OPK_SCRUB;
+    o.req.line = line;
+    o.has_slot = 1'b1;
+    o.slot     = wait_idx_t'(slot);
+    return o;
+  endfunction
+
   function automatic pipe_op_t clnup(line_t line, int src);
     pipe_op_t o;
     o           = '0;
@@ -709,6 +719,34 @@ module tb_fel_pipe;
       o.req.op = DREQ_AMO;
       one(o, r);
       check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_OPCODE, "atomic refused");
+    end
+
+    // Scrub: a present line is rewritten in its way, an absent one is left alone, and a line
+    // with an open transaction makes the scrub wait on the line
+    begin
+      line_t ls;
+      ls = mk_line(700, 11);
+      bring_in(ls, 1, 70, way);
+      one(scrub(ls, 71), r);
+      check(r.p2_valid && !r.p2.park && !r.rsp_return && !r.rsp_valid, "scrub of a present line");
+      check(
+          r.data_valid && r.data.op == DOP_SCRUB && r.data.way == way && r.data.line == ls &&
+              !r.data.to_rsp && !r.data.to_wb,
+          "scrub rewrites the way of its line");
+      check(!r.ctab_open_valid && !r.mshr_alloc_valid && !r.wb_alloc_valid && !r.parity_err,
+            "scrub opens nothing");
+      one(scrub(mk_line(701, 11), 72), r);
+      check(r.p2_valid && !r.p2.park && !r.data_valid && !r.mshr_alloc_valid,
+            "scrub of an absent line");
+      one(wr(ls, 2, 73), r);
+      check(r.ctab_open_valid && r.data.line == ls, "write to the scrubbed line opens an update");
+      one(scrub(ls, 74), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && r.p2.line == ls && !r.data_valid,
+            "scrub waits for the open transaction");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(scrub(ls, 74), r);
+      check(r.data_valid && r.data.op == DOP_SCRUB && r.data.way == way,
+            "scrub after the transaction");
     end
 
     if (errors == 0) begin
