@@ -27,6 +27,10 @@ line's set and way by reading the tag array and then flips one or two bits
 of a data codeword (check bits above the 64 data bits, row ``{set, way}``
 of bank ``k``) or one bit of the directory entry. The same path reads a
 word's stored check bits back. The product has no port or mode for this.
+The backdoor and the tests before the error tests build in Verilator
+5.052, but with the error test file added its front end stops with an
+internal fault that we have not yet isolated, so line and branch coverage
+of these tests is not measured.
 
 Tests
 =====

@@ -326,11 +326,11 @@ task automatic readback_all();
       if (env.l1s[k].holds(lines[i])) begin
         tb_l1_line  copy = env.l1s[k].lines[lines[i]];
         line_data_t meaningful = '1;
-        for (int w = 0; w < WORDS_PER_LINE; w++)
-        if (reads[i].line_poison[w]) meaningful[64*w+:64] = '0;
         line_poison_t later_poison = '0;
-        for (int w = 0; w < WORDS_PER_LINE; w++)
-        if (env.ref_model.was_injected(lines[i], w) && !copy.poison[w]) later_poison[w] = 1;
+        for (int w = 0; w < WORDS_PER_LINE; w++) begin
+          if (reads[i].line_poison[w]) meaningful[64*w+:64] = '0;
+          if (env.ref_model.was_injected(lines[i], w) && !copy.poison[w]) later_poison[w] = 1;
+        end
         tb_log::check(
             ((copy.data ^ reads[i].line_value) & meaningful) == 0 &&
                           (copy.poison | later_poison) == (reads[i].line_poison | later_poison),

@@ -508,8 +508,9 @@ endtask
 task automatic test_dir_parity_during_transaction(bit during_full);
   line_key_t line = pool_line(175 + during_full, 1);
   tb_op request;
-  tb_op after;
+  tb_op later_read;
   int unsigned log_start;
+  creq_op_e awaited;
   bit seen;
   start(5, 2);
   for (int s = 0; s < 3; s++) run_op(s, load_op(line, s));
@@ -523,12 +524,11 @@ task automatic test_dir_parity_during_transaction(bit during_full);
     request = store_op(line, 1, '1, random_data());
   end
   env.l1s[3].workload.push_back(request);
+  awaited = during_full ? CREQ_FULL_INVAL : CREQ_BCAST_INVAL;
   for (int waited = 0; waited < 2000 && !seen; waited++) begin
     @(posedge clk);
     for (int r = log_start; r < env.creq_log.size(); r++)
-    if (env.creq_log[r].line == line && env.creq_log[r].op == (during_full ? CREQ_FULL_INVAL :
-                                                                CREQ_BCAST_INVAL))
-      seen = 1;
+    if (env.creq_log[r].line == line && env.creq_log[r].op == awaited) seen = 1;
   end
   tb_log::check(seen, "the transaction never started");
 
@@ -537,8 +537,8 @@ task automatic test_dir_parity_during_transaction(bit during_full);
   inject_dir_parity(line);
   wait_op(request, 5000);
   env.l1s[0].answer_delay = 0;
-  after = load_op(line, 4);
-  run_op(4, after);
+  later_read = load_op(line, 4);
+  run_op(4, later_read);
   run_programs();
   tb_log::check(env.full_inval_seen >= 1, "the second error never started a FULL_INVAL");
   end_checks();
@@ -548,9 +548,11 @@ endtask
 task automatic test_flush_dir_parity();
   line_list_t lines = pool_of_sets(180, 1, 4);
   int unsigned waited;
-  addr_t base = line_addr(lines[0]);
-  addr_t limit = line_addr(lines[3]);
+  addr_t base;
+  addr_t limit;
   start(4, 4);
+  base  = line_addr(lines[0]);
+  limit = line_addr(lines[3]);
   foreach (lines[i]) run_op(i % 4, load_op(lines[i], 0));
   run_op(1, store_op(lines[2], 0, '1, random_data()));
   wait_quiet();
