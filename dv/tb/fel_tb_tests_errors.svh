@@ -366,10 +366,10 @@ task automatic test_full_inval_pending_read();
   tb_log::check(env.served_epochs[line].size() == served + 1, "slow read was not served");
   inject_dir_parity(line);
 
-  // Slow flagged answers keep the FULL_INVAL open while eighteen writes arrive
+  // Slow flagged answers keep the FULL_INVAL open while 27 writes arrive
   for (int i = 3; i < 12; i++) begin
     env.l1s[i].answer_delay = 400;
-    for (int k = 0; k < 2; k++) env.l1s[i].workload.push_back(random_store(line, 30));
+    for (int k = 0; k < 3; k++) env.l1s[i].workload.push_back(random_store(line, 30));
   end
   wait_cycles(100);
   late_read = load_op(line, 5);
@@ -408,7 +408,7 @@ task automatic test_full_inval_stale_fill();
   run_op(0, trigger);
   tb_log::check(env.l1s[1].full_inval_pending == 1,
                 "FULL_INVAL did not reach L1 B while its read was pending");
-  env.l1s[0].drop_line(line);
+  if (env.l1s[0].holds(line)) env.l1s[0].drop_line(line);
   write = store_op(line, 0, 16'h00FF, random_data());
   run_op(0, write);
   tb_log::check(!old_read.done, "old fill arrived before the write was acknowledged");
@@ -595,7 +595,7 @@ task automatic test_dir_parity_count_single_flip();
   first = load_op(line, 2);
   env.l1s[0].workload.push_back(first);
   wait_cycles(30);
-  env.l1s[2].drop_line(line);
+  if (env.l1s[2].holds(line)) env.l1s[2].drop_line(line);
   second = store_op(line, 2, '1, random_data());
   env.l1s[0].workload.push_back(second);
   wait_op(first, 5000);
@@ -671,9 +671,14 @@ task automatic test_error_random(int unsigned threshold);
   while (!env.quiet() && tb_log::errors == 0) begin
     line_key_t line = pool[env.rng.below(pool.size())];
     way_t way;
+    int unsigned kind;
     wait_cycles(env.rng.between(200, 1200));
     if (!backdoor_find(line, way)) continue;
-    case (env.rng.below(10))
+    // A parity and an uncorrectable error first, then mostly correctable ones
+    if (injected[2] == 0) kind = 2;
+    else if (injected[1] == 0) kind = 0;
+    else kind = env.rng.below(10);
+    case (kind)
       0, 1: begin
         inject_uncorrectable(line, env.rng.below(WORDS_PER_LINE));
         injected[1]++;
