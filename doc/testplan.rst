@@ -231,7 +231,7 @@ Tests
        through its enable and clears by writing 1. The counters and EPOCH
        are read-only and ECC_CLEAR leaves DIR_PARITY_COUNT and EPOCH alone.
      - Register map
-     - fails (known issue)
+     - passes
    * - test_ecc_poison_merge
      - A double-bit error followed by a partial write, a full-word write, an
        AMO, a CAS, an SC and a scrub.
@@ -257,47 +257,47 @@ Tests
        answered after the FULL_INVAL completes, the entry written back with
        good parity.
      - FULL_INVAL, entry empty
-     - fails (known issue)
+     - passes
    * - test_dir_parity_victim
      - Every way of a set has bad parity and copies, a miss evicts one, and
        a read of the victim arrives while its FULL_INVAL runs.
      - No deadlock
-     - fails (known issue)
+     - passes
    * - test_full_inval_pending_read
      - A read served before the error is delivered after the FULL_INVAL,
        which slow answers keep open while 18 writes fill the wait buffer.
      - Epoch rule
-     - fails (known issue)
+     - passes
    * - test_full_inval_stale_fill
      - Message model counterexample 1 (see the model counterexamples below).
      - Epoch rule, read after a write's ack
-     - fails (known issue)
+     - passes
    * - test_dir_parity_second
      - Five lines with bad parity requested at once while each FULL_INVAL
        runs for 200 cycles.
      - One FULL_INVAL at a time
-     - fails (known issue)
+     - passes
    * - test_dir_parity_during_bcast_inval, test_dir_parity_during_full_inval
      - A directory bit flips while the line's BCAST_INVAL or FULL_INVAL
        waits for answers. The transaction still completes and the next
        request starts a FULL_INVAL.
      - One count per answer
-     - fail (known issue)
+     - pass
    * - test_flush_dir_parity
      - A range flush over four lines, one with bad parity and dirty.
      - Flush finishes, range empty
-     - fails (known issue)
+     - passes
    * - test_dir_parity_count_single_flip
      - One flipped entry met by a read, a cleanup and a write while another
        line's FULL_INVAL runs.
      - DIR_PARITY_COUNT, one FULL_INVAL per entry
-     - fails (known issue)
+     - passes
    * - test_error_random
      - Twelve L1s of random traffic at thresholds 2 and 4, with a
        correctable, uncorrectable or parity error injected every 200 to
        1200 cycles into a resident line.
      - All three invariants
-     - passes at threshold 4; fails at threshold 2 (known issue)
+     - passes at thresholds 2 and 4
    * - test_flush_whole
      - Whole-slice flush after random traffic, traffic stopped.
      - Memory equals the reference image, directory empty
@@ -392,10 +392,10 @@ least once for coverage to pass.
      - checked by test_mode1_back_to_mode0, which passes
    * - FULL_INVAL with reads of the line pending
      - test_full_inval_pending_read, test_full_inval_stale_fill
-     - not hit, FULL_INVAL is not built
+     - hit
    * - Fill dropped on an older epoch
      - test_full_inval_pending_read, test_full_inval_stale_fill
-     - not hit, FULL_INVAL is not built
+     - hit
    * - Fill dropped on a drop-on-fill mark
      - test_shared_random
      - hit 2406 times
@@ -420,7 +420,7 @@ the pipeline cases.
    * - A read joins a Pending line after a FULL_INVAL and takes a fill older
        than an acknowledged write.
      - test_full_inval_stale_fill, test_full_inval_pending_read
-     - fail (known issue)
+     - pass
    * - A miss evicts a way that the operation directly ahead has just
        changed.
      - test_victim_changed_ahead (a hit or partial write directly ahead of
