@@ -51,13 +51,28 @@ Tests
      - passes
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
-       flagged cleanups, counts to zero, completion order.
+       flagged cleanups, counts to zero, completion order, the open
+       FULL_INVAL flag and the FULL_INVAL mark on a freed entry.
      - One count per answer
      - passes
    * - ingress (unit)
-     - Ingress unit: wait classes, oldest-first replay, wake-up rules,
-       holds and hold pass-on.
+     - Ingress unit: wait classes (the FULL_INVAL class included),
+       oldest-first replay, wake-up rules, holds and hold pass-on.
      - Arrival order per line
+     - passes
+   * - pipe (unit)
+     - Directed pipeline cases. For directory parity: a cleanup dropped, a
+       request opening the FULL_INVAL and waiting, the second error waiting
+       in the FULL_INVAL class (open slot, held slot, the operation directly
+       ahead on another line), the coherence table class, the line lock
+       checked before parity, a flush and a miss over a bad victim.
+     - Directory rules
+     - passes
+   * - pipe_random (unit)
+     - Random pipeline traffic with flush operations against a directory
+       model. Directory bits are flipped every 250 cycles, and every
+       FULL_INVAL opened, wait and parity report is checked.
+     - Directory rules, one FULL_INVAL at a time
      - passes
    * - test_reset_clear
      - Ports not ready and valids low during reset and the array clear,
