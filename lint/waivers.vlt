@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*fel_pkg.sv"
 // in the top
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ingress_idle'*"
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ctab_idle'*"
+// The reservation-table occupancy serves its assertions and unit testbench
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'rsv_valid'*"

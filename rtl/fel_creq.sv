@@ -81,10 +81,10 @@ module fel_creq
   logic                     entry_done;
   creq_flit_t               flit;
 
-  // Pointer types with no pointers have nothing to send
+  // Pointer types with no pointers have nothing to send, and an atomic waits for its payload
   always_comb begin
     for (int unsigned k = 0; k < CTAB_N; k++) begin
-      eligible[k] = pending_r[k] && i_entry_valid[k] &&
+      eligible[k] = pending_r[k] && i_entry_valid[k] && !i_entry[k].value_pending &&
           (((i_entry[k].type_ != TX_UPDATE) && (i_entry[k].type_ != TX_INVAL)) ||
            (i_entry[k].ptr_n != '0));
     end

@@ -6,6 +6,9 @@
 // its held response goes to the formatter, the miss tracker is notified and the
 // entry frees, one entry a cycle with entries closed by an ack first. Lookups
 // read registered state only, so nothing that arrives this cycle changes them.
+// An atomic opens its entry before its word is read, and the data array fills in
+// the answer and the UPDATE payload later. Until then the entry sends nothing and
+// does not retire, even if its count has reached zero.
 module fel_ctab
   import fel_pkg::*;
 (
@@ -18,6 +21,13 @@ module fel_ctab
     input  logic                    i_open_valid,
     input  ctab_idx_t               i_open_idx,
     input  ctab_open_t              i_open,
+
+    // Atomic answer and payload, some cycles after the open
+    input logic           i_value_valid,
+    // The response slot of the result is not used here
+    // verilator lint_off UNUSEDSIGNAL
+    input atomic_result_t i_value,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Pipeline lookup, P1
     input  line_t     i_lookup_line,
@@ -244,8 +254,13 @@ module fel_ctab
   entry_mask_t retire_mask;
   entry_mask_t above_nxt;
 
+  entry_mask_t pending;
+
   always_comb begin
-    candidates = valid_r & closed_r;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      pending[k] = entry_r[k].value_pending;
+    end
+    candidates = valid_r & closed_r & ~pending;
     candidates_ack = candidates & by_ack_r;
     if (hold_r) begin
       grant = hold_grant_r;
@@ -320,6 +335,12 @@ module fel_ctab
     for (int unsigned k = 0; k < CTAB_N; k++) begin
       if (open_hit[k]) begin
         entry_r[k] <= i_open;
+      end else if (i_value_valid && i_value.ctab_idx == ctab_idx_t'(k)) begin
+        entry_r[k].value_pending <= 1'b0;
+        entry_r[k].rsp.value     <= i_value.value;
+        entry_r[k].rsp.poison[0] <= i_value.poison;
+        entry_r[k].part[0].be    <= i_value.be;
+        entry_r[k].part[0].data  <= i_value.data;
       end
     end
   end
@@ -427,6 +448,11 @@ module fel_ctab
       o_cpl
   ))
   else $error("fel_ctab: completion changed before the formatter took it");
+
+  a_value_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_value_valid |-> valid_r[i_value.ctab_idx] && entry_r[i_value.ctab_idx].value_pending)
+  else $error("fel_ctab: atomic value for an entry that does not wait for one");
 
   a_ack_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,6 +33,12 @@ module fel_data
     output data_t   [BEATS-1:0] o_wb_data,
     output poison_t [BEATS-1:0] o_wb_poison,
 
+    // Atomic answers and the reservation clear of a written SC or CAS word, in D0+ATOMIC_STAGE
+    output logic           o_atomic_valid,
+    output atomic_result_t o_atomic,
+    output logic           o_late_clear_valid,
+    output line_t          o_late_clear_line,
+
     // Write passes in flight
     output logic [WPASS_N-1:0] o_wpass_valid,
     output set_t [WPASS_N-1:0] o_wpass_set,
@@ -54,7 +60,9 @@ module fel_data
   localparam int unsigned MACRO_ROWS = 2048;
   localparam bit USE_MACRO = (ROWS % MACRO_ROWS) == 0;
   localparam int unsigned LAST_STAGE = RMW_WAVE_GAP + BEATS - 1;
-  localparam int unsigned REQ_STAGE = BEATS + 1;
+  localparam int unsigned ATOMIC_STAGE = BEATS + 2;
+  localparam int unsigned REQ_STAGE = ATOMIC_STAGE;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned WORD_IDX_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
   localparam int unsigned EVENT_ADDR_W = ROW_W + BEAT_W + WORD_IDX_W;
 
@@ -70,7 +78,18 @@ module fel_data
     logic      to_wb;
     wb_idx_t   wb;
     mshr_idx_t mshr;
+    logic      atomic;
+    logic      to_ctab;
+    ctab_idx_t ctab_idx;
   } stage_t;
+
+  // Atomic word of an operation, from the lane of its beat on
+  typedef struct packed {
+    logic              poison;
+    logic [WORD_W-1:0] value;
+    logic [WORD_W-1:0] new_word;
+    logic              write;
+  } word_result_t;
 
   // Elaboration checks
   if (RMW_WAVE_GAP != 4) begin : g_bad_gap
@@ -79,16 +98,24 @@ module fel_data
   if (WPASS_N < RMW_WAVE_GAP + BEATS) begin : g_bad_wpass
     $error("fel_data: WPASS_N %0d is below the pass lifetime %0d", WPASS_N, RMW_WAVE_GAP + BEATS);
   end
+  if (LAST_STAGE < ATOMIC_STAGE) begin : g_bad_atomic_stage
+    $error("fel_data: the atomic answer leaves after the last command stage");
+  end
   if (EVENT_ADDR_W > ADDR_W) begin : g_bad_event
     $error("fel_data: the ECC event location does not fit the address field");
   end
 
   function automatic logic op_reads(data_op_e op);
-    return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB};
+    return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB, DOP_LL};
   endfunction
 
   function automatic logic op_writes_back(data_op_e op);
     return op inside {DOP_RMW, DOP_SCRUB};
+  endfunction
+
+  // Operations that pass the decoded beat through a lane
+  function automatic logic op_uses_lane(data_op_e op);
+    return op inside {DOP_RMW, DOP_SCRUB, DOP_LL};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -109,7 +136,10 @@ module fel_data
           rsp_slot: i_cmd.rsp_slot,
           to_wb: i_cmd.to_wb,
           wb: i_cmd.wb,
-          mshr: i_cmd.mshr
+          mshr: i_cmd.mshr,
+          atomic: i_cmd.atomic,
+          to_ctab: i_cmd.to_ctab,
+          ctab_idx: i_cmd.ctab_idx
       };
   assign stage_valid[LAST_STAGE:1] = stage_valid_r;
   assign stage[LAST_STAGE:1] = stage_r;
@@ -128,13 +158,13 @@ module fel_data
     end
   end
 
-  // Request data, held while the lanes still merge it
+  // Request data, held while the lanes still merge it and until the atomic answer leaves
   always_ff @(posedge i_clk) begin
-    if (i_cmd_valid && op_writes_back(i_cmd.op)) begin
+    if (i_cmd_valid && op_uses_lane(i_cmd.op)) begin
       stage_req_r[1] <= i_cmd.req;
     end
     for (int unsigned s = 2; s <= REQ_STAGE; s++) begin
-      if (stage_valid[s-1] && op_writes_back(stage[s-1].op)) begin
+      if (stage_valid[s-1] && op_uses_lane(stage[s-1].op)) begin
         stage_req_r[s] <= stage_req_r[s-1];
       end
     end
@@ -171,30 +201,49 @@ module fel_data
   // ---------------------------------------------------------------------
   // Banks and their lanes
   // ---------------------------------------------------------------------
-  logic    [BEATS-1:0]                     bank_read;
-  logic    [BEATS-1:0]                     bank_write_wave;
-  logic    [BEATS-1:0]                     out_read;
-  logic    [BEATS-1:0]                     out_fill;
-  data_t   [BEATS-1:0]                     decoded_data;
-  poison_t [BEATS-1:0]                     decoded_uncorr;
-  poison_t [BEATS-1:0]                     decoded_corr;
-  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
+  logic         [BEATS-1:0]                     bank_read;
+  logic         [BEATS-1:0]                     bank_write_wave;
+  logic         [BEATS-1:0]                     out_read;
+  logic         [BEATS-1:0]                     out_fill;
+  data_t        [BEATS-1:0]                     decoded_data;
+  poison_t      [BEATS-1:0]                     decoded_uncorr;
+  logic         [BEATS-1:0]                     word_here;
+  word_result_t [BEATS-1:0]                     word_result;
+  poison_t      [BEATS-1:0]                     decoded_corr;
+  check_t       [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
 
   for (genvar k = 0; k < BEATS; k++) begin : g_bank
-    logic                 ce;
-    logic                 we;
-    row_t                 addr;
-    logic    [BANK_W-1:0] wdata;
-    logic    [BANK_W-1:0] rdata;
-    data_t                write_data;
-    poison_t              write_poison;
+    logic                       ce;
+    logic                       we;
+    row_t                       addr;
+    logic      [    BANK_W-1:0] wdata;
+    logic      [    BANK_W-1:0] rdata;
+    data_t                      write_data;
+    poison_t                    write_poison;
 
-    logic                 lane_valid_r;
-    data_t                lane_data_r;
-    poison_t              lane_poison_r;
-    logic                 merge_valid;
-    data_t                merge_data;
-    poison_t              merge_poison;
+    logic                       lane_valid_r;
+    data_t                      lane_data_r;
+    poison_t                    lane_poison_r;
+    logic                       merge_valid;
+    data_t                      merge_data;
+    poison_t                    merge_poison;
+
+    // The lane reads the operand, offset and size fields of the request
+    // verilator lint_off UNUSEDSIGNAL
+    req_t                       lane_req;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                       word_index;
+    logic      [    WORD_W-1:0] old_word;
+    logic                       old_poison;
+    logic      [    WORD_W-1:0] operand;
+    logic      [    WORD_W-1:0] compare;
+    logic      [    WORD_W-1:0] new_word;
+    logic                       word_write;
+    logic      [    WORD_W-1:0] old_value;
+    logic      [WORD_BYTES-1:0] word_bytes;
+    be_t                        word_be;
+    data_t                      word_data;
+    req_part_t [           1:0] write_part;
 
     // Bank access
     assign bank_read[k] = stage_valid[k] && op_reads(stage[k].op);
@@ -249,38 +298,154 @@ module fel_data
     assign o_wb_data[k]   = decoded_data[k];
     assign o_wb_poison[k] = decoded_uncorr[k];
 
-    // Decoded beat into the merge lane
+    // Decoded beat into the lane
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         lane_valid_r <= 1'b0;
       end else begin
-        lane_valid_r <= out_read[k] && op_writes_back(stage[k+1].op);
+        lane_valid_r <= out_read[k] && op_uses_lane(stage[k+1].op);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (out_read[k] && op_writes_back(stage[k+1].op)) begin
+      if (out_read[k] && op_uses_lane(stage[k+1].op)) begin
         lane_data_r   <= decoded_data[k];
         lane_poison_r <= decoded_uncorr[k];
       end
     end
 
-    fel_atomic #(
+    // Atomic ALU stage, in the lane of the word's beat
+    assign lane_req = stage_req_r[k+2];
+    assign word_here[k] = lane_valid_r && stage[k+2].atomic &&
+        lane_req.offset[OFFSET_W-1-:BEAT_W] == beat_t'(k);
+    assign word_index = lane_req.offset[3];
+    assign operand = (lane_req.op == DREQ_CAS) ? lane_req.part[0].data[FLIT_W-1:WORD_W]
+                                               : lane_req.part[0].data[WORD_W-1:0];
+    assign compare = lane_req.part[0].data[WORD_W-1:0];
+    assign old_word = word_index ? lane_data_r[FLIT_W-1:WORD_W] : lane_data_r[WORD_W-1:0];
+    assign old_poison = lane_poison_r[word_index];
+
+    fel_atomic_alu u_alu (
+        .i_op       (lane_req.op),
+        .i_amo      (lane_req.amo),
+        .i_size64   (lane_req.size64),
+        .i_upper    (lane_req.offset[2]),
+        .i_old      (old_word),
+        .i_poison   (old_poison),
+        .i_operand  (operand),
+        .i_compare  (compare),
+        .o_new      (new_word),
+        .o_write    (word_write),
+        .o_old_value(old_value)
+    );
+
+    always_comb begin
+      if (lane_req.size64) begin
+        word_bytes = '1;
+      end else if (lane_req.offset[2]) begin
+        word_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
+      end else begin
+        word_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
+      end
+      word_be   = '0;
+      word_data = '0;
+      if (word_here[k] && word_write) begin
+        word_be   = word_index ? {word_bytes, (WORD_BYTES)'(0)} : be_t'(word_bytes);
+        word_data = word_index ? {new_word, (WORD_W)'(0)} : data_t'(new_word);
+      end
+    end
+
+    // An SC answers with its flag, the others with the old word
+    always_comb begin
+      word_result[k].poison   = old_poison;
+      word_result[k].value    = old_value;
+      word_result[k].new_word = new_word;
+      word_result[k].write    = word_write;
+      if (lane_req.op == DREQ_SC) begin
+        word_result[k].value = WORD_W'(old_poison ? SC_FAIL : SC_SUCCESS);
+      end
+    end
+
+    // The flit of an atomic carries operands, never bytes to merge
+    always_comb begin
+      write_part = lane_req.part;
+      if (stage[k+2].atomic) begin
+        write_part = '0;
+      end
+    end
+
+    fel_data_merge #(
         .BEAT(k)
-    ) u_atomic (
+    ) u_merge (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_valid     (lane_valid_r),
+        .i_valid     (lane_valid_r && op_writes_back(stage[k+2].op)),
         .i_op        (stage[k+2].op),
-        .i_two       (stage_req_r[k+2].two),
-        .i_part      (stage_req_r[k+2].part),
+        .i_two       (lane_req.two),
+        .i_part      (write_part),
         .i_old_data  (lane_data_r),
         .i_old_poison(lane_poison_r),
+        .i_word_be   (word_be),
+        .i_word_data (word_data),
         .o_valid     (merge_valid),
         .o_data      (merge_data),
         .o_poison    (merge_poison)
     );
   end
+
+  // ---------------------------------------------------------------------
+  // Atomic answers
+  // ---------------------------------------------------------------------
+  // The word result travels with its operation from D0+3+k, where lane k hands it over, to
+  // ATOMIC_STAGE, so every atomic answers in the same stage whatever its beat and one answer
+  // leaves a cycle.
+  word_result_t [ATOMIC_STAGE:3] result_r;
+  // verilator lint_off UNUSEDSIGNAL
+  req_t                          answer_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                          answer_index;
+  logic         [WORD_BYTES-1:0] answer_bytes;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 3; s <= ATOMIC_STAGE; s++) begin
+      if (word_here[s-3]) begin
+        result_r[s] <= word_result[s-3];
+      end else if (s > 3 && stage_valid[s-1] && stage[s-1].atomic) begin
+        result_r[s] <= result_r[s-1];
+      end
+    end
+  end
+
+  assign answer_req   = stage_req_r[ATOMIC_STAGE];
+  assign answer_index = answer_req.offset[3];
+
+  always_comb begin
+    if (answer_req.size64) begin
+      answer_bytes = '1;
+    end else if (answer_req.offset[2]) begin
+      answer_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
+    end else begin
+      answer_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
+    end
+    o_atomic          = '0;
+    o_atomic.to_ctab  = stage[ATOMIC_STAGE].to_ctab;
+    o_atomic.ctab_idx = stage[ATOMIC_STAGE].ctab_idx;
+    o_atomic.rsp_slot = stage[ATOMIC_STAGE].rsp_slot;
+    o_atomic.poison   = result_r[ATOMIC_STAGE].poison;
+    o_atomic.value    = result_r[ATOMIC_STAGE].value;
+    if (result_r[ATOMIC_STAGE].write) begin
+      o_atomic.be = answer_index ? {answer_bytes, (WORD_BYTES)'(0)} : be_t'(answer_bytes);
+    end
+    if (result_r[ATOMIC_STAGE].write) begin
+      o_atomic.data = answer_index ? {result_r[ATOMIC_STAGE].new_word, (WORD_W)'(0)}
+                                   : data_t'(result_r[ATOMIC_STAGE].new_word);
+    end
+  end
+
+  assign o_atomic_valid = stage_valid[ATOMIC_STAGE] && stage[ATOMIC_STAGE].atomic;
+  assign o_late_clear_valid = o_atomic_valid && result_r[ATOMIC_STAGE].write &&
+      answer_req.op inside {DREQ_SC, DREQ_CAS};
+  assign o_late_clear_line = answer_req.line;
 
   // ---------------------------------------------------------------------
   // Write passes: position p is the RMW that entered p cycles ago

@@ -71,6 +71,9 @@ module fel_ingress
   localparam int unsigned CLNUP_BURST = 4;
   localparam int unsigned MAINT_PATIENCE = 32;
   localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
+  // An SC or CAS clears reservations from the data array in D0+BEATS+2, and the clear lands one
+  // cycle later. A request to its line must look up in P1 after that.
+  localparam int unsigned LATE_HISTORY_N = BEATS + 4;
   localparam int unsigned CREDIT_W = $clog2(RSP_SLOTS + 1);
   localparam int unsigned BURST_W = $clog2(CLNUP_BURST + 1);
   localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
@@ -85,6 +88,11 @@ module fel_ingress
   function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err);
     return (kind == OPK_SCRUB)
         || (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+  endfunction
+
+  // Ops whose reservation clear comes from the data array
+  function automatic logic is_late_clear(op_kind_e kind, dreq_op_e op, drsp_err_e err);
+    return kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_SC, DREQ_CAS};
   endfunction
 
   // Ops answered through a response slot
@@ -250,9 +258,23 @@ module fel_ingress
     return held;
   endfunction
 
+  function automatic logic late_held(line_t line, logic [LATE_HISTORY_N-1:0] late,
+                                     line_t [LATE_HISTORY_N-1:0] lines);
+    logic held;
+    held = 1'b0;
+    for (int unsigned k = 0; k < LATE_HISTORY_N; k++) begin
+      held = held || (late[k] && lines[k] == line);
+    end
+    return held;
+  endfunction
+
+  // Late reservation clears in flight
+  logic  [LATE_HISTORY_N-1:0] late_r;
+  line_t [LATE_HISTORY_N-1:0] late_line_r;
+
   // Response credits
-  logic [CREDIT_W-1:0] credit_r;
-  logic                credit_ok;
+  logic  [      CREDIT_W-1:0] credit_r;
+  logic                       credit_ok;
 
   assign credit_ok = (credit_r != '0);
 
@@ -343,8 +365,16 @@ module fel_ingress
 
   assign fill_held = line_held(i_fill.line, issued_rmw_r, issued_line_r);
   assign clnup_held = line_held(clnup_line, issued_rmw_r, issued_line_r);
-  assign replay_held = line_held(replay_req.line, issued_rmw_r, issued_line_r);
-  assign new_held = line_held(new_line, issued_rmw_r, issued_line_r);
+  assign replay_held = line_held(
+      replay_req.line, issued_rmw_r, issued_line_r
+  ) || late_held(
+      replay_req.line, late_r, late_line_r
+  );
+  assign new_held = line_held(
+      new_line, issued_rmw_r, issued_line_r
+  ) || late_held(
+      new_line, late_r, late_line_r
+  );
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
 
@@ -492,6 +522,25 @@ module fel_ingress
     end
   end
 
+  // Late reservation clears in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+    end else begin
+      late_r <= {
+        late_r[LATE_HISTORY_N-2:0],
+        o_op_valid && is_late_clear(o_op.kind, o_op.req.op, o_op.req.err)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_line_r[0] <= o_op.req.line;
+    for (int unsigned k = 1; k < LATE_HISTORY_N; k++) begin
+      late_line_r[k] <= late_line_r[k-1];
+    end
+  end
+
   // Nothing queued, parked or between P0 and the outcome
   assign o_idle = !first_valid_r && !dreq_valid && !clnup_valid && !wait_busy
                && !o_op_valid && (issued_r == '0);
@@ -526,6 +575,13 @@ module fel_ingress
       o_op.req.line, issued_rmw_r, issued_line_r
   ))
   else $error("fel_ingress: op issued to a line with a write wave in flight");
+
+  a_late_clear_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_new || grant_replay) |-> !late_held(
+      o_op.req.line, late_r, late_line_r
+  ))
+  else $error("fel_ingress: request issued before a reservation clear of its line landed");
 
   a_fill_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

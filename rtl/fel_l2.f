@@ -6,13 +6,15 @@ rtl/fel_pipe_pkg.sv
 rtl/fel_ram_1r1w.sv
 rtl/fel_plru.sv
 rtl/fel_tagdir.sv
+rtl/fel_reservation_table.sv
 rtl/fel_pipe_decide.sv
 rtl/fel_pipe.sv
 rtl/fel_secded_pkg.sv
 rtl/fel_secded_enc.sv
 rtl/fel_secded_dec.sv
 rtl/fel_ram_1p.sv
-rtl/fel_atomic.sv
+rtl/fel_atomic_alu.sv
+rtl/fel_data_merge.sv
 rtl/fel_data.sv
 rtl/fel_rr_pick.sv
 rtl/fel_mshr_store.sv

@@ -318,6 +318,43 @@ module fel_l2
       .o_idle            (ingress_idle)
   );
 
+  // LL/SC reservations and atomic answers
+  l1_id_t                     rsv_lookup_src;
+  line_t                      rsv_lookup_line;
+  logic                       rsv_lookup_live;
+  logic                       rsv_set_valid;
+  l1_id_t                     rsv_set_src;
+  line_t                      rsv_set_line;
+  logic                       rsv_set_granted;
+  logic                       rsv_clear_own_valid;
+  l1_id_t                     rsv_clear_own_src;
+  logic                       rsv_clear_line_valid;
+  line_t                      rsv_clear_line;
+  logic                       late_clear_valid;
+  line_t                      late_clear_line;
+  logic           [RSV_N-1:0] rsv_valid;
+  logic                       atomic_valid;
+  atomic_result_t             atomic;
+
+  fel_reservation_table u_rsv (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lookup_src      (rsv_lookup_src),
+      .i_lookup_line     (rsv_lookup_line),
+      .o_lookup_live     (rsv_lookup_live),
+      .i_set_valid       (rsv_set_valid),
+      .i_set_src         (rsv_set_src),
+      .i_set_line        (rsv_set_line),
+      .o_set_granted     (rsv_set_granted),
+      .i_clear_own_valid (rsv_clear_own_valid),
+      .i_clear_own_src   (rsv_clear_own_src),
+      .i_clear_line_valid(rsv_clear_line_valid),
+      .i_clear_line      (rsv_clear_line),
+      .i_late_clear_valid(late_clear_valid),
+      .i_late_clear_line (late_clear_line),
+      .o_valid           (rsv_valid)
+  );
+
   // Pipeline with tag and directory arrays
   fel_pipe u_pipe (
       .i_clk                  (i_clk),
@@ -343,6 +380,17 @@ module fel_l2
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .o_rsv_lookup_src       (rsv_lookup_src),
+      .o_rsv_lookup_line      (rsv_lookup_line),
+      .i_rsv_lookup_live      (rsv_lookup_live),
+      .o_rsv_set_valid        (rsv_set_valid),
+      .o_rsv_set_src          (rsv_set_src),
+      .o_rsv_set_line         (rsv_set_line),
+      .i_rsv_set_granted      (rsv_set_granted),
+      .o_rsv_clear_own_valid  (rsv_clear_own_valid),
+      .o_rsv_clear_own_src    (rsv_clear_own_src),
+      .o_rsv_clear_line_valid (rsv_clear_line_valid),
+      .o_rsv_clear_line       (rsv_clear_line),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -399,6 +447,10 @@ module fel_l2
       .o_wb_idx          (victim_idx),
       .o_wb_data         (victim_data),
       .o_wb_poison       (victim_poison),
+      .o_atomic_valid    (atomic_valid),
+      .o_atomic          (atomic),
+      .o_late_clear_valid(late_clear_valid),
+      .o_late_clear_line (late_clear_line),
       .o_wpass_valid     (wpass_valid),
       .o_wpass_set       (wpass_set),
       .o_wpass_way       (wpass_way),
@@ -532,6 +584,8 @@ module fel_l2
       .i_open_valid       (ctab_open_valid),
       .i_open_idx         (ctab_open_idx),
       .i_open             (ctab_open),
+      .i_value_valid      (atomic_valid && atomic.to_ctab),
+      .i_value            (atomic),
       .i_lookup_line      (ctab_lookup_line),
       .i_lookup_set       (ctab_lookup_set),
       .o_lookup_hit       (ctab_lookup_hit),
@@ -613,22 +667,26 @@ module fel_l2
 
   // Response formatter
   fel_rsp u_rsp (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cmd_valid  (rsp_cmd_valid),
-      .i_cmd        (rsp_cmd),
-      .o_alloc_slot (rsp_alloc_slot),
-      .i_beat_valid (beat_valid),
-      .i_beat_slot  (beat_slot),
-      .i_beat_data  (beat_data),
-      .i_beat_poison(beat_poison),
-      .i_cpl_valid  (cpl_valid),
-      .i_cpl        (cpl),
-      .o_cpl_ready  (cpl_ready),
-      .o_drsp_valid (drsp_valid),
-      .i_drsp_ready (i_drsp_ready),
-      .o_drsp_flit  (o_drsp_flit),
-      .o_slot_free  (rsp_slot_free)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmd_valid   (rsp_cmd_valid),
+      .i_cmd         (rsp_cmd),
+      .o_alloc_slot  (rsp_alloc_slot),
+      .i_beat_valid  (beat_valid),
+      .i_beat_slot   (beat_slot),
+      .i_beat_data   (beat_data),
+      .i_beat_poison (beat_poison),
+      .i_value_valid (atomic_valid && !atomic.to_ctab),
+      .i_value_slot  (atomic.rsp_slot),
+      .i_value_poison(atomic.poison),
+      .i_value       (atomic.value),
+      .i_cpl_valid   (cpl_valid),
+      .i_cpl         (cpl),
+      .o_cpl_ready   (cpl_ready),
+      .o_drsp_valid  (drsp_valid),
+      .i_drsp_ready  (i_drsp_ready),
+      .o_drsp_flit   (o_drsp_flit),
+      .o_slot_free   (rsp_slot_free)
   );
 
   // Control registers

@@ -46,6 +46,19 @@ module fel_pipe
     output logic       o_ctab_dec_valid,
     output ctab_idx_t  o_ctab_dec_idx,
 
+    // Reservation table lookup, P1, and updates, P3
+    output l1_id_t o_rsv_lookup_src,
+    output line_t  o_rsv_lookup_line,
+    input  logic   i_rsv_lookup_live,
+    output logic   o_rsv_set_valid,
+    output l1_id_t o_rsv_set_src,
+    output line_t  o_rsv_set_line,
+    input  logic   i_rsv_set_granted,
+    output logic   o_rsv_clear_own_valid,
+    output l1_id_t o_rsv_clear_own_src,
+    output logic   o_rsv_clear_line_valid,
+    output line_t  o_rsv_clear_line,
+
     // Miss tracker lookup, P1
     output line_t                  o_mshr_lookup_line,
     output set_t                   o_mshr_lookup_set,
@@ -126,6 +139,7 @@ module fel_pipe
   tx_type_e   lookup_ctab_type;
   dir_entry_t fill_dir;
   logic       fill_any;
+  logic       lookup_rsv_live;
   logic       want_park;
 
   logic       maint_select;
@@ -183,6 +197,23 @@ module fel_pipe
       lookup_ctab_hit  = 1'b1;
       lookup_ctab_idx  = p3_r.ctab_idx;
       lookup_ctab_type = p3_r.ctab_open.type_;
+    end
+  end
+
+  // A set by the operation in P3 lands after the clears of the same cycle
+  assign o_rsv_lookup_src  = p1_op_r.req.src;
+  assign o_rsv_lookup_line = p1_line_r;
+
+  always_comb begin
+    lookup_rsv_live = i_rsv_lookup_live;
+    if (p3_valid_r && p3_r.rsv_clear_line_valid && p3_r.rsv_clear_line == p1_line_r) begin
+      lookup_rsv_live = 1'b0;
+    end
+    if (p3_valid_r && p3_r.rsv_clear_own_valid && p3_r.rsv_src == p1_op_r.req.src) begin
+      lookup_rsv_live = 1'b0;
+    end
+    if (p3_valid_r && p3_r.rsv_set_valid && p3_r.rsv_src == p1_op_r.req.src) begin
+      lookup_rsv_live = i_rsv_set_granted && p3_r.line == p1_line_r;
     end
   end
 
@@ -279,6 +310,7 @@ module fel_pipe
     p2_nxt.fill_any       = fill_any;
     p2_nxt.maint_locked   = way_lock[p1_op_r.maint_way];
     p2_nxt.maint_in_range = maint_in_range;
+    p2_nxt.rsv_live       = lookup_rsv_live;
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,24 +336,25 @@ module fel_pipe
   end
 
   fel_pipe_decide u_decide (
-      .i_op         (p2_op),
-      .i_ahead      (p3_ahead),
-      .i_threshold  (i_threshold),
-      .i_epoch      (i_epoch),
-      .i_ctab_free  (i_ctab_free),
-      .i_mshr_free  (i_mshr_free),
-      .i_wb_free_lb (i_wb_free_lb),
-      .i_wb_free_pwl(i_wb_free_pwl),
-      .i_hold       (i_hold),
-      .i_hold_set   (i_hold_set),
-      .o_touch_row  (touch_row),
-      .o_touch_way  (touch_way),
-      .i_touched_row(touched_row),
-      .o_p3         (p3_nxt),
-      .o_p2_valid   (o_p2_valid),
-      .o_p2         (o_p2),
-      .o_rsp_return (o_rsp_return),
-      .o_want_park  (want_park)
+      .i_op             (p2_op),
+      .i_ahead          (p3_ahead),
+      .i_threshold      (i_threshold),
+      .i_epoch          (i_epoch),
+      .i_rsv_set_granted(i_rsv_set_granted),
+      .i_ctab_free      (i_ctab_free),
+      .i_mshr_free      (i_mshr_free),
+      .i_wb_free_lb     (i_wb_free_lb),
+      .i_wb_free_pwl    (i_wb_free_pwl),
+      .i_hold           (i_hold),
+      .i_hold_set       (i_hold_set),
+      .o_touch_row      (touch_row),
+      .o_touch_way      (touch_way),
+      .i_touched_row    (touched_row),
+      .o_p3             (p3_nxt),
+      .o_p2_valid       (o_p2_valid),
+      .o_p2             (o_p2),
+      .o_rsp_return     (o_rsp_return),
+      .o_want_park      (want_park)
   );
 
   always_ff @(posedge i_clk) begin
@@ -357,6 +390,14 @@ module fel_pipe
   assign o_mshr_merge_target    = p3_r.mshr_merge_target;
   assign o_mshr_fill_done_valid = p3_valid_r && p3_r.fill_done_valid;
   assign o_mshr_fill_done_idx   = p3_r.mshr_idx;
+
+  assign o_rsv_set_valid        = p3_valid_r && p3_r.rsv_set_valid;
+  assign o_rsv_set_src          = p3_r.rsv_src;
+  assign o_rsv_set_line         = p3_r.line;
+  assign o_rsv_clear_own_valid  = p3_valid_r && p3_r.rsv_clear_own_valid;
+  assign o_rsv_clear_own_src    = p3_r.rsv_src;
+  assign o_rsv_clear_line_valid = p3_valid_r && p3_r.rsv_clear_line_valid;
+  assign o_rsv_clear_line       = p3_r.rsv_clear_line;
 
   assign o_wb_alloc_valid       = p3_valid_r && p3_r.wb_alloc_valid;
   assign o_wb_alloc_lb          = p3_r.wb_lb;
@@ -482,6 +523,17 @@ module fel_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (flush_p2 && !want_park && flush_ahead_way && p3_r.tag.valid) |->
       (p2_r.hit && p3_r.tag.tag == p2_r.hit_view.tag.tag));
+
+  // A parked operation touches no reservation, except a miss that parks and evicts its victim
+  a_rsv_no_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_valid_r && want_park) |-> !(p3_nxt.rsv_set_valid || p3_nxt.rsv_clear_own_valid) &&
+      (!p3_nxt.rsv_clear_line_valid || p3_nxt.mshr_alloc_valid));
+
+  // An LL sets, an SC clears its own entry, and nothing does both
+  a_rsv_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.rsv_set_valid) |-> !p3_r.rsv_clear_own_valid && !p3_r.rsv_clear_line_valid);
 
   // A flush never answers, allocates a miss or touches the pseudo-LRU
   a_flush_quiet :

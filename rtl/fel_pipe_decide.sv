@@ -14,6 +14,7 @@ module fel_pipe_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input threshold_t i_threshold,
     input epoch_t     i_epoch,
+    input logic       i_rsv_set_granted,
 
     // Free entries and holds
     input logic  [CTAB_N-1:0] i_ctab_free,
@@ -142,7 +143,13 @@ module fel_pipe_decide
   logic                     is_clnup;
   logic                     is_fill;
   logic                     is_flush;
-  drsp_err_e                err_code;
+  logic                     is_ll;
+  logic                     is_sc;
+  logic                     rsv_live;
+  logic                     sc_fail;
+  logic                     is_atomic_write;
+  logic                     is_write;
+  drsp_op_e                 write_rsp_op;
 
   logic                     ahead_touch;
   logic                     hit_touched;
@@ -205,11 +212,42 @@ module fel_pipe_decide
   assign is_fill = i_op.valid && op.kind == OPK_FILL;
   assign is_flush = i_op.valid && op.kind == OPK_FLUSH;
 
-  // The atomic path is not in the pipeline, so LL, SC, CAS and AMO get an opcode error
-  assign is_err = is_req && (req.err != ERR_NONE || (req.op != DREQ_RD && req.op != DREQ_WR));
-  assign err_code = (req.err != ERR_NONE) ? req.err : ERR_OPCODE;
+  assign is_err = is_req && req.err != ERR_NONE;
   assign is_rd = is_req && !is_err && req.op == DREQ_RD;
   assign is_wr = is_req && !is_err && req.op == DREQ_WR;
+  assign is_ll = is_req && !is_err && req.op == DREQ_LL;
+  assign is_sc = is_req && !is_err && req.op == DREQ_SC;
+
+  // Reservation after the update of the operation ahead; its set lands after its clears
+  always_comb begin
+    rsv_live = i_op.rsv_live;
+    if (i_ahead.valid && i_ahead.rsv_clear_line_valid && i_ahead.rsv_clear_line == i_op.line) begin
+      rsv_live = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.rsv_clear_own_valid && i_ahead.rsv_src == req.src) begin
+      rsv_live = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.rsv_set_valid && i_ahead.rsv_src == req.src) begin
+      rsv_live = i_rsv_set_granted && i_op.same_line;
+    end
+  end
+
+  // An SC on a locked line waits like a write. Otherwise an SC without a reservation fails at
+  // once, hit or miss. A live SC, a CAS and an AMO are writes whose word comes from the atomic
+  // ALU, and their transaction does not depend on the outcome.
+  assign sc_fail = is_sc && !rsv_live && !ctab_hit && !mshr_hit;
+  assign is_atomic_write = is_req && !is_err &&
+      (req.op == DREQ_CAS || req.op == DREQ_AMO || (req.op == DREQ_SC && (rsv_live || ctab_hit || mshr_hit)));
+  assign is_write = is_wr || is_atomic_write;
+
+  always_comb begin
+    case (req.op)
+      DREQ_SC: write_rsp_op = DRSP_SC;
+      DREQ_CAS, DREQ_AMO: write_rsp_op = DRSP_ATOMIC;
+      DREQ_RD, DREQ_WR, DREQ_LL: write_rsp_op = DRSP_WACK;
+      default: write_rsp_op = DRSP_WACK;
+    endcase
+  end
 
   // Our line after the writes of the operation ahead
   assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
@@ -375,12 +413,13 @@ module fel_pipe_decide
     o_p3.data_cmd.req      = req;
     o_p3.rsp_cmd.epoch     = i_epoch;
     o_p3.rsp_cmd.target[0] = '{dst: req.src, tid: req.tid};
+    o_p3.rsv_src           = req.src;
 
     // Errors
     if (is_err) begin
       o_p3.rsp_valid            = 1'b1;
       o_p3.rsp_cmd.op           = DRSP_ERROR;
-      o_p3.rsp_cmd.err          = err_code;
+      o_p3.rsp_cmd.err          = req.err;
       o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
     end
 
@@ -416,8 +455,42 @@ module fel_pipe_decide
       end
     end
 
-    // Write
-    if (is_wr) begin
+    // LL: a read of the word that registers no sharer and sets the reservation
+    if (is_ll) begin
+      if (ctab_hit || mshr_hit) begin
+        park = 1'b1;
+      end else if (hit) begin
+        o_p3.way                   = line_view.way;
+        o_p3.dir_we                = line_view.parity_err;
+        o_p3.plru_we               = 1'b1;
+        o_p3.plru                  = i_touched_row;
+        o_p3.parity_err            = line_view.parity_err;
+        o_p3.data_valid            = 1'b1;
+        o_p3.data_cmd.op           = DOP_LL;
+        o_p3.data_cmd.way          = line_view.way;
+        o_p3.data_cmd.atomic       = 1'b1;
+        o_p3.rsp_valid             = 1'b1;
+        o_p3.rsp_cmd.op            = DRSP_LL;
+        o_p3.rsp_cmd.target_valid  = MSHR_TARGETS'(1);
+        o_p3.rsp_cmd.value_pending = 1'b1;
+        o_p3.rsv_set_valid         = 1'b1;
+      end else begin
+        park   = 1'b1;
+        wclass = miss_go ? WAIT_LINE : miss_class;
+      end
+    end
+
+    // Failed SC
+    if (sc_fail) begin
+      o_p3.rsp_valid            = 1'b1;
+      o_p3.rsp_cmd.op           = DRSP_SC;
+      o_p3.rsp_cmd.value        = WORD_W'(SC_FAIL);
+      o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+      o_p3.rsv_clear_own_valid  = 1'b1;
+    end
+
+    // Write, and a live SC, CAS or AMO
+    if (is_write) begin
       if (ctab_hit || mshr_hit) begin
         park = 1'b1;
       end else if (hit) begin
@@ -425,21 +498,26 @@ module fel_pipe_decide
           park   = 1'b1;
           wclass = WAIT_CTAB;
         end else begin
-          o_p3.tag_we       = 1'b1;
-          o_p3.lock         = 1'b1;
-          o_p3.way          = line_view.way;
-          o_p3.tag          = line_view.tag;
-          o_p3.tag.dirty    = 1'b1;
-          o_p3.parity_err   = line_view.parity_err;
-          o_p3.data_valid   = 1'b1;
-          o_p3.data_cmd.op  = DOP_RMW;
-          o_p3.data_cmd.way = line_view.way;
+          o_p3.tag_we               = 1'b1;
+          o_p3.lock                 = 1'b1;
+          o_p3.way                  = line_view.way;
+          o_p3.tag                  = line_view.tag;
+          o_p3.tag.dirty            = 1'b1;
+          o_p3.parity_err           = line_view.parity_err;
+          o_p3.data_valid           = 1'b1;
+          o_p3.data_cmd.op          = DOP_RMW;
+          o_p3.data_cmd.way         = line_view.way;
+          o_p3.data_cmd.atomic      = is_atomic_write;
           // A parity error leaves the entry empty, so it is written back repaired
-          o_p3.dir_we       = line_view.parity_err;
+          o_p3.dir_we               = line_view.parity_err;
+          o_p3.rsv_clear_line_valid = is_wr || req.op == DREQ_AMO;
+          o_p3.rsv_clear_line       = i_op.line;
+          o_p3.rsv_clear_own_valid  = is_sc;
           if (line_dir.count == '0) begin
-            o_p3.rsp_valid            = 1'b1;
-            o_p3.rsp_cmd.op           = DRSP_WACK;
-            o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+            o_p3.rsp_valid             = 1'b1;
+            o_p3.rsp_cmd.op            = write_rsp_op;
+            o_p3.rsp_cmd.target_valid  = MSHR_TARGETS'(1);
+            o_p3.rsp_cmd.value_pending = is_atomic_write;
           end else begin
             used.ctab                = 1'b1;
             o_p3.ctab_open_valid     = 1'b1;
@@ -452,7 +530,16 @@ module fel_pipe_decide
             o_p3.ctab_open.rsp.valid = 1'b1;
             o_p3.ctab_open.rsp.dst   = req.src;
             o_p3.ctab_open.rsp.tid   = req.tid;
-            o_p3.ctab_open.rsp.op    = DRSP_WACK;
+            o_p3.ctab_open.rsp.op    = write_rsp_op;
+            // An atomic sends one UPDATE flit with its word, filled in by the data array
+            if (is_atomic_write) begin
+              o_p3.ctab_open.two           = 1'b0;
+              o_p3.ctab_open.part          = '0;
+              o_p3.ctab_open.part[0].beat  = req.offset[OFFSET_W-1-:BEAT_W];
+              o_p3.ctab_open.value_pending = 1'b1;
+              o_p3.data_cmd.to_ctab        = 1'b1;
+              o_p3.data_cmd.ctab_idx       = ctab_idx_t'(ctab_pick.idx);
+            end
             if (!line_dir.mode) begin
               o_p3.ctab_open.type_ = TX_UPDATE;
               o_p3.ctab_open.ptr   = line_dir.ptr;
@@ -472,7 +559,7 @@ module fel_pipe_decide
     end
 
     // Miss with every resource: evict the victim and start the fetch
-    if ((is_rd || is_wr) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
+    if ((is_rd || is_write || is_ll) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
       used.mshr = 1'b1;
       used.way = 1'b1;
       o_p3.tag_we = 1'b1;
@@ -492,6 +579,8 @@ module fel_pipe_decide
       o_p3 = evict(o_p3, victim.way, victim_line, victim.dir, victim_dirty, victim_shared);
       o_p3.ctab_open.notify_mshr = victim_shared;
       o_p3.ctab_open.mshr = mshr_idx_t'(mshr_pick.idx);
+      o_p3.rsv_clear_line_valid = victim.tag.valid;
+      o_p3.rsv_clear_line = victim_line;
     end
 
     // Cleanup: an open invalidation counts it, otherwise the directory drops the copy
@@ -535,6 +624,8 @@ module fel_pipe_decide
         o_p3.lock = flush_shared;
         o_p3 = evict(o_p3, op.maint_way, flush_line, line_dir, flush_dirty, flush_shared);
         o_p3.ctab_open.flush = flush_shared;
+        o_p3.rsv_clear_line_valid = 1'b1;
+        o_p3.rsv_clear_line = flush_line;
       end
     end
 

@@ -47,6 +47,7 @@ package fel_pipe_pkg;
     logic       fill_any;
     logic       maint_locked;
     logic       maint_in_range;
+    logic       rsv_live;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -83,6 +84,11 @@ package fel_pipe_pkg;
     rsp_cmd_t    rsp_cmd;
     logic        proto_err;
     logic        parity_err;
+    logic        rsv_set_valid;
+    logic        rsv_clear_own_valid;
+    logic        rsv_clear_line_valid;
+    l1_id_t      rsv_src;
+    line_t       rsv_clear_line;
   } p3_state_t;
 
 endpackage

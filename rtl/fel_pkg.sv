@@ -123,6 +123,12 @@ package fel_pkg;
     AMO_MAXU = 4'd8
   } amo_op_e;
 
+  // SC answer in data[0], as the RISC-V sc instruction reports it
+  typedef enum logic {
+    SC_SUCCESS = 1'b0,
+    SC_FAIL    = 1'b1
+  } sc_result_e;
+
   typedef struct packed {
     l1_id_t   src;
     tid_t     tid;
@@ -354,6 +360,7 @@ package fel_pkg;
     logic                notify_mshr;
     mshr_idx_t           mshr;
     logic                flush;
+    logic                value_pending;
   } ctab_open_t;
 
   // ---------------------------------------------------------------------
@@ -364,7 +371,8 @@ package fel_pkg;
     DOP_RMW    = 3'd1,
     DOP_FILL   = 3'd2,
     DOP_VICTIM = 3'd3,
-    DOP_SCRUB  = 3'd4
+    DOP_SCRUB  = 3'd4,
+    DOP_LL     = 3'd5
   } data_op_e;
 
   typedef struct packed {
@@ -376,8 +384,36 @@ package fel_pkg;
     logic      to_wb;
     wb_idx_t   wb;
     mshr_idx_t mshr;
+    logic      atomic;
+    logic      to_ctab;
+    ctab_idx_t ctab_idx;
     req_t      req;
   } data_cmd_t;
+
+  // Answer and UPDATE payload of an LL, SC, CAS or AMO, from the data array to its response
+  // slot or its coherence table entry
+  typedef struct packed {
+    logic              to_ctab;
+    ctab_idx_t         ctab_idx;
+    rsp_idx_t          rsp_slot;
+    logic              poison;
+    logic [WORD_W-1:0] value;
+    be_t               be;
+    data_t             data;
+  } atomic_result_t;
+
+  // ---------------------------------------------------------------------
+  // Reservation table
+  // ---------------------------------------------------------------------
+  parameter int unsigned RSV_STAMP_W = $clog2(RSV_TIMEOUT) + 1;
+
+  typedef logic [RSV_STAMP_W-1:0] rsv_stamp_t;
+
+  typedef struct packed {
+    l1_id_t     src;
+    line_t      line;
+    rsv_stamp_t stamp;
+  } rsv_entry_t;
 
   // ---------------------------------------------------------------------
   // Response formatter
@@ -392,6 +428,7 @@ package fel_pkg;
     epoch_t    epoch;
     poison_t   poison;
     logic [WORD_W-1:0] value;
+    logic      value_pending;
   } rsp_cmd_t;
 
 endpackage

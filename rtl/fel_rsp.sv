@@ -5,6 +5,8 @@
 // order through one output register. The beat that the head slot needs next can bypass the buffer
 // straight from its bank port, so a hit's first flit leaves the cycle after its beat arrives.
 // Completions from the coherence table wait in their own queue and take any flit cycle first.
+// An LL or an atomic answered at once gets its value from the data array a few cycles after its
+// slot, and its slot waits for it.
 module fel_rsp
   import fel_pkg::*;
 (
@@ -21,6 +23,12 @@ module fel_rsp
     input rsp_idx_t [BEATS-1:0] i_beat_slot,
     input data_t    [BEATS-1:0] i_beat_data,
     input poison_t  [BEATS-1:0] i_beat_poison,
+
+    // Atomic answer values from the data array
+    input logic                  i_value_valid,
+    input rsp_idx_t              i_value_slot,
+    input logic                  i_value_poison,
+    input logic     [WORD_W-1:0] i_value,
 
     // Completions from the coherence table
     input  logic      i_cpl_valid,
@@ -49,6 +57,7 @@ module fel_rsp
   logic     [RSP_SLOTS-1:0]            slot_busy_r;
   rsp_cmd_t [RSP_SLOTS-1:0]            slot_cmd_r;
   logic     [RSP_SLOTS-1:0][BEATS-1:0] slot_present_r;
+  logic     [RSP_SLOTS-1:0]            slot_value_r;
   data_t    [RSP_SLOTS-1:0][BEATS-1:0] slot_data_r;
   poison_t  [RSP_SLOTS-1:0][BEATS-1:0] slot_poison_r;
 
@@ -69,6 +78,7 @@ module fel_rsp
     if (!i_rst_n) begin
       slot_busy_r    <= '0;
       slot_present_r <= '0;
+      slot_value_r   <= '0;
     end else begin
       if (slot_release) begin
         slot_busy_r[head_slot] <= 1'b0;
@@ -76,6 +86,10 @@ module fel_rsp
       if (i_cmd_valid) begin
         slot_busy_r[i_cmd.slot]    <= 1'b1;
         slot_present_r[i_cmd.slot] <= '0;
+        slot_value_r[i_cmd.slot]   <= !i_cmd.value_pending;
+      end
+      if (i_value_valid) begin
+        slot_value_r[i_value_slot] <= 1'b1;
       end
       for (int unsigned k = 0; k < BEATS; k++) begin
         if (i_beat_valid[k]) begin
@@ -88,6 +102,10 @@ module fel_rsp
   always_ff @(posedge i_clk) begin
     if (i_cmd_valid) begin
       slot_cmd_r[i_cmd.slot] <= i_cmd;
+    end
+    if (i_value_valid) begin
+      slot_cmd_r[i_value_slot].value     <= i_value;
+      slot_cmd_r[i_value_slot].poison[0] <= i_value_poison;
     end
     for (int unsigned k = 0; k < BEATS; k++) begin
       if (i_beat_valid[k]) begin
@@ -231,7 +249,7 @@ module fel_rsp
   assign beat_poison = slot_present_r[head_slot][beat_r] ? slot_poison_r[head_slot][beat_r]
                                                          : i_beat_poison[beat_r];
 
-  assign head_flit_valid = head_pending && (!head_line || beat_ready);
+  assign head_flit_valid = head_pending && (!head_line || beat_ready) && slot_value_r[head_slot];
   assign head_last_flit = !target_more && (!head_line || beat_r == beat_t'(BEATS - 1));
 
   always_comb begin
@@ -347,6 +365,12 @@ module fel_rsp
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_count_r <= CPL_CNT_W'(CTAB_N));
+
+  // A value only into a live slot that waits for it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_value_valid |-> (slot_busy_r[i_value_slot] && !slot_value_r[i_value_slot]
+                       && slot_cmd_r[i_value_slot].value_pending)
+  );
 `endif
 
 endmodule

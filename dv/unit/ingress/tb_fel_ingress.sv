@@ -615,6 +615,23 @@ module tb_fel_ingress;
   bit    rmw_hist [RMW_WAVE_GAP+1];
   line_t line_hist[RMW_WAVE_GAP+1];
 
+  // An SC or CAS holds requests to its line until its reservation clear from the data array lands
+  localparam int LATE_HOLD = BEATS + 4;
+  bit    late_hist     [LATE_HOLD];
+  line_t late_line_hist[LATE_HOLD];
+
+  function automatic bit late_clear_op(pipe_op_t item);
+    return item.kind == OPK_REQ && item.req.err == ERR_NONE
+        && item.req.op inside {DREQ_SC, DREQ_CAS};
+  endfunction
+
+  function automatic bit late_held(line_t line);
+    for (int k = 0; k < LATE_HOLD; k++) begin
+      if (late_hist[k] && late_line_hist[k] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit rmw_op(pipe_op_t item);
     return item.kind == OPK_SCRUB
         || (item.kind == OPK_REQ && item.req.err == ERR_NONE
@@ -825,6 +842,8 @@ module tb_fel_ingress;
               is_maint[best] ? OPK_FLUSH : OPK_REQ
           ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
               exp_req[best].line
+          ) && !late_held(
+              exp_req[best].line
           )) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
       end
@@ -977,6 +996,9 @@ module tb_fel_ingress;
     if (held_line(op.req.line)) begin
       fail("operation issued to a line whose write wave has not landed");
     end
+    if (op.kind inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} && late_held(op.req.line)) begin
+      fail("request issued to a line whose reservation clear has not landed");
+    end
     if (credit_kind(op.kind)) begin
       if (credits_out >= RSP_SLOTS) fail("operation issued without a response credit");
       credits_out++;
@@ -1090,6 +1112,12 @@ module tb_fel_ingress;
       end
       rmw_hist[0]     = op_valid && rmw_op(op);
       line_hist[0]    = op.req.line;
+      for (int k = LATE_HOLD - 1; k > 0; k--) begin
+        late_hist[k]      = late_hist[k-1];
+        late_line_hist[k] = late_line_hist[k-1];
+      end
+      late_hist[0]      = op_valid && late_clear_op(op);
+      late_line_hist[0] = op.req.line;
 
       // Pipeline stages and the registered outcome
       out_valid       = p2_valid;
@@ -1271,6 +1299,10 @@ module tb_fel_ingress;
     for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
       rmw_hist[k]  = 1'b0;
       line_hist[k] = '0;
+    end
+    for (int k = 0; k < LATE_HOLD; k++) begin
+      late_hist[k]      = 1'b0;
+      late_line_hist[k] = '0;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     pool_ctab      = size_ctab;

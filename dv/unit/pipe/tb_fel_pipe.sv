@@ -84,6 +84,9 @@ module tb_fel_pipe;
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      // The reservation table is not part of this unit: no live reservation, every LL granted
+      .i_rsv_lookup_live      (1'b0),
+      .i_rsv_set_granted      (1'b1),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -708,7 +711,15 @@ module tb_fel_pipe;
       o = rd(l0, 5, 46);
       o.req.op = DREQ_AMO;
       one(o, r);
-      check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_OPCODE, "atomic refused");
+      check(r.data_valid && r.data.op == DOP_RMW && r.data.atomic && !r.p2.park &&
+            (r.rsp_valid ? (r.rsp.op == DRSP_ATOMIC && r.rsp.value_pending)
+                         : (r.ctab_open_valid && r.ctab_open.value_pending && r.data.to_ctab)),
+            "AMO on a cached line is an atomic read-modify-write");
+      o = rd(l0, 5, 47);
+      o.req.op = DREQ_SC;
+      one(o, r);
+      check(r.rsp_valid && r.rsp.op == DRSP_SC && r.rsp.value[0] == SC_FAIL && !r.data_valid,
+            "SC without a reservation fails at once");
     end
 
     if (errors == 0) begin

@@ -88,6 +88,9 @@ module tb_fel_pipe_random;
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      // The reservation table is not part of this unit: no live reservation, every LL granted
+      .i_rsv_lookup_live      (1'b0),
+      .i_rsv_set_granted      (1'b1),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),

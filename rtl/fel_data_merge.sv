@@ -1,10 +1,10 @@
 // Merge stage of one data bank lane: byte-masked write with the poison rules
 //
 // An RMW beat takes two cycles here. The operation stage picks the bytes that the request writes
-// into this beat, and the merge stage lays them over the decoded old beat and decides per word
-// whether it gets fresh check bits or the poison pattern. A poisoned word stays poisoned unless
-// all eight of its bytes are overwritten.
-module fel_atomic
+// into this beat, or the word that the atomic ALU computed beside it, and the merge stage lays
+// them over the decoded old beat and decides per word whether it gets fresh check bits or the
+// poison pattern. A poisoned word stays poisoned unless all eight of its bytes are overwritten.
+module fel_data_merge
   import fel_pkg::*;
 #(
     parameter int unsigned BEAT = 0
@@ -19,6 +19,10 @@ module fel_atomic
     input req_part_t [1:0] i_part,
     input data_t           i_old_data,
     input poison_t         i_old_poison,
+
+    // Atomic word for this beat, from the ALU in the same cycle
+    input be_t   i_word_be,
+    input data_t i_word_data,
 
     // Merged beat, ready for encoding
     output logic    o_valid,
@@ -46,8 +50,8 @@ module fel_atomic
 
   // Bytes written into this beat
   always_comb begin
-    write_be   = '0;
-    write_data = '0;
+    write_be   = i_word_be;
+    write_data = i_word_data;
     if (i_op == DOP_RMW) begin
       for (int p = 0; p < 2; p++) begin
         if ((p == 0 || i_two) && i_part[p].beat == beat_t'(BEAT)) begin
