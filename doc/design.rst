@@ -102,8 +102,8 @@ Units
        plain cleanups by line, and a plain cleanup that matches no open
        invalidation goes to the pipeline as a directory update.
    * - Atomics
-     - The merge stage of the data path with its ALU stage, and the
-       32-entry reservation table.
+     - The atomic ALU in each data lane (``fel_atomic_alu``) and the
+       32-entry reservation table (``fel_reservation_table``).
    * - Response formatter
      - Eight response slots and the completion queue, which drive the
        direct response port.
@@ -222,8 +222,10 @@ bank a cycle, so two operations issued in different cycles never meet in a
 bank and one line operation can start every cycle.
 
 Writes, atomics and scrubs are read-modify-write. The read wave runs D0 to
-D3, the merge and the ALU stage follow, and the write wave starts at D0 +
-``RMW_WAVE_GAP`` (4). When the ingress issues such an operation at P0 in
+D3. Each bank has a lane behind it: the decoded beat is registered, the next
+cycle picks the bytes of a WR or runs the atomic ALU on the word, and the
+merge stage (``fel_data_merge``) lays them over the old beat. The write wave
+starts at D0 + ``RMW_WAVE_GAP`` (4), so bank ``k`` is written at D0 + 4 + ``k``. When the ingress issues such an operation at P0 in
 cycle ``t``, it reserves the slot by letting no data-array operation into P0
 in cycle ``t + 4``, whose wave would meet the write wave bank for bank. It
 also holds any operation to the same line at P0 until the write wave has
@@ -234,7 +236,10 @@ buffer before a merge into it has landed.
 
 The merge keeps poison. A word that decodes as uncorrectable stays poisoned
 unless all eight of its bytes are written, a scrub of such a word writes
-nothing, and CAS, AMO and SC on it write nothing and answer poisoned. A
+nothing, and CAS, AMO and SC on it write nothing and answer poisoned. Such
+an atomic enables no byte of its word, so the merge writes the poison
+pattern back exactly as it does for any poisoned word that is not fully
+overwritten. A
 corrected single-bit error queues a scrub, which the ingress issues as a
 maintenance read-modify-write of that word.
 
@@ -373,16 +378,92 @@ again after the walk has passed its way stays valid.
 Atomics
 =======
 
-The atomic unit is the merge stage of the data path. Plain writes use it for
-the byte-masked merge, and CAS and the AMOs use its ALU, which has a stage of
-its own so the 64-bit compare and add stay out of the bank cycle.
+Atomics run inside the normal pipeline, one per cycle like any request. An
+LL is a read of one word, and an SC with a live reservation, a CAS or an AMO
+is a write whose new word comes from the atomic ALU. P2 decides everything
+that does not depend on the data: the reservation check, the directory
+action and the transaction. The data array then supplies the old word, the
+new word and the answer, which reach the response slot or the coherence
+table entry a few cycles after P3.
 
-The reservation table holds one entry per L1 with the line and the cycle it
-was set. When it is full, a new LL replaces only the oldest entry older than
-``RSV_TIMEOUT`` (16384 cycles) and otherwise gets no reservation. Plain LRU
-replacement let many contending cores evict each other's reservations
-forever. A failed SC clears only its own reservation, because clearing the
-line's reservations would let two failing SCs kill each other.
+.. list-table:: An atomic issued at P0 in cycle ``t``, word in beat ``k``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step
+   * - ``t+1`` (P1)
+     - Reservation lookup for (L1, line), corrected for the update of the
+       operation in P3.
+   * - ``t+2`` (P2)
+     - Correction for the operation directly ahead, then the decision. An
+       SC without a live reservation is answered here and clears its own
+       entry. An AMO clears the line's reservations, an LL sets its own
+       entry, both applied at P3.
+   * - ``t+3`` (P3, D0)
+     - Data command, response slot or coherence table entry opened with its
+       value pending.
+   * - ``t+4+k``
+     - Bank ``k`` decoded, registered in lane ``k``.
+   * - ``t+5+k``
+     - ALU stage in lane ``k``.
+   * - ``t+6+k``
+     - Merge stage. The result moves with its operation to D0 + 6.
+   * - ``t+7+k``
+     - Write of bank ``k``.
+   * - ``t+9`` (D0 + 6)
+     - Answer and UPDATE payload written into the response slot or the
+       table entry. A written SC or CAS word clears the line's
+       reservations at the end of this cycle.
+
+All atomics hand over their result in D0 + 6, whatever their beat, so one
+answer leaves the data array a cycle and the response formatter and the
+coherence table need one write port each. A table entry with its value
+pending sends no flit and does not retire, even if crossing cleanups take
+its count to zero first. Its held answer then leaves within the usual four
+cycles of the last answer, because the value always lands before the
+UPDATE flits go out.
+
+The ALU splits the 64-bit add into two 32-bit halves, with the upper half
+computed for both carries, and compares the halves side by side, so its
+longest path is one 32-bit carry chain and a few multiplexers. A 32-bit
+operation works on its half moved to the low 32 bits and puts the result
+back.
+
+How the second atomic sees the first
+------------------------------------
+
+There is no bypass. The ingress holds every operation to a line at P0 while
+an RMW to that line is less than ``RMW_WAVE_GAP`` + 1 cycles old, so the
+second atomic's read wave comes after the first one's write wave. An SC or
+CAS clears reservations from the data path at the end of ``t+9``, so the
+ingress holds requests to its line for eight cycles (``BEATS`` + 4) and the
+next lookup, in P1 at ``t+10`` at the earliest, sees the clear. When the
+line has copies, the second atomic also waits on the line lock until the
+first one's transaction completes. With no copies registered, the hold
+lets AMOs to one word from many L1s issue six cycles apart, and SCs and
+CASes nine cycles apart. Atomics to different lines keep the pipeline rate,
+less the write-wave slot each RMW reserves.
+
+Reservation table
+-----------------
+
+The table is 32 entries of flops: L1, line, the cycle the entry was set, a
+valid bit and an expired bit. Lookup compares all entries in parallel. A
+15-bit cycle counter runs freely, and an entry expires in the cycle its age
+passes ``RSV_TIMEOUT`` (16384), found by one equality compare per entry
+against the counter less the timeout. An LL takes its own L1's entry, else
+the lowest free entry, else the oldest expired entry. A 32 by 32 age matrix
+(row ``i`` marks the entries set before entry ``i``) gives the oldest one
+without a search. An LL to the line its entry already holds changes nothing,
+so a holder that keeps re-arming still expires and a newcomer waits at most
+16384 cycles. Clears act on the state before the set of the same cycle, so a
+set never loses its new entry to a clear.
+
+A failed SC clears only its own reservation, because clearing the line's
+reservations would let two failing SCs kill each other. An SC that holds
+its reservation clears its own entry at P3 whatever happens, and the rest of
+the line only once its word is known not to be poisoned.
 
 Error handling
 ==============
@@ -461,7 +542,7 @@ What is built
 =============
 
 Every unit above is built and wired into the top, with multicast update,
-broadcast invalidation, misses and write-backs, and flush. The atomics and
-their reservation table, the FULL_INVAL on a directory parity error and the
+broadcast invalidation, misses and write-backs, flush, and the atomics with
+their reservation table. The FULL_INVAL on a directory parity error and the
 scrub of corrected words are specified here but not built yet, and the
 known-issues list in the README says what that means at the ports.

@@ -356,8 +356,10 @@ Coherence request
 Fields not listed for a message are zero. An UPDATE for a WR carries the same flits as the write (same ``beat``,
 ``be`` and ``data``), with ``last`` on the final one. An UPDATE for an SC,
 CAS or AMO is one flit: ``beat`` is ``addr[5:4]``, ``be`` covers the 4 or 8
-bytes of the word and the new value sits in those byte lanes. An L1 named
-twice by the directory gets two UPDATE messages and answers both.
+bytes of the word and the new value sits in those byte lanes. When the
+atomic writes nothing (a CAS that does not match, or a poisoned word), its
+UPDATE flit has ``be`` = 0 and ``data`` = 0 and is acked like any other. An
+L1 named twice by the directory gets two UPDATE messages and answers both.
 
 Coherence acknowledgment and cleanup
 ------------------------------------
@@ -502,7 +504,7 @@ parity error. A miss locks its line from the lookup to the fill.
        arrival order.
    * - WR, LL, SC, CAS or AMO to a line being fetched
      - Waits for the fill and is then performed as a hit, in arrival order.
-   * - WR, SC, CAS or AMO during an UPDATE or invalidation of the line
+   * - WR, LL, SC, CAS or AMO during an UPDATE or invalidation of the line
      - Waits for the transaction to complete, then is performed in arrival
        order. Each write opens its own transaction.
    * - A new sharer's RD during an UPDATE
@@ -586,7 +588,7 @@ is kept. The threshold ``T`` is the THRESHOLD register, 1 to 4.
        line not cached, it is a protocol error and is dropped.
      - Count - 1. Back to mode 0 with no pointers when the count reaches
        zero. With count 0 or a line not cached it is a protocol error.
-   * - WR, successful SC, matching CAS or AMO with count > 0
+   * - WR, SC holding its reservation, CAS or AMO with count > 0
      - UPDATE to every pointer. Expect count acks. Directory unchanged.
      - BCAST_INVAL. Expect count cleanups. Directory emptied.
    * - Eviction or flush with count > 0
@@ -602,9 +604,11 @@ named twice gets two messages. An emptied entry has count 0, mode 0 and no
 pointers. A fill registers its
 merged readers as if each were served in turn, so ``k`` readers give mode 0
 with ``k`` pointers when ``k <= T`` and mode 1 with count ``k`` otherwise. A
-write with count 0 completes at once. A failed SC, a CAS that does not match,
-LL, and every error answer leave the directory alone and open no
-transaction.
+write with count 0 completes at once. An SC without a reservation, LL, and
+every error answer leave the directory alone and open no transaction. An
+atomic's transaction does not depend on its data, so a CAS that does not
+match and an SC, CAS or AMO on a poisoned word open theirs all the same (see
+`Atomics`_).
 
 .. list-table:: What each transaction counts
    :header-rows: 1
@@ -701,30 +705,84 @@ Atomics
 
 LL, SC, CAS and AMO act on one naturally aligned 32-bit or 64-bit word.
 A 32-bit AMO acts on the 32-bit word alone, with MIN and MAX signed on 32
-bits. CAS writes its new value only when the word equals the compare value.
-An AMO always writes, even when the value does not change.
+bits, and leaves the other half of its 64-bit word as it was. CAS compares
+the word with the compare value on the operand width and writes its new
+value only when they are equal. An AMO always writes, even when the value
+does not change. SC, CAS and AMO are performed like a WR of their word: at
+the perform point, under the line lock and in arrival order with every other
+request to the line. The next request to the line sees the result, and so
+does the next atomic from any L1.
+
+.. list-table:: Outcome of each atomic
+   :header-rows: 1
+   :widths: 18 28 27 27
+
+   * - Request
+     - Writes
+     - Answer
+     - Line with copies
+   * - LL
+     - Nothing
+     - ``DRSP_LL`` with the word, at once
+     - Nothing sent
+   * - SC, no reservation
+     - Nothing
+     - ``DRSP_SC``, ``data[0]`` = 1, at once
+     - Nothing sent
+   * - SC, reservation
+     - The store value
+     - ``DRSP_SC``, ``data[0]`` = 0
+     - Transaction
+   * - CAS
+     - The new value if the word matches
+     - ``DRSP_ATOMIC`` with the old word
+     - Transaction
+   * - AMO
+     - The AMO result
+     - ``DRSP_ATOMIC`` with the old word
+     - Transaction
+
+An SC, CAS or AMO on a line with count 0 is answered once its word has been
+read. On a line with copies it opens a transaction exactly as a WR does
+(UPDATE of its word at or below the threshold, BCAST_INVAL above it, see
+`Directory and answer counting`_), and its answer leaves when the count
+reaches zero. The transaction does not depend on the data: a CAS that does
+not match and an atomic on a poisoned word still send their UPDATE flits,
+with ``be`` = 0 and ``data`` = 0, or their BCAST_INVAL. A copy never returns
+the old value after the answer has left.
+
+Reservations
+------------
 
 The slice keeps a reservation table of 32 entries, at most one per L1, each
 with a line address and the cycle it was set. Reservations are kept per line.
 
-* LL reads the word and sets a reservation for its L1 on its line, replacing
-  that L1's own entry if it has one.
+* LL reads the word and sets a reservation for its L1 on its line, moving
+  that L1's own entry if it has one. An LL to the line that its L1's entry
+  already holds keeps the entry and the cycle it was set.
 * If the table is full and the L1 has no entry, the LL replaces the oldest
   entry older than 16384 cycles. If no entry is that old, the LL returns its
   data without a reservation and its SC will fail.
-* SC succeeds only when its L1 holds a reservation on the SC's line. It then
-  writes like a WR of its word and is answered when its transaction
-  completes.
-* A successful SC, any WR, a CAS that writes, any AMO, and any eviction or
-  flush of the line clear every reservation on the line.
-* A failed SC clears only its own L1's reservation, writes nothing and is
-  answered at once.
+* SC succeeds only when its L1 holds a reservation on the SC's line.
+* An SC without one fails, writes nothing, clears only its own L1's entry
+  (wherever it is) and is answered at once, whether the line is cached or
+  not. An SC to a line that is locked (being fetched, or with a transaction
+  open) waits for the lock like a write and then is decided.
+* A successful SC, any WR, a CAS that writes, any AMO (even on a poisoned
+  word), and any eviction or flush of the line clear every reservation on
+  the line.
+* A CAS that does not match, or that finds its word poisoned, clears no
+  reservation. An SC that held its reservation but finds its word poisoned
+  fails and clears only its own L1's entry.
 
 Evictions are not visible at the ports in every case (a clean line with no
 copies leaves silently), so the reference model must accept a failed SC
 wherever the line could have been evicted since the LL. It flags an SC that
 succeeds without a reservation the model allows. Because an eviction clears
-reservations, an SC to a line not cached in the slice always fails.
+reservations, an SC to a line not cached in the slice always fails. The
+order of an LL against a reservation cleared on another line in the same
+cycle is free, so a full table may refuse an LL that arrives just as an
+entry is cleared.
 
 Errors
 ======
@@ -770,10 +828,11 @@ Poison travels with the data and is never laundered.
 * A merge into a poisoned word keeps it poisoned unless all 8 bytes of the
   word are written.
 * A scrub never writes a poisoned word.
-* SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set, write
-  nothing and open no transaction. Such an SC also reports failure and
-  clears only its own L1's reservation. LL on a poisoned word answers
-  poisoned and sets its reservation as usual.
+* SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set and
+  write nothing, so the stored word keeps its poison. On a line with copies
+  they still run their transaction (see `Atomics`_). Such an SC also reports
+  failure. LL on a poisoned word answers poisoned and sets its reservation
+  as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
