@@ -22,6 +22,10 @@ task automatic wait_cycles(int unsigned count);
   repeat (count) @(posedge clk);
 endtask
 
+task automatic wait_until(longint cycle);
+  while (env.now < cycle) @(posedge clk);
+endtask
+
 // APB4 transfer; sampled at the edge that ends the access phase
 task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                           output bit error);

@@ -1,43 +1,121 @@
 // Atomics and reservations
 
-// Atomic operations one at a time, values checked against the model
+// Edge operands for the atomic tests
+localparam bit [63:0] ATOMIC_EDGES[10] = '{
+    64'h0000_0000_0000_0000,
+    64'h0000_0000_0000_0001,
+    64'hFFFF_FFFF_FFFF_FFFF,
+    64'h0000_0000_7FFF_FFFF,
+    64'h0000_0000_8000_0000,
+    64'h0000_0000_FFFF_FFFF,
+    64'h7FFF_FFFF_FFFF_FFFF,
+    64'h8000_0000_0000_0000,
+    64'hFFFF_FFFF_8000_0000,
+    64'h0000_0001_0000_0000
+};
+
+// Line image kept by the test, one 64-bit word per entry
+typedef bit [63:0] word_image_t[WORDS_PER_LINE];
+
+function automatic bit [63:0] image_operand(word_image_t image, int unsigned offset, bit size64);
+  bit [63:0] word = image[offset/8];
+  if (size64) return word;
+  return (offset % 8 == 4) ? {32'h0, word[63:32]} : {32'h0, word[31:0]};
+endfunction
+
+function automatic void image_store(ref word_image_t image, input int unsigned offset,
+                                    input bit size64, input bit [63:0] value);
+  if (size64) image[offset/8] = value;
+  else if (offset % 8 == 4) image[offset/8][63:32] = value[31:0];
+  else image[offset/8][31:0] = value[31:0];
+endfunction
+
+// One atomic whose old value must match the image; the image then takes the result computed by
+// the reference model's ALU
+task automatic checked_atomic(int unsigned l1, ref word_image_t image, input line_key_t line,
+                              input core_op_e kind, input amo_op_e amo, input int unsigned offset,
+                              input bit size64, input bit [63:0] operand,
+                              input bit [63:0] compare = 0);
+  bit [63:0] old_value = image_operand(image, offset, size64);
+  bit [63:0] mask = size64 ? '1 : 64'hFFFF_FFFF;
+  tb_op op = atomic_op(kind, line, offset, size64, amo, operand, compare);
+  run_op(l1, op);
+  if (tb_log::errors != 0) return;
+  tb_log::check(op.rsp_op == DRSP_ATOMIC && op.value == old_value && !op.poison, $sformatf(
+                "%s %s size64 %0d offset %0d operand %h compare %h: answered %s value %h poison %0d, expected old value %h",
+                kind.name(),
+                amo.name(),
+                size64,
+                offset,
+                operand,
+                compare,
+                op.rsp_op.name(),
+                op.value,
+                op.poison,
+                old_value
+                ));
+  if (kind == OP_AMO)
+    image_store(image, offset, size64, tb_ref_model::amo_result(amo, old_value, operand, size64));
+  else if (((old_value ^ compare) & mask) == 0) image_store(image, offset, size64, operand);
+endtask
+
+// Every AMO and CAS on 32-bit words (both halves) and 64-bit words with edge operands. A SWAP
+// sets up the old value, and the SWAP after the operation reads its result back.
 task automatic test_amo_cas_ops();
   line_key_t line = pool_line(160, 1);
   line_key_t shared = pool_line(160, 2);
-  tb_op op;
-  bit [63:0] operands[4] = '{
-      64'h8000_0000_0000_0001,
-      64'h7FFF_FFFF_8000_0000,
-      64'h0000_0000_FFFF_FFFF,
-      64'h0123_4567_89AB_CDEF
-  };
+  word_image_t image;
+  tb_op read;
+  int unsigned cases = 0;
   start(3, 4);
-  for (int amo = 0; amo <= 8; amo++) begin
-    for (int size64 = 0; size64 < 2; size64++) begin
-      foreach (operands[k]) begin
-        op = atomic_op(OP_AMO, line, size64 ? 8 * k : 4 * k + 36, size64, amo_op_e'(amo),
-                       operands[k]);
-        run_op(0, op);
-        tb_log::check(op.rsp_op == DRSP_ATOMIC, $sformatf(
-                      "%s answered %s", op.describe(), op.rsp_op.name()));
+  read = readline_op(line);
+  run_op(probe, read);
+  for (int w = 0; w < WORDS_PER_LINE; w++) image[w] = read.line_value[64*w+:64];
+
+  for (int amo = 0; amo <= int'(AMO_MAXU) && tb_log::errors == 0; amo++) begin
+    for (int variant = 0; variant < 3; variant++) begin
+      bit size64 = variant == 2;
+      foreach (ATOMIC_EDGES[i]) begin
+        foreach (ATOMIC_EDGES[j]) begin
+          int unsigned word = (i + 3 * j + amo) % WORDS_PER_LINE;
+          int unsigned offset = 8 * word + (variant == 1 ? 4 : 0);
+          if ((i + j + amo) % 3 != 0 && i != j) continue;
+          checked_atomic(0, image, line, OP_AMO, AMO_SWAP, offset, size64, ATOMIC_EDGES[i]);
+          checked_atomic(0, image, line, OP_AMO, amo_op_e'(amo), offset, size64, ATOMIC_EDGES[j]);
+          cases++;
+        end
       end
     end
   end
-  run_op(1, load_op(line, 0));
-  run_op(1, load_op(line, 5));
 
-  // CAS match and mismatch
-  for (int size64 = 0; size64 < 2; size64++) begin
-    tb_op ll = atomic_op(OP_LL, line, 16, size64, AMO_SWAP, 0);
-    run_op(0, ll);
-    op = atomic_op(OP_CAS, line, 16, size64, AMO_SWAP, 64'hCAFE_F00D_1234_5678, ll.value);
-    run_op(0, op);
-    tb_log::check(op.value == ll.value, $sformatf(
-                  "CAS returned %h, word held %h", op.value, ll.value));
-    op = atomic_op(OP_CAS, line, 16, size64, AMO_SWAP, 64'hDEAD, ~ll.value);
-    run_op(0, op);
-    run_op(1, load_op(line, 2));
+  // CAS matching, not matching, and matching only in the bits outside the operand width
+  for (int variant = 0; variant < 3 && tb_log::errors == 0; variant++) begin
+    bit size64 = variant == 2;
+    foreach (ATOMIC_EDGES[i]) begin
+      bit [63:0] old_value = ATOMIC_EDGES[i];
+      bit [63:0] compares[4] = '{
+          old_value,
+          old_value ^ 64'h1,
+          old_value ^ 64'h8000_0000_0000_0000,
+          {~old_value[63:32], old_value[31:0]}
+      };
+      int unsigned offset = 8 * (i % WORDS_PER_LINE) + (variant == 1 ? 4 : 0);
+      foreach (compares[k]) begin
+        checked_atomic(1, image, line, OP_AMO, AMO_SWAP, offset, size64, old_value);
+        checked_atomic(1, image, line, OP_CAS, AMO_SWAP, offset, size64, ~old_value ^ 64'(k),
+                       compares[k]);
+        cases++;
+      end
+    end
   end
+
+  // The whole line, neighbouring halves included, must equal the image
+  read = readline_op(line);
+  run_op(probe, read);
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+  tb_log::check(read.line_value[64*w+:64] == image[w], $sformatf(
+                "word %0d reads %h after the atomics, expected %h", w, read.line_value[64*w+:64],
+                image[w]));
 
   // LL/SC outcomes
   begin
@@ -75,11 +153,12 @@ task automatic test_amo_cas_ops();
                   "AMO to a line with one sharer did not send exactly one UPDATE");
     run_op(2, load_op(shared, 0));
   end
+  $display("atomic operations: %0d edge cases checked against the reference model's ALU", cases);
   end_checks();
 endtask
 
 // Use case 3: lock and counters from twelve L1s
-task automatic test_lock_counter();
+task automatic test_lock_counter(int unsigned threshold);
   localparam int unsigned ROUNDS = 4;
   localparam int unsigned WORKERS = 12;
   line_key_t lock_line = pool_line(170, 1);
@@ -88,7 +167,7 @@ task automatic test_lock_counter();
   line_key_t cas_line = pool_line(170, 4);
   bit [63:0] old_values[$];
   tb_op final_read;
-  start(WORKERS, 4);
+  start(WORKERS, threshold);
   run_op(probe, store_op(lock_line, 0, 16'h00FF, '0));
   run_op(probe, store_op(amo_line, 0, 16'h00FF, '0));
   run_op(probe, store_op(locked_line, 0, 16'h00FF, '0));
@@ -160,7 +239,8 @@ task automatic test_lock_counter();
   old_values.sort();
   foreach (old_values[i])
     tb_log::check(old_values[i] == i, $sformatf("AMOADD returned old values %p", old_values));
-  $display("lock and counters: %0d workers x %0d rounds, sums exact", WORKERS, ROUNDS);
+  $display("lock and counters: %0d workers x %0d rounds at threshold %0d, sums exact", WORKERS,
+           ROUNDS, threshold);
   end_checks();
 endtask
 
@@ -183,6 +263,8 @@ task automatic test_sc_evicted_reservation();
   run_op(1, load_op(line, 1));
   tb_log::check(env.dram.line_reads[line] == reads_before + 1,
                 "line was not evicted by 39 other lines of its set; the test did not run");
+  if (sc.value[0] == 1 && env.dram.line_reads[line] == reads_before + 1)
+    env.cover_hit("SC whose reservation died in an L2 eviction");
   end_checks();
 endtask
 
@@ -238,24 +320,68 @@ function automatic line_key_t holder_line(int unsigned holder);
   return pool_line((7 * holder + 3) % SETS, 40);
 endfunction
 
+// LL/SC increments of one word until each worker has succeeded a number of times
+task automatic sc_increments(int unsigned first, int unsigned count, line_key_t line,
+                             int unsigned rounds);
+  for (int w = 0; w < count; w++) begin
+    fork
+      automatic int unsigned worker = first + w;
+      begin
+        for (int round = 0; round < rounds && tb_log::errors == 0; round++) begin
+          bit done = 0;
+          while (!done && tb_log::errors == 0) begin
+            tb_op ll = atomic_op(OP_LL, line, 0, 1, AMO_SWAP, 0);
+            tb_op sc;
+            run_op(worker, ll, 4 * RSV_TIMEOUT);
+            sc = atomic_op(OP_SC, line, 0, 1, AMO_SWAP, ll.value + 1);
+            run_op(worker, sc, 4 * RSV_TIMEOUT);
+            done = sc.value[0] == 0;
+            if (!done) wait_cycles(env.rng.below(64));
+          end
+        end
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
 // More L1s than reservation entries, before and after the entries expire
 task automatic test_reservation_table_full();
-  localparam int unsigned HOLDERS = RSV_N + 1;
+  localparam int unsigned HOLDERS = RSV_N + 8;
+  localparam int unsigned MARGIN = 300;
+  localparam int unsigned LATE_ROUNDS = 3;
+  line_key_t counter = pool_line(250, 41);
+  tb_op first_ll;
   tb_op sc;
-  start(HOLDERS + 1, 4);
-  for (int i = 0; i < RSV_N; i++) run_op(i, atomic_op(OP_LL, holder_line(i), 0, 1, AMO_SWAP, 0));
+  tb_op read;
+  longint started;
+  start(HOLDERS, 4);
+  cfg.watchdog_cycles = 2 * RSV_TIMEOUT;
+
+  // Fill the table; a further LL gets no entry and its SC fails
+  first_ll = atomic_op(OP_LL, holder_line(0), 0, 1, AMO_SWAP, 0);
+  run_op(0, first_ll);
+  for (int i = 1; i < RSV_N; i++) run_op(i, atomic_op(OP_LL, holder_line(i), 0, 1, AMO_SWAP, 0));
   run_op(RSV_N, atomic_op(OP_LL, holder_line(RSV_N), 0, 1, AMO_SWAP, 0));
   sc = atomic_op(OP_SC, holder_line(RSV_N), 0, 1, AMO_SWAP, 64'h77);
   run_op(RSV_N, sc);
   tb_log::check(sc.value[0] == 1, "SC succeeded although the full table had no expired entry");
 
-  // Every entry is now older than the timeout
-  wait_cycles(RSV_TIMEOUT + 64);
+  // Shortly before the oldest entry expires it is still not replaced
+  wait_until(first_ll.accept_cycle + RSV_TIMEOUT - MARGIN);
   run_op(RSV_N, atomic_op(OP_LL, holder_line(RSV_N), 0, 1, AMO_SWAP, 0));
   sc = atomic_op(OP_SC, holder_line(RSV_N), 0, 1, AMO_SWAP, 64'h78);
   run_op(RSV_N, sc);
+  tb_log::check(sc.value[0] == 1, $sformatf(
+                "LL %0d cycles before the oldest entry expired replaced it", MARGIN));
+
+  // Shortly after, the oldest one is replaced and every other survives
+  wait_until(first_ll.done_cycle + RSV_TIMEOUT + MARGIN);
+  run_op(RSV_N, atomic_op(OP_LL, holder_line(RSV_N), 0, 1, AMO_SWAP, 0));
+  sc = atomic_op(OP_SC, holder_line(RSV_N), 0, 1, AMO_SWAP, 64'h79);
+  run_op(RSV_N, sc);
   tb_log::check(sc.value[0] == 0, "LL after the timeout did not replace an expired entry");
-  sc = atomic_op(OP_SC, holder_line(0), 0, 1, AMO_SWAP, 64'h79);
+  sc = atomic_op(OP_SC, holder_line(0), 0, 1, AMO_SWAP, 64'h7A);
   run_op(0, sc);
   tb_log::check(sc.value[0] == 1, "SC of the oldest, replaced reservation succeeded");
   for (int i = 1; i < RSV_N; i++) begin
@@ -263,6 +389,286 @@ task automatic test_reservation_table_full();
     run_op(i, sc);
     tb_log::check(sc.value[0] == 0, $sformatf(
                   "SC of L1 %0d lost a reservation that was not replaced", env.l1s[i].id));
+  end
+
+  // Forward progress: with the table full of live entries, eight more L1s still complete
+  // their LL/SC increments once those entries expire
+  run_op(probe, store_op(counter, 0, 16'h00FF, '0));
+  for (int i = 0; i < RSV_N; i++) run_op(i, atomic_op(OP_LL, holder_line(i), 0, 1, AMO_SWAP, 0));
+  started = env.now;
+  sc_increments(RSV_N, HOLDERS - RSV_N, counter, LATE_ROUNDS);
+  read = readline_op(counter);
+  run_op(probe, read);
+  tb_log::check(read.line_value[63:0] == (HOLDERS - RSV_N) * LATE_ROUNDS, $sformatf(
+                "LL/SC counter %0d with the table full, expected %0d", read.line_value[63:0],
+                (HOLDERS - RSV_N) * LATE_ROUNDS));
+  $display("MEASURED reservation table full: %0d increments by L1s without an entry took %0d cycles",
+           (HOLDERS - RSV_N) * LATE_ROUNDS, env.now - started);
+  tb_log::check(env.now - started < 3 * RSV_TIMEOUT, $sformatf(
+                "increments with a full table took %0d cycles", env.now - started));
+  end_checks();
+endtask
+
+// Sustained AMOADD rate over the middle of the run, so start and drain are left out
+function automatic real steady_rate(tb_op ops[$]);
+  longint done[$];
+  int unsigned first;
+  int unsigned last;
+  foreach (ops[i]) done.push_back(ops[i].done_cycle);
+  done.sort();
+  first = done.size() / 5;
+  last  = done.size() - 1 - done.size() / 5;
+  if (last <= first || done[last] == done[first]) return 0.0;
+  return real'(last - first) / real'(done[last] - done[first]);
+endfunction
+
+// AMOADD throughput to one word from several L1s, and to one line per L1
+task automatic test_amo_rate();
+  localparam int unsigned SOURCES = 8;
+  localparam int unsigned OPS = 48;
+  line_key_t hot = pool_line(150, 1);
+  line_key_t own[SOURCES];
+  tb_op ops[$];
+  tb_op read;
+  bit [63:0] expected = 0;
+  cfg.hop_min = 1;
+  cfg.hop_max = 2;
+  cfg.source_gap_percent = 0;
+  cfg.sink_stall_percent = 0;
+  cfg.core_issue_percent = 100;
+  start(SOURCES, 4);
+  run_op(probe, store_op(hot, 0, 16'h00FF, '0));
+  foreach (own[i]) begin
+    own[i] = pool_line(151 + i, 1);
+    run_op(probe, store_op(own[i], 0, 16'h00FF, '0));
+  end
+  wait_quiet();
+
+  // One word from every source
+  for (int n = 0; n < OPS; n++) begin
+    for (int i = 0; i < SOURCES; i++) begin
+      tb_op op = atomic_op(OP_AMO, hot, 0, 1, AMO_ADD, 64'(i + 1));
+      env.l1s[i].workload.push_back(op);
+      ops.push_back(op);
+      expected += i + 1;
+    end
+  end
+  run_programs();
+  $display("MEASURED AMOADD to one word from %0d L1s: %.3f operations per cycle", SOURCES,
+           steady_rate(ops));
+  read = readline_op(hot);
+  run_op(probe, read);
+  tb_log::check(read.line_value[63:0] == expected, $sformatf(
+                "shared AMOADD counter %0d, expected %0d", read.line_value[63:0], expected));
+
+  // One line per source
+  ops.delete();
+  for (int n = 0; n < OPS; n++) begin
+    for (int i = 0; i < SOURCES; i++) begin
+      tb_op op = atomic_op(OP_AMO, own[i], 0, 1, AMO_ADD, 64'(n + 1));
+      env.l1s[i].workload.push_back(op);
+      ops.push_back(op);
+    end
+  end
+  run_programs();
+  $display("MEASURED AMOADD to %0d different lines: %.3f operations per cycle", SOURCES,
+           steady_rate(ops));
+  foreach (own[i]) begin
+    read = readline_op(own[i]);
+    run_op(probe, read);
+    tb_log::check(read.line_value[63:0] == OPS * (OPS + 1) / 2, $sformatf(
+                  "AMOADD counter of line %0d is %0d, expected %0d", i, read.line_value[63:0],
+                  OPS * (OPS + 1) / 2));
+  end
+  end_checks();
+endtask
+
+typedef enum int {
+  UPDATE_SC_HELD,
+  UPDATE_SC_NONE,
+  UPDATE_CAS_MATCH,
+  UPDATE_CAS_MISS,
+  UPDATE_AMO,
+  UPDATE_AMO_POISON,
+  UPDATE_CAS_POISON,
+  UPDATE_SC_POISON,
+  UPDATE_LL
+} update_case_e;
+
+// Coherence messages of atomics on a shared line. An SC that held its reservation, every CAS and
+// every AMO open a transaction, and one that wrote nothing sends UPDATE flits with be = 0.
+task automatic test_atomic_update_messages(int unsigned threshold);
+  int unsigned number = 0;
+  cfg.sink_stall_percent = 0;
+  start(5, threshold);
+  for (int kind = 0; kind <= int'(UPDATE_LL); kind++) begin
+    for (int sharers = 1; sharers <= 3; sharers += 2) begin
+      update_case_e which = update_case_e'(kind);
+      line_key_t line = pool_line(96 + number, 7);
+      bit poisoned = which inside {UPDATE_AMO_POISON, UPDATE_CAS_POISON, UPDATE_SC_POISON};
+      bit size64 = number % 2 == 0;
+      int unsigned offset = poisoned ? (size64 ? 8 : 12) : (size64 ? 16 : 20);
+      int unsigned writer = (number % 2 == 0) ? sharers : 0;
+      bit broadcast = sharers > threshold;
+      bit opens = !(which inside {UPDATE_SC_NONE, UPDATE_LL});
+      bit writes = which inside {UPDATE_SC_HELD, UPDATE_CAS_MATCH, UPDATE_AMO};
+      bit [63:0] mask = size64 ? '1 : 64'hFFFF_FFFF;
+      bit [63:0] old_value;
+      bit [63:0] new_value;
+      int unsigned log_start;
+      int unsigned acks_before;
+      int unsigned cleanups_before;
+      int unsigned updates[$];
+      int unsigned expected_ids[$];
+      int unsigned bcasts = 0;
+      int unsigned others = 0;
+      int unsigned wrong_be = 0;
+      be_t lanes = '0;
+      tb_op ll;
+      tb_op op;
+      tb_op loads[$];
+      number++;
+      if (poisoned) env.dram.poison[line] = 8'b0000_0010;
+      for (int b = 0; b < (size64 ? 8 : 4); b++) lanes[(offset%16)+b] = 1;
+
+      // Copies, then the old value from an LL, which registers no sharer
+      for (int k = 0; k < sharers; k++) begin
+        run_op(k, load_op(line, 0));
+        expected_ids.push_back(env.l1s[k].id);
+      end
+      ll = atomic_op(OP_LL, line, offset, size64, AMO_SWAP, 0);
+      run_op(writer, ll);
+      old_value = ll.value;
+      if (which == UPDATE_SC_NONE) run_op(writer, atomic_op(OP_SC, line, 4 * 15, 0, AMO_SWAP, 0));
+      wait_quiet();
+      if (tb_log::errors != 0) break;
+
+      // The operation
+      log_start = env.creq_log.size();
+      acks_before = env.acks_in;
+      cleanups_before = env.cleanups_in;
+      case (which)
+        UPDATE_SC_HELD, UPDATE_SC_NONE, UPDATE_SC_POISON: begin
+          new_value = old_value + 3;
+          op = atomic_op(OP_SC, line, offset, size64, AMO_SWAP, new_value);
+        end
+        UPDATE_CAS_MATCH, UPDATE_CAS_POISON: begin
+          new_value = ~old_value;
+          op = atomic_op(OP_CAS, line, offset, size64, AMO_SWAP, new_value, old_value);
+        end
+        UPDATE_CAS_MISS: begin
+          new_value = 64'h1234_5678_9ABC_DEF0;
+          op = atomic_op(OP_CAS, line, offset, size64, AMO_SWAP, new_value, old_value ^ 64'h10);
+        end
+        UPDATE_LL: op = atomic_op(OP_LL, line, offset, size64, AMO_SWAP, 0);
+        default: begin
+          op = atomic_op(OP_AMO, line, offset, size64, AMO_ADD, 64'h0101_0101_0101_0101);
+          new_value = tb_ref_model::amo_result(AMO_ADD, old_value, 64'h0101_0101_0101_0101, size64);
+        end
+      endcase
+      run_op(writer, op);
+      if (tb_log::errors != 0) break;
+
+      // Every copy that is left must show the new word to a load issued after the answer
+      for (int k = 0; k < sharers; k++) begin
+        tb_op load = load_op(line, offset / 8);
+        env.l1s[k].workload.push_back(load);
+        loads.push_back(load);
+      end
+      wait_quiet();
+      foreach (loads[k]) begin
+        bit [63:0] seen = (size64 || offset % 8 == 0) ? loads[k].value : loads[k].value >> 32;
+        bit [63:0] expected = writes ? new_value : old_value;
+        if (poisoned) tb_log::check(loads[k].poison, $sformatf(
+                                    "case %s: load after the answer lost the poison", which.name()));
+        else
+          tb_log::check(((seen ^ expected) & mask) == 0, $sformatf(
+                        "case %s, %0d sharers: L1 %0d reads %h after the answer, expected %h",
+                        which.name(),
+                        sharers,
+                        env.l1s[k].id,
+                        seen & mask,
+                        expected & mask
+                        ));
+      end
+
+      // Answer
+      case (which)
+        UPDATE_SC_HELD:
+        tb_log::check(op.value[0] == 0 && !op.poison, $sformatf("case %s: SC failed", which.name()));
+        UPDATE_SC_NONE:
+        tb_log::check(op.value[0] == 1 && !op.poison, $sformatf(
+                      "case %s: SC without a reservation answered %0d poison %0d", which.name(),
+                      op.value[0], op.poison));
+        UPDATE_SC_POISON:
+        tb_log::check(op.value[0] == 1 && op.poison, $sformatf(
+                      "case %s: answered %0d poison %0d, expected 1 and 1", which.name(),
+                      op.value[0], op.poison));
+        UPDATE_AMO_POISON, UPDATE_CAS_POISON:
+        tb_log::check(op.poison, $sformatf("case %s: answered without poison", which.name()));
+        UPDATE_LL: ;
+        default:
+        tb_log::check(((op.value ^ old_value) & mask) == 0, $sformatf(
+                      "case %s: old value %h, expected %h", which.name(), op.value, old_value));
+      endcase
+
+      // Messages
+      for (int r = log_start; r < env.creq_log.size(); r++) begin
+        tb_creq_record record = env.creq_log[r];
+        if (record.line != line) continue;
+        if (record.op == CREQ_UPDATE) begin
+          updates.push_back(record.dst);
+          if (record.be != (writes ? lanes : be_t'(0))) wrong_be++;
+        end else if (record.op == CREQ_BCAST_INVAL) bcasts++;
+        else others++;
+      end
+      updates.sort();
+      expected_ids.sort();
+      if (!opens)
+        tb_log::check(updates.size() == 0 && bcasts == 0 && others == 0 &&
+                          env.acks_in == acks_before && env.cleanups_in == cleanups_before,
+                      $sformatf(
+                      "case %s, %0d sharers: %0d UPDATE, %0d BCAST_INVAL, %0d other messages, %0d acks, %0d cleanups, expected none",
+                      which.name(),
+                      sharers,
+                      updates.size(),
+                      bcasts,
+                      others,
+                      env.acks_in - acks_before,
+                      env.cleanups_in - cleanups_before
+                      ));
+      else if (!broadcast)
+        tb_log::check(same_ids(updates, expected_ids) && bcasts == 0 && others == 0 &&
+                          wrong_be == 0 && env.acks_in - acks_before == sharers &&
+                          env.cleanups_in == cleanups_before,
+                      $sformatf(
+                      "case %s, %0d sharers, mode 0: UPDATE to %p (%0d with the wrong be), %0d BCAST_INVAL, %0d other, %0d acks, %0d cleanups; expected UPDATE to %p with be %h",
+                      which.name(),
+                      sharers,
+                      updates,
+                      wrong_be,
+                      bcasts,
+                      others,
+                      env.acks_in - acks_before,
+                      env.cleanups_in - cleanups_before,
+                      expected_ids,
+                      writes ? lanes : be_t'(0)
+                      ));
+      else
+        tb_log::check(updates.size() == 0 && bcasts == 1 && others == 0 &&
+                          env.cleanups_in - cleanups_before == sharers,
+                      $sformatf(
+                      "case %s, %0d sharers, mode 1: %0d UPDATE, %0d BCAST_INVAL, %0d other, %0d cleanups; expected 1 BCAST_INVAL and %0d cleanups",
+                      which.name(),
+                      sharers,
+                      updates.size(),
+                      bcasts,
+                      others,
+                      env.cleanups_in - cleanups_before,
+                      sharers
+                      ));
+      if (opens && !writes) env.cover_hit("atomic that wrote nothing on a line with copies");
+    end
   end
   end_checks();
 endtask

@@ -56,6 +56,32 @@ task automatic test_poison_writeback();
   run_op(probe, read);
   tb_log::check(read.line_poison[5], "atomics cleared the poison of word 5");
 
+  // Reservations around a poisoned word: LL reserves, a poisoned SC clears only its own entry,
+  // a CAS that writes nothing leaves the others, and any AMO clears the line
+  run_op(0, atomic_op(OP_LL, line, 0, 1, AMO_SWAP, 0));
+  atomic = atomic_op(OP_LL, line, 40, 1, AMO_SWAP, 0);
+  run_op(1, atomic);
+  tb_log::check(atomic.poison, "LL of a poisoned word answered without poison");
+  atomic = atomic_op(OP_SC, line, 40, 1, AMO_SWAP, 9);
+  run_op(1, atomic);
+  tb_log::check(atomic.poison && atomic.value[0] == 1, "SC after LL on a poisoned word did not fail poisoned");
+  atomic = atomic_op(OP_SC, line, 40, 1, AMO_SWAP, 9);
+  run_op(1, atomic);
+  tb_log::check(!atomic.poison && atomic.value[0] == 1, $sformatf(
+                "SC after a poisoned SC: poison %0d result %0d, expected a plain failure",
+                atomic.poison,
+                atomic.value[0]
+                ));
+  run_op(1, atomic_op(OP_CAS, line, 40, 1, AMO_SWAP, 5, 0));
+  atomic = atomic_op(OP_SC, line, 0, 1, AMO_SWAP, 64'h5C);
+  run_op(0, atomic);
+  tb_log::check(atomic.value[0] == 0, "a poisoned SC or CAS of another L1 killed a reservation");
+  run_op(0, atomic_op(OP_LL, line, 0, 1, AMO_SWAP, 0));
+  run_op(1, atomic_op(OP_AMO, line, 44, 0, AMO_OR, 1));
+  atomic = atomic_op(OP_SC, line, 0, 1, AMO_SWAP, 64'h5D);
+  run_op(0, atomic);
+  tb_log::check(atomic.value[0] == 1, "SC succeeded after an AMO on a poisoned word of its line");
+
   end_checks();
 endtask
 

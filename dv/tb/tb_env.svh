@@ -33,6 +33,9 @@ class tb_creq_record;
   line_key_t line;
   int unsigned idx;
   epoch_t epoch;
+  beat_t beat;
+  be_t be;
+  data_t data;
 endclass
 
 class tb_env;
@@ -417,16 +420,30 @@ class tb_env;
     endcase
   endfunction
 
-  // A candidate's answer tells whether it was the transaction's writer
+  // An SC that held its reservation, every CAS and every AMO open a transaction on a line with
+  // copies whatever their data, and the UPDATE of one that wrote nothing carries be = 0
+  function bit atomic_opened(dreq_flit_t request, drsp_flit_t answer);
+    if (answer.op == DRSP_ERROR) return 0;
+    if (request.op == DREQ_SC) return answer.data[0] == 0 || answer.poison[0];
+    return 1;
+  endfunction
+
+  // A candidate's answer tells whether it opened the transaction
   function void note_completion(tb_req_info info, drsp_flit_t answer, longint cycle);
     tb_coherence_tx tx = info.tx;
     bit wrote = 1;
     if (tx == null) return;
     if (info.op != DREQ_WR) begin
       bit [63:0] value;
-      wrote = atomic_writes(info.part[0], answer, value);
-      if (tx.kind == CREQ_UPDATE)
-        wrote = wrote && ((in_lanes(info.part[0], value) ^ tx.data) & expand_lanes(tx.be)) == 0;
+      bit opened = atomic_opened(info.part[0], answer);
+      bit changed = atomic_writes(info.part[0], answer, value);
+      wrote = opened;
+      if (opened && tx.kind == CREQ_UPDATE) begin
+        if (changed)
+          wrote = tx.be == atomic_lanes(info.part[0]) &&
+              ((in_lanes(info.part[0], value) ^ tx.data) & expand_lanes(tx.be)) == 0;
+        else wrote = tx.be == 0;
+      end
     end
     if (wrote) begin
       close_tx(tx, cycle);
@@ -441,7 +458,7 @@ class tb_env;
     end
     // A broadcast with no writer left was an eviction's
     if (tx.candidates.size() == 0 && tx.kind == CREQ_UPDATE)
-      tb_log::error($sformatf("UPDATE on line %h answered by no request that wrote", tx.line));
+      tb_log::error($sformatf("UPDATE on line %h answered by no request that opened it", tx.line));
     if (tx.candidates.size() == 0 && tx.kind != CREQ_UPDATE) begin
       tx.closed = 1;
       open_writes--;
@@ -482,7 +499,9 @@ class tb_env;
             fits = 1;
       end else if (info.op inside {DREQ_SC, DREQ_CAS, DREQ_AMO}) begin
         if (tx.kind != CREQ_UPDATE) fits = 1;
-        else fits = flit.beat == info.part[0].addr[5:4] && flit.be == atomic_lanes(info.part[0]);
+        else
+          fits = flit.beat == info.part[0].addr[5:4] &&
+              (flit.be == atomic_lanes(info.part[0]) || flit.be == 0);
       end
       if (fits) begin
         tx.candidates.push_back(info);
@@ -584,7 +603,7 @@ class tb_env;
   function void check_coherence_fields(creq_flit_t flit);
     string what = $sformatf("%s for line %h", flit.op.name(), flit.line);
     case (flit.op)
-      CREQ_UPDATE: tb_log::check(flit.epoch == 0 && flit.be != 0, {what, ": epoch set or no byte"});
+      CREQ_UPDATE: tb_log::check(flit.epoch == 0, {what, ": epoch set"});
       CREQ_INVAL, CREQ_BCAST_INVAL:
       tb_log::check(
           flit.last && flit.idx == 0 && flit.beat == 0 && flit.be == 0 && flit.data == 0 &&
@@ -606,6 +625,9 @@ class tb_env;
     record.line = line;
     record.idx = flit.idx;
     record.epoch = flit.epoch;
+    record.beat = flit.beat;
+    record.be = flit.be;
+    record.data = flit.data;
     if (trace)
       $display(
           "%0d creq %s dst %0d line %h idx %0d beat %0d be %h last %0d data %h",
@@ -697,7 +719,8 @@ class tb_env;
       int unsigned size = writer.part[0].size64 ? 8 : 4;
       be_t word = '0;
       for (int b = 0; b < size; b++) word[(offset%16)+b] = 1;
-      tb_log::check(flit.last && flit.beat == beat_t'(offset / 16) && flit.be == word, $sformatf(
+      tb_log::check(flit.last && flit.beat == beat_t'(offset / 16) && (flit.be == word || flit.be == 0),
+                    $sformatf(
                     "UPDATE for a %s at offset %0d: beat %0d be %h last %0d",
                     writer.op.name(),
                     offset,

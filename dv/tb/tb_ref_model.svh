@@ -4,6 +4,7 @@ class tb_write_record;
   longint ack_cycle;
   bit acked;
   int unsigned l1_index;
+  line_key_t line;
 endclass
 
 typedef struct packed {
@@ -24,8 +25,13 @@ class tb_ref_model;
   tb_op unchecked[$];
   tb_op atomics[$];
 
+  // Reservation of each L1 by id: its line and when its LL was answered
+  line_key_t reserved_line[int];
+  longint reserved_since[int];
+
   int unsigned loads_checked;
   int unsigned bytes_checked;
+  int unsigned sc_checked;
 
   function new(tb_dram dram);
     this.dram = dram;
@@ -39,6 +45,8 @@ class tb_ref_model;
     writes.delete();
     unchecked.delete();
     atomics.delete();
+    reserved_line.delete();
+    reserved_since.delete();
   endfunction
 
   function void touch(line_key_t line);
@@ -60,6 +68,7 @@ class tb_ref_model;
     int unsigned id = writes.size();
     record.issue_cycle = issue_cycle;
     record.l1_index = l1_index;
+    record.line = line;
     writes.push_back(record);
     touch(line);
     add_bytes(id, line, beat, be, data);
@@ -265,8 +274,14 @@ class tb_ref_model;
       default: writes_word = 0;
     endcase
     if (op.poison) writes_word = 0;
+    if (op.kind == OP_SC) check_reservation(op);
+    if (op.kind == OP_LL) begin
+      reserved_line[op.l1_id]  = op.line;
+      reserved_since[op.l1_id] = op.done_cycle;
+    end
 
-    if (writes_word) begin
+    // Any AMO clears the reservations of its line, poisoned or not, so it is recorded bytes or no
+    if (writes_word || op.kind == OP_AMO) begin
       tb_write_record record = new();
       int unsigned id = writes.size();
       beat_t beat = beat_t'(offset / 16);
@@ -279,9 +294,39 @@ class tb_ref_model;
       record.issue_cycle = op.issue_cycle;
       record.ack_cycle = op.done_cycle;
       record.acked = 1;
+      record.line = op.line;
       writes.push_back(record);
-      add_bytes(id, op.line, beat, be, data);
+      if (writes_word) add_bytes(id, op.line, beat, be, data);
     end
+  endfunction
+
+  // An SC may succeed only on the line of its L1's last LL, and not after a write to the line that
+  // was certainly performed between the two: sent after the LL's answer, answered before the SC left
+  function void check_reservation(tb_op op);
+    bit succeeded = op.value[0] == 1'b0 && !op.poison;
+    int key = op.l1_id;
+    sc_checked++;
+    if (succeeded) begin
+      if (!reserved_line.exists(key) || reserved_line[key] != op.line) begin
+        tb_log::error($sformatf("%s succeeded without an LL to its line", op.describe()));
+      end else begin
+        foreach (writes[i]) begin
+          if (writes[i].line == op.line && writes[i].acked &&
+              writes[i].issue_cycle >= reserved_since[key] && writes[i].ack_cycle <= op.issue_cycle) begin
+            tb_log::error($sformatf(
+                          "%s succeeded although a write of L1 index %0d (issued %0d, answered %0d) came between its LL and the SC",
+                          op.describe(),
+                          writes[i].l1_index,
+                          writes[i].issue_cycle,
+                          writes[i].ack_cycle
+                          ));
+            break;
+          end
+        end
+      end
+    end
+    reserved_line.delete(key);
+    reserved_since.delete(key);
   endfunction
 
   static function bit [63:0] amo_result(amo_op_e amo, bit [63:0] old_value, bit [63:0] operand,
