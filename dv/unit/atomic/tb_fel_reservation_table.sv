@@ -5,7 +5,7 @@ module tb_fel_reservation_table;
   localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned RANDOM_PHASE = 30000;
   localparam int unsigned RANDOM_CYCLES = 4 * RANDOM_PHASE;
-  localparam int unsigned CYCLE_LIMIT = 400000;
+  localparam int unsigned CYCLE_LIMIT = 500000;
   localparam int unsigned RANDOM_L1S = 44;
   localparam int unsigned RANDOM_LINES = 12;
 
@@ -171,8 +171,10 @@ module tb_fel_reservation_table;
         m_line.delete(victim);
         m_set_cycle.delete(victim);
       end
+      // An LL to the line its entry already holds keeps the entry's age
+      if (!m_line.exists(int'(set_src)) || m_line[int'(set_src)] != set_line)
+        m_set_cycle[int'(set_src)] = cycle;
       m_line[int'(set_src)] = set_line;
-      m_set_cycle[int'(set_src)] = cycle;
     end else if (set_valid) begin
       refusals++;
     end
@@ -329,6 +331,22 @@ module tb_fel_reservation_table;
     look(215, test_line(55));
   endtask
 
+  // Holders that keep re-arming their own lines cannot shut a newcomer out past the timeout
+  task automatic directed_rearm();
+    longint first_set;
+    do_reset();
+    for (int i = 0; i < RSV_N; i++) ll(300 + i, test_line(60 + i));
+    first_set = 0;
+    while (cycle - first_set <= longint'(RSV_TIMEOUT) + 1) begin
+      int holder = int'(cycle % RSV_N);
+      if (cycle % 2 == 0) ll(300 + holder, test_line(60 + holder));
+      else ll(400, test_line(99));
+    end
+    look(400, test_line(99));
+    look(300, test_line(60));
+    if (!model_live(400, test_line(99))) fail("newcomer got no entry after the timeout");
+  endtask
+
   // Random sets, moves and clears over more L1s than entries. Busy phases fill the table and
   // draw refusals, and quiet phases let entries age past the timeout.
   task automatic random_sequence();
@@ -383,6 +401,7 @@ module tb_fel_reservation_table;
     directed_clears();
     directed_same_cycle();
     directed_full();
+    directed_rearm();
     random_sequence();
 
     if (grants_expired < 10 || refusals < 10 || grants_own < 10 || same_cycle_set_clear < 5)
