@@ -672,3 +672,159 @@ task automatic test_atomic_update_messages(int unsigned threshold);
   end
   end_checks();
 endtask
+
+// Atomics that write nothing on poisoned words, with a copy registered; the stored words must stay
+// poisoned in the slice and in memory after a dirty write-back
+task automatic test_amo_poisoned_word_stays_poisoned();
+  localparam line_poison_t POISONED = 8'b0000_0110;
+  line_key_t line = pool_line(185, 1);
+  line_list_t pressure;
+  tb_op ops[$];
+  tb_op read;
+  start(3, 4);
+  env.dram.poison[line] = POISONED;
+  run_op(2, load_op(line, 0));
+
+  ops.push_back(atomic_op(OP_AMO, line, 8, 1, AMO_ADD, 1));
+  ops.push_back(atomic_op(OP_AMO, line, 8, 0, AMO_OR, 64'h10));
+  ops.push_back(atomic_op(OP_AMO, line, 12, 0, AMO_SWAP, 64'h20));
+  ops.push_back(atomic_op(OP_CAS, line, 16, 1, AMO_SWAP, 64'h30, 64'h1234));
+  ops.push_back(atomic_op(OP_CAS, line, 20, 0, AMO_SWAP, 64'h40, 0));
+  ops.push_back(atomic_op(OP_LL, line, 8, 1, AMO_SWAP, 0));
+  ops.push_back(atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h50));
+  foreach (ops[i]) begin
+    run_op(i % 2, ops[i]);
+    tb_log::check(ops[i].poison, $sformatf("%s on a poisoned word answered without poison",
+                                           ops[i].describe()));
+    read = readline_op(line);
+    run_op(probe, read);
+    tb_log::check(read.line_poison == POISONED, $sformatf(
+                  "after %s the line reads with poison %b, expected %b", ops[i].describe(),
+                  read.line_poison, POISONED));
+  end
+
+  // A write elsewhere in the line makes it dirty, so the eviction writes it back
+  run_op(1, store_op(line, 3, '1, random_data()));
+  for (int t = 2; t <= 40; t++) pressure.push_back(pool_line(185, t));
+  warm_lines(pressure);
+  tb_log::check(env.dram.poison[line] == POISONED, $sformatf(
+                "write-back stored poison %b, expected %b", env.dram.poison[line], POISONED));
+  read = readline_op(line);
+  run_op(probe, read);
+  tb_log::check(read.line_poison == POISONED, $sformatf(
+                "line read back from memory has poison %b, expected %b", read.line_poison,
+                POISONED));
+  end_checks();
+endtask
+
+// Atomics followed closely by an eviction of their line, by flushes of the whole slice and by
+// misses to the same set. The walk and the victim choice cannot be timed from the ports, so the
+// test keeps atomics on the line all the time and counts how often the line was fetched again.
+task automatic test_evict_behind_amo();
+  localparam int unsigned AMOS = 40;
+  localparam int unsigned FLUSHES = 3;
+  localparam int unsigned SC_ROUNDS = 6;
+  line_key_t line = pool_line(210, 1);
+  line_list_t pressure;
+  tb_op read;
+  int unsigned waited;
+  int unsigned fetches;
+  bit [63:0] expected_word0;
+  bit [31:0] expected_upper1;
+  start(8, 2);
+  run_op(probe, store_op(line, 0, '1, '0));
+  fetches = env.dram.line_reads.exists(line) ? env.dram.line_reads[line] : 0;
+
+  // Flushes under AMO traffic
+  for (int i = 0; i < 6; i++)
+  for (int n = 0; n < AMOS; n++)
+  env.l1s[i].workload.push_back(atomic_op(OP_AMO, line, 0, 1, AMO_ADD, 1));
+  for (int n = 0; n < AMOS; n++)
+  env.l1s[6].workload.push_back(atomic_op(OP_AMO, line, 12, 0, AMO_ADD, 1));
+  for (int f = 0; f < FLUSHES && tb_log::errors == 0; f++) begin
+    apb_write(REG_FLUSH_CTRL, 1);
+    wait_flush_done(waited, 1);
+  end
+  run_programs();
+  expected_word0  = 6 * AMOS;
+  expected_upper1 = AMOS;
+  $display("MEASURED evict behind AMO: line fetched %0d times during %0d flushes",
+           env.dram.line_reads[line] - fetches, FLUSHES);
+  tb_log::check(env.dram.line_reads[line] > fetches, "no flush evicted the atomics' line");
+  fetches = env.dram.line_reads[line];
+
+  // Misses to the same set under AMO and LL/SC traffic
+  for (int t = 2; t <= 32; t++) pressure.push_back(pool_line(210, t));
+  for (int i = 2; i < 6; i++)
+  for (int n = 0; n < AMOS; n++)
+  env.l1s[i].workload.push_back(atomic_op(OP_AMO, line, 0, 1, AMO_ADD, 1));
+  for (int i = 6; i < 8; i++) random_program(i, 200, pressure, 30, 0);
+  sc_increments(0, 2, line, SC_ROUNDS);
+  run_programs();
+  expected_word0 += 4 * AMOS + 2 * SC_ROUNDS;
+  $display("MEASURED evict behind AMO: line fetched %0d times under same-set misses",
+           env.dram.line_reads[line] - fetches);
+  tb_log::check(env.dram.line_reads[line] > fetches, "no miss evicted the atomics' line");
+
+  read = readline_op(line);
+  run_op(probe, read);
+  tb_log::check(read.line_value[63:0] == expected_word0 && read.line_value[127:96] == expected_upper1,
+                $sformatf(
+                "counters %0d and %0d, expected %0d and %0d", read.line_value[63:0],
+                read.line_value[127:96], expected_word0, expected_upper1));
+  if (env.dram.line_reads[line] > fetches) env.cover_hit("atomic's line evicted under atomics");
+  end_checks();
+endtask
+
+// Thirty-two L1s keep re-arming reservations on lines of their own while one more L1 runs LL/SC
+// increments. An LL to the line its entry already holds keeps the entry's age, so each increment
+// of the newcomer must finish within the timeout and a margin.
+task automatic test_resv_table_full_progress();
+  localparam int unsigned ROUNDS = 2;
+  localparam int unsigned MARGIN = 2000;
+  line_key_t counter = pool_line(250, 42);
+  bit stop = 0;
+  longint worst = 0;
+  tb_op read;
+  start(RSV_N + 1, 4);
+  cfg.watchdog_cycles = 2 * RSV_TIMEOUT;
+  run_op(probe, store_op(counter, 0, 16'h00FF, '0));
+  for (int i = 0; i < RSV_N; i++) run_op(i, atomic_op(OP_LL, holder_line(i), 0, 1, AMO_SWAP, 0));
+
+  for (int h = 0; h < RSV_N; h++) begin
+    fork
+      automatic int unsigned holder = h;
+      while (!stop && tb_log::errors == 0) begin
+        run_op(holder, atomic_op(OP_LL, holder_line(holder), 0, 1, AMO_SWAP, 0));
+        wait_cycles(env.rng.below(100));
+      end
+    join_none
+  end
+  for (int round = 0; round < ROUNDS && tb_log::errors == 0; round++) begin
+    longint started = env.now;
+    bit done = 0;
+    while (!done && tb_log::errors == 0) begin
+      tb_op ll = atomic_op(OP_LL, counter, 0, 1, AMO_SWAP, 0);
+      tb_op sc;
+      run_op(RSV_N, ll, 4 * RSV_TIMEOUT);
+      sc = atomic_op(OP_SC, counter, 0, 1, AMO_SWAP, ll.value + 1);
+      run_op(RSV_N, sc, 4 * RSV_TIMEOUT);
+      done = sc.value[0] == 0;
+      if (env.now - started > RSV_TIMEOUT + MARGIN) begin
+        tb_log::error($sformatf(
+                      "increment %0d of the newcomer still failing %0d cycles after its first LL",
+                      round, env.now - started));
+      end
+    end
+    if (env.now - started > worst) worst = env.now - started;
+  end
+  stop = 1;
+  wait fork;
+  $display("MEASURED reservation table re-armed by %0d holders: newcomer increment took at most %0d cycles",
+           RSV_N, worst);
+  read = readline_op(counter);
+  run_op(probe, read);
+  tb_log::check(read.line_value[63:0] == ROUNDS, $sformatf(
+                "newcomer's counter %0d, expected %0d", read.line_value[63:0], ROUNDS));
+  end_checks();
+endtask
