@@ -442,7 +442,11 @@ class tb_env;
         if (changed)
           wrote = tx.be == atomic_lanes(info.part[0]) &&
               ((in_lanes(info.part[0], value) ^ tx.data) & expand_lanes(tx.be)) == 0;
-        else wrote = tx.be == 0;
+        else begin
+          wrote = tx.be == 0;
+          tb_log::check(!wrote || tx.data == 0, $sformatf(
+                        "UPDATE with be = 0 for line %h carries data %h", tx.line, tx.data));
+        end
       end
     end
     if (wrote) begin
