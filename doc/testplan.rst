@@ -33,6 +33,23 @@ Tests
        poisoned word writes nothing.
      - Poison never laundered
      - passes
+   * - atomic_alu (unit)
+     - Atomic ALU against a word model written in the testbench: SC, CAS
+       and every AMO on 64-bit words and on both 32-bit halves, edge
+       operands (zero, one, all ones, both sign boundaries, equal values and
+       their neighbours), poison, the other half left unchanged, and 40,000
+       random vectors on a fixed seed.
+     - Atomic results
+     - fails (known issue), the ALU is not built
+   * - reservation_table (unit)
+     - Reservation table against a model of its rules: set, move, lookup,
+       one entry per L1, clears by line from both ports, clear of its own
+       entry, a set in the cycle of a clear, the full table refusing until
+       the oldest entry is older than 16384 cycles and then replacing
+       exactly that one, re-armed entries keeping their age, and random
+       sequences over 44 L1s under a cycle watchdog.
+     - Expired-only replacement
+     - fails (known issue), the table is not built
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order.
@@ -88,10 +105,11 @@ Tests
      - Arrival order per line
      - passes
    * - test_shared_random
-     - Twelve L1s, random traffic over few lines, every read checked.
+     - Twelve L1s, random traffic over few lines, every read checked. Two
+       seeds (thresholds 2 and 4) put 10% atomics in the mix, and the
+       reference model checks every old value and every successful SC.
      - All three invariants
-     - passes on five seeds; the seed whose mix includes atomics fails
-       (known issue)
+     - passes on five seeds; the two seeds with atomics fail (known issue)
    * - test_message_counts
      - Shared writes in both modes at thresholds 1 to 4, message counts
        compared with the reference model.
@@ -108,13 +126,32 @@ Tests
      - 4 cycles
      - passes
    * - test_lock_counter
-     - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD.
+     - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
+       thresholds 4 and 1.
      - Exact final sum
      - fails (known issue)
    * - test_amo_cas_ops
-     - Every AMO and CAS on 32 and 64 bits, matching and not matching,
-       signed and unsigned limits.
+     - Every AMO and CAS on 64-bit words and both 32-bit halves with edge
+       operands. A SWAP sets the old value and the next SWAP returns the
+       result, which must equal the reference model's ALU. CAS compares
+       that differ only outside the operand width.
      - Atomic results
+     - fails (known issue)
+   * - test_atomic_update_messages
+     - SC with and without a reservation, matching and non-matching CAS,
+       AMO, LL, and SC, CAS and AMO on a poisoned word, on lines with one
+       and three copies at thresholds 4 and 1. An SC that held its
+       reservation, every CAS and every AMO must open a transaction (UPDATE
+       with ``be`` = 0 and zero data when nothing is written, BCAST_INVAL in
+       mode 1), the others none. Every copy read after the answer shows the
+       new word.
+     - Counting rules
+     - fails (known issue)
+   * - test_amo_rate
+     - AMOADD to one word from eight L1s, then to one line per L1, with
+       short network hops. Prints the rate over the middle 60% of the
+       answers and checks the final counters.
+     - Operations per cycle
      - fails (known issue)
    * - test_sc_evicted_reservation
      - An SC whose reservation died when the line was evicted.
@@ -125,9 +162,29 @@ Tests
      - Other reservation survives
      - fails (known issue)
    * - test_reservation_table_full
-     - More than 32 L1s taking reservations, with and without expired
-       entries.
-     - Expired-only replacement
+     - Forty L1s. An LL finds the full table 300 cycles before and after
+       the oldest entry expires, only the oldest is replaced, and eight L1s
+       without entries finish their LL/SC increments once the entries
+       expire.
+     - Expired-only replacement, forward progress
+     - fails (known issue)
+   * - test_resv_table_full_progress
+     - Thirty-two L1s keep re-arming reservations on their own lines while
+       one more runs LL/SC increments. Each increment must finish within
+       16384 cycles plus 2000.
+     - Forward progress
+     - fails (known issue)
+   * - test_evict_behind_amo
+     - AMOs on one line from seven L1s during three whole-slice flushes,
+       then AMOs and LL/SC increments while two L1s miss in the same set.
+       The line must have been fetched again in both phases.
+     - Exact final sum
+     - fails (known issue)
+   * - test_amo_poisoned_word_stays_poisoned
+     - AMO, CAS and SC on poisoned words of a line with a copy. Every
+       answer is poisoned, the line keeps its poison in the slice, and a
+       dirty write-back carries it to memory.
+     - Poison never laundered
      - fails (known issue)
    * - test_contention_latency
      - Hot lines with full tables, network hops up to 64 cycles and DRAM
@@ -198,6 +255,9 @@ Tests
      - planned; tb_fel_data covers the merge rules
    * - test_poison_writeback
      - A poisoned word evicted and flushed, then read back from memory.
+       Atomics on the poisoned word, an LL that reserves it, a poisoned SC
+       that clears only its own reservation, a poisoned CAS that clears
+       none and an AMO that clears the line.
      - WUSER and RUSER
      - fails (known issue)
    * - test_axi_read_error
@@ -301,6 +361,12 @@ least once for coverage to pass.
      - hit 16 times
    * - An SC whose reservation died in an L2 eviction
      - test_sc_evicted_reservation
+     - not hit, the atomics are not built
+   * - An atomic that wrote nothing on a line with copies
+     - test_atomic_update_messages
+     - not hit, the atomics are not built
+   * - An atomic's line evicted under atomics
+     - test_evict_behind_amo
      - not hit, the atomics are not built
    * - Wait buffer full
      - test_wait_buffer_full
