@@ -828,11 +828,12 @@ Poison travels with the data and is never laundered.
 * A merge into a poisoned word keeps it poisoned unless all 8 bytes of the
   word are written.
 * A scrub never writes a poisoned word.
-* SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set and
-  write nothing, so the stored word keeps its poison. On a line with copies
-  they still run their transaction (see `Atomics`_). Such an SC also reports
-  failure. LL on a poisoned word answers poisoned and sets its reservation
-  as usual.
+* An SC that holds its reservation, a CAS or an AMO on a poisoned word
+  answers with ``poison[0]`` set and writes nothing, so the stored word
+  keeps its poison. On a line with copies it still runs its transaction
+  (see `Atomics`_). Such an SC also reports failure. An SC without a
+  reservation does not read its word and answers without poison. LL on a
+  poisoned word answers poisoned and sets its reservation as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
