@@ -90,6 +90,9 @@ module tb_fel_pipe;
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
       .i_ctab_full_open       (ctab_full_open),
+      // The reservation table is not part of this unit: no live reservation, every LL granted
+      .i_rsv_lookup_live      (1'b0),
+      .i_rsv_set_granted      (1'b1),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -898,10 +901,19 @@ module tb_fel_pipe;
       one(o, r);
       check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_SLICE && !r.p2.park,
             "error request");
+      // The SC goes first, because the AMO may open a transaction that locks the line
+      o = rd(l0, 5, 47);
+      o.req.op = DREQ_SC;
+      one(o, r);
+      check(r.rsp_valid && r.rsp.op == DRSP_SC && r.rsp.value[0] == SC_FAIL && !r.data_valid,
+            "SC without a reservation fails at once");
       o = rd(l0, 5, 46);
       o.req.op = DREQ_AMO;
       one(o, r);
-      check(r.rsp_valid && r.rsp.op == DRSP_ERROR && r.rsp.err == ERR_OPCODE, "atomic refused");
+      check(r.data_valid && r.data.op == DOP_RMW && r.data.atomic && !r.p2.park &&
+            (r.rsp_valid ? (r.rsp.op == DRSP_ATOMIC && r.rsp.value_pending)
+                         : (r.ctab_open_valid && r.ctab_open.value_pending && r.data.to_ctab)),
+            "AMO on a cached line is an atomic read-modify-write");
     end
 
     // Scrub: a present line is rewritten in its way, an absent one is left alone, and a line
