@@ -102,8 +102,8 @@ Units
        plain cleanups by line, and a plain cleanup that matches no open
        invalidation goes to the pipeline as a directory update.
    * - Atomics
-     - The merge stage of the data path with its ALU stage, and the
-       32-entry reservation table.
+     - The atomic ALU in each data lane (``fel_atomic_alu``) and the
+       32-entry reservation table (``fel_reservation_table``).
    * - Response formatter
      - Eight response slots and the completion queue, which drive the
        direct response port.
@@ -195,8 +195,9 @@ order.
   of that miss. Other requests to the line park, and a read behind a parked
   write parks too.
 * A request parks with a class (line, miss tracker, write-back buffer,
-  coherence table, way) and a key (its line, or its set for the way class).
-  Waiters replay oldest first and keep their age when they park again.
+  coherence table, way, FULL_INVAL) and a key (its line, or its set for the
+  way class). Waiters replay oldest first and keep their age when they park
+  again.
 
 Wake-up follows the resource that frees.
 
@@ -205,9 +206,11 @@ Wake-up follows the resource that frees.
   matters when a write waiting for a table entry finishes without opening a
   transaction, so the read behind it is not left asleep.
 * A freed table entry wakes the oldest waiter for that kind of entry, and a
-  released way wakes the oldest waiter for a way of that set.
-* The freed entry or way is held for the woken waiter until its replay
-  passes P2, so a newcomer cannot take it.
+  released way wakes the oldest waiter for a way of that set. A completed
+  FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
+  frees the slice's one FULL_INVAL slot.
+* The freed entry, way or FULL_INVAL slot is held for the woken waiter until
+  its replay passes P2, so a newcomer cannot take it.
 * If the woken waiter passes P2 without taking the held entry or way (it
   now hits, or parks on a line lock), the hold passes to the next waiter of
   that resource class and wakes it. Without this the entry stays held and
@@ -222,8 +225,10 @@ bank a cycle, so two operations issued in different cycles never meet in a
 bank and one line operation can start every cycle.
 
 Writes, atomics and scrubs are read-modify-write. The read wave runs D0 to
-D3, the merge and the ALU stage follow, and the write wave starts at D0 +
-``RMW_WAVE_GAP`` (4). When the ingress issues such an operation at P0 in
+D3. Each bank has a lane behind it: the decoded beat is registered, the next
+cycle picks the bytes of a WR or runs the atomic ALU on the word, and the
+merge stage (``fel_data_merge``) lays them over the old beat. The write wave
+starts at D0 + ``RMW_WAVE_GAP`` (4), so bank ``k`` is written at D0 + 4 + ``k``. When the ingress issues such an operation at P0 in
 cycle ``t``, it reserves the slot by letting no data-array operation into P0
 in cycle ``t + 4``, whose wave would meet the write wave bank for bank. It
 also holds any operation to the same line at P0 until the write wave has
@@ -233,10 +238,74 @@ them as locked, so a same-set miss cannot copy a line to the write-back
 buffer before a merge into it has landed.
 
 The merge keeps poison. A word that decodes as uncorrectable stays poisoned
-unless all eight of its bytes are written, a scrub of such a word writes
-nothing, and CAS, AMO and SC on it write nothing and answer poisoned. A
-corrected single-bit error queues a scrub, which the ingress issues as a
-maintenance read-modify-write of that word.
+unless all eight of its bytes are written, and CAS, AMO and SC on it write
+nothing and answer poisoned. The macros have no write mask, so every
+read-modify-write writes the whole row back: a corrected word gets fresh
+check bits and a poisoned word gets the poison pattern again. An atomic on
+a poisoned word enables no byte of it, so that word goes back with the
+poison pattern too.
+
+The data command carries the line address as well as the set and way, so
+the data unit can name the word of an ECC event by its byte address,
+``{line, beat, word, 3'b000}``. Bank ``k`` decodes in D\ ``k``\ +1, which
+is already a RAM read plus a SECDED decode, so we register the per-word
+corrected and uncorrectable flags and the syndromes first. In the next
+cycle we count the flags of all four banks (up to eight words of each
+kind), pick the lowest bank and word of each kind for the log, and register
+that too. The registers then register the counts once more before they add
+them. A scrub operation's own read is left out of the flags, because the
+read that queued it has already reported the error.
+
+Scrub
+-----
+
+A read-modify-write rewrites every word of its line, so a WR or an atomic
+that corrects a word has written it back by the time its write wave lands.
+A plain read does not, so it queues a scrub. Each read ORs the corrected
+flags of its banks into a bit that travels with it down the stages, and
+after bank 3 the data unit sends the line to the ingress. Only one
+operation finishes its read wave per cycle, so there is at most one request
+a cycle. Victim reads queue nothing, because their line is leaving.
+
+The ingress keeps the requests in a four-entry queue (``fel_ingress_scrub``).
+A line already queued is merged, even when the queue is full. A new line
+that finds it full is dropped and counted in ECC_SCRUB_DROP_COUNT, and the
+next read of the word corrects it again. The head of the queue is offered
+beside the flush walker on the maintenance path, and when both wait they
+take turns. Like a flush operation, a scrub takes a wait-buffer slot and
+goes ahead of new requests only after 32 cycles of waiting. Unlike a flush
+operation, it carries its real line, so the wait buffer chains it behind
+older requests to that line and a new request to the line follows it.
+
+At P0 the ingress treats a scrub as a read-modify-write: it keeps the write
+slot four cycles later free and holds other operations to the line until
+the write wave has landed. P2 decides from the lookup:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Line
+     - Scrub
+   * - Present, no open transaction, not being fetched
+     - ``DOP_SCRUB`` of the way, a read-modify-write that writes no bytes.
+       The tag is written back unchanged with the way lock set, like a
+       WR, so a flush or a same-set miss right behind it treats the way as
+       taken until the write pass is visible.
+   * - Present but locked by a transaction or a fetch
+     - Parks in the line class keyed by its line, and replays when the lock
+       is released.
+   * - Not present
+     - Leaves without effect.
+
+The scrub never touches the directory, so it finds no parity error, and it
+takes no response slot and opens no transaction. Because its read reports
+nothing and queues nothing, a stuck bit costs one scrub per plain read of
+the line and never a loop of scrubs.
+
+In an idle slice the line reaches the queue in D0 + 6 of the read, the scrub
+can enter P0 one cycle later, and its write wave ends seven cycles after
+its own D0. The specification allows 32 cycles from the last response flit.
 
 Misses and write-backs
 ======================
@@ -246,7 +315,8 @@ write-back entry if the victim is dirty, and a coherence entry if the victim
 has sharers. With all of them, one pass reserves the way, invalidates the
 victim tag, sends dirty victim data to the write-back buffer, opens the
 victim's invalidation and issues the AXI read. If the victim's directory
-entry fails parity, the pass opens a FULL_INVAL instead.
+entry fails parity, the pass opens a FULL_INVAL of the victim line in place
+of the invalidation, and the fill waits for it the same way.
 
 When the line is in and the victim's invalidation is done, the fill pass
 writes tag, directory and data, registers every reader target at once and
@@ -339,9 +409,10 @@ and decides.
    * - Valid, in range and unlocked
      - Evicted like a miss victim. The tag is invalidated, the directory
        written empty, an INVAL or BCAST_INVAL with the flush mark is opened
-       when the count is not zero, and a dirty line goes to the write-back
-       buffer. Without a free coherence or write-back entry it parks in that
-       class instead.
+       when the count is not zero (a FULL_INVAL with the flush mark when the
+       entry fails parity), and a dirty line goes to the write-back buffer.
+       Without a free coherence or write-back entry, or the FULL_INVAL slot,
+       it parks in that class instead.
 
 A locked invalid way is waited for because a miss may be about to fill it
 with a line in range. We judge the range in P1 on the tag just read, which
@@ -373,32 +444,151 @@ again after the walk has passed its way stays valid.
 Atomics
 =======
 
-The atomic unit is the merge stage of the data path. Plain writes use it for
-the byte-masked merge, and CAS and the AMOs use its ALU, which has a stage of
-its own so the 64-bit compare and add stay out of the bank cycle.
+Atomics run inside the normal pipeline, one per cycle like any request. An
+LL is a read of one word, and an SC with a live reservation, a CAS or an AMO
+is a write whose new word comes from the atomic ALU. P2 decides everything
+that does not depend on the data: the reservation check, the directory
+action and the transaction. The data array then supplies the old word, the
+new word and the answer, which reach the response slot or the coherence
+table entry a few cycles after P3.
 
-The reservation table holds one entry per L1 with the line and the cycle it
-was set. When it is full, a new LL replaces only the oldest entry older than
-``RSV_TIMEOUT`` (16384 cycles) and otherwise gets no reservation. Plain LRU
-replacement let many contending cores evict each other's reservations
-forever. A failed SC clears only its own reservation, because clearing the
-line's reservations would let two failing SCs kill each other.
+.. list-table:: An atomic issued at P0 in cycle ``t``, word in beat ``k``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step
+   * - ``t+1`` (P1)
+     - Reservation lookup for (L1, line), corrected for the update of the
+       operation in P3.
+   * - ``t+2`` (P2)
+     - Correction for the operation directly ahead, then the decision. An
+       SC without a live reservation is answered here and clears its own
+       entry. An AMO clears the line's reservations, an LL sets its own
+       entry, both applied at P3.
+   * - ``t+3`` (P3, D0)
+     - Data command, response slot or coherence table entry opened with its
+       value pending.
+   * - ``t+4+k``
+     - Bank ``k`` decoded, registered in lane ``k``.
+   * - ``t+5+k``
+     - ALU stage in lane ``k``.
+   * - ``t+6+k``
+     - Merge stage. The result moves with its operation to D0 + 6.
+   * - ``t+7+k``
+     - Write of bank ``k``.
+   * - ``t+9`` (D0 + 6)
+     - Answer and UPDATE payload written into the response slot or the
+       table entry. A written SC or CAS word clears the line's
+       reservations at the end of this cycle.
+
+All atomics hand over their result in D0 + 6, whatever their beat, so one
+answer leaves the data array a cycle and the response formatter and the
+coherence table need one write port each. A table entry with its value
+pending sends no flit and does not retire, even if crossing cleanups take
+its count to zero first. Its held answer then leaves within the usual four
+cycles of the last answer, because the value always lands before the
+UPDATE flits go out.
+
+The ALU splits the 64-bit add into two 32-bit halves, with the upper half
+computed for both carries, and compares the halves side by side, so its
+longest path is one 32-bit carry chain and a few multiplexers. A 32-bit
+operation works on its half moved to the low 32 bits and puts the result
+back.
+
+How the second atomic sees the first
+------------------------------------
+
+There is no bypass. The ingress holds every operation to a line at P0 while
+an RMW to that line is less than ``RMW_WAVE_GAP`` + 1 cycles old, so the
+second atomic's read wave comes after the first one's write wave. An SC or
+CAS clears reservations from the data path at the end of ``t+9``, so the
+ingress holds requests to its line for eight cycles (``BEATS`` + 4) and the
+next lookup, in P1 at ``t+10`` at the earliest, sees the clear. When the
+line has copies, the second atomic also waits on the line lock until the
+first one's transaction completes. With no copies registered, the hold
+lets AMOs to one word from many L1s issue six cycles apart, and SCs and
+CASes nine cycles apart. Atomics to different lines keep the pipeline rate,
+less the write-wave slot each RMW reserves.
+
+Reservation table
+-----------------
+
+The table is 32 entries of flops: L1, line, the cycle the entry was set, a
+valid bit and an expired bit. Lookup compares all entries in parallel. A
+15-bit cycle counter runs freely, and an entry expires in the cycle its age
+passes ``RSV_TIMEOUT`` (16384), found by one equality compare per entry
+against the counter less the timeout. An LL takes its own L1's entry, else
+the lowest free entry, else the oldest expired entry. A 32 by 32 age matrix
+(row ``i`` marks the entries set before entry ``i``) gives the oldest one
+without a search. An LL to the line its entry already holds changes nothing,
+so a holder that keeps re-arming still expires and a newcomer waits at most
+16384 cycles. Clears act on the state before the set of the same cycle, so a
+set never loses its new entry to a clear.
+
+A failed SC clears only its own reservation, because clearing the line's
+reservations would let two failing SCs kill each other. An SC that holds
+its reservation clears its own entry at P3 whatever happens, and the rest of
+the line only once its word is known not to be poisoned.
 
 Error handling
 ==============
 
-Directory entries carry one parity bit over count, mode and pointers. A
-request that finds bad parity starts a FULL_INVAL, writes the entry empty and
-parks until the FULL_INVAL completes. The 8-bit epoch advances when a
-FULL_INVAL starts and rides on every line response, which lets a Pending L1
-drop a fill whose registration the FULL_INVAL wiped, without the FULL_INVAL
-waiting for that read. This is what keeps FULL_INVAL from depending on
-direct traffic. A cleanup that finds bad parity leaves the entry unwritten
-so the next request repairs it.
+Directory entries carry one parity bit over count, mode and pointers, and
+P1 checks it on every way it reads. A bad entry has lost the registrations
+it held, so the only safe repair is a FULL_INVAL of its line. It goes to
+every L1, and every L1 answers it, whether it holds the line or not.
+
+In P2 the parity path overrides the normal decision. A request that hits
+its own line with bad parity, and finds no line lock there, does none of
+its own work. It opens a ``TX_FULL_INVAL`` entry, writes the directory entry
+empty with good parity, locks the way and parks in the line class. It is
+replayed when the FULL_INVAL completes and is then performed on the empty
+entry. Because this sits after the normal decision, it covers every request
+kind, the atomics included. The line lock is checked first on purpose. A
+line with an open UPDATE or invalidation must finish it before anyone looks
+at the entry, otherwise the slice would hold two transactions for one line.
+A miss whose victim fails parity and a flush of such a line evict as usual
+and open the FULL_INVAL in place of the INVAL (with the flush mark for a
+flush), so they do not park at all.
+
+Only one FULL_INVAL may be open. The request engine puts the current epoch
+on a FULL_INVAL flit, which is that FULL_INVAL's own epoch only while no
+other has started, and the epoch bound in the interface rests on the same
+rule. The coherence table keeps a flag while one is open, P1 adds the one that P3 is opening
+that cycle, and P2 adds the one the operation directly ahead is opening, on
+any line. A pass that finds bad parity while the slot is busy, or held for
+an older waiter, parks in the FULL_INVAL class, and a pass that finds no
+free coherence entry parks in the coherence table class. The count of the
+FULL_INVAL is loaded from L1_PRESENT when the table opens the entry, so a
+later write of the register does not change it.
+
+The 8-bit epoch advances when a FULL_INVAL opens and rides on the
+FULL_INVAL flit and on every line response, which lets a Pending L1 drop a
+fill whose registration the FULL_INVAL wiped, without the FULL_INVAL waiting
+for that read. This is what keeps FULL_INVAL from depending on direct
+traffic.
+
+A cleanup that an open transaction counts or drops never reaches the
+directory, so a parity error under an open INVAL cannot lose its answer. A
+plain cleanup that does reach a bad entry is dropped and leaves it
+unwritten, so the next request repairs it. The error is reported (count,
+interrupt and line address) only by a pass that opens the FULL_INVAL and by
+such a cleanup. A pass that parks first reports nothing, which keeps the
+count independent of how often a waiter is replayed.
 
 An AXI read error installs the line with every word carrying the poison check
 pattern, which decodes as uncorrectable. RUSER and WUSER carry poison per
 64-bit word, so poison survives write-back and refetch.
+
+Data errors go to the ECC log in the registers. Every word is counted, so
+two banks that report in one cycle add two. The corrected log keeps the
+last event, while the uncorrectable log keeps the first one since
+ECC_CLEAR and sets ECC_UNCORR_OVERFLOW for any later one, including the
+others of the capturing cycle. A clear that meets an event in the same
+cycle clears first and then logs the event. Each kind of event sets its own
+bit in IRQ_STATUS, which software clears by writing 1, and IRQ_ENABLE
+selects the bits that drive ``o_irq``.
 
 RAMs
 ====
@@ -461,7 +651,7 @@ What is built
 =============
 
 Every unit above is built and wired into the top, with multicast update,
-broadcast invalidation, misses and write-backs, and flush. The atomics and
-their reservation table, the FULL_INVAL on a directory parity error and the
-scrub of corrected words are specified here but not built yet, and the
-known-issues list in the README says what that means at the ports.
+broadcast invalidation, misses and write-backs, flush, the scrub of corrected
+words, the FULL_INVAL on a directory parity error, and the atomics with their
+reservation table. The known-issues list in the README says what is still
+missing or failing.

@@ -356,8 +356,10 @@ Coherence request
 Fields not listed for a message are zero. An UPDATE for a WR carries the same flits as the write (same ``beat``,
 ``be`` and ``data``), with ``last`` on the final one. An UPDATE for an SC,
 CAS or AMO is one flit: ``beat`` is ``addr[5:4]``, ``be`` covers the 4 or 8
-bytes of the word and the new value sits in those byte lanes. An L1 named
-twice by the directory gets two UPDATE messages and answers both.
+bytes of the word and the new value sits in those byte lanes. When the
+atomic writes nothing (a CAS that does not match, or a poisoned word), its
+UPDATE flit has ``be`` = 0 and ``data`` = 0 and is acked like any other. An
+L1 named twice by the directory gets two UPDATE messages and answers both.
 
 Coherence acknowledgment and cleanup
 ------------------------------------
@@ -502,7 +504,7 @@ parity error. A miss locks its line from the lookup to the fill.
        arrival order.
    * - WR, LL, SC, CAS or AMO to a line being fetched
      - Waits for the fill and is then performed as a hit, in arrival order.
-   * - WR, SC, CAS or AMO during an UPDATE or invalidation of the line
+   * - WR, LL, SC, CAS or AMO during an UPDATE or invalidation of the line
      - Waits for the transaction to complete, then is performed in arrival
        order. Each write opens its own transaction.
    * - A new sharer's RD during an UPDATE
@@ -559,6 +561,12 @@ parity error. A miss locks its line from the lookup to the fill.
        until their count reaches zero.
    * - L1_PRESENT written while a FULL_INVAL runs
      - The running FULL_INVAL keeps the count it started with.
+   * - Request to a line whose directory entry has bad parity
+     - Starts the line's FULL_INVAL, waits for it and is then performed in
+       arrival order.
+   * - Parity error found while a FULL_INVAL of another line runs
+     - Waits for it to complete, then starts its own FULL_INVAL. Several
+       such waiters go oldest first.
 
 Directory and answer counting
 =============================
@@ -586,7 +594,7 @@ is kept. The threshold ``T`` is the THRESHOLD register, 1 to 4.
        line not cached, it is a protocol error and is dropped.
      - Count - 1. Back to mode 0 with no pointers when the count reaches
        zero. With count 0 or a line not cached it is a protocol error.
-   * - WR, successful SC, matching CAS or AMO with count > 0
+   * - WR, SC holding its reservation, CAS or AMO with count > 0
      - UPDATE to every pointer. Expect count acks. Directory unchanged.
      - BCAST_INVAL. Expect count cleanups. Directory emptied.
    * - Eviction or flush with count > 0
@@ -602,9 +610,11 @@ named twice gets two messages. An emptied entry has count 0, mode 0 and no
 pointers. A fill registers its
 merged readers as if each were served in turn, so ``k`` readers give mode 0
 with ``k`` pointers when ``k <= T`` and mode 1 with count ``k`` otherwise. A
-write with count 0 completes at once. A failed SC, a CAS that does not match,
-LL, and every error answer leave the directory alone and open no
-transaction.
+write with count 0 completes at once. An SC without a reservation, LL, and
+every error answer leave the directory alone and open no transaction. An
+atomic's transaction does not depend on its data, so a CAS that does not
+match and an SC, CAS or AMO on a poisoned word open theirs all the same (see
+`Atomics`_).
 
 .. list-table:: What each transaction counts
    :header-rows: 1
@@ -647,7 +657,16 @@ Correctness rests on three invariants, which the reference model checks.
   fill has not yet reached its L1, plus the plain cleanups in flight.
 * No read issued after a write's acknowledgment returns older data.
 * Every request gets exactly one response, and every ack or cleanup retires
-  exactly one count or is reported as a protocol error.
+  exactly one count or is reported as a protocol error. The exceptions are
+  plain cleanups dropped under a FULL_INVAL of their line or for bad parity,
+  which retire none.
+
+The first invariant is suspended for a line while its FULL_INVAL is open.
+The entry is then empty, while copies registered before the FULL_INVAL and
+the flagged cleanups that answer it are still outstanding. The line is
+locked, so no read registers a copy meanwhile. When the FULL_INVAL completes
+every L1 has dropped its copy (a Pending L1 drops its fill by the epoch
+rule), and the invariant holds again from a count of zero.
 
 FULL_INVAL epoch
 ----------------
@@ -701,30 +720,84 @@ Atomics
 
 LL, SC, CAS and AMO act on one naturally aligned 32-bit or 64-bit word.
 A 32-bit AMO acts on the 32-bit word alone, with MIN and MAX signed on 32
-bits. CAS writes its new value only when the word equals the compare value.
-An AMO always writes, even when the value does not change.
+bits, and leaves the other half of its 64-bit word as it was. CAS compares
+the word with the compare value on the operand width and writes its new
+value only when they are equal. An AMO always writes, even when the value
+does not change. SC, CAS and AMO are performed like a WR of their word: at
+the perform point, under the line lock and in arrival order with every other
+request to the line. The next request to the line sees the result, and so
+does the next atomic from any L1.
+
+.. list-table:: Outcome of each atomic
+   :header-rows: 1
+   :widths: 18 28 27 27
+
+   * - Request
+     - Writes
+     - Answer
+     - Line with copies
+   * - LL
+     - Nothing
+     - ``DRSP_LL`` with the word, at once
+     - Nothing sent
+   * - SC, no reservation
+     - Nothing
+     - ``DRSP_SC``, ``data[0]`` = 1, at once
+     - Nothing sent
+   * - SC, reservation
+     - The store value
+     - ``DRSP_SC``, ``data[0]`` = 0
+     - Transaction
+   * - CAS
+     - The new value if the word matches
+     - ``DRSP_ATOMIC`` with the old word
+     - Transaction
+   * - AMO
+     - The AMO result
+     - ``DRSP_ATOMIC`` with the old word
+     - Transaction
+
+An SC, CAS or AMO on a line with count 0 is answered once its word has been
+read. On a line with copies it opens a transaction exactly as a WR does
+(UPDATE of its word at or below the threshold, BCAST_INVAL above it, see
+`Directory and answer counting`_), and its answer leaves when the count
+reaches zero. The transaction does not depend on the data: a CAS that does
+not match and an atomic on a poisoned word still send their UPDATE flits,
+with ``be`` = 0 and ``data`` = 0, or their BCAST_INVAL. A copy never returns
+the old value after the answer has left.
+
+Reservations
+------------
 
 The slice keeps a reservation table of 32 entries, at most one per L1, each
 with a line address and the cycle it was set. Reservations are kept per line.
 
-* LL reads the word and sets a reservation for its L1 on its line, replacing
-  that L1's own entry if it has one.
+* LL reads the word and sets a reservation for its L1 on its line, moving
+  that L1's own entry if it has one. An LL to the line that its L1's entry
+  already holds keeps the entry and the cycle it was set.
 * If the table is full and the L1 has no entry, the LL replaces the oldest
   entry older than 16384 cycles. If no entry is that old, the LL returns its
   data without a reservation and its SC will fail.
-* SC succeeds only when its L1 holds a reservation on the SC's line. It then
-  writes like a WR of its word and is answered when its transaction
-  completes.
-* A successful SC, any WR, a CAS that writes, any AMO, and any eviction or
-  flush of the line clear every reservation on the line.
-* A failed SC clears only its own L1's reservation, writes nothing and is
-  answered at once.
+* SC succeeds only when its L1 holds a reservation on the SC's line.
+* An SC without one fails, writes nothing, clears only its own L1's entry
+  (wherever it is) and is answered at once, whether the line is cached or
+  not. An SC to a line that is locked (being fetched, or with a transaction
+  open) waits for the lock like a write and then is decided.
+* A successful SC, any WR, a CAS that writes, any AMO (even on a poisoned
+  word), and any eviction or flush of the line clear every reservation on
+  the line.
+* A CAS that does not match, or that finds its word poisoned, clears no
+  reservation. An SC that held its reservation but finds its word poisoned
+  fails and clears only its own L1's entry.
 
 Evictions are not visible at the ports in every case (a clean line with no
 copies leaves silently), so the reference model must accept a failed SC
 wherever the line could have been evicted since the LL. It flags an SC that
 succeeds without a reservation the model allows. Because an eviction clears
-reservations, an SC to a line not cached in the slice always fails.
+reservations, an SC to a line not cached in the slice always fails. The
+order of an LL against a reservation cleared on another line in the same
+cycle is free, so a full table may refuse an LL that arrives just as an
+entry is cleared.
 
 Errors
 ======
@@ -753,27 +826,65 @@ more than one error applies, the first in this table is reported.
 Data errors and poison
 ----------------------
 
-Data is protected by a SECDED (72,64) code per 64-bit word.
+Data is protected by a SECDED (72,64) code per 64-bit word. Every operation
+that reads a line from the data array (a request, the eviction of a victim or
+a flushed line) decodes all four beats, and each word with an error is an
+event for the ECC log. The log gives the byte address of the word, which is
+``{line, beat, word, 3'b000}``. For example, word 1 of beat 2 of the line at
+``0x12_3456_7840`` is logged as ``0x12_3456_7868``.
 
-* A single-bit error is corrected on the way out, counted in
-  ECC_CORR_COUNT, logged with its word address and syndrome, and the word is
-  rewritten (scrubbed) by a maintenance read-modify-write.
-* A double-bit error returns the word with its ``poison`` bit, is counted in
-  ECC_UNCORR_COUNT, and its word address and syndrome are logged if it is
-  the first since the last ECC_CLEAR.
-* Every data-array read that decodes an error counts it, so one faulty word
-  read by several operations before its scrub lands can be counted more than
-  once. A poisoned word is counted on every read.
+* A single-bit error, in a data bit or a check bit, is corrected on the way
+  out, counted in ECC_CORR_COUNT and logged in ECC_CORR_ADDR and
+  ECC_CORR_SYND, which hold the last corrected word.
+* A double-bit error, or a word stored with the poison pattern, returns the
+  word with its ``poison`` bit and is counted in ECC_UNCORR_COUNT. The
+  address and syndrome of the first such word since the last ECC_CLEAR are
+  held in ECC_UNCORR_ADDR and ECC_UNCORR_SYND. Every later one sets
+  ECC_UNCORR_OVERFLOW. When several are decoded in the cycle that captures
+  the first, the one in the lowest beat (then the lower word) is held and the
+  others set the overflow flag.
+* Every word is counted, also when several words or several operations
+  report in one cycle. A faulty word read by several operations before its
+  scrub lands is counted once per read, and a poisoned word on every read.
+
+A corrected word is written back by a scrub, which rewrites the whole line
+with fresh check bits.
+
+* A WR, SC, CAS or AMO rewrites every word of its line in its own
+  read-modify-write, so the corrected word is written back at once.
+* A RD or LL that corrects a word queues its line for a scrub. A queue of 4
+  lines holds the scrubs. A line already queued is merged with its entry and
+  not counted. A new line that finds the queue full is dropped and counted in
+  ECC_SCRUB_DROP_COUNT, the word stays as it is, and the next read corrects
+  it again and queues it again.
+* A victim or flushed line leaves the slice with its corrected data and is
+  not scrubbed.
+* A scrub waits behind earlier requests to its line and for the line's open
+  transaction or fetch, like a request. If the line has left the slice by
+  then, the scrub does nothing. A word found uncorrectable is written back
+  with the poison pattern.
+* The scrub's own read reports no event and queues no scrub.
+* A scrub changes no data, so its order against requests to the line cannot
+  be seen at the ports. It sends no flit and takes no response slot.
+* When the slice is otherwise idle, the line has been rewritten within 32
+  cycles of the last flit of the response that found the error. A read after
+  that reports no event for the word unless a new error has arisen.
+* Queued scrubs compete with new requests for the pipeline like flush
+  operations. They go first only when no request waits or after waiting 32
+  cycles, and they take turns with a running flush.
 
 Poison travels with the data and is never laundered.
 
 * A merge into a poisoned word keeps it poisoned unless all 8 bytes of the
   word are written.
-* A scrub never writes a poisoned word.
-* SC, CAS and AMO on a poisoned word answer with ``poison[0]`` set, write
-  nothing and open no transaction. Such an SC also reports failure and
-  clears only its own L1's reservation. LL on a poisoned word answers
-  poisoned and sets its reservation as usual.
+* A scrub writes a poisoned word back with the poison pattern, so it stays
+  poisoned.
+* An SC that holds its reservation, a CAS or an AMO on a poisoned word
+  answers with ``poison[0]`` set and writes nothing, so the stored word
+  keeps its poison. On a line with copies it still runs its transaction
+  (see `Atomics`_). Such an SC also reports failure. An SC without a
+  reservation does not read its word and answers without poison. LL on a
+  poisoned word answers poisoned and sets its reservation as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
@@ -791,19 +902,60 @@ treats a word as poisoned until all 8 of its bytes are written.
 Directory parity
 ----------------
 
-Every directory entry has a parity bit. A request, flush operation or miss
-that finds a parity error on the entry it reads (for a miss, the victim's
-entry) writes the entry empty and starts a FULL_INVAL of that line. A
-request or flush operation that found the error on its own line waits and is
-performed after the FULL_INVAL completes. A miss that found it on its victim
-goes on, and its fill waits for the FULL_INVAL as it would for the victim's
-invalidation. While the FULL_INVAL runs,
-every request to the line waits, and the FULL_INVAL itself waits for no
-request. A second parity error found while a FULL_INVAL runs waits for it to
-complete. A cleanup that finds a parity error is dropped and leaves the
-entry unwritten, so the next request repairs it. Every lookup that finds a
-parity error, the cleanup's included, increments DIR_PARITY_COUNT and sets
-``IRQ_STATUS.DIR_PARITY``.
+Every directory entry has a parity bit over its count, mode and pointers. A
+request, a flush operation or a miss that finds bad parity on the entry it
+reads (for a miss, the entry of its victim) writes the entry empty with good
+parity and starts a FULL_INVAL of the line. Every present L1 answers the
+FULL_INVAL with a flagged cleanup, and the FULL_INVAL completes after as many
+of them as L1_PRESENT held when it started. The line is locked until then.
+
+.. list-table:: Where a parity error is found
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Found by
+     - Outcome
+   * - RD, WR, LL, SC, CAS or AMO hitting its own line
+     - The request does nothing else in that pass. It waits under the line
+       lock and is performed after the FULL_INVAL completes, in arrival
+       order with the other requests to the line.
+   * - Miss, on its victim
+     - The victim is evicted as usual (tag invalidated, a dirty line written
+       back), and the fill waits for the FULL_INVAL as it would for an
+       invalidation of the victim.
+   * - Flush operation
+     - The line is evicted as usual. The FULL_INVAL counts as an
+       invalidation opened by the flush, so FLUSH_BUSY stays set until it
+       completes.
+   * - Plain cleanup with no transaction open on its line
+     - The cleanup is dropped and the entry is left unwritten, so the next
+       request to the line repairs it.
+
+A line lock comes before parity. A request to a line with an open
+transaction or a miss waits for it as usual, and the first request performed
+after the lock is released finds the error. A cleanup that an open INVAL,
+BCAST_INVAL or FULL_INVAL counts or drops never reads the entry, so it is
+handled the same way whatever the entry's parity.
+
+At most one FULL_INVAL is open in the slice. An operation that finds a
+parity error while a FULL_INVAL of any line is open waits until that one
+completes. Such operations go on oldest first, one FULL_INVAL after the
+other. An operation that finds the error when no coherence table entry is
+free waits for one. While a FULL_INVAL runs, requests to its line wait and
+the FULL_INVAL itself waits for no request.
+
+DIR_PARITY_COUNT is incremented, ``IRQ_STATUS.DIR_PARITY`` is set and
+DIR_PARITY_ADDR takes the line address once for each FULL_INVAL started and
+once for each plain cleanup dropped for bad parity. An operation that finds
+the error but has to wait reports nothing, so one flipped entry that no
+cleanup meets before the next request to the line is counted exactly once.
+
+For example, line L is registered by L1s 3 and 7 (count 2, mode 0) when a
+bit of its entry flips. An RD from L1 9 finds the error. The slice writes the
+entry empty, raises EPOCH from ``e`` to ``e + 1`` and sends one FULL_INVAL
+flit with ``epoch`` = ``e + 1``. L1s 3 and 7 invalidate their copies, every
+present L1 sends a flagged cleanup, and after the last one the RD is
+performed on the empty entry. L1 9 is then the only registration.
 
 AXI4 master
 ===========
@@ -919,10 +1071,11 @@ Registers
 ---------
 
 Fields not listed read 0 and ignore writes. Counters saturate at
-0xFFFFFFFF and are cleared only by reset, except the ECC counters, which
-ECC_CLEAR also clears. An address range is a 34-bit line address split into
-a low register holding ``addr[31:6]`` in bits [31:6] (bits [5:0] read 0) and
-a high register holding ``addr[39:32]`` in bits [7:0].
+0xFFFFFFFF and are cleared only by reset, except the ECC counters
+(ECC_CORR_COUNT, ECC_UNCORR_COUNT and ECC_SCRUB_DROP_COUNT), which ECC_CLEAR
+also clears. A line address (the flush range and DIR_PARITY_ADDR) is 34
+bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
+[5:0] read 0) and a high register holding ``addr[39:32]`` in bits [7:0].
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1000,13 +1153,13 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_CORR_COUNT
      - RO
      - 0
-     - Corrected words.
+     - Corrected words, every word counted.
    * - 0x044, 0x048
      - ECC_CORR_ADDR_LO, ECC_CORR_ADDR_HI
      - RO
      - 0
-     - Address of the last corrected word, ``addr[31:0]`` (bits [2:0]
-       read 0) and ``addr[39:32]``.
+     - Byte address of the last corrected word, ``addr[31:0]`` (bits [2:0]
+       read 0) and ``addr[39:32]`` in bits [7:0].
    * - 0x04C
      - ECC_CORR_SYND
      - RO
@@ -1016,12 +1169,13 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_UNCORR_COUNT
      - RO
      - 0
-     - Uncorrectable words read.
+     - Uncorrectable words read, every word counted.
    * - 0x054, 0x058
      - ECC_UNCORR_ADDR_LO, ECC_UNCORR_ADDR_HI
      - RO
      - 0
-     - Address of the first uncorrectable word since the last clear.
+     - Byte address of the first uncorrectable word since the last clear,
+       split as for ECC_CORR_ADDR.
    * - 0x05C
      - ECC_UNCORR_SYND
      - RO
@@ -1031,8 +1185,10 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - ECC_CLEAR
      - WO
      - 0
-     - Writing 1 to [0] clears the registers 0x040 to 0x05C and re-arms
-       the first-error capture. Reads 0.
+     - Writing 1 to [0] clears the registers 0x040 to 0x05C,
+       ECC_UNCORR_OVERFLOW and ECC_SCRUB_DROP_COUNT, and re-arms the
+       first-error capture. An event in the cycle of the clear is logged
+       after it. Reads 0.
    * - 0x064
      - AXI_RERR_COUNT
      - RO
@@ -1047,12 +1203,31 @@ a high register holding ``addr[39:32]`` in bits [7:0].
      - DIR_PARITY_COUNT
      - RO
      - 0
-     - Directory parity errors found.
+     - Directory parity errors, counted as the Directory parity section
+       says.
    * - 0x070
      - EPOCH
      - RO
      - 0
      - [7:0] current FULL_INVAL epoch.
+   * - 0x074, 0x078
+     - DIR_PARITY_ADDR_LO, DIR_PARITY_ADDR_HI
+     - RO
+     - 0
+     - Line address of the last directory parity error counted,
+       ``addr[31:6]`` in bits [31:6] of LO and ``addr[39:32]`` in bits [7:0]
+       of HI.
+   * - 0x07C
+     - ECC_UNCORR_OVERFLOW
+     - RO
+     - 0
+     - [0] set when an uncorrectable word is decoded while the first one is
+       held, or with it in the same cycle.
+   * - 0x080
+     - ECC_SCRUB_DROP_COUNT
+     - RO
+     - 0
+     - Scrubs dropped at a full scrub queue.
 
 Writing ECC_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.

@@ -4,6 +4,8 @@
 // bank k in D0+k, so one line operation can start every cycle and two never meet in a bank. Reads
 // are decoded straight off the RAM and leave on bank port k in D0+1+k. An RMW merges its request
 // in a per-bank lane and writes bank k back in D0+RMW_WAVE_GAP+k, a slot the ingress keeps free.
+// Decode errors are counted for the ECC log a cycle after the bank, and a plain read that
+// corrected a word asks for a scrub of its line after its last bank.
 module fel_data
   import fel_pkg::*;
   import fel_secded_pkg::*;
@@ -33,6 +35,12 @@ module fel_data
     output data_t   [BEATS-1:0] o_wb_data,
     output poison_t [BEATS-1:0] o_wb_poison,
 
+    // Atomic answers and the reservation clear of a written SC or CAS word, in D0+ATOMIC_STAGE
+    output logic           o_atomic_valid,
+    output atomic_result_t o_atomic,
+    output logic           o_late_clear_valid,
+    output line_t          o_late_clear_line,
+
     // Write passes in flight
     output logic [WPASS_N-1:0] o_wpass_valid,
     output set_t [WPASS_N-1:0] o_wpass_set,
@@ -40,13 +48,17 @@ module fel_data
     output logic               o_wpass_done_valid,
     output set_t               o_wpass_done_set,
 
-    // ECC events
-    output logic              o_ecc_corr_valid,
-    output addr_t             o_ecc_corr_addr,
-    output logic  [ECC_W-1:0] o_ecc_corr_synd,
-    output logic              o_ecc_uncorr_valid,
-    output addr_t             o_ecc_uncorr_addr,
-    output logic  [ECC_W-1:0] o_ecc_uncorr_synd
+    // ECC events of one cycle: counts, and the first word of each kind
+    output logic  [ECC_EVENT_W-1:0] o_ecc_corr_count,
+    output addr_t                   o_ecc_corr_addr,
+    output logic  [      ECC_W-1:0] o_ecc_corr_synd,
+    output logic  [ECC_EVENT_W-1:0] o_ecc_uncorr_count,
+    output addr_t                   o_ecc_uncorr_addr,
+    output logic  [      ECC_W-1:0] o_ecc_uncorr_synd,
+
+    // Line of a read that corrected a word
+    output logic  o_scrub_valid,
+    output line_t o_scrub_line
 );
 
   localparam int unsigned ROW_W = SET_W + WAY_W;
@@ -54,15 +66,18 @@ module fel_data
   localparam int unsigned MACRO_ROWS = 2048;
   localparam bit USE_MACRO = (ROWS % MACRO_ROWS) == 0;
   localparam int unsigned LAST_STAGE = RMW_WAVE_GAP + BEATS - 1;
-  localparam int unsigned REQ_STAGE = BEATS + 1;
+  localparam int unsigned ATOMIC_STAGE = BEATS + 2;
+  localparam int unsigned REQ_STAGE = ATOMIC_STAGE;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned WORD_IDX_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
-  localparam int unsigned EVENT_ADDR_W = ROW_W + BEAT_W + WORD_IDX_W;
+  localparam int unsigned BYTE_IDX_W = $clog2(WORD_W / 8);
 
   typedef logic [ROW_W-1:0] row_t;
 
   // Command fields that travel with an operation through the banks
   typedef struct packed {
     data_op_e  op;
+    line_t     line;
     set_t      set;
     way_t      way;
     logic      to_rsp;
@@ -70,7 +85,18 @@ module fel_data
     logic      to_wb;
     wb_idx_t   wb;
     mshr_idx_t mshr;
+    logic      atomic;
+    logic      to_ctab;
+    ctab_idx_t ctab_idx;
   } stage_t;
+
+  // Atomic word of an operation, from the lane of its beat on
+  typedef struct packed {
+    logic              poison;
+    logic [WORD_W-1:0] value;
+    logic [WORD_W-1:0] new_word;
+    logic              write;
+  } word_result_t;
 
   // Elaboration checks
   if (RMW_WAVE_GAP != 4) begin : g_bad_gap
@@ -79,16 +105,38 @@ module fel_data
   if (WPASS_N < RMW_WAVE_GAP + BEATS) begin : g_bad_wpass
     $error("fel_data: WPASS_N %0d is below the pass lifetime %0d", WPASS_N, RMW_WAVE_GAP + BEATS);
   end
-  if (EVENT_ADDR_W > ADDR_W) begin : g_bad_event
-    $error("fel_data: the ECC event location does not fit the address field");
+  if (LAST_STAGE < ATOMIC_STAGE) begin : g_bad_atomic_stage
+    $error("fel_data: the atomic answer leaves after the last command stage");
+  end
+  if (BEAT_W + WORD_IDX_W + BYTE_IDX_W != OFFSET_W) begin : g_bad_offset
+    $error("fel_data: beat, word and byte do not make up the line offset");
   end
 
   function automatic logic op_reads(data_op_e op);
-    return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB};
+    return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB, DOP_LL};
   endfunction
 
   function automatic logic op_writes_back(data_op_e op);
     return op inside {DOP_RMW, DOP_SCRUB};
+  endfunction
+
+  // Operations that pass the decoded beat through a lane
+  function automatic logic op_uses_lane(data_op_e op);
+    return op inside {DOP_RMW, DOP_SCRUB, DOP_LL};
+  endfunction
+
+  // A scrub rereads an error that its own request has already reported
+  function automatic logic op_reports(data_op_e op);
+    return op_reads(op) && op != DOP_SCRUB;
+  endfunction
+
+  // Read-modify-writes rewrite every word themselves, and a victim leaves the array
+  function automatic logic op_queues_scrub(data_op_e op);
+    return op_reads(op) && !op_writes_back(op) && op != DOP_VICTIM;
+  endfunction
+
+  function automatic addr_t word_addr(line_t line, beat_t beat, logic [WORD_IDX_W-1:0] word);
+    return {line, beat, word, BYTE_IDX_W'(0)};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -103,13 +151,17 @@ module fel_data
   assign stage_valid[0] = i_cmd_valid;
   assign stage[0] = '{
           op: i_cmd.op,
+          line: i_cmd.line,
           set: i_cmd.set,
           way: i_cmd.way,
           to_rsp: i_cmd.to_rsp,
           rsp_slot: i_cmd.rsp_slot,
           to_wb: i_cmd.to_wb,
           wb: i_cmd.wb,
-          mshr: i_cmd.mshr
+          mshr: i_cmd.mshr,
+          atomic: i_cmd.atomic,
+          to_ctab: i_cmd.to_ctab,
+          ctab_idx: i_cmd.ctab_idx
       };
   assign stage_valid[LAST_STAGE:1] = stage_valid_r;
   assign stage[LAST_STAGE:1] = stage_r;
@@ -128,13 +180,13 @@ module fel_data
     end
   end
 
-  // Request data, held while the lanes still merge it
+  // Request data, held while the lanes still merge it and until the atomic answer leaves
   always_ff @(posedge i_clk) begin
-    if (i_cmd_valid && op_writes_back(i_cmd.op)) begin
+    if (i_cmd_valid && op_uses_lane(i_cmd.op)) begin
       stage_req_r[1] <= i_cmd.req;
     end
     for (int unsigned s = 2; s <= REQ_STAGE; s++) begin
-      if (stage_valid[s-1] && op_writes_back(stage[s-1].op)) begin
+      if (stage_valid[s-1] && op_uses_lane(stage[s-1].op)) begin
         stage_req_r[s] <= stage_req_r[s-1];
       end
     end
@@ -171,30 +223,49 @@ module fel_data
   // ---------------------------------------------------------------------
   // Banks and their lanes
   // ---------------------------------------------------------------------
-  logic    [BEATS-1:0]                     bank_read;
-  logic    [BEATS-1:0]                     bank_write_wave;
-  logic    [BEATS-1:0]                     out_read;
-  logic    [BEATS-1:0]                     out_fill;
-  data_t   [BEATS-1:0]                     decoded_data;
-  poison_t [BEATS-1:0]                     decoded_uncorr;
-  poison_t [BEATS-1:0]                     decoded_corr;
-  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
+  logic         [BEATS-1:0]                     bank_read;
+  logic         [BEATS-1:0]                     bank_write_wave;
+  logic         [BEATS-1:0]                     out_read;
+  logic         [BEATS-1:0]                     out_fill;
+  data_t        [BEATS-1:0]                     decoded_data;
+  poison_t      [BEATS-1:0]                     decoded_uncorr;
+  logic         [BEATS-1:0]                     word_here;
+  word_result_t [BEATS-1:0]                     word_result;
+  poison_t      [BEATS-1:0]                     decoded_corr;
+  check_t       [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
 
   for (genvar k = 0; k < BEATS; k++) begin : g_bank
-    logic                 ce;
-    logic                 we;
-    row_t                 addr;
-    logic    [BANK_W-1:0] wdata;
-    logic    [BANK_W-1:0] rdata;
-    data_t                write_data;
-    poison_t              write_poison;
+    logic                       ce;
+    logic                       we;
+    row_t                       addr;
+    logic      [    BANK_W-1:0] wdata;
+    logic      [    BANK_W-1:0] rdata;
+    data_t                      write_data;
+    poison_t                    write_poison;
 
-    logic                 lane_valid_r;
-    data_t                lane_data_r;
-    poison_t              lane_poison_r;
-    logic                 merge_valid;
-    data_t                merge_data;
-    poison_t              merge_poison;
+    logic                       lane_valid_r;
+    data_t                      lane_data_r;
+    poison_t                    lane_poison_r;
+    logic                       merge_valid;
+    data_t                      merge_data;
+    poison_t                    merge_poison;
+
+    // The lane reads the operand, offset and size fields of the request
+    // verilator lint_off UNUSEDSIGNAL
+    req_t                       lane_req;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                       word_index;
+    logic      [    WORD_W-1:0] old_word;
+    logic                       old_poison;
+    logic      [    WORD_W-1:0] operand;
+    logic      [    WORD_W-1:0] compare;
+    logic      [    WORD_W-1:0] new_word;
+    logic                       word_write;
+    logic      [    WORD_W-1:0] old_value;
+    logic      [WORD_BYTES-1:0] word_bytes;
+    be_t                        word_be;
+    data_t                      word_data;
+    req_part_t [           1:0] write_part;
 
     // Bank access
     assign bank_read[k] = stage_valid[k] && op_reads(stage[k].op);
@@ -249,38 +320,154 @@ module fel_data
     assign o_wb_data[k]   = decoded_data[k];
     assign o_wb_poison[k] = decoded_uncorr[k];
 
-    // Decoded beat into the merge lane
+    // Decoded beat into the lane
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         lane_valid_r <= 1'b0;
       end else begin
-        lane_valid_r <= out_read[k] && op_writes_back(stage[k+1].op);
+        lane_valid_r <= out_read[k] && op_uses_lane(stage[k+1].op);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (out_read[k] && op_writes_back(stage[k+1].op)) begin
+      if (out_read[k] && op_uses_lane(stage[k+1].op)) begin
         lane_data_r   <= decoded_data[k];
         lane_poison_r <= decoded_uncorr[k];
       end
     end
 
-    fel_atomic #(
+    // Atomic ALU stage, in the lane of the word's beat
+    assign lane_req = stage_req_r[k+2];
+    assign word_here[k] = lane_valid_r && stage[k+2].atomic &&
+        lane_req.offset[OFFSET_W-1-:BEAT_W] == beat_t'(k);
+    assign word_index = lane_req.offset[3];
+    assign operand = (lane_req.op == DREQ_CAS) ? lane_req.part[0].data[FLIT_W-1:WORD_W]
+                                               : lane_req.part[0].data[WORD_W-1:0];
+    assign compare = lane_req.part[0].data[WORD_W-1:0];
+    assign old_word = word_index ? lane_data_r[FLIT_W-1:WORD_W] : lane_data_r[WORD_W-1:0];
+    assign old_poison = lane_poison_r[word_index];
+
+    fel_atomic_alu u_alu (
+        .i_op       (lane_req.op),
+        .i_amo      (lane_req.amo),
+        .i_size64   (lane_req.size64),
+        .i_upper    (lane_req.offset[2]),
+        .i_old      (old_word),
+        .i_poison   (old_poison),
+        .i_operand  (operand),
+        .i_compare  (compare),
+        .o_new      (new_word),
+        .o_write    (word_write),
+        .o_old_value(old_value)
+    );
+
+    always_comb begin
+      if (lane_req.size64) begin
+        word_bytes = '1;
+      end else if (lane_req.offset[2]) begin
+        word_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
+      end else begin
+        word_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
+      end
+      word_be   = '0;
+      word_data = '0;
+      if (word_here[k] && word_write) begin
+        word_be   = word_index ? {word_bytes, (WORD_BYTES)'(0)} : be_t'(word_bytes);
+        word_data = word_index ? {new_word, (WORD_W)'(0)} : data_t'(new_word);
+      end
+    end
+
+    // An SC answers with its flag, the others with the old word
+    always_comb begin
+      word_result[k].poison   = old_poison;
+      word_result[k].value    = old_value;
+      word_result[k].new_word = new_word;
+      word_result[k].write    = word_write;
+      if (lane_req.op == DREQ_SC) begin
+        word_result[k].value = WORD_W'(old_poison ? SC_FAIL : SC_SUCCESS);
+      end
+    end
+
+    // The flit of an atomic carries operands, never bytes to merge
+    always_comb begin
+      write_part = lane_req.part;
+      if (stage[k+2].atomic) begin
+        write_part = '0;
+      end
+    end
+
+    fel_data_merge #(
         .BEAT(k)
-    ) u_atomic (
+    ) u_merge (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_valid     (lane_valid_r),
+        .i_valid     (lane_valid_r && op_writes_back(stage[k+2].op)),
         .i_op        (stage[k+2].op),
-        .i_two       (stage_req_r[k+2].two),
-        .i_part      (stage_req_r[k+2].part),
+        .i_two       (lane_req.two),
+        .i_part      (write_part),
         .i_old_data  (lane_data_r),
         .i_old_poison(lane_poison_r),
+        .i_word_be   (word_be),
+        .i_word_data (word_data),
         .o_valid     (merge_valid),
         .o_data      (merge_data),
         .o_poison    (merge_poison)
     );
   end
+
+  // ---------------------------------------------------------------------
+  // Atomic answers
+  // ---------------------------------------------------------------------
+  // The word result travels with its operation from D0+3+k, where lane k hands it over, to
+  // ATOMIC_STAGE, so every atomic answers in the same stage whatever its beat and one answer
+  // leaves a cycle.
+  word_result_t [ATOMIC_STAGE:3] result_r;
+  // verilator lint_off UNUSEDSIGNAL
+  req_t                          answer_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                          answer_index;
+  logic         [WORD_BYTES-1:0] answer_bytes;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 3; s <= ATOMIC_STAGE; s++) begin
+      if (word_here[s-3]) begin
+        result_r[s] <= word_result[s-3];
+      end else if (s > 3 && stage_valid[s-1] && stage[s-1].atomic) begin
+        result_r[s] <= result_r[s-1];
+      end
+    end
+  end
+
+  assign answer_req   = stage_req_r[ATOMIC_STAGE];
+  assign answer_index = answer_req.offset[3];
+
+  always_comb begin
+    if (answer_req.size64) begin
+      answer_bytes = '1;
+    end else if (answer_req.offset[2]) begin
+      answer_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
+    end else begin
+      answer_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
+    end
+    o_atomic          = '0;
+    o_atomic.to_ctab  = stage[ATOMIC_STAGE].to_ctab;
+    o_atomic.ctab_idx = stage[ATOMIC_STAGE].ctab_idx;
+    o_atomic.rsp_slot = stage[ATOMIC_STAGE].rsp_slot;
+    o_atomic.poison   = result_r[ATOMIC_STAGE].poison;
+    o_atomic.value    = result_r[ATOMIC_STAGE].value;
+    if (result_r[ATOMIC_STAGE].write) begin
+      o_atomic.be = answer_index ? {answer_bytes, (WORD_BYTES)'(0)} : be_t'(answer_bytes);
+    end
+    if (result_r[ATOMIC_STAGE].write) begin
+      o_atomic.data = answer_index ? {result_r[ATOMIC_STAGE].new_word, (WORD_W)'(0)}
+                                   : data_t'(result_r[ATOMIC_STAGE].new_word);
+    end
+  end
+
+  assign o_atomic_valid = stage_valid[ATOMIC_STAGE] && stage[ATOMIC_STAGE].atomic;
+  assign o_late_clear_valid = o_atomic_valid && result_r[ATOMIC_STAGE].write &&
+      answer_req.op inside {DREQ_SC, DREQ_CAS};
+  assign o_late_clear_line = answer_req.line;
 
   // ---------------------------------------------------------------------
   // Write passes: position p is the RMW that entered p cycles ago
@@ -302,37 +489,61 @@ module fel_data
   assign o_wpass_done_set   = stage[LAST_STAGE].set;
 
   // ---------------------------------------------------------------------
-  // ECC events
+  // ECC events and scrub requests
   // ---------------------------------------------------------------------
-  // The location is packed as {set, way, beat, word} in the low bits of the address field, because
-  // the line address is not known here. One event of each kind is reported per cycle, the lowest
-  // bank and word first. A read of a deliberately poisoned word is reported as uncorrectable on
-  // every read.
-  logic   corr_found;
-  logic   uncorr_found;
-  addr_t  corr_addr;
-  addr_t  uncorr_addr;
-  check_t corr_synd;
-  check_t uncorr_synd;
+  // The decode flags are registered before they are counted or selected, because the bank cycle
+  // already holds the RAM read and the SECDED decode. One cycle later the flags of bank k belong
+  // to the operation in stage k+2.
+  poison_t [BEATS-1:0]                     corr_r;
+  poison_t [BEATS-1:0]                     uncorr_r;
+  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] synd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_r   <= '0;
+      uncorr_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < BEATS; k++) begin
+        corr_r[k]   <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_corr[k] : '0;
+        uncorr_r[k] <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_uncorr[k] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      if (out_read[k]) begin
+        synd_r[k] <= decoded_synd[k];
+      end
+    end
+  end
+
+  // Counts and the lowest bank and word of each kind
+  logic   [ECC_EVENT_W-1:0] corr_count;
+  logic   [ECC_EVENT_W-1:0] uncorr_count;
+  addr_t                    corr_addr;
+  addr_t                    uncorr_addr;
+  check_t                   corr_synd;
+  check_t                   uncorr_synd;
 
   always_comb begin
-    corr_found   = 1'b0;
-    uncorr_found = 1'b0;
+    corr_count   = '0;
+    uncorr_count = '0;
     corr_addr    = '0;
     uncorr_addr  = '0;
     corr_synd    = '0;
     uncorr_synd  = '0;
     for (int k = BEATS - 1; k >= 0; k--) begin
       for (int w = WORDS_PER_BEAT - 1; w >= 0; w--) begin
-        if (out_read[k] && decoded_corr[k][w]) begin
-          corr_found = 1'b1;
-          corr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
-          corr_synd  = decoded_synd[k][w];
+        corr_count   = corr_count + ECC_EVENT_W'(corr_r[k][w]);
+        uncorr_count = uncorr_count + ECC_EVENT_W'(uncorr_r[k][w]);
+        if (corr_r[k][w]) begin
+          corr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
+          corr_synd = synd_r[k][w];
         end
-        if (out_read[k] && decoded_uncorr[k][w]) begin
-          uncorr_found = 1'b1;
-          uncorr_addr  = ADDR_W'({stage[k+1].set, stage[k+1].way, beat_t'(k), WORD_IDX_W'(w)});
-          uncorr_synd  = decoded_synd[k][w];
+        if (uncorr_r[k][w]) begin
+          uncorr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
+          uncorr_synd = synd_r[k][w];
         end
       end
     end
@@ -340,22 +551,52 @@ module fel_data
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ecc_corr_valid   <= 1'b0;
-      o_ecc_uncorr_valid <= 1'b0;
+      o_ecc_corr_count   <= '0;
+      o_ecc_uncorr_count <= '0;
     end else begin
-      o_ecc_corr_valid   <= corr_found;
-      o_ecc_uncorr_valid <= uncorr_found;
+      o_ecc_corr_count   <= corr_count;
+      o_ecc_uncorr_count <= uncorr_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (corr_found) begin
+    if (corr_r != '0) begin
       o_ecc_corr_addr <= corr_addr;
       o_ecc_corr_synd <= corr_synd;
     end
-    if (uncorr_found) begin
+    if (uncorr_r != '0) begin
       o_ecc_uncorr_addr <= uncorr_addr;
       o_ecc_uncorr_synd <= uncorr_synd;
+    end
+  end
+
+  // A read collects its corrections over the four banks and asks for one scrub of its line after
+  // the last bank, so at most one request leaves per cycle.
+  logic [BEATS-1:0] scrub_seen;
+  logic [BEATS-1:1] scrub_seen_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      scrub_seen[k] = (corr_r[k] != '0) && op_queues_scrub(stage[k+2].op);
+      if (k > 0) begin
+        scrub_seen[k] = scrub_seen[k] || scrub_seen_r[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_seen_r  <= '0;
+      o_scrub_valid <= 1'b0;
+    end else begin
+      scrub_seen_r  <= scrub_seen[BEATS-2:0];
+      o_scrub_valid <= scrub_seen[BEATS-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_seen[BEATS-1]) begin
+      o_scrub_line <= stage[BEATS+1].line;
     end
   end
 
@@ -396,6 +637,21 @@ module fel_data
     (i_cmd_valid && i_cmd.to_rsp) |-> (i_cmd.op inside {DOP_READ, DOP_RMW, DOP_FILL})
   );
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_cmd_valid));
+
+  // Scrubs and victims never queue a scrub
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scrub_seen[BEATS-1] |-> stage_valid[BEATS+1] && op_queues_scrub(
+      stage[BEATS+1].op
+  ));
+
+  // Event flags only in the stage of a reading operation
+  for (genvar k = 0; k < BEATS; k++) begin : g_event_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (corr_r[k] != '0 || uncorr_r[k] != '0) |-> stage_valid[k+2] && op_reports(
+        stage[k+2].op
+    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (corr_r[k] & uncorr_r[k]) == '0);
+  end
 `endif
 
 endmodule

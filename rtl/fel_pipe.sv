@@ -38,6 +38,7 @@ module fel_pipe
     input  tx_type_e               i_ctab_lookup_type,
     input  way_mask_t              i_ctab_way_lock,
     input  logic      [CTAB_N-1:0] i_ctab_free,
+    input  logic                   i_ctab_full_open,
 
     // Coherence table commands, P3
     output logic       o_ctab_open_valid,
@@ -45,6 +46,19 @@ module fel_pipe
     output ctab_open_t o_ctab_open,
     output logic       o_ctab_dec_valid,
     output ctab_idx_t  o_ctab_dec_idx,
+
+    // Reservation table lookup, P1, and updates, P3
+    output l1_id_t o_rsv_lookup_src,
+    output line_t  o_rsv_lookup_line,
+    input  logic   i_rsv_lookup_live,
+    output logic   o_rsv_set_valid,
+    output l1_id_t o_rsv_set_src,
+    output line_t  o_rsv_set_line,
+    input  logic   i_rsv_set_granted,
+    output logic   o_rsv_clear_own_valid,
+    output l1_id_t o_rsv_clear_own_src,
+    output logic   o_rsv_clear_line_valid,
+    output line_t  o_rsv_clear_line,
 
     // Miss tracker lookup, P1
     output line_t                  o_mshr_lookup_line,
@@ -86,8 +100,9 @@ module fel_pipe
     input  rsp_idx_t i_rsp_alloc_slot,
 
     // Events
-    output logic o_proto_err,
-    output logic o_dir_parity_err
+    output logic  o_proto_err,
+    output logic  o_dir_parity_err,
+    output line_t o_dir_parity_line
 );
 
 
@@ -124,8 +139,10 @@ module fel_pipe
   logic       lookup_ctab_hit;
   ctab_idx_t  lookup_ctab_idx;
   tx_type_e   lookup_ctab_type;
+  logic       full_busy;
   dir_entry_t fill_dir;
   logic       fill_any;
+  logic       lookup_rsv_live;
   logic       want_park;
 
   logic       maint_select;
@@ -183,6 +200,26 @@ module fel_pipe
       lookup_ctab_hit  = 1'b1;
       lookup_ctab_idx  = p3_r.ctab_idx;
       lookup_ctab_type = p3_r.ctab_open.type_;
+    end
+  end
+
+  // A FULL_INVAL open in the table or being opened in P3
+  assign full_busy = i_ctab_full_open ||
+      (p3_valid_r && p3_r.ctab_open_valid && p3_r.ctab_open.type_ == TX_FULL_INVAL);
+  // A set by the operation in P3 lands after the clears of the same cycle
+  assign o_rsv_lookup_src = p1_op_r.req.src;
+  assign o_rsv_lookup_line = p1_line_r;
+
+  always_comb begin
+    lookup_rsv_live = i_rsv_lookup_live;
+    if (p3_valid_r && p3_r.rsv_clear_line_valid && p3_r.rsv_clear_line == p1_line_r) begin
+      lookup_rsv_live = 1'b0;
+    end
+    if (p3_valid_r && p3_r.rsv_clear_own_valid && p3_r.rsv_src == p1_op_r.req.src) begin
+      lookup_rsv_live = 1'b0;
+    end
+    if (p3_valid_r && p3_r.rsv_set_valid && p3_r.rsv_src == p1_op_r.req.src) begin
+      lookup_rsv_live = i_rsv_set_granted && p3_r.line == p1_line_r;
     end
   end
 
@@ -279,6 +316,8 @@ module fel_pipe
     p2_nxt.fill_any       = fill_any;
     p2_nxt.maint_locked   = way_lock[p1_op_r.maint_way];
     p2_nxt.maint_in_range = maint_in_range;
+    p2_nxt.full_busy      = full_busy;
+    p2_nxt.rsv_live       = lookup_rsv_live;
   end
 
   always_ff @(posedge i_clk) begin
@@ -304,24 +343,25 @@ module fel_pipe
   end
 
   fel_pipe_decide u_decide (
-      .i_op         (p2_op),
-      .i_ahead      (p3_ahead),
-      .i_threshold  (i_threshold),
-      .i_epoch      (i_epoch),
-      .i_ctab_free  (i_ctab_free),
-      .i_mshr_free  (i_mshr_free),
-      .i_wb_free_lb (i_wb_free_lb),
-      .i_wb_free_pwl(i_wb_free_pwl),
-      .i_hold       (i_hold),
-      .i_hold_set   (i_hold_set),
-      .o_touch_row  (touch_row),
-      .o_touch_way  (touch_way),
-      .i_touched_row(touched_row),
-      .o_p3         (p3_nxt),
-      .o_p2_valid   (o_p2_valid),
-      .o_p2         (o_p2),
-      .o_rsp_return (o_rsp_return),
-      .o_want_park  (want_park)
+      .i_op             (p2_op),
+      .i_ahead          (p3_ahead),
+      .i_threshold      (i_threshold),
+      .i_epoch          (i_epoch),
+      .i_rsv_set_granted(i_rsv_set_granted),
+      .i_ctab_free      (i_ctab_free),
+      .i_mshr_free      (i_mshr_free),
+      .i_wb_free_lb     (i_wb_free_lb),
+      .i_wb_free_pwl    (i_wb_free_pwl),
+      .i_hold           (i_hold),
+      .i_hold_set       (i_hold_set),
+      .o_touch_row      (touch_row),
+      .o_touch_way      (touch_way),
+      .i_touched_row    (touched_row),
+      .o_p3             (p3_nxt),
+      .o_p2_valid       (o_p2_valid),
+      .o_p2             (o_p2),
+      .o_rsp_return     (o_rsp_return),
+      .o_want_park      (want_park)
   );
 
   always_ff @(posedge i_clk) begin
@@ -358,6 +398,14 @@ module fel_pipe
   assign o_mshr_fill_done_valid = p3_valid_r && p3_r.fill_done_valid;
   assign o_mshr_fill_done_idx   = p3_r.mshr_idx;
 
+  assign o_rsv_set_valid        = p3_valid_r && p3_r.rsv_set_valid;
+  assign o_rsv_set_src          = p3_r.rsv_src;
+  assign o_rsv_set_line         = p3_r.line;
+  assign o_rsv_clear_own_valid  = p3_valid_r && p3_r.rsv_clear_own_valid;
+  assign o_rsv_clear_own_src    = p3_r.rsv_src;
+  assign o_rsv_clear_line_valid = p3_valid_r && p3_r.rsv_clear_line_valid;
+  assign o_rsv_clear_line       = p3_r.rsv_clear_line;
+
   assign o_wb_alloc_valid       = p3_valid_r && p3_r.wb_alloc_valid;
   assign o_wb_alloc_lb          = p3_r.wb_lb;
   assign o_wb_alloc_pwl         = p3_r.wb_pwl;
@@ -372,8 +420,9 @@ module fel_pipe
     o_rsp_cmd.slot      = i_rsp_alloc_slot;
   end
 
-  assign o_proto_err      = p3_valid_r && p3_r.proto_err;
-  assign o_dir_parity_err = p3_valid_r && p3_r.parity_err;
+  assign o_proto_err       = p3_valid_r && p3_r.proto_err;
+  assign o_dir_parity_err  = p3_valid_r && p3_r.parity_err;
+  assign o_dir_parity_line = p3_r.parity_line;
 
 `ifndef SYNTHESIS
   // Operations only after the array clear
@@ -426,6 +475,18 @@ module fel_pipe
     (p3_valid_r && p3_r.dir_we) |-> p3_r.dir.parity == dir_parity(
       p3_r.dir
   ));
+
+  // One FULL_INVAL at a time, and the pass that opens it writes the entry empty
+  logic full_opening;
+
+  assign full_opening = p3_valid_r && p3_r.ctab_open_valid && p3_r.ctab_open.type_ == TX_FULL_INVAL;
+
+  a_full_inval_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_opening |-> !i_ctab_full_open);
+  a_full_inval_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    full_opening |-> p3_r.dir_we && p3_r.dir == '0 && p3_r.parity_err &&
+      p3_r.parity_line == p3_r.ctab_open.line);
 
   // A merge never targets an entry whose fill is already in the pipeline
   a_merge_before_fill :
@@ -482,6 +543,17 @@ module fel_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (flush_p2 && !want_park && flush_ahead_way && p3_r.tag.valid) |->
       (p2_r.hit && p3_r.tag.tag == p2_r.hit_view.tag.tag));
+
+  // A parked operation touches no reservation, except a miss that parks and evicts its victim
+  a_rsv_no_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_valid_r && want_park) |-> !(p3_nxt.rsv_set_valid || p3_nxt.rsv_clear_own_valid) &&
+      (!p3_nxt.rsv_clear_line_valid || p3_nxt.mshr_alloc_valid));
+
+  // An LL sets, an SC clears its own entry, and nothing does both
+  a_rsv_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.rsv_set_valid) |-> !p3_r.rsv_clear_own_valid && !p3_r.rsv_clear_line_valid);
 
   // A flush never answers, allocates a miss or touches the pseudo-LRU
   a_flush_quiet :

@@ -36,6 +36,7 @@ package fel_pkg;
   parameter int unsigned ECC_W = 8;
   parameter int unsigned CODE_W = WORD_W + ECC_W;
   parameter int unsigned BANK_W = WORDS_PER_BEAT * CODE_W;
+  parameter int unsigned ECC_EVENT_W = $clog2(BEATS * WORDS_PER_BEAT + 1);
 
   // Identifier widths
   parameter int unsigned L1_ID_W = (L1_COUNT > 1) ? $clog2(L1_COUNT) : 1;
@@ -122,6 +123,12 @@ package fel_pkg;
     AMO_MINU = 4'd7,
     AMO_MAXU = 4'd8
   } amo_op_e;
+
+  // SC answer in data[0], as the RISC-V sc instruction reports it
+  typedef enum logic {
+    SC_SUCCESS = 1'b0,
+    SC_FAIL    = 1'b1
+  } sc_result_e;
 
   typedef struct packed {
     l1_id_t   src;
@@ -271,11 +278,13 @@ package fel_pkg;
     WAIT_MSHR = 3'd1,
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
-    WAIT_WAY  = 3'd4
+    WAIT_WAY  = 3'd4,
+    WAIT_FULL = 3'd5
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
   typedef struct packed {
+    logic full;
     logic way;
     logic ctab;
     logic wb;
@@ -354,6 +363,7 @@ package fel_pkg;
     logic                notify_mshr;
     mshr_idx_t           mshr;
     logic                flush;
+    logic                value_pending;
   } ctab_open_t;
 
   // ---------------------------------------------------------------------
@@ -364,11 +374,13 @@ package fel_pkg;
     DOP_RMW    = 3'd1,
     DOP_FILL   = 3'd2,
     DOP_VICTIM = 3'd3,
-    DOP_SCRUB  = 3'd4
+    DOP_SCRUB  = 3'd4,
+    DOP_LL     = 3'd5
   } data_op_e;
 
   typedef struct packed {
     data_op_e  op;
+    line_t     line;
     set_t      set;
     way_t      way;
     logic      to_rsp;
@@ -376,8 +388,36 @@ package fel_pkg;
     logic      to_wb;
     wb_idx_t   wb;
     mshr_idx_t mshr;
+    logic      atomic;
+    logic      to_ctab;
+    ctab_idx_t ctab_idx;
     req_t      req;
   } data_cmd_t;
+
+  // Answer and UPDATE payload of an LL, SC, CAS or AMO, from the data array to its response
+  // slot or its coherence table entry
+  typedef struct packed {
+    logic              to_ctab;
+    ctab_idx_t         ctab_idx;
+    rsp_idx_t          rsp_slot;
+    logic              poison;
+    logic [WORD_W-1:0] value;
+    be_t               be;
+    data_t             data;
+  } atomic_result_t;
+
+  // ---------------------------------------------------------------------
+  // Reservation table
+  // ---------------------------------------------------------------------
+  parameter int unsigned RSV_STAMP_W = $clog2(RSV_TIMEOUT) + 1;
+
+  typedef logic [RSV_STAMP_W-1:0] rsv_stamp_t;
+
+  typedef struct packed {
+    l1_id_t     src;
+    line_t      line;
+    rsv_stamp_t stamp;
+  } rsv_entry_t;
 
   // ---------------------------------------------------------------------
   // Response formatter
@@ -392,6 +432,7 @@ package fel_pkg;
     epoch_t    epoch;
     poison_t   poison;
     logic [WORD_W-1:0] value;
+    logic      value_pending;
   } rsp_cmd_t;
 
 endpackage

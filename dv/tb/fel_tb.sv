@@ -327,6 +327,8 @@ module fel_tb;
     $finish;
   endfunction
 
+  `include "fel_tb_backdoor.svh"
+
   // Keep the tests in a class so that every task is compiled as a function of its own. Verilator
   // inlines module tasks into the one initial process, and that process then takes the C++
   // compiler tens of minutes.
