@@ -13,121 +13,97 @@ localparam int unsigned DATA_COLS = (BANK_W + SRAM_WIDTH - 1) / SRAM_WIDTH;
 
 typedef logic [CODE_W-1:0] codeword_t;
 
-// Hierarchical views, one function pair per macro
-for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_tag_view
-  for (genvar col = 0; col < TAG_COLS; col++) begin : g_col
-    function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned addr);
-      return dut.u_pipe.u_tagdir.u_tag_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
-    endfunction
-  end
+// Hierarchical views of the macros. Every function reaches its macros by the full path, because
+// a function in a generate block that calls a function of a nested generate block stops the
+// open simulator (Verilator 5.052) with an internal fault.
+`define TB_TAG_MEM(row, col) dut.u_pipe.u_tagdir.u_tag_ram.g_macro.g_row[row].g_col[col].u_macro.mem
+`define TB_DIR_MEM(row, col) dut.u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[row].g_col[col].u_macro.mem
+`define TB_DATA_MEM(bank, row, col) \
+  dut.u_data.g_bank[bank].u_ram.g_macro.g_row[row].g_col[col].u_macro.mem
 
+for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_tag_view
   function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
     case (col)
-      0: return g_col[0].peek(addr);
-      1: return g_col[1].peek(addr);
-      2: return g_col[2].peek(addr);
-      3: return g_col[3].peek(addr);
-      4: return g_col[4].peek(addr);
-      default: return g_col[5].peek(addr);
+      0: return `TB_TAG_MEM(row, 0)[addr];
+      1: return `TB_TAG_MEM(row, 1)[addr];
+      2: return `TB_TAG_MEM(row, 2)[addr];
+      3: return `TB_TAG_MEM(row, 3)[addr];
+      4: return `TB_TAG_MEM(row, 4)[addr];
+      default: return `TB_TAG_MEM(row, 5)[addr];
     endcase
   endfunction
 end
 
 for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_dir_view
-  for (genvar col = 0; col < DIR_COLS; col++) begin : g_col
-    function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned addr);
-      return dut.u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
-    endfunction
-
-    function automatic void poke(int unsigned addr, logic [REGFILE_WIDTH-1:0] value);
-      dut.u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr] = value;
-    endfunction
-  end
-
   function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
     case (col)
-      0: return g_col[0].peek(addr);
-      1: return g_col[1].peek(addr);
-      2: return g_col[2].peek(addr);
-      3: return g_col[3].peek(addr);
-      4: return g_col[4].peek(addr);
-      5: return g_col[5].peek(addr);
-      6: return g_col[6].peek(addr);
-      7: return g_col[7].peek(addr);
-      8: return g_col[8].peek(addr);
-      9: return g_col[9].peek(addr);
-      10: return g_col[10].peek(addr);
-      default: return g_col[11].peek(addr);
+      0: return `TB_DIR_MEM(row, 0)[addr];
+      1: return `TB_DIR_MEM(row, 1)[addr];
+      2: return `TB_DIR_MEM(row, 2)[addr];
+      3: return `TB_DIR_MEM(row, 3)[addr];
+      4: return `TB_DIR_MEM(row, 4)[addr];
+      5: return `TB_DIR_MEM(row, 5)[addr];
+      6: return `TB_DIR_MEM(row, 6)[addr];
+      7: return `TB_DIR_MEM(row, 7)[addr];
+      8: return `TB_DIR_MEM(row, 8)[addr];
+      9: return `TB_DIR_MEM(row, 9)[addr];
+      10: return `TB_DIR_MEM(row, 10)[addr];
+      default: return `TB_DIR_MEM(row, 11)[addr];
     endcase
   endfunction
 
   function automatic void poke(int unsigned col, int unsigned addr,
                                logic [REGFILE_WIDTH-1:0] value);
     case (col)
-      0: g_col[0].poke(addr, value);
-      1: g_col[1].poke(addr, value);
-      2: g_col[2].poke(addr, value);
-      3: g_col[3].poke(addr, value);
-      4: g_col[4].poke(addr, value);
-      5: g_col[5].poke(addr, value);
-      6: g_col[6].poke(addr, value);
-      7: g_col[7].poke(addr, value);
-      8: g_col[8].poke(addr, value);
-      9: g_col[9].poke(addr, value);
-      10: g_col[10].poke(addr, value);
-      default: g_col[11].poke(addr, value);
+      0: `TB_DIR_MEM(row, 0)[addr] = value;
+      1: `TB_DIR_MEM(row, 1)[addr] = value;
+      2: `TB_DIR_MEM(row, 2)[addr] = value;
+      3: `TB_DIR_MEM(row, 3)[addr] = value;
+      4: `TB_DIR_MEM(row, 4)[addr] = value;
+      5: `TB_DIR_MEM(row, 5)[addr] = value;
+      6: `TB_DIR_MEM(row, 6)[addr] = value;
+      7: `TB_DIR_MEM(row, 7)[addr] = value;
+      8: `TB_DIR_MEM(row, 8)[addr] = value;
+      9: `TB_DIR_MEM(row, 9)[addr] = value;
+      10: `TB_DIR_MEM(row, 10)[addr] = value;
+      default: `TB_DIR_MEM(row, 11)[addr] = value;
     endcase
   endfunction
 end
 
 for (genvar bank = 0; bank < BEATS; bank++) begin : g_data_view
-  for (genvar row = 0; row < DATA_ROWS; row++) begin : g_row
-    for (genvar col = 0; col < DATA_COLS; col++) begin : g_col
-      function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned addr);
-        return dut.u_data.g_bank[bank].u_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr];
-      endfunction
-
-      function automatic void poke(int unsigned addr, logic [SRAM_WIDTH-1:0] value);
-        dut.u_data.g_bank[bank].u_ram.g_macro.g_row[row].g_col[col].u_macro.mem[addr] = value;
-      endfunction
-    end
-
-    function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
-      case (col)
-        0: return g_col[0].peek(addr);
-        1: return g_col[1].peek(addr);
-        2: return g_col[2].peek(addr);
-        default: return g_col[3].peek(addr);
-      endcase
-    endfunction
-
-    function automatic void poke(int unsigned col, int unsigned addr,
-                                 logic [SRAM_WIDTH-1:0] value);
-      case (col)
-        0: g_col[0].poke(addr, value);
-        1: g_col[1].poke(addr, value);
-        2: g_col[2].poke(addr, value);
-        default: g_col[3].poke(addr, value);
-      endcase
-    endfunction
-  end
-
   function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned row, int unsigned col,
                                                   int unsigned addr);
-    case (row)
-      0: return g_row[0].peek(col, addr);
-      default: return g_row[1].peek(col, addr);
+    case ({row[0], col[1:0]})
+      3'd0: return `TB_DATA_MEM(bank, 0, 0)[addr];
+      3'd1: return `TB_DATA_MEM(bank, 0, 1)[addr];
+      3'd2: return `TB_DATA_MEM(bank, 0, 2)[addr];
+      3'd3: return `TB_DATA_MEM(bank, 0, 3)[addr];
+      3'd4: return `TB_DATA_MEM(bank, 1, 0)[addr];
+      3'd5: return `TB_DATA_MEM(bank, 1, 1)[addr];
+      3'd6: return `TB_DATA_MEM(bank, 1, 2)[addr];
+      default: return `TB_DATA_MEM(bank, 1, 3)[addr];
     endcase
   endfunction
 
   function automatic void poke(int unsigned row, int unsigned col, int unsigned addr,
                                logic [SRAM_WIDTH-1:0] value);
-    case (row)
-      0: g_row[0].poke(col, addr, value);
-      default: g_row[1].poke(col, addr, value);
+    case ({row[0], col[1:0]})
+      3'd0: `TB_DATA_MEM(bank, 0, 0)[addr] = value;
+      3'd1: `TB_DATA_MEM(bank, 0, 1)[addr] = value;
+      3'd2: `TB_DATA_MEM(bank, 0, 2)[addr] = value;
+      3'd3: `TB_DATA_MEM(bank, 0, 3)[addr] = value;
+      3'd4: `TB_DATA_MEM(bank, 1, 0)[addr] = value;
+      3'd5: `TB_DATA_MEM(bank, 1, 1)[addr] = value;
+      3'd6: `TB_DATA_MEM(bank, 1, 2)[addr] = value;
+      default: `TB_DATA_MEM(bank, 1, 3)[addr] = value;
     endcase
   endfunction
 end
+
+`undef TB_TAG_MEM
+`undef TB_DIR_MEM
+`undef TB_DATA_MEM
 
 // Bit access by position in a wrapper's flat row
 function automatic logic tag_bit(set_t set, int unsigned position);
