@@ -131,6 +131,8 @@ module tb_fel_coh;
   fel_ctab u_ctab (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
+      .i_value_valid      (1'b0),
+      .i_value            ('0),
       .i_l1_present       (l1_present),
       .o_free             (ctab_free),
       .i_open_valid       (open_valid),

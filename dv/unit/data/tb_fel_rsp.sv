@@ -40,6 +40,10 @@ module tb_fel_rsp;
   fel_rsp dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_value_valid(1'b0),
+      .i_value_slot ('0),
+      .i_value_poison(1'b0),
+      .i_value      ('0),
       .i_cmd_valid  (cmd_valid),
       .i_cmd        (cmd),
       .o_alloc_slot (alloc_slot),
