@@ -67,7 +67,7 @@ coverage:
 	verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat
 	python3 scripts/coverage_summary.py --data $(BUILD)/coverage/merged.dat --waivers dv/coverage_waivers.txt \
 	  --logs $(BUILD)/coverage/logs --cover-points dv/cover_points.txt \
-	  --target $(COVERAGE_TARGET) --report-only $(COVERAGE_REPORT_ONLY)
+	  --target $(COVERAGE_TARGET) --report-only $(COVERAGE_REPORT_ONLY) --missed $(BUILD)/coverage/missed.txt
 
 elab:
 	$(ELAB)

@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--cover-points", help="cover point names that must be hit")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--report-only", type=int, default=0)
+    parser.add_argument("--missed", help="file to list the lines and branches not covered")
     args = parser.parse_args()
 
     if not os.path.exists(args.data):
@@ -126,6 +127,15 @@ def main():
         totals = [totals[0] + line_hit, totals[1] + line_all, totals[2] + branch_hit, totals[3] + branch_all]
         print(f"{file_name:32s} {line_hit:5d}/{line_all:<5d}{percent(line_hit, line_all):4.0f}% "
               f"{branch_hit:5d}/{branch_all:<5d}{percent(branch_hit, branch_all):4.0f}% {waived[file_name]:6d}")
+    if args.missed:
+        with open(args.missed, "w") as handle:
+            for file_name in sorted(lines):
+                for number in sorted(number for number, count in lines[file_name].items() if not count):
+                    handle.write(f"{file_name}:{number}: line\n")
+            for file_name in sorted(branches):
+                for line, column, name in sorted(key for key, count in branches[file_name].items() if not count):
+                    handle.write(f"{file_name}:{line}: {name} branch (column {column})\n")
+        print("lines and branches not covered are listed in " + args.missed)
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
     print(f"MEASURED line coverage of the RTL {line_total:.1f}% ({totals[0]} of {totals[1]}), "
