@@ -776,6 +776,10 @@ task automatic test_evict_behind_amo();
   end_checks();
 endtask
 
+// Stops the forked holders below. It is not a local of the task, because Verilator gives every
+// forked process its own copy of the task's locals.
+bit holders_stop;
+
 // Thirty-two L1s keep re-arming reservations on lines of their own while one more L1 runs LL/SC
 // increments. An LL to the line its entry already holds keeps the entry's age, so each increment
 // of the newcomer must finish within the timeout and a margin.
@@ -783,9 +787,9 @@ task automatic test_resv_table_full_progress();
   localparam int unsigned ROUNDS = 2;
   localparam int unsigned MARGIN = 2000;
   line_key_t counter = pool_line(250, 42);
-  bit stop = 0;
   longint worst = 0;
   tb_op read;
+  holders_stop = 0;
   start(RSV_N + 1, 4);
   cfg.watchdog_cycles = 2 * RSV_TIMEOUT;
   run_op(probe, store_op(counter, 0, 16'h00FF, '0));
@@ -794,7 +798,7 @@ task automatic test_resv_table_full_progress();
   for (int h = 0; h < RSV_N; h++) begin
     fork
       automatic int unsigned holder = h;
-      while (!stop && tb_log::errors == 0) begin
+      while (!holders_stop && tb_log::errors == 0) begin
         run_op(holder, atomic_op(OP_LL, holder_line(holder), 0, 1, AMO_SWAP, 0));
         wait_cycles(env.rng.below(100));
       end
@@ -818,7 +822,7 @@ task automatic test_resv_table_full_progress();
     end
     if (env.now - started > worst) worst = env.now - started;
   end
-  stop = 1;
+  holders_stop = 1;
   wait fork;
   $display("MEASURED reservation table re-armed by %0d holders: newcomer increment took at most %0d cycles",
            RSV_N, worst);
