@@ -27,10 +27,9 @@ line's set and way by reading the tag array and then flips one or two bits
 of a data codeword (check bits above the 64 data bits, row ``{set, way}``
 of bank ``k``) or one bit of the directory entry. The same path reads a
 word's stored check bits back. The product has no port or mode for this.
-The backdoor and the tests before the error tests build in Verilator
-5.052, but with the error test file added its front end stops with an
-internal fault that we have not yet isolated, so line and branch coverage
-of these tests is not measured.
+The backdoor reaches each macro by its full hierarchical path, because a
+function in a generate block that calls a function of a nested generate
+block stops Verilator 5.052 with an internal fault.
 
 Tests
 =====
@@ -483,6 +482,50 @@ least once for coverage to pass.
    * - Hold passed on to the next waiter
      - test_hold_pass_on
      - passes
+
+Open simulator and coverage
+===========================
+
+Every testbench also builds in Verilator 5.052, which is the project's line
+and branch coverage tool. ``scripts/verilator_sim.py`` takes the same
+command line as the simulator of ``make test`` (file lists, top, seed and
+plusargs). It builds each file list once under the build folder, with
+``--timing`` and ``--assert`` so that immediate and concurrent assertions
+are on, and then runs the model with the test's plusargs, its seed and
+every variable without a reset value starting random. ``make test-open``
+runs the unit testbenches and the top-level tests of ``dv/tests_open.txt``
+this way, and CI runs it after ``make test``. The top-level tests are
+methods of one class inside the testbench module, because Verilator
+inlines module tasks into the one initial process, whose C++ then takes
+the compiler tens of minutes. Known issues that concern
+Verilator alone are listed with the prefix ``verilator:`` in
+``dv/known_issues.txt``.
+
+Note the differences from the simulator of ``make test``. Verilator
+accepts the sequence operators ``or``, ``within`` and ``[->N]`` but does
+not check them, so assertions written with them are checked only in
+``make test``. It stops a run at its first ``$error``, so a failing log
+shows the first failure alone. An unconnected input port is not left
+floating, so unit testbenches tie off every input they do not drive.
+Testbenches that draw from ``$urandom`` get a different stream for the
+same seed, so their Verilator runs are extra random cases rather than
+replays.
+
+``make coverage`` runs every unit testbench and every top-level test of
+``dv/tests.txt`` in a build with ``--coverage-line`` (toggle coverage off),
+merges the data with ``verilator_coverage`` (``coverage/merged.info`` in
+the build folder is the lcov file) and counts lines and branches of the
+files in ``rtl/``. A line is covered when a block that contains it ran, and
+a branch is one arm of an ``if`` or of a conditional operator. A source
+line in several instances counts once. Exclusions stand in
+``dv/coverage_waivers.txt``, each with its reason, and a waiver that
+matches nothing fails the target. The target is 90% of lines and of
+branches, and ``make coverage`` exits non-zero below it unless
+``COVERAGE_REPORT_ONLY=1`` is given. The same target sums the ``COVER``
+lines of the top-level logs for the cover points of
+``dv/cover_points.txt``, each of which must be hit.
+
+COVERAGE_TABLE
 
 Model counterexamples
 =====================
