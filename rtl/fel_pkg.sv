@@ -1,21 +1,63 @@
 // Felling-L2 shared parameters, flit formats and internal message types
+// Sizes of a reduced build (formal proofs) come in as defines, and the
+// product takes the defaults below.
+`ifndef FEL_L1_COUNT
+`define FEL_L1_COUNT 512
+`endif
+`ifndef FEL_SETS
+`define FEL_SETS 256
+`endif
+`ifndef FEL_WAYS
+`define FEL_WAYS 16
+`endif
+`ifndef FEL_MSHR_N
+`define FEL_MSHR_N 24
+`endif
+`ifndef FEL_WB_N
+`define FEL_WB_N 8
+`endif
+`ifndef FEL_PWL_N
+`define FEL_PWL_N 24
+`endif
+`ifndef FEL_CTAB_N
+`define FEL_CTAB_N 16
+`endif
+`ifndef FEL_RSV_N
+`define FEL_RSV_N 32
+`endif
+`ifndef FEL_WAIT_N
+`define FEL_WAIT_N 16
+`endif
+`ifndef FEL_MSHR_TARGETS
+`define FEL_MSHR_TARGETS 4
+`endif
+`ifndef FEL_RSP_SLOTS
+`define FEL_RSP_SLOTS 8
+`endif
+`ifndef FEL_TID_W
+`define FEL_TID_W 8
+`endif
+`ifndef FEL_RSV_TIMEOUT
+`define FEL_RSV_TIMEOUT 16384
+`endif
+
 package fel_pkg;
 
   // Sizes
-  parameter int unsigned L1_COUNT = 512;
-  parameter int unsigned SETS = 256;
-  parameter int unsigned WAYS = 16;
-  parameter int unsigned MSHR_N = 24;
-  parameter int unsigned WB_N = 8;
-  parameter int unsigned PWL_N = 24;
-  parameter int unsigned CTAB_N = 16;
-  parameter int unsigned RSV_N = 32;
-  parameter int unsigned WAIT_N = 16;
+  parameter int unsigned L1_COUNT = `FEL_L1_COUNT;
+  parameter int unsigned SETS = `FEL_SETS;
+  parameter int unsigned WAYS = `FEL_WAYS;
+  parameter int unsigned MSHR_N = `FEL_MSHR_N;
+  parameter int unsigned WB_N = `FEL_WB_N;
+  parameter int unsigned PWL_N = `FEL_PWL_N;
+  parameter int unsigned CTAB_N = `FEL_CTAB_N;
+  parameter int unsigned RSV_N = `FEL_RSV_N;
+  parameter int unsigned WAIT_N = `FEL_WAIT_N;
   parameter int unsigned PTR_N = 4;
-  parameter int unsigned MSHR_TARGETS = 4;
-  parameter int unsigned RSP_SLOTS = 8;
+  parameter int unsigned MSHR_TARGETS = `FEL_MSHR_TARGETS;
+  parameter int unsigned RSP_SLOTS = `FEL_RSP_SLOTS;
   parameter int unsigned RMW_WAVE_GAP = 4;
-  parameter int unsigned RSV_TIMEOUT = 16384;
+  parameter int unsigned RSV_TIMEOUT = `FEL_RSV_TIMEOUT;
   parameter int unsigned WPASS_N = RMW_WAVE_GAP + 6;
   parameter int unsigned PROTO_SRC_N = 3;
 
@@ -40,7 +82,7 @@ package fel_pkg;
 
   // Identifier widths
   parameter int unsigned L1_ID_W = (L1_COUNT > 1) ? $clog2(L1_COUNT) : 1;
-  parameter int unsigned TID_W = 8;
+  parameter int unsigned TID_W = `FEL_TID_W;
   parameter int unsigned CNT_W = 10;
   parameter int unsigned EPOCH_W = 8;
   parameter int unsigned MSHR_IDX_W = $clog2(MSHR_N);
