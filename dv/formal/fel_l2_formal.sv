@@ -1,0 +1,711 @@
+// Formal harness of the slice: legal environment from free inputs, and the proof properties
+//
+// Every input of the slice is built from a free input of this module, so the same harness runs
+// under the solver and under the simulator with random inputs. Illegal values are folded into
+// legal ones rather than assumed away. Under FORMAL each property is an immediate assertion,
+// otherwise it is its concurrent twin.
+module fel_l2_formal
+  import fel_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Direct request L1 side
+    input logic       i_dreq_valid,
+    input dreq_flit_t i_dreq_flit,
+    input logic       i_dreq_two,
+    input logic       i_drsp_ready,
+
+    // Coherence side
+    input logic        i_creq_ready,
+    input logic        i_cack_valid,
+    input cack_flit_t  i_cack_flit,
+    input logic        i_clnup_valid,
+    input clnup_flit_t i_clnup_flit,
+
+    // Memory side
+    input logic                   i_axi_awready,
+    input logic                   i_axi_wready,
+    input logic                   i_axi_bvalid,
+    input logic  [  AXI_ID_W-1:0] i_axi_bid,
+    input logic  [           1:0] i_axi_bresp,
+    input logic                   i_axi_arready,
+    input logic                   i_axi_rvalid,
+    input logic  [  AXI_ID_W-1:0] i_axi_rid,
+    input data_t                  i_axi_rdata,
+    input logic  [           1:0] i_axi_rresp,
+    input logic  [AXI_USER_W-1:0] i_axi_ruser,
+
+    // Register port
+    input logic                  i_apb_start,
+    input logic                  i_apb_pwrite,
+    input logic [           7:0] i_apb_paddr,
+    input logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input logic [           3:0] i_apb_pstrb
+);
+
+  localparam int unsigned L1_N = L1_COUNT;
+  localparam int unsigned TID_N = 1 << TID_W;
+  localparam int unsigned AR_N = MSHR_N;
+  localparam int unsigned AW_N = PWL_N;
+  localparam int unsigned AR_ID_W = $clog2(AR_N);
+  localparam int unsigned AW_ID_W = $clog2(AW_N);
+  localparam int unsigned TAG_FREE_W = 2;
+  localparam int unsigned ACCOUNT_W = 8;
+  localparam slice_t SLICE = slice_t'(0);
+
+  typedef logic [ACCOUNT_W-1:0] account_t;
+
+  // Data values take no part in these properties, so the proof drives zero data to keep the
+  // model small. Poison still comes in through RRESP and RUSER.
+`ifdef FORMAL
+  localparam bit ZERO_DATA = 1'b1;
+`else
+  localparam bit ZERO_DATA = 1'b0;
+`endif
+
+  // Reset seen since the start, so that the harness state is known
+  logic started_r = 1'b0;
+  logic checking;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  assign checking = started_r && i_rst_n;
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+  // Slice ports
+  logic                          dreq_valid;
+  logic                          dreq_ready;
+  dreq_flit_t                    dreq_flit;
+  logic                          drsp_valid;
+  drsp_flit_t                    drsp_flit;
+  logic                          creq_valid;
+  creq_flit_t                    creq_flit;
+  logic                          cack_valid;
+  logic                          cack_ready;
+  cack_flit_t                    cack_flit;
+  logic                          clnup_valid;
+  logic                          clnup_ready;
+  clnup_flit_t                   clnup_flit;
+  logic                          awvalid;
+  logic        [ AXI_ID_W-1:0] awid;
+  addr_t                         awaddr;
+  logic                          wvalid;
+  logic                          wlast;
+  logic                          bvalid;
+  logic                          bready;
+  logic        [ AXI_ID_W-1:0] bid;
+  logic                          arvalid;
+  logic        [ AXI_ID_W-1:0] arid;
+  addr_t                         araddr;
+  logic                          rvalid;
+  logic                          rready;
+  logic        [ AXI_ID_W-1:0] rid;
+  logic                          rlast;
+  logic                          psel;
+  logic                          penable;
+  logic                          pready;
+  logic                          irq;
+
+  // Legal line of this slice from free bits
+  function automatic addr_t legal_addr(addr_t raw);
+    addr_t addr;
+    addr = '0;
+    addr[OFFSET_W-1:0] = raw[OFFSET_W-1:0];
+    addr[OFFSET_W+:SLICE_W] = SLICE;
+    addr[OFFSET_W+SLICE_W+:SET_W] = raw[OFFSET_W+SLICE_W+:SET_W];
+    addr[OFFSET_W+SLICE_W+SET_W+:TAG_FREE_W] = raw[OFFSET_W+SLICE_W+SET_W+:TAG_FREE_W];
+    return addr;
+  endfunction
+
+  function automatic l1_id_t legal_l1(l1_id_t raw);
+    return (32'(raw) < L1_N) ? raw : l1_id_t'(0);
+  endfunction
+
+  function automatic line_t clnup_line(line_t raw);
+    addr_t addr;
+    addr = legal_addr({raw, {OFFSET_W{1'b0}}});
+    return addr[ADDR_W-1:OFFSET_W];
+  endfunction
+
+  // Fields a request does not use are zero
+  function automatic dreq_flit_t legal_request(dreq_flit_t raw);
+    dreq_flit_t flit;
+    flit      = '0;
+    flit.src  = legal_l1(raw.src);
+    flit.tid  = raw.tid;
+    flit.op   = raw.op;
+    flit.addr = legal_addr(raw.addr);
+    flit.last = 1'b1;
+    case (raw.op)
+      DREQ_WR: begin
+        flit.beat = raw.beat;
+        flit.be   = raw.be;
+        flit.data = raw.data;
+      end
+      DREQ_LL: flit.size64 = raw.size64;
+      DREQ_SC: begin
+        flit.size64 = raw.size64;
+        flit.data[63:0] = raw.data[63:0];
+      end
+      DREQ_CAS: begin
+        flit.size64 = raw.size64;
+        flit.data   = raw.data;
+      end
+      DREQ_AMO: begin
+        flit.size64 = raw.size64;
+        flit.amo = raw.amo;
+        flit.data[63:0] = raw.data[63:0];
+      end
+      default: ;
+    endcase
+    return flit;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Direct requests
+  // ---------------------------------------------------------------------
+  logic       [TID_N-1:0] outstanding_r  [L1_N];
+  dreq_op_e   [TID_N-1:0] request_op_r   [L1_N];
+  beat_t      [TID_N-1:0] next_beat_r    [L1_N];
+  logic                   dreq_held_r;
+  dreq_flit_t             dreq_held_flit_r;
+  logic                   second_r;
+  dreq_flit_t             first_flit_r;
+  dreq_flit_t             offer;
+  logic                   offer_free;
+  logic                   dreq_take;
+  logic                   drsp_take;
+  logic                   rsp_done;
+
+  dreq_flit_t raw_request;
+  data_t      axi_rdata;
+
+  always_comb begin
+    raw_request = i_dreq_flit;
+    if (ZERO_DATA) begin
+      raw_request.data = '0;
+    end
+  end
+
+  assign axi_rdata = ZERO_DATA ? '0 : i_axi_rdata;
+
+  always_comb begin
+    offer = legal_request(raw_request);
+    if (second_r) begin
+      offer.src  = first_flit_r.src;
+      offer.tid  = first_flit_r.tid;
+      offer.op   = DREQ_WR;
+      offer.addr = first_flit_r.addr;
+      offer.beat = i_dreq_flit.beat;
+      offer.be   = i_dreq_flit.be;
+      offer.data = raw_request.data;
+    end else if (offer.op == DREQ_WR) begin
+      offer.last = !i_dreq_two;
+    end
+  end
+
+  // A tid is reused only after the last flit of its response
+  assign offer_free = second_r || !outstanding_r[offer.src][offer.tid];
+  assign dreq_valid = dreq_held_r || (i_dreq_valid && offer_free);
+  assign dreq_flit = dreq_held_r ? dreq_held_flit_r : offer;
+  assign dreq_take = dreq_valid && dreq_ready;
+  assign drsp_take = drsp_valid && i_drsp_ready;
+  assign rsp_done = drsp_take && drsp_flit.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dreq_held_r <= 1'b0;
+      second_r    <= 1'b0;
+    end else begin
+      dreq_held_r <= dreq_valid && !dreq_ready;
+      if (dreq_take) begin
+        second_r <= !dreq_flit.last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dreq_held_flit_r <= dreq_flit;
+    if (dreq_take && !second_r) begin
+      first_flit_r <= dreq_flit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned l1 = 0; l1 < L1_N; l1++) begin
+      for (int unsigned tid = 0; tid < TID_N; tid++) begin
+        if (!i_rst_n) begin
+          outstanding_r[l1][tid] <= 1'b0;
+          next_beat_r[l1][tid]   <= '0;
+        end else begin
+          if (dreq_take && dreq_flit.last && 32'(dreq_flit.src) == l1 && 32'(dreq_flit.tid) == tid) begin
+            outstanding_r[l1][tid] <= 1'b1;
+            request_op_r[l1][tid]  <= dreq_flit.op;
+            next_beat_r[l1][tid]   <= '0;
+          end
+          if (drsp_take && 32'(drsp_flit.dst) == l1 && 32'(drsp_flit.tid) == tid) begin
+            next_beat_r[l1][tid] <= drsp_flit.beat + beat_t'(1);
+            if (drsp_flit.last) begin
+              outstanding_r[l1][tid] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Response kind of each request kind
+  function automatic logic response_fits(dreq_op_e request, drsp_flit_t flit);
+    if (flit.op == DRSP_ERROR) return flit.beat == '0 && flit.last;
+    case (request)
+      DREQ_RD:  return flit.op == DRSP_LINE && flit.last == (flit.beat == beat_t'(BEATS - 1));
+      DREQ_WR:  return flit.op == DRSP_WACK && flit.beat == '0 && flit.last;
+      DREQ_LL:  return flit.op == DRSP_LL && flit.beat == '0 && flit.last;
+      DREQ_SC:  return flit.op == DRSP_SC && flit.beat == '0 && flit.last;
+      DREQ_CAS, DREQ_AMO: return flit.op == DRSP_ATOMIC && flit.beat == '0 && flit.last;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  logic rsp_expected;
+
+  always_comb begin
+    rsp_expected = 1'b0;
+    if (32'(drsp_flit.dst) < L1_N) begin
+      rsp_expected = outstanding_r[drsp_flit.dst][drsp_flit.tid] &&
+          drsp_flit.beat == next_beat_r[drsp_flit.dst][drsp_flit.tid] &&
+          response_fits(request_op_r[drsp_flit.dst][drsp_flit.tid], drsp_flit);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Acknowledgments and cleanups, free apart from the channel rules
+  // ---------------------------------------------------------------------
+  logic        cack_held_r;
+  cack_flit_t  cack_held_flit_r;
+  logic        clnup_held_r;
+  clnup_flit_t clnup_held_flit_r;
+  cack_flit_t  cack_offer;
+  clnup_flit_t clnup_offer;
+
+  always_comb begin
+    cack_offer     = i_cack_flit;
+    cack_offer.src = legal_l1(i_cack_flit.src);
+    clnup_offer      = i_clnup_flit;
+    clnup_offer.src  = legal_l1(i_clnup_flit.src);
+    clnup_offer.line = clnup_line(i_clnup_flit.line);
+    if (!i_clnup_flit.answer) begin
+      clnup_offer.idx = '0;
+    end
+  end
+
+  assign cack_valid  = cack_held_r || i_cack_valid;
+  assign cack_flit   = cack_held_r ? cack_held_flit_r : cack_offer;
+  assign clnup_valid = clnup_held_r || i_clnup_valid;
+  assign clnup_flit  = clnup_held_r ? clnup_held_flit_r : clnup_offer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cack_held_r  <= 1'b0;
+      clnup_held_r <= 1'b0;
+    end else begin
+      cack_held_r  <= cack_valid && !cack_ready;
+      clnup_held_r <= clnup_valid && !clnup_ready;
+    end
+    cack_held_flit_r  <= cack_flit;
+    clnup_held_flit_r <= clnup_flit;
+  end
+
+  // ---------------------------------------------------------------------
+  // Memory side: four R beats per read, a B only after the AW and its W burst
+  // ---------------------------------------------------------------------
+  logic   [AR_N-1:0]               ar_open_r;
+  line_t  [AR_N-1:0]               ar_line_r;
+  beat_t  [AR_N-1:0]               r_beat_r;
+  logic   [AW_N-1:0]               aw_open_r;
+  logic   [           2:0]         w_lead_r;
+  logic                            w_covered;
+  logic   [   AR_ID_W-1:0]         r_pick;
+  logic   [   AW_ID_W-1:0]         b_pick;
+  logic                            ar_take;
+  logic                            aw_take;
+  logic                            w_burst_end;
+
+  assign r_pick = i_axi_rid[AR_ID_W-1:0];
+  assign b_pick = i_axi_bid[AW_ID_W-1:0];
+  assign rvalid = i_axi_rvalid && ar_open_r[r_pick];
+  assign rid = AXI_ID_W'(r_pick);
+  assign rlast = r_beat_r[r_pick] == beat_t'(BEATS - 1);
+  assign ar_take = arvalid && i_axi_arready;
+  assign aw_take = awvalid && i_axi_awready;
+  assign w_burst_end = wvalid && i_axi_wready && wlast;
+
+  // Every accepted AW has had its W burst, since W bursts follow AW order
+  assign w_covered = !w_lead_r[2];
+  assign bvalid = i_axi_bvalid && aw_open_r[b_pick] && w_covered;
+  assign bid = AXI_ID_W'(b_pick);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_open_r <= '0;
+      aw_open_r <= '0;
+      w_lead_r  <= '0;
+      r_beat_r  <= '0;
+    end else begin
+      if (ar_take) begin
+        ar_open_r[arid[AR_ID_W-1:0]] <= 1'b1;
+        ar_line_r[arid[AR_ID_W-1:0]] <= araddr[ADDR_W-1:OFFSET_W];
+        r_beat_r[arid[AR_ID_W-1:0]]  <= '0;
+      end
+      if (rvalid && rready) begin
+        r_beat_r[r_pick] <= r_beat_r[r_pick] + beat_t'(1);
+        if (rlast) begin
+          ar_open_r[r_pick] <= 1'b0;
+        end
+      end
+      if (aw_take) begin
+        aw_open_r[awid[AW_ID_W-1:0]] <= 1'b1;
+      end
+      if (bvalid && bready) begin
+        aw_open_r[b_pick] <= 1'b0;
+      end
+      w_lead_r <= w_lead_r + 3'(w_burst_end) - 3'(aw_take);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // APB: setup, then one access cycle (the slice has no wait states)
+  // ---------------------------------------------------------------------
+  logic                  access_r;
+  logic                  apb_write_r;
+  logic [APB_ADDR_W-1:0] apb_addr_r;
+  logic [APB_DATA_W-1:0] apb_wdata_r;
+  logic [           3:0] apb_strb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      psel     <= 1'b0;
+      access_r <= 1'b0;
+    end else if (psel && !access_r) begin
+      access_r <= 1'b1;
+    end else if (!psel || pready) begin
+      psel     <= i_apb_start;
+      access_r <= 1'b0;
+    end
+    if (!psel || (access_r && pready)) begin
+      apb_write_r <= i_apb_pwrite;
+      apb_addr_r  <= APB_ADDR_W'({i_apb_paddr[7:2], 2'b00});
+      apb_wdata_r <= i_apb_pwdata;
+      apb_strb_r  <= i_apb_pstrb;
+    end
+  end
+
+  assign penable = access_r;
+
+  // ---------------------------------------------------------------------
+  // Slice
+  // ---------------------------------------------------------------------
+  fel_l2 u_l2 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slice_id   (SLICE),
+      .i_dreq_valid (dreq_valid),
+      .o_dreq_ready (dreq_ready),
+      .i_dreq_flit  (dreq_flit),
+      .o_drsp_valid (drsp_valid),
+      .i_drsp_ready (i_drsp_ready),
+      .o_drsp_flit  (drsp_flit),
+      .o_creq_valid (creq_valid),
+      .i_creq_ready (i_creq_ready),
+      .o_creq_flit  (creq_flit),
+      .i_cack_valid (cack_valid),
+      .o_cack_ready (cack_ready),
+      .i_cack_flit  (cack_flit),
+      .i_clnup_valid(clnup_valid),
+      .o_clnup_ready(clnup_ready),
+      .i_clnup_flit (clnup_flit),
+      .o_axi_awvalid(awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_awid   (awid),
+      .o_axi_awaddr (awaddr),
+      .o_axi_awlen  (),
+      .o_axi_awsize (),
+      .o_axi_awburst(),
+      .o_axi_awcache(),
+      .o_axi_awprot (),
+      .o_axi_wvalid (wvalid),
+      .i_axi_wready (i_axi_wready),
+      .o_axi_wdata  (),
+      .o_axi_wstrb  (),
+      .o_axi_wlast  (wlast),
+      .o_axi_wuser  (),
+      .i_axi_bvalid (bvalid),
+      .o_axi_bready (bready),
+      .i_axi_bid    (bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (),
+      .o_axi_arsize (),
+      .o_axi_arburst(),
+      .o_axi_arcache(),
+      .o_axi_arprot (),
+      .i_axi_rvalid (rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (rid),
+      .i_axi_rdata  (axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (rlast),
+      .i_axi_ruser  (i_axi_ruser),
+      .i_apb_psel   (psel),
+      .i_apb_penable(penable),
+      .i_apb_pwrite (apb_write_r),
+      .i_apb_paddr  (apb_addr_r),
+      .i_apb_pwdata (apb_wdata_r),
+      .i_apb_pstrb  (apb_strb_r),
+      .i_apb_pprot  (3'b000),
+      .o_apb_pready (pready),
+      .o_apb_prdata (),
+      .o_apb_pslverr(),
+      .o_irq        (irq)
+  );
+
+  // ---------------------------------------------------------------------
+  // Ack and cleanup accounting
+  // ---------------------------------------------------------------------
+  // Every accepted ack or cleanup is either still held in a register on its way (sink port
+  // registers, the two cleanup queues, pipeline stages up to P3) or has met exactly one of
+  // these ends: a coherence table count, a directory registration written out in P3, a
+  // protocol error (reported, or waiting in the table's error backlog), or one of the two
+  // specified drops (plain cleanup under its line's FULL_INVAL, plain cleanup on bad parity).
+  logic [CTAB_N-1:0] full_on_p3_line;
+  logic [CTAB_N-1:0] ctab_valid;
+  logic              p1_clnup;
+  logic              p2_clnup;
+  logic              p3_clnup;
+  logic              p3_clnup_dir;
+  logic              p3_clnup_drop;
+  logic              sink_drop;
+  account_t          in_flight;
+  account_t          ends_now;
+  account_t          table_dec;
+  account_t          accepted_r;
+  account_t          ended_r;
+  account_t          backlog;
+
+  assign ctab_valid = u_l2.u_ctab.valid_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      full_on_p3_line[k] = ctab_valid[k] && u_l2.u_ctab.entry_r[k].type_ == TX_FULL_INVAL &&
+          u_l2.u_ctab.entry_r[k].line == u_l2.u_pipe.p3_r.line;
+    end
+  end
+
+  assign p1_clnup = u_l2.u_pipe.p1_valid_r && u_l2.u_pipe.p1_op_r.kind == OPK_CLNUP;
+  assign p2_clnup = u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind == OPK_CLNUP;
+  assign p3_clnup = u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.kind == OPK_CLNUP;
+  assign p3_clnup_dir = p3_clnup && u_l2.u_pipe.p3_r.dir_we;
+  assign p3_clnup_drop = p3_clnup && (u_l2.u_pipe.p3_r.parity_err ||
+      (!u_l2.u_pipe.p3_r.ctab_dec_valid && !u_l2.u_pipe.p3_r.proto_err &&
+       !u_l2.u_pipe.p3_r.dir_we && full_on_p3_line != '0));
+  assign sink_drop = u_l2.u_sink.plain && u_l2.u_sink.full_match;
+
+  always_comb begin
+    table_dec = '0;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      if (!u_l2.u_ctab.open_hit[k]) begin
+        table_dec = table_dec + account_t'(u_l2.u_ctab.count_r[k] - u_l2.u_ctab.count_nxt[k]);
+      end
+    end
+    ends_now = table_dec + account_t'(p3_clnup_dir) + account_t'(p3_clnup_drop) +
+        account_t'(sink_drop) + account_t'(u_l2.proto_err[0]) + account_t'(u_l2.proto_err[1]) +
+        account_t'(u_l2.proto_err[2]);
+    in_flight = account_t'(u_l2.u_sink.ack_valid_r) + account_t'(u_l2.u_sink.clnup_valid_r) +
+        account_t'(u_l2.u_sink.count_r) + account_t'(u_l2.u_ingress.u_clnup_queue.count_r) +
+        account_t'(p1_clnup) + account_t'(p2_clnup) + account_t'(p3_clnup);
+    backlog = account_t'(u_l2.u_ctab.backlog_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+      ended_r    <= '0;
+    end else begin
+      accepted_r <= accepted_r + account_t'(cack_valid && cack_ready) +
+          account_t'(clnup_valid && clnup_ready);
+      ended_r <= ended_r + ends_now;
+    end
+  end
+
+  // A cleanup that reaches the directory takes exactly one registration off it
+  count_t p3_old_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (u_l2.u_pipe.p2_valid_r) begin
+      p3_old_count_r <= u_l2.u_pipe.u_decide.line_dir.count;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Table shape
+  // ---------------------------------------------------------------------
+  logic full_inval_two;
+  logic line_twice;
+
+  always_comb begin
+    full_inval_two = 1'b0;
+    line_twice     = 1'b0;
+    for (int unsigned j = 0; j < CTAB_N; j++) begin
+      for (int unsigned k = j + 1; k < CTAB_N; k++) begin
+        if (ctab_valid[j] && ctab_valid[k]) begin
+          full_inval_two = full_inval_two || (u_l2.u_ctab.entry_r[j].type_ == TX_FULL_INVAL &&
+              u_l2.u_ctab.entry_r[k].type_ == TX_FULL_INVAL);
+          line_twice = line_twice || u_l2.u_ctab.entry_r[j].line == u_l2.u_ctab.entry_r[k].line;
+        end
+      end
+    end
+  end
+
+  // Memory side order
+  logic ar_line_busy;
+
+  always_comb begin
+    ar_line_busy = 1'b0;
+    for (int unsigned k = 0; k < AR_N; k++) begin
+      ar_line_busy = ar_line_busy || (ar_open_r[k] && ar_line_r[k] == araddr[ADDR_W-1:OFFSET_W]);
+    end
+  end
+
+  // Previous-cycle copies for the one-expression forms
+  logic       drsp_stall_r;
+  drsp_flit_t drsp_flit_r;
+  logic       creq_stall_r;
+  creq_flit_t creq_flit_r;
+  logic       rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r      <= i_rst_n;
+    drsp_stall_r <= drsp_valid && !i_drsp_ready;
+    drsp_flit_r  <= drsp_flit;
+    creq_stall_r <= creq_valid && !i_creq_ready;
+    creq_flit_r  <= creq_flit;
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------
+  logic quiet;
+  logic creq_legal;
+
+  assign quiet = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid && !creq_valid &&
+      !awvalid && !wvalid && !arvalid && !rready && !bready && !pready;
+  assign creq_legal = (creq_flit.bcast || 32'(creq_flit.dst) < L1_N) &&
+      line_slice(creq_flit.line) == SLICE;
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_quiet_in_reset : assert (quiet);
+    end
+    if (checking) begin
+      a_response_expected : assert (!drsp_valid || rsp_expected);
+      a_answer_ends_once : assert (accepted_r == ended_r + backlog + in_flight);
+      a_cleanup_one_registration :
+      assert (!p3_clnup_dir || u_l2.u_pipe.p3_r.dir.count == p3_old_count_r - count_t'(1));
+      a_one_full_inval : assert (!full_inval_two);
+      a_one_transaction_per_line : assert (!line_twice);
+      a_creq_legal : assert (!creq_valid || creq_legal);
+      a_ar_line_once : assert (!arvalid || !ar_line_busy);
+      a_ar_id_free : assert (!arvalid || !ar_open_r[arid[AR_ID_W-1:0]]);
+      a_aw_id_free : assert (!awvalid || !aw_open_r[awid[AW_ID_W-1:0]]);
+    end
+    if (checking && rst_n_r && started_r) begin
+      a_drsp_held : assert (!drsp_stall_r || (drsp_valid && drsp_flit == drsp_flit_r));
+      a_creq_held : assert (!creq_stall_r || (creq_valid && creq_flit == creq_flit_r));
+    end
+  end
+
+  // What the proof depth reaches
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      c_error_response : cover (drsp_take && drsp_flit.op == DRSP_ERROR);
+      c_ack_at_table : cover (u_l2.u_sink.ack_valid_r);
+      c_cleanup_in_p3 : cover (p3_clnup);
+      c_two_answers_waiting : cover (in_flight >= account_t'(4));
+      c_protocol_error : cover (u_l2.proto_err != '0);
+      c_read_issued : cover (arvalid);
+    end
+  end
+`else
+  // Concurrent twins for simulation
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> quiet)
+  else $error("slice active in reset");
+
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!checking) drsp_valid |-> rsp_expected)
+  else $error("response to L1 %0d tid %0d that nothing expects", drsp_flit.dst, drsp_flit.tid);
+
+  a_answer_ends_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    accepted_r == ended_r + backlog + in_flight)
+  else $error("ack or cleanup lost or retired twice: %0d accepted, %0d ended, %0d waiting",
+               accepted_r, ended_r, backlog + in_flight);
+
+  a_cleanup_one_registration :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    u_l2.u_pipe.p2_valid_r ##1 p3_clnup_dir |->
+      u_l2.u_pipe.p3_r.dir.count == $past(u_l2.u_pipe.u_decide.line_dir.count) - count_t'(1))
+  else $error("cleanup took other than one registration off the directory");
+
+  a_one_full_inval :
+  assert property (@(posedge i_clk) disable iff (!checking) !full_inval_two)
+  else $error("two FULL_INVAL open");
+
+  a_one_transaction_per_line :
+  assert property (@(posedge i_clk) disable iff (!checking) !line_twice)
+  else $error("two transactions on one line");
+
+  a_creq_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) creq_valid |-> creq_legal)
+  else $error("coherence request to an absent L1 or a foreign line");
+
+  a_ar_line_once :
+  assert property (@(posedge i_clk) disable iff (!checking) arvalid |-> !ar_line_busy)
+  else $error("second read of a line in flight");
+
+  a_ar_id_free :
+  assert property (@(posedge i_clk) disable iff (!checking) arvalid |-> !ar_open_r[arid[AR_ID_W-1:0]])
+  else $error("ARID reused while in flight");
+
+  a_aw_id_free :
+  assert property (@(posedge i_clk) disable iff (!checking) awvalid |-> !aw_open_r[awid[AW_ID_W-1:0]])
+  else $error("AWID reused while in flight");
+
+  a_drsp_held :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    drsp_valid && !i_drsp_ready |=> drsp_valid && $stable(drsp_flit))
+  else $error("direct response dropped or changed before it was taken");
+
+  a_creq_held :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    creq_valid && !i_creq_ready |=> creq_valid && $stable(creq_flit))
+  else $error("coherence request dropped or changed before it was taken");
+`endif
+
+endmodule

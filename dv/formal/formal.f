@@ -1,0 +1,4 @@
+-f dv/formal/sizes.f
+-f rtl/macros_sim.f
+-f rtl/fel_l2.f
+dv/formal/fel_l2_formal.sv

@@ -1,0 +1,2 @@
+-f dv/formal/formal.f
+dv/formal/tb_fel_l2_formal.sv

@@ -1,0 +1,144 @@
+// Random stimulus for the formal harness, which runs the concurrent twins of the proof properties
+module tb_fel_l2_formal;
+  import fel_pkg::*;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RESET_AT = 12000;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  logic                          dreq_valid;
+  dreq_flit_t                    dreq_flit;
+  logic                          dreq_two;
+  logic                          drsp_ready;
+  logic                          creq_ready;
+  logic                          cack_valid;
+  cack_flit_t                    cack_flit;
+  logic                          clnup_valid;
+  clnup_flit_t                   clnup_flit;
+  logic                          awready;
+  logic                          wready;
+  logic                          bvalid;
+  logic        [ AXI_ID_W-1:0] bid;
+  logic        [           1:0] bresp;
+  logic                          arready;
+  logic                          rvalid;
+  logic        [ AXI_ID_W-1:0] rid;
+  data_t                         rdata;
+  logic        [           1:0] rresp;
+  logic        [AXI_USER_W-1:0] ruser;
+  logic                          apb_start;
+  logic                          apb_write;
+  logic        [           7:0] apb_addr;
+  logic        [APB_DATA_W-1:0] apb_wdata;
+  logic        [           3:0] apb_strb;
+
+  int unsigned                   seed;
+  int unsigned                   responses;
+  int unsigned                   answers;
+
+  always #5 clk = ~clk;
+
+  fel_l2_formal u_harness (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_dreq_valid (dreq_valid),
+      .i_dreq_flit  (dreq_flit),
+      .i_dreq_two   (dreq_two),
+      .i_drsp_ready (drsp_ready),
+      .i_creq_ready (creq_ready),
+      .i_cack_valid (cack_valid),
+      .i_cack_flit  (cack_flit),
+      .i_clnup_valid(clnup_valid),
+      .i_clnup_flit (clnup_flit),
+      .i_axi_awready(awready),
+      .i_axi_wready (wready),
+      .i_axi_bvalid (bvalid),
+      .i_axi_bid    (bid),
+      .i_axi_bresp  (bresp),
+      .i_axi_arready(arready),
+      .i_axi_rvalid (rvalid),
+      .i_axi_rid    (rid),
+      .i_axi_rdata  (rdata),
+      .i_axi_rresp  (rresp),
+      .i_axi_ruser  (ruser),
+      .i_apb_start  (apb_start),
+      .i_apb_pwrite (apb_write),
+      .i_apb_paddr  (apb_addr),
+      .i_apb_pwdata (apb_wdata),
+      .i_apb_pstrb  (apb_strb)
+  );
+
+  function automatic logic chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic data_t random_data();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // Stimulus, changed away from the sampling edge
+  task automatic drive();
+    dreq_valid = chance(40);
+    dreq_flit = '0;
+    dreq_flit.src = l1_id_t'($urandom);
+    dreq_flit.tid = tid_t'($urandom);
+    dreq_flit.op = chance(80) ? dreq_op_e'($urandom % 2) : dreq_op_e'($urandom % 8);
+    dreq_flit.amo = amo_op_e'($urandom % 10);
+    dreq_flit.size64 = 1'($urandom);
+    dreq_flit.addr = addr_t'({$urandom, $urandom});
+    dreq_flit.beat = beat_t'($urandom);
+    dreq_flit.be = be_t'($urandom);
+    dreq_flit.data = random_data();
+    dreq_two = chance(30);
+    drsp_ready = chance(80);
+    creq_ready = chance(80);
+    cack_valid = chance(10);
+    cack_flit = cack_flit_t'($urandom);
+    clnup_valid = chance(10);
+    clnup_flit = clnup_flit_t'({$urandom, $urandom});
+    awready = chance(70);
+    wready = chance(70);
+    bvalid = chance(30);
+    bid = AXI_ID_W'($urandom);
+    bresp = chance(95) ? 2'b00 : 2'b10;
+    arready = chance(70);
+    rvalid = chance(50);
+    rid = AXI_ID_W'($urandom);
+    rdata = random_data();
+    rresp = chance(95) ? 2'b00 : 2'b10;
+    ruser = chance(95) ? '0 : AXI_USER_W'($urandom);
+    apb_start = chance(2);
+    apb_write = chance(50);
+    apb_addr = 8'($urandom % 'h84);
+    apb_wdata = chance(50) ? 32'($urandom % 5) : $urandom;
+    apb_strb = 4'hF;
+  endtask
+
+  always @(posedge clk) begin
+    if (u_harness.drsp_valid && drsp_ready && u_harness.drsp_flit.last) responses++;
+    if (u_harness.cack_valid && u_harness.cack_ready) answers++;
+    if (u_harness.clnup_valid && u_harness.clnup_ready) answers++;
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    drive();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      drive();
+      rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
+    end
+    if (responses == 0 || answers == 0) begin
+      $display("TEST FAILED formal (%0d responses, %0d acks and cleanups)", responses, answers);
+    end else begin
+      $display("TEST PASSED formal (%0d responses, %0d acks and cleanups)", responses, answers);
+    end
+    $finish;
+  end
+
+endmodule
