@@ -374,7 +374,9 @@ module fel_ingress
   // replay either leaves or parks until its next wake-up, and wake-ups only follow resource frees,
   // so replays cannot hold off new requests for ever, and new requests can fill at most the free
   // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
-  // cycles.
+  // cycles. A replay that holds a freed miss tracker entry goes ahead of cleanups while the
+  // cleanup queue has room, because the entry earns nothing until its AR is out. It never keeps
+  // the cleanup port low, and such replays follow the fills, which are a bank wave apart.
   logic [BURST_W-1:0] burst_r;
   logic               lower_ok;
   logic               clnup_yield;
@@ -393,6 +395,8 @@ module fel_ingress
     grant_new    = 1'b0;
     if (fill_ok) begin
       grant_fill = 1'b1;
+    end else if (replay_ok && replay_holder.mshr && !clnup_full) begin
+      grant_replay = 1'b1;
     end else if (clnup_ok && !clnup_yield) begin
       grant_clnup = 1'b1;
     end else if (new_ok && new_is_maint && maint_urgent) begin

@@ -4,7 +4,8 @@
 // line still held in a write-back line buffer is copied from there, a line whose write awaits its B
 // waits for it, and any other line is read with one AXI burst (ARID = entry). Once the line is in
 // and the victim's invalidation is done, the entry stops taking reader targets and offers a fill
-// request to the ingress.
+// request to the ingress. The entry is handed back for allocation when its fill is in P1, and keeps
+// its line and way locks until the fill pass reaches P3.
 module fel_mshr
   import fel_pkg::*;
 (
@@ -45,7 +46,7 @@ module fel_mshr
     input logic      i_ctab_notify_valid,
     input mshr_idx_t i_ctab_notify_idx,
 
-    // Entry freed
+    // Entry handed back
     output logic  o_free_valid,
     output line_t o_free_line,
 
@@ -138,6 +139,8 @@ module fel_mshr
   logic        [    SETTLE_W-1:0] settle_nxt         [MSHR_N];
   logic                           fill_sent_r        [MSHR_N];
   logic                           fill_sent_nxt      [MSHR_N];
+  logic                           released_r         [MSHR_N];
+  logic                           released_nxt       [MSHR_N];
 
   // Ready vectors
   logic        [      MSHR_N-1:0] issue_ready;
@@ -186,9 +189,10 @@ module fel_mshr
   logic                           fill_pick_valid;
   mshr_idx_t                      fill_pick_idx;
 
-  // Free report
-  logic                           free_valid_r;
-  line_t                          free_line_r;
+  // Release when the fill is in P1
+  logic                           release_valid_r;
+  mshr_idx_t                      release_idx_r;
+  line_t                          release_line_r;
 
   // Allocation against the write-back buffer
   phase_e                         alloc_phase;
@@ -207,7 +211,6 @@ module fel_mshr
   logic        [MSHR_TARGETS-1:0] merge_target_valid;
   logic                           fill_rd_err;
   logic                           r_err_before;
-  line_t                          fill_done_line;
   poison_t                        store_rd_poison;
 
   // Lookups
@@ -228,9 +231,11 @@ module fel_mshr
     o_lookup_mergeable = |(line_match & accepting);
   end
 
+  // A released entry can be taken at P2 while its fill is in P3 at the earliest, so the new
+  // allocation lands after the fill pass has cleared the old line.
   always_comb begin
     for (int unsigned e = 0; e < MSHR_N; e++) begin
-      o_free[e] = !valid_r[e];
+      o_free[e] = !valid_r[e] || released_r[e];
     end
   end
 
@@ -346,7 +351,6 @@ module fel_mshr
     r_err_before       = 1'b0;
     merge_target_valid = '0;
     fill_rd_err        = 1'b0;
-    fill_done_line     = '0;
     for (int unsigned e = 0; e < MSHR_N; e++) begin
       if (ar_grant[e]) begin
         ar_pick_line = ar_pick_line | line_r[e];
@@ -363,9 +367,6 @@ module fel_mshr
       end
       if (i_fill_rd_idx == mshr_idx_t'(e)) begin
         fill_rd_err = fill_rd_err | rresp_err_r[e];
-      end
-      if (i_fill_done_idx == mshr_idx_t'(e)) begin
-        fill_done_line = fill_done_line | line_r[e];
       end
     end
   end
@@ -389,6 +390,7 @@ module fel_mshr
     rresp_err_nxt    = rresp_err_r;
     settle_nxt       = settle_r;
     fill_sent_nxt    = fill_sent_r;
+    released_nxt     = released_r;
 
     for (int unsigned e = 0; e < MSHR_N; e++) begin
       // Pending write done
@@ -439,6 +441,11 @@ module fel_mshr
       if (fill_load && fill_pick_idx == mshr_idx_t'(e)) begin
         fill_sent_nxt[e] = 1'b1;
       end
+
+      // Fill in P1
+      if (release_valid_r && release_idx_r == mshr_idx_t'(e)) begin
+        released_nxt[e] = 1'b1;
+      end
     end
 
     // Merge into the first free target slot
@@ -470,11 +477,13 @@ module fel_mshr
       ctab_done_nxt[i_alloc_idx]    = !i_alloc.wait_ctab || alloc_notify_now;
       settle_nxt[i_alloc_idx]       = SETTLE_OPEN;
       fill_sent_nxt[i_alloc_idx]    = 1'b0;
+      released_nxt[i_alloc_idx]     = 1'b0;
     end
 
     // Fill pass in P3
     if (i_fill_done_valid) begin
-      valid_nxt[i_fill_done_idx] = 1'b0;
+      valid_nxt[i_fill_done_idx]    = 1'b0;
+      released_nxt[i_fill_done_idx] = 1'b0;
     end
   end
 
@@ -494,6 +503,7 @@ module fel_mshr
         rresp_err_r[e]    <= 1'b0;
         settle_r[e]       <= SETTLE_OPEN;
         fill_sent_r[e]    <= 1'b0;
+        released_r[e]     <= 1'b0;
       end
     end else begin
       valid_r        <= valid_nxt;
@@ -509,6 +519,7 @@ module fel_mshr
       rresp_err_r    <= rresp_err_nxt;
       settle_r       <= settle_nxt;
       fill_sent_r    <= fill_sent_nxt;
+      released_r     <= released_nxt;
     end
   end
 
@@ -635,28 +646,32 @@ module fel_mshr
   assign o_fill_valid = fill_valid_r;
   assign o_fill       = fill_r;
 
-  // Free report
+  // The ingress takes a fill into P0, so the fill is in P1 one cycle after the handshake. A waiter
+  // woken by the report reaches P1 no earlier than the fill's P3, where the pipeline sees the new
+  // tag and drops the entry's line lock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_valid_r <= 1'b0;
-      free_line_r  <= '0;
+      release_valid_r <= 1'b0;
+      release_idx_r   <= '0;
+      release_line_r  <= '0;
     end else begin
-      free_valid_r <= i_fill_done_valid;
-      if (i_fill_done_valid) begin
-        free_line_r <= fill_done_line;
+      release_valid_r <= o_fill_valid && i_fill_ready;
+      if (o_fill_valid && i_fill_ready) begin
+        release_idx_r  <= fill_r.idx;
+        release_line_r <= fill_r.line;
       end
     end
   end
 
-  assign o_free_valid = free_valid_r;
-  assign o_free_line  = free_line_r;
+  assign o_free_valid = release_valid_r;
+  assign o_free_line  = release_line_r;
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
   logic [MSHR_N-1:0] sva_ar_sent_r;
   logic [MSHR_N-1:0] sva_ar_done_r;
   logic [MSHR_N-1:0] sva_fill_taken_r;
-  logic [ BEATS-2:0] sva_fill_done_hist_r[MSHR_N];
+  logic [ BEATS-3:0] sva_fill_done_hist_r[MSHR_N];
   logic [MSHR_N-1:0] sva_fill_reading;
 
   always_comb begin
@@ -675,9 +690,9 @@ module fel_mshr
       end
     end else begin
       for (int unsigned e = 0; e < MSHR_N; e++) begin
-        sva_fill_done_hist_r[e] <= {
-          sva_fill_done_hist_r[e][BEATS-3:0], i_fill_done_valid && i_fill_done_idx == mshr_idx_t'(e)
-        };
+        sva_fill_done_hist_r[e] <= (BEATS - 2)'({
+          sva_fill_done_hist_r[e], i_fill_done_valid && i_fill_done_idx == mshr_idx_t'(e)
+        });
       end
       if (ar_load) begin
         sva_ar_sent_r[ar_pick_idx] <= 1'b1;
@@ -747,6 +762,11 @@ module fel_mshr
     i_fill_done_valid |-> valid_r[i_fill_done_idx] && sva_fill_taken_r[i_fill_done_idx])
   else $error("fel_mshr: fill pass for an entry whose fill was not taken");
 
+  a_release_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_done_valid |-> released_r[i_fill_done_idx])
+  else $error("fel_mshr: fill pass in P3 for an entry not released at its P1");
+
   a_notify_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctab_notify_valid |-> valid_r[i_ctab_notify_idx] && !ctab_done_r[i_ctab_notify_idx])
@@ -765,6 +785,7 @@ module fel_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match))
   else $error("fel_mshr: two entries for one line");
 
+  // The fill reads one beat a cycle from its P3 on, and a store write counts from the next cycle
   a_line_write_after_fill_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(copy_valid_r && sva_fill_reading[copy_idx_r]) && !(r_valid_r && sva_fill_reading[r_idx]))

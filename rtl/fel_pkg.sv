@@ -7,7 +7,7 @@ package fel_pkg;
   parameter int unsigned WAYS = 16;
   parameter int unsigned MSHR_N = 24;
   parameter int unsigned WB_N = 8;
-  parameter int unsigned PWL_N = 24;
+  parameter int unsigned PWL_N = 28;
   parameter int unsigned CTAB_N = 16;
   parameter int unsigned RSV_N = 32;
   parameter int unsigned WAIT_N = 16;

@@ -28,6 +28,7 @@ module tb_fel_axi;
     int          error_before;
     bit          from_buffer;
     bit          fill_taken;
+    longint      release_cycle;
     bit          merge_pending;
   } entry_t;
 
@@ -355,8 +356,7 @@ module tb_fel_axi;
   logic         [PWL_N-1:0] pwl_taken_prev;
   logic         [ WB_N-1:0] lb_filling;
   logic                     mshr_fill_done_valid_next;
-  bit                       free_expected;
-  line_t                    free_expected_line;
+  line_t                    free_report_at            [longint];
   logic         [ WB_N-1:0] free_lb_before;
   logic         [PWL_N-1:0] free_pwl_before;
   mshr_idx_t                mshr_fill_done_idx_next;
@@ -427,9 +427,11 @@ module tb_fel_axi;
     expect_hit  = 1'b0;
     expect_idx  = 0;
     for (int e = 0; e < MSHR_N; e++) begin
-      if (mshr_free[e] != !entries[e].valid) begin
-        fail($sformatf("entry %0d free=%0d, reference valid=%0d", e, mshr_free[e], entries[e].valid
-             ));
+      // An entry is handed back two cycles after its fill request is taken, when the fill is in P1
+      if (mshr_free[e] != (!entries[e].valid
+                           || (entries[e].fill_taken && entries[e].release_cycle <= cycle - 1))) begin
+        fail($sformatf("entry %0d free=%0d, reference valid=%0d fill taken=%0d", e, mshr_free[e],
+                       entries[e].valid, entries[e].fill_taken));
       end
       if (entries[e].valid && line_set(entries[e].line) == mshr_lookup_set) begin
         expect_lock[entries[e].way] = 1'b1;
@@ -550,8 +552,6 @@ module tb_fel_axi;
       end
       fill_reads.push_back(read);
       entries[mshr_fill_done_idx].valid = 1'b0;
-      free_expected                     = 1'b1;
-      free_expected_line                = entry.line;
       line_state[entry.line]            = LINE_CACHED;
       cached.push_back(entry.line);
       fills_done++;
@@ -560,6 +560,10 @@ module tb_fel_axi;
 
   // Freed miss lines and write-back wake-ups of the previous cycle
   function automatic void check_free_reports();
+    bit    free_expected;
+    line_t free_expected_line;
+    free_expected      = free_report_at.exists(cycle - 1);
+    free_expected_line = free_expected ? free_report_at[cycle-1] : '0;
     if (mshr_free_valid != free_expected || (free_expected && mshr_free_line != free_expected_line)) begin
       fail($sformatf(
            "free report %0d line %h, expected %0d line %h",
@@ -569,7 +573,7 @@ module tb_fel_axi;
            free_expected_line
            ));
     end
-    free_expected = 1'b0;
+    free_report_at.delete(cycle - 1);
     if (wb_free_pulse != ((|(wb_free_lb & ~free_lb_before)) || (|(wb_free_pwl & ~free_pwl_before)))) begin
       fail($sformatf("write-back free pulse %0d does not match the free masks", wb_free_pulse));
     end
@@ -641,6 +645,8 @@ module tb_fel_axi;
         fail($sformatf("fill request of entry %0d with a merge still to land", fill.idx));
       end
       entries[fill.idx].fill_taken = 1'b1;
+      entries[fill.idx].release_cycle = cycle + 1;
+      free_report_at[cycle] = entry.line;
       fill_done_at[cycle-1+longint'(FILL_TO_P3)] = fill.idx;
       last_fill_taken = cycle - 1;
     end
@@ -922,7 +928,7 @@ module tb_fel_axi;
       victim_poison        <= '0;
       mshr_lookup_line     <= '0;
       mshr_lookup_set      <= '0;
-      free_expected   = 1'b0;
+      free_report_at.delete();
       free_lb_before  = '1;
       free_pwl_before = '1;
     end else begin
