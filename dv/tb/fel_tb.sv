@@ -267,6 +267,61 @@ module fel_tb;
       .i_pslverr(o_apb_pslverr)
   );
 
+  // Miss entry lifetimes for the throughput print. Allocation and release are not seen at the
+  // ports, so we read them from the miss tracker's free mask; nothing is checked against them.
+  typedef struct {
+    longint alloc;
+    longint ar;
+    longint first;
+    longint last;
+    longint free;
+    longint idle;
+  } miss_life_t;
+
+  miss_life_t        miss_lives      [$];
+  miss_life_t        miss_open       [MSHR_N];
+  bit                miss_read       [MSHR_N];
+  int unsigned       miss_beats      [MSHR_N];
+  longint            miss_freed_at   [MSHR_N];
+  logic [MSHR_N-1:0] miss_free_seen = '1;
+  longint            miss_cycle = 0;
+
+  always @(posedge clk) begin
+    logic [MSHR_N-1:0] free_now;
+    free_now = dut.u_mshr.o_free;
+    miss_cycle++;
+    if (!rst_n) begin
+      miss_free_seen = '1;
+      foreach (miss_read[e]) miss_read[e] = 0;
+    end else begin
+      for (int e = 0; e < MSHR_N; e++) begin
+        if (miss_free_seen[e] && !free_now[e]) begin
+          miss_open[e].alloc = miss_cycle;
+          miss_open[e].idle = miss_cycle - miss_freed_at[e];
+          miss_read[e] = 0;
+        end
+      end
+      if (o_axi_arvalid === 1'b1 && drive_q.arready && o_axi_arid < MSHR_N) begin
+        miss_open[o_axi_arid].ar = miss_cycle;
+        miss_read[o_axi_arid] = 1;
+        miss_beats[o_axi_arid] = 0;
+      end
+      if (drive_q.rvalid && o_axi_rready === 1'b1 && drive_q.rid < MSHR_N) begin
+        if (miss_beats[drive_q.rid] == 0) miss_open[drive_q.rid].first = miss_cycle;
+        miss_open[drive_q.rid].last = miss_cycle;
+        miss_beats[drive_q.rid]++;
+      end
+      for (int e = 0; e < MSHR_N; e++) begin
+        if (!miss_free_seen[e] && free_now[e]) begin
+          miss_open[e].free = miss_cycle;
+          miss_freed_at[e] = miss_cycle;
+          if (miss_read[e] && miss_beats[e] == BEATS) miss_lives.push_back(miss_open[e]);
+        end
+      end
+      miss_free_seen = free_now;
+    end
+  end
+
   // Models step on every edge with the values of the cycle that ended
   always @(posedge clk) begin
     dut_out_t sample;

@@ -73,16 +73,39 @@ task automatic test_hit_stream_bandwidth();
   end_checks(0);
 endtask
 
-// Misses with dirty victims: lines per cycle and misses in flight
-task automatic test_miss_throughput(int unsigned latency);
+// Mean miss-entry lifetime over the middle half of the entries released since the given index
+function automatic string miss_life_summary(int unsigned first);
+  longint sum[5];
+  int unsigned count = (miss_lives.size() - first) / 2;
+  int unsigned from = first + count / 2;
+  if (count == 0) return "no miss entries released";
+  for (int i = from; i < from + count; i++) begin
+    sum[0] += miss_lives[i].ar - miss_lives[i].alloc;
+    sum[1] += miss_lives[i].first - miss_lives[i].ar;
+    sum[2] += miss_lives[i].last - miss_lives[i].first;
+    sum[3] += miss_lives[i].free - miss_lives[i].last;
+    sum[4] += miss_lives[i].idle;
+  end
+  return $sformatf(
+      "%0d entries: allocation to AR %0.2f, AR to first R %0.2f, first to last R %0.2f, last R to entry free %0.2f, free to next allocation %0.2f cycles (allocation and free read from the miss tracker's free mask)",
+      count, real'(sum[0]) / count, real'(sum[1]) / count, real'(sum[2]) / count,
+      real'(sum[3]) / count, real'(sum[4]) / count);
+endfunction
+
+// Misses with dirty victims: lines per cycle over the steady part and misses in flight
+task automatic test_miss_throughput(int unsigned latency, bit whole_bursts);
+  localparam int unsigned SETS_USED = 128;
   line_list_t dirty_lines;
   line_list_t new_lines;
   longint started;
   longint cycles;
-  longint middle;
+  longint steady;
+  int unsigned lines;
   int unsigned first_done;
+  int unsigned lives_before;
   int unsigned reads_before;
   int unsigned writes_before;
+  real rate;
   cfg.sink_stall_percent = 0;
   cfg.source_gap_percent = 0;
   cfg.axi_ready_percent  = 100;
@@ -91,39 +114,42 @@ task automatic test_miss_throughput(int unsigned latency);
   cfg.store_buffer_depth = 8;
   cfg.dram_latency_min   = latency;
   cfg.dram_latency_max   = latency;
+  cfg.dram_whole_bursts  = whole_bursts;
   cfg.l1_drop_permille   = 0;
   start(8, 4);
-  for (int s = 0; s < 16; s++)
-    for (int t = 1; t <= 16; t++) begin
+  for (int t = 1; t <= WAYS; t++)
+    for (int s = 0; s < SETS_USED; s++) begin
       dirty_lines.push_back(pool_line(64 + s, t));
-      new_lines.push_back(pool_line(64 + s, 16 + t));
+      new_lines.push_back(pool_line(64 + s, WAYS + t));
     end
+  lines = new_lines.size();
 
-  // Every way of sixteen sets dirty
+  // Every way of the sets dirty
   foreach (dirty_lines[i])
     env.l1s[i%8].workload.push_back(store_op(dirty_lines[i], i % 4, '1, random_data()));
   run_programs();
 
-  // Reads of new lines, each evicting a dirty line
+  // Reads of new lines, each evicting a dirty line, sets taken in turn
   env.clear_figures();
-  reads_before = env.dram.reads_done;
+  reads_before  = env.dram.reads_done;
   writes_before = env.dram.writes_done;
-  started = env.now;
+  lives_before  = miss_lives.size();
+  started       = env.now;
   foreach (new_lines[i]) env.l1s[i%8].workload.push_back(readline_op(new_lines[i]));
   run_programs();
-  cycles = env.dram.last_read_done - started;
-  first_done = env.dram.read_done_cycles.size() - new_lines.size();
-  middle = env.dram.read_done_cycles[first_done+3*new_lines.size()/4] -
-      env.dram.read_done_cycles[first_done+new_lines.size()/4];
+  cycles     = env.dram.last_read_done - started;
+  first_done = env.dram.read_done_cycles.size() - lines;
+  steady     = env.dram.read_done_cycles[first_done+3*lines/4] -
+      env.dram.read_done_cycles[first_done+lines/4];
+  rate       = real'(lines / 2) / real'(steady);
   $display(
-      "MEASURED miss throughput, %0d-cycle memory: %0d lines read and %0d written in %0d cycles, %0.3f lines per cycle (%0.3f over the middle half), peak %0d misses in flight",
-      latency, env.dram.reads_done - reads_before, env.dram.writes_done - writes_before, cycles,
-      real'(env.dram.reads_done - reads_before) / real'(cycles),
-      real'(new_lines.size() / 2) / real'(middle), env.dram.peak_reads);
-  tb_log::check(
-      env.dram.reads_done - reads_before == new_lines.size(), $sformatf(
-      "%0d memory reads for %0d missing lines", env.dram.reads_done - reads_before, new_lines.size()
-      ));
+      "MEASURED miss throughput, %0d-cycle memory, %s R beats: %0d lines read and %0d written in %0d cycles, %0.3f lines per cycle over the steady middle half (%0.3f over the whole run), peak %0d misses in flight",
+      latency, whole_bursts ? "whole-burst" : "interleaved", env.dram.reads_done - reads_before,
+      env.dram.writes_done - writes_before, cycles, rate,
+      real'(env.dram.reads_done - reads_before) / real'(cycles), env.dram.peak_reads);
+  $display("MEASURED miss-entry lifetime, middle half: %s", miss_life_summary(lives_before));
+  tb_log::check(env.dram.reads_done - reads_before == lines, $sformatf(
+                "%0d memory reads for %0d missing lines", env.dram.reads_done - reads_before, lines));
   // Pseudo-LRU may pick a line just filled, so a few dirty lines can stay
   tb_log::check(env.dram.writes_done - writes_before >= dirty_lines.size() * 3 / 4, $sformatf(
                 "%0d write-backs for %0d dirty victims",
@@ -134,6 +160,9 @@ task automatic test_miss_throughput(int unsigned latency);
                 "peak misses in flight %0d, expected at least 20", env.dram.peak_reads));
   tb_log::check(env.dram.peak_reads <= MSHR_N, $sformatf(
                 "%0d misses in flight, more than %0d", env.dram.peak_reads, MSHR_N));
+  if (latency == 80 && whole_bursts)
+    tb_log::check(steady <= 4 * (lines / 2), $sformatf(
+                  "%0.4f lines per cycle over the steady part, target 0.25", rate));
   end_checks(0);
 endtask
 

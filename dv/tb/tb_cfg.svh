@@ -11,6 +11,7 @@ class tb_cfg;
   // Memory side
   int unsigned dram_latency_min = 20;
   int unsigned dram_latency_max = 40;
+  bit dram_whole_bursts = 0;
   int unsigned axi_ready_percent = 80;
   int unsigned rresp_error_percent = 0;
   int unsigned bresp_error_percent = 0;

@@ -218,7 +218,7 @@ class tb_dram;
     if (d.rvalid && s.rready === 1'b1) begin
       if (d.rresp != AXI_RESP_OKAY) read_errors_sent++;
       r_current.beat++;
-      r_active = 0;
+      r_active = cfg.dram_whole_bursts && r_current.beat != BEATS;
       if (r_current.beat == BEATS) begin
         foreach (reads[i]) begin
           if (reads[i] == r_current) begin
@@ -251,12 +251,25 @@ class tb_dram;
     if (d.wready && s.wvalid === 1'b1) accept_w(s, now);
   endfunction
 
-  // Drive for the next cycle; R and B hold until taken
+  // Oldest read whose latency has passed
+  function tb_axi_read first_due(longint now);
+    tb_axi_read first;
+    foreach (reads[i])
+      if (reads[i].beat == 0 && reads[i].due <= now && (first == null || reads[i].due < first.due))
+        first = reads[i];
+    return first;
+  endfunction
+
+  // Drive for the next cycle; R and B hold until taken. Interleaved beats come from any due read
+  // at random, whole bursts in due order.
   function void drive(ref tb_drive_t d, input longint now);
     tb_axi_read ready_reads[$];
     tb_axi_write ready_responses[$];
 
-    if (!r_active) begin
+    if (!r_active && cfg.dram_whole_bursts) begin
+      r_current = first_due(now);
+      r_active  = r_current != null;
+    end else if (!r_active) begin
       foreach (reads[i]) if (reads[i].due <= now) ready_reads.push_back(reads[i]);
       if (ready_reads.size() != 0) begin
         r_current = ready_reads[rng.below(ready_reads.size())];
