@@ -53,7 +53,6 @@ module fel_tagdir
   set_t                                clear_set_r;
   logic                                clearing;
 
-  logic                                p1_valid_r;
   set_t                                p1_set_r;
 
   logic                                last_tag_we_r;
@@ -156,11 +155,9 @@ module fel_tagdir
   // P1 set and the write that met the read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r    <= 1'b0;
       last_tag_we_r <= 1'b0;
       last_dir_we_r <= 1'b0;
     end else begin
-      p1_valid_r    <= i_rd_valid;
       last_tag_we_r <= i_tag_we;
       last_dir_we_r <= i_dir_we;
     end
@@ -253,7 +250,7 @@ module fel_tagdir
 `ifndef SYNTHESIS
   // No two valid ways of a set hold one tag
   a_tag_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> $onehot0(hit_mask));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> $onehot0(hit_mask));
   // No lookup or update while the arrays are cleared
   a_no_read_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> o_ready);
