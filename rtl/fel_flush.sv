@@ -47,13 +47,13 @@ module fel_flush
   assign last_way = way_r == way_t'(WAYS - 1);
   assign last_set = set_r == set_t'(SETS - 1);
 
-  // The tag field carries the way, so the operations of one set have distinct lines and the
-  // wait buffer does not chain them in line order. A real line with that tag only delays one.
+  // An operation names its set and way and no tag, and the wait buffer chains it by both
   always_comb begin
     o_maint_op           = '0;
     o_maint_op.kind      = OPK_FLUSH;
-    o_maint_op.req.line  = make_line(tag_t'(way_r), set_r, i_slice_id);
+    o_maint_op.req.line  = make_line('0, set_r, i_slice_id);
     o_maint_op.maint_way = way_r;
+    o_maint_op.by_way    = 1'b1;
   end
 
   assign o_maint_valid = walking_r;

@@ -32,7 +32,7 @@ module fel_ingress
     // Maintenance operations (flush walk, scrub)
     input  logic     i_maint_valid,
     output logic     o_maint_ready,
-    // The ingress assigns the slot and holder itself and reads only kind, req and maint_way
+    // The ingress assigns the slot and holder itself and reads only kind, req and the way fields
     // verilator lint_off UNUSEDSIGNAL
     input  pipe_op_t i_maint_op,
     // verilator lint_on UNUSEDSIGNAL
@@ -240,12 +240,14 @@ module fel_ingress
   // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
   assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
 
-  function automatic logic line_held(line_t line, logic [HISTORY_N-1:0] rmw,
+  // An operation that names a set and way is held behind every RMW of its set, because the line
+  // in its way is known only after P1.
+  function automatic logic line_held(line_t line, logic by_way, logic [HISTORY_N-1:0] rmw,
                                      line_t [HISTORY_N-1:0] lines);
     logic held;
     held = 1'b0;
     for (int unsigned k = 0; k < HISTORY_N; k++) begin
-      held = held || (rmw[k] && lines[k] == line);
+      held = held || (rmw[k] && (by_way ? line_set(lines[k]) == line_set(line) : lines[k] == line));
     end
     return held;
   endfunction
@@ -267,11 +269,13 @@ module fel_ingress
   op_kind_e  new_kind;
   req_t      new_req;
   way_t      new_maint_way;
+  logic      new_by_way;
   logic      replay_valid;
   wait_idx_t replay_slot;
   op_kind_e  replay_kind;
   req_t      replay_req;
   way_t      replay_maint_way;
+  logic      replay_by_way;
   hold_t     replay_holder;
   logic      replay_issue;
   logic      wait_busy;
@@ -280,6 +284,8 @@ module fel_ingress
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_new_line        (new_line),
+      .i_new_by_way      (new_by_way),
+      .i_new_way         (new_maint_way),
       .o_new_follow      (new_follow),
       .o_free_valid      (slot_free),
       .o_free_slot       (free_slot),
@@ -289,11 +295,13 @@ module fel_ingress
       .i_alloc_kind      (new_kind),
       .i_alloc_req       (new_req),
       .i_alloc_maint_way (new_maint_way),
+      .i_alloc_by_way    (new_by_way),
       .o_replay_valid    (replay_valid),
       .o_replay_slot     (replay_slot),
       .o_replay_kind     (replay_kind),
       .o_replay_req      (replay_req),
       .o_replay_maint_way(replay_maint_way),
+      .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
@@ -323,6 +331,7 @@ module fel_ingress
   assign new_kind      = new_is_maint ? i_maint_op.kind : OPK_REQ;
   assign new_req       = new_is_maint ? i_maint_op.req : dreq_head;
   assign new_maint_way = new_is_maint ? i_maint_op.maint_way : '0;
+  assign new_by_way    = new_is_maint && i_maint_op.by_way;
   assign new_line      = new_req.line;
 
   // Error answers change no state, so they skip the per-line order
@@ -341,10 +350,10 @@ module fel_ingress
   logic new_park;
   logic new_ok;
 
-  assign fill_held = line_held(i_fill.line, issued_rmw_r, issued_line_r);
-  assign clnup_held = line_held(clnup_line, issued_rmw_r, issued_line_r);
-  assign replay_held = line_held(replay_req.line, issued_rmw_r, issued_line_r);
-  assign new_held = line_held(new_line, issued_rmw_r, issued_line_r);
+  assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
+  assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
+  assign replay_held = line_held(replay_req.line, replay_by_way, issued_rmw_r, issued_line_r);
+  assign new_held = line_held(new_line, new_by_way, issued_rmw_r, issued_line_r);
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
 
@@ -435,12 +444,14 @@ module fel_ingress
       o_op.slot      = replay_slot;
       o_op.holder    = replay_holder;
       o_op.maint_way = replay_maint_way;
+      o_op.by_way    = replay_by_way;
     end else if (grant_new) begin
       o_op.kind      = new_kind;
       o_op.req       = new_req;
       o_op.has_slot  = 1'b1;
       o_op.slot      = free_slot;
       o_op.maint_way = new_maint_way;
+      o_op.by_way    = new_by_way;
     end
   end
 
@@ -527,7 +538,7 @@ module fel_ingress
 
   a_same_line_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !line_held(
-      o_op.req.line, issued_rmw_r, issued_line_r
+      o_op.req.line, o_op.by_way, issued_rmw_r, issued_line_r
   ))
   else $error("fel_ingress: op issued to a line with a write wave in flight");
 

@@ -3,7 +3,8 @@
 // Every new request or maintenance operation owns a slot from P0 until it leaves at P2, and a slot
 // that parks waits with a class and key until a freed line lock, table entry or way wakes it. An
 // age matrix orders the slots and a predecessor matrix chains the slots of one line, so only the
-// oldest slot of a line ever replays. A parking slot is also checked against every event since it
+// oldest slot of a line ever replays. A maintenance operation that names a set and way is chained
+// by both, apart from every line. A parking slot is also checked against every event since it
 // entered P0, which closes the race where its wake-up came while it was still in flight.
 module fel_ingress_wait
   import fel_pkg::*;
@@ -13,6 +14,8 @@ module fel_ingress_wait
 
     // New request or maintenance operation
     input  line_t     i_new_line,
+    input  logic      i_new_by_way,
+    input  way_t      i_new_way,
     output logic      o_new_follow,
     output logic      o_free_valid,
     output wait_idx_t o_free_slot,
@@ -22,6 +25,7 @@ module fel_ingress_wait
     input  op_kind_e  i_alloc_kind,
     input  req_t      i_alloc_req,
     input  way_t      i_alloc_maint_way,
+    input  logic      i_alloc_by_way,
 
     // Oldest woken waiter
     output logic      o_replay_valid,
@@ -29,6 +33,7 @@ module fel_ingress_wait
     output op_kind_e  o_replay_kind,
     output req_t      o_replay_req,
     output way_t      o_replay_maint_way,
+    output logic      o_replay_by_way,
     output hold_t     o_replay_holder,
     input  logic      i_replay_issue,
 
@@ -114,6 +119,7 @@ module fel_ingress_wait
   op_kind_e    [WAIT_N-1:0] kind_r;
   req_t        [WAIT_N-1:0] req_r;
   way_t        [WAIT_N-1:0] maint_way_r;
+  logic        [WAIT_N-1:0] by_way_r;
 
   // Oldest slot of a mask
   function automatic slot_mask_t pick_first(slot_mask_t mask, slot_mask_t [WAIT_N-1:0] older);
@@ -181,15 +187,24 @@ module fel_ingress_wait
   slot_mask_t                    alloc_mask;
   slot_mask_t                    issue_mask;
   slot_mask_t                    new_match;
+  slot_mask_t                    same_chain;
   slot_mask_t                    free_first;
   slot_mask_t                    replay_pick;
+
+  // Same chain: a line, or a set and way
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      same_chain[i] = req_r[i].line == i_new_line && by_way_r[i] == i_new_by_way
+                   && (!i_new_by_way || maint_way_r[i] == i_new_way);
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       used[i]        = (state_r[i] != SLOT_FREE);
       ready[i]       = (state_r[i] == SLOT_READY);
       parked_head[i] = (state_r[i] == SLOT_PARKED) && !follow_r[i];
-      new_match[i]   = used[i] && ordered_r[i] && !leave_mask[i] && (req_r[i].line == i_new_line);
+      new_match[i]   = used[i] && ordered_r[i] && !leave_mask[i] && same_chain[i];
     end
   end
 
@@ -220,6 +235,7 @@ module fel_ingress_wait
   assign o_replay_kind      = kind_r[o_replay_slot];
   assign o_replay_req       = req_r[o_replay_slot];
   assign o_replay_maint_way = maint_way_r[o_replay_slot];
+  assign o_replay_by_way    = by_way_r[o_replay_slot];
   assign o_replay_holder    = token_r[o_replay_slot];
   assign issue_mask         = i_replay_issue ? replay_pick : '0;
 
@@ -535,6 +551,7 @@ module fel_ingress_wait
         kind_r[i]      <= i_alloc_kind;
         req_r[i]       <= i_alloc_req;
         maint_way_r[i] <= i_alloc_maint_way;
+        by_way_r[i]    <= i_alloc_by_way;
       end
     end
   end

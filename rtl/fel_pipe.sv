@@ -131,6 +131,8 @@ module fel_pipe
   logic       maint_select;
   line_t      maint_line;
   logic       maint_in_range;
+  logic       maint_open_tx;
+  logic       same_kind_of_key;
 
   // P0
   assign p0_line = (i_op.kind == OPK_FILL) ? i_op.fill.line : i_op.req.line;
@@ -229,6 +231,14 @@ module fel_pipe
   assign maint_in_range = !i_flush_range ||
       (maint_line >= i_flush_base && maint_line <= i_flush_limit);
 
+  // A flush line never matches the line of a request
+  assign same_kind_of_key = p2_r.op.by_way == p1_op_r.by_way;
+
+  // The line in the selected way has an open transaction
+  assign maint_open_tx = i_ctab_way_lock[p1_op_r.maint_way] ||
+      (p3_valid_r && p3_r.ctab_open_valid && !p3_r.ctab_victim && p3_set == p1_set &&
+       p3_r.way == p1_op_r.maint_way);
+
   fel_tagdir u_tagdir (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -263,7 +273,7 @@ module fel_pipe
     p2_nxt.op             = p1_op_r;
     p2_nxt.line           = p1_line_r;
     p2_nxt.same_set       = p2_valid_r && line_set(p2_r.line) == p1_set;
-    p2_nxt.same_line      = p2_valid_r && p2_r.line == p1_line_r;
+    p2_nxt.same_line      = p2_valid_r && p2_r.line == p1_line_r && same_kind_of_key;
     p2_nxt.hit            = tagdir_hit;
     p2_nxt.hit_view       = tagdir_hit_view;
     p2_nxt.first          = tagdir_first;
@@ -278,6 +288,7 @@ module fel_pipe
     p2_nxt.fill_dir       = fill_dir;
     p2_nxt.fill_any       = fill_any;
     p2_nxt.maint_locked   = way_lock[p1_op_r.maint_way];
+    p2_nxt.maint_open_tx  = maint_open_tx;
     p2_nxt.maint_in_range = maint_in_range;
   end
 

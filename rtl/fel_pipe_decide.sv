@@ -184,6 +184,7 @@ module fel_pipe_decide
   wait_class_e              miss_class;
 
   logic                     flush_locked;
+  logic                     flush_line_locked;
   logic                     flush_wanted;
   logic                     flush_dirty;
   logic                     flush_shared;
@@ -214,7 +215,7 @@ module fel_pipe_decide
   // Our line after the writes of the operation ahead
   assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
   assign hit_touched = ahead_touch && i_op.hit && i_ahead.way == i_op.hit_view.way;
-  // A flush line holds the way in its tag field, so a flush sees the ahead by way only
+  // A flush line has no tag, so a flush sees the ahead by way only
   assign ahead_installs = op.kind != OPK_FLUSH && i_op.same_line && i_ahead.valid &&
       i_ahead.tag_we && i_ahead.tag.valid;
   assign evicted = hit_touched && i_ahead.tag_we && !i_ahead.tag.valid;
@@ -312,6 +313,9 @@ module fel_pipe_decide
   // Flush of the selected way, with the lock the operation ahead has just taken
   assign flush_locked = i_op.maint_locked ||
       (i_op.same_set && i_ahead.valid && i_ahead.lock && i_ahead.way == op.maint_way);
+  assign flush_line_locked = hit && (i_op.maint_open_tx ||
+      (i_op.same_set && i_ahead.valid && i_ahead.ctab_open_valid && !i_ahead.ctab_victim &&
+       i_ahead.way == op.maint_way));
   assign flush_wanted = hit && i_op.maint_in_range;
   assign flush_dirty = line_view.tag.dirty;
   assign flush_shared = line_dir.count != '0;
@@ -516,12 +520,13 @@ module fel_pipe_decide
       end
     end
 
-    // Flush: a locked way may be about to hold a line in range, so we wait for it. A free way
-    // with a line in range is evicted like a miss victim.
+    // Flush: a locked way may be about to hold a line in range, so we wait for it, in the line
+    // class when the line there has an open transaction. A free way with a line in range is
+    // evicted like a miss victim.
     if (is_flush) begin
       if (flush_locked && !(hit && !i_op.maint_in_range)) begin
         park   = 1'b1;
-        wclass = WAIT_WAY;
+        wclass = flush_line_locked ? WAIT_LINE : WAIT_WAY;
       end else if (flush_wanted && !flush_go) begin
         park   = 1'b1;
         wclass = flush_class;
@@ -573,7 +578,7 @@ module fel_pipe_decide
     o_p2.slot        = op.slot;
     o_p2.park        = park;
     o_p2.wclass      = wclass;
-    o_p2.line        = i_op.line;
+    o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
     o_p2.hold_unused = op.holder & ~used;
   end
 

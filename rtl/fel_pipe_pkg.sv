@@ -46,6 +46,7 @@ package fel_pipe_pkg;
     dir_entry_t fill_dir;
     logic       fill_any;
     logic       maint_locked;
+    logic       maint_open_tx;
     logic       maint_in_range;
   } p2_state_t;
 

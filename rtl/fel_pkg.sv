@@ -310,6 +310,7 @@ package fel_pkg;
     fill_req_t fill;
     l1_id_t    clnup_src;
     way_t      maint_way;
+    logic      by_way;
   } pipe_op_t;
 
   // What P2 decided about an operation that owns a wait-buffer slot

@@ -168,6 +168,8 @@ module tb_fel_ingress;
   int cov_way_dup;
   int cov_way_second;
   int cov_direct_park;
+  int cov_key_apart;
+  int cov_set_block;
   int cov_holder_issue;
   int cov_credit_block;
   int cov_slot_block;
@@ -201,6 +203,8 @@ module tb_fel_ingress;
   req_t        exp_req        [ UID_N];
   bit          is_maint       [ UID_N];
   bit          ordered        [ UID_N];
+  bit          by_way_of      [ UID_N];
+  way_t        way_of         [ UID_N];
   longint      accept_cycle   [ UID_N];
   mstate_e     st             [ UID_N];
   bit          follow         [ UID_N];
@@ -323,6 +327,8 @@ module tb_fel_ingress;
     exp_req[uid]                         = req;
     is_maint[uid]                        = 1'b0;
     ordered[uid]                         = (req.err == ERR_NONE);
+    by_way_of[uid]                       = 1'b0;
+    way_of[uid]                          = '0;
     st[uid]                              = M_SENT;
     uid_of_tag[tag_of(req.src, req.tid)] = uid;
   endtask
@@ -341,11 +347,18 @@ module tb_fel_ingress;
     maint.req.tid   = tid_t'((uid / SRC_N) % 256);
     maint.req.line  = pool_line(rnd(LINE_N));
     maint.maint_way = way_t'(rnd(WAYS));
+    // Half name a set and way, as the flush walk does; the rest are chained by line
+    if (rnd(2) == 0) begin
+      maint.req.line = make_line('0, line_set(maint.req.line), SLICE);
+      maint.by_way   = 1'b1;
+    end
     maint_q.push_back(maint);
     maint_uid_q.push_back(uid);
     exp_req[uid]                                     = maint.req;
     is_maint[uid]                                    = 1'b1;
     ordered[uid]                                     = 1'b1;
+    by_way_of[uid]                                   = maint.by_way;
+    way_of[uid]                                      = maint.maint_way;
     st[uid]                                          = M_SENT;
     uid_of_tag[tag_of(maint.req.src, maint.req.tid)] = uid;
   endtask
@@ -590,12 +603,19 @@ module tb_fel_ingress;
     endcase
   endfunction
 
+  // Chained with each other: one line, or one set and way
+  function automatic bit same_chain(int a, int b);
+    return exp_req[a].line == exp_req[b].line && by_way_of[a] == by_way_of[b]
+        && (!by_way_of[a] || way_of[a] == way_of[b]);
+  endfunction
+
   function automatic bit older_in_line(int uid, int leaving);
     foreach (buffer[k]) begin
       int other;
       other = buffer[k];
-      if (other != uid && other != leaving && ordered[other]
-          && exp_req[other].line == exp_req[uid].line && age[other] < age[uid]) begin
+      if (other != uid && other != leaving && ordered[other] && same_chain(
+              other, uid
+          ) && age[other] < age[uid]) begin
         return 1'b1;
       end
     end
@@ -625,9 +645,11 @@ module tb_fel_ingress;
     return kind == OPK_REQ || kind == OPK_FILL;
   endfunction
 
-  function automatic bit held_line(line_t line);
+  // An operation that names a set and way is held by any write wave of its set
+  function automatic bit held_line(line_t line, bit by_way);
     for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
-      if (rmw_hist[k] && line_hist[k] == line) return 1'b1;
+      if (rmw_hist[k] && (by_way ? line_set(line_hist[k]) == line_set(line) : line_hist[k] == line))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -824,13 +846,20 @@ module tb_fel_ingress;
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
           ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
-              exp_req[best].line
+              exp_req[best].line, by_way_of[best]
           )) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
       end
       if (best >= 0 && credits_out == RSP_SLOTS) cov_credit_block++;
       if (best >= 0 && slot_reserved) cov_slot_block++;
-      if (best >= 0 && held_line(exp_req[best].line)) cov_line_block++;
+      if (best >= 0 && held_line(exp_req[best].line, by_way_of[best])) cov_line_block++;
+      if (best >= 0 && by_way_of[best] && held_line(
+              exp_req[best].line, 1'b1
+          ) && !held_line(
+              exp_req[best].line, 1'b0
+          )) begin
+        cov_set_block++;
+      end
     end
 
     // Allocation of a new request or maintenance operation
@@ -866,9 +895,17 @@ module tb_fel_ingress;
           foreach (buffer[k]) begin
             int other;
             other = buffer[k];
-            if (other != leaving && ordered[other] && ordered[alloc_uid]
-                && exp_req[other].line == exp_req[alloc_uid].line) begin
+            if (other != leaving && ordered[other] && ordered[alloc_uid] && same_chain(
+                    other, alloc_uid
+                )) begin
               must_park = 1'b1;
+            end
+            if (other != leaving && ordered[other] && ordered[alloc_uid]
+                && exp_req[other].line == exp_req[alloc_uid].line
+                && !same_chain(
+                    other, alloc_uid
+                )) begin
+              cov_key_apart++;
             end
           end
           if (alloc_park !== must_park) begin
@@ -974,7 +1011,7 @@ module tb_fel_ingress;
     if (op.kind != OPK_CLNUP && rmw_hist[RMW_WAVE_GAP-1]) begin
       fail("data-array operation issued in a cycle reserved for a write wave");
     end
-    if (held_line(op.req.line)) begin
+    if (held_line(op.req.line, op.by_way)) begin
       fail("operation issued to a line whose write wave has not landed");
     end
     if (credit_kind(op.kind)) begin
@@ -1366,6 +1403,8 @@ module tb_fel_ingress;
     if (rng_state == 0) rng_state = 1;
     for (int i = 0; i < LINE_N; i++) begin
       line_pool[i] = make_line(tag_t'(32'h1_0000 + i * 32'h111), set_t'(1 + i % SET_N), SLICE);
+      // A tag of zero gives a line equal to the line field of a set-and-way operation of its set
+      line_pool[0] = make_line('0, line_set(line_pool[0]), SLICE);
     end
     for (int i = 0; i < UID_N; i++) st[i] = M_NONE;
     errors         = 0;
@@ -1462,6 +1501,8 @@ module tb_fel_ingress;
         "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
         cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
         cov_err_align, cov_err_opcode, cov_token_drop);
+    $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
+             cov_key_apart, cov_set_block);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1479,6 +1520,8 @@ module tb_fel_ingress;
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
       fail("an error class was never sent");
     if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+    if (cov_key_apart == 0) fail("no set-and-way operation met a request with the same line field");
+    if (cov_set_block == 0) fail("no set-and-way replay was held by a write wave of its set");
 
     $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
     if (errors == 0) begin
