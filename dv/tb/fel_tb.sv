@@ -278,13 +278,13 @@ module fel_tb;
     longint idle;
   } miss_life_t;
 
-  miss_life_t        miss_lives      [$];
-  miss_life_t        miss_open       [MSHR_N];
-  bit                miss_read       [MSHR_N];
-  int unsigned       miss_beats      [MSHR_N];
-  longint            miss_freed_at   [MSHR_N];
-  logic [MSHR_N-1:0] miss_free_seen = '1;
-  longint            miss_cycle = 0;
+  miss_life_t               miss_lives          [     $];
+  miss_life_t               miss_open           [MSHR_N];
+  bit                       miss_read           [MSHR_N];
+  int unsigned              miss_beats          [MSHR_N];
+  longint                   miss_freed_at       [MSHR_N];
+  logic        [MSHR_N-1:0] miss_free_seen = '1;
+  longint                   miss_cycle = 0;
 
   always @(posedge clk) begin
     logic [MSHR_N-1:0] free_now;
@@ -314,11 +314,49 @@ module fel_tb;
       for (int e = 0; e < MSHR_N; e++) begin
         if (!miss_free_seen[e] && free_now[e]) begin
           miss_open[e].free = miss_cycle;
-          miss_freed_at[e] = miss_cycle;
+          miss_freed_at[e]  = miss_cycle;
           if (miss_read[e] && miss_beats[e] == BEATS) miss_lives.push_back(miss_open[e]);
         end
       end
       miss_free_seen = free_now;
+    end
+  end
+
+  // Flush test covers, read inside the slice: requests that enter the wait buffer unheld while a
+  // flush operation of their set whose way equals their tag waits there, cycles in which a flush
+  // operation is held at P0 behind a write wave of its set, and flush operations that park on the
+  // open transaction of the line in their way
+  int unsigned flush_alias_seen;
+  int unsigned flush_set_held;
+  int unsigned flush_line_parks;
+
+  always @(posedge clk) begin
+    if (rst_n && ((dut.u_ingress.new_valid && dut.u_ingress.new_by_way && dut.u_ingress.new_held)
+        || (dut.u_ingress.replay_valid && dut.u_ingress.replay_by_way && dut.u_ingress.replay_held)))
+      flush_set_held++;
+    if (rst_n && dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_FLUSH
+        && dut.u_pipe.want_park && dut.u_ingress.i_p2.wclass == WAIT_LINE)
+      flush_line_parks++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ingress.u_wait.i_alloc_valid && dut.u_ingress.u_wait.i_alloc_kind == OPK_REQ
+        && !dut.u_ingress.u_wait.i_alloc_park) begin
+      line_key_t line;
+      line = dut.u_ingress.u_wait.i_alloc_req.line;
+      for (int i = 0; i < WAIT_N; i++) begin
+        if (dut.u_ingress.u_wait.state_r[i] != 0 && dut.u_ingress.u_wait.kind_r[i] == OPK_FLUSH
+            && line_set(
+                dut.u_ingress.u_wait.req_r[i].line
+            ) == line_set(
+                line
+            ) && 32'(dut.u_ingress.u_wait.maint_way_r[i]) == 32'(line_tag(
+                line
+            ))) begin
+          flush_alias_seen++;
+          break;
+        end
+      end
     end
   end
 

@@ -51,6 +51,8 @@ task automatic run_test(string name);
     "test_flush_range": test_flush(1, 0);
     "test_flush_out_of_order_b": test_flush(0, 1);
     "test_flush_under_traffic": test_flush_under_traffic();
+    "test_flush_tag_equals_way": test_flush_walk_traffic(0);
+    "test_flush_behind_write_same_line": test_flush_walk_traffic(1);
     "test_duplicate_pointer": test_duplicate_pointer();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase

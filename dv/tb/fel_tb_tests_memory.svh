@@ -210,6 +210,71 @@ task automatic test_flush(bit range, bit reorder);
   end_checks();
 endtask
 
+// Flush while the L1s use lines whose tags equal the way numbers being walked, or only write them
+task automatic test_flush_walk_traffic(bit writes_only);
+  localparam int unsigned FIRST_SET = 40;
+  localparam int unsigned SETS_USED = 8;
+  line_list_t pool;
+  line_list_t traffic;
+  line_data_t image[line_key_t];
+  int unsigned waited;
+  longint started;
+  cfg.l1_drop_permille = 2;
+  start(6, 2);
+  for (int s = 0; s < SETS_USED; s++)
+    for (int t = 0; t < WAYS; t++) pool.push_back(pool_line(FIRST_SET + s, t));
+
+  // Every way of the sets dirty
+  foreach (pool[i]) env.l1s[i%6].workload.push_back(store_op(pool[i], i % 4, '1, random_data()));
+  run_programs();
+
+  // Traffic on the sets while the walk passes them. Misses to further lines with slow memory keep
+  // ways locked, so flush operations wait in the buffer while requests arrive.
+  for (int s = 0; s < SETS_USED; s++)
+    for (int t = WAYS; t < WAYS + 4; t++) traffic.push_back(pool_line(FIRST_SET + s, t));
+  foreach (pool[i]) traffic.push_back(pool[i]);
+  cfg.dram_latency_min = 150;
+  cfg.dram_latency_max = 200;
+  if (writes_only) begin
+    // Slow acknowledgments keep the writes' transactions open while the walk passes
+    cfg.hop_min = 20;
+    cfg.hop_max = 60;
+  end
+  apb_write(REG_FLUSH_CTRL, 1);
+  started = env.now;
+  while (32'(dut.u_flush.set_r) + 8 < FIRST_SET && env.now - started < 20000) wait_cycles(1);
+  for (int i = 0; i < 6; i++)
+    random_program(i, 200, writes_only ? pool : traffic, writes_only ? 60 : 50, 30);
+  wait_flush_done(waited, 1);
+  $display("MEASURED flush over traffic to the walked sets done %0d cycles after START", waited);
+  run_programs();
+  $display(
+      "MEASURED requests not held behind a flush operation of their set whose way equals their tag: %0d, flush operations held behind a write of their set: %0d cycles, parked on the line in their way: %0d",
+      flush_alias_seen, flush_set_held, flush_line_parks);
+  if (writes_only) begin
+    tb_log::check(flush_set_held != 0, "no flush operation met a write wave of its set");
+    tb_log::check(flush_line_parks != 0, "no flush operation parked on the line in its way");
+  end else
+    tb_log::check(flush_alias_seen != 0,
+                  "no request passed a waiting flush operation whose way equals its tag");
+
+  // A second flush with the L1s quiet leaves memory equal to the slice's contents
+  cfg.l1_drop_permille = 0;
+  foreach (traffic[i]) begin
+    tb_op read = readline_op(traffic[i]);
+    run_op(probe, read);
+    image[traffic[i]] = read.line_value;
+  end
+  wait_quiet();
+  apb_write(REG_FLUSH_CTRL, 1);
+  wait_flush_done(waited);
+  wait_quiet();
+  foreach (traffic[i])
+    tb_log::check(env.dram.peek(traffic[i]) == image[traffic[i]], $sformatf(
+                  "memory after the flush differs for line %h", traffic[i]));
+  end_checks();
+endtask
+
 // Flush while the L1s keep reading and writing
 task automatic test_flush_under_traffic();
   line_list_t  pool = pool_of_sets(200, 3, 20);

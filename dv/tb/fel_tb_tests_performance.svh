@@ -88,8 +88,13 @@ function automatic string miss_life_summary(int unsigned first);
   end
   return $sformatf(
       "%0d entries: allocation to AR %0.2f, AR to first R %0.2f, first to last R %0.2f, last R to entry free %0.2f, free to next allocation %0.2f cycles (allocation and free read from the miss tracker's free mask)",
-      count, real'(sum[0]) / count, real'(sum[1]) / count, real'(sum[2]) / count,
-      real'(sum[3]) / count, real'(sum[4]) / count);
+      count,
+      real'(sum[0]) / count,
+      real'(sum[1]) / count,
+      real'(sum[2]) / count,
+      real'(sum[3]) / count,
+      real'(sum[4]) / count
+  );
 endfunction
 
 // Misses with dirty victims: lines per cycle over the steady part and misses in flight
@@ -137,11 +142,11 @@ task automatic test_miss_throughput(int unsigned latency, bit whole_bursts);
   started       = env.now;
   foreach (new_lines[i]) env.l1s[i%8].workload.push_back(readline_op(new_lines[i]));
   run_programs();
-  cycles     = env.dram.last_read_done - started;
+  cycles = env.dram.last_read_done - started;
   first_done = env.dram.read_done_cycles.size() - lines;
   steady     = env.dram.read_done_cycles[first_done+3*lines/4] -
       env.dram.read_done_cycles[first_done+lines/4];
-  rate       = real'(lines / 2) / real'(steady);
+  rate = real'(lines / 2) / real'(steady);
   $display(
       "MEASURED miss throughput, %0d-cycle memory, %s R beats: %0d lines read and %0d written in %0d cycles, %0.3f lines per cycle over the steady middle half (%0.3f over the whole run), peak %0d misses in flight",
       latency, whole_bursts ? "whole-burst" : "interleaved", env.dram.reads_done - reads_before,
@@ -149,7 +154,8 @@ task automatic test_miss_throughput(int unsigned latency, bit whole_bursts);
       real'(env.dram.reads_done - reads_before) / real'(cycles), env.dram.peak_reads);
   $display("MEASURED miss-entry lifetime, middle half: %s", miss_life_summary(lives_before));
   tb_log::check(env.dram.reads_done - reads_before == lines, $sformatf(
-                "%0d memory reads for %0d missing lines", env.dram.reads_done - reads_before, lines));
+                "%0d memory reads for %0d missing lines", env.dram.reads_done - reads_before, lines
+                ));
   // Pseudo-LRU may pick a line just filled, so a few dirty lines can stay
   tb_log::check(env.dram.writes_done - writes_before >= dirty_lines.size() * 3 / 4, $sformatf(
                 "%0d write-backs for %0d dirty victims",

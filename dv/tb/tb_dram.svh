@@ -255,8 +255,8 @@ class tb_dram;
   function tb_axi_read first_due(longint now);
     tb_axi_read first;
     foreach (reads[i])
-      if (reads[i].beat == 0 && reads[i].due <= now && (first == null || reads[i].due < first.due))
-        first = reads[i];
+    if (reads[i].beat == 0 && reads[i].due <= now && (first == null || reads[i].due < first.due))
+      first = reads[i];
     return first;
   endfunction
 
