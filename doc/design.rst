@@ -251,8 +251,25 @@ entry fails parity, the pass opens a FULL_INVAL instead.
 When the line is in and the victim's invalidation is done, the fill pass
 writes tag, directory and data, registers every reader target at once and
 copies their answers into the response formatter, whose space it reserved
-like a hit. The miss tracker entry is free once the fill pass is in P3. A
-write, LL, SC or atomic that missed replays as a hit after the fill.
+like a hit. A write, LL, SC or atomic that missed replays as a hit after the
+fill.
+
+The miss tracker hands an entry back in two steps. When the fill is in P1
+(one cycle after the ingress took the fill request into P0), the entry shows
+as free and the tracker reports its line to the wait buffer. The line lock
+and the way lock stay until the fill pass is in P3. The earliest operation
+that can take the entry is the one right behind the fill, which allocates
+in its own P3, after the fill's P3. The old line is therefore gone before
+the new one arrives, and the fill reads its last beat from the line store
+no later than the cycle in which a copy from the write-back buffer for the
+new allocation can write it. A waiter woken by the report replays into P0
+in the fill's P2 at the earliest and reaches P1 with the fill in P3, where
+the tag bypass shows the new line and the fill-done correction drops the
+entry's line match.
+
+A replay that holds a freed miss tracker entry goes into P0 ahead of
+cleanups, as long as the cleanup queue has room, because the entry earns
+nothing until its AR is out. It never holds the cleanup port low.
 
 A line buffer of the write-back buffer frees when its last W beat is
 accepted, and the line address stays in the pending-write list (AWID is its
@@ -261,18 +278,61 @@ before it reads, so memory never sees a read overtake a write of the same
 line. A miss to a line still in a line buffer takes the data from there
 once the buffered line is complete.
 
-With 80 cycles to DRAM, one line every four cycles needs 20 lines in flight.
-An entry lives about 89 cycles from AR to fill P3, so 24 entries sustain the
-rate.
+Miss throughput
+---------------
 
-The pending-write list is sized by the same argument. When every victim is
-dirty, each miss also takes a pending-write entry, and that entry lives from
-the miss pass through the W burst and the 80 cycles of memory latency to the
-B response, then a few more cycles until a waiting miss replays and takes
-it. That is 90 to 95 cycles, so one dirty victim every four cycles needs 24
-entries. Sixteen entries would hold such misses to about one line every five
-cycles. The eight line buffers are not a limit because they free at the last
-W beat.
+With 80 cycles to DRAM, one line every four cycles needs 20 lines in
+flight, and 24 entries leave 16 cycles per miss for everything but the
+memory. At that rate the AXI R and W channels, the fill port (one fill per
+bank wave) and the direct-response port are all busy in every cycle, so a
+lost cycle anywhere is a lost line. We measure the lifetime of an entry in
+test_miss_throughput (``make test``) with the memory model returning each
+burst whole 80 cycles after its AR, every victim dirty, over the middle
+1,024 of 2,048 misses:
+
+.. list-table:: Miss entry lifetime, 80-cycle memory (test_miss_throughput)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Segment
+     - Whole bursts
+     - Interleaved beats
+   * - Allocation to AR handshake
+     - 0.00
+     - 0.00
+   * - AR to first R beat
+     - 86.05
+     - 81.47
+   * - First to last R beat
+     - 3.00
+     - 4.52
+   * - Last R beat to entry free
+     - 3.00
+     - 6.36
+   * - Free to next allocation
+     - 3.95
+     - 3.98
+   * - Lines per cycle, steady middle half
+     - 0.250
+     - 0.249
+
+Allocation and free are read from the tracker's free mask, which is set
+from the cycle after allocation until the fill is in P1. The AR leaves in
+the cycle after the allocating P3, which the mask shows as zero cycles.
+The memory model accepts an AR and drives its first beat 81 cycles later,
+so about five cycles of the first segment are reads queued behind other
+bursts on R. That queue is the slack of the loop. Before the entry was
+handed back at P1 and the pending-write list was enlarged, the slice's own
+share was 5 cycles from the last beat to the free and 6.5 from the free to
+the next allocation, and the measured rate was 0.245.
+
+The pending-write list has 28 entries. With every victim dirty, each miss
+also takes a pending-write entry, which lives from the miss pass through the
+W burst and the 80 cycles of memory latency to the B response, about 94
+cycles, and then a few cycles until a waiting miss replays and takes it.
+With 24 entries that held the rate at 0.245 lines per cycle, and every
+waiting miss was parked for a pending-write entry. The eight line buffers
+are not a limit because they free at the last W beat.
 
 Coherence table, engine and sink
 ================================
@@ -314,16 +374,25 @@ A START from the registers makes the walker offer one flush operation per
 way on the ingress maintenance port, set 0 way 0 first, way by way and then
 set by set, at up to one a cycle. Each operation takes a wait-buffer slot
 like a new request. The walker knows the set and the way but not the tag, so
-it puts the way number in the tag field of the operation's line. The sixteen
-operations of a set then have distinct lines, and the wait buffer does not
-chain them in line order. A request to a real line with that tag can only
-delay the operation.
+an operation names its set and way (``by_way`` set, the way in
+``maint_way``, the set in the line field, whose tag is zero). The wait
+buffer chains operations by the key {``by_way``, line, way}, so a flush
+operation is ordered only behind an older operation of the same set and way
+and never meets a request, whatever the request's tag. A scrub operation
+carries its real line with ``by_way`` clear and is chained by line like a
+request.
+
+The same-line hold at P0 cannot compare a flush operation by line, so the
+ingress holds it while a read-modify-write of its set is within its hold
+window. Its P1 read of the way then sees the written data, and an eviction
+never copies a line whose write wave has not landed.
 
 In P1 a flush operation reads its own way instead of comparing tags. P1 also
-registers whether the way is locked and whether the line found there lies
-between FLUSH_BASE and FLUSH_LIMIT (every line does for a whole-slice
-flush). P2 adds the lock the operation directly ahead may have just taken
-and decides.
+registers whether the way is locked, whether the coherence table locks it
+(the line there has an open transaction), and whether the line found there
+lies between FLUSH_BASE and FLUSH_LIMIT (every line does for a whole-slice
+flush). P2 adds the lock and the transaction the operation directly ahead
+may have just opened, and decides.
 
 .. list-table:: Flush operation in P2
    :header-rows: 1
@@ -333,7 +402,10 @@ and decides.
      - Outcome
    * - Invalid and unlocked, or holding a line out of range
      - Leaves.
-   * - Locked and not holding a line out of range
+   * - Holding a line in range with an open coherence transaction
+     - Parks in the line class, keyed by the line read from the tag, and
+       replays when that transaction completes.
+   * - Otherwise locked and not holding a line out of range
      - Parks in the way class and replays when a way of the set is
        released.
    * - Valid, in range and unlocked
@@ -343,8 +415,10 @@ and decides.
        buffer. Without a free coherence or write-back entry it parks in that
        class instead.
 
-A locked invalid way is waited for because a miss may be about to fill it
-with a line in range. We judge the range in P1 on the tag just read, which
+A flush operation that waits for the transaction of the line in its way is
+keyed by that line, so the completion wakes it like any waiter of the line,
+including a FULL_INVAL opened for it. A locked invalid way is waited for
+because a miss may be about to fill it with a line in range. We judge the range in P1 on the tag just read, which
 keeps the 34-bit compares out of P2. The only write that could change the tag
 between P1 and P2 is a fill, and the fill's way is still locked by its miss
 when the flush operation reads it.

@@ -114,9 +114,10 @@ an acknowledgment only decrements a table entry. ``o_clnup_ready`` is high
 whenever the slice's cleanup queue has room. A cleanup that no open
 invalidation counts goes through the pipeline, which takes queued cleanups
 ahead of requests and gives way only to a fill, to one other operation after
-four cleanups in a row, and for a few cycles after a write to the same line.
-The port is therefore low only while a burst of plain cleanups arrives faster
-than that. No protocol state and no other port keeps it low, which is what
+four cleanups in a row, for a few cycles after a write to the same line, and,
+while the queue has room, to a request that holds a freed miss tracker
+entry. The port is therefore low only while a burst of plain cleanups
+arrives faster than that. No protocol state and no other port keeps it low, which is what
 the deadlock argument needs.
 ``o_dreq_ready`` can be low at any time, and the slice makes no promise about
 when it returns high other than the latency bound in `Performance`_.
@@ -549,10 +550,12 @@ parity error. A miss locks its line from the lookup to the fill.
      - The victim is invalidated before its way is refilled. Requests to the
        victim line wait for the invalidation and then miss.
    * - Flush under traffic
-     - Flush operations are ordered with requests like any request to their
-       line. A line in range that is valid when the walk reaches its way is
-       evicted. A line fetched again after the walk passed it may stay valid
-       at the end of the flush.
+     - A flush operation names a set and way and is not ordered with
+       requests. A line in range that is valid when the walk reaches its way
+       is evicted once its open coherence transaction, if any, has
+       completed. A request waiting in the slice when the walk passes its
+       line may fetch the line again, and a line fetched again after the
+       walk passed it may stay valid at the end of the flush.
    * - Threshold written while reads are in flight
      - A read accepted after the APB write has completed uses the new value.
        A read accepted earlier uses either value. Entries keep their mode
@@ -830,7 +833,7 @@ AXI4 master
    * - ``o_axi_arid``, ``o_axi_awid``
      - 5
      - ARID is the miss tracker index (0 to 23). AWID is the pending-write
-       list index (0 to 23).
+       list index (0 to 27).
    * - ``o_axi_araddr``, ``o_axi_awaddr``
      - 40
      - Line-aligned address of a line of this slice.
@@ -1127,6 +1130,11 @@ tests named in the test plan and are not claimed here as met.
        steady state.
    * - Outstanding misses
      - 24.
+   * - Miss throughput
+     - 0.25 lines per cycle in steady state, with every victim dirty, AXI
+       ready always high, and memory that returns each read burst whole
+       (four beats in consecutive cycles) 80 cycles after its AR and each B
+       80 cycles after the last W beat.
    * - Write acknowledgment
      - ``DRSP_WACK`` (or the SC or atomic answer) leaves within 4 cycles of
        the last coherence ack. For a transaction completed by a cleanup that

@@ -40,7 +40,10 @@ Tests
      - passes
    * - ingress (unit)
      - Ingress unit: wait classes, oldest-first replay, wake-up rules,
-       holds and hold pass-on.
+       holds and hold pass-on. Half the maintenance operations name a set
+       and way; they must chain only with their own set and way, never with
+       a request whose line field is equal, and wait at P0 behind a write
+       wave of their set.
      - Arrival order per line
      - passes
    * - test_reset_clear
@@ -78,9 +81,17 @@ Tests
      - 90% of response cycles busy
      - passes
    * - test_miss_throughput
-     - Misses with dirty victims against 80-cycle DRAM, printing lines per
-       cycle and the peak outstanding count.
-     - 24 misses, one line per 4 cycles
+     - 2,048 read misses over 128 sets whose every way is dirty, against
+       80-cycle memory that returns each burst whole (seed 9) or
+       interleaves beats of different bursts (seed 61), and 200-cycle
+       memory (seed 10). Lines per cycle are measured between the 512th and
+       the 1,536th completed read. The test prints the mean entry lifetime
+       of the middle 1,024 misses in four segments: allocation to AR, AR to
+       first R beat, first to last R beat, last R beat to entry free. Free
+       and allocation are read from the miss tracker's free mask through a
+       hierarchical reference, for the print only.
+     - 24 misses in flight, 0.25 lines per cycle with whole bursts and
+       80-cycle memory (checked); the other runs print their figure
      - passes
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
@@ -238,6 +249,24 @@ Tests
    * - test_flush_under_traffic
      - Flush while L1s keep reading and writing the range.
      - All three invariants
+     - passes
+   * - test_flush_tag_equals_way
+     - Eight sets filled with dirty lines whose tags are 0 to 15, then a
+       whole flush while six L1s read and write those lines and miss on
+       others of the sets against slow memory. At least one request must
+       enter the wait buffer unheld while a flush operation of its set
+       whose way equals its tag waits there (read inside the slice). A
+       second flush with the L1s quiet must leave memory equal to the
+       lines read just before it.
+     - Flush operations never chained with requests; memory image
+     - passes
+   * - test_flush_behind_write_same_line
+     - The same sets, written and read with slow acknowledgments while the
+       walk passes. At least one flush operation must wait at P0 behind a
+       write wave of its set and one must park on the open transaction of
+       the line in its way (both read inside the slice). Memory is compared
+       after a second flush.
+     - No eviction before a write lands; memory image
      - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
