@@ -59,6 +59,17 @@ def candidate_lines(path):
 
 
 
+def added_lines(path, since):
+    """Numbers of the lines of a file that are new or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], stdout=subprocess.PIPE,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def drawn_context(path, index, reach=3):
     """Lines around a drawn line in the file as it stood when the table was first committed."""
     first = subprocess.run(["git", "log", "--format=%H", "--diff-filter=A", "--", "dv/mutants/table.tsv"],
@@ -111,8 +122,9 @@ def draw(args):
     pools = {"control": [], "data": []}
     for unit, (files, _) in units.items():
         for path in files:
+            fresh = added_lines(path, args.since) if args.since else None
             for number, text in candidate_lines(path):
-                if (path, str(number)) in taken:
+                if (path, str(number)) in taken or (fresh is not None and number not in fresh):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{path}\t{number}")
@@ -213,6 +225,7 @@ def main():
     draw_parser.add_argument("--table", required=True)
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--since", help="draw only lines added or changed since this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--tests", required=True, help="test name and simulator words per line")
