@@ -430,8 +430,13 @@ module tb_fel_axi;
       // An entry is handed back two cycles after its fill request is taken, when the fill is in P1
       if (mshr_free[e] != (!entries[e].valid
                            || (entries[e].fill_taken && entries[e].release_cycle <= cycle - 1))) begin
-        fail($sformatf("entry %0d free=%0d, reference valid=%0d fill taken=%0d", e, mshr_free[e],
-                       entries[e].valid, entries[e].fill_taken));
+        fail($sformatf(
+             "entry %0d free=%0d, reference valid=%0d fill taken=%0d",
+             e,
+             mshr_free[e],
+             entries[e].valid,
+             entries[e].fill_taken
+             ));
       end
       if (entries[e].valid && line_set(entries[e].line) == mshr_lookup_set) begin
         expect_lock[entries[e].way] = 1'b1;
