@@ -498,6 +498,7 @@ module tb_fel_pipe_random;
         if (!line_locked(li) && cycle - line_release[li] > SLACK && !s_mshr_alloc_valid) begin
           fail("line wait without a lock");
         end
+        if (r_p2[done_id].line != line_of(li)) fail("line wait keyed by another line");
       end
       WAIT_WAY: begin
         if (!(r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
