@@ -164,6 +164,27 @@ test is that of the last ``make test`` run.
      - A failed SC clears only its own L1's reservation.
      - test_sc_fail_own_only, test_lock_counter (fail, the atomics are
        not built)
+   * - 18
+     - A flush operation keyed by its set and way parked in the line class
+       on the FULL_INVAL it had opened, and the completion, which wakes
+       waiters by line, never woke it. The range flush never finished.
+     - high
+     - A flush that parks on the line in its way (an open transaction or a
+       FULL_INVAL) is keyed by the line read from the tag in P1. Only the
+       wait-buffer chain uses the set and way.
+     - test_flush_behind_write_same_line (passes, parks on an open
+       transaction), pipe_random (passes, checks every line-wait key),
+       test_flush_dir_parity (FULL_INVAL is not built)
+   * - 19
+     - A flush operation one to four cycles behind a write to the line in
+       its way had no line address at P0, escaped the same-line hold and
+       copied the line to the write-back buffer before the write wave
+       landed.
+     - high
+     - The ingress holds an operation that names a set and way while a
+       read-modify-write of its set is within the hold window.
+     - ingress unit test (passes, checks the hold), test_flush_behind_write_same_line
+       (passes)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
