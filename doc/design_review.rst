@@ -30,15 +30,15 @@ test is that of the last ``make test`` run.
        Pending L1 drops a fill served before the FULL_INVAL without a
        cleanup. One FULL_INVAL runs at a time.
      - message model at 3/2/2 with a parity event (passes);
-       test_full_inval_pending_read with the wait buffer full (planned,
-       FULL_INVAL is not built)
+       test_full_inval_pending_read with the wait buffer full (planned)
    * - 2
      - A parity error on a victim's directory entry made the FULL_INVAL wait
        for an L1's read of the victim, which waited for the victim's lock.
      - high
      - Covered by 1, since FULL_INVAL waits for no request. The miss pass
        opens the FULL_INVAL for a bad victim entry.
-     - test_dir_parity_victim (planned, FULL_INVAL is not built)
+     - unit tests pipe and pipe_random (pass); test_dir_parity_victim
+       (planned)
    * - 3
      - A partial write or AMO into an uncorrectable word re-encoded it with
        fresh check bits, so later reads returned corrupt bytes as good data.
@@ -165,17 +165,32 @@ test is that of the last ``make test`` run.
      - test_sc_fail_own_only, test_lock_counter (fail, the atomics are
        not built)
    * - 18
-     - A flush operation keyed by its set and way parked in the line class
-       on the FULL_INVAL it had opened, and the completion, which wakes
-       waiters by line, never woke it. The range flush never finished.
+     - A cleanup that met bad directory parity while a BCAST_INVAL of its
+       line was open was dropped without counting, so the write was never
+       answered and the line stayed locked.
      - high
-     - A flush that parks on the line in its way (an open transaction or a
-       FULL_INVAL) is keyed by the line read from the tag in P1. Only the
-       wait-buffer chain uses the set and way.
-     - test_flush_behind_write_same_line (passes, parks on an open
-       transaction), pipe_random (passes, checks every line-wait key),
-       test_flush_dir_parity (FULL_INVAL is not built)
+     - A cleanup that an open transaction counts or drops never reads the
+       entry. A request checks the line lock before parity, so the first
+       pass after the transaction completes opens the FULL_INVAL.
+     - unit test pipe (passes); test_dir_parity_during_bcast_inval and
+       test_dir_parity_during_full_inval (planned)
    * - 19
+     - A flush that opened a FULL_INVAL parked under a key that the
+       completion of the FULL_INVAL never matched, so the flush never
+       finished.
+     - high
+     - A flush of a line with bad parity evicts it at once and opens the
+       FULL_INVAL with the flush mark, so it does not park.
+     - unit test pipe (passes); test_flush_dir_parity (planned)
+   * - 20
+     - DIR_PARITY_COUNT counted every pass that met the error, so its value
+       depended on how often waiters were replayed.
+     - low
+     - Only a pass that opens a FULL_INVAL and a plain cleanup dropped for
+       bad parity report the error.
+     - unit test pipe_random (passes); test_dir_parity_count_single_flip
+       (planned)
+   * - 21
      - A flush operation one to four cycles behind a write to the line in
        its way had no line address at P0, escaped the same-line hold and
        copied the line to the write-back buffer before the write wave
@@ -183,8 +198,17 @@ test is that of the last ``make test`` run.
      - high
      - The ingress holds an operation that names a set and way while a
        read-modify-write of its set is within the hold window.
-     - ingress unit test (passes, checks the hold), test_flush_behind_write_same_line
-       (passes)
+     - ingress unit test (passes, checks the hold),
+       test_flush_behind_write_same_line (passes)
+   * - 22
+     - A flush that found the line in its way under an open transaction
+       waited in the way class, where any release in the set could wake
+       it, and the text left its key open.
+     - low
+     - It parks in the line class keyed by the line read from the tag in
+       P1, so the transaction's completion wakes it.
+     - test_flush_behind_write_same_line (passes, parks on an open
+       transaction), pipe_random (passes, checks every line-wait key)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

@@ -154,6 +154,8 @@ module fel_l2
   mshr_idx_t                     mshr_notify_idx;
   logic                          ctab_free_valid;
   line_t                         ctab_free_line;
+  logic                          ctab_free_full;
+  logic                          ctab_full_open;
   logic                          ctab_idle;
 
   line_t                         mshr_lookup_line;
@@ -214,12 +216,15 @@ module fel_l2
   way_t        [    WPASS_N-1:0] wpass_way;
   logic                          wpass_done_valid;
   set_t                          wpass_done_set;
-  logic                          ecc_corr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                         ecc_corr_addr;
   logic        [      ECC_W-1:0] ecc_corr_synd;
-  logic                          ecc_uncorr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_uncorr_count;
   addr_t                         ecc_uncorr_addr;
   logic        [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                          scrub_valid;
+  line_t                         scrub_line;
+  logic                          scrub_drop;
 
   logic                          rsp_cmd_valid;
   rsp_cmd_t                      rsp_cmd;
@@ -227,6 +232,7 @@ module fel_l2
 
   logic        [PROTO_SRC_N-1:0] proto_err;
   logic                          dir_parity_err;
+  line_t                         dir_parity_line;
   logic                          axi_rerr;
   logic                          axi_berr;
 
@@ -300,6 +306,9 @@ module fel_l2
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -308,6 +317,7 @@ module fel_l2
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free_pulse),
@@ -343,6 +353,7 @@ module fel_l2
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -378,7 +389,8 @@ module fel_l2
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_alloc_slot),
       .o_proto_err            (proto_err[2]),
-      .o_dir_parity_err       (dir_parity_err)
+      .o_dir_parity_err       (dir_parity_err),
+      .o_dir_parity_line      (dir_parity_line)
   );
 
   // Data array
@@ -404,12 +416,14 @@ module fel_l2
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
-      .o_ecc_corr_valid  (ecc_corr_valid),
+      .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
-      .o_ecc_uncorr_valid(ecc_uncorr_valid),
+      .o_ecc_uncorr_count(ecc_uncorr_count),
       .o_ecc_uncorr_addr (ecc_uncorr_addr),
-      .o_ecc_uncorr_synd (ecc_uncorr_synd)
+      .o_ecc_uncorr_synd (ecc_uncorr_synd),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_line      (scrub_line)
   );
 
   // Miss tracker
@@ -562,6 +576,8 @@ module fel_l2
       .o_mshr_notify_idx  (mshr_notify_idx),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
+      .o_free_full        (ctab_free_full),
+      .o_full_open        (ctab_full_open),
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
@@ -656,15 +672,17 @@ module fel_l2
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
-      .i_ecc_corr_valid  (ecc_corr_valid),
+      .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_valid(ecc_uncorr_valid),
+      .i_ecc_uncorr_count(ecc_uncorr_count),
       .i_ecc_uncorr_addr (ecc_uncorr_addr),
       .i_ecc_uncorr_synd (ecc_uncorr_synd),
+      .i_scrub_drop      (scrub_drop),
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity_err),
+      .i_dir_parity_line (dir_parity_line),
       .i_epoch           (epoch),
       .o_irq             (o_irq)
   );

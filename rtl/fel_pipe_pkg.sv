@@ -48,6 +48,7 @@ package fel_pipe_pkg;
     logic       maint_locked;
     logic       maint_open_tx;
     logic       maint_in_range;
+    logic       full_busy;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -84,6 +85,7 @@ package fel_pipe_pkg;
     rsp_cmd_t    rsp_cmd;
     logic        proto_err;
     logic        parity_err;
+    line_t       parity_line;
   } p3_state_t;
 
 endpackage

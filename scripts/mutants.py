@@ -60,13 +60,13 @@ def candidate_lines(path):
 
 
 def added_lines(path, since):
-    """Numbers of the lines of a file that are new or changed since a revision."""
+    """Numbers of the lines of path that were added or changed after revision since."""
     diff = subprocess.run(["git", "diff", "-U0", since, "--", path], stdout=subprocess.PIPE,
                           text=True, check=True).stdout
     numbers = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
-        start, count = int(match.group(1)), int(match.group(2) or "1")
-        numbers.update(range(start, start + count))
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
     return numbers
 
 
@@ -225,7 +225,7 @@ def main():
     draw_parser.add_argument("--table", required=True)
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
-    draw_parser.add_argument("--since", help="draw only lines added or changed since this revision")
+    draw_parser.add_argument("--since", help="draw only lines added after this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--tests", required=True, help="test name and simulator words per line")

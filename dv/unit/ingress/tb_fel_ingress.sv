@@ -16,6 +16,7 @@ module tb_fel_ingress;
   localparam longint LATENCY_LIMIT = 6000;
   localparam longint QUEUE_LIMIT = 2000;
   localparam int CLEAR_CYCLES = 20;
+  localparam int SCRUB_DEPTH = 4;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
   // Model states of a request
@@ -32,6 +33,7 @@ module tb_fel_ingress;
   typedef struct {
     bit    ctab_valid;
     line_t ctab_line;
+    bit    full_valid;
     bit    mshr_valid;
     line_t mshr_line;
     bit    wb_valid;
@@ -46,6 +48,7 @@ module tb_fel_ingress;
     longint due;
     line_t  line;
     set_t   set;
+    bit     full;
   } release_t;
 
   // One operation in the behavioural pipeline
@@ -74,6 +77,9 @@ module tb_fel_ingress;
   logic        maint_valid;
   logic        maint_ready;
   pipe_op_t    maint_op;
+  logic        scrub_valid;
+  line_t       scrub_line;
+  logic        scrub_drop;
   logic        op_valid;
   pipe_op_t    op;
   logic        p2_valid;
@@ -82,6 +88,7 @@ module tb_fel_ingress;
   logic        rsp_slot_free;
   logic        ctab_free_valid;
   line_t       ctab_free_line;
+  logic        ctab_free_full;
   logic        mshr_free_valid;
   line_t       mshr_free_line;
   logic        wb_free;
@@ -109,6 +116,9 @@ module tb_fel_ingress;
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -117,6 +127,7 @@ module tb_fel_ingress;
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free),
@@ -179,6 +190,13 @@ module tb_fel_ingress;
   int cov_err_align;
   int cov_err_opcode;
   int cov_token_drop;
+  int cov_full_open;
+  int cov_full_park;
+  int cov_full_wake;
+  int cov_scrub_issue;
+  int cov_scrub_merge;
+  int cov_scrub_drop;
+  int cov_scrub_beside_flush;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -363,6 +381,10 @@ module tb_fel_ingress;
     uid_of_tag[tag_of(maint.req.src, maint.req.tid)] = uid;
   endtask
 
+  // Scrub queue model: lines in issue order, and whether the head left this cycle
+  line_t     scrub_model       [$];
+  bit        scrub_taken;
+
   // Fills and cleanups
   fill_req_t fill_q            [$];
   l1_id_t    clnup_src_q       [$];
@@ -401,6 +423,8 @@ module tb_fel_ingress;
   int          pool_ctab;
   int          pool_mshr;
   int          pool_wb;
+  int          pool_full;
+  int          full_percent;
   int          pool_way        [ SET_N];
   int          lock_count      [line_t];
   release_t    ctab_release    [     $];
@@ -418,6 +442,7 @@ module tb_fel_ingress;
 
   // What this cycle's releases change, applied at the next cycle
   bit          apply_ctab;
+  bit          apply_full;
   line_t       apply_ctab_line;
   bit          apply_mshr;
   line_t       apply_mshr_line;
@@ -443,6 +468,7 @@ module tb_fel_ingress;
     item.due  = cycle + 2 + longint'(rnd(release_spread));
     item.line = line;
     item.set  = set;
+    item.full = 1'b0;
     queue.push_back(item);
   endfunction
 
@@ -487,6 +513,26 @@ module tb_fel_ingress;
     end else if (stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
+    end else if (chance(full_percent)) begin
+      // Bad directory parity: the FULL_INVAL takes the slice's one slot and a table entry, then
+      // the operation waits under its line lock
+      park = 1'b1;
+      if (!can_take(pool_full, hold.full, item.holder.full)) begin
+        wclass = WAIT_FULL;
+        cov_full_park++;
+      end else if (!can_take(pool_ctab, hold.ctab, item.holder.ctab)) begin
+        wclass = WAIT_CTAB;
+      end else begin
+        pool_full--;
+        pool_ctab--;
+        used.full = 1'b1;
+        used.ctab = 1'b1;
+        wclass    = WAIT_LINE;
+        lock_line(item.req.line);
+        schedule(ctab_release, item.req.line, set);
+        ctab_release[$].full = 1'b1;
+        cov_full_open++;
+      end
     end else begin
       need = rnd(100);
       if (need < 35) begin
@@ -592,6 +638,7 @@ module tb_fel_ingress;
       WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
+      WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
       return (seen.ctab_valid && line_set(
           seen.ctab_line
@@ -660,13 +707,13 @@ module tb_fel_ingress;
     hold_t       out_token;
     hold_t       pass;
     set_t        out_set;
-    int          class_wake    [4] [$];
+    int          class_wake    [5] [$];
     bit          out_park;
     int          wake          [$];
     tb_event_t   now;
-    bit          ev_table      [3];
-    bit          pass_table    [3];
-    wait_class_e class_table   [3];
+    bit          ev_table      [4];
+    bit          pass_table    [4];
+    wait_class_e class_table   [4];
     int          first;
     int          second;
     bit          way_valid     [4];
@@ -695,6 +742,7 @@ module tb_fel_ingress;
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
     pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
@@ -702,6 +750,7 @@ module tb_fel_ingress;
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
+        full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
         wb_valid: wb_free,
@@ -711,11 +760,11 @@ module tb_fel_ingress;
         drop_set: out_set
     };
 
-    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back
-    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free};
-    pass_table = '{pass.ctab, pass.mshr, pass.wb};
-    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB};
-    for (int c = 0; c < 3; c++) begin
+    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
+    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free, ctab_free_valid && ctab_free_full};
+    pass_table = '{pass.ctab, pass.mshr, pass.wb, pass.full};
+    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB, WAIT_FULL};
+    for (int c = 0; c < 4; c++) begin
       first  = oldest(class_table[c], 1'b0, '0, -1);
       second = (first >= 0) ? oldest(class_table[c], 1'b0, '0, first) : -1;
       if ((ev_table[c] || pass_table[c]) && first >= 0) class_wake[c].push_back(first);
@@ -728,7 +777,8 @@ module tb_fel_ingress;
         case (c)
           0: now.drop.ctab = 1'b1;
           1: now.drop.mshr = 1'b1;
-          default: now.drop.wb = 1'b1;
+          2: now.drop.wb = 1'b1;
+          default: now.drop.full = 1'b1;
         endcase
       end
     end
@@ -745,12 +795,12 @@ module tb_fel_ingress;
       end
       if (rank > 0) cov_way_dup++;
       if (rank == 0) begin
-        if (way_first[w] >= 0) class_wake[3].push_back(way_first[w]);
+        if (way_first[w] >= 0) class_wake[4].push_back(way_first[w]);
       end else if (rank == 1) begin
         if (way_first[w] >= 0) begin
           second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
           if (second >= 0) begin
-            class_wake[3].push_back(second);
+            class_wake[4].push_back(second);
             cov_way_second++;
           end
         end
@@ -761,7 +811,7 @@ module tb_fel_ingress;
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
               ) == way_set[w]) begin
-            class_wake[3].push_back(buffer[k]);
+            class_wake[4].push_back(buffer[k]);
           end
         end
       end
@@ -807,10 +857,10 @@ module tb_fel_ingress;
     if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
       int tag;
       tag = tag_of(op.req.src, op.req.tid);
-      if (!uid_of_tag.exists(tag)) begin
+      if (op.kind != OPK_SCRUB && !uid_of_tag.exists(tag)) begin
         fail("replay of an unknown request");
       end else begin
-        issue_uid = uid_of_tag[tag];
+        issue_uid = (op.kind == OPK_SCRUB) ? slot_owner[op.slot] : uid_of_tag[tag];
         if (st[issue_uid] != M_READY) begin
           fail($sformatf(
                "replay of request %0d, which the model holds in state %s",
@@ -869,7 +919,25 @@ module tb_fel_ingress;
       int   expected_uid;
       req_t alloc_req;
       alloc_req = dut.u_wait.i_alloc_req;
-      if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
+      if (dut.u_wait.i_alloc_kind == OPK_SCRUB) begin
+        // A scrub carries only its line, and it is the oldest queued one
+        if (scrub_model.size() == 0) begin
+          fail("scrub issued with no line queued");
+          expected_uid = -1;
+        end else begin
+          expected_uid               = uid_next++;
+          exp_req[expected_uid]      = '0;
+          exp_req[expected_uid].line = scrub_model[0];
+          is_maint[expected_uid]     = 1'b1;
+          ordered[expected_uid]      = 1'b1;
+          by_way_of[expected_uid]    = 1'b0;
+          way_of[expected_uid]       = '0;
+          st[expected_uid]           = M_SENT;
+          scrub_taken                = 1'b1;
+          cov_scrub_issue++;
+          if (maint_valid) cov_scrub_beside_flush++;
+        end
+      end else if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
         if (accepted.size() == 0) begin
           fail("allocation of a request that was never accepted");
           expected_uid = -1;
@@ -942,7 +1010,7 @@ module tb_fel_ingress;
     end
 
     // Every waiter woken for a class holds a token of it
-    for (int c = 0; c < 4; c++) begin
+    for (int c = 0; c < 5; c++) begin
       for (int k = 0; k < class_wake[c].size(); k++) begin
         int uid;
         uid = class_wake[c][k];
@@ -953,6 +1021,10 @@ module tb_fel_ingress;
             0: tok[uid].ctab = 1'b1;
             1: tok[uid].mshr = 1'b1;
             2: tok[uid].wb = 1'b1;
+            3: begin
+              tok[uid].full = 1'b1;
+              cov_full_wake++;
+            end
             default: tok[uid].way = 1'b1;
           endcase
         end
@@ -973,6 +1045,7 @@ module tb_fel_ingress;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
         WAIT_WAY:  tok[out_uid].way = 1'b1;
+        WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
     end
@@ -1003,6 +1076,28 @@ module tb_fel_ingress;
     history[2] = history[1];
     history[1] = history[0];
     history[0] = now;
+  endtask
+
+  // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
+  // leaves in the same cycle
+  task automatic check_scrub_queue();
+    bit merged;
+    bit drop;
+    merged = 1'b0;
+    drop   = 1'b0;
+    if (scrub_valid) begin
+      foreach (scrub_model[k]) begin
+        if (scrub_model[k] == scrub_line) merged = 1'b1;
+      end
+      drop = !merged && scrub_model.size() == SCRUB_DEPTH && !scrub_taken;
+      if (merged) cov_scrub_merge++;
+      if (drop) cov_scrub_drop++;
+      if (!merged && !drop) scrub_model.push_back(scrub_line);
+    end
+    if (scrub_drop !== drop) begin
+      fail($sformatf("scrub drop %b, model %b", scrub_drop, drop));
+    end
+    if (scrub_taken) void'(scrub_model.pop_front());
   endtask
 
   // Issue rules on every operation entering P0
@@ -1084,12 +1179,15 @@ module tb_fel_ingress;
     end else begin
       if (!ready_last && dreq_ready) fail("direct request ready before the array clear finished");
       if (!ready_last && op_valid) fail("operation issued before the array clear finished");
-      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0))
+      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0
+                   || scrub_model.size() != 0))
       begin
         fail("idle while requests or cleanups are held");
       end
 
+      scrub_taken = 1'b0;
       model_step();
+      check_scrub_queue();
       check_issue();
       check_progress();
       credits_out -= int'(rsp_return) + int'(rsp_slot_free);
@@ -1149,6 +1247,7 @@ module tb_fel_ingress;
   int rate_cleanup;
   int rate_fill;
   int rate_maint;
+  int rate_scrub;
 
   task automatic drive();
     int index;
@@ -1156,6 +1255,7 @@ module tb_fel_ingress;
     // Releases of the last cycle take effect
     if (apply_ctab) begin
       pool_ctab++;
+      if (apply_full) pool_full++;
       unlock_line(apply_ctab_line);
     end
     if (apply_mshr) begin
@@ -1166,6 +1266,7 @@ module tb_fel_ingress;
     if (apply_wb) pool_wb++;
     if (apply_wpass) pool_way[set_index(apply_wpass_set)]++;
     apply_ctab  = 1'b0;
+    apply_full  = 1'b0;
     apply_mshr  = 1'b0;
     apply_wb    = 1'b0;
     apply_wpass = 1'b0;
@@ -1174,6 +1275,7 @@ module tb_fel_ingress;
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
@@ -1184,7 +1286,8 @@ module tb_fel_ingress;
     // P2 decision
     if (stage_p2.valid) begin
       if (stage_p2.op.has_slot) begin
-        p2_uid = uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
+        p2_uid = (stage_p2.op.kind == OPK_SCRUB) ? slot_owner[stage_p2.op.slot] :
+            uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
         decide_p2(stage_p2);
       end else if (stage_p2.op.kind == OPK_FILL) begin
         slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
@@ -1196,7 +1299,9 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       ctab_free_valid <= 1'b1;
       ctab_free_line  <= ctab_release[index].line;
+      ctab_free_full  <= ctab_release[index].full;
       apply_ctab      = 1'b1;
+      apply_full      = ctab_release[index].full;
       apply_ctab_line = ctab_release[index].line;
       ctab_release.delete(index);
     end
@@ -1271,6 +1376,14 @@ module tb_fel_ingress;
     end else begin
       maint_valid <= 1'b0;
     end
+
+    // Scrub requests are single-cycle pulses from the data array
+    if (traffic && chance(rate_scrub)) begin
+      scrub_valid <= 1'b1;
+      scrub_line  <= pool_line(rnd(LINE_N));
+    end else begin
+      scrub_valid <= 1'b0;
+    end
   endtask
 
   initial begin
@@ -1289,6 +1402,7 @@ module tb_fel_ingress;
     flit_uid_q.delete();
     maint_q.delete();
     maint_uid_q.delete();
+    scrub_model.delete();
     fill_q.delete();
     clnup_src_q.delete();
     clnup_line_q.delete();
@@ -1313,6 +1427,7 @@ module tb_fel_ingress;
     pool_ctab      = size_ctab;
     pool_mshr      = size_mshr;
     pool_wb        = size_wb;
+    pool_full      = 1;
     credits_out    = 0;
     hold_set_model = '0;
     out_valid      = 1'b0;
@@ -1321,6 +1436,7 @@ module tb_fel_ingress;
     stage_p1       = '{valid: 1'b0, op: '0, locked: 1'b0};
     stage_p2       = '{valid: 1'b0, op: '0, locked: 1'b0};
     apply_ctab     = 1'b0;
+    apply_full     = 1'b0;
     apply_mshr     = 1'b0;
     apply_wb       = 1'b0;
     apply_wpass    = 1'b0;
@@ -1333,12 +1449,15 @@ module tb_fel_ingress;
     fill             <= '0;
     maint_valid      <= 1'b0;
     maint_op         <= '0;
+    scrub_valid      <= 1'b0;
+    scrub_line       <= '0;
     p2_valid         <= 1'b0;
     p2               <= '0;
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
     ctab_free_line   <= '0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     mshr_free_line   <= '0;
     wb_free          <= 1'b0;
@@ -1363,7 +1482,7 @@ module tb_fel_ingress;
   function automatic bit drained();
     return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
         && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
-        && maint_q.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
+        && maint_q.size() == 0 && scrub_model.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
         && wb_release.size() == 0 && wpass_release.size() == 0 && slot_free_due.size() == 0
         && !stage_p1.valid && !stage_p2.valid;
   endfunction
@@ -1423,6 +1542,7 @@ module tb_fel_ingress;
     release_spread = 40;
     align_releases = 1'b0;
     fire_percent   = 70;
+    full_percent   = 4;
     clear_state();
 
     // Heavy contention on few lines
@@ -1430,6 +1550,7 @@ module tb_fel_ingress;
     rate_cleanup = 15;
     rate_fill    = 6;
     rate_maint   = 2;
+    rate_scrub   = 6;
     reset_slice(4);
     run_traffic(5000);
     drain("contention");
@@ -1439,6 +1560,7 @@ module tb_fel_ingress;
     rate_cleanup = 95;
     rate_fill    = 10;
     rate_maint   = 5;
+    rate_scrub   = 2;
     run_traffic(1500);
     drain("cleanup storm");
 
@@ -1501,6 +1623,10 @@ module tb_fel_ingress;
         "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
         cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
         cov_err_align, cov_err_opcode, cov_token_drop);
+    $display("coverage: FULL_INVAL opened %0d, second errors parked %0d, slot handed on %0d",
+             cov_full_open, cov_full_park, cov_full_wake);
+    $display("coverage: scrubs issued %0d, merged %0d, dropped %0d, beside a flush %0d",
+             cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
     $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
              cov_key_apart, cov_set_block);
 
@@ -1520,6 +1646,13 @@ module tb_fel_ingress;
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
       fail("an error class was never sent");
     if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+    if (cov_full_open == 0 || cov_full_park == 0 || cov_full_wake == 0) begin
+      fail("no FULL_INVAL opened, waited for and handed on");
+    end
+    if (cov_scrub_issue == 0) fail("no scrub issued");
+    if (cov_scrub_merge == 0) fail("no scrub merged with a queued line");
+    if (cov_scrub_drop == 0) fail("no scrub dropped at a full queue");
+    if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
     if (cov_key_apart == 0) fail("no set-and-way operation met a request with the same line field");
     if (cov_set_block == 0) fail("no set-and-way replay was held by a write wave of its set");
 
