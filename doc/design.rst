@@ -320,10 +320,10 @@ copies their answers into the response formatter, whose space it reserved
 like a hit. A write, LL, SC or atomic that missed replays as a hit after the
 fill.
 
-The miss tracker hands an entry back in two steps. When the fill is in P1
-(one cycle after the ingress took the fill request into P0), the entry shows
-as free and the tracker reports its line to the wait buffer. The line lock
-and the way lock stay until the fill pass is in P3. The earliest operation
+The miss tracker hands an entry back in steps. While the fill is in P1 (one
+cycle after the ingress took the fill request into P0) the tracker reports
+the line to the wait buffer, and from the next cycle the entry shows as free.
+The line lock and the way lock stay until the fill pass is in P3. The earliest operation
 that can take the entry is the one right behind the fill, which allocates
 in its own P3, after the fill's P3. The old line is therefore gone before
 the new one arrives, and the fill reads its last beat from the line store
@@ -368,13 +368,13 @@ burst whole 80 cycles after its AR, every victim dirty, over the middle
      - 0.00
    * - AR to first R beat
      - 86.05
-     - 81.47
+     - 81.52
    * - First to last R beat
      - 3.00
-     - 4.52
+     - 4.74
    * - Last R beat to entry free
      - 3.00
-     - 6.36
+     - 6.30
    * - Free to next allocation
      - 3.95
      - 3.98

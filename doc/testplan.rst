@@ -114,7 +114,7 @@ Tests
    * - test_miss_throughput
      - 2,048 read misses over 128 sets whose every way is dirty, against
        80-cycle memory that returns each burst whole (seed 9) or
-       interleaves beats of different bursts (seed 61), and 200-cycle
+       interleaves beats of different bursts (seed 81), and 200-cycle
        memory (seed 10). Lines per cycle are measured between the 512th and
        the 1,536th completed read. The test prints the mean entry lifetime
        of the middle 1,024 misses in four segments: allocation to AR, AR to
