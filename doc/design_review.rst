@@ -190,6 +190,25 @@ test is that of the last ``make test`` run.
        bad parity report the error.
      - unit test pipe_random (passes); test_dir_parity_count_single_flip
        (planned)
+   * - 21
+     - A flush operation one to four cycles behind a write to the line in
+       its way had no line address at P0, escaped the same-line hold and
+       copied the line to the write-back buffer before the write wave
+       landed.
+     - high
+     - The ingress holds an operation that names a set and way while a
+       read-modify-write of its set is within the hold window.
+     - ingress unit test (passes, checks the hold),
+       test_flush_behind_write_same_line (passes)
+   * - 22
+     - A flush that found the line in its way under an open transaction
+       waited in the way class, where any release in the set could wake
+       it, and the text left its key open.
+     - low
+     - It parks in the line class keyed by the line read from the tag in
+       P1, so the transaction's completion wakes it.
+     - test_flush_behind_write_same_line (passes, parks on an open
+       transaction), pipe_random (passes, checks every line-wait key)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

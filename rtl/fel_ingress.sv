@@ -33,7 +33,7 @@ module fel_ingress
     // Flush walk operations
     input  logic     i_maint_valid,
     output logic     o_maint_ready,
-    // The ingress assigns the slot and holder itself and reads only kind, req and maint_way
+    // The ingress assigns the slot and holder itself and reads only kind, req and the way fields
     // verilator lint_off UNUSEDSIGNAL
     input  pipe_op_t i_maint_op,
     // verilator lint_on UNUSEDSIGNAL
@@ -256,12 +256,14 @@ module fel_ingress
   // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
   assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
 
-  function automatic logic line_held(line_t line, logic [HISTORY_N-1:0] rmw,
+  // An operation that names a set and way is held behind every RMW of its set, because the line
+  // in its way is known only after P1.
+  function automatic logic line_held(line_t line, logic by_way, logic [HISTORY_N-1:0] rmw,
                                      line_t [HISTORY_N-1:0] lines);
     logic held;
     held = 1'b0;
     for (int unsigned k = 0; k < HISTORY_N; k++) begin
-      held = held || (rmw[k] && lines[k] == line);
+      held = held || (rmw[k] && (by_way ? line_set(lines[k]) == line_set(line) : lines[k] == line));
     end
     return held;
   endfunction
@@ -297,11 +299,13 @@ module fel_ingress
   op_kind_e  new_kind;
   req_t      new_req;
   way_t      new_maint_way;
+  logic      new_by_way;
   logic      replay_valid;
   wait_idx_t replay_slot;
   op_kind_e  replay_kind;
   req_t      replay_req;
   way_t      replay_maint_way;
+  logic      replay_by_way;
   hold_t     replay_holder;
   logic      replay_issue;
   logic      wait_busy;
@@ -310,6 +314,8 @@ module fel_ingress
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_new_line        (new_line),
+      .i_new_by_way      (new_by_way),
+      .i_new_way         (new_maint_way),
       .o_new_follow      (new_follow),
       .o_free_valid      (slot_free),
       .o_free_slot       (free_slot),
@@ -319,11 +325,13 @@ module fel_ingress
       .i_alloc_kind      (new_kind),
       .i_alloc_req       (new_req),
       .i_alloc_maint_way (new_maint_way),
+      .i_alloc_by_way    (new_by_way),
       .o_replay_valid    (replay_valid),
       .o_replay_slot     (replay_slot),
       .o_replay_kind     (replay_kind),
       .o_replay_req      (replay_req),
       .o_replay_maint_way(replay_maint_way),
+      .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
@@ -366,6 +374,7 @@ module fel_ingress
   op_kind_e maint_kind;
   req_t     maint_req;
   way_t     maint_way;
+  logic     maint_by_way;
 
   assign maint_valid    = i_maint_valid || scrub_valid;
   assign maint_is_scrub = scrub_valid && (!i_maint_valid || scrub_turn_r);
@@ -373,12 +382,14 @@ module fel_ingress
   always_comb begin
     maint_kind = i_maint_op.kind;
     maint_req  = i_maint_op.req;
-    maint_way  = i_maint_op.maint_way;
+    maint_way    = i_maint_op.maint_way;
+    maint_by_way = i_maint_op.by_way;
     if (maint_is_scrub) begin
       maint_kind     = OPK_SCRUB;
       maint_req      = '0;
       maint_req.line = scrub_line;
       maint_way      = '0;
+      maint_by_way   = 1'b0;
     end
   end
 
@@ -396,6 +407,7 @@ module fel_ingress
   assign new_kind      = new_is_maint ? maint_kind : OPK_REQ;
   assign new_req       = new_is_maint ? maint_req : dreq_head;
   assign new_maint_way = new_is_maint ? maint_way : '0;
+  assign new_by_way    = new_is_maint && maint_by_way;
   assign new_line      = new_req.line;
 
   // Error answers change no state, so they skip the per-line order
@@ -414,15 +426,15 @@ module fel_ingress
   logic new_park;
   logic new_ok;
 
-  assign fill_held = line_held(i_fill.line, issued_rmw_r, issued_line_r);
-  assign clnup_held = line_held(clnup_line, issued_rmw_r, issued_line_r);
+  assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
+  assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
   assign replay_held = line_held(
-      replay_req.line, issued_rmw_r, issued_line_r
+      replay_req.line, replay_by_way, issued_rmw_r, issued_line_r
   ) || late_held(
       replay_req.line, late_r, late_line_r
   );
   assign new_held = line_held(
-      new_line, issued_rmw_r, issued_line_r
+      new_line, new_by_way, issued_rmw_r, issued_line_r
   ) || late_held(
       new_line, late_r, late_line_r
   );
@@ -455,7 +467,9 @@ module fel_ingress
   // replay either leaves or parks until its next wake-up, and wake-ups only follow resource frees,
   // so replays cannot hold off new requests for ever, and new requests can fill at most the free
   // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
-  // cycles.
+  // cycles. A replay that holds a freed miss tracker entry goes ahead of cleanups while the
+  // cleanup queue has room, because the entry earns nothing until its AR is out. It never keeps
+  // the cleanup port low, and such replays follow the fills, which are a bank wave apart.
   logic [BURST_W-1:0] burst_r;
   logic               lower_ok;
   logic               clnup_yield;
@@ -474,6 +488,8 @@ module fel_ingress
     grant_new    = 1'b0;
     if (fill_ok) begin
       grant_fill = 1'b1;
+    end else if (replay_ok && replay_holder.mshr && !clnup_full) begin
+      grant_replay = 1'b1;
     end else if (clnup_ok && !clnup_yield) begin
       grant_clnup = 1'b1;
     end else if (new_ok && new_is_maint && maint_urgent) begin
@@ -514,12 +530,14 @@ module fel_ingress
       o_op.slot      = replay_slot;
       o_op.holder    = replay_holder;
       o_op.maint_way = replay_maint_way;
+      o_op.by_way    = replay_by_way;
     end else if (grant_new) begin
       o_op.kind      = new_kind;
       o_op.req       = new_req;
       o_op.has_slot  = 1'b1;
       o_op.slot      = free_slot;
       o_op.maint_way = new_maint_way;
+      o_op.by_way    = new_by_way;
     end
   end
 
@@ -629,7 +647,7 @@ module fel_ingress
 
   a_same_line_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !line_held(
-      o_op.req.line, issued_rmw_r, issued_line_r
+      o_op.req.line, o_op.by_way, issued_rmw_r, issued_line_r
   ))
   else $error("fel_ingress: op issued to a line with a write wave in flight");
 

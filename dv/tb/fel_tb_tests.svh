@@ -20,7 +20,7 @@ task automatic run_test(string name);
     "test_protocol_errors": test_protocol_errors();
     "test_hit_latency": test_hit_latency();
     "test_hit_stream_bandwidth": test_hit_stream_bandwidth();
-    "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80));
+    "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80), plus_value("WHOLE", 0));
     "test_merged_reads": test_merged_reads();
     "test_shared_random":
     test_shared_random(plus_value("L1S", 12), threshold, plus_value("OPS", 250));
@@ -58,6 +58,8 @@ task automatic run_test(string name);
     "test_flush_range": test_flush(1, 0);
     "test_flush_out_of_order_b": test_flush(0, 1);
     "test_flush_under_traffic": test_flush_under_traffic();
+    "test_flush_tag_equals_way": test_flush_walk_traffic(0);
+    "test_flush_behind_write_same_line": test_flush_walk_traffic(1);
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
