@@ -692,8 +692,9 @@ task automatic test_amo_poisoned_word_stays_poisoned();
   ops.push_back(atomic_op(OP_CAS, line, 20, 0, AMO_SWAP, 64'h40, 0));
   ops.push_back(atomic_op(OP_LL, line, 8, 1, AMO_SWAP, 0));
   ops.push_back(atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h50));
+  // The LL and its SC run on one L1, so the SC holds its reservation
   foreach (ops[i]) begin
-    run_op(i % 2, ops[i]);
+    run_op((ops[i].kind inside {OP_LL, OP_SC}) ? 1 : i % 2, ops[i]);
     tb_log::check(ops[i].poison, $sformatf("%s on a poisoned word answered without poison",
                                            ops[i].describe()));
     read = readline_op(line);
