@@ -6,7 +6,10 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the architecture description. They worked concrete
 cases through it (operations meeting on the same state, full queues, errors
 and resets in mid-operation) and recomputed its budgets. A second review
-covered the changes made after the first. Every finding below was fixed in
+covered the changes made after the first, and a third covered the atomics
+in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
+corrected words and the encoding of maintenance operations (rows 18 to
+25). Every finding below was fixed in
 the architecture, and the interface and design documents describe the fixed
 version. A test marked planned is not yet written, and the state after each
 test is that of the last ``make test`` run.
@@ -30,7 +33,7 @@ test is that of the last ``make test`` run.
        Pending L1 drops a fill served before the FULL_INVAL without a
        cleanup. One FULL_INVAL runs at a time.
      - message model at 3/2/2 with a parity event (passes);
-       test_full_inval_pending_read with the wait buffer full (planned)
+       test_full_inval_pending_read with the wait buffer full (passes)
    * - 2
      - A parity error on a victim's directory entry made the FULL_INVAL wait
        for an L1's read of the victim, which waited for the victim's lock.
@@ -38,7 +41,7 @@ test is that of the last ``make test`` run.
      - Covered by 1, since FULL_INVAL waits for no request. The miss pass
        opens the FULL_INVAL for a bad victim entry.
      - unit tests pipe and pipe_random (pass); test_dir_parity_victim
-       (planned)
+       (passes)
    * - 3
      - A partial write or AMO into an uncorrectable word re-encoded it with
        fresh check bits, so later reads returned corrupt bytes as good data.
@@ -46,8 +49,8 @@ test is that of the last ``make test`` run.
      - A merge keeps a word poisoned unless all 8 bytes are written. A scrub
        of a poisoned word writes nothing. CAS, AMO and SC on it answer
        poisoned and write nothing.
-     - unit test tb_fel_data (passes); test_poison_writeback (fails until
-       the atomics are built)
+     - unit test tb_fel_data (passes); test_poison_writeback and
+       test_amo_poisoned_word_stays_poisoned (pass)
    * - 4
      - Flush reported done at the B of the last write-back it issued, while
        B responses of other IDs and a dirty line evicted just before the
@@ -140,7 +143,7 @@ test is that of the last ``make test`` run.
      - WUSER and RUSER carry poison per 64-bit word, and the memory side
        stores it.
      - unit test axi for WUSER and RUSER (passes); test_poison_writeback
-       (fails until the atomics are built)
+       (passes)
    * - 15
      - With more contending L1s than reservation entries, LRU replacement
        let each LL evict another L1's reservation before its SC, so no SC
@@ -148,7 +151,7 @@ test is that of the last ``make test`` run.
      - medium
      - A full table replaces only an entry older than 16384 cycles.
        Otherwise the LL gets no reservation.
-     - test_reservation_table_full (fails, the atomics are not built)
+     - test_reservation_table_full (passes)
    * - 16
      - A woken waiter whose replay did not use the entry or way held for it
        left the hold in place, and the next waiter slept.
@@ -162,8 +165,7 @@ test is that of the last ``make test`` run.
        alternating LL and SC could fail each other forever.
      - medium
      - A failed SC clears only its own L1's reservation.
-     - test_sc_fail_own_only, test_lock_counter (fail, the atomics are
-       not built)
+     - test_sc_fail_own_only, test_lock_counter (pass)
    * - 18
      - A cleanup that met bad directory parity while a BCAST_INVAL of its
        line was open was dropped without counting, so the write was never
@@ -173,7 +175,7 @@ test is that of the last ``make test`` run.
        entry. A request checks the line lock before parity, so the first
        pass after the transaction completes opens the FULL_INVAL.
      - unit test pipe (passes); test_dir_parity_during_bcast_inval and
-       test_dir_parity_during_full_inval (planned)
+       test_dir_parity_during_full_inval (pass)
    * - 19
      - A flush that opened a FULL_INVAL parked under a key that the
        completion of the FULL_INVAL never matched, so the flush never
@@ -181,7 +183,7 @@ test is that of the last ``make test`` run.
      - high
      - A flush of a line with bad parity evicts it at once and opens the
        FULL_INVAL with the flush mark, so it does not park.
-     - unit test pipe (passes); test_flush_dir_parity (planned)
+     - unit test pipe (passes); test_flush_dir_parity (passes)
    * - 20
      - DIR_PARITY_COUNT counted every pass that met the error, so its value
        depended on how often waiters were replayed.
@@ -189,7 +191,7 @@ test is that of the last ``make test`` run.
      - Only a pass that opens a FULL_INVAL and a plain cleanup dropped for
        bad parity report the error.
      - unit test pipe_random (passes); test_dir_parity_count_single_flip
-       (planned)
+       (passes)
    * - 21
      - A flush operation one to four cycles behind a write to the line in
        its way had no line address at P0, escaped the same-line hold and
@@ -209,6 +211,30 @@ test is that of the last ``make test`` run.
        P1, so the transaction's completion wakes it.
      - test_flush_behind_write_same_line (passes, parks on an open
        transaction), pipe_random (passes, checks every line-wait key)
+   * - 23
+     - An atomic that wrote nothing on an uncorrectable word could write the
+       decoded word back with fresh check bits, so later reads returned
+       corrupt data without poison.
+     - medium
+     - An atomic on a poisoned word enables no byte, so the merge writes the
+       poison pattern back.
+     - test_amo_poisoned_word_stays_poisoned (passes)
+   * - 24
+     - A scrub's own read corrected the same word again and queued its line
+       once more, so one error was counted twice and a stuck bit was
+       scrubbed for ever.
+     - low
+     - A scrub's read reports no event and queues no scrub.
+     - test_ecc_single_bit_scrub_once (passes), unit test tb_fel_data
+       (passes)
+   * - 25
+     - Thirty-two L1s re-arming their reservations with LL kept every entry
+       young, so a 33rd L1 never got an entry and its SC never succeeded.
+     - low
+     - An LL to the line its own entry already holds keeps the entry's age,
+       so a newcomer waits at most 16384 cycles.
+     - test_resv_table_full_progress (passes), unit test
+       reservation_table (passes)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
