@@ -49,6 +49,23 @@ Tests
        poisoned word writes nothing.
      - Poison never laundered
      - passes
+   * - atomic_alu (unit)
+     - Atomic ALU against a word model written in the testbench: SC, CAS
+       and every AMO on 64-bit words and on both 32-bit halves, edge
+       operands (zero, one, all ones, both sign boundaries, equal values and
+       their neighbours), poison, the other half left unchanged, and 40,000
+       random vectors on a fixed seed.
+     - Atomic results
+     - fails (known issue), the ALU is not built
+   * - reservation_table (unit)
+     - Reservation table against a model of its rules: set, move, lookup,
+       one entry per L1, clears by line from both ports, clear of its own
+       entry, a set in the cycle of a clear, the full table refusing until
+       the oldest entry is older than 16384 cycles and then replacing
+       exactly that one, re-armed entries keeping their age, and random
+       sequences over 44 L1s under a cycle watchdog.
+     - Expired-only replacement
+     - fails (known issue), the table is not built
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order, the open
@@ -57,7 +74,10 @@ Tests
      - passes
    * - ingress (unit)
      - Ingress unit: wait classes (the FULL_INVAL class included),
-       oldest-first replay, wake-up rules, holds and hold pass-on.
+       oldest-first replay, wake-up rules, holds and hold pass-on. Half the
+       flush operations name a set and way; they must chain only with their
+       own set and way, never with a request whose line field is equal, and
+       wait at P0 behind a write wave of their set.
      - Arrival order per line
      - passes
    * - pipe (unit)
@@ -109,9 +129,17 @@ Tests
      - 90% of response cycles busy
      - passes
    * - test_miss_throughput
-     - Misses with dirty victims against 80-cycle DRAM, printing lines per
-       cycle and the peak outstanding count.
-     - 24 misses, one line per 4 cycles
+     - 2,048 read misses over 128 sets whose every way is dirty, against
+       80-cycle memory that returns each burst whole (seed 9) or
+       interleaves beats of different bursts (seed 81), and 200-cycle
+       memory (seed 10). Lines per cycle are measured between the 512th and
+       the 1,536th completed read. The test prints the mean entry lifetime
+       of the middle 1,024 misses in four segments: allocation to AR, AR to
+       first R beat, first to last R beat, last R beat to entry free. Free
+       and allocation are read from the miss tracker's free mask through a
+       hierarchical reference, for the print only.
+     - 24 misses in flight, 0.25 lines per cycle with whole bursts and
+       80-cycle memory (checked); the other runs print their figure
      - passes
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
@@ -119,10 +147,11 @@ Tests
      - Arrival order per line
      - passes
    * - test_shared_random
-     - Twelve L1s, random traffic over few lines, every read checked.
+     - Twelve L1s, random traffic over few lines, every read checked. Two
+       seeds (thresholds 2 and 4) put 10% atomics in the mix, and the
+       reference model checks every old value and every successful SC.
      - All three invariants
-     - passes on five seeds; the seed whose mix includes atomics fails
-       (known issue)
+     - passes on five seeds; the two seeds with atomics fail (known issue)
    * - test_message_counts
      - Shared writes in both modes at thresholds 1 to 4, message counts
        compared with the reference model.
@@ -139,13 +168,32 @@ Tests
      - 4 cycles
      - passes
    * - test_lock_counter
-     - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD.
+     - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
+       thresholds 4 and 1.
      - Exact final sum
      - fails (known issue)
    * - test_amo_cas_ops
-     - Every AMO and CAS on 32 and 64 bits, matching and not matching,
-       signed and unsigned limits.
+     - Every AMO and CAS on 64-bit words and both 32-bit halves with edge
+       operands. A SWAP sets the old value and the next SWAP returns the
+       result, which must equal the reference model's ALU. CAS compares
+       that differ only outside the operand width.
      - Atomic results
+     - fails (known issue)
+   * - test_atomic_update_messages
+     - SC with and without a reservation, matching and non-matching CAS,
+       AMO, LL, and SC, CAS and AMO on a poisoned word, on lines with one
+       and three copies at thresholds 4 and 1. An SC that held its
+       reservation, every CAS and every AMO must open a transaction (UPDATE
+       with ``be`` = 0 and zero data when nothing is written, BCAST_INVAL in
+       mode 1), the others none. Every copy read after the answer shows the
+       new word.
+     - Counting rules
+     - fails (known issue)
+   * - test_amo_rate
+     - AMOADD to one word from eight L1s, then to one line per L1, with
+       short network hops. Prints the rate over the middle 60% of the
+       answers and checks the final counters.
+     - Operations per cycle
      - fails (known issue)
    * - test_sc_evicted_reservation
      - An SC whose reservation died when the line was evicted.
@@ -156,9 +204,29 @@ Tests
      - Other reservation survives
      - fails (known issue)
    * - test_reservation_table_full
-     - More than 32 L1s taking reservations, with and without expired
-       entries.
-     - Expired-only replacement
+     - Forty L1s. An LL finds the full table 300 cycles before and after
+       the oldest entry expires, only the oldest is replaced, and eight L1s
+       without entries finish their LL/SC increments once the entries
+       expire.
+     - Expired-only replacement, forward progress
+     - fails (known issue)
+   * - test_resv_table_full_progress
+     - Thirty-two L1s keep re-arming reservations on their own lines while
+       one more runs LL/SC increments. Each increment must finish within
+       16384 cycles plus 2000.
+     - Forward progress
+     - fails (known issue)
+   * - test_evict_behind_amo
+     - AMOs on one line from seven L1s during three whole-slice flushes,
+       then AMOs and LL/SC increments while two L1s miss in the same set.
+       The line must have been fetched again in both phases.
+     - Exact final sum
+     - fails (known issue)
+   * - test_amo_poisoned_word_stays_poisoned
+     - AMO, CAS and SC on poisoned words of a line with a copy. Every
+       answer is poisoned, the line keeps its poison in the slice, and a
+       dirty write-back carries it to memory.
+     - Poison never laundered
      - fails (known issue)
    * - test_contention_latency
      - Hot lines with full tables, network hops up to 64 cycles and DRAM
@@ -254,6 +322,9 @@ Tests
      - planned; tb_fel_data covers the merge rules
    * - test_poison_writeback
      - A poisoned word evicted and flushed, then read back from memory.
+       Atomics on the poisoned word, an LL that reserves it, a poisoned SC
+       that clears only its own reservation, a poisoned CAS that clears
+       none and an AMO that clears the line.
      - WUSER and RUSER
      - fails (known issue)
    * - test_axi_read_error
@@ -330,6 +401,24 @@ Tests
      - Flush while L1s keep reading and writing the range.
      - All three invariants
      - passes
+   * - test_flush_tag_equals_way
+     - Eight sets filled with dirty lines whose tags are 0 to 15, then a
+       whole flush while six L1s read and write those lines and miss on
+       others of the sets against slow memory. At least one request must
+       enter the wait buffer unheld while a flush operation of its set
+       whose way equals its tag waits there (read inside the slice). A
+       second flush with the L1s quiet must leave memory equal to the
+       lines read just before it.
+     - Flush operations never chained with requests; memory image
+     - passes
+   * - test_flush_behind_write_same_line
+     - The same sets, written and read with slow acknowledgments while the
+       walk passes. At least one flush operation must wait at P0 behind a
+       write wave of its set and one must park on the open transaction of
+       the line in its way (both read inside the slice). Memory is compared
+       after a second flush.
+     - No eviction before a write lands; memory image
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event.
@@ -392,6 +481,12 @@ least once for coverage to pass.
      - hit 16 times
    * - An SC whose reservation died in an L2 eviction
      - test_sc_evicted_reservation
+     - not hit, the atomics are not built
+   * - An atomic that wrote nothing on a line with copies
+     - test_atomic_update_messages
+     - not hit, the atomics are not built
+   * - An atomic's line evicted under atomics
+     - test_evict_behind_amo
      - not hit, the atomics are not built
    * - Wait buffer full
      - test_wait_buffer_full

@@ -33,7 +33,7 @@ module fel_ingress
     // Flush walk operations
     input  logic     i_maint_valid,
     output logic     o_maint_ready,
-    // The ingress assigns the slot and holder itself and reads only kind, req and maint_way
+    // The ingress assigns the slot and holder itself and reads only kind, req and the way fields
     // verilator lint_off UNUSEDSIGNAL
     input  pipe_op_t i_maint_op,
     // verilator lint_on UNUSEDSIGNAL
@@ -79,6 +79,9 @@ module fel_ingress
   localparam int unsigned MAINT_PATIENCE = 32;
   localparam int unsigned SCRUB_DEPTH = 4;
   localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
+  // An SC or CAS clears reservations from the data array in D0+BEATS+2, and the clear lands one
+  // cycle later. A request to its line must look up in P1 after that.
+  localparam int unsigned LATE_HISTORY_N = BEATS + 4;
   localparam int unsigned CREDIT_W = $clog2(RSP_SLOTS + 1);
   localparam int unsigned BURST_W = $clog2(CLNUP_BURST + 1);
   localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
@@ -93,6 +96,11 @@ module fel_ingress
   function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err);
     return (kind == OPK_SCRUB)
         || (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+  endfunction
+
+  // Ops whose reservation clear comes from the data array
+  function automatic logic is_late_clear(op_kind_e kind, dreq_op_e op, drsp_err_e err);
+    return kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_SC, DREQ_CAS};
   endfunction
 
   // Ops answered through a response slot
@@ -248,19 +256,35 @@ module fel_ingress
   // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
   assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
 
-  function automatic logic line_held(line_t line, logic [HISTORY_N-1:0] rmw,
+  // An operation that names a set and way is held behind every RMW of its set, because the line
+  // in its way is known only after P1.
+  function automatic logic line_held(line_t line, logic by_way, logic [HISTORY_N-1:0] rmw,
                                      line_t [HISTORY_N-1:0] lines);
     logic held;
     held = 1'b0;
     for (int unsigned k = 0; k < HISTORY_N; k++) begin
-      held = held || (rmw[k] && lines[k] == line);
+      held = held || (rmw[k] && (by_way ? line_set(lines[k]) == line_set(line) : lines[k] == line));
     end
     return held;
   endfunction
 
+  function automatic logic late_held(line_t line, logic [LATE_HISTORY_N-1:0] late,
+                                     line_t [LATE_HISTORY_N-1:0] lines);
+    logic held;
+    held = 1'b0;
+    for (int unsigned k = 0; k < LATE_HISTORY_N; k++) begin
+      held = held || (late[k] && lines[k] == line);
+    end
+    return held;
+  endfunction
+
+  // Late reservation clears in flight
+  logic  [LATE_HISTORY_N-1:0] late_r;
+  line_t [LATE_HISTORY_N-1:0] late_line_r;
+
   // Response credits
-  logic [CREDIT_W-1:0] credit_r;
-  logic                credit_ok;
+  logic  [      CREDIT_W-1:0] credit_r;
+  logic                       credit_ok;
 
   assign credit_ok = (credit_r != '0);
 
@@ -275,11 +299,13 @@ module fel_ingress
   op_kind_e  new_kind;
   req_t      new_req;
   way_t      new_maint_way;
+  logic      new_by_way;
   logic      replay_valid;
   wait_idx_t replay_slot;
   op_kind_e  replay_kind;
   req_t      replay_req;
   way_t      replay_maint_way;
+  logic      replay_by_way;
   hold_t     replay_holder;
   logic      replay_issue;
   logic      wait_busy;
@@ -288,6 +314,8 @@ module fel_ingress
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_new_line        (new_line),
+      .i_new_by_way      (new_by_way),
+      .i_new_way         (new_maint_way),
       .o_new_follow      (new_follow),
       .o_free_valid      (slot_free),
       .o_free_slot       (free_slot),
@@ -297,11 +325,13 @@ module fel_ingress
       .i_alloc_kind      (new_kind),
       .i_alloc_req       (new_req),
       .i_alloc_maint_way (new_maint_way),
+      .i_alloc_by_way    (new_by_way),
       .o_replay_valid    (replay_valid),
       .o_replay_slot     (replay_slot),
       .o_replay_kind     (replay_kind),
       .o_replay_req      (replay_req),
       .o_replay_maint_way(replay_maint_way),
+      .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
@@ -344,6 +374,7 @@ module fel_ingress
   op_kind_e maint_kind;
   req_t     maint_req;
   way_t     maint_way;
+  logic     maint_by_way;
 
   assign maint_valid    = i_maint_valid || scrub_valid;
   assign maint_is_scrub = scrub_valid && (!i_maint_valid || scrub_turn_r);
@@ -351,12 +382,14 @@ module fel_ingress
   always_comb begin
     maint_kind = i_maint_op.kind;
     maint_req  = i_maint_op.req;
-    maint_way  = i_maint_op.maint_way;
+    maint_way    = i_maint_op.maint_way;
+    maint_by_way = i_maint_op.by_way;
     if (maint_is_scrub) begin
       maint_kind     = OPK_SCRUB;
       maint_req      = '0;
       maint_req.line = scrub_line;
       maint_way      = '0;
+      maint_by_way   = 1'b0;
     end
   end
 
@@ -374,6 +407,7 @@ module fel_ingress
   assign new_kind      = new_is_maint ? maint_kind : OPK_REQ;
   assign new_req       = new_is_maint ? maint_req : dreq_head;
   assign new_maint_way = new_is_maint ? maint_way : '0;
+  assign new_by_way    = new_is_maint && maint_by_way;
   assign new_line      = new_req.line;
 
   // Error answers change no state, so they skip the per-line order
@@ -392,10 +426,18 @@ module fel_ingress
   logic new_park;
   logic new_ok;
 
-  assign fill_held = line_held(i_fill.line, issued_rmw_r, issued_line_r);
-  assign clnup_held = line_held(clnup_line, issued_rmw_r, issued_line_r);
-  assign replay_held = line_held(replay_req.line, issued_rmw_r, issued_line_r);
-  assign new_held = line_held(new_line, issued_rmw_r, issued_line_r);
+  assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
+  assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
+  assign replay_held = line_held(
+      replay_req.line, replay_by_way, issued_rmw_r, issued_line_r
+  ) || late_held(
+      replay_req.line, late_r, late_line_r
+  );
+  assign new_held = line_held(
+      new_line, new_by_way, issued_rmw_r, issued_line_r
+  ) || late_held(
+      new_line, late_r, late_line_r
+  );
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
 
@@ -425,7 +467,9 @@ module fel_ingress
   // replay either leaves or parks until its next wake-up, and wake-ups only follow resource frees,
   // so replays cannot hold off new requests for ever, and new requests can fill at most the free
   // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
-  // cycles.
+  // cycles. A replay that holds a freed miss tracker entry goes ahead of cleanups while the
+  // cleanup queue has room, because the entry earns nothing until its AR is out. It never keeps
+  // the cleanup port low, and such replays follow the fills, which are a bank wave apart.
   logic [BURST_W-1:0] burst_r;
   logic               lower_ok;
   logic               clnup_yield;
@@ -444,6 +488,8 @@ module fel_ingress
     grant_new    = 1'b0;
     if (fill_ok) begin
       grant_fill = 1'b1;
+    end else if (replay_ok && replay_holder.mshr && !clnup_full) begin
+      grant_replay = 1'b1;
     end else if (clnup_ok && !clnup_yield) begin
       grant_clnup = 1'b1;
     end else if (new_ok && new_is_maint && maint_urgent) begin
@@ -484,12 +530,14 @@ module fel_ingress
       o_op.slot      = replay_slot;
       o_op.holder    = replay_holder;
       o_op.maint_way = replay_maint_way;
+      o_op.by_way    = replay_by_way;
     end else if (grant_new) begin
       o_op.kind      = new_kind;
       o_op.req       = new_req;
       o_op.has_slot  = 1'b1;
       o_op.slot      = free_slot;
       o_op.maint_way = new_maint_way;
+      o_op.by_way    = new_by_way;
     end
   end
 
@@ -549,6 +597,25 @@ module fel_ingress
     end
   end
 
+  // Late reservation clears in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+    end else begin
+      late_r <= {
+        late_r[LATE_HISTORY_N-2:0],
+        o_op_valid && is_late_clear(o_op.kind, o_op.req.op, o_op.req.err)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_line_r[0] <= o_op.req.line;
+    for (int unsigned k = 1; k < LATE_HISTORY_N; k++) begin
+      late_line_r[k] <= late_line_r[k-1];
+    end
+  end
+
   // Nothing queued, parked or between P0 and the outcome
   assign o_idle = !first_valid_r && !dreq_valid && !clnup_valid && !wait_busy
                && !o_op_valid && (issued_r == '0) && !scrub_valid;
@@ -580,9 +647,16 @@ module fel_ingress
 
   a_same_line_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !line_held(
-      o_op.req.line, issued_rmw_r, issued_line_r
+      o_op.req.line, o_op.by_way, issued_rmw_r, issued_line_r
   ))
   else $error("fel_ingress: op issued to a line with a write wave in flight");
+
+  a_late_clear_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_new || grant_replay) |-> !late_held(
+      o_op.req.line, late_r, late_line_r
+  ))
+  else $error("fel_ingress: request issued before a reservation clear of its line landed");
 
   a_fill_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

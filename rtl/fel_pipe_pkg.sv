@@ -46,8 +46,10 @@ package fel_pipe_pkg;
     dir_entry_t fill_dir;
     logic       fill_any;
     logic       maint_locked;
+    logic       maint_open_tx;
     logic       maint_in_range;
     logic       full_busy;
+    logic       rsv_live;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -85,6 +87,11 @@ package fel_pipe_pkg;
     logic        proto_err;
     logic        parity_err;
     line_t       parity_line;
+    logic        rsv_set_valid;
+    logic        rsv_clear_own_valid;
+    logic        rsv_clear_line_valid;
+    l1_id_t      rsv_src;
+    line_t       rsv_clear_line;
   } p3_state_t;
 
 endpackage

@@ -94,6 +94,9 @@ module tb_fel_pipe_random;
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
       .i_ctab_full_open       (ctab_full_open),
+      // The reservation table is not part of this unit: no live reservation, every LL granted
+      .i_rsv_lookup_live      (1'b0),
+      .i_rsv_set_granted      (1'b1),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -539,6 +542,7 @@ module tb_fel_pipe_random;
         if (!line_locked(li) && cycle - line_release[li] > SLACK && !s_mshr_alloc_valid) begin
           fail("line wait without a lock");
         end
+        if (r_p2[done_id].line != line_of(li)) fail("line wait keyed by another line");
       end
       WAIT_WAY: begin
         if (!(r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
