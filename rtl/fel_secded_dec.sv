@@ -27,7 +27,7 @@ module fel_secded_dec
   end
 
   // One bit set, written out because the formal front end has no $onehot
-  assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - ECC_W'(1))) == '0);
+  assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - check_t'(1))) == '0);
 
   assign o_data          = stored_data ^ flip;
   assign o_corrected     = (|flip) | check_bit_error;
