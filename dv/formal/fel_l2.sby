@@ -12,7 +12,7 @@ timeout 600
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: btor btormc
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal

@@ -85,38 +85,38 @@ module fel_l2_formal
 `endif
 
   // Slice ports
-  logic                          dreq_valid;
-  logic                          dreq_ready;
-  dreq_flit_t                    dreq_flit;
-  logic                          drsp_valid;
-  drsp_flit_t                    drsp_flit;
-  logic                          creq_valid;
-  creq_flit_t                    creq_flit;
-  logic                          cack_valid;
-  logic                          cack_ready;
-  cack_flit_t                    cack_flit;
-  logic                          clnup_valid;
-  logic                          clnup_ready;
-  clnup_flit_t                   clnup_flit;
-  logic                          awvalid;
-  logic        [ AXI_ID_W-1:0] awid;
-  addr_t                         awaddr;
-  logic                          wvalid;
-  logic                          wlast;
-  logic                          bvalid;
-  logic                          bready;
-  logic        [ AXI_ID_W-1:0] bid;
-  logic                          arvalid;
-  logic        [ AXI_ID_W-1:0] arid;
-  addr_t                         araddr;
-  logic                          rvalid;
-  logic                          rready;
-  logic        [ AXI_ID_W-1:0] rid;
-  logic                          rlast;
-  logic                          psel;
-  logic                          penable;
-  logic                          pready;
-  logic                          irq;
+  logic                       dreq_valid;
+  logic                       dreq_ready;
+  dreq_flit_t                 dreq_flit;
+  logic                       drsp_valid;
+  drsp_flit_t                 drsp_flit;
+  logic                       creq_valid;
+  creq_flit_t                 creq_flit;
+  logic                       cack_valid;
+  logic                       cack_ready;
+  cack_flit_t                 cack_flit;
+  logic                       clnup_valid;
+  logic                       clnup_ready;
+  clnup_flit_t                clnup_flit;
+  logic                       awvalid;
+  logic        [AXI_ID_W-1:0] awid;
+  addr_t                      awaddr;
+  logic                       wvalid;
+  logic                       wlast;
+  logic                       bvalid;
+  logic                       bready;
+  logic        [AXI_ID_W-1:0] bid;
+  logic                       arvalid;
+  logic        [AXI_ID_W-1:0] arid;
+  addr_t                      araddr;
+  logic                       rvalid;
+  logic                       rready;
+  logic        [AXI_ID_W-1:0] rid;
+  logic                       rlast;
+  logic                       psel;
+  logic                       penable;
+  logic                       pready;
+  logic                       irq;
 
   // Legal line of this slice from free bits
   function automatic addr_t legal_addr(addr_t raw);
@@ -176,9 +176,9 @@ module fel_l2_formal
   // ---------------------------------------------------------------------
   // Direct requests
   // ---------------------------------------------------------------------
-  logic       [TID_N-1:0] outstanding_r  [L1_N];
-  dreq_op_e   [TID_N-1:0] request_op_r   [L1_N];
-  beat_t      [TID_N-1:0] next_beat_r    [L1_N];
+  logic       [TID_N-1:0] outstanding_r    [L1_N];
+  dreq_op_e   [TID_N-1:0] request_op_r     [L1_N];
+  beat_t      [TID_N-1:0] next_beat_r      [L1_N];
   logic                   dreq_held_r;
   dreq_flit_t             dreq_held_flit_r;
   logic                   second_r;
@@ -189,8 +189,8 @@ module fel_l2_formal
   logic                   drsp_take;
   logic                   rsp_done;
 
-  dreq_flit_t raw_request;
-  data_t      axi_rdata;
+  dreq_flit_t             raw_request;
+  data_t                  axi_rdata;
 
   always_comb begin
     raw_request = i_dreq_flit;
@@ -219,10 +219,10 @@ module fel_l2_formal
   // A tid is reused only after the last flit of its response
   assign offer_free = second_r || !outstanding_r[offer.src][offer.tid];
   assign dreq_valid = dreq_held_r || (i_dreq_valid && offer_free);
-  assign dreq_flit = dreq_held_r ? dreq_held_flit_r : offer;
-  assign dreq_take = dreq_valid && dreq_ready;
-  assign drsp_take = drsp_valid && i_drsp_ready;
-  assign rsp_done = drsp_take && drsp_flit.last;
+  assign dreq_flit  = dreq_held_r ? dreq_held_flit_r : offer;
+  assign dreq_take  = dreq_valid && dreq_ready;
+  assign drsp_take  = drsp_valid && i_drsp_ready;
+  assign rsp_done   = drsp_take && drsp_flit.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,12 +270,12 @@ module fel_l2_formal
   function automatic logic response_fits(dreq_op_e request, drsp_flit_t flit);
     if (flit.op == DRSP_ERROR) return flit.beat == '0 && flit.last;
     case (request)
-      DREQ_RD:  return flit.op == DRSP_LINE && flit.last == (flit.beat == beat_t'(BEATS - 1));
-      DREQ_WR:  return flit.op == DRSP_WACK && flit.beat == '0 && flit.last;
-      DREQ_LL:  return flit.op == DRSP_LL && flit.beat == '0 && flit.last;
-      DREQ_SC:  return flit.op == DRSP_SC && flit.beat == '0 && flit.last;
+      DREQ_RD: return flit.op == DRSP_LINE && flit.last == (flit.beat == beat_t'(BEATS - 1));
+      DREQ_WR: return flit.op == DRSP_WACK && flit.beat == '0 && flit.last;
+      DREQ_LL: return flit.op == DRSP_LL && flit.beat == '0 && flit.last;
+      DREQ_SC: return flit.op == DRSP_SC && flit.beat == '0 && flit.last;
       DREQ_CAS, DREQ_AMO: return flit.op == DRSP_ATOMIC && flit.beat == '0 && flit.last;
-      default:  return 1'b0;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -301,8 +301,8 @@ module fel_l2_formal
   clnup_flit_t clnup_offer;
 
   always_comb begin
-    cack_offer     = i_cack_flit;
-    cack_offer.src = legal_l1(i_cack_flit.src);
+    cack_offer       = i_cack_flit;
+    cack_offer.src   = legal_l1(i_cack_flit.src);
     clnup_offer      = i_clnup_flit;
     clnup_offer.src  = legal_l1(i_clnup_flit.src);
     clnup_offer.line = clnup_line(i_clnup_flit.line);
@@ -331,17 +331,17 @@ module fel_l2_formal
   // ---------------------------------------------------------------------
   // Memory side: four R beats per read, a B only after the AW and its W burst
   // ---------------------------------------------------------------------
-  logic   [AR_N-1:0]               ar_open_r;
-  line_t  [AR_N-1:0]               ar_line_r;
-  beat_t  [AR_N-1:0]               r_beat_r;
-  logic   [AW_N-1:0]               aw_open_r;
-  logic   [           2:0]         w_lead_r;
-  logic                            w_covered;
-  logic   [   AR_ID_W-1:0]         r_pick;
-  logic   [   AW_ID_W-1:0]         b_pick;
-  logic                            ar_take;
-  logic                            aw_take;
-  logic                            w_burst_end;
+  logic  [   AR_N-1:0] ar_open_r;
+  line_t [   AR_N-1:0] ar_line_r;
+  beat_t [   AR_N-1:0] r_beat_r;
+  logic  [   AW_N-1:0] aw_open_r;
+  logic  [        2:0] w_lead_r;
+  logic                w_covered;
+  logic  [AR_ID_W-1:0] r_pick;
+  logic  [AW_ID_W-1:0] b_pick;
+  logic                ar_take;
+  logic                aw_take;
+  logic                w_burst_end;
 
   assign r_pick = i_axi_rid[AR_ID_W-1:0];
   assign b_pick = i_axi_bid[AW_ID_W-1:0];
@@ -492,20 +492,20 @@ module fel_l2_formal
   // these ends: a coherence table count, a directory registration written out in P3, a
   // protocol error (reported, or waiting in the table's error backlog), or one of the two
   // specified drops (plain cleanup under its line's FULL_INVAL, plain cleanup on bad parity).
-  logic [CTAB_N-1:0] full_on_p3_line;
-  logic [CTAB_N-1:0] ctab_valid;
-  logic              p1_clnup;
-  logic              p2_clnup;
-  logic              p3_clnup;
-  logic              p3_clnup_dir;
-  logic              p3_clnup_drop;
-  logic              sink_drop;
-  account_t          in_flight;
-  account_t          ends_now;
-  account_t          table_dec;
-  account_t          accepted_r;
-  account_t          ended_r;
-  account_t          backlog;
+  logic     [CTAB_N-1:0] full_on_p3_line;
+  logic     [CTAB_N-1:0] ctab_valid;
+  logic                  p1_clnup;
+  logic                  p2_clnup;
+  logic                  p3_clnup;
+  logic                  p3_clnup_dir;
+  logic                  p3_clnup_drop;
+  logic                  sink_drop;
+  account_t              in_flight;
+  account_t              ends_now;
+  account_t              table_dec;
+  account_t              accepted_r;
+  account_t              ended_r;
+  account_t              backlog;
 
   assign ctab_valid = u_l2.u_ctab.valid_r;
 
@@ -614,8 +614,9 @@ module fel_l2_formal
 
   assign quiet = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid && !creq_valid &&
       !awvalid && !wvalid && !arvalid && !rready && !bready && !pready;
-  assign creq_legal = (creq_flit.bcast || 32'(creq_flit.dst) < L1_N) &&
-      line_slice(creq_flit.line) == SLICE;
+  assign creq_legal = (creq_flit.bcast || 32'(creq_flit.dst) < L1_N) && line_slice(
+      creq_flit.line
+  ) == SLICE;
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
@@ -664,13 +665,20 @@ module fel_l2_formal
   a_answer_ends_once :
   assert property (@(posedge i_clk) disable iff (!checking)
     accepted_r == ended_r + backlog + in_flight)
-  else $error("ack or cleanup lost or retired twice: %0d accepted, %0d ended, %0d waiting",
-               accepted_r, ended_r, backlog + in_flight);
+  else
+    $error(
+        "ack or cleanup lost or retired twice: %0d accepted, %0d ended, %0d waiting",
+        accepted_r,
+        ended_r,
+        backlog + in_flight
+    );
 
   a_cleanup_one_registration :
   assert property (@(posedge i_clk) disable iff (!checking)
     u_l2.u_pipe.p2_valid_r ##1 p3_clnup_dir |->
-      u_l2.u_pipe.p3_r.dir.count == $past(u_l2.u_pipe.u_decide.line_dir.count) - count_t'(1))
+      u_l2.u_pipe.p3_r.dir.count == $past(
+      u_l2.u_pipe.u_decide.line_dir.count
+  ) - count_t'(1))
   else $error("cleanup took other than one registration off the directory");
 
   a_one_full_inval :
@@ -699,12 +707,16 @@ module fel_l2_formal
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)
-    drsp_valid && !i_drsp_ready |=> drsp_valid && $stable(drsp_flit))
+    drsp_valid && !i_drsp_ready |=> drsp_valid && $stable(
+      drsp_flit
+  ))
   else $error("direct response dropped or changed before it was taken");
 
   a_creq_held :
   assert property (@(posedge i_clk) disable iff (!checking)
-    creq_valid && !i_creq_ready |=> creq_valid && $stable(creq_flit))
+    creq_valid && !i_creq_ready |=> creq_valid && $stable(
+      creq_flit
+  ))
   else $error("coherence request dropped or changed before it was taken");
 `endif
 
