@@ -448,6 +448,156 @@ Tests
      - synthesis estimate meets it at the slow corner (make synth); layout
        planned
 
+Formal
+======
+
+The formal harness (``fel_l2_formal``) wraps the whole slice at reduced
+sizes and builds every input of the slice from a free input, folding
+illegal values into legal ones instead of assuming them away. The same
+harness therefore runs under the solver (``make formal``) and under the
+simulator with random inputs (the unit test ``formal``). Under the solver
+each property is an immediate assertion of one expression, and in
+simulation it is the concurrent assertion written beside it.
+
+The sizes come in as defines that the package reads, from the harness's
+own file list. The product build sets none of them.
+
+.. list-table:: Sizes of the formal build
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Size
+     - Value
+     - Product
+   * - L1s (L1 id width)
+     - 3 (2 bits)
+     - 512 (9 bits)
+   * - Sets, ways
+     - 2, 2
+     - 256, 16
+   * - Miss tracker, line buffers, pending writes
+     - 2, 2, 2
+     - 24, 8, 28
+   * - Coherence table, wait buffer, response slots
+     - 2, 4, 2
+     - 16, 16, 8
+   * - Miss targets, reservations, reservation timeout
+     - 2, 2, 16 cycles
+     - 4, 32, 16384 cycles
+   * - Transaction id width
+     - 2 bits
+     - 8 bits
+
+At these sizes every array is below the macro threshold, so the wrappers
+select their behavioral models and keep their ports.
+
+Environment
+-----------
+
+The harness drives the ports as follows.
+
+* Every channel keeps valid and its payload until the transfer, and reset
+  of the slice resets the environment too (L1s, networks and memory).
+* Direct requests come from L1s 0 to 2, to 8 lines of slice 0 (two sets,
+  four tags), with any opcode including the two bad ones, any offset and
+  any AMO code. Unused fields are zero. A WR has one or two flits, and the
+  second carries the first's source, tid and address. A tid is not reused
+  before the last flit of its response.
+* Acks and cleanups are free apart from a source below 3 and a line of the
+  slice. They need not answer anything, so every kind of protocol error is
+  possible and no other L1 obligation is assumed.
+* The memory side returns four R beats for an outstanding ARID and a B
+  only for an outstanding AWID once every accepted AW has had its W burst.
+  RRESP, RUSER and BRESP are free, so poisoned and failed lines are in.
+* The APB port runs legal single accesses to any register offset below
+  0x100, so thresholds, L1_PRESENT, flushes and ECC clears happen at any
+  time.
+* In the proof, write data, operands and read data are zero, because data
+  values take no part in the properties and cost the solver most. Poison
+  still arrives by RRESP and RUSER. The simulation run uses random data.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - a_quiet_in_reset
+     - While ``i_rst_n`` is low no ready and no valid of the slice is high,
+       APB ``o_apb_pready`` included.
+   * - a_response_expected
+     - Every response flit goes to an L1 and tid with a request
+       outstanding, has the kind that answers that request (or
+       ``DRSP_ERROR``), and carries the next beat, with ``last`` on beat 3
+       of a line and on every single flit. With the harness clearing the
+       tid at the last flit, a second response is a failure.
+   * - a_answer_ends_once
+     - The acks and cleanups accepted equal those still held on the way
+       (sink registers, the two cleanup queues, P1 to P3) plus those that
+       have ended, where each ends in exactly one of a coherence table
+       count, a directory registration written in P3, a protocol error
+       (reported, or waiting in the table's error backlog) or one of the
+       two specified drops.
+   * - a_cleanup_one_registration
+     - A cleanup that writes its directory entry takes exactly one off the
+       count read in P2.
+   * - a_one_full_inval, a_one_transaction_per_line
+     - At most one FULL_INVAL is open, and no two open transactions share a
+       line.
+   * - a_creq_legal
+     - A coherence request goes to a present L1 or is a broadcast, for a
+       line of the slice.
+   * - a_drsp_held, a_creq_held
+     - The slice keeps a stalled response or coherence request and its
+       payload until it is taken.
+   * - a_ar_line_once, a_ar_id_free, a_aw_id_free
+     - No second read of a line in flight, and no ARID or AWID reused while
+       in flight.
+
+Results
+-------
+
+``make formal`` runs two jobs and fails if either fails, is undecided or
+times out (10 minutes each). The figures below are from ``make formal -j2``,
+which took 2 minutes 24 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Job
+     - Result
+     - Run time (8 cores)
+   * - bmc (abc bmc3)
+     - No counterexample to any property up to depth 14 from reset
+     - 142 s
+   * - cover (btormc)
+     - Every cover point reached, the last in 13 steps
+     - 121 s
+
+Depth 14 is a bounded proof only, and a shallow one. Reset and the array
+clear take about the first 5 cycles, so the proof sees about 9 cycles of
+traffic. That reaches error responses, acks and cleanups meeting an empty
+table or directory (protocol errors), the cleanup queues up to P3 and the
+first AXI reads, which the cover points show. It does not reach a fill, so
+no line response, UPDATE, invalidation, table count or directory
+registration is retired within the proof. Those cases are checked only by
+the concurrent twins in simulation. The run time grows steeply with the
+depth, which is why the target stops at 14.
+
+We have no full proof. A trial of ``abc pdr`` on the same model, outside
+the target, timed out after 5 minutes undecided, and we claim nothing from
+it. The model has about 14,000 flip-flop bits, most of them data, and its
+properties are not inductive on their own.
+
+The unit test ``formal`` runs the harness for 20,000 cycles on seed 1 with
+random data and a reset in mid-traffic. It passes (539 responses, 4,010
+acks and cleanups) with every twin and every assertion of
+the slice on. The run does not measure how often the deeper cases occur.
+
 Cover points
 ============
 
