@@ -528,6 +528,10 @@ Properties
    * - a_quiet_in_reset
      - While ``i_rst_n`` is low no ready and no valid of the slice is high,
        APB ``o_apb_pready`` included.
+   * - a_quiet_in_clear
+     - During the array clear after reset the slice takes no request, ack
+       or cleanup and offers no response, coherence request or AXI
+       transfer.
    * - a_response_expected
      - Every response flit goes to an L1 and tid with a request
        outstanding, has the kind that answers that request (or

@@ -610,10 +610,13 @@ module fel_l2_formal
   // Properties
   // ---------------------------------------------------------------------
   logic quiet;
+  logic quiet_in_clear;
   logic creq_legal;
 
   assign quiet = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid && !creq_valid &&
       !awvalid && !wvalid && !arvalid && !rready && !bready && !pready;
+  assign quiet_in_clear = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid &&
+      !creq_valid && !awvalid && !wvalid && !arvalid;
   assign creq_legal = (creq_flit.bcast || 32'(creq_flit.dst) < L1_N) && line_slice(
       creq_flit.line
   ) == SLICE;
@@ -624,6 +627,7 @@ module fel_l2_formal
       a_quiet_in_reset : assert (quiet);
     end
     if (checking) begin
+      a_quiet_in_clear : assert (u_l2.pipe_ready || quiet_in_clear);
       a_response_expected : assert (!drsp_valid || rsp_expected);
       a_answer_ends_once : assert (accepted_r == ended_r + backlog + in_flight);
       a_cleanup_one_registration :
@@ -657,6 +661,10 @@ module fel_l2_formal
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> quiet)
   else $error("slice active in reset");
+
+  a_quiet_in_clear :
+  assert property (@(posedge i_clk) disable iff (!checking) !u_l2.pipe_ready |-> quiet_in_clear)
+  else $error("slice active during the array clear");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!checking) drsp_valid |-> rsp_expected)
