@@ -566,7 +566,7 @@ Results
 
 ``make formal`` runs two jobs and fails if either fails, is undecided or
 times out (10 minutes each). The figures below are from ``make formal -j2``,
-which took 2 minutes 24 seconds in all.
+which took 2 minutes 46 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -577,10 +577,10 @@ which took 2 minutes 24 seconds in all.
      - Run time (8 cores)
    * - bmc (abc bmc3)
      - No counterexample to any property up to depth 14 from reset
-     - 142 s
+     - 165 s
    * - cover (btormc)
      - Every cover point reached, the last in 13 steps
-     - 121 s
+     - 139 s
 
 Depth 14 is a bounded proof only, and a shallow one. Reset and the array
 clear take about the first 5 cycles, so the proof sees about 9 cycles of
