@@ -680,16 +680,18 @@ runs the unit testbenches and the top-level tests of ``dv/tests_open.txt``
 this way, and CI runs it after ``make test``. The top-level tests are
 methods of one class inside the testbench module, because Verilator
 inlines module tasks into the one initial process, whose C++ then takes
-the compiler tens of minutes. Known issues that concern
-Verilator alone are listed with the prefix ``verilator:`` in
-``dv/known_issues.txt``.
+the compiler tens of minutes. Known issues that concern Verilator alone
+are listed with the prefix ``verilator:`` in ``dv/known_issues.txt``.
 
 Note the differences from the simulator of ``make test``. Verilator
 accepts the sequence operators ``or``, ``within`` and ``[->N]`` but does
 not check them, so assertions written with them are checked only in
 ``make test``. It stops a run at its first ``$error``, so a failing log
 shows the first failure alone. An unconnected input port is not left
-floating, so unit testbenches tie off every input they do not drive.
+floating, so unit testbenches tie off every input they do not drive. A
+forked process gets its own copy of the locals of the task that forked
+it, so a flag that stops forked processes must be a member of the test
+class.
 Testbenches that draw from ``$urandom`` get a different stream for the
 same seed, so their Verilator runs are extra random cases rather than
 replays.
@@ -699,8 +701,11 @@ replays.
 merges the data with ``verilator_coverage`` (``coverage/merged.info`` in
 the build folder is the lcov file) and counts lines and branches of the
 files in ``rtl/``. A line is covered when a block that contains it ran, and
-a branch is one arm of an ``if`` or of a conditional operator. A source
-line in several instances counts once. Exclusions stand in
+a branch is one arm of an ``if`` or of a conditional operator. Verilator
+gives lines only to procedural code (``always`` blocks and functions), so
+continuous assignments are not counted. A source line in several
+instances counts once, and the lines and branches that no run reached are
+listed in ``coverage/missed.txt`` of the build folder. Exclusions stand in
 ``dv/coverage_waivers.txt``, each with its reason, and a waiver that
 matches nothing fails the target. The target is 90% of lines and of
 branches, and ``make coverage`` exits non-zero below it unless
