@@ -713,7 +713,45 @@ branches, and ``make coverage`` exits non-zero below it unless
 lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
-COVERAGE_TABLE
+The last ``make coverage`` run gave the figures below, over 13 unit
+testbenches and 82 top-level tests (the two runs that are known issues
+left no data). Every file in ``rtl/`` except the macro models reached 95% of
+lines or more. Two exclusions are in force: the simulation models of the
+SRAM macros, which the layout replaces, and the named property
+declarations of the concurrent assertions, which Verilator counts as
+lines that no run can reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Figure
+     - Measured (make coverage)
+     - Target
+     - State
+   * - Lines of the RTL
+     - 99.0% (1,352 of 1,365)
+     - 90%
+     - met
+   * - Branches of the RTL
+     - 99.6% (799 of 802)
+     - 90%
+     - met
+   * - Cover points of ``dv/cover_points.txt`` hit
+     - 15 of 16
+     - 16
+     - not met, the eviction of an atomic's line is hit only by
+       test_evict_behind_amo, a known issue
+   * - Top-level tests and unit testbenches passing in Verilator
+     - 93 of 95
+     - every test
+     - unit pipe_random fails on its first Verilator seed (known issue)
+
+The lines not reached are five lines of the request classifier in the
+ingress, seven lines of the wait buffer's wake-up rule and one line of the
+tag and directory unit. The branches not reached are one each in the
+coherence table, the ingress and the pipeline's decision stage. We have
+not yet checked whether each of them can be reached at the ports.
 
 Model counterexamples
 =====================
