@@ -88,7 +88,9 @@ Tests
    * - pipe_random (unit)
      - Random pipeline traffic with flush operations against a directory
        model. Directory bits are flipped every 250 cycles, and every
-       FULL_INVAL opened, wait and parity report is checked.
+       FULL_INVAL opened, wait and parity report is checked. A cleanup is
+       judged against the table as its P1 lookup saw it, so one whose
+       FULL_INVAL closes before it reaches P3 is still expected dropped.
      - Directory rules, one FULL_INVAL at a time
      - passes
    * - test_reset_clear

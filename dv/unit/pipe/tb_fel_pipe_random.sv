@@ -217,6 +217,7 @@ module tb_fel_pipe_random;
   int          c_close_at   [CTAB_N];
   int          c_closed_li  [CTAB_N];
   int          c_closed_at  [CTAB_N];
+  bit          c_closed_full[CTAB_N];
 
   int          lb_free_at   [  WB_N];
   int          pwl_free_at  [ PWL_N];
@@ -492,6 +493,15 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
+  // A cleanup checked now looked the table up in P1 two cycles ago, so a FULL_INVAL of its
+  // line that closed since then was still open for it and drops it
+  function automatic bit full_closed_since_lookup(int li);
+    for (int k = 0; k < CTAB_N; k++) begin
+      if (c_closed_full[k] && c_closed_li[k] == li && cycle - c_closed_at[k] <= 2) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic open_ctab(int li, int way);
     if (c_valid[s_ctab_open_idx]) fail("coherence entry not free");
     if (s_ctab_open.type_ == TX_FULL_INVAL && full_open()) fail("second FULL_INVAL opened");
@@ -753,7 +763,7 @@ module tb_fel_pipe_random;
         if (c_valid[k] && c_li[k] == li && c_type[k] != TX_UPDATE) inval = k;
       end
       src = int'(o.clnup_src);
-      if (inval >= 0 && c_type[inval] == TX_FULL_INVAL) begin
+      if ((inval >= 0 && c_type[inval] == TX_FULL_INVAL) || full_closed_since_lookup(li)) begin
         if (s_ctab_dec_valid || s_proto_err || s_parity_err) fail("cleanup under a FULL_INVAL");
       end else if (inval < 0 && m_present[li] && m_bad[li] && !s_ctab_dec_valid) begin
         stat_parity_clnup++;
@@ -840,6 +850,7 @@ module tb_fel_pipe_random;
           c_valid[k] = 1'b0;
           c_closed_li[k] = (c_type[k] == TX_UPDATE) ? -1 : c_li[k];
           c_closed_at[k] = cycle;
+          c_closed_full[k] = c_type[k] == TX_FULL_INVAL;
           if (c_li[k] >= 0) line_release[c_li[k]] = cycle;
           if (c_li[k] >= 0) set_release[c_li[k]/TAG_N] = cycle;
           ctab_release = cycle;
@@ -980,6 +991,7 @@ module tb_fel_pipe_random;
       c_valid[k]     = 1'b0;
       c_closed_li[k] = -1;
       c_closed_at[k] = -100;
+      c_closed_full[k] = 1'b0;
     end
     for (int k = 0; k < WB_N; k++) lb_used[k] = 1'b0;
     for (int k = 0; k < PWL_N; k++) pwl_used[k] = 1'b0;
