@@ -12,8 +12,7 @@ TOP := fel_l2
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-open coverage elab model synth mutants formal formal-bmc \
-  formal-cover clean
+.PHONY: all lint lint-verilator lint-slang test test-open coverage elab model synth mutants formal formal-bmc formal-cover clean
 
 all: lint elab test
 
