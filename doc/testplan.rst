@@ -716,8 +716,8 @@ lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
 The last ``make coverage`` run gave the figures below, over 13 unit
-testbenches and 82 top-level tests (the two runs that are known issues
-left no data). Every file in ``rtl/`` except the macro models reached 95% of
+testbenches and 82 top-level tests (the two runs that failed left no
+data). Every file in ``rtl/`` except the macro models reached 95% of
 lines or more. Two exclusions are in force: the simulation models of the
 SRAM macros, which the layout replaces, and the named property
 declarations of the concurrent assertions, which Verilator counts as
@@ -747,7 +747,9 @@ lines that no run can reach.
    * - Top-level tests and unit testbenches passing in Verilator
      - 93 of 95
      - every test
-     - unit pipe_random fails on its first Verilator seed (known issue)
+     - test_evict_behind_amo is a known issue. Unit pipe_random failed
+       on a testbench model fault that is now mended, and passes in
+       ``make test-open``. Its coverage data is not in these figures.
 
 The lines not reached are five lines of the request classifier in the
 ingress, seven lines of the wait buffer's wake-up rule and one line of the
