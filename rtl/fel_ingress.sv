@@ -79,6 +79,10 @@ module fel_ingress
   localparam int unsigned MAINT_PATIENCE = 32;
   localparam int unsigned SCRUB_DEPTH = 4;
   localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
+  // A by-way operation reads its way lock in P1, which includes every write pass in flight. We
+  // hold it at P0 until the last bank write of every read-modify-write of its set issued before
+  // it (P0 + 3 + RMW_WAVE_GAP + BEATS - 1) lies behind its P1.
+  localparam int unsigned WAY_HISTORY_N = RMW_WAVE_GAP + BEATS + 1;
   // An SC or CAS clears reservations from the data array in D0+BEATS+2, and the clear lands one
   // cycle later. A request to its line must look up in P1 after that.
   localparam int unsigned LATE_HISTORY_N = BEATS + 4;
@@ -248,22 +252,25 @@ module fel_ingress
   assign {clnup_src, clnup_line} = clnup_head_bits;
 
   // Issue history: RMW data slots and same-line holds
-  logic  [HISTORY_N-1:0] issued_r;
-  logic  [HISTORY_N-1:0] issued_rmw_r;
-  line_t [HISTORY_N-1:0] issued_line_r;
-  logic                  slot_reserved;
+  logic  [    HISTORY_N-1:0] issued_r;
+  logic  [WAY_HISTORY_N-1:0] issued_rmw_r;
+  line_t [WAY_HISTORY_N-1:0] issued_line_r;
+  logic                      slot_reserved;
 
   // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
   assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
 
   // An operation that names a set and way is held behind every RMW of its set, because the line
-  // in its way is known only after P1.
-  function automatic logic line_held(line_t line, logic by_way, logic [HISTORY_N-1:0] rmw,
-                                     line_t [HISTORY_N-1:0] lines);
+  // in its way is known only after P1, and for the longer window above.
+  function automatic logic line_held(line_t line, logic by_way, logic [WAY_HISTORY_N-1:0] rmw,
+                                     line_t [WAY_HISTORY_N-1:0] lines);
     logic held;
     held = 1'b0;
     for (int unsigned k = 0; k < HISTORY_N; k++) begin
-      held = held || (rmw[k] && (by_way ? line_set(lines[k]) == line_set(line) : lines[k] == line));
+      held = held || (rmw[k] && !by_way && lines[k] == line);
+    end
+    for (int unsigned k = 0; k < WAY_HISTORY_N; k++) begin
+      held = held || (rmw[k] && by_way && line_set(lines[k]) == line_set(line));
     end
     return held;
   endfunction
@@ -441,6 +448,21 @@ module fel_ingress
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
 
+  // Way operations waiting out the write passes of their set
+  logic replay_way_wait;
+  logic new_way_wait;
+  logic replay_fenced;
+  logic new_fenced;
+
+  // A by-way operation that waits at P0 for the write passes of its set closes the other port to
+  // every read-modify-write until it issues. Otherwise a stream of RMWs to one set keeps the
+  // window open for ever. This applies to the oldest woken waiter and to a maintenance
+  // operation past its patience. The write passes always drain, so the wait is bounded.
+  assign replay_way_wait = replay_valid && replay_by_way && replay_held;
+  assign new_way_wait = new_is_maint && maint_urgent && new_by_way && new_held;
+  assign replay_fenced = new_way_wait && is_rmw(replay_kind, replay_req.op, replay_req.err);
+  assign new_fenced = replay_way_wait && is_rmw(new_kind, new_req.op, new_req.err);
+
   // Fills start at least BEATS cycles apart, because the miss tracker has one fill read port and
   // a fill reads one beat a cycle through its bank wave.
   logic [BEATS-2:0] fill_gap_r;
@@ -456,10 +478,11 @@ module fel_ingress
   assign fill_ok = run && i_fill_valid && credit_ok && !slot_reserved && !fill_held
                 && !(|fill_gap_r);
   assign clnup_ok = run && clnup_valid && !clnup_held;
-  assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held;
+  assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held
+                  && !replay_fenced;
   assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
   assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
-                  && !slot_reserved && !new_held;
+                  && !slot_reserved && !new_held && !new_fenced;
 
   // Arbitration, one op a cycle, in the order fill, cleanup, replay, new operation. Nothing
   // starves. Fills are bounded because each one belongs to a miss that a request pass opened.
@@ -469,7 +492,8 @@ module fel_ingress
   // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
   // cycles. A replay that holds a freed miss tracker entry goes ahead of cleanups while the
   // cleanup queue has room, because the entry earns nothing until its AR is out. It never keeps
-  // the cleanup port low, and such replays follow the fills, which are a bank wave apart.
+  // the cleanup port low, and such replays follow the fills, which are a bank wave apart. A way
+  // operation held behind the write passes of its set is not overtaken by RMWs on the other port.
   logic [BURST_W-1:0] burst_r;
   logic               lower_ok;
   logic               clnup_yield;
@@ -588,10 +612,10 @@ module fel_ingress
       end
       issued_r <= {issued_r[HISTORY_N-2:0], o_op_valid};
       issued_rmw_r <= {
-        issued_rmw_r[HISTORY_N-2:0], o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err)
+        issued_rmw_r[WAY_HISTORY_N-2:0], o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err)
       };
       issued_line_r[0] <= o_op.req.line;
-      for (int unsigned k = 1; k < HISTORY_N; k++) begin
+      for (int unsigned k = 1; k < WAY_HISTORY_N; k++) begin
         issued_line_r[k] <= issued_line_r[k-1];
       end
     end
@@ -650,6 +674,14 @@ module fel_ingress
       o_op.req.line, o_op.by_way, issued_rmw_r, issued_line_r
   ))
   else $error("fel_ingress: op issued to a line with a write wave in flight");
+
+  a_way_wait_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_new && replay_way_wait) || (grant_replay && new_way_wait)
+    |-> !is_rmw(
+      o_op.kind, o_op.req.op, o_op.req.err
+  ))
+  else $error("fel_ingress: RMW issued while a way operation waits out its set's write passes");
 
   a_late_clear_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
