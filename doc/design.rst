@@ -209,6 +209,8 @@ Wake-up follows the resource that frees.
   released way wakes the oldest waiter for a way of that set. A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
+* A woken flush operation that waits at P0 for the write passes of its set
+  stops read-modify-writes on the other port until it issues (see Flush).
 * The freed entry, way or FULL_INVAL slot is held for the woken waiter until
   its replay passes P2, so a newcomer cannot take it.
 * If the woken waiter passes P2 without taking the held entry or way (it
@@ -453,9 +455,24 @@ carries its real line with ``by_way`` clear and is chained by line like a
 request.
 
 The same-line hold at P0 cannot compare a flush operation by line, so the
-ingress holds it while a read-modify-write of its set is within its hold
-window. Its P1 read of the way then sees the written data, and an eviction
-never copies a line whose write wave has not landed.
+ingress holds it until every read-modify-write of its set issued before it
+has left the data unit. That is nine cycles after the write's own P0
+(``RMW_WAVE_GAP`` + ``BEATS`` + 1), because the last bank is written in
+P3 + 7 and the flush operation reads its way lock in P1. Its P1 read of the
+way then sees the written data and no write pass, and an eviction never
+copies a line whose write wave has not landed.
+
+A hold by set alone would let a stream of writes to one set (for example
+AMOs from several L1s to one line, one every six cycles) keep the window
+open for ever, with the flush operation parking in the way class on every
+pass. So while a flush operation waits out this window, the other ingress
+port issues no read-modify-write. This applies to the oldest woken waiter
+when it is a flush operation, and to a new flush operation once it has
+waited the 32 cycles of maintenance patience. No write of the set can then
+enter behind it, and the flush operation issues at most nine cycles after
+it first waited on the window. The stop covers writes to every set, which
+keeps the rule a single gate on each port and costs at most nine cycles of
+write issue per waiting flush operation.
 
 In P1 a flush operation reads its own way instead of comparing tags. P1 also
 registers whether the way is locked, whether the coherence table locks it

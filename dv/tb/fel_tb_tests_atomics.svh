@@ -719,40 +719,60 @@ task automatic test_amo_poisoned_word_stays_poisoned();
 endtask
 
 // Atomics followed closely by an eviction of their line, by flushes of the whole slice and by
-// misses to the same set. The walk and the victim choice cannot be timed from the ports, so the
-// test keeps atomics on the line all the time and counts how often the line was fetched again.
+// misses to the same set. The walk and the victim choice cannot be timed from the ports, so seven
+// L1s keep atomics on the line until the last flush is done. Every flush must then have written
+// the dirty line back while the atomics ran. A miss served from the write-back buffer reads no
+// memory, so the flush phase counts write-backs rather than fetches.
 task automatic test_evict_behind_amo();
   localparam int unsigned AMOS = 40;
   localparam int unsigned FLUSHES = 3;
   localparam int unsigned SC_ROUNDS = 6;
+  localparam int unsigned AMO_L1S = 7;
   line_key_t line = pool_line(210, 1);
   line_list_t pressure;
   tb_op read;
   int unsigned waited;
   int unsigned fetches;
+  int unsigned writes;
+  int unsigned done_amos[AMO_L1S];
+  int unsigned running = AMO_L1S;
+  bit stop = 0;
   bit [63:0] expected_word0;
   bit [31:0] expected_upper1;
   start(8, 2);
   run_op(probe, store_op(line, 0, '1, '0));
-  fetches = env.dram.line_reads.exists(line) ? env.dram.line_reads[line] : 0;
+  writes = env.dram.line_writes.exists(line) ? env.dram.line_writes[line] : 0;
 
   // Flushes under AMO traffic
-  for (int i = 0; i < 6; i++)
-  for (int n = 0; n < AMOS; n++)
-  env.l1s[i].workload.push_back(atomic_op(OP_AMO, line, 0, 1, AMO_ADD, 1));
-  for (int n = 0; n < AMOS; n++)
-  env.l1s[6].workload.push_back(atomic_op(OP_AMO, line, 12, 0, AMO_ADD, 1));
+  for (int l1 = 0; l1 < AMO_L1S; l1++) begin
+    fork
+      automatic int unsigned index = l1;
+      while (!stop && tb_log::errors == 0) begin
+        if (index < 6) run_op(index, atomic_op(OP_AMO, line, 0, 1, AMO_ADD, 1));
+        else run_op(index, atomic_op(OP_AMO, line, 12, 0, AMO_ADD, 1));
+        done_amos[index]++;
+      end
+      running--;
+    join_none
+  end
   for (int f = 0; f < FLUSHES && tb_log::errors == 0; f++) begin
     apb_write(REG_FLUSH_CTRL, 1);
     wait_flush_done(waited, 1);
   end
+  writes = env.dram.line_writes.exists(line) ? env.dram.line_writes[line] - writes : 0;
+  stop = 1;
+  while (running != 0) @(posedge clk);
   run_programs();
-  expected_word0  = 6 * AMOS;
-  expected_upper1 = AMOS;
-  $display("MEASURED evict behind AMO: line fetched %0d times during %0d flushes",
-           env.dram.line_reads[line] - fetches, FLUSHES);
-  tb_log::check(env.dram.line_reads[line] > fetches, "no flush evicted the atomics' line");
-  fetches = env.dram.line_reads[line];
+  expected_word0 = 0;
+  for (int l1 = 0; l1 < 6; l1++) expected_word0 += done_amos[l1];
+  expected_upper1 = done_amos[6];
+  $display("MEASURED evict behind AMO: line written back %0d times during %0d flushes", writes,
+           FLUSHES);
+  tb_log::check(writes >= FLUSHES, $sformatf(
+                "line written back %0d times while atomics ran through %0d flushes", writes,
+                FLUSHES));
+  if (writes >= FLUSHES) env.cover_hit("atomic's line evicted under atomics");
+  fetches = env.dram.line_reads.exists(line) ? env.dram.line_reads[line] : 0;
 
   // Misses to the same set under AMO and LL/SC traffic
   for (int t = 2; t <= 32; t++) pressure.push_back(pool_line(210, t));

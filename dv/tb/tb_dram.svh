@@ -51,6 +51,7 @@ class tb_dram;
   int unsigned writes_done;
   int unsigned peak_reads;
   int unsigned line_reads[line_key_t];
+  int unsigned line_writes[line_key_t];
   int unsigned set_reads[int];
   int unsigned peak_set_reads;
   int unsigned read_errors_sent;
@@ -200,6 +201,7 @@ class tb_dram;
     if (!write.have_address || write.beats < BEATS) return;
     mem[write.line] = write.data;
     poison[write.line] = write.poison;
+    line_writes[write.line]++;
     write.due = latency(now);
     write.resp = write_error_lines.exists(write.line) ? write_error_lines[write.line] :
         rng.chance(cfg.bresp_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

@@ -181,6 +181,7 @@ module tb_fel_ingress;
   int cov_direct_park;
   int cov_key_apart;
   int cov_set_block;
+  int cov_way_wait_longest;
   int cov_holder_issue;
   int cov_credit_block;
   int cov_slot_block;
@@ -678,9 +679,13 @@ module tb_fel_ingress;
     end
   endfunction
 
-  // Credit and issue-rule view of the last cycles
-  bit    rmw_hist [RMW_WAVE_GAP+1];
-  line_t line_hist[RMW_WAVE_GAP+1];
+  // Credit and issue-rule view of the last cycles. A set-and-way operation waits until the last
+  // bank write of every RMW of its set lies behind its P1, which is P0 + 3 + RMW_WAVE_GAP + BEATS - 1.
+  localparam int WAY_HOLD = RMW_WAVE_GAP + BEATS + 1;
+  bit    rmw_hist [WAY_HOLD];
+  line_t line_hist[WAY_HOLD];
+  int    way_wait_uid;
+  int    way_wait_cycles;
 
   // An SC or CAS holds requests to its line until its reservation clear from the data array lands
   localparam int LATE_HOLD = BEATS + 4;
@@ -709,11 +714,11 @@ module tb_fel_ingress;
     return kind == OPK_REQ || kind == OPK_FILL;
   endfunction
 
-  // An operation that names a set and way is held by any write wave of its set
+  // An operation that names a set and way is held by any write pass of its set
   function automatic bit held_line(line_t line, bit by_way);
-    for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
-      if (rmw_hist[k] && (by_way ? line_set(line_hist[k]) == line_set(line) : line_hist[k] == line))
-        return 1'b1;
+    for (int k = 0; k < WAY_HOLD; k++) begin
+      if (rmw_hist[k] && by_way && line_set(line_hist[k]) == line_set(line)) return 1'b1;
+      if (rmw_hist[k] && !by_way && k <= RMW_WAVE_GAP && line_hist[k] == line) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -918,6 +923,28 @@ module tb_fel_ingress;
               exp_req[best].line
           )) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
+      end
+
+      // A woken set-and-way operation behind the write passes of its set lets no RMW past it, so
+      // it waits at most WAY_HOLD cycles for them.
+      if (best >= 0 && by_way_of[best] && held_line(exp_req[best].line, 1'b1)) begin
+        if (op_valid && op.has_slot && dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
+            && rmw_op(
+                op
+            )) begin
+          fail($sformatf("RMW issued past the set-and-way operation %0d waiting on its set", best));
+        end
+        if (way_wait_uid != best) way_wait_cycles = 0;
+        way_wait_uid = best;
+        way_wait_cycles++;
+        if (way_wait_cycles > WAY_HOLD) begin
+          fail($sformatf(
+               "set-and-way operation %0d held by its set for %0d cycles", best, way_wait_cycles));
+        end
+        if (way_wait_cycles > cov_way_wait_longest) cov_way_wait_longest = way_wait_cycles;
+      end else begin
+        way_wait_uid    = -1;
+        way_wait_cycles = 0;
       end
       if (best >= 0 && credits_out == RSP_SLOTS) cov_credit_block++;
       if (best >= 0 && slot_reserved) cov_slot_block++;
@@ -1241,12 +1268,12 @@ module tb_fel_ingress;
       end
 
       // Issue history
-      for (int k = RMW_WAVE_GAP; k > 0; k--) begin
+      for (int k = WAY_HOLD - 1; k > 0; k--) begin
         rmw_hist[k]  = rmw_hist[k-1];
         line_hist[k] = line_hist[k-1];
       end
-      rmw_hist[0]     = op_valid && rmw_op(op);
-      line_hist[0]    = op.req.line;
+      rmw_hist[0]  = op_valid && rmw_op(op);
+      line_hist[0] = op.req.line;
       for (int k = LATE_HOLD - 1; k > 0; k--) begin
         late_hist[k]      = late_hist[k-1];
         late_line_hist[k] = late_line_hist[k-1];
@@ -1255,13 +1282,13 @@ module tb_fel_ingress;
       late_line_hist[0] = op.req.line;
 
       // Pipeline stages and the registered outcome
-      out_valid       = p2_valid;
-      out             = p2;
-      out_uid         = p2_uid;
-      stage_p2        = stage_p1;
-      stage_p1.valid  = op_valid;
-      stage_p1.op     = op;
-      stage_p1.locked = 1'b0;
+      out_valid         = p2_valid;
+      out               = p2;
+      out_uid           = p2_uid;
+      stage_p2          = stage_p1;
+      stage_p1.valid    = op_valid;
+      stage_p1.op       = op;
+      stage_p1.locked   = 1'b0;
     end
     ready_last = ready && rst_n;
     cycle++;
@@ -1447,10 +1474,12 @@ module tb_fel_ingress;
     lock_count.delete();
     for (int i = 0; i < WAIT_N; i++) slot_owner[i] = -1;
     for (int i = 0; i < SET_N; i++) pool_way[i] = size_ways;
-    for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
+    for (int k = 0; k < WAY_HOLD; k++) begin
       rmw_hist[k]  = 1'b0;
       line_hist[k] = '0;
     end
+    way_wait_uid    = -1;
+    way_wait_cycles = 0;
     for (int k = 0; k < LATE_HOLD; k++) begin
       late_hist[k]      = 1'b0;
       late_line_hist[k] = '0;
@@ -1661,6 +1690,9 @@ module tb_fel_ingress;
              cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
     $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
              cov_key_apart, cov_set_block);
+    $display(
+        "MEASURED ingress: longest wait of a woken set-and-way operation on its set %0d cycles (limit %0d)",
+        cov_way_wait_longest, WAY_HOLD);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1687,6 +1719,9 @@ module tb_fel_ingress;
     if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
     if (cov_key_apart == 0) fail("no set-and-way operation met a request with the same line field");
     if (cov_set_block == 0) fail("no set-and-way replay was held by a write wave of its set");
+    if (cov_way_wait_longest < RMW_WAVE_GAP + 2) begin
+      fail("no set-and-way replay waited past the same-line window for its set");
+    end
 
     $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
     if (errors == 0) begin
