@@ -77,7 +77,10 @@ Tests
        oldest-first replay, wake-up rules, holds and hold pass-on. Half the
        flush operations name a set and way; they must chain only with their
        own set and way, never with a request whose line field is equal, and
-       wait at P0 behind a write wave of their set.
+       wait at P0 until every write pass of their set has left. While a
+       woken one waits there, no read-modify-write may pass it, and it must
+       issue within nine cycles of its first wait (the testbench prints the
+       longest wait).
      - Arrival order per line
      - passes
    * - pipe (unit)
@@ -217,9 +220,10 @@ Tests
      - Forward progress
      - fails (known issue)
    * - test_evict_behind_amo
-     - AMOs on one line from seven L1s during three whole-slice flushes,
-       then AMOs and LL/SC increments while two L1s miss in the same set.
-       The line must have been fetched again in both phases.
+     - Seven L1s run AMOs on one line until three whole-slice flushes are
+       done, then AMOs and LL/SC increments run while two L1s miss in the
+       same set. Every flush must write the line back while the AMOs run,
+       and the line must be fetched again in the second phase.
      - Exact final sum
      - fails (known issue)
    * - test_amo_poisoned_word_stays_poisoned
