@@ -255,7 +255,8 @@ task automatic test_flush_walk_traffic(bit writes_only);
   run_programs();
 
   // Traffic on the sets while the walk passes them. Misses to further lines with slow memory keep
-  // ways locked, so flush operations wait in the buffer while requests arrive.
+  // ways locked, so flush operations wait in the buffer while requests arrive. Flush operations no
+  // longer park behind write passes, so the mixed run needs the longer programs to meet them.
   for (int s = 0; s < SETS_USED; s++)
     for (int t = WAYS; t < WAYS + 4; t++) traffic.push_back(pool_line(FIRST_SET + s, t));
   foreach (pool[i]) traffic.push_back(pool[i]);
@@ -270,7 +271,8 @@ task automatic test_flush_walk_traffic(bit writes_only);
   started = env.now;
   while (32'(dut.u_flush.set_r) + 8 < FIRST_SET && env.now - started < 20000) wait_cycles(1);
   for (int i = 0; i < 6; i++)
-    random_program(i, 200, writes_only ? pool : traffic, writes_only ? 60 : 50, 30);
+    random_program(i, writes_only ? 200 : 400, writes_only ? pool : traffic, writes_only ? 60 : 50,
+                   30);
   wait_flush_done(waited, 1);
   $display("MEASURED flush over traffic to the walked sets done %0d cycles after START", waited);
   run_programs();
