@@ -5,6 +5,9 @@ class tb_write_record;
   bit acked;
   int unsigned l1_index;
   line_key_t line;
+
+  // Cycle from which a byte of this write can no longer be read, by byte index in the line
+  longint superseded[int];
 endclass
 
 typedef struct packed {
@@ -114,6 +117,7 @@ class tb_ref_model;
       tb_write_record w = writes[entries[i].write_id];
       bit dominated = 0;
       if (entries[i].value != value || w.issue_cycle > done_cycle) continue;
+      if (w.superseded.exists(index) && w.superseded[index] <= issue_cycle) continue;
       if (w.acked) begin
         foreach (entries[j]) begin
           tb_write_record later = writes[entries[j].write_id];
@@ -126,6 +130,44 @@ class tb_ref_model;
       if (!dominated) return 1;
     end
     return 0;
+  endfunction
+
+  // An atomic that read a byte which exactly one allowed write can have left there ran after
+  // that write. Its own write then hides that write from every read issued after its answer.
+  // Without this, concurrent atomics all stay allowed and a counter may read a few steps short.
+  function void order_after_source(tb_op op, int unsigned first, int unsigned count);
+    for (int b = 0; b < count; b++) begin
+      int unsigned index = first + b;
+      longint unsigned key = byte_key(op.line, index);
+      bit [7:0] seen = op.value[8*b+:8];
+      longint latest_issue = -1;
+      bit any_acked = 0;
+      int source = -1;
+      int sources = 0;
+      tb_byte_write_t entries[$];
+      if (history.exists(key)) entries = history[key];
+
+      // Latest issue among writes answered before the atomic left
+      foreach (entries[i]) begin
+        tb_write_record w = writes[entries[i].write_id];
+        if (w.acked && w.ack_cycle <= op.issue_cycle) begin
+          any_acked = 1;
+          if (w.issue_cycle > latest_issue) latest_issue = w.issue_cycle;
+        end
+      end
+      if (!any_acked && base[op.line][8*index+:8] == seen) continue;
+
+      foreach (entries[i]) begin
+        tb_write_record w = writes[entries[i].write_id];
+        if (entries[i].value != seen || w.issue_cycle > op.done_cycle) continue;
+        if (w.acked && latest_issue > w.ack_cycle) continue;
+        if (w.superseded.exists(index) && w.superseded[index] <= op.issue_cycle) continue;
+        source = entries[i].write_id;
+        sources++;
+      end
+      if (sources == 1 && !writes[source].superseded.exists(index))
+        writes[source].superseded[index] = op.done_cycle;
+    end
   endfunction
 
   function string byte_choices(line_key_t line, int unsigned index);
@@ -309,6 +351,7 @@ class tb_ref_model;
       record.ack_cycle = op.done_cycle;
       record.acked = 1;
       record.line = op.line;
+      if (writes_word && op.kind inside {OP_AMO, OP_CAS}) order_after_source(op, offset, size);
       writes.push_back(record);
       if (writes_word) add_bytes(id, op.line, beat, be, data);
     end
