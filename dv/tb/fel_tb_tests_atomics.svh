@@ -722,7 +722,8 @@ endtask
 // misses to the same set. The walk and the victim choice cannot be timed from the ports, so seven
 // L1s keep atomics on the line until the last flush is done. Every flush must then have written
 // the dirty line back while the atomics ran. A miss served from the write-back buffer reads no
-// memory, so the flush phase counts write-backs rather than fetches.
+// memory, and under steady atomics the line is nearly always fetched back from there, so both
+// phases count write-backs rather than fetches.
 task automatic test_evict_behind_amo();
   localparam int unsigned AMOS = 40;
   localparam int unsigned FLUSHES = 3;
@@ -773,6 +774,7 @@ task automatic test_evict_behind_amo();
                 FLUSHES));
   if (writes >= FLUSHES) env.cover_hit("atomic's line evicted under atomics");
   fetches = env.dram.line_reads.exists(line) ? env.dram.line_reads[line] : 0;
+  writes = env.dram.line_writes.exists(line) ? env.dram.line_writes[line] : 0;
 
   // Misses to the same set under AMO and LL/SC traffic
   for (int t = 2; t <= 32; t++) pressure.push_back(pool_line(210, t));
@@ -783,17 +785,29 @@ task automatic test_evict_behind_amo();
   sc_increments(0, 2, line, SC_ROUNDS);
   run_programs();
   expected_word0 += 4 * AMOS + 2 * SC_ROUNDS;
-  $display("MEASURED evict behind AMO: line fetched %0d times under same-set misses",
-           env.dram.line_reads[line] - fetches);
-  tb_log::check(env.dram.line_reads[line] > fetches, "no miss evicted the atomics' line");
+  fetches = env.dram.line_reads[line] - fetches;
+  writes = env.dram.line_writes[line] - writes;
+  $display("MEASURED evict behind AMO: line written back %0d times and fetched %0d times under same-set misses",
+           writes, fetches);
+  tb_log::check(writes != 0, "no miss evicted the atomics' line");
+  if (writes != 0) env.cover_hit("atomic's line evicted under atomics");
 
+  // The model judges the read as well, because it alone knows which atomic answered last. A read
+  // left waiting by an earlier failure holds no value, so it is not compared.
   read = readline_op(line);
   run_op(probe, read);
-  tb_log::check(read.line_value[63:0] == expected_word0 && read.line_value[127:96] == expected_upper1,
-                $sformatf(
-                "counters %0d and %0d, expected %0d and %0d", read.line_value[63:0],
-                read.line_value[127:96], expected_word0, expected_upper1));
-  if (env.dram.line_reads[line] > fetches) env.cover_hit("atomic's line evicted under atomics");
+  if (read.done) begin
+    env.ref_model.process_checks(1);
+    tb_log::check(
+        read.line_value[63:0] == expected_word0 && read.line_value[127:96] == expected_upper1,
+        $sformatf(
+        "counters %0d and %0d, expected %0d and %0d",
+        read.line_value[63:0],
+        read.line_value[127:96],
+        expected_word0,
+        expected_upper1
+        ));
+  end
   end_checks();
 endtask
 
