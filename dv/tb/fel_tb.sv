@@ -360,6 +360,34 @@ module fel_tb;
     end
   end
 
+  // FULL_INVAL entries that close while a plain cleanup of their line still waits in the sink or
+  // ingress cleanup queue, read inside the slice
+  int unsigned full_queued_cleanup_seen;
+
+  function automatic bit queued_in(line_key_t line, line_key_t lines[4], int unsigned head,
+                                   int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      if (lines[(head+i)%4] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    line_key_t sink_lines[4];
+    line_key_t ingress_lines[4];
+    for (int i = 0; i < 4; i++) begin
+      sink_lines[i] = dut.u_sink.queue_r[i].line;
+      ingress_lines[i] = line_key_t'(dut.u_ingress.u_clnup_queue.store_r[i]);
+    end
+    for (int k = 0; k < CTAB_N; k++) begin
+      if (rst_n && dut.u_ctab.close[k] && dut.u_ctab.entry_r[k].type_ == TX_FULL_INVAL &&
+          (queued_in(dut.u_ctab.entry_r[k].line, sink_lines, dut.u_sink.head_r, dut.u_sink.count_r)
+           || queued_in(dut.u_ctab.entry_r[k].line, ingress_lines,
+                        dut.u_ingress.u_clnup_queue.head_r, dut.u_ingress.u_clnup_queue.count_r)))
+        full_queued_cleanup_seen++;
+    end
+  end
+
   // Models step on every edge with the values of the cycle that ended
   always @(posedge clk) begin
     dut_out_t sample;

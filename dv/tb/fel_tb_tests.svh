@@ -74,6 +74,7 @@ task automatic run_test(string name);
     "test_dir_parity_during_full_inval": test_dir_parity_during_transaction(1);
     "test_flush_dir_parity": test_flush_dir_parity();
     "test_dir_parity_count_single_flip": test_dir_parity_count_single_flip();
+    "test_full_inval_queued_cleanup": test_full_inval_queued_cleanup();
     "test_scrub_queue_full": test_scrub_queue_full();
     "test_error_random": test_error_random(threshold);
     "test_victim_changed_ahead": test_victim_changed_ahead();
