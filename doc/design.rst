@@ -425,6 +425,30 @@ the pipeline as a directory update. A cleanup that reaches P2 checks the
 table again, so a transaction allocated after the sink's first look still
 counts it, and counts it once.
 
+A plain cleanup that the sink queued before a FULL_INVAL of its line opened
+is the one case where the table could lose track of a cleanup. Its sender
+is Invalid and answers the FULL_INVAL at once, and the sink counts that
+flagged cleanup by index in the cycle after it arrives, while the plain one
+may still wait in the sink queue or in the ingress cleanup queue (for
+example behind the hold that keeps a cleanup five cycles clear of a write
+wave to its line). With two or three L1s present the FULL_INVAL can reach
+zero first. If it retired then, the plain cleanup would find an empty entry
+and no transaction in P2 and count as a protocol error. So we keep a closed
+FULL_INVAL from retiring while either queue holds a cleanup of its line.
+The table registers the line of the open FULL_INVAL, the sink and the
+ingress compare it with each occupied queue entry (four each) and register
+the result, and the table leaves the FULL_INVAL out of the retirement
+candidates while either flag is set. The sink drops every new plain cleanup
+of the line while the entry is valid, so the queues only drain, and the
+cleanup queues drain ahead of requests and never wait on a direct request,
+so the wait adds no dependency. The flags lag the queues by one cycle. That
+is enough because a cleanup in either queue in cycle ``t`` was already
+queued in ``t - 1`` unless it then sat in the sink's port register, and in
+that case its sender's answer came in behind it and cannot have closed the
+entry by ``t``. A cleanup granted from the ingress queue looks the table up
+in P1 in the next cycle, finds the entry, and P2 drops it. The compares run
+beside the queue logic and stay off the sink's ready path.
+
 When a count reaches zero the held response goes to the completion queue.
 An ack completes at most one entry a cycle, and the path is ack register,
 count zero, formatter slot, flit out, which is how the write ack leaves

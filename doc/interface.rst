@@ -524,7 +524,9 @@ parity error. A miss locks its line from the lookup to the fill.
    * - Cleanup crossing an INVAL or BCAST_INVAL
      - Counted as one answer of the invalidation.
    * - Cleanup crossing a FULL_INVAL
-     - A plain cleanup for the line is dropped. It is not a protocol error.
+     - A plain cleanup for the line that an L1 sent before its flagged
+       cleanup answering the FULL_INVAL is dropped, even when the answer
+       arrives right behind it. It is not a protocol error.
    * - Late INVAL meeting a newer copy
      - If an invalidation completes on other answers and its INVAL reaches an
        L1 after that L1 has re-read the line, the L1 invalidates its new copy
@@ -909,8 +911,10 @@ Every directory entry has a parity bit over its count, mode and pointers. A
 request, a flush operation or a miss that finds bad parity on the entry it
 reads (for a miss, the entry of its victim) writes the entry empty with good
 parity and starts a FULL_INVAL of the line. Every present L1 answers the
-FULL_INVAL with a flagged cleanup, and the FULL_INVAL completes after as many
-of them as L1_PRESENT held when it started. The line is locked until then.
+FULL_INVAL with a flagged cleanup. The FULL_INVAL completes once it has
+counted as many of them as L1_PRESENT held when it started and has dropped
+every plain cleanup of the line sent before those answers. The line is
+locked until then.
 
 .. list-table:: Where a parity error is found
    :header-rows: 1

@@ -380,6 +380,14 @@ Tests
        line's FULL_INVAL runs.
      - DIR_PARITY_COUNT, one FULL_INVAL per entry
      - passes
+   * - test_full_inval_queued_cleanup
+     - Three L1s present and one-cycle hops. One L1 drops a line with bad
+       parity while another drops and rewrites four lines, so the plain
+       cleanup waits in the slice behind write waves while the FULL_INVAL
+       collects its answers. 24 rounds at varied offsets, and a probe
+       counts FULL_INVALs that close with a cleanup of their line queued.
+     - No protocol error, one FULL_INVAL per round
+     - passes
    * - test_error_random
      - Twelve L1s of random traffic at thresholds 2 and 4, with a
        correctable, uncorrectable or parity error injected every 200 to

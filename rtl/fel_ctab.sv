@@ -8,7 +8,8 @@
 // read registered state only, so nothing that arrives this cycle changes them.
 // An atomic opens its entry before its word is read, and the data array fills in
 // the answer and the UPDATE payload later. Until then the entry sends nothing and
-// does not retire, even if its count has reached zero.
+// does not retire, even if its count has reached zero. A FULL_INVAL likewise stays
+// until no plain cleanup of its line waits in the sink or ingress queues.
 module fel_ctab
   import fel_pkg::*;
 (
@@ -73,6 +74,10 @@ module fel_ctab
     output logic  o_free_full,
     output logic  o_full_open,
 
+    // Plain cleanups of the FULL_INVAL line still queued
+    output line_t o_full_line,
+    input  logic  i_full_queued,
+
     output epoch_t o_epoch,
     output logic   o_idle,
     output logic   o_flush_open,
@@ -124,6 +129,7 @@ module fel_ctab
   ctab_open_t  [CTAB_N-1:0] entry_r;
   epoch_t                   epoch_r;
   logic                     full_open_r;
+  line_t                    full_line_r;
   backlog_t                 backlog_r;
 
   // Retirement state
@@ -258,12 +264,16 @@ module fel_ctab
   entry_mask_t above_nxt;
 
   entry_mask_t pending;
+  entry_mask_t full_entry;
 
+  // A plain cleanup queued before the FULL_INVAL opened can still be behind its sender's flagged
+  // answer. The FULL_INVAL waits for it, so the pipeline finds the entry and drops the cleanup.
   always_comb begin
     for (int unsigned k = 0; k < CTAB_N; k++) begin
       pending[k] = entry_r[k].value_pending;
+      full_entry[k] = (entry_r[k].type_ == TX_FULL_INVAL);
     end
-    candidates = valid_r & closed_r & ~pending;
+    candidates = valid_r & closed_r & ~pending & ~(full_entry &{CTAB_N{i_full_queued}});
     candidates_ack = candidates & by_ack_r;
     if (hold_r) begin
       grant = hold_grant_r;
@@ -304,6 +314,7 @@ module fel_ctab
       count_r <= '0;
       epoch_r <= '0;
       full_open_r <= 1'b0;
+      full_line_r <= '0;
       backlog_r <= '0;
       hold_r <= 1'b0;
       hold_grant_r <= '0;
@@ -329,6 +340,7 @@ module fel_ctab
       if (i_open_valid && (i_open.type_ == TX_FULL_INVAL)) begin
         epoch_r <= epoch_r + epoch_t'(1);
         full_open_r <= 1'b1;
+        full_line_r <= i_open.line;
       end else if (o_free_full) begin
         full_open_r <= 1'b0;
       end
@@ -367,6 +379,7 @@ module fel_ctab
   assign o_free = ~valid_r;
   assign o_epoch = epoch_r;
   assign o_full_open = full_open_r;
+  assign o_full_line = full_line_r;
   assign o_idle = (valid_r == '0);
 
   // Invalidations opened by the flush walk, closed ones included until they retire
@@ -466,6 +479,10 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_value_valid |-> valid_r[i_value.ctab_idx] && entry_r[i_value.ctab_idx].value_pending)
   else $error("fel_ctab: atomic value for an entry that does not wait for one");
+
+  a_full_waits_for_cleanups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_full |-> !i_full_queued)
+  else $error("fel_ctab: FULL_INVAL retired with a plain cleanup of its line queued");
 
   a_ack_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

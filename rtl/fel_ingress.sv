@@ -25,6 +25,10 @@ module fel_ingress
     input  l1_id_t i_clnup_src,
     input  line_t  i_clnup_line,
 
+    // Queued cleanups of the FULL_INVAL line
+    input  line_t i_full_line,
+    output logic  o_full_queued,
+
     // Fills from the miss tracker
     input  logic      i_fill_valid,
     output logic      o_fill_ready,
@@ -200,52 +204,82 @@ module fel_ingress
     end
   end
 
-  // Request queue
-  logic             dreq_valid;
-  logic             dreq_pop;
-  req_t             dreq_head;
-  logic [REQ_W-1:0] dreq_head_bits;
+  // Request queue, never searched
+  logic                             dreq_valid;
+  logic                             dreq_pop;
+  req_t                             dreq_head;
+  logic [     REQ_W-1:0]            dreq_head_bits;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [DREQ_DEPTH-1:0]            dreq_occupied;
+  logic [DREQ_DEPTH-1:0][REQ_W-1:0] dreq_entries;
+  // verilator lint_on UNUSEDSIGNAL
 
   fel_ingress_queue #(
       .WIDTH(REQ_W),
       .DEPTH(DREQ_DEPTH)
   ) u_dreq_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (dreq_push),
-      .i_data (dreq_in),
-      .o_full (dreq_full),
-      .i_pop  (dreq_pop),
-      .o_valid(dreq_valid),
-      .o_data (dreq_head_bits)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (dreq_push),
+      .i_data    (dreq_in),
+      .o_full    (dreq_full),
+      .i_pop     (dreq_pop),
+      .o_valid   (dreq_valid),
+      .o_data    (dreq_head_bits),
+      .o_occupied(dreq_occupied),
+      .o_entries (dreq_entries)
   );
 
   assign dreq_head = req_t'(dreq_head_bits);
 
   // Cleanup queue
-  logic                 clnup_full;
-  logic                 clnup_valid;
-  logic                 clnup_pop;
-  l1_id_t               clnup_src;
-  line_t                clnup_line;
-  logic   [CLNUP_W-1:0] clnup_head_bits;
+  logic                                  clnup_full;
+  logic                                  clnup_valid;
+  logic                                  clnup_pop;
+  l1_id_t                                clnup_src;
+  line_t                                 clnup_line;
+  logic   [    CLNUP_W-1:0]              clnup_head_bits;
+  logic   [CLNUP_DEPTH-1:0]              clnup_occupied;
+  logic   [CLNUP_DEPTH-1:0][CLNUP_W-1:0] clnup_entries;
 
   fel_ingress_queue #(
       .WIDTH(CLNUP_W),
       .DEPTH(CLNUP_DEPTH)
   ) u_clnup_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_clnup_valid && o_clnup_ready),
-      .i_data ({i_clnup_src, i_clnup_line}),
-      .o_full (clnup_full),
-      .i_pop  (clnup_pop),
-      .o_valid(clnup_valid),
-      .o_data (clnup_head_bits)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (i_clnup_valid && o_clnup_ready),
+      .i_data    ({i_clnup_src, i_clnup_line}),
+      .o_full    (clnup_full),
+      .i_pop     (clnup_pop),
+      .o_valid   (clnup_valid),
+      .o_data    (clnup_head_bits),
+      .o_occupied(clnup_occupied),
+      .o_entries (clnup_entries)
   );
 
   assign o_clnup_ready = !clnup_full;
   assign {clnup_src, clnup_line} = clnup_head_bits;
+
+  // Search of the cleanup queue for the FULL_INVAL line
+  logic [CLNUP_DEPTH-1:0] full_hit;
+  logic                   full_queued_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < CLNUP_DEPTH; k++) begin
+      full_hit[k] = clnup_occupied[k] && (clnup_entries[k][$bits(line_t)-1:0] == i_full_line);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_queued_r <= 1'b0;
+    end else begin
+      full_queued_r <= |full_hit;
+    end
+  end
+
+  assign o_full_queued = full_queued_r;
 
   // Issue history: RMW data slots and same-line holds
   logic  [HISTORY_N-1:0] issued_r;

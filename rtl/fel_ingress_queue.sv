@@ -12,7 +12,11 @@ module fel_ingress_queue #(
 
     input  logic             i_pop,
     output logic             o_valid,
-    output logic [WIDTH-1:0] o_data
+    output logic [WIDTH-1:0] o_data,
+
+    // Every entry, for searches
+    output logic [DEPTH-1:0]            o_occupied,
+    output logic [DEPTH-1:0][WIDTH-1:0] o_entries
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -32,6 +36,18 @@ module fel_ingress_queue #(
   assign o_data  = store_r[head_r];
   assign push    = i_push && !o_full;
   assign pop     = i_pop && o_valid;
+
+  // Entries from the head up to the occupancy
+  always_comb begin
+    for (int unsigned k = 0; k < DEPTH; k++) begin
+      logic [PTR_W:0] offset;
+      offset = (PTR_W'(k) >= head_r) ? (PTR_W + 1)'(PTR_W'(k) - head_r) :
+          (PTR_W + 1)'(k + DEPTH) - (PTR_W + 1)'(head_r);
+      o_occupied[k] = (COUNT_W + 1)'(offset) < (COUNT_W + 1)'(count_r);
+    end
+  end
+
+  assign o_entries = store_r;
 
   // Pointers and occupancy
   always_ff @(posedge i_clk) begin

@@ -156,6 +156,9 @@ module fel_l2
   line_t                         ctab_free_line;
   logic                          ctab_free_full;
   logic                          ctab_full_open;
+  line_t                         full_line;
+  logic                          sink_full_queued;
+  logic                          ingress_full_queued;
   logic                          ctab_idle;
 
   line_t                         mshr_lookup_line;
@@ -300,6 +303,8 @@ module fel_l2
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
       .i_clnup_line      (clnup_line),
+      .i_full_line       (full_line),
+      .o_full_queued     (ingress_full_queued),
       .i_fill_valid      (fill_valid),
       .o_fill_ready      (fill_ready),
       .i_fill            (fill),
@@ -632,6 +637,8 @@ module fel_l2
       .o_free_line        (ctab_free_line),
       .o_free_full        (ctab_free_full),
       .o_full_open        (ctab_full_open),
+      .o_full_line        (full_line),
+      .i_full_queued      (sink_full_queued || ingress_full_queued),
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
@@ -678,6 +685,8 @@ module fel_l2
       .i_clnup_ready   (clnup_ready),
       .o_clnup_src     (clnup_src),
       .o_clnup_line    (clnup_line),
+      .i_full_line     (full_line),
+      .o_full_queued   (sink_full_queued),
       .o_proto_err     (proto_err[0])
   );
 

@@ -4,7 +4,8 @@
 // An ack goes to its table entry by index, and a flagged cleanup likewise once
 // the table confirms that its line has that FULL_INVAL open. A plain cleanup
 // counts towards an open INVAL or BCAST_INVAL of its line, is dropped under a
-// FULL_INVAL, and otherwise queues for the pipeline as a directory update.
+// FULL_INVAL, and otherwise queues for the pipeline as a directory update. The
+// table hears when the queue holds a cleanup of the FULL_INVAL line.
 module fel_sink
   import fel_pkg::*;
 (
@@ -40,6 +41,10 @@ module fel_sink
     input  logic   i_clnup_ready,
     output l1_id_t o_clnup_src,
     output line_t  o_clnup_line,
+
+    // Queued cleanups of the FULL_INVAL line
+    input  line_t i_full_line,
+    output logic  o_full_queued,
 
     output logic o_proto_err
 );
@@ -150,6 +155,28 @@ module fel_sink
       queue_r[tail_r] <= '{src: clnup_r.src, line: clnup_r.line};
     end
   end
+
+  // Search of the queue for the FULL_INVAL line
+  logic [QUEUE_N-1:0] full_hit;
+  logic               full_queued_r;
+
+  always_comb begin
+    for (int unsigned k = 0; k < QUEUE_N; k++) begin
+      queue_ptr_t offset;
+      offset = queue_ptr_t'(k) - head_r;
+      full_hit[k] = (queue_cnt_t'(offset) < count_r) && (queue_r[k].line == i_full_line);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_queued_r <= 1'b0;
+    end else begin
+      full_queued_r <= |full_hit;
+    end
+  end
+
+  assign o_full_queued = full_queued_r;
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :

@@ -109,6 +109,8 @@ module tb_fel_coh;
   line_t                    free_line;
   logic                     free_full;
   logic                     full_open_flag;
+  line_t                    full_line;
+  logic                     full_queued;
   epoch_t                   epoch;
   logic                     idle;
   logic                     ctab_proto_err;
@@ -170,6 +172,8 @@ module tb_fel_coh;
       .o_free_line        (free_line),
       .o_free_full        (free_full),
       .o_full_open        (full_open_flag),
+      .o_full_line        (full_line),
+      .i_full_queued      (full_queued),
       .o_epoch            (epoch),
       .o_idle             (idle),
       .o_proto_err        (ctab_proto_err)
@@ -213,6 +217,8 @@ module tb_fel_coh;
       .i_clnup_ready   (clnup_out_ready),
       .o_clnup_src     (clnup_out_src),
       .o_clnup_line    (clnup_out_line),
+      .i_full_line     (full_line),
+      .o_full_queued   (full_queued),
       .o_proto_err     (sink_proto_err)
   );
 

@@ -45,6 +45,8 @@ module tb_fel_ctab;
   line_t                   free_line;
   logic                    free_full;
   logic                    full_open_flag;
+  line_t                   full_line;
+  logic                    full_queued;
   epoch_t                  epoch;
   logic                    idle;
   logic                    proto_err;
@@ -91,6 +93,8 @@ module tb_fel_ctab;
       .o_free_line        (free_line),
       .o_free_full        (free_full),
       .o_full_open        (full_open_flag),
+      .o_full_line        (full_line),
+      .i_full_queued      (full_queued),
       .o_epoch            (epoch),
       .o_idle             (idle),
       .o_proto_err        (proto_err)
@@ -120,6 +124,8 @@ module tb_fel_ctab;
   int        multi_dec_cycles;
   int        four_source_cycles;
   int        multi_error_cycles;
+  int        m_full_drain;
+  int        full_waits;
   bit        prev_cpl_hold;
   int        prev_cpl_entry;
   bit        active;
@@ -219,6 +225,15 @@ module tb_fel_ctab;
     if (k >= 0 && m_done[k] && !m_by_ack[k] && waiting_ack > 0 && !prev_cpl_hold) begin
       fail($sformatf("entry %0d retired ahead of an ack-closed entry", k));
     end
+    if (free_valid && k >= 0 && m_type[k] == TX_FULL_INVAL && full_queued)
+      fail($sformatf("FULL_INVAL entry %0d retired with a plain cleanup of its line queued", k));
+    for (int e = 0; e < CTAB_N; e++) begin
+      if (m_valid[e] && m_type[e] == TX_FULL_INVAL) begin
+        if (full_line !== m_line[e])
+          fail($sformatf("FULL_INVAL line %h, expected %h", full_line, m_line[e]));
+        if (m_done[e] && full_queued) full_waits++;
+      end
+    end
     if (prev_cpl_hold && (!cpl_valid || k != prev_cpl_entry)) fail("completion not held");
     prev_cpl_hold = cpl_valid && !cpl_ready;
     prev_cpl_entry = k;
@@ -283,6 +298,7 @@ module tb_fel_ctab;
       m_rsp[open_idx] = open_entry.rsp;
       m_notify[open_idx] = open_entry.notify_mshr;
       m_count[open_idx] = (open_entry.type_ == TX_FULL_INVAL) ? PRESENT : int'(open_entry.count);
+      if (open_entry.type_ == TX_FULL_INVAL) m_full_drain = $urandom_range(12);
     end
   endtask
 
@@ -339,6 +355,11 @@ module tb_fel_ctab;
       sink_dec_valid = active;
     end
     cpl_ready   = chance(70);
+
+    // Cleanups of the FULL_INVAL line queued before it opened drain and are never refilled
+    full_queued = m_full_drain > 0;
+    if (m_full_drain > 0) m_full_drain--;
+
     lookup_line = line_t'($urandom_range(63));
     lookup_set  = set_t'($urandom);
     sink_line   = line_t'($urandom_range(63));
@@ -366,6 +387,9 @@ module tb_fel_ctab;
     m_serial = 0;
     prev_cpl_hold = 1'b0;
     prev_cpl_entry = -1;
+    m_full_drain = 0;
+    full_waits = 0;
+    full_queued = 1'b0;
     active = 1'b0;
     l1_present = CNT_W'(PRESENT);
     for (int e = 0; e < CTAB_N; e++) begin
@@ -396,6 +420,7 @@ module tb_fel_ctab;
       fail($sformatf("%0d protocol errors reported, %0d expected", m_seen_errors, m_expected_errors
            ));
     end
+    if (full_waits == 0) fail("no closed FULL_INVAL ever waited for queued cleanups");
     if (four_source_cycles == 0 || multi_dec_cycles == 0 || multi_error_cycles == 0) begin
       fail("four sources, two decrements of one entry or two errors never met in one cycle");
     end

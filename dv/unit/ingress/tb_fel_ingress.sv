@@ -71,6 +71,8 @@ module tb_fel_ingress;
   logic        clnup_ready;
   l1_id_t      clnup_src;
   line_t       clnup_line;
+  line_t       full_line;
+  logic        full_queued;
   logic        fill_valid;
   logic        fill_ready;
   fill_req_t   fill;
@@ -110,6 +112,8 @@ module tb_fel_ingress;
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
       .i_clnup_line      (clnup_line),
+      .i_full_line       (full_line),
+      .o_full_queued     (full_queued),
       .i_fill_valid      (fill_valid),
       .o_fill_ready      (fill_ready),
       .i_fill            (fill),
@@ -1193,12 +1197,21 @@ module tb_fel_ingress;
   // End of cycle: handshakes, reference model and checks
   // -------------------------------------------------------------------------
   bit ready_last;
+  bit full_expected;
+  int cov_full_queued;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      full_expected = 1'b0;
       if (dreq_ready !== 1'b0) fail("direct request ready during reset");
       if (op_valid !== 1'b0) fail("operation issued during reset");
     end else begin
+      // The search flag reports the queue of the cycle before
+      if (full_queued !== full_expected) fail("search for the FULL_INVAL line disagrees with the queue");
+      full_expected = 1'b0;
+      foreach (clnup_sent_line_q[i]) if (clnup_sent_line_q[i] == full_line) full_expected = 1'b1;
+      cov_full_queued += int'(full_expected);
+
       if (!ready_last && dreq_ready) fail("direct request ready before the array clear finished");
       if (!ready_last && op_valid) fail("operation issued before the array clear finished");
       if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0
@@ -1405,6 +1418,8 @@ module tb_fel_ingress;
       maint_valid <= 1'b0;
     end
 
+    if (chance(10)) full_line <= pool_line(rnd(LINE_N));
+
     // Scrub requests are single-cycle pulses from the data array
     if (traffic && chance(rate_scrub)) begin
       scrub_valid <= 1'b1;
@@ -1477,6 +1492,7 @@ module tb_fel_ingress;
     clnup_valid      <= 1'b0;
     clnup_src        <= '0;
     clnup_line       <= '0;
+    full_line        <= '0;
     fill_valid       <= 1'b0;
     fill             <= '0;
     maint_valid      <= 1'b0;
@@ -1682,6 +1698,7 @@ module tb_fel_ingress;
       fail("no FULL_INVAL opened, waited for and handed on");
     end
     if (cov_scrub_issue == 0) fail("no scrub issued");
+    if (cov_full_queued == 0) fail("no cleanup of the FULL_INVAL line was ever queued");
     if (cov_scrub_merge == 0) fail("no scrub merged with a queued line");
     if (cov_scrub_drop == 0) fail("no scrub dropped at a full queue");
     if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
