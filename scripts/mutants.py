@@ -128,7 +128,8 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{path}\t{number}")
-    next_id = len(rows) + 1
+    # Rows that left the table keep their ids retired
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         wanted = args.count // 2
         for entry in shuffled(pools[kind], args.seed):
