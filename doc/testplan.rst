@@ -382,10 +382,11 @@ Tests
      - passes
    * - test_full_inval_queued_cleanup
      - Three L1s present and one-cycle hops. One L1 drops a line with bad
-       parity while another drops and rewrites four lines, so the plain
-       cleanup waits in the slice behind write waves while the FULL_INVAL
-       collects its answers. 24 rounds at varied offsets, and a probe
-       counts FULL_INVALs that close with a cleanup of their line queued.
+       parity while another drops and rewrites four or seven lines, so the
+       plain cleanup waits in the ingress or the sink queue behind write
+       waves while the FULL_INVAL collects its answers. 32 rounds at varied
+       offsets, and a probe counts FULL_INVALs that close with a cleanup of
+       their line in each queue.
      - No protocol error, one FULL_INVAL per round
      - passes
    * - test_error_random

@@ -362,7 +362,8 @@ module fel_tb;
 
   // FULL_INVAL entries that close while a plain cleanup of their line still waits in the sink or
   // ingress cleanup queue, read inside the slice
-  int unsigned full_queued_cleanup_seen;
+  int unsigned full_queued_sink_seen;
+  int unsigned full_queued_ingress_seen;
 
   function automatic bit queued_in(line_key_t line, line_key_t lines[4], int unsigned head,
                                    int unsigned count);
@@ -380,11 +381,14 @@ module fel_tb;
       ingress_lines[i] = line_key_t'(dut.u_ingress.u_clnup_queue.store_r[i]);
     end
     for (int k = 0; k < CTAB_N; k++) begin
-      if (rst_n && dut.u_ctab.close[k] && dut.u_ctab.entry_r[k].type_ == TX_FULL_INVAL &&
-          (queued_in(dut.u_ctab.entry_r[k].line, sink_lines, dut.u_sink.head_r, dut.u_sink.count_r)
-           || queued_in(dut.u_ctab.entry_r[k].line, ingress_lines,
-                        dut.u_ingress.u_clnup_queue.head_r, dut.u_ingress.u_clnup_queue.count_r)))
-        full_queued_cleanup_seen++;
+      if (rst_n && dut.u_ctab.close[k] && dut.u_ctab.entry_r[k].type_ == TX_FULL_INVAL) begin
+        if (queued_in(dut.u_ctab.entry_r[k].line, sink_lines, dut.u_sink.head_r,
+                      dut.u_sink.count_r))
+          full_queued_sink_seen++;
+        if (queued_in(dut.u_ctab.entry_r[k].line, ingress_lines,
+                      dut.u_ingress.u_clnup_queue.head_r, dut.u_ingress.u_clnup_queue.count_r))
+          full_queued_ingress_seen++;
+      end
     end
   end
 

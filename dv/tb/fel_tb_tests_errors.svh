@@ -701,37 +701,40 @@ task automatic test_error_random(int unsigned threshold);
 endtask
 
 // A plain cleanup still queued in the slice when its sender answers a FULL_INVAL of the line.
-// L1 1 drops four lines and writes them again at intervals, so their cleanups wait one after
-// another behind the write waves and keep the cleanup of the parity line from L1 0 queued while
-// the FULL_INVAL round trip completes. The offsets change from round to round.
+// L1 1 drops four or seven lines and writes them again at intervals, so their cleanups wait one
+// after another behind the write waves and keep the cleanup of the parity line from L1 0 in the
+// ingress queue or, behind seven, in the sink queue while the FULL_INVAL round trip completes.
+// The offsets change from round to round.
 task automatic test_full_inval_queued_cleanup();
-  int unsigned rounds = 24;
+  int unsigned rounds = 32;
   cfg.hop_min = 1;
   cfg.hop_max = 1;
   cfg.source_gap_percent = 0;
   cfg.sink_stall_percent = 0;
   cfg.core_issue_percent = 100;
+  cfg.l1_capacity = 8;
   start(2, 2);
   for (int round = 0; round < rounds; round++) begin
     line_key_t line = pool_line(8 * round, 1);
-    line_key_t blockers[4];
-    int unsigned drop_at = 2 + round % 3;
-    int unsigned write_at = (round / 3) % 8;
+    line_key_t blockers[$];
+    int unsigned blocking = (round % 2 == 0) ? 4 : 7;
+    int unsigned drop_at = 2 + (round / 2) % 3 + (blocking - 4);
+    int unsigned write_at = (round / 6) % 8;
     int unsigned log_start;
     int unsigned full;
     int unsigned other;
-    foreach (blockers[k]) blockers[k] = pool_line(8 * round + 1 + k, 1);
+    for (int k = 0; k < blocking; k++) blockers.push_back(pool_line(8 * round + 1 + k, 1));
 
     // Copies: the parity line in L1 0, the blocking lines in L1 1
     run_op(0, load_op(line, 0));
-    foreach (blockers[k]) run_op(1, load_op(blockers[k], k));
+    foreach (blockers[k]) run_op(1, load_op(blockers[k], k % WORDS_PER_LINE));
     wait_quiet();
     inject_dir_parity(line);
     log_start = env.creq_log.size();
 
     // Drops, then writes four cycles apart, with the drop of the parity line and its write
     foreach (blockers[k]) env.l1s[1].drop_line(blockers[k]);
-    for (int cycle = 0; cycle < 16; cycle++) begin
+    for (int cycle = 0; cycle < 4 * blocking; cycle++) begin
       if (cycle % 4 == 0)
         env.l1s[1].workload.push_back(store_op(blockers[cycle/4], 0, 16'h00FF, random_data()));
       if (cycle == drop_at) env.l1s[0].drop_line(line);
@@ -752,9 +755,9 @@ task automatic test_full_inval_queued_cleanup();
     check_protocol_errors(0);
     if (tb_log::errors != 0) break;
   end
-  $display("MEASURED FULL_INVAL closed %0d times with a plain cleanup of its line queued",
-           full_queued_cleanup_seen);
-  tb_log::check(full_queued_cleanup_seen != 0,
-                "no FULL_INVAL closed while a plain cleanup of its line was queued");
+  $display("MEASURED FULL_INVAL closed %0d times with a plain cleanup of its line in the ingress queue and %0d times in the sink queue",
+           full_queued_ingress_seen, full_queued_sink_seen);
+  tb_log::check(full_queued_ingress_seen != 0 && full_queued_sink_seen != 0,
+                "no FULL_INVAL closed while a plain cleanup of its line was queued in each queue");
   end_checks();
 endtask

@@ -1418,7 +1418,8 @@ module tb_fel_ingress;
       maint_valid <= 1'b0;
     end
 
-    if (chance(10)) full_line <= pool_line(rnd(LINE_N));
+    // The FULL_INVAL line steps through the pool by the cycle count, to leave the random stream alone
+    full_line <= pool_line(int'((cycle / 16) % LINE_N));
 
     // Scrub requests are single-cycle pulses from the data array
     if (traffic && chance(rate_scrub)) begin
