@@ -14,7 +14,9 @@ const
   COUNT_MAX: L1_N * (ANSWER_DEPTH + 1);
   ACK_SAT: 1;
   CAS_ON: false;
+  AMO_ON: false;
   EPISODE_EVENTS: 2;
+  FULL_QUEUE_DEPTH: 2 * ADDR_N;
 
 type
   L1: scalarset(L1_N);
@@ -27,8 +29,8 @@ type
   -- Age of a copy against the writes performed and acknowledged at the slice
   Datum: enum { CURRENT, BEHIND, STALE };
 
-  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS };
-  RspKind: enum { RS_LINE, RS_WACK, RS_LL, RS_SC, RS_CAS };
+  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO };
+  RspKind: enum { RS_LINE, RS_WACK, RS_LL, RS_SC, RS_CAS, RS_AMO };
   CohKind: enum { CR_UPDATE, CR_INVAL, CR_BCAST, CR_FULL };
   TxnKind: enum { TX_NONE, TX_UPDATE, TX_INVAL, TX_BCAST, TX_FULL };
   LineState: enum { L1_I, L1_V, L1_P };
@@ -93,6 +95,15 @@ type
     requester: L1;
     reply: RspKind;
     evict: boolean;
+    wrote: boolean;
+    value_pending: boolean;
+  end;
+
+  -- A pass waiting for the one FULL_INVAL slot: the oldest waiter of a line, or an
+  -- eviction from outside the modelled lines
+  FullWaiter: record
+    line: Addr;
+    evict: boolean;
   end;
 
   SliceLine: record
@@ -104,6 +115,7 @@ type
     txn: Transaction;
     waiters: 0..QUEUE_DEPTH;
     queue: array [0..QUEUE_DEPTH-1] of Waiter;
+    fill_victim: Addr;
   end;
 
   L1Line: record
@@ -125,6 +137,9 @@ var
   reservation: array [L1] of Addr;
   epoch: Epoch;
   full_busy: boolean;
+  full_waiters: 0..FULL_QUEUE_DEPTH;
+  full_queue: array [0..FULL_QUEUE_DEPTH-1] of FullWaiter;
+  full_holder: FullWaiter;
   faults_left: 0..FAULT_N;
 
   l1: array [L1] of array [Addr] of L1Line;
@@ -250,6 +265,17 @@ begin
   return d = CURRENT ? CURRENT : STALE;
 end;
 
+procedure ClearReservations(a: Addr);
+begin
+  for i: L1 do
+    if !isundefined(reservation[i]) then
+      if reservation[i] = a then
+        undefine reservation[i];
+      end;
+    end;
+  end;
+end;
+
 -- Every copy of the line, held or in flight, falls behind the new value
 procedure WritePerformed(a: Addr);
 begin
@@ -267,13 +293,7 @@ begin
     end;
   end;
 
-  for i: L1 do
-    if !isundefined(reservation[i]) then
-      if reservation[i] = a then
-        undefine reservation[i];
-      end;
-    end;
-  end;
+  ClearReservations(a);
 end;
 
 -- Copies that missed the write become stale, and pending reads see one more ack
@@ -318,14 +338,82 @@ begin
   slice[a].txn.kind := kind;
   slice[a].txn.expect := expect;
   slice[a].txn.evict := false;
+  slice[a].txn.wrote := false;
+  slice[a].txn.value_pending := false;
   for i: L1 do
     slice[a].txn.to_send[i] := 0;
+  end;
+end;
+
+-- FULL_INVAL slot and its wait class
+
+function FullQueued(a: Addr; evict: boolean): boolean;
+begin
+  for k := 0 to FULL_QUEUE_DEPTH - 1 do
+    if k < full_waiters then
+      if full_queue[k].line = a & full_queue[k].evict = evict then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function FullHeldFor(a: Addr; evict: boolean): boolean;
+begin
+  if isundefined(full_holder.line) then
+    return false;
+  end;
+  return full_holder.line = a & full_holder.evict = evict;
+end;
+
+-- The slot is free, or held for this pass since its wake-up
+function FullSlotFor(a: Addr; evict: boolean): boolean;
+begin
+  if full_busy then
+    return false;
+  end;
+  return isundefined(full_holder.line) | FullHeldFor(a, evict);
+end;
+
+procedure FullPark(a: Addr; evict: boolean);
+begin
+  if full_waiters = FULL_QUEUE_DEPTH then
+    error "full invalidation wait class overflow";
+  end;
+  full_queue[full_waiters].line := a;
+  full_queue[full_waiters].evict := evict;
+  full_waiters := full_waiters + 1;
+end;
+
+-- Hold the slot for the oldest waiter of the class, or free it
+procedure FullWake();
+begin
+  undefine full_holder;
+  if full_waiters > 0 then
+    full_holder := full_queue[0];
+    for k := 0 to FULL_QUEUE_DEPTH - 1 do
+      if k + 1 < full_waiters then
+        full_queue[k] := full_queue[k + 1];
+      end;
+    end;
+    full_waiters := full_waiters - 1;
+    undefine full_queue[full_waiters];
+  end;
+end;
+
+-- A woken pass that does not open a FULL_INVAL passes the hold on
+procedure FullRelease(a: Addr; evict: boolean);
+begin
+  if FullHeldFor(a, evict) then
+    FullWake();
   end;
 end;
 
 procedure StartFullInval(a: Addr; evict: boolean);
 begin
   assert !full_busy "second full invalidation";
+  undefine full_holder;
   epoch := epoch + 1;
   full_busy := true;
   OpenTransaction(a, TX_FULL, L1_N);
@@ -339,7 +427,7 @@ end;
 
 procedure TryComplete(a: Addr);
 begin
-  if slice[a].txn.expect != 0 then
+  if slice[a].txn.expect != 0 | slice[a].txn.value_pending then
     return;
   end;
   for i: L1 do
@@ -350,35 +438,84 @@ begin
 
   if slice[a].txn.kind = TX_FULL then
     full_busy := false;
+    FullWake();
   end;
   if !isundefined(slice[a].txn.requester) then
-    WriteAcknowledged(a);
+    if slice[a].txn.wrote then
+      WriteAcknowledged(a);
+    end;
     PushResponse(slice[a].txn.requester, slice[a].txn.reply, a);
   end;
   if slice[a].txn.evict then
     slice[a].present := false;
     ClearDirectory(a);
+    for b: Addr do
+      if !isundefined(slice[b].fill_victim) then
+        if slice[b].fill_victim = a then
+          undefine slice[b].fill_victim;
+          slice[b].present := true;
+          ClearDirectory(b);
+        end;
+      end;
+    end;
   end;
   ClearTransaction(a);
 end;
 
-procedure Write(a: Addr; who: L1; reply: RspKind);
+-- A write, or an atomic that may write nothing (a CAS that does not match or a
+-- poisoned word). Either opens the same transaction on a line with copies.
+procedure Write(a: Addr; who: L1; reply: RspKind; writes: boolean);
 begin
-  WritePerformed(a);
+  if writes then
+    WritePerformed(a);
+  end;
   if slice[a].count = 0 then
-    WriteAcknowledged(a);
+    if writes then
+      WriteAcknowledged(a);
+    end;
     PushResponse(who, reply, a);
-  elsif !slice[a].broadcast then
+    return;
+  end;
+
+  if !slice[a].broadcast then
     OpenTransaction(a, TX_UPDATE, slice[a].count);
-    slice[a].txn.requester := who;
-    slice[a].txn.reply := reply;
     for i: L1 do
       slice[a].txn.to_send[i] := slice[a].pointer[i];
     end;
   else
     OpenTransaction(a, TX_BCAST, slice[a].count);
-    slice[a].txn.requester := who;
-    slice[a].txn.reply := reply;
+    for i: L1 do
+      slice[a].txn.to_send[i] := 1;
+    end;
+    ClearDirectory(a);
+  end;
+  slice[a].txn.requester := who;
+  slice[a].txn.reply := reply;
+  slice[a].txn.wrote := writes;
+  slice[a].txn.value_pending := reply != RS_WACK;
+end;
+
+-- Evict a present line with the transaction its copies need
+procedure Evict(a: Addr);
+begin
+  ClearReservations(a);
+  if slice[a].corrupt then
+    StartFullInval(a, true);
+  elsif slice[a].count = 0 then
+    slice[a].present := false;
+    ClearDirectory(a);
+  elsif !slice[a].broadcast then
+    OpenTransaction(a, TX_INVAL, slice[a].count);
+    slice[a].txn.evict := true;
+    for i: L1 do
+      if slice[a].pointer[i] > 0 then
+        slice[a].txn.to_send[i] := 1;
+      end;
+    end;
+    ClearDirectory(a);
+  else
+    OpenTransaction(a, TX_BCAST, slice[a].count);
+    slice[a].txn.evict := true;
     for i: L1 do
       slice[a].txn.to_send[i] := 1;
     end;
@@ -386,8 +523,10 @@ begin
   end;
 end;
 
--- One request performed on a line with no lock and a good directory entry
-procedure Perform(a: Addr; who: L1; kind: ReqKind; match: boolean);
+-- One request performed on a line with no lock and a good directory entry. An
+-- atomic that writes nothing still opens its transaction, because the pass that
+-- opens it cannot know the result.
+procedure Perform(a: Addr; who: L1; kind: ReqKind; writes: boolean);
 begin
   if !slice[a].present then
     slice[a].present := true;
@@ -410,7 +549,7 @@ begin
     PushResponse(who, RS_LINE, a);
 
   case RQ_WR:
-    Write(a, who, RS_WACK);
+    Write(a, who, RS_WACK, true);
 
   case RQ_LL:
     reservation[who] := a;
@@ -419,7 +558,8 @@ begin
   case RQ_SC:
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
-        Write(a, who, RS_SC);
+        undefine reservation[who];
+        Write(a, who, RS_SC, writes);
         return;
       end;
     end;
@@ -427,11 +567,11 @@ begin
     PushResponse(who, RS_SC, a);
 
   case RQ_CAS:
-    if match then
-      Write(a, who, RS_CAS);
-    else
-      PushResponse(who, RS_CAS, a);
-    end;
+    Write(a, who, RS_CAS, writes);
+
+  case RQ_AMO:
+    ClearReservations(a);
+    Write(a, who, RS_AMO, writes);
   end;
 end;
 
@@ -621,7 +761,7 @@ begin
       return false;
     end;
   end;
-  return true;
+  return full_waiters = 0 & isundefined(full_holder.line);
 end;
 
 function ResponseFits(kind: RspKind; op: ReqKind): boolean;
@@ -635,6 +775,8 @@ begin
     return op = RQ_SC;
   case RS_CAS:
     return op = RQ_CAS;
+  case RS_AMO:
+    return op = RQ_AMO;
   else
     return false;
   end;
@@ -675,6 +817,9 @@ begin
   issued := 0;
   epoch := 0;
   full_busy := false;
+  full_waiters := 0;
+  undefine full_queue;
+  undefine full_holder;
   faults_left := FAULT_N;
 end;
 
@@ -715,7 +860,8 @@ ruleset i: L1; a: Addr do
 
   ruleset kind: ReqKind do
     rule "core issues write or atomic"
-      kind != RQ_RD & (ATOMICS | kind = RQ_WR) & (CAS_ON | kind != RQ_CAS)
+      kind != RQ_RD & (ATOMICS | kind = RQ_WR)
+      & (CAS_ON | kind != RQ_CAS) & (AMO_ON | kind != RQ_AMO)
       & isundefined(core_op[i]) & dreq[i].count < DIRECT_DEPTH
       & issued < EPISODE_EVENTS
     ==>
@@ -733,6 +879,15 @@ rule "cores may issue again once the system is quiet"
 ==>
 begin
   issued := 0;
+end;
+
+-- Once the cores stop, the state must drain to quiescence, or deadlock detection
+-- reports where it got stuck
+rule "cores stop issuing until the system is quiet"
+  issued != 0 & issued != EPISODE_EVENTS & !Quiescent()
+==>
+begin
+  issued := EPISODE_EVENTS;
 end;
 
 ruleset i: L1 do
@@ -828,10 +983,53 @@ end;
 
 -- Slice
 
-ruleset i: L1; match: boolean do
+-- An atomic may write nothing: a CAS that does not match, or a poisoned word
+function WritesChoice(kind: ReqKind; writes: boolean): boolean;
+begin
+  return writes | kind = RQ_SC | kind = RQ_CAS | kind = RQ_AMO;
+end;
+
+-- A line whose own oldest waiter may replay, or a new request may be performed
+function LineFree(a: Addr): boolean;
+begin
+  return !Locked(a) & !slice[a].corrupt & isundefined(slice[a].fill_victim)
+         & !FullQueued(a, false);
+end;
+
+-- A miss that needs its victim evicted with a transaction first
+function VictimNeedsTxn(a: Addr; v: Addr): boolean;
+begin
+  return v != a & !slice[a].present & slice[v].present & !Locked(v)
+         & (slice[v].corrupt | slice[v].count != 0);
+end;
+
+-- The miss pass evicts its victim, and the fill waits for the victim's transaction.
+-- With a bad victim entry and the FULL_INVAL slot taken, the miss parks for the slot.
+procedure MissEvicts(a: Addr; v: Addr);
+begin
+  if slice[v].corrupt & !FullSlotFor(a, false) then
+    FullPark(a, false);
+    return;
+  end;
+  FullRelease(a, false);
+  Evict(v);
+  slice[a].fill_victim := v;
+end;
+
+procedure Enqueue(a: Addr; who: L1; kind: ReqKind);
+begin
+  if slice[a].waiters = QUEUE_DEPTH then
+    error "wait queue overflow";
+  end;
+  slice[a].queue[slice[a].waiters].who := who;
+  slice[a].queue[slice[a].waiters].kind := kind;
+  slice[a].waiters := slice[a].waiters + 1;
+end;
+
+ruleset i: L1; writes: boolean do
 
   rule "slice takes direct request"
-    dreq[i].count > 0 & (match | dreq[i].slot[0].kind = RQ_CAS)
+    dreq[i].count > 0 & WritesChoice(dreq[i].slot[0].kind, writes)
   ==>
   var
     m: DirectRequest;
@@ -839,43 +1037,69 @@ ruleset i: L1; match: boolean do
     m := dreq[i].slot[0];
     PopRequest(i);
 
-    if slice[m.addr].waiters = 0 & !Locked(m.addr) & !slice[m.addr].corrupt then
-      Perform(m.addr, i, m.kind, match);
+    if slice[m.addr].waiters = 0 & LineFree(m.addr) then
+      Perform(m.addr, i, m.kind, writes);
     else
-      if slice[m.addr].waiters = QUEUE_DEPTH then
-        error "wait queue overflow";
-      end;
-      slice[m.addr].queue[slice[m.addr].waiters].who := i;
-      slice[m.addr].queue[slice[m.addr].waiters].kind := m.kind;
-      slice[m.addr].waiters := slice[m.addr].waiters + 1;
+      Enqueue(m.addr, i, m.kind);
+    end;
+  end;
+
+  ruleset v: Addr do
+    rule "slice takes direct request that misses and evicts a victim"
+      dreq[i].count > 0 & WritesChoice(dreq[i].slot[0].kind, writes)
+      & slice[dreq[i].slot[0].addr].waiters = 0
+      & VictimNeedsTxn(dreq[i].slot[0].addr, v)
+      & writes
+    ==>
+    var
+      m: DirectRequest;
+    begin
+      m := dreq[i].slot[0];
+      PopRequest(i);
+      Enqueue(m.addr, i, m.kind);
+      MissEvicts(m.addr, v);
     end;
   end;
 
 end;
 
-ruleset a: Addr; match: boolean do
+ruleset a: Addr; writes: boolean do
 
   rule "slice replays oldest waiter"
-    slice[a].waiters > 0 & !Locked(a) & !slice[a].corrupt
-    & (match | slice[a].queue[0].kind = RQ_CAS)
+    slice[a].waiters > 0 & LineFree(a)
+    & WritesChoice(slice[a].queue[0].kind, writes)
   ==>
   var
     w: Waiter;
   begin
     w := slice[a].queue[0];
     Dequeue(a);
-    Perform(a, w.who, w.kind, match);
+    FullRelease(a, false);
+    Perform(a, w.who, w.kind, writes);
   end;
 
 end;
 
 ruleset a: Addr do
 
+  ruleset v: Addr do
+    rule "oldest waiter misses and evicts a victim"
+      slice[a].waiters > 0 & LineFree(a) & VictimNeedsTxn(a, v)
+    ==>
+    begin
+      MissEvicts(a, v);
+    end;
+  end;
+
   rule "request finds directory parity error"
-    slice[a].waiters > 0 & !Locked(a) & slice[a].corrupt & !full_busy
+    slice[a].waiters > 0 & !Locked(a) & slice[a].corrupt & !FullQueued(a, false)
   ==>
   begin
-    StartFullInval(a, false);
+    if FullSlotFor(a, false) then
+      StartFullInval(a, false);
+    else
+      FullPark(a, false);
+    end;
   end;
 
   rule "directory parity fault"
@@ -886,42 +1110,38 @@ ruleset a: Addr do
     slice[a].corrupt := true;
   end;
 
+  -- A flush of the way, or a miss to a line outside the model
   rule "slice evicts line"
-    slice[a].present & !Locked(a) & (!slice[a].corrupt | !full_busy)
-    & issued < EPISODE_EVENTS
+    slice[a].present & !Locked(a) & issued < EPISODE_EVENTS
+    & (!slice[a].corrupt | FullSlotFor(a, true) | !FullQueued(a, true))
   ==>
   begin
     issued := issued + 1;
-    for i: L1 do
-      if !isundefined(reservation[i]) then
-        if reservation[i] = a then
-          undefine reservation[i];
-        end;
-      end;
-    end;
-
-    if slice[a].corrupt then
-      StartFullInval(a, true);
-    elsif slice[a].count = 0 then
-      slice[a].present := false;
-      ClearDirectory(a);
-    elsif !slice[a].broadcast then
-      OpenTransaction(a, TX_INVAL, slice[a].count);
-      slice[a].txn.evict := true;
-      for i: L1 do
-        if slice[a].pointer[i] > 0 then
-          slice[a].txn.to_send[i] := 1;
-        end;
-      end;
-      ClearDirectory(a);
+    if slice[a].corrupt & !FullSlotFor(a, true) then
+      FullPark(a, true);
     else
-      OpenTransaction(a, TX_BCAST, slice[a].count);
-      slice[a].txn.evict := true;
-      for i: L1 do
-        slice[a].txn.to_send[i] := 1;
-      end;
-      ClearDirectory(a);
+      Evict(a);
     end;
+  end;
+
+  -- The outside pass picks another victim if the line was repaired meanwhile
+  rule "woken eviction replays"
+    FullHeldFor(a, true)
+  ==>
+  begin
+    if slice[a].present & slice[a].corrupt & !Locked(a) then
+      Evict(a);
+    else
+      FullWake();
+    end;
+  end;
+
+  rule "data path returns atomic value"
+    Locked(a) & slice[a].txn.value_pending
+  ==>
+  begin
+    slice[a].txn.value_pending := false;
+    TryComplete(a);
   end;
 
 end;
@@ -930,6 +1150,7 @@ ruleset a: Addr; i: L1 do
 
   rule "slice sends coherence request"
     Locked(a) & slice[a].txn.to_send[i] > 0 & creq[i].count < COH_DEPTH
+    & !slice[a].txn.value_pending
   ==>
   begin
     switch slice[a].txn.kind
@@ -1048,4 +1269,17 @@ invariant "every pending read has exactly one response on its way"
 invariant "one full invalidation at a time"
   (exists a: Addr do slice[a].txn.kind = TX_FULL end) = full_busy;
 
-liveness "every request can complete" Quiescent();
+invariant "full invalidation slot held only while free"
+  isundefined(full_holder.line) | !full_busy;
+
+invariant "full invalidation waiters have a slot to wait for"
+  full_waiters = 0 | full_busy | !isundefined(full_holder.line);
+
+invariant "a waiting fill has its victim transaction open"
+  forall a: Addr do
+    isundefined(slice[a].fill_victim)
+    | (!slice[a].present & slice[a].waiters > 0
+       & slice[slice[a].fill_victim].txn.kind != TX_NONE
+       & slice[slice[a].fill_victim].txn.evict)
+  end;
+
