@@ -36,12 +36,40 @@ channels apply back-pressure.
 
 The slice performs one request per step. A line holds the directory (count, mode,
 one pointer count per L1 with duplicates), its coherence table entry (type, expected
-answers, pending sends, waiting response) and a queue of waiting requests in arrival
-order. A request to a line with an open transaction or older waiters joins the
-queue, and the oldest waiter replays once the line is free. Eviction, the LL/SC
-reservations (one per L1), CAS and the directory parity fault are modelled as well.
-A parity fault marks the entry, and the next request or eviction that reads it
-starts the FULL_INVAL, one at a time, with the epoch advanced.
+answers, pending sends, waiting response, whether it wrote, and whether an atomic's
+value is still on its way) and a queue of waiting requests in arrival order. A
+request to a line with an open transaction or older waiters joins the queue, and the
+oldest waiter replays once the line is free.
+
+A request that misses may pick any other present line as its victim, as long as that
+line is unlocked and has copies or a bad entry. The miss pass opens the victim's
+INVAL, BCAST_INVAL or FULL_INVAL and the request waits at the head of its own line.
+When the victim's transaction completes the fill lands, and the request replays as a
+hit. A line can also be evicted on its own, which stands for a flush of its way or a
+miss to a line outside the model, and that costs an event of the episode. A miss that
+needs no invalidation is performed at once.
+
+The directory parity fault marks an entry bad. The next pass that reads it (the
+oldest waiter of the line, a miss that picks it as victim, or an eviction) opens the
+line's FULL_INVAL with the epoch advanced, and a waiter stays parked until it
+completes. One FULL_INVAL is open at a time. A pass that finds a bad entry while the
+slot is taken parks in a wait class of its own, in arrival order. When the open
+FULL_INVAL completes, the slot is held for the oldest waiter of the class until that
+pass replays. A woken pass that no longer needs the slot passes the hold on to the
+next waiter. This happens to a miss that now picks another victim, or to an eviction
+whose line has been repaired in the meantime.
+
+LL sets its own reservation and registers no copy. An SC that still holds its
+reservation, a CAS and an AMO are performed like a write, and on a line with copies
+they always open a transaction, because the pass that opens it cannot know the
+result. The model chooses freely whether the atomic writes. One that writes nothing
+(a CAS that does not match, or a poisoned word) sends UPDATEs that change no byte, or
+a BCAST_INVAL, and its response still waits for the count to reach zero. The
+transaction sends no flit until the data path has returned the atomic's value, which
+is a step of its own, so crossing cleanups can bring a BCAST_INVAL's count to zero
+first. Reservations are cleared as in the table: a write clears every reservation on
+the line, as do a CAS that writes and every AMO, while a poisoned SC clears only its
+own.
 
 Data is abstracted as an age per copy. A copy in an L1 or in a line response is
 current, behind (older than a write that is performed but not yet acknowledged) or
@@ -67,17 +95,51 @@ The properties are:
   retires exactly one count.
 - A Valid copy is never stale, and a fill never returns data older than a write
   acknowledged before the read was issued.
-- One FULL_INVAL at a time.
-- From every reachable state the system can return to quiescence (no request
-  outstanding, nothing in flight, no transaction open). This is checked as a
-  rumur liveness property, so a request stuck forever fails even though the cores
-  can still issue work. Deadlock detection reports a state with no enabled rule.
+- One FULL_INVAL at a time, the slot is held only while no FULL_INVAL is open,
+  a pass waits in the FULL_INVAL class only while the slot is taken, and a waiting
+  fill has its victim's transaction open.
+- From every reachable state the system returns to quiescence (no request
+  outstanding, nothing in flight, no transaction open, no pass waiting for the
+  FULL_INVAL slot) without new work from the cores.
+
+The last property is checked with deadlock detection. A rule lets the cores stop
+issuing for the rest of the episode in any state, and then only the protocol moves.
+Every protocol rule retires a message, a waiter or a pending send and creates only
+items of a lower rank (a request or waiter makes sends and responses, a send makes
+a coherence request, a coherence request or response makes an answer), or it moves a
+parked pass into the FULL_INVAL class, which it does once. A drain therefore ends, and
+a state where it ends that is not quiescent is reported as a deadlock. A request stuck
+for ever fails in this way even though the cores could still issue work. We used to
+check the same property with a rumur liveness statement, but its fixed-point pass over
+the stored states took three quarters of the run time at 3/2/2 and did not fit at
+the larger sizes.
 
 To bound the state space the cores issue work in episodes. Between two quiescent
-states at most two events (reads that miss, writes, LL, SC, drops and evictions)
-are started in total. Everything they cause, and the parity fault, runs with no
-limit, and quiescence starts the next episode with the L1 copies, directory and
-reservations carried over.
+states at most two events (reads that miss, writes, atomics, drops and evictions on
+their own) are started in total. Everything they cause, including the victim
+evictions of misses, and the parity fault, runs with no limit, and quiescence starts
+the next episode with the L1 copies, directory and reservations carried over.
+
+Symmetry
+--------
+
+L1 ids and lines are rumur scalarsets, so states that differ only by a renaming of
+L1s or of lines are stored once (rumur's heuristic reduction, its default). The
+reduction is sound because the model uses an id only as an array index or in a test
+for equality, which rumur enforces for scalarsets. Three parts of the protocol could
+break it and are written so that they do not:
+
+- The threshold compares the sharer count and never an id.
+- The directory holds one pointer count per L1 instead of four pointer slots, so
+  the order of the slots is not part of the state. The request engine sends to the
+  pointers of an entry on separate channels, so their order has no effect on the
+  protocol.
+- The wait queues and the FULL_INVAL class keep their order by position and hold the
+  ids as values, which rumur renames with the rest of the state.
+
+Every field that is not in use is undefined (an empty channel slot, a closed
+transaction, an Invalid L1 line, a released reservation, an empty hold), so equal
+states compare equal.
 
 Pipeline model
 --------------
@@ -111,21 +173,29 @@ What the models leave out
 
 The message model leaves out:
 
-- CAS, because a matching CAS is a write with another response and a failing one is
-  answered at once like a failed SC.
-- LL and SC in the 3/2/2 configuration. The ``3_2_2_atomics`` configuration adds
-  them, without the parity fault and with one-deep coherence request channels.
+- CAS and AMO in the configurations that ``make model`` runs. The model has both,
+  switched on by ``CAS_ON`` and ``AMO_ON``, but with them the atomics configuration
+  went past five minutes. Each is performed exactly like an SC that holds its
+  reservation (it writes or not and opens the same transaction), and only the
+  reservations it clears differ.
+- LL and SC in every configuration but ``3_2_2_atomics``, which runs without the
+  parity fault and with one-deep coherence request channels.
+- The parity fault at 3/3/3 and 4/2/2, which also run with one-deep coherence request
+  channels. At 3/2/2 the fault strikes at most twice, so a second bad entry can wait
+  in the FULL_INVAL class. A miss that finds its victim bad while the slot is taken
+  needs three lines (one under FULL_INVAL, the bad victim and the missing line), so
+  the ``2_3_1_parity`` configuration covers it with two L1s, three lines and
+  threshold one.
 - Runs with more than two events started between quiescent states, and the
   threshold register changing at run time.
 - The reservation table filling up, because it has one entry per L1 at these sizes.
 - The pipeline, so a request is performed in one step and the cleanup check at P2
-  is not needed.
+  is not needed. The data-path clear of reservations and the same-line hold of
+  atomics are pipeline timing and are left out with it.
 - Data values, which are replaced by the ages above. The ages saturate at one
   acknowledged write, so a read that waited through an acknowledgment is not checked.
-- At 3/3/3 and 4/2/2 the full state space does not fit in five minutes. These
-  configurations run without the parity fault, with one-deep coherence request
-  channels, and to a depth of 48 steps. They check the invariants and deadlock but
-  not the return to quiescence, because a state cut off by the bound cannot show it.
+- A victim without copies and a good entry, which a miss evicts at once. Such an
+  eviction is covered by the eviction on its own.
 
 The pipeline model leaves out the data banks and the read-modify-write timing
 (rule 6), cleanups as pipeline operations, atomics, the response credits and more
@@ -161,6 +231,15 @@ specification should state them.
 - A new request parks directly behind a parked waiter or an in-flight replay of its
   line, but not behind a new request of the line still in the pipeline. That one is
   ordered by the P2 checks.
+- Only the oldest waiter of a line with a bad entry enters the FULL_INVAL class.
+  Younger requests of the line stay behind it in line order, so the class holds at
+  most one pass per line and one per eviction.
+- A woken pass that no longer needs the FULL_INVAL slot passes the hold on, like a
+  freed table entry. A miss that now picks another victim does so, and so does a
+  flush whose line a FULL_INVAL opened by the line's own request has repaired in the
+  meantime.
+- An atomic that writes nothing acknowledges no write. Its transaction refreshes no
+  copy and makes none older, and its response still waits for the count.
 
 Where the RTL takes another choice
 ----------------------------------

@@ -448,6 +448,7 @@ begin
   end;
   if slice[a].txn.evict then
     slice[a].present := false;
+    slice[a].corrupt := false;
     ClearDirectory(a);
     for b: Addr do
       if !isundefined(slice[b].fill_victim) then
@@ -644,30 +645,31 @@ begin
   return n;
 end;
 
+-- A bad entry says nothing, but the table entry of an open transaction must still
+-- count its answers
 function CountHolds(a: Addr): boolean;
 var
   held: Count;
   total: 0..L1_N * COUNT_MAX;
 begin
-  if slice[a].corrupt then
-    return true;
-  end;
-
   total := 0;
   switch slice[a].txn.kind
   case TX_FULL:
     for i: L1 do
       total := total + FullAnswersDue(a, i);
     end;
-    return slice[a].count = 0 & slice[a].txn.expect = total;
+    return (slice[a].corrupt | slice[a].count = 0) & slice[a].txn.expect = total;
 
   case TX_INVAL, TX_BCAST:
     for i: L1 do
       total := total + Registrations(a, i);
     end;
-    return slice[a].count = 0 & slice[a].txn.expect = total;
+    return (slice[a].corrupt | slice[a].count = 0) & slice[a].txn.expect = total;
 
   else
+    if slice[a].corrupt then
+      return true;
+    end;
     for i: L1 do
       held := Registrations(a, i);
       total := total + held;
@@ -1102,8 +1104,10 @@ ruleset a: Addr do
     end;
   end;
 
+  -- The fault can strike an entry under an open transaction. Its answers still
+  -- retire their count in the table, and only directory writes are skipped.
   rule "directory parity fault"
-    slice[a].present & !Locked(a) & !slice[a].corrupt & faults_left > 0
+    slice[a].present & !slice[a].corrupt & faults_left > 0
   ==>
   begin
     faults_left := faults_left - 1;

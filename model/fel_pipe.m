@@ -15,7 +15,7 @@ const
   SAME_EDGE_WAKE: true;
 
 type
-  Line: 0..LINE_N - 1;
+  Line: scalarset(LINE_N);
   Way: 0..WAY_N - 1;
   MissIndex: 0..MSHR_N - 1;
   Slot: 0..WAIT_N - 1;
@@ -194,15 +194,37 @@ begin
   end;
 end;
 
--- Oldest parked waiter of a class (and line, for line waiters)
-function OldestWaiter(class: WaitClass; l: Line; by_line: boolean): 0..WAIT_N;
+-- Oldest parked waiter of a class, and of one line for line waiters
+function Parked(s: Slot; class: WaitClass): boolean;
+begin
+  return waiting[s].valid & !waiting[s].inflight & !waiting[s].woken
+         & waiting[s].class = class;
+end;
+
+function OldestWaiter(class: WaitClass): 0..WAIT_N;
 var
   best: 0..WAIT_N;
 begin
   best := WAIT_N;
   for s: Slot do
-    if waiting[s].valid & !waiting[s].inflight & !waiting[s].woken
-       & waiting[s].class = class & (!by_line | waiting[s].line = l) then
+    if Parked(s, class) then
+      if best = WAIT_N then
+        best := s;
+      elsif waiting[s].age < waiting[best].age then
+        best := s;
+      end;
+    end;
+  end;
+  return best;
+end;
+
+function OldestLineWaiter(l: Line): 0..WAIT_N;
+var
+  best: 0..WAIT_N;
+begin
+  best := WAIT_N;
+  for s: Slot do
+    if Parked(s, CL_LINE) & waiting[s].line = l then
       if best = WAIT_N then
         best := s;
       elsif waiting[s].age < waiting[best].age then
@@ -218,7 +240,7 @@ var
   s: 0..WAIT_N;
 begin
   released_line[l] := true;
-  s := OldestWaiter(CL_LINE, l, true);
+  s := OldestLineWaiter(l);
   if s != WAIT_N then
     waiting[s].woken := true;
   end;
@@ -229,7 +251,7 @@ var
   s: 0..WAIT_N;
 begin
   released_class[class] := true;
-  s := OldestWaiter(class, 0, false);
+  s := OldestWaiter(class);
   if s != WAIT_N then
     waiting[s].woken := true;
   end;
