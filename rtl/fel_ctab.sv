@@ -6,6 +6,9 @@
 // its held response goes to the formatter, the miss tracker is notified and the
 // entry frees, one entry a cycle with entries closed by an ack first. Lookups
 // read registered state only, so nothing that arrives this cycle changes them.
+// An atomic opens its entry before its word is read, and the data array fills in
+// the answer and the UPDATE payload later. Until then the entry sends nothing and
+// does not retire, even if its count has reached zero.
 module fel_ctab
   import fel_pkg::*;
 (
@@ -18,6 +21,13 @@ module fel_ctab
     input  logic                    i_open_valid,
     input  ctab_idx_t               i_open_idx,
     input  ctab_open_t              i_open,
+
+    // Atomic answer and payload, some cycles after the open
+    input logic           i_value_valid,
+    // The response slot of the result is not used here
+    // verilator lint_off UNUSEDSIGNAL
+    input atomic_result_t i_value,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Pipeline lookup, P1
     input  line_t     i_lookup_line,
@@ -60,6 +70,8 @@ module fel_ctab
     // Entry freed
     output logic  o_free_valid,
     output line_t o_free_line,
+    output logic  o_free_full,
+    output logic  o_full_open,
 
     output epoch_t o_epoch,
     output logic   o_idle,
@@ -111,6 +123,7 @@ module fel_ctab
   count_t      [CTAB_N-1:0] count_r;
   ctab_open_t  [CTAB_N-1:0] entry_r;
   epoch_t                   epoch_r;
+  logic                     full_open_r;
   backlog_t                 backlog_r;
 
   // Retirement state
@@ -244,8 +257,13 @@ module fel_ctab
   entry_mask_t retire_mask;
   entry_mask_t above_nxt;
 
+  entry_mask_t pending;
+
   always_comb begin
-    candidates = valid_r & closed_r;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      pending[k] = entry_r[k].value_pending;
+    end
+    candidates = valid_r & closed_r & ~pending;
     candidates_ack = candidates & by_ack_r;
     if (hold_r) begin
       grant = hold_grant_r;
@@ -266,6 +284,7 @@ module fel_ctab
   assign o_mshr_notify_idx = entry_r[grant_idx].mshr;
   assign o_free_valid = retire;
   assign o_free_line = entry_r[grant_idx].line;
+  assign o_free_full = retire && (entry_r[grant_idx].type_ == TX_FULL_INVAL);
 
   always_comb begin
     above_nxt = above_r;
@@ -284,6 +303,7 @@ module fel_ctab
       by_ack_r <= '0;
       count_r <= '0;
       epoch_r <= '0;
+      full_open_r <= 1'b0;
       backlog_r <= '0;
       hold_r <= 1'b0;
       hold_grant_r <= '0;
@@ -308,6 +328,9 @@ module fel_ctab
       end
       if (i_open_valid && (i_open.type_ == TX_FULL_INVAL)) begin
         epoch_r <= epoch_r + epoch_t'(1);
+        full_open_r <= 1'b1;
+      end else if (o_free_full) begin
+        full_open_r <= 1'b0;
       end
       backlog_r <= backlog_sum[ERR_BACKLOG_W] ? '1 : backlog_sum[ERR_BACKLOG_W-1:0];
       hold_r <= o_cpl_valid && !i_cpl_ready;
@@ -320,6 +343,12 @@ module fel_ctab
     for (int unsigned k = 0; k < CTAB_N; k++) begin
       if (open_hit[k]) begin
         entry_r[k] <= i_open;
+      end else if (i_value_valid && i_value.ctab_idx == ctab_idx_t'(k)) begin
+        entry_r[k].value_pending <= 1'b0;
+        entry_r[k].rsp.value     <= i_value.value;
+        entry_r[k].rsp.poison[0] <= i_value.poison;
+        entry_r[k].part[0].be    <= i_value.be;
+        entry_r[k].part[0].data  <= i_value.data;
       end
     end
   end
@@ -337,6 +366,7 @@ module fel_ctab
   assign o_opened_idx = i_open_idx;
   assign o_free = ~valid_r;
   assign o_epoch = epoch_r;
+  assign o_full_open = full_open_r;
   assign o_idle = (valid_r == '0);
 
   // Invalidations opened by the flush walk, closed ones included until they retire
@@ -376,6 +406,10 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_open_valid && (i_open.type_ == TX_FULL_INVAL) |-> !full_open)
   else $error("fel_ctab: second FULL_INVAL");
+
+  a_full_open_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_open_r == full_open)
+  else $error("fel_ctab: FULL_INVAL flag disagrees with the entries");
 
   a_pointer_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -427,6 +461,11 @@ module fel_ctab
       o_cpl
   ))
   else $error("fel_ctab: completion changed before the formatter took it");
+
+  a_value_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_value_valid |-> valid_r[i_value.ctab_idx] && entry_r[i_value.ctab_idx].value_pending)
+  else $error("fel_ctab: atomic value for an entry that does not wait for one");
 
   a_ack_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,10 +1,12 @@
 // Ingress wait buffer
 //
 // Every new request or maintenance operation owns a slot from P0 until it leaves at P2, and a slot
-// that parks waits with a class and key until a freed line lock, table entry or way wakes it. An
-// age matrix orders the slots and a predecessor matrix chains the slots of one line, so only the
-// oldest slot of a line ever replays. A parking slot is also checked against every event since it
-// entered P0, which closes the race where its wake-up came while it was still in flight.
+// that parks waits with a class and key until a freed line lock, table entry, way or FULL_INVAL
+// slot wakes it. An age matrix orders the slots and a predecessor matrix chains the slots of one
+// line, so only the oldest slot of a line ever replays. A maintenance operation that names a set
+// and way is chained by both, apart from every line. A parking slot is also checked against every
+// event since it entered P0, which closes the race where its wake-up came while it was still in
+// flight.
 module fel_ingress_wait
   import fel_pkg::*;
 (
@@ -13,6 +15,8 @@ module fel_ingress_wait
 
     // New request or maintenance operation
     input  line_t     i_new_line,
+    input  logic      i_new_by_way,
+    input  way_t      i_new_way,
     output logic      o_new_follow,
     output logic      o_free_valid,
     output wait_idx_t o_free_slot,
@@ -22,6 +26,7 @@ module fel_ingress_wait
     input  op_kind_e  i_alloc_kind,
     input  req_t      i_alloc_req,
     input  way_t      i_alloc_maint_way,
+    input  logic      i_alloc_by_way,
 
     // Oldest woken waiter
     output logic      o_replay_valid,
@@ -29,6 +34,7 @@ module fel_ingress_wait
     output op_kind_e  o_replay_kind,
     output req_t      o_replay_req,
     output way_t      o_replay_maint_way,
+    output logic      o_replay_by_way,
     output hold_t     o_replay_holder,
     input  logic      i_replay_issue,
 
@@ -39,6 +45,7 @@ module fel_ingress_wait
     // Wake-up events
     input logic  i_ctab_free_valid,
     input line_t i_ctab_free_line,
+    input logic  i_ctab_free_full,
     input logic  i_mshr_free_valid,
     input line_t i_mshr_free_line,
     input logic  i_wb_free,
@@ -55,13 +62,14 @@ module fel_ingress_wait
   // A slotted operation enters P0 in cycle t, reaches P2 in t+2, and we act on its registered
   // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
   localparam int unsigned EVENT_DEPTH = 3;
-  localparam int unsigned TABLE_N = 3;
+  localparam int unsigned TABLE_N = 4;
   localparam int unsigned WAY_SRC_N = 4;
 
   // Table classes, in this order
   localparam int unsigned T_CTAB = 0;
   localparam int unsigned T_MSHR = 1;
   localparam int unsigned T_WB = 2;
+  localparam int unsigned T_FULL = 3;
 
   // Way release sources, in this order
   localparam int unsigned W_CTAB = 0;
@@ -80,6 +88,7 @@ module fel_ingress_wait
   typedef struct packed {
     logic  ctab_valid;
     line_t ctab_line;
+    logic  full_valid;
     logic  mshr_valid;
     line_t mshr_line;
     logic  wb_valid;
@@ -114,6 +123,7 @@ module fel_ingress_wait
   op_kind_e    [WAIT_N-1:0] kind_r;
   req_t        [WAIT_N-1:0] req_r;
   way_t        [WAIT_N-1:0] maint_way_r;
+  logic        [WAIT_N-1:0] by_way_r;
 
   // Oldest slot of a mask
   function automatic slot_mask_t pick_first(slot_mask_t mask, slot_mask_t [WAIT_N-1:0] older);
@@ -162,6 +172,7 @@ module fel_ingress_wait
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB:   return seen.wb_valid || seen.drop.wb;
       WAIT_WAY:  return way_hit;
+      WAIT_FULL: return seen.full_valid || seen.drop.full;
       default:   return 1'b1;
     endcase
   endfunction
@@ -181,15 +192,24 @@ module fel_ingress_wait
   slot_mask_t                    alloc_mask;
   slot_mask_t                    issue_mask;
   slot_mask_t                    new_match;
+  slot_mask_t                    same_chain;
   slot_mask_t                    free_first;
   slot_mask_t                    replay_pick;
+
+  // Same chain: a line, or a set and way
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      same_chain[i] = req_r[i].line == i_new_line && by_way_r[i] == i_new_by_way
+                   && (!i_new_by_way || maint_way_r[i] == i_new_way);
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       used[i]        = (state_r[i] != SLOT_FREE);
       ready[i]       = (state_r[i] == SLOT_READY);
       parked_head[i] = (state_r[i] == SLOT_PARKED) && !follow_r[i];
-      new_match[i]   = used[i] && ordered_r[i] && !leave_mask[i] && (req_r[i].line == i_new_line);
+      new_match[i]   = used[i] && ordered_r[i] && !leave_mask[i] && same_chain[i];
     end
   end
 
@@ -220,6 +240,7 @@ module fel_ingress_wait
   assign o_replay_kind      = kind_r[o_replay_slot];
   assign o_replay_req       = req_r[o_replay_slot];
   assign o_replay_maint_way = maint_way_r[o_replay_slot];
+  assign o_replay_by_way    = by_way_r[o_replay_slot];
   assign o_replay_holder    = token_r[o_replay_slot];
   assign issue_mask         = i_replay_issue ? replay_pick : '0;
 
@@ -248,6 +269,7 @@ module fel_ingress_wait
   assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
   assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
   assign pass.way   = token_back.way && !(out_park && out_r.wclass == WAIT_WAY);
+  assign pass.full  = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
     hold_any = '0;
@@ -268,15 +290,18 @@ module fel_ingress_wait
   assign table_event[T_CTAB] = i_ctab_free_valid;
   assign table_event[T_MSHR] = i_mshr_free_valid;
   assign table_event[T_WB]   = i_wb_free;
+  assign table_event[T_FULL] = i_ctab_free_full;
   assign table_pass[T_CTAB]  = pass.ctab;
   assign table_pass[T_MSHR]  = pass.mshr;
   assign table_pass[T_WB]    = pass.wb;
+  assign table_pass[T_FULL]  = pass.full;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       table_mask[T_CTAB][i] = parked_head[i] && wclass_r[i] == WAIT_CTAB;
       table_mask[T_MSHR][i] = parked_head[i] && wclass_r[i] == WAIT_MSHR;
       table_mask[T_WB][i]   = parked_head[i] && wclass_r[i] == WAIT_WB;
+      table_mask[T_FULL][i] = parked_head[i] && wclass_r[i] == WAIT_FULL;
     end
   end
 
@@ -369,6 +394,7 @@ module fel_ingress_wait
   always_comb begin
     event_now.ctab_valid  = i_ctab_free_valid;
     event_now.ctab_line   = i_ctab_free_line;
+    event_now.full_valid  = i_ctab_free_full;
     event_now.mshr_valid  = i_mshr_free_valid;
     event_now.mshr_line   = i_mshr_free_line;
     event_now.wb_valid    = i_wb_free;
@@ -377,6 +403,7 @@ module fel_ingress_wait
     event_now.drop.ctab   = table_drop[T_CTAB];
     event_now.drop.mshr   = table_drop[T_MSHR];
     event_now.drop.wb     = table_drop[T_WB];
+    event_now.drop.full   = table_drop[T_FULL];
     event_now.drop.way    = way_drop;
     event_now.drop_set    = out_set;
   end
@@ -398,6 +425,7 @@ module fel_ingress_wait
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
   assign claim.way  = park_woken && out_r.wclass == WAIT_WAY;
+  assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
   slot_mask_t wake;
@@ -451,6 +479,7 @@ module fel_ingress_wait
         token_nxt[i].ctab = table_wake[T_CTAB][i];
         token_nxt[i].mshr = table_wake[T_MSHR][i];
         token_nxt[i].wb   = table_wake[T_WB][i];
+        token_nxt[i].full = table_wake[T_FULL][i];
         token_nxt[i].way  = way_grant[i];
       end
       if (out_mask[i] && park_woken) begin
@@ -535,6 +564,7 @@ module fel_ingress_wait
         kind_r[i]      <= i_alloc_kind;
         req_r[i]       <= i_alloc_req;
         maint_way_r[i] <= i_alloc_maint_way;
+        by_way_r[i]    <= i_alloc_by_way;
       end
     end
   end
@@ -574,7 +604,7 @@ module fel_ingress_wait
   a_outcome_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_p2_valid && i_p2.park
-    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY})
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL})
   else $error("fel_ingress_wait: park with an unknown class");
 
   a_alloc_slot_free :

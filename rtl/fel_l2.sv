@@ -154,6 +154,8 @@ module fel_l2
   mshr_idx_t                     mshr_notify_idx;
   logic                          ctab_free_valid;
   line_t                         ctab_free_line;
+  logic                          ctab_free_full;
+  logic                          ctab_full_open;
   logic                          ctab_idle;
 
   line_t                         mshr_lookup_line;
@@ -214,12 +216,15 @@ module fel_l2
   way_t        [    WPASS_N-1:0] wpass_way;
   logic                          wpass_done_valid;
   set_t                          wpass_done_set;
-  logic                          ecc_corr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                         ecc_corr_addr;
   logic        [      ECC_W-1:0] ecc_corr_synd;
-  logic                          ecc_uncorr_valid;
+  logic        [ECC_EVENT_W-1:0] ecc_uncorr_count;
   addr_t                         ecc_uncorr_addr;
   logic        [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                          scrub_valid;
+  line_t                         scrub_line;
+  logic                          scrub_drop;
 
   logic                          rsp_cmd_valid;
   rsp_cmd_t                      rsp_cmd;
@@ -227,6 +232,7 @@ module fel_l2
 
   logic        [PROTO_SRC_N-1:0] proto_err;
   logic                          dir_parity_err;
+  line_t                         dir_parity_line;
   logic                          axi_rerr;
   logic                          axi_berr;
 
@@ -300,6 +306,9 @@ module fel_l2
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -308,6 +317,7 @@ module fel_l2
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free_pulse),
@@ -316,6 +326,43 @@ module fel_l2
       .o_hold            (hold),
       .o_hold_set        (hold_set),
       .o_idle            (ingress_idle)
+  );
+
+  // LL/SC reservations and atomic answers
+  l1_id_t                     rsv_lookup_src;
+  line_t                      rsv_lookup_line;
+  logic                       rsv_lookup_live;
+  logic                       rsv_set_valid;
+  l1_id_t                     rsv_set_src;
+  line_t                      rsv_set_line;
+  logic                       rsv_set_granted;
+  logic                       rsv_clear_own_valid;
+  l1_id_t                     rsv_clear_own_src;
+  logic                       rsv_clear_line_valid;
+  line_t                      rsv_clear_line;
+  logic                       late_clear_valid;
+  line_t                      late_clear_line;
+  logic           [RSV_N-1:0] rsv_valid;
+  logic                       atomic_valid;
+  atomic_result_t             atomic;
+
+  fel_reservation_table u_rsv (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lookup_src      (rsv_lookup_src),
+      .i_lookup_line     (rsv_lookup_line),
+      .o_lookup_live     (rsv_lookup_live),
+      .i_set_valid       (rsv_set_valid),
+      .i_set_src         (rsv_set_src),
+      .i_set_line        (rsv_set_line),
+      .o_set_granted     (rsv_set_granted),
+      .i_clear_own_valid (rsv_clear_own_valid),
+      .i_clear_own_src   (rsv_clear_own_src),
+      .i_clear_line_valid(rsv_clear_line_valid),
+      .i_clear_line      (rsv_clear_line),
+      .i_late_clear_valid(late_clear_valid),
+      .i_late_clear_line (late_clear_line),
+      .o_valid           (rsv_valid)
   );
 
   // Pipeline with tag and directory arrays
@@ -343,6 +390,18 @@ module fel_l2
       .i_ctab_lookup_type     (ctab_lookup_type),
       .i_ctab_way_lock        (ctab_way_lock),
       .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
+      .o_rsv_lookup_src       (rsv_lookup_src),
+      .o_rsv_lookup_line      (rsv_lookup_line),
+      .i_rsv_lookup_live      (rsv_lookup_live),
+      .o_rsv_set_valid        (rsv_set_valid),
+      .o_rsv_set_src          (rsv_set_src),
+      .o_rsv_set_line         (rsv_set_line),
+      .i_rsv_set_granted      (rsv_set_granted),
+      .o_rsv_clear_own_valid  (rsv_clear_own_valid),
+      .o_rsv_clear_own_src    (rsv_clear_own_src),
+      .o_rsv_clear_line_valid (rsv_clear_line_valid),
+      .o_rsv_clear_line       (rsv_clear_line),
       .o_ctab_open_valid      (ctab_open_valid),
       .o_ctab_open_idx        (ctab_open_idx),
       .o_ctab_open            (ctab_open),
@@ -378,7 +437,8 @@ module fel_l2
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_alloc_slot),
       .o_proto_err            (proto_err[2]),
-      .o_dir_parity_err       (dir_parity_err)
+      .o_dir_parity_err       (dir_parity_err),
+      .o_dir_parity_line      (dir_parity_line)
   );
 
   // Data array
@@ -399,17 +459,23 @@ module fel_l2
       .o_wb_idx          (victim_idx),
       .o_wb_data         (victim_data),
       .o_wb_poison       (victim_poison),
+      .o_atomic_valid    (atomic_valid),
+      .o_atomic          (atomic),
+      .o_late_clear_valid(late_clear_valid),
+      .o_late_clear_line (late_clear_line),
       .o_wpass_valid     (wpass_valid),
       .o_wpass_set       (wpass_set),
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
-      .o_ecc_corr_valid  (ecc_corr_valid),
+      .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
-      .o_ecc_uncorr_valid(ecc_uncorr_valid),
+      .o_ecc_uncorr_count(ecc_uncorr_count),
       .o_ecc_uncorr_addr (ecc_uncorr_addr),
-      .o_ecc_uncorr_synd (ecc_uncorr_synd)
+      .o_ecc_uncorr_synd (ecc_uncorr_synd),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_line      (scrub_line)
   );
 
   // Miss tracker
@@ -532,6 +598,8 @@ module fel_l2
       .i_open_valid       (ctab_open_valid),
       .i_open_idx         (ctab_open_idx),
       .i_open             (ctab_open),
+      .i_value_valid      (atomic_valid && atomic.to_ctab),
+      .i_value            (atomic),
       .i_lookup_line      (ctab_lookup_line),
       .i_lookup_set       (ctab_lookup_set),
       .o_lookup_hit       (ctab_lookup_hit),
@@ -562,6 +630,8 @@ module fel_l2
       .o_mshr_notify_idx  (mshr_notify_idx),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
+      .o_free_full        (ctab_free_full),
+      .o_full_open        (ctab_full_open),
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
@@ -613,22 +683,26 @@ module fel_l2
 
   // Response formatter
   fel_rsp u_rsp (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cmd_valid  (rsp_cmd_valid),
-      .i_cmd        (rsp_cmd),
-      .o_alloc_slot (rsp_alloc_slot),
-      .i_beat_valid (beat_valid),
-      .i_beat_slot  (beat_slot),
-      .i_beat_data  (beat_data),
-      .i_beat_poison(beat_poison),
-      .i_cpl_valid  (cpl_valid),
-      .i_cpl        (cpl),
-      .o_cpl_ready  (cpl_ready),
-      .o_drsp_valid (drsp_valid),
-      .i_drsp_ready (i_drsp_ready),
-      .o_drsp_flit  (o_drsp_flit),
-      .o_slot_free  (rsp_slot_free)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmd_valid   (rsp_cmd_valid),
+      .i_cmd         (rsp_cmd),
+      .o_alloc_slot  (rsp_alloc_slot),
+      .i_beat_valid  (beat_valid),
+      .i_beat_slot   (beat_slot),
+      .i_beat_data   (beat_data),
+      .i_beat_poison (beat_poison),
+      .i_value_valid (atomic_valid && !atomic.to_ctab),
+      .i_value_slot  (atomic.rsp_slot),
+      .i_value_poison(atomic.poison),
+      .i_value       (atomic.value),
+      .i_cpl_valid   (cpl_valid),
+      .i_cpl         (cpl),
+      .o_cpl_ready   (cpl_ready),
+      .o_drsp_valid  (drsp_valid),
+      .i_drsp_ready  (i_drsp_ready),
+      .o_drsp_flit   (o_drsp_flit),
+      .o_slot_free   (rsp_slot_free)
   );
 
   // Control registers
@@ -656,15 +730,17 @@ module fel_l2
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
-      .i_ecc_corr_valid  (ecc_corr_valid),
+      .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_valid(ecc_uncorr_valid),
+      .i_ecc_uncorr_count(ecc_uncorr_count),
       .i_ecc_uncorr_addr (ecc_uncorr_addr),
       .i_ecc_uncorr_synd (ecc_uncorr_synd),
+      .i_scrub_drop      (scrub_drop),
       .i_axi_rerr        (axi_rerr),
       .i_axi_berr        (axi_berr),
       .i_dir_parity      (dir_parity_err),
+      .i_dir_parity_line (dir_parity_line),
       .i_epoch           (epoch),
       .o_irq             (o_irq)
   );

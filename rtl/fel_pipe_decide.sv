@@ -14,6 +14,7 @@ module fel_pipe_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input threshold_t i_threshold,
     input epoch_t     i_epoch,
+    input logic       i_rsv_set_granted,
 
     // Free entries and holds
     input logic  [CTAB_N-1:0] i_ctab_free,
@@ -142,7 +143,14 @@ module fel_pipe_decide
   logic                     is_clnup;
   logic                     is_fill;
   logic                     is_flush;
-  drsp_err_e                err_code;
+  logic                     is_ll;
+  logic                     is_sc;
+  logic                     rsv_live;
+  logic                     sc_fail;
+  logic                     is_atomic_write;
+  logic                     is_write;
+  drsp_op_e                 write_rsp_op;
+  logic                     is_scrub;
 
   logic                     ahead_touch;
   logic                     hit_touched;
@@ -171,6 +179,9 @@ module fel_pipe_decide
   logic                     ctab_ok;
   logic                     mshr_ok;
   logic                     wb_ok;
+  logic                     full_busy;
+  logic                     full_ok;
+  logic                     parity_own;
 
   logic                     first_taken;
   way_view_t                victim;
@@ -184,9 +195,11 @@ module fel_pipe_decide
   wait_class_e              miss_class;
 
   logic                     flush_locked;
+  logic                     flush_line_locked;
   logic                     flush_wanted;
   logic                     flush_dirty;
   logic                     flush_shared;
+  logic                     flush_parity;
   line_t                    flush_line;
   logic                     flush_go;
   wait_class_e              flush_class;
@@ -204,17 +217,49 @@ module fel_pipe_decide
   assign is_clnup = i_op.valid && op.kind == OPK_CLNUP;
   assign is_fill = i_op.valid && op.kind == OPK_FILL;
   assign is_flush = i_op.valid && op.kind == OPK_FLUSH;
+  assign is_scrub = i_op.valid && op.kind == OPK_SCRUB;
 
-  // The atomic path is not in the pipeline, so LL, SC, CAS and AMO get an opcode error
-  assign is_err = is_req && (req.err != ERR_NONE || (req.op != DREQ_RD && req.op != DREQ_WR));
-  assign err_code = (req.err != ERR_NONE) ? req.err : ERR_OPCODE;
+  assign is_err = is_req && req.err != ERR_NONE;
   assign is_rd = is_req && !is_err && req.op == DREQ_RD;
   assign is_wr = is_req && !is_err && req.op == DREQ_WR;
+  assign is_ll = is_req && !is_err && req.op == DREQ_LL;
+  assign is_sc = is_req && !is_err && req.op == DREQ_SC;
+
+  // Reservation after the update of the operation ahead; its set lands after its clears
+  always_comb begin
+    rsv_live = i_op.rsv_live;
+    if (i_ahead.valid && i_ahead.rsv_clear_line_valid && i_ahead.rsv_clear_line == i_op.line) begin
+      rsv_live = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.rsv_clear_own_valid && i_ahead.rsv_src == req.src) begin
+      rsv_live = 1'b0;
+    end
+    if (i_ahead.valid && i_ahead.rsv_set_valid && i_ahead.rsv_src == req.src) begin
+      rsv_live = i_rsv_set_granted && i_op.same_line;
+    end
+  end
+
+  // An SC on a locked line waits like a write. Otherwise an SC without a reservation fails at
+  // once, hit or miss. A live SC, a CAS and an AMO are writes whose word comes from the atomic
+  // ALU, and their transaction does not depend on the outcome.
+  assign sc_fail = is_sc && !rsv_live && !ctab_hit && !mshr_hit;
+  assign is_atomic_write = is_req && !is_err &&
+      (req.op == DREQ_CAS || req.op == DREQ_AMO || (req.op == DREQ_SC && (rsv_live || ctab_hit || mshr_hit)));
+  assign is_write = is_wr || is_atomic_write;
+
+  always_comb begin
+    case (req.op)
+      DREQ_SC: write_rsp_op = DRSP_SC;
+      DREQ_CAS, DREQ_AMO: write_rsp_op = DRSP_ATOMIC;
+      DREQ_RD, DREQ_WR, DREQ_LL: write_rsp_op = DRSP_WACK;
+      default: write_rsp_op = DRSP_WACK;
+    endcase
+  end
 
   // Our line after the writes of the operation ahead
   assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
   assign hit_touched = ahead_touch && i_op.hit && i_ahead.way == i_op.hit_view.way;
-  // A flush line holds the way in its tag field, so a flush sees the ahead by way only
+  // A flush line has no tag, so a flush sees the ahead by way only
   assign ahead_installs = op.kind != OPK_FLUSH && i_op.same_line && i_ahead.valid &&
       i_ahead.tag_we && i_ahead.tag.valid;
   assign evicted = hit_touched && i_ahead.tag_we && !i_ahead.tag.valid;
@@ -285,6 +330,14 @@ module fel_pipe_decide
   assign wb_ok   = lb_pick.any && pwl_pick.any &&
                    ((lb_pick.two && pwl_pick.two) || !i_hold.wb || op.holder.wb);
 
+  // One FULL_INVAL at a time, counting the one the operation ahead opens on any line
+  assign full_busy = i_op.full_busy ||
+      (i_ahead.valid && i_ahead.ctab_open_valid && i_ahead.ctab_open.type_ == TX_FULL_INVAL);
+  assign full_ok = !full_busy && (!i_hold.full || op.holder.full);
+
+  // Bad parity on the request's own line, with no lock on the line
+  assign parity_own = is_req && !is_err && hit && line_view.parity_err && !ctab_hit && !mshr_hit;
+
   // Victim: the second choice when the operation ahead touched the first
   assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
   assign victim = (i_op.first.valid && !first_taken) ? i_op.first : i_op.second;
@@ -295,7 +348,8 @@ module fel_pipe_decide
   assign victim_shared = victim.tag.valid && !victim.parity_err && victim.dir.count != '0;
   assign victim_line = make_line(victim.tag.tag, set, line_slice(i_op.line));
 
-  assign miss_go = victim_ok && mshr_ok && (!victim_dirty || wb_ok) && (!victim_shared || ctab_ok);
+  assign miss_go = victim_ok && mshr_ok && (!victim_dirty || wb_ok) &&
+      (!victim_shared || ctab_ok) && (!victim_parity || (full_ok && ctab_ok));
 
   always_comb begin
     if (!victim_ok) begin
@@ -304,6 +358,8 @@ module fel_pipe_decide
       miss_class = WAIT_MSHR;
     end else if (victim_dirty && !wb_ok) begin
       miss_class = WAIT_WB;
+    end else if (victim_parity && !full_ok) begin
+      miss_class = WAIT_FULL;
     end else begin
       miss_class = WAIT_CTAB;
     end
@@ -312,12 +368,26 @@ module fel_pipe_decide
   // Flush of the selected way, with the lock the operation ahead has just taken
   assign flush_locked = i_op.maint_locked ||
       (i_op.same_set && i_ahead.valid && i_ahead.lock && i_ahead.way == op.maint_way);
+  assign flush_line_locked = hit && (i_op.maint_open_tx ||
+      (i_op.same_set && i_ahead.valid && i_ahead.ctab_open_valid && !i_ahead.ctab_victim &&
+       i_ahead.way == op.maint_way));
   assign flush_wanted = hit && i_op.maint_in_range;
   assign flush_dirty = line_view.tag.dirty;
   assign flush_shared = line_dir.count != '0;
+  assign flush_parity = line_view.parity_err;
   assign flush_line = make_line(line_view.tag.tag, set, line_slice(i_op.line));
-  assign flush_go = (!flush_dirty || wb_ok) && (!flush_shared || ctab_ok);
-  assign flush_class = (flush_dirty && !wb_ok) ? WAIT_WB : WAIT_CTAB;
+  assign flush_go = (!flush_dirty || wb_ok) && (!flush_shared || ctab_ok) &&
+      (!flush_parity || (full_ok && ctab_ok));
+
+  always_comb begin
+    if (flush_dirty && !wb_ok) begin
+      flush_class = WAIT_WB;
+    end else if (flush_parity && !full_ok) begin
+      flush_class = WAIT_FULL;
+    end else begin
+      flush_class = WAIT_CTAB;
+    end
+  end
 
   // PLRU touch on hits and fills
   assign plru_base = (i_op.same_set && i_ahead.valid && i_ahead.plru_we) ? i_ahead.plru : i_op.plru;
@@ -338,6 +408,7 @@ module fel_pipe_decide
       result.wb_line        = line;
       result.data_valid     = 1'b1;
       result.data_cmd.op    = DOP_VICTIM;
+      result.data_cmd.line  = line;
       result.data_cmd.way   = way;
       result.data_cmd.to_wb = 1'b1;
       result.data_cmd.wb    = wb_idx_t'(lb_pick.idx);
@@ -361,6 +432,22 @@ module fel_pipe_decide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // FULL_INVAL of a line with bad directory parity, in the coherence entry picked for this pass.
+  // The table takes its count from L1_PRESENT.
+  function automatic p3_state_t open_full(p3_state_t p3, line_t line, way_t way, logic by_way);
+    p3_state_t result;
+    result                 = p3;
+    result.ctab_open_valid = 1'b1;
+    result.ctab_victim     = by_way;
+    result.ctab_idx        = ctab_idx_t'(ctab_pick.idx);
+    result.ctab_open.type_ = TX_FULL_INVAL;
+    result.ctab_open.line  = line;
+    result.ctab_open.way   = way;
+    result.parity_err      = 1'b1;
+    result.parity_line     = line;
+    return result;
+  endfunction
+
   // Decision
   always_comb begin
     o_p3                   = '0;
@@ -371,16 +458,18 @@ module fel_pipe_decide
     park                   = 1'b0;
     wclass                 = WAIT_LINE;
 
+    o_p3.data_cmd.line     = i_op.line;
     o_p3.data_cmd.set      = set;
     o_p3.data_cmd.req      = req;
     o_p3.rsp_cmd.epoch     = i_epoch;
     o_p3.rsp_cmd.target[0] = '{dst: req.src, tid: req.tid};
+    o_p3.rsv_src           = req.src;
 
     // Errors
     if (is_err) begin
       o_p3.rsp_valid            = 1'b1;
       o_p3.rsp_cmd.op           = DRSP_ERROR;
-      o_p3.rsp_cmd.err          = err_code;
+      o_p3.rsp_cmd.err          = req.err;
       o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
     end
 
@@ -394,7 +483,6 @@ module fel_pipe_decide
         o_p3.dir                  = dir_register(line_dir, req.src, i_threshold);
         o_p3.plru_we              = 1'b1;
         o_p3.plru                 = i_touched_row;
-        o_p3.parity_err           = line_view.parity_err;
         o_p3.data_valid           = 1'b1;
         o_p3.data_cmd.op          = DOP_READ;
         o_p3.data_cmd.way         = line_view.way;
@@ -416,8 +504,40 @@ module fel_pipe_decide
       end
     end
 
-    // Write
-    if (is_wr) begin
+    // LL: a read of the word that registers no sharer and sets the reservation
+    if (is_ll) begin
+      if (ctab_hit || mshr_hit) begin
+        park = 1'b1;
+      end else if (hit) begin
+        o_p3.way                   = line_view.way;
+        o_p3.plru_we               = 1'b1;
+        o_p3.plru                  = i_touched_row;
+        o_p3.data_valid            = 1'b1;
+        o_p3.data_cmd.op           = DOP_LL;
+        o_p3.data_cmd.way          = line_view.way;
+        o_p3.data_cmd.atomic       = 1'b1;
+        o_p3.rsp_valid             = 1'b1;
+        o_p3.rsp_cmd.op            = DRSP_LL;
+        o_p3.rsp_cmd.target_valid  = MSHR_TARGETS'(1);
+        o_p3.rsp_cmd.value_pending = 1'b1;
+        o_p3.rsv_set_valid         = 1'b1;
+      end else begin
+        park   = 1'b1;
+        wclass = miss_go ? WAIT_LINE : miss_class;
+      end
+    end
+
+    // Failed SC
+    if (sc_fail) begin
+      o_p3.rsp_valid            = 1'b1;
+      o_p3.rsp_cmd.op           = DRSP_SC;
+      o_p3.rsp_cmd.value        = WORD_W'(SC_FAIL);
+      o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+      o_p3.rsv_clear_own_valid  = 1'b1;
+    end
+
+    // Write, and a live SC, CAS or AMO
+    if (is_write) begin
       if (ctab_hit || mshr_hit) begin
         park = 1'b1;
       end else if (hit) begin
@@ -425,21 +545,23 @@ module fel_pipe_decide
           park   = 1'b1;
           wclass = WAIT_CTAB;
         end else begin
-          o_p3.tag_we       = 1'b1;
-          o_p3.lock         = 1'b1;
-          o_p3.way          = line_view.way;
-          o_p3.tag          = line_view.tag;
-          o_p3.tag.dirty    = 1'b1;
-          o_p3.parity_err   = line_view.parity_err;
-          o_p3.data_valid   = 1'b1;
-          o_p3.data_cmd.op  = DOP_RMW;
-          o_p3.data_cmd.way = line_view.way;
-          // A parity error leaves the entry empty, so it is written back repaired
-          o_p3.dir_we       = line_view.parity_err;
+          o_p3.tag_we               = 1'b1;
+          o_p3.lock                 = 1'b1;
+          o_p3.way                  = line_view.way;
+          o_p3.tag                  = line_view.tag;
+          o_p3.tag.dirty            = 1'b1;
+          o_p3.data_valid           = 1'b1;
+          o_p3.data_cmd.op          = DOP_RMW;
+          o_p3.data_cmd.way         = line_view.way;
+          o_p3.data_cmd.atomic      = is_atomic_write;
+          o_p3.rsv_clear_line_valid = is_wr || req.op == DREQ_AMO;
+          o_p3.rsv_clear_line       = i_op.line;
+          o_p3.rsv_clear_own_valid  = is_sc;
           if (line_dir.count == '0) begin
-            o_p3.rsp_valid            = 1'b1;
-            o_p3.rsp_cmd.op           = DRSP_WACK;
-            o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
+            o_p3.rsp_valid             = 1'b1;
+            o_p3.rsp_cmd.op            = write_rsp_op;
+            o_p3.rsp_cmd.target_valid  = MSHR_TARGETS'(1);
+            o_p3.rsp_cmd.value_pending = is_atomic_write;
           end else begin
             used.ctab                = 1'b1;
             o_p3.ctab_open_valid     = 1'b1;
@@ -452,7 +574,16 @@ module fel_pipe_decide
             o_p3.ctab_open.rsp.valid = 1'b1;
             o_p3.ctab_open.rsp.dst   = req.src;
             o_p3.ctab_open.rsp.tid   = req.tid;
-            o_p3.ctab_open.rsp.op    = DRSP_WACK;
+            o_p3.ctab_open.rsp.op    = write_rsp_op;
+            // An atomic sends one UPDATE flit with its word, filled in by the data array
+            if (is_atomic_write) begin
+              o_p3.ctab_open.two           = 1'b0;
+              o_p3.ctab_open.part          = '0;
+              o_p3.ctab_open.part[0].beat  = req.offset[OFFSET_W-1-:BEAT_W];
+              o_p3.ctab_open.value_pending = 1'b1;
+              o_p3.data_cmd.to_ctab        = 1'b1;
+              o_p3.data_cmd.ctab_idx       = ctab_idx_t'(ctab_pick.idx);
+            end
             if (!line_dir.mode) begin
               o_p3.ctab_open.type_ = TX_UPDATE;
               o_p3.ctab_open.ptr   = line_dir.ptr;
@@ -472,26 +603,31 @@ module fel_pipe_decide
     end
 
     // Miss with every resource: evict the victim and start the fetch
-    if ((is_rd || is_wr) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
+    if ((is_rd || is_write || is_ll) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
       used.mshr = 1'b1;
       used.way = 1'b1;
       o_p3.tag_we = 1'b1;
       o_p3.dir_we = 1'b1;
       o_p3.lock = 1'b1;
       o_p3.way = victim.way;
-      o_p3.parity_err = victim_parity;
       o_p3.mshr_alloc_valid = 1'b1;
       o_p3.mshr_idx = mshr_idx_t'(mshr_pick.idx);
       o_p3.mshr_alloc.line = i_op.line;
       o_p3.mshr_alloc.way = victim.way;
       o_p3.mshr_alloc.target_valid = is_rd;
       o_p3.mshr_alloc.target = '{dst: req.src, tid: req.tid};
-      o_p3.mshr_alloc.wait_ctab = victim_shared;
+      o_p3.mshr_alloc.wait_ctab = victim_shared || victim_parity;
       used.wb = victim_dirty;
-      used.ctab = victim_shared;
+      used.ctab = victim_shared || victim_parity;
+      used.full = victim_parity;
       o_p3 = evict(o_p3, victim.way, victim_line, victim.dir, victim_dirty, victim_shared);
-      o_p3.ctab_open.notify_mshr = victim_shared;
+      if (victim_parity) begin
+        o_p3 = open_full(o_p3, victim_line, victim.way, 1'b1);
+      end
+      o_p3.ctab_open.notify_mshr = victim_shared || victim_parity;
       o_p3.ctab_open.mshr = mshr_idx_t'(mshr_pick.idx);
+      o_p3.rsv_clear_line_valid = victim.tag.valid;
+      o_p3.rsv_clear_line = victim_line;
     end
 
     // Cleanup: an open invalidation counts it, otherwise the directory drops the copy
@@ -505,7 +641,8 @@ module fel_pipe_decide
           o_p3.proto_err = 1'b1;
         end else if (line_view.parity_err) begin
           // Left unwritten so that the next request finds the error
-          o_p3.parity_err = 1'b1;
+          o_p3.parity_err  = 1'b1;
+          o_p3.parity_line = i_op.line;
         end else if (!dir_has(line_dir, op.clnup_src)) begin
           o_p3.proto_err = 1'b1;
         end else begin
@@ -516,12 +653,13 @@ module fel_pipe_decide
       end
     end
 
-    // Flush: a locked way may be about to hold a line in range, so we wait for it. A free way
-    // with a line in range is evicted like a miss victim.
+    // Flush: a locked way may be about to hold a line in range, so we wait for it, in the line
+    // class when the line there has an open transaction. A free way with a line in range is
+    // evicted like a miss victim.
     if (is_flush) begin
       if (flush_locked && !(hit && !i_op.maint_in_range)) begin
         park   = 1'b1;
-        wclass = WAIT_WAY;
+        wclass = flush_line_locked ? WAIT_LINE : WAIT_WAY;
       end else if (flush_wanted && !flush_go) begin
         park   = 1'b1;
         wclass = flush_class;
@@ -529,12 +667,33 @@ module fel_pipe_decide
         o_p3.tag_we = 1'b1;
         o_p3.dir_we = 1'b1;
         o_p3.way = op.maint_way;
-        o_p3.parity_err = line_view.parity_err;
         used.wb = flush_dirty;
-        used.ctab = flush_shared;
-        o_p3.lock = flush_shared;
+        used.ctab = flush_shared || flush_parity;
+        used.full = flush_parity;
+        o_p3.lock = flush_shared || flush_parity;
         o_p3 = evict(o_p3, op.maint_way, flush_line, line_dir, flush_dirty, flush_shared);
-        o_p3.ctab_open.flush = flush_shared;
+        if (flush_parity) begin
+          o_p3 = open_full(o_p3, flush_line, op.maint_way, 1'b1);
+        end
+        o_p3.ctab_open.flush = flush_shared || flush_parity;
+        o_p3.rsv_clear_line_valid = 1'b1;
+        o_p3.rsv_clear_line = flush_line;
+      end
+    end
+
+    // Scrub: rewrite a present, unlocked line in place. The tag is written back unchanged so that
+    // a same-set miss right behind sees the way as taken and picks another victim.
+    if (is_scrub && hit) begin
+      if (ctab_hit || mshr_hit) begin
+        park = 1'b1;
+      end else begin
+        o_p3.tag_we       = 1'b1;
+        o_p3.lock         = 1'b1;
+        o_p3.way          = line_view.way;
+        o_p3.tag          = line_view.tag;
+        o_p3.data_valid   = 1'b1;
+        o_p3.data_cmd.op  = DOP_SCRUB;
+        o_p3.data_cmd.way = line_view.way;
       end
     end
 
@@ -561,6 +720,30 @@ module fel_pipe_decide
       o_p3.rsp_cmd.target_valid = op.fill.target_valid;
       o_p3.rsp_cmd.target       = op.fill.target;
     end
+
+    // Bad parity on the request's own line: whatever its kind, the request opens the line's
+    // FULL_INVAL, writes the entry empty and waits under the new lock to be performed afterward.
+    if (parity_own) begin
+      o_p3       = '0;
+      o_p3.valid = i_op.valid;
+      o_p3.kind  = op.kind;
+      o_p3.line  = i_op.line;
+      used       = '0;
+      park       = 1'b1;
+      if (!full_ok) begin
+        wclass = WAIT_FULL;
+      end else if (!ctab_ok) begin
+        wclass = WAIT_CTAB;
+      end else begin
+        wclass      = WAIT_LINE;
+        used.ctab   = 1'b1;
+        used.full   = 1'b1;
+        o_p3.dir_we = 1'b1;
+        o_p3.lock   = 1'b1;
+        o_p3.way    = line_view.way;
+        o_p3        = open_full(o_p3, i_op.line, line_view.way, 1'b0);
+      end
+    end
   end
 
   // Outcome for the ingress
@@ -573,7 +756,7 @@ module fel_pipe_decide
     o_p2.slot        = op.slot;
     o_p2.park        = park;
     o_p2.wclass      = wclass;
-    o_p2.line        = i_op.line;
+    o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
     o_p2.hold_unused = op.holder & ~used;
   end
 

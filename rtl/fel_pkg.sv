@@ -1,21 +1,63 @@
 // Felling-L2 shared parameters, flit formats and internal message types
+// Sizes of a reduced build (formal proofs) come in as defines, and the
+// product takes the defaults below.
+`ifndef FEL_L1_COUNT
+`define FEL_L1_COUNT 512
+`endif
+`ifndef FEL_SETS
+`define FEL_SETS 256
+`endif
+`ifndef FEL_WAYS
+`define FEL_WAYS 16
+`endif
+`ifndef FEL_MSHR_N
+`define FEL_MSHR_N 24
+`endif
+`ifndef FEL_WB_N
+`define FEL_WB_N 8
+`endif
+`ifndef FEL_PWL_N
+`define FEL_PWL_N 28
+`endif
+`ifndef FEL_CTAB_N
+`define FEL_CTAB_N 16
+`endif
+`ifndef FEL_RSV_N
+`define FEL_RSV_N 32
+`endif
+`ifndef FEL_WAIT_N
+`define FEL_WAIT_N 16
+`endif
+`ifndef FEL_MSHR_TARGETS
+`define FEL_MSHR_TARGETS 4
+`endif
+`ifndef FEL_RSP_SLOTS
+`define FEL_RSP_SLOTS 8
+`endif
+`ifndef FEL_TID_W
+`define FEL_TID_W 8
+`endif
+`ifndef FEL_RSV_TIMEOUT
+`define FEL_RSV_TIMEOUT 16384
+`endif
+
 package fel_pkg;
 
   // Sizes
-  parameter int unsigned L1_COUNT = 512;
-  parameter int unsigned SETS = 256;
-  parameter int unsigned WAYS = 16;
-  parameter int unsigned MSHR_N = 24;
-  parameter int unsigned WB_N = 8;
-  parameter int unsigned PWL_N = 24;
-  parameter int unsigned CTAB_N = 16;
-  parameter int unsigned RSV_N = 32;
-  parameter int unsigned WAIT_N = 16;
+  parameter int unsigned L1_COUNT = `FEL_L1_COUNT;
+  parameter int unsigned SETS = `FEL_SETS;
+  parameter int unsigned WAYS = `FEL_WAYS;
+  parameter int unsigned MSHR_N = `FEL_MSHR_N;
+  parameter int unsigned WB_N = `FEL_WB_N;
+  parameter int unsigned PWL_N = `FEL_PWL_N;
+  parameter int unsigned CTAB_N = `FEL_CTAB_N;
+  parameter int unsigned RSV_N = `FEL_RSV_N;
+  parameter int unsigned WAIT_N = `FEL_WAIT_N;
   parameter int unsigned PTR_N = 4;
-  parameter int unsigned MSHR_TARGETS = 4;
-  parameter int unsigned RSP_SLOTS = 8;
+  parameter int unsigned MSHR_TARGETS = `FEL_MSHR_TARGETS;
+  parameter int unsigned RSP_SLOTS = `FEL_RSP_SLOTS;
   parameter int unsigned RMW_WAVE_GAP = 4;
-  parameter int unsigned RSV_TIMEOUT = 16384;
+  parameter int unsigned RSV_TIMEOUT = `FEL_RSV_TIMEOUT;
   parameter int unsigned WPASS_N = RMW_WAVE_GAP + 6;
   parameter int unsigned PROTO_SRC_N = 3;
 
@@ -36,10 +78,11 @@ package fel_pkg;
   parameter int unsigned ECC_W = 8;
   parameter int unsigned CODE_W = WORD_W + ECC_W;
   parameter int unsigned BANK_W = WORDS_PER_BEAT * CODE_W;
+  parameter int unsigned ECC_EVENT_W = $clog2(BEATS * WORDS_PER_BEAT + 1);
 
   // Identifier widths
   parameter int unsigned L1_ID_W = (L1_COUNT > 1) ? $clog2(L1_COUNT) : 1;
-  parameter int unsigned TID_W = 8;
+  parameter int unsigned TID_W = `FEL_TID_W;
   parameter int unsigned CNT_W = 10;
   parameter int unsigned EPOCH_W = 8;
   parameter int unsigned MSHR_IDX_W = $clog2(MSHR_N);
@@ -122,6 +165,12 @@ package fel_pkg;
     AMO_MINU = 4'd7,
     AMO_MAXU = 4'd8
   } amo_op_e;
+
+  // SC answer in data[0], as the RISC-V sc instruction reports it
+  typedef enum logic {
+    SC_SUCCESS = 1'b0,
+    SC_FAIL    = 1'b1
+  } sc_result_e;
 
   typedef struct packed {
     l1_id_t   src;
@@ -271,11 +320,13 @@ package fel_pkg;
     WAIT_MSHR = 3'd1,
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
-    WAIT_WAY  = 3'd4
+    WAIT_WAY  = 3'd4,
+    WAIT_FULL = 3'd5
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
   typedef struct packed {
+    logic full;
     logic way;
     logic ctab;
     logic wb;
@@ -310,6 +361,7 @@ package fel_pkg;
     fill_req_t fill;
     l1_id_t    clnup_src;
     way_t      maint_way;
+    logic      by_way;
   } pipe_op_t;
 
   // What P2 decided about an operation that owns a wait-buffer slot
@@ -354,6 +406,7 @@ package fel_pkg;
     logic                notify_mshr;
     mshr_idx_t           mshr;
     logic                flush;
+    logic                value_pending;
   } ctab_open_t;
 
   // ---------------------------------------------------------------------
@@ -364,11 +417,13 @@ package fel_pkg;
     DOP_RMW    = 3'd1,
     DOP_FILL   = 3'd2,
     DOP_VICTIM = 3'd3,
-    DOP_SCRUB  = 3'd4
+    DOP_SCRUB  = 3'd4,
+    DOP_LL     = 3'd5
   } data_op_e;
 
   typedef struct packed {
     data_op_e  op;
+    line_t     line;
     set_t      set;
     way_t      way;
     logic      to_rsp;
@@ -376,8 +431,36 @@ package fel_pkg;
     logic      to_wb;
     wb_idx_t   wb;
     mshr_idx_t mshr;
+    logic      atomic;
+    logic      to_ctab;
+    ctab_idx_t ctab_idx;
     req_t      req;
   } data_cmd_t;
+
+  // Answer and UPDATE payload of an LL, SC, CAS or AMO, from the data array to its response
+  // slot or its coherence table entry
+  typedef struct packed {
+    logic              to_ctab;
+    ctab_idx_t         ctab_idx;
+    rsp_idx_t          rsp_slot;
+    logic              poison;
+    logic [WORD_W-1:0] value;
+    be_t               be;
+    data_t             data;
+  } atomic_result_t;
+
+  // ---------------------------------------------------------------------
+  // Reservation table
+  // ---------------------------------------------------------------------
+  parameter int unsigned RSV_STAMP_W = $clog2(RSV_TIMEOUT) + 1;
+
+  typedef logic [RSV_STAMP_W-1:0] rsv_stamp_t;
+
+  typedef struct packed {
+    l1_id_t     src;
+    line_t      line;
+    rsv_stamp_t stamp;
+  } rsv_entry_t;
 
   // ---------------------------------------------------------------------
   // Response formatter
@@ -392,6 +475,7 @@ package fel_pkg;
     epoch_t    epoch;
     poison_t   poison;
     logic [WORD_W-1:0] value;
+    logic      value_pending;
   } rsp_cmd_t;
 
 endpackage

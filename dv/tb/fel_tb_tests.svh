@@ -6,6 +6,8 @@
 `include "fel_tb_tests_limits.svh"
 `include "fel_tb_tests_atomics.svh"
 `include "fel_tb_tests_memory.svh"
+`include "fel_tb_tests_errors.svh"
+`include "fel_tb_tests_models.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -18,18 +20,23 @@ task automatic run_test(string name);
     "test_protocol_errors": test_protocol_errors();
     "test_hit_latency": test_hit_latency();
     "test_hit_stream_bandwidth": test_hit_stream_bandwidth();
-    "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80));
+    "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80), plus_value("WHOLE", 0));
     "test_merged_reads": test_merged_reads();
     "test_shared_random":
     test_shared_random(plus_value("L1S", 12), threshold, plus_value("OPS", 250));
     "test_message_counts": test_message_counts(threshold);
     "test_write_ack_latency": test_write_ack_latency(threshold);
     "test_crossing_cleanup_latency": test_crossing_cleanup_latency();
-    "test_lock_counter": test_lock_counter();
+    "test_lock_counter": test_lock_counter(threshold);
     "test_amo_cas_ops": test_amo_cas_ops();
     "test_sc_evicted_reservation": test_sc_evicted_reservation();
     "test_sc_fail_own_only": test_sc_fail_own_only();
     "test_reservation_table_full": test_reservation_table_full();
+    "test_amo_rate": test_amo_rate();
+    "test_amo_poisoned_word_stays_poisoned": test_amo_poisoned_word_stays_poisoned();
+    "test_evict_behind_amo": test_evict_behind_amo();
+    "test_resv_table_full_progress": test_resv_table_full_progress();
+    "test_atomic_update_messages": test_atomic_update_messages(threshold);
     "test_contention_latency": test_contention_latency();
     "test_same_line_back_to_back": test_same_line_back_to_back();
     "test_same_set_back_to_back": test_same_set_back_to_back();
@@ -51,7 +58,28 @@ task automatic run_test(string name);
     "test_flush_range": test_flush(1, 0);
     "test_flush_out_of_order_b": test_flush(0, 1);
     "test_flush_under_traffic": test_flush_under_traffic();
+    "test_flush_tag_equals_way": test_flush_walk_traffic(0);
+    "test_flush_behind_write_same_line": test_flush_walk_traffic(1);
     "test_duplicate_pointer": test_duplicate_pointer();
+    "test_ecc_single_scrub": test_ecc_single_scrub();
+    "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
+    "test_ecc_double": test_ecc_double();
+    "test_error_registers": test_error_registers();
+    "test_dir_parity": test_dir_parity();
+    "test_full_inval_pending_read": test_full_inval_pending_read();
+    "test_full_inval_stale_fill": test_full_inval_stale_fill();
+    "test_dir_parity_victim": test_dir_parity_victim();
+    "test_dir_parity_second": test_dir_parity_second();
+    "test_dir_parity_during_bcast_inval": test_dir_parity_during_transaction(0);
+    "test_dir_parity_during_full_inval": test_dir_parity_during_transaction(1);
+    "test_flush_dir_parity": test_flush_dir_parity();
+    "test_dir_parity_count_single_flip": test_dir_parity_count_single_flip();
+    "test_scrub_queue_full": test_scrub_queue_full();
+    "test_error_random": test_error_random(threshold);
+    "test_victim_changed_ahead": test_victim_changed_ahead();
+    "test_merge_back_to_back": test_merge_back_to_back();
+    "test_woken_waiter_order": test_woken_waiter_order();
+    "test_park_at_release": test_park_at_release();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -16,6 +16,7 @@ module tb_fel_ingress;
   localparam longint LATENCY_LIMIT = 6000;
   localparam longint QUEUE_LIMIT = 2000;
   localparam int CLEAR_CYCLES = 20;
+  localparam int SCRUB_DEPTH = 4;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
   // Model states of a request
@@ -32,6 +33,7 @@ module tb_fel_ingress;
   typedef struct {
     bit    ctab_valid;
     line_t ctab_line;
+    bit    full_valid;
     bit    mshr_valid;
     line_t mshr_line;
     bit    wb_valid;
@@ -46,6 +48,7 @@ module tb_fel_ingress;
     longint due;
     line_t  line;
     set_t   set;
+    bit     full;
   } release_t;
 
   // One operation in the behavioural pipeline
@@ -74,6 +77,9 @@ module tb_fel_ingress;
   logic        maint_valid;
   logic        maint_ready;
   pipe_op_t    maint_op;
+  logic        scrub_valid;
+  line_t       scrub_line;
+  logic        scrub_drop;
   logic        op_valid;
   pipe_op_t    op;
   logic        p2_valid;
@@ -82,6 +88,7 @@ module tb_fel_ingress;
   logic        rsp_slot_free;
   logic        ctab_free_valid;
   line_t       ctab_free_line;
+  logic        ctab_free_full;
   logic        mshr_free_valid;
   line_t       mshr_free_line;
   logic        wb_free;
@@ -109,6 +116,9 @@ module tb_fel_ingress;
       .i_maint_valid     (maint_valid),
       .o_maint_ready     (maint_ready),
       .i_maint_op        (maint_op),
+      .i_scrub_valid     (scrub_valid),
+      .i_scrub_line      (scrub_line),
+      .o_scrub_drop      (scrub_drop),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -117,6 +127,7 @@ module tb_fel_ingress;
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
       .i_wb_free         (wb_free),
@@ -168,6 +179,8 @@ module tb_fel_ingress;
   int cov_way_dup;
   int cov_way_second;
   int cov_direct_park;
+  int cov_key_apart;
+  int cov_set_block;
   int cov_holder_issue;
   int cov_credit_block;
   int cov_slot_block;
@@ -177,6 +190,13 @@ module tb_fel_ingress;
   int cov_err_align;
   int cov_err_opcode;
   int cov_token_drop;
+  int cov_full_open;
+  int cov_full_park;
+  int cov_full_wake;
+  int cov_scrub_issue;
+  int cov_scrub_merge;
+  int cov_scrub_drop;
+  int cov_scrub_beside_flush;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -201,6 +221,8 @@ module tb_fel_ingress;
   req_t        exp_req        [ UID_N];
   bit          is_maint       [ UID_N];
   bit          ordered        [ UID_N];
+  bit          by_way_of      [ UID_N];
+  way_t        way_of         [ UID_N];
   longint      accept_cycle   [ UID_N];
   mstate_e     st             [ UID_N];
   bit          follow         [ UID_N];
@@ -323,6 +345,8 @@ module tb_fel_ingress;
     exp_req[uid]                         = req;
     is_maint[uid]                        = 1'b0;
     ordered[uid]                         = (req.err == ERR_NONE);
+    by_way_of[uid]                       = 1'b0;
+    way_of[uid]                          = '0;
     st[uid]                              = M_SENT;
     uid_of_tag[tag_of(req.src, req.tid)] = uid;
   endtask
@@ -341,14 +365,25 @@ module tb_fel_ingress;
     maint.req.tid   = tid_t'((uid / SRC_N) % 256);
     maint.req.line  = pool_line(rnd(LINE_N));
     maint.maint_way = way_t'(rnd(WAYS));
+    // Half name a set and way, as the flush walk does; the rest are chained by line
+    if (rnd(2) == 0) begin
+      maint.req.line = make_line('0, line_set(maint.req.line), SLICE);
+      maint.by_way   = 1'b1;
+    end
     maint_q.push_back(maint);
     maint_uid_q.push_back(uid);
     exp_req[uid]                                     = maint.req;
     is_maint[uid]                                    = 1'b1;
     ordered[uid]                                     = 1'b1;
+    by_way_of[uid]                                   = maint.by_way;
+    way_of[uid]                                      = maint.maint_way;
     st[uid]                                          = M_SENT;
     uid_of_tag[tag_of(maint.req.src, maint.req.tid)] = uid;
   endtask
+
+  // Scrub queue model: lines in issue order, and whether the head left this cycle
+  line_t     scrub_model       [$];
+  bit        scrub_taken;
 
   // Fills and cleanups
   fill_req_t fill_q            [$];
@@ -388,6 +423,8 @@ module tb_fel_ingress;
   int          pool_ctab;
   int          pool_mshr;
   int          pool_wb;
+  int          pool_full;
+  int          full_percent;
   int          pool_way        [ SET_N];
   int          lock_count      [line_t];
   release_t    ctab_release    [     $];
@@ -405,6 +442,7 @@ module tb_fel_ingress;
 
   // What this cycle's releases change, applied at the next cycle
   bit          apply_ctab;
+  bit          apply_full;
   line_t       apply_ctab_line;
   bit          apply_mshr;
   line_t       apply_mshr_line;
@@ -430,6 +468,7 @@ module tb_fel_ingress;
     item.due  = cycle + 2 + longint'(rnd(release_spread));
     item.line = line;
     item.set  = set;
+    item.full = 1'b0;
     queue.push_back(item);
   endfunction
 
@@ -474,6 +513,26 @@ module tb_fel_ingress;
     end else if (stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
+    end else if (chance(full_percent)) begin
+      // Bad directory parity: the FULL_INVAL takes the slice's one slot and a table entry, then
+      // the operation waits under its line lock
+      park = 1'b1;
+      if (!can_take(pool_full, hold.full, item.holder.full)) begin
+        wclass = WAIT_FULL;
+        cov_full_park++;
+      end else if (!can_take(pool_ctab, hold.ctab, item.holder.ctab)) begin
+        wclass = WAIT_CTAB;
+      end else begin
+        pool_full--;
+        pool_ctab--;
+        used.full = 1'b1;
+        used.ctab = 1'b1;
+        wclass    = WAIT_LINE;
+        lock_line(item.req.line);
+        schedule(ctab_release, item.req.line, set);
+        ctab_release[$].full = 1'b1;
+        cov_full_open++;
+      end
     end else begin
       need = rnd(100);
       if (need < 35) begin
@@ -579,6 +638,7 @@ module tb_fel_ingress;
       WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
+      WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
       return (seen.ctab_valid && line_set(
           seen.ctab_line
@@ -590,12 +650,19 @@ module tb_fel_ingress;
     endcase
   endfunction
 
+  // Chained with each other: one line, or one set and way
+  function automatic bit same_chain(int a, int b);
+    return exp_req[a].line == exp_req[b].line && by_way_of[a] == by_way_of[b]
+        && (!by_way_of[a] || way_of[a] == way_of[b]);
+  endfunction
+
   function automatic bit older_in_line(int uid, int leaving);
     foreach (buffer[k]) begin
       int other;
       other = buffer[k];
-      if (other != uid && other != leaving && ordered[other]
-          && exp_req[other].line == exp_req[uid].line && age[other] < age[uid]) begin
+      if (other != uid && other != leaving && ordered[other] && same_chain(
+              other, uid
+          ) && age[other] < age[uid]) begin
         return 1'b1;
       end
     end
@@ -615,6 +682,23 @@ module tb_fel_ingress;
   bit    rmw_hist [RMW_WAVE_GAP+1];
   line_t line_hist[RMW_WAVE_GAP+1];
 
+  // An SC or CAS holds requests to its line until its reservation clear from the data array lands
+  localparam int LATE_HOLD = BEATS + 4;
+  bit    late_hist     [LATE_HOLD];
+  line_t late_line_hist[LATE_HOLD];
+
+  function automatic bit late_clear_op(pipe_op_t item);
+    return item.kind == OPK_REQ && item.req.err == ERR_NONE
+        && item.req.op inside {DREQ_SC, DREQ_CAS};
+  endfunction
+
+  function automatic bit late_held(line_t line);
+    for (int k = 0; k < LATE_HOLD; k++) begin
+      if (late_hist[k] && late_line_hist[k] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit rmw_op(pipe_op_t item);
     return item.kind == OPK_SCRUB
         || (item.kind == OPK_REQ && item.req.err == ERR_NONE
@@ -625,9 +709,11 @@ module tb_fel_ingress;
     return kind == OPK_REQ || kind == OPK_FILL;
   endfunction
 
-  function automatic bit held_line(line_t line);
+  // An operation that names a set and way is held by any write wave of its set
+  function automatic bit held_line(line_t line, bit by_way);
     for (int k = 0; k <= RMW_WAVE_GAP; k++) begin
-      if (rmw_hist[k] && line_hist[k] == line) return 1'b1;
+      if (rmw_hist[k] && (by_way ? line_set(line_hist[k]) == line_set(line) : line_hist[k] == line))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -638,13 +724,13 @@ module tb_fel_ingress;
     hold_t       out_token;
     hold_t       pass;
     set_t        out_set;
-    int          class_wake    [4] [$];
+    int          class_wake    [5] [$];
     bit          out_park;
     int          wake          [$];
     tb_event_t   now;
-    bit          ev_table      [3];
-    bit          pass_table    [3];
-    wait_class_e class_table   [3];
+    bit          ev_table      [4];
+    bit          pass_table    [4];
+    wait_class_e class_table   [4];
     int          first;
     int          second;
     bit          way_valid     [4];
@@ -673,6 +759,7 @@ module tb_fel_ingress;
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
     pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
@@ -680,6 +767,7 @@ module tb_fel_ingress;
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
+        full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
         wb_valid: wb_free,
@@ -689,11 +777,11 @@ module tb_fel_ingress;
         drop_set: out_set
     };
 
-    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back
-    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free};
-    pass_table = '{pass.ctab, pass.mshr, pass.wb};
-    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB};
-    for (int c = 0; c < 3; c++) begin
+    // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
+    ev_table = '{ctab_free_valid, mshr_free_valid, wb_free, ctab_free_valid && ctab_free_full};
+    pass_table = '{pass.ctab, pass.mshr, pass.wb, pass.full};
+    class_table = '{WAIT_CTAB, WAIT_MSHR, WAIT_WB, WAIT_FULL};
+    for (int c = 0; c < 4; c++) begin
       first  = oldest(class_table[c], 1'b0, '0, -1);
       second = (first >= 0) ? oldest(class_table[c], 1'b0, '0, first) : -1;
       if ((ev_table[c] || pass_table[c]) && first >= 0) class_wake[c].push_back(first);
@@ -706,7 +794,8 @@ module tb_fel_ingress;
         case (c)
           0: now.drop.ctab = 1'b1;
           1: now.drop.mshr = 1'b1;
-          default: now.drop.wb = 1'b1;
+          2: now.drop.wb = 1'b1;
+          default: now.drop.full = 1'b1;
         endcase
       end
     end
@@ -723,12 +812,12 @@ module tb_fel_ingress;
       end
       if (rank > 0) cov_way_dup++;
       if (rank == 0) begin
-        if (way_first[w] >= 0) class_wake[3].push_back(way_first[w]);
+        if (way_first[w] >= 0) class_wake[4].push_back(way_first[w]);
       end else if (rank == 1) begin
         if (way_first[w] >= 0) begin
           second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
           if (second >= 0) begin
-            class_wake[3].push_back(second);
+            class_wake[4].push_back(second);
             cov_way_second++;
           end
         end
@@ -739,7 +828,7 @@ module tb_fel_ingress;
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
               ) == way_set[w]) begin
-            class_wake[3].push_back(buffer[k]);
+            class_wake[4].push_back(buffer[k]);
           end
         end
       end
@@ -785,10 +874,10 @@ module tb_fel_ingress;
     if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
       int tag;
       tag = tag_of(op.req.src, op.req.tid);
-      if (!uid_of_tag.exists(tag)) begin
+      if (op.kind != OPK_SCRUB && !uid_of_tag.exists(tag)) begin
         fail("replay of an unknown request");
       end else begin
-        issue_uid = uid_of_tag[tag];
+        issue_uid = (op.kind == OPK_SCRUB) ? slot_owner[op.slot] : uid_of_tag[tag];
         if (st[issue_uid] != M_READY) begin
           fail($sformatf(
                "replay of request %0d, which the model holds in state %s",
@@ -824,13 +913,22 @@ module tb_fel_ingress;
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
           ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
+              exp_req[best].line, by_way_of[best]
+          ) && !late_held(
               exp_req[best].line
           )) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
       end
       if (best >= 0 && credits_out == RSP_SLOTS) cov_credit_block++;
       if (best >= 0 && slot_reserved) cov_slot_block++;
-      if (best >= 0 && held_line(exp_req[best].line)) cov_line_block++;
+      if (best >= 0 && held_line(exp_req[best].line, by_way_of[best])) cov_line_block++;
+      if (best >= 0 && by_way_of[best] && held_line(
+              exp_req[best].line, 1'b1
+          ) && !held_line(
+              exp_req[best].line, 1'b0
+          )) begin
+        cov_set_block++;
+      end
     end
 
     // Allocation of a new request or maintenance operation
@@ -840,7 +938,25 @@ module tb_fel_ingress;
       int   expected_uid;
       req_t alloc_req;
       alloc_req = dut.u_wait.i_alloc_req;
-      if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
+      if (dut.u_wait.i_alloc_kind == OPK_SCRUB) begin
+        // A scrub carries only its line, and it is the oldest queued one
+        if (scrub_model.size() == 0) begin
+          fail("scrub issued with no line queued");
+          expected_uid = -1;
+        end else begin
+          expected_uid               = uid_next++;
+          exp_req[expected_uid]      = '0;
+          exp_req[expected_uid].line = scrub_model[0];
+          is_maint[expected_uid]     = 1'b1;
+          ordered[expected_uid]      = 1'b1;
+          by_way_of[expected_uid]    = 1'b0;
+          way_of[expected_uid]       = '0;
+          st[expected_uid]           = M_SENT;
+          scrub_taken                = 1'b1;
+          cov_scrub_issue++;
+          if (maint_valid) cov_scrub_beside_flush++;
+        end
+      end else if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
         if (accepted.size() == 0) begin
           fail("allocation of a request that was never accepted");
           expected_uid = -1;
@@ -866,9 +982,17 @@ module tb_fel_ingress;
           foreach (buffer[k]) begin
             int other;
             other = buffer[k];
-            if (other != leaving && ordered[other] && ordered[alloc_uid]
-                && exp_req[other].line == exp_req[alloc_uid].line) begin
+            if (other != leaving && ordered[other] && ordered[alloc_uid] && same_chain(
+                    other, alloc_uid
+                )) begin
               must_park = 1'b1;
+            end
+            if (other != leaving && ordered[other] && ordered[alloc_uid]
+                && exp_req[other].line == exp_req[alloc_uid].line
+                && !same_chain(
+                    other, alloc_uid
+                )) begin
+              cov_key_apart++;
             end
           end
           if (alloc_park !== must_park) begin
@@ -905,7 +1029,7 @@ module tb_fel_ingress;
     end
 
     // Every waiter woken for a class holds a token of it
-    for (int c = 0; c < 4; c++) begin
+    for (int c = 0; c < 5; c++) begin
       for (int k = 0; k < class_wake[c].size(); k++) begin
         int uid;
         uid = class_wake[c][k];
@@ -916,6 +1040,10 @@ module tb_fel_ingress;
             0: tok[uid].ctab = 1'b1;
             1: tok[uid].mshr = 1'b1;
             2: tok[uid].wb = 1'b1;
+            3: begin
+              tok[uid].full = 1'b1;
+              cov_full_wake++;
+            end
             default: tok[uid].way = 1'b1;
           endcase
         end
@@ -936,6 +1064,7 @@ module tb_fel_ingress;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
         WAIT_WAY:  tok[out_uid].way = 1'b1;
+        WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
     end
@@ -968,14 +1097,39 @@ module tb_fel_ingress;
     history[0] = now;
   endtask
 
+  // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
+  // leaves in the same cycle
+  task automatic check_scrub_queue();
+    bit merged;
+    bit drop;
+    merged = 1'b0;
+    drop   = 1'b0;
+    if (scrub_valid) begin
+      foreach (scrub_model[k]) begin
+        if (scrub_model[k] == scrub_line) merged = 1'b1;
+      end
+      drop = !merged && scrub_model.size() == SCRUB_DEPTH && !scrub_taken;
+      if (merged) cov_scrub_merge++;
+      if (drop) cov_scrub_drop++;
+      if (!merged && !drop) scrub_model.push_back(scrub_line);
+    end
+    if (scrub_drop !== drop) begin
+      fail($sformatf("scrub drop %b, model %b", scrub_drop, drop));
+    end
+    if (scrub_taken) void'(scrub_model.pop_front());
+  endtask
+
   // Issue rules on every operation entering P0
   task automatic check_issue();
     if (!op_valid) return;
     if (op.kind != OPK_CLNUP && rmw_hist[RMW_WAVE_GAP-1]) begin
       fail("data-array operation issued in a cycle reserved for a write wave");
     end
-    if (held_line(op.req.line)) begin
+    if (held_line(op.req.line, op.by_way)) begin
       fail("operation issued to a line whose write wave has not landed");
+    end
+    if (op.kind inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} && late_held(op.req.line)) begin
+      fail("request issued to a line whose reservation clear has not landed");
     end
     if (credit_kind(op.kind)) begin
       if (credits_out >= RSP_SLOTS) fail("operation issued without a response credit");
@@ -1047,12 +1201,15 @@ module tb_fel_ingress;
     end else begin
       if (!ready_last && dreq_ready) fail("direct request ready before the array clear finished");
       if (!ready_last && op_valid) fail("operation issued before the array clear finished");
-      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0))
+      if (idle && (buffer.size() != 0 || accepted.size() != 0 || clnup_sent_src_q.size() != 0
+                   || scrub_model.size() != 0))
       begin
         fail("idle while requests or cleanups are held");
       end
 
+      scrub_taken = 1'b0;
       model_step();
+      check_scrub_queue();
       check_issue();
       check_progress();
       credits_out -= int'(rsp_return) + int'(rsp_slot_free);
@@ -1090,6 +1247,12 @@ module tb_fel_ingress;
       end
       rmw_hist[0]     = op_valid && rmw_op(op);
       line_hist[0]    = op.req.line;
+      for (int k = LATE_HOLD - 1; k > 0; k--) begin
+        late_hist[k]      = late_hist[k-1];
+        late_line_hist[k] = late_line_hist[k-1];
+      end
+      late_hist[0]      = op_valid && late_clear_op(op);
+      late_line_hist[0] = op.req.line;
 
       // Pipeline stages and the registered outcome
       out_valid       = p2_valid;
@@ -1112,6 +1275,7 @@ module tb_fel_ingress;
   int rate_cleanup;
   int rate_fill;
   int rate_maint;
+  int rate_scrub;
 
   task automatic drive();
     int index;
@@ -1119,6 +1283,7 @@ module tb_fel_ingress;
     // Releases of the last cycle take effect
     if (apply_ctab) begin
       pool_ctab++;
+      if (apply_full) pool_full++;
       unlock_line(apply_ctab_line);
     end
     if (apply_mshr) begin
@@ -1129,6 +1294,7 @@ module tb_fel_ingress;
     if (apply_wb) pool_wb++;
     if (apply_wpass) pool_way[set_index(apply_wpass_set)]++;
     apply_ctab  = 1'b0;
+    apply_full  = 1'b0;
     apply_mshr  = 1'b0;
     apply_wb    = 1'b0;
     apply_wpass = 1'b0;
@@ -1137,6 +1303,7 @@ module tb_fel_ingress;
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
@@ -1147,7 +1314,8 @@ module tb_fel_ingress;
     // P2 decision
     if (stage_p2.valid) begin
       if (stage_p2.op.has_slot) begin
-        p2_uid = uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
+        p2_uid = (stage_p2.op.kind == OPK_SCRUB) ? slot_owner[stage_p2.op.slot] :
+            uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
         decide_p2(stage_p2);
       end else if (stage_p2.op.kind == OPK_FILL) begin
         slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
@@ -1159,7 +1327,9 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       ctab_free_valid <= 1'b1;
       ctab_free_line  <= ctab_release[index].line;
+      ctab_free_full  <= ctab_release[index].full;
       apply_ctab      = 1'b1;
+      apply_full      = ctab_release[index].full;
       apply_ctab_line = ctab_release[index].line;
       ctab_release.delete(index);
     end
@@ -1234,6 +1404,14 @@ module tb_fel_ingress;
     end else begin
       maint_valid <= 1'b0;
     end
+
+    // Scrub requests are single-cycle pulses from the data array
+    if (traffic && chance(rate_scrub)) begin
+      scrub_valid <= 1'b1;
+      scrub_line  <= pool_line(rnd(LINE_N));
+    end else begin
+      scrub_valid <= 1'b0;
+    end
   endtask
 
   initial begin
@@ -1252,6 +1430,7 @@ module tb_fel_ingress;
     flit_uid_q.delete();
     maint_q.delete();
     maint_uid_q.delete();
+    scrub_model.delete();
     fill_q.delete();
     clnup_src_q.delete();
     clnup_line_q.delete();
@@ -1272,10 +1451,15 @@ module tb_fel_ingress;
       rmw_hist[k]  = 1'b0;
       line_hist[k] = '0;
     end
+    for (int k = 0; k < LATE_HOLD; k++) begin
+      late_hist[k]      = 1'b0;
+      late_line_hist[k] = '0;
+    end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     pool_ctab      = size_ctab;
     pool_mshr      = size_mshr;
     pool_wb        = size_wb;
+    pool_full      = 1;
     credits_out    = 0;
     hold_set_model = '0;
     out_valid      = 1'b0;
@@ -1284,6 +1468,7 @@ module tb_fel_ingress;
     stage_p1       = '{valid: 1'b0, op: '0, locked: 1'b0};
     stage_p2       = '{valid: 1'b0, op: '0, locked: 1'b0};
     apply_ctab     = 1'b0;
+    apply_full     = 1'b0;
     apply_mshr     = 1'b0;
     apply_wb       = 1'b0;
     apply_wpass    = 1'b0;
@@ -1296,12 +1481,15 @@ module tb_fel_ingress;
     fill             <= '0;
     maint_valid      <= 1'b0;
     maint_op         <= '0;
+    scrub_valid      <= 1'b0;
+    scrub_line       <= '0;
     p2_valid         <= 1'b0;
     p2               <= '0;
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
     ctab_free_line   <= '0;
+    ctab_free_full   <= 1'b0;
     mshr_free_valid  <= 1'b0;
     mshr_free_line   <= '0;
     wb_free          <= 1'b0;
@@ -1326,7 +1514,7 @@ module tb_fel_ingress;
   function automatic bit drained();
     return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
         && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
-        && maint_q.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
+        && maint_q.size() == 0 && scrub_model.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
         && wb_release.size() == 0 && wpass_release.size() == 0 && slot_free_due.size() == 0
         && !stage_p1.valid && !stage_p2.valid;
   endfunction
@@ -1366,6 +1554,8 @@ module tb_fel_ingress;
     if (rng_state == 0) rng_state = 1;
     for (int i = 0; i < LINE_N; i++) begin
       line_pool[i] = make_line(tag_t'(32'h1_0000 + i * 32'h111), set_t'(1 + i % SET_N), SLICE);
+      // A tag of zero gives a line equal to the line field of a set-and-way operation of its set
+      line_pool[0] = make_line('0, line_set(line_pool[0]), SLICE);
     end
     for (int i = 0; i < UID_N; i++) st[i] = M_NONE;
     errors         = 0;
@@ -1384,6 +1574,7 @@ module tb_fel_ingress;
     release_spread = 40;
     align_releases = 1'b0;
     fire_percent   = 70;
+    full_percent   = 4;
     clear_state();
 
     // Heavy contention on few lines
@@ -1391,6 +1582,7 @@ module tb_fel_ingress;
     rate_cleanup = 15;
     rate_fill    = 6;
     rate_maint   = 2;
+    rate_scrub   = 6;
     reset_slice(4);
     run_traffic(5000);
     drain("contention");
@@ -1400,6 +1592,7 @@ module tb_fel_ingress;
     rate_cleanup = 95;
     rate_fill    = 10;
     rate_maint   = 5;
+    rate_scrub   = 2;
     run_traffic(1500);
     drain("cleanup storm");
 
@@ -1462,6 +1655,12 @@ module tb_fel_ingress;
         "coverage: credit %0d, slot %0d, line %0d, two-flit %0d, errors %0d/%0d/%0d, drops %0d",
         cov_credit_block, cov_slot_block, cov_line_block, cov_two_flit, cov_err_slice,
         cov_err_align, cov_err_opcode, cov_token_drop);
+    $display("coverage: FULL_INVAL opened %0d, second errors parked %0d, slot handed on %0d",
+             cov_full_open, cov_full_park, cov_full_wake);
+    $display("coverage: scrubs issued %0d, merged %0d, dropped %0d, beside a flush %0d",
+             cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
+    $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
+             cov_key_apart, cov_set_block);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1479,6 +1678,15 @@ module tb_fel_ingress;
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
       fail("an error class was never sent");
     if (cov_token_drop == 0) fail("no hold was dropped for want of a waiter");
+    if (cov_full_open == 0 || cov_full_park == 0 || cov_full_wake == 0) begin
+      fail("no FULL_INVAL opened, waited for and handed on");
+    end
+    if (cov_scrub_issue == 0) fail("no scrub issued");
+    if (cov_scrub_merge == 0) fail("no scrub merged with a queued line");
+    if (cov_scrub_drop == 0) fail("no scrub dropped at a full queue");
+    if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
+    if (cov_key_apart == 0) fail("no set-and-way operation met a request with the same line field");
+    if (cov_set_block == 0) fail("no set-and-way replay was held by a write wave of its set");
 
     $display("ingress: %0d requests in %0d cycles", uid_next, cycle);
     if (errors == 0) begin
