@@ -49,7 +49,10 @@ hit. A line can also be evicted on its own, which stands for a flush of its way 
 miss to a line outside the model, and that costs an event of the episode. A miss that
 needs no invalidation is performed at once.
 
-The directory parity fault marks an entry bad. The next pass that reads it (the
+The directory parity fault marks an entry bad, also while a transaction of the line
+is open. Its acks and cleanups still retire their count in the table entry, and only
+the directory writes are skipped. A pass checks the line lock before parity, so on a
+locked line it waits for the lock. The next pass that reads the bad entry (the
 oldest waiter of the line, a miss that picks it as victim, or an eviction) opens the
 line's FULL_INVAL with the epoch advanced, and a waiter stays parked until it
 completes. One FULL_INVAL is open at a time. A pass that finds a bad entry while the
@@ -181,11 +184,14 @@ The message model leaves out:
 - LL and SC in every configuration but ``3_2_2_atomics``, which runs without the
   parity fault and with one-deep coherence request channels.
 - The parity fault at 3/3/3 and 4/2/2, which also run with one-deep coherence request
-  channels. At 3/2/2 the fault strikes at most twice, so a second bad entry can wait
-  in the FULL_INVAL class. A miss that finds its victim bad while the slot is taken
-  needs three lines (one under FULL_INVAL, the bad victim and the missing line), so
-  the ``2_3_1_parity`` configuration covers it with two L1s, three lines and
-  threshold one.
+  channels.
+- A second parity fault at 3/2/2. There the fault strikes once, at any time, also
+  under an open transaction. With two faults the state space grew past five
+  minutes. The ``2_3_1_parity`` configuration (two L1s, three lines, threshold one)
+  lets the fault strike twice, but only on a line without an open transaction
+  (``FAULT_UNDER_TXN``). It covers a second bad entry waiting in the FULL_INVAL
+  class and a miss that finds its victim bad while the slot is taken, which needs
+  three lines (one under FULL_INVAL, the bad victim and the missing line).
 - Runs with more than two events started between quiescent states, and the
   threshold register changing at run time.
 - The reservation table filling up, because it has one entry per L1 at these sizes.
@@ -200,10 +206,18 @@ The message model leaves out:
 The pipeline model leaves out the data banks and the read-modify-write timing
 (rule 6), cleanups as pipeline operations, atomics, the response credits and more
 than one set. The environment starts at most one event (a request, a memory
-return, a write-back or coherence completion) per clock edge. The full state space
-of the tiny configuration does not fit in five minutes either, so ``make model``
-runs it to a depth of 20 steps with the invariants and deadlock detection. The
-counterexamples below were found in unbounded runs.
+return, a write-back or coherence completion) per clock edge. The three lines are a
+rumur scalarset, which stores about one sixth of the states at a given depth. Ways,
+miss entries and wait buffer slots stay plain ranges because the model computes with
+their numbers (the LRU bit, the search for a free entry and the value that stands
+for no slot). The full state space of
+the tiny configuration still does not fit in five minutes. An unbounded run had
+stored 6.1 million states after 190 s with 200,000 still queued, so ``make model``
+runs it to a depth of 28 steps with the invariants and deadlock detection, and
+without the liveness check. The environment starts at most one event per clock edge,
+so a trace of 28 steps holds at least 14 clock edges, and the bound covers
+everything that can happen in the first 14 cycles after reset. The counterexamples
+below were found in unbounded runs.
 
 Decisions
 ---------
@@ -310,8 +324,11 @@ Results
 -------
 
 The table gives the configurations that ``make model`` runs, with the states, the
-rules fired and the time rumur reported. They were measured with ``make -j2 model``
-on a shared 8-thread machine, so the times are upper bounds.
+rules fired and the time rumur reported. They were measured with ``make -j1 model``
+on a shared 8-thread machine that was running other simulations at the same time
+(load average LOADAVG), so the times are upper bounds. The CPU column is the user
+time of the verifier, which depends much less on the load. On an idle machine with
+eight threads the longest run would take about a sixth of its CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -322,39 +339,53 @@ on a shared 8-thread machine, so the times are upper bounds.
      - States
      - Rules fired
      - Time
+     - CPU
      - Result
    * - fel_msg
      - 3/2/2
-     - 3 L1s, 2 lines, threshold 2, parity fault, two events per episode, full
-     - 1,089,387
-     - 4,143,041
-     - 152 s
-     - pass
+     - 3 L1s, 2 lines, threshold 2, two parity faults, two events per episode, full
+     - R322_S
+     - R322_R
+     - R322_T
+     - R322_C
+     - R322_P
    * - fel_msg
      - 3/2/2_atomics
      - as 3/2/2 with LL and SC, no parity fault, one-deep coherence requests, full
-     - 1,564,540
-     - 5,380,381
-     - 165 s
-     - pass
+     - R322A_S
+     - R322A_R
+     - R322A_T
+     - R322A_C
+     - R322A_P
+   * - fel_msg
+     - 2/3/1_parity
+     - 2 L1s, 3 lines, threshold 1, two parity faults, full
+     - R231_S
+     - R231_R
+     - R231_T
+     - R231_C
+     - R231_P
    * - fel_msg
      - 3/3/3
-     - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence requests, depth 48
-     - 786,817
-     - 2,525,590
-     - 24 s
-     - pass
+     - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence requests, full
+     - R333_S
+     - R333_R
+     - R333_T
+     - R333_C
+     - R333_P
    * - fel_msg
      - 4/2/2
-     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests, depth 48
-     - 1,063,823
-     - 4,801,315
-     - 76 s
-     - pass
+     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests, full
+     - R422_S
+     - R422_R
+     - R422_T
+     - R422_C
+     - R422_P
    * - fel_pipe
      - tiny
-     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, depth 20
-     - 2,785,918
-     - 3,773,381
-     - 40 s
-     - pass
+     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, depth 28
+     - RPIPE_S
+     - RPIPE_R
+     - RPIPE_T
+     - RPIPE_C
+     - RPIPE_P

@@ -5,6 +5,7 @@ const
   ADDR_N: 2;
   THRESHOLD: 2;
   FAULT_N: 1;
+  FAULT_UNDER_TXN: true;
   PTR_N: 4;
   COH_DEPTH: 2;
   ANSWER_DEPTH: 1;
@@ -1108,6 +1109,7 @@ ruleset a: Addr do
   -- retire their count in the table, and only directory writes are skipped.
   rule "directory parity fault"
     slice[a].present & !slice[a].corrupt & faults_left > 0
+    & (FAULT_UNDER_TXN | !Locked(a))
   ==>
   begin
     faults_left := faults_left - 1;

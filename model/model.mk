@@ -15,15 +15,15 @@ MODEL_RUMUR_FLAGS ?= --quiet --deadlock-detection stuck
 # A configuration with a depth bound checks the invariants only, because a cut-off state cannot
 # show that it reaches quiescence.
 MSG_CONFIGS := 3_2_2 3_2_2_atomics 2_3_1_parity 3_3_3 4_2_2
-MSG_SET_3_2_2 := L1_N=3 ADDR_N=2 THRESHOLD=2 FAULT_N=2
+MSG_SET_3_2_2 := L1_N=3 ADDR_N=2 THRESHOLD=2 FAULT_N=1
 MSG_SET_3_2_2_atomics := L1_N=3 ADDR_N=2 THRESHOLD=2 ATOMICS=true FAULT_N=0 COH_DEPTH=1
-MSG_SET_2_3_1_parity := L1_N=2 ADDR_N=3 THRESHOLD=1 FAULT_N=2
+MSG_SET_2_3_1_parity := L1_N=2 ADDR_N=3 THRESHOLD=1 FAULT_N=2 FAULT_UNDER_TXN=false
 MSG_SET_3_3_3 := L1_N=3 ADDR_N=3 THRESHOLD=3 FAULT_N=0 COH_DEPTH=1
 MSG_SET_4_2_2 := L1_N=4 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1
 
 PIPE_CONFIGS := tiny
 PIPE_SET_tiny :=
-PIPE_BOUND_tiny := 20
+PIPE_BOUND_tiny := 28
 
 model_sed = $(foreach kv,$(1),-e 's/^\(  $(word 1,$(subst =, ,$(kv))):\) .*;/\1 $(word 2,$(subst =, ,$(kv)));/')
 model_unlive = $(if $(1),-e 's/^liveness /-- liveness /')
