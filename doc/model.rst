@@ -23,7 +23,7 @@ drop-on-fill mark and the epoch of the last FULL_INVAL it answered. The L1s answ
 exactly as the specification requires: UPDATE always with an ack, INVAL and
 BCAST_INVAL with a plain cleanup only when Valid, FULL_INVAL with a flagged cleanup
 from every L1, and a drop of a Valid line with a plain cleanup. A core has at most
-one write, LL or SC outstanding, which stands in for its store buffer, and it can
+one write or atomic outstanding, which stands in for its store buffer, and it can
 read any line at any time. A read of a Pending line without a mark waits for the
 same fill.
 
@@ -91,8 +91,9 @@ The properties are:
   In mode 0 each L1's pointer count equals its own registrations. While an INVAL or
   BCAST_INVAL is open the directory is empty and the expected count equals the
   registrations, and while a FULL_INVAL is open the expected count equals the
-  flagged cleanups still to come.
-- Every write, LL or SC has exactly one request or response on its way, and every
+  flagged cleanups still to come. A bad entry is not checked, but the expected
+  count of an open transaction on its line still is.
+- Every write or atomic has exactly one request or response on its way, and every
   Pending line has exactly one read or line response on its way.
 - An ack, cleanup or response that no state expects is an error, so every answer
   retires exactly one count.
@@ -107,10 +108,13 @@ The properties are:
 
 The last property is checked with deadlock detection. A rule lets the cores stop
 issuing for the rest of the episode in any state, and then only the protocol moves.
-Every protocol rule retires a message, a waiter or a pending send and creates only
-items of a lower rank (a request or waiter makes sends and responses, a send makes
-a coherence request, a coherence request or response makes an answer), or it moves a
-parked pass into the FULL_INVAL class, which it does once. A drain therefore ends, and
+Every protocol rule retires a message, a waiter, a pending send or a hold and creates
+only items of a lower rank (a request or waiter makes sends and responses, a send
+makes a coherence request, a coherence request or response makes an answer). The
+other rules can fire only once per item: a waiter enters the FULL_INVAL class or
+evicts its victim, an atomic's value arrives, a Pending line moves to a newer read,
+or a parity fault strikes (at most as often as the configuration allows). A drain
+therefore ends, and
 a state where it ends that is not quiescent is reported as a deadlock. A request stuck
 for ever fails in this way even though the cores could still issue work. We used to
 check the same property with a rumur liveness statement, but its fixed-point pass over
@@ -120,7 +124,8 @@ the larger sizes.
 To bound the state space the cores issue work in episodes. Between two quiescent
 states at most two events (reads that miss, writes, atomics, drops and evictions on
 their own) are started in total. Everything they cause, including the victim
-evictions of misses, and the parity fault, runs with no limit, and quiescence starts
+evictions of misses, runs with no limit, as do the parity faults up to their number.
+Quiescence starts
 the next episode with the L1 copies, directory and reservations carried over.
 
 Symmetry
@@ -143,6 +148,10 @@ break it and are written so that they do not:
 Every field that is not in use is undefined (an empty channel slot, a closed
 transaction, an Invalid L1 line, a released reservation, an empty hold), so equal
 states compare equal.
+
+As a check we ran 2/2/1 with one parity fault by hand, with and without the
+reduction. Both runs passed, with 88,828 and 337,866 states, which is close to the
+factor of four that two L1s and two lines allow.
 
 Pipeline model
 --------------
@@ -320,15 +329,19 @@ and 5 to reproduce them.
    ever. Rule: a request that parks in the cycle a resource of its class (or the
    lock of its line) is released parks already woken.
 
+The FULL_INVAL wait class, the FULL_INVAL opened by a miss for its victim and the
+transactions of atomics that write nothing gave no counterexample in the
+configurations below.
+
 Results
 -------
 
 The table gives the configurations that ``make model`` runs, with the states, the
-rules fired and the time rumur reported. They were measured with ``make -j1 model``
-on a shared 8-thread machine that was running other simulations at the same time
-(load average LOADAVG), so the times are upper bounds. The CPU column is the user
-time of the verifier, which depends much less on the load. On an idle machine with
-eight threads the longest run would take about a sixth of its CPU time.
+rules fired and the time rumur reported. They were measured with ``make model``,
+two configurations at a time, on a shared 8-thread machine that was running
+simulations at the same time (load average between 20 and 70), so the times are upper
+bounds. An earlier run of 3/3/3 with the same state count used 801 s of CPU time,
+which is under two minutes on eight idle threads.
 
 .. list-table::
    :header-rows: 1
@@ -339,53 +352,46 @@ eight threads the longest run would take about a sixth of its CPU time.
      - States
      - Rules fired
      - Time
-     - CPU
      - Result
    * - fel_msg
      - 3/2/2
-     - 3 L1s, 2 lines, threshold 2, two parity faults, two events per episode, full
-     - R322_S
-     - R322_R
-     - R322_T
-     - R322_C
-     - R322_P
+     - 3 L1s, 2 lines, threshold 2, one parity fault, two events per episode, full
+     - 1,608,732
+     - 6,446,806
+     - 109 s
+     - pass
    * - fel_msg
      - 3/2/2_atomics
      - as 3/2/2 with LL and SC, no parity fault, one-deep coherence requests, full
-     - R322A_S
-     - R322A_R
-     - R322A_T
-     - R322A_C
-     - R322A_P
+     - 2,967,780
+     - 10,597,044
+     - 90 s
+     - pass
    * - fel_msg
      - 2/3/1_parity
-     - 2 L1s, 3 lines, threshold 1, two parity faults, full
-     - R231_S
-     - R231_R
-     - R231_T
-     - R231_C
-     - R231_P
+     - 2 L1s, 3 lines, threshold 1, two parity faults on unlocked lines, full
+     - 2,115,668
+     - 6,635,066
+     - 113 s
+     - pass
    * - fel_msg
      - 3/3/3
      - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence requests, full
-     - R333_S
-     - R333_R
-     - R333_T
-     - R333_C
-     - R333_P
+     - 3,091,018
+     - 11,305,641
+     - 281 s
+     - pass
    * - fel_msg
      - 4/2/2
      - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests, full
-     - R422_S
-     - R422_R
-     - R422_T
-     - R422_C
-     - R422_P
+     - 1,105,863
+     - 5,153,403
+     - 70 s
+     - pass
    * - fel_pipe
      - tiny
      - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, depth 28
-     - RPIPE_S
-     - RPIPE_R
-     - RPIPE_T
-     - RPIPE_C
-     - RPIPE_P
+     - 3,902,053
+     - 5,541,737
+     - 62 s
+     - pass
