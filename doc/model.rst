@@ -338,7 +338,7 @@ Results
 
 The table gives the configurations that ``make model`` runs, with the states, the
 rules fired and the time rumur reported. They were measured with ``make model``,
-two configurations at a time, on a shared 8-thread machine that was running
+one or two configurations at a time, on a shared 8-thread machine that was running
 simulations at the same time (load average between 20 and 70), so the times are upper
 bounds. An earlier run of 3/3/3 with the same state count used 801 s of CPU time,
 which is under two minutes on eight idle threads.
