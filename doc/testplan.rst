@@ -27,10 +27,9 @@ line's set and way by reading the tag array and then flips one or two bits
 of a data codeword (check bits above the 64 data bits, row ``{set, way}``
 of bank ``k``) or one bit of the directory entry. The same path reads a
 word's stored check bits back. The product has no port or mode for this.
-The backdoor and the tests before the error tests build in Verilator
-5.052, but with the error test file added its front end stops with an
-internal fault that we have not yet isolated, so line and branch coverage
-of these tests is not measured.
+The backdoor reaches each macro by its full hierarchical path, because a
+function in a generate block that calls a function of a nested generate
+block stops Verilator 5.052 with an internal fault.
 
 Tests
 =====
@@ -91,7 +90,9 @@ Tests
    * - pipe_random (unit)
      - Random pipeline traffic with flush operations against a directory
        model. Directory bits are flipped every 250 cycles, and every
-       FULL_INVAL opened, wait and parity report is checked.
+       FULL_INVAL opened, wait and parity report is checked. A cleanup is
+       judged against the table as its P1 lookup saw it, so one whose
+       FULL_INVAL closes before it reaches P3 is still expected dropped.
      - Directory rules, one FULL_INVAL at a time
      - passes
    * - test_reset_clear
@@ -667,6 +668,95 @@ least once for coverage to pass.
    * - Hold passed on to the next waiter
      - test_hold_pass_on
      - passes
+
+Open simulator and coverage
+===========================
+
+Every testbench also builds in Verilator 5.052, which is the project's line
+and branch coverage tool. ``scripts/verilator_sim.py`` takes the same
+command line as the simulator of ``make test`` (file lists, top, seed and
+plusargs). It builds each file list once under the build folder, with
+``--timing`` and ``--assert`` so that immediate and concurrent assertions
+are on, and then runs the model with the test's plusargs, its seed and
+every variable without a reset value starting random. ``make test-open``
+runs the unit testbenches and the top-level tests of ``dv/tests_open.txt``
+this way, and CI runs it after ``make test``. The top-level tests are
+methods of one class inside the testbench module, because Verilator
+inlines module tasks into the one initial process, whose C++ then takes
+the compiler tens of minutes. Known issues that concern Verilator alone
+are listed with the prefix ``verilator:`` in ``dv/known_issues.txt``.
+
+Note the differences from the simulator of ``make test``. Verilator
+accepts the sequence operators ``or``, ``within`` and ``[->N]`` but does
+not check them, so assertions written with them are checked only in
+``make test``. It stops a run at its first ``$error``, so a failing log
+shows the first failure alone. An unconnected input port is not left
+floating, so unit testbenches tie off every input they do not drive. A
+forked process gets its own copy of the locals of the task that forked
+it, so a flag that stops forked processes must be a member of the test
+class.
+Testbenches that draw from ``$urandom`` get a different stream for the
+same seed, so their Verilator runs are extra random cases rather than
+replays.
+
+``make coverage`` runs every unit testbench and every top-level test of
+``dv/tests.txt`` in a build with ``--coverage-line`` (toggle coverage off),
+merges the data with ``verilator_coverage`` (``coverage/merged.info`` in
+the build folder is the lcov file) and counts lines and branches of the
+files in ``rtl/``. A line is covered when a block that contains it ran, and
+a branch is one arm of an ``if`` or of a conditional operator. Verilator
+gives lines only to procedural code (``always`` blocks and functions), so
+continuous assignments are not counted. A source line in several
+instances counts once, and the lines and branches that no run reached are
+listed in ``coverage/missed.txt`` of the build folder. Exclusions stand in
+``dv/coverage_waivers.txt``, each with its reason, and a waiver that
+matches nothing fails the target. The target is 90% of lines and of
+branches, and ``make coverage`` exits non-zero below it unless
+``COVERAGE_REPORT_ONLY=1`` is given. The same target sums the ``COVER``
+lines of the top-level logs for the cover points of
+``dv/cover_points.txt``, each of which must be hit.
+
+The last ``make coverage`` run gave the figures below, over 13 unit
+testbenches and 82 top-level tests (the two runs that failed left no
+data). Every file in ``rtl/`` except the macro models reached 95% of
+lines or more. Two exclusions are in force: the simulation models of the
+SRAM macros, which the layout replaces, and the named property
+declarations of the concurrent assertions, which Verilator counts as
+lines that no run can reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Figure
+     - Measured (make coverage)
+     - Target
+     - State
+   * - Lines of the RTL
+     - 99.0% (1,352 of 1,365)
+     - 90%
+     - met
+   * - Branches of the RTL
+     - 99.6% (799 of 802)
+     - 90%
+     - met
+   * - Cover points of ``dv/cover_points.txt`` hit
+     - 15 of 16
+     - 16
+     - not met, the eviction of an atomic's line is hit only by
+       test_evict_behind_amo, a known issue
+   * - Top-level tests and unit testbenches passing in Verilator
+     - 93 of 95
+     - every test
+     - test_evict_behind_amo is a known issue. Unit pipe_random failed
+       on a testbench model fault that is now mended, and passes in
+       ``make test-open``. Its coverage data is not in these figures.
+
+The lines not reached are five lines of the request classifier in the
+ingress, seven lines of the wait buffer's wake-up rule and one line of the
+tag and directory unit. The branches not reached are one each in the
+coherence table, the ingress and the pipeline's decision stage. We have
+not yet checked whether each of them can be reached at the ports.
 
 Model counterexamples
 =====================
