@@ -27,10 +27,9 @@ line's set and way by reading the tag array and then flips one or two bits
 of a data codeword (check bits above the 64 data bits, row ``{set, way}``
 of bank ``k``) or one bit of the directory entry. The same path reads a
 word's stored check bits back. The product has no port or mode for this.
-The backdoor and the tests before the error tests build in Verilator
-5.052, but with the error test file added its front end stops with an
-internal fault that we have not yet isolated, so line and branch coverage
-of these tests is not measured.
+The backdoor reaches each macro by its full hierarchical path, because a
+function in a generate block that calls a function of a nested generate
+block stops Verilator 5.052 with an internal fault.
 
 Tests
 =====
@@ -77,7 +76,10 @@ Tests
        oldest-first replay, wake-up rules, holds and hold pass-on. Half the
        flush operations name a set and way; they must chain only with their
        own set and way, never with a request whose line field is equal, and
-       wait at P0 behind a write wave of their set.
+       wait at P0 until every write pass of their set has left. While a
+       woken one waits there, no read-modify-write may pass it, and it must
+       issue within nine cycles of its first wait (the testbench prints the
+       longest wait).
      - Arrival order per line
      - passes
    * - pipe (unit)
@@ -219,9 +221,10 @@ Tests
      - Forward progress
      - fails (known issue)
    * - test_evict_behind_amo
-     - AMOs on one line from seven L1s during three whole-slice flushes,
-       then AMOs and LL/SC increments while two L1s miss in the same set.
-       The line must have been fetched again in both phases.
+     - Seven L1s run AMOs on one line until three whole-slice flushes are
+       done, then AMOs and LL/SC increments run while two L1s miss in the
+       same set. Every flush must write the line back while the AMOs run,
+       and the line must be fetched again in the second phase.
      - Exact final sum
      - fails (known issue)
    * - test_amo_poisoned_word_stays_poisoned
@@ -432,17 +435,18 @@ Tests
      - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
-       two, with a parity event.
+       two, with a parity event, and again with LL and SC. Two L1s, three
+       addresses and threshold one with two parity events.
      - No deadlock, data and count invariants
      - passes (make model)
    * - message model at 3/3/3 and 4/2/2
-     - The same model at the larger sizes.
-     - No deadlock
-     - passes to depth 48 (make model)
+     - The same model at the larger sizes, without the parity event.
+     - No deadlock, data and count invariants
+     - passes, full state space (make model)
    * - pipeline model
      - Cycle-level model of the pipeline, its tables, stalls and bypasses.
      - No deadlock, arrival order
-     - passes to depth 20 (make model)
+     - passes to depth 28 (make model)
    * - formal at 3 L1s, two sets of two ways
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.
@@ -677,6 +681,95 @@ least once for coverage to pass.
    * - Hold passed on to the next waiter
      - test_hold_pass_on
      - passes
+
+Open simulator and coverage
+===========================
+
+Every testbench also builds in Verilator 5.052, which is the project's line
+and branch coverage tool. ``scripts/verilator_sim.py`` takes the same
+command line as the simulator of ``make test`` (file lists, top, seed and
+plusargs). It builds each file list once under the build folder, with
+``--timing`` and ``--assert`` so that immediate and concurrent assertions
+are on, and then runs the model with the test's plusargs, its seed and
+every variable without a reset value starting random. ``make test-open``
+runs the unit testbenches and the top-level tests of ``dv/tests_open.txt``
+this way, and CI runs it after ``make test``. The top-level tests are
+methods of one class inside the testbench module, because Verilator
+inlines module tasks into the one initial process, whose C++ then takes
+the compiler tens of minutes. Known issues that concern Verilator alone
+are listed with the prefix ``verilator:`` in ``dv/known_issues.txt``.
+
+Note the differences from the simulator of ``make test``. Verilator
+accepts the sequence operators ``or``, ``within`` and ``[->N]`` but does
+not check them, so assertions written with them are checked only in
+``make test``. It stops a run at its first ``$error``, so a failing log
+shows the first failure alone. An unconnected input port is not left
+floating, so unit testbenches tie off every input they do not drive. A
+forked process gets its own copy of the locals of the task that forked
+it, so a flag that stops forked processes must be a member of the test
+class.
+Testbenches that draw from ``$urandom`` get a different stream for the
+same seed, so their Verilator runs are extra random cases rather than
+replays.
+
+``make coverage`` runs every unit testbench and every top-level test of
+``dv/tests.txt`` in a build with ``--coverage-line`` (toggle coverage off),
+merges the data with ``verilator_coverage`` (``coverage/merged.info`` in
+the build folder is the lcov file) and counts lines and branches of the
+files in ``rtl/``. A line is covered when a block that contains it ran, and
+a branch is one arm of an ``if`` or of a conditional operator. Verilator
+gives lines only to procedural code (``always`` blocks and functions), so
+continuous assignments are not counted. A source line in several
+instances counts once, and the lines and branches that no run reached are
+listed in ``coverage/missed.txt`` of the build folder. Exclusions stand in
+``dv/coverage_waivers.txt``, each with its reason, and a waiver that
+matches nothing fails the target. The target is 90% of lines and of
+branches, and ``make coverage`` exits non-zero below it unless
+``COVERAGE_REPORT_ONLY=1`` is given. The same target sums the ``COVER``
+lines of the top-level logs for the cover points of
+``dv/cover_points.txt``, each of which must be hit.
+
+The last ``make coverage`` run gave the figures below, over 13 unit
+testbenches and 82 top-level tests (the two runs that failed left no
+data). Every file in ``rtl/`` except the macro models reached 95% of
+lines or more. Two exclusions are in force: the simulation models of the
+SRAM macros, which the layout replaces, and the named property
+declarations of the concurrent assertions, which Verilator counts as
+lines that no run can reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Figure
+     - Measured (make coverage)
+     - Target
+     - State
+   * - Lines of the RTL
+     - 99.0% (1,352 of 1,365)
+     - 90%
+     - met
+   * - Branches of the RTL
+     - 99.6% (799 of 802)
+     - 90%
+     - met
+   * - Cover points of ``dv/cover_points.txt`` hit
+     - 15 of 16
+     - 16
+     - not met, the eviction of an atomic's line is hit only by
+       test_evict_behind_amo, a known issue
+   * - Top-level tests and unit testbenches passing in Verilator
+     - 93 of 95
+     - every test
+     - test_evict_behind_amo is a known issue. Unit pipe_random failed
+       on a testbench model fault that is now mended, and passes in
+       ``make test-open``. Its coverage data is not in these figures.
+
+The lines not reached are five lines of the request classifier in the
+ingress, seven lines of the wait buffer's wake-up rule and one line of the
+tag and directory unit. The branches not reached are one each in the
+coherence table, the ingress and the pipeline's decision stage. We have
+not yet checked whether each of them can be reached at the ports.
 
 Model counterexamples
 =====================
