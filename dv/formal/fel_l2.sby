@@ -1,22 +1,42 @@
 [tasks]
-bmc
-cover
+bmc free
+cover free
+line_bmc line
+line_cover line
+story_bmc story
+story_cover story
 
 [options]
 bmc: mode bmc
 bmc: depth 14
 cover: mode cover
 cover: depth 14
+line_bmc: mode bmc
+line_bmc: depth 20
+line_cover: mode cover
+line_cover: depth 22
+story_bmc: mode bmc
+story_bmc: depth 42
+story_cover: mode cover
+story_cover: depth 42
 multiclock off
 timeout 600
 
 [engines]
 bmc: abc bmc3
+line_bmc: abc bmc3
 cover: btor btormc
+line_cover: btor btormc
+story_bmc: abc bmc3
+story_cover: btor btormc
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
+free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
+line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
+story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
+line,story: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
+line,story: opt_clean
 
 [files]
 rtl rtl

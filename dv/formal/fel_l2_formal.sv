@@ -64,22 +64,122 @@ module fel_l2_formal
   localparam bit ZERO_DATA = 1'b0;
 `endif
 
+  // ---------------------------------------------------------------------
+  // One-line job
+  // ---------------------------------------------------------------------
+  // The one-line job keeps the slice whole and folds the environment down, so that the proof
+  // gets as deep as it can into a miss. Reset lasts one cycle, the memory and the networks never
+  // stall, the APB port is idle, and reads and writes come from L1 0 or 1 to one line. Acks and
+  // plain cleanups of that line stay free. The inputs are replaced by constants rather than
+  // assumed, which lets the solver drop the logic behind them.
+`ifdef FEL_FORMAL_STORY
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b1;
+`elsif FEL_FORMAL_ONE_LINE
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b0;
+`else
+  localparam bit ONE_LINE = 1'b0;
+  localparam bit STORY = 1'b0;
+`endif
+  localparam addr_t LINE_ADDR = addr_t'(0);
+
+  logic                         started_r = 1'b0;
+  logic        [           1:0] story_requests_r;
+  logic                         story_cleanup_r;
+  logic        [  L1_COUNT-1:0] ack_owed_r;
+  ctab_idx_t   [  L1_COUNT-1:0] ack_idx_r;
+  logic                         ack_taken_r;
+
+  logic                         env_rst_n;
+  logic                         env_dreq_valid;
+  logic                         env_drsp_ready;
+  logic                         env_creq_ready;
+  logic                         env_axi_arready;
+  logic                         env_axi_rvalid;
+  logic        [           1:0] env_axi_rresp;
+  logic        [AXI_USER_W-1:0] env_axi_ruser;
+  logic                         env_apb_start;
+  logic                         env_dreq_two;
+  logic                         env_cack_valid;
+  logic                         env_clnup_valid;
+  dreq_flit_t                   env_dreq_flit;
+  clnup_flit_t                  env_clnup_flit;
+  cack_flit_t                   env_cack_flit;
+
+  always_comb begin
+    env_rst_n       = i_rst_n;
+    env_dreq_valid  = i_dreq_valid;
+    env_drsp_ready  = i_drsp_ready;
+    env_creq_ready  = i_creq_ready;
+    env_axi_arready = i_axi_arready;
+    env_axi_rvalid  = i_axi_rvalid;
+    env_axi_rresp   = i_axi_rresp;
+    env_axi_ruser   = i_axi_ruser;
+    env_apb_start   = i_apb_start;
+    env_dreq_two    = i_dreq_two;
+    env_cack_valid  = i_cack_valid;
+    env_clnup_valid = i_clnup_valid;
+    env_dreq_flit   = i_dreq_flit;
+    env_clnup_flit  = i_clnup_flit;
+    env_cack_flit   = i_cack_flit;
+    if (ONE_LINE) begin
+      env_rst_n           = started_r;
+      env_drsp_ready      = 1'b1;
+      env_creq_ready      = 1'b1;
+      env_axi_arready     = 1'b1;
+      env_axi_rvalid      = 1'b1;
+      env_axi_rresp       = 2'b00;
+      env_axi_ruser       = '0;
+      env_apb_start       = 1'b0;
+      env_dreq_two        = 1'b0;
+      env_cack_valid      = i_cack_valid;
+      env_clnup_valid     = i_clnup_valid;
+
+      // Single-flit reads and writes
+      env_dreq_flit       = '0;
+      env_dreq_flit.src   = l1_id_t'(i_dreq_flit.src[0]);
+      env_dreq_flit.tid   = i_dreq_flit.tid;
+      env_dreq_flit.op    = i_dreq_flit.op[0] ? DREQ_WR : DREQ_RD;
+      env_dreq_flit.addr  = LINE_ADDR;
+      env_dreq_flit.be    = i_dreq_flit.be;
+
+      // Plain cleanups of the one line
+      env_clnup_flit      = '0;
+      env_clnup_flit.src  = l1_id_t'(i_clnup_flit.src[0]);
+      env_clnup_flit.line = LINE_ADDR[ADDR_W-1:OFFSET_W];
+    end
+
+    // The story: L1 0 reads, L1 1 reads, L1 0 writes. Every L1 answers each UPDATE it is
+    // sent, and L1 1 may drop its copy once.
+    if (STORY) begin
+      env_dreq_valid     = i_dreq_valid && story_requests_r != 2'd3;
+      env_dreq_flit.src  = l1_id_t'(story_requests_r == 2'd1);
+      env_dreq_flit.tid  = '0;
+      env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
+      env_cack_flit.src  = legal_l1(i_cack_flit.src);
+      env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
+      env_cack_valid     = i_cack_valid && ack_owed_r[env_cack_flit.src];
+      env_clnup_valid    = i_clnup_valid && !story_cleanup_r;
+      env_clnup_flit.src = l1_id_t'(1);
+    end
+  end
+
   // Reset seen since the start, so that the harness state is known
-  logic started_r = 1'b0;
   logic checking;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       started_r <= 1'b1;
     end
   end
 
-  assign checking = started_r && i_rst_n;
+  assign checking = started_r && env_rst_n;
 
 `ifdef FORMAL
   always_comb begin
     if (!started_r) begin
-      assume (!i_rst_n);
+      assume (!env_rst_n);
     end
   end
 `endif
@@ -193,7 +293,7 @@ module fel_l2_formal
   data_t                  axi_rdata;
 
   always_comb begin
-    raw_request = i_dreq_flit;
+    raw_request = env_dreq_flit;
     if (ZERO_DATA) begin
       raw_request.data = '0;
     end
@@ -208,24 +308,24 @@ module fel_l2_formal
       offer.tid  = first_flit_r.tid;
       offer.op   = DREQ_WR;
       offer.addr = first_flit_r.addr;
-      offer.beat = i_dreq_flit.beat;
-      offer.be   = i_dreq_flit.be;
+      offer.beat = env_dreq_flit.beat;
+      offer.be   = env_dreq_flit.be;
       offer.data = raw_request.data;
     end else if (offer.op == DREQ_WR) begin
-      offer.last = !i_dreq_two;
+      offer.last = !env_dreq_two;
     end
   end
 
   // A tid is reused only after the last flit of its response
   assign offer_free = second_r || !outstanding_r[offer.src][offer.tid];
-  assign dreq_valid = dreq_held_r || (i_dreq_valid && offer_free);
+  assign dreq_valid = dreq_held_r || (env_dreq_valid && offer_free);
   assign dreq_flit  = dreq_held_r ? dreq_held_flit_r : offer;
   assign dreq_take  = dreq_valid && dreq_ready;
-  assign drsp_take  = drsp_valid && i_drsp_ready;
+  assign drsp_take  = drsp_valid && env_drsp_ready;
   assign rsp_done   = drsp_take && drsp_flit.last;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       dreq_held_r <= 1'b0;
       second_r    <= 1'b0;
     end else begin
@@ -246,7 +346,7 @@ module fel_l2_formal
   always_ff @(posedge i_clk) begin
     for (int unsigned l1 = 0; l1 < L1_N; l1++) begin
       for (int unsigned tid = 0; tid < TID_N; tid++) begin
-        if (!i_rst_n) begin
+        if (!env_rst_n) begin
           outstanding_r[l1][tid] <= 1'b0;
           next_beat_r[l1][tid]   <= '0;
         end else begin
@@ -301,23 +401,23 @@ module fel_l2_formal
   clnup_flit_t clnup_offer;
 
   always_comb begin
-    cack_offer       = i_cack_flit;
-    cack_offer.src   = legal_l1(i_cack_flit.src);
-    clnup_offer      = i_clnup_flit;
-    clnup_offer.src  = legal_l1(i_clnup_flit.src);
-    clnup_offer.line = clnup_line(i_clnup_flit.line);
-    if (!i_clnup_flit.answer) begin
+    cack_offer       = env_cack_flit;
+    cack_offer.src   = legal_l1(env_cack_flit.src);
+    clnup_offer      = env_clnup_flit;
+    clnup_offer.src  = legal_l1(env_clnup_flit.src);
+    clnup_offer.line = clnup_line(env_clnup_flit.line);
+    if (!env_clnup_flit.answer) begin
       clnup_offer.idx = '0;
     end
   end
 
-  assign cack_valid  = cack_held_r || i_cack_valid;
+  assign cack_valid  = cack_held_r || env_cack_valid;
   assign cack_flit   = cack_held_r ? cack_held_flit_r : cack_offer;
-  assign clnup_valid = clnup_held_r || i_clnup_valid;
+  assign clnup_valid = clnup_held_r || env_clnup_valid;
   assign clnup_flit  = clnup_held_r ? clnup_held_flit_r : clnup_offer;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       cack_held_r  <= 1'b0;
       clnup_held_r <= 1'b0;
     end else begin
@@ -326,6 +426,33 @@ module fel_l2_formal
     end
     cack_held_flit_r  <= cack_flit;
     clnup_held_flit_r <= clnup_flit;
+  end
+
+  // Story progress
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      story_requests_r <= '0;
+      story_cleanup_r  <= 1'b0;
+      ack_owed_r       <= '0;
+      ack_taken_r      <= 1'b0;
+    end else begin
+      if (dreq_take) begin
+        story_requests_r <= story_requests_r + 2'd1;
+      end
+      if (clnup_valid && clnup_ready) begin
+        story_cleanup_r <= 1'b1;
+      end
+      if (cack_valid && cack_ready) begin
+        ack_owed_r[cack_flit.src] <= 1'b0;
+        ack_taken_r <= 1'b1;
+      end
+      if (creq_valid && env_creq_ready && creq_flit.op == CREQ_UPDATE) begin
+        ack_owed_r[creq_flit.dst] <= 1'b1;
+      end
+    end
+    if (creq_valid && env_creq_ready) begin
+      ack_idx_r[creq_flit.dst] <= creq_flit.idx;
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -345,10 +472,10 @@ module fel_l2_formal
 
   assign r_pick = i_axi_rid[AR_ID_W-1:0];
   assign b_pick = i_axi_bid[AW_ID_W-1:0];
-  assign rvalid = i_axi_rvalid && ar_open_r[r_pick];
+  assign rvalid = env_axi_rvalid && ar_open_r[r_pick];
   assign rid = AXI_ID_W'(r_pick);
   assign rlast = r_beat_r[r_pick] == beat_t'(BEATS - 1);
-  assign ar_take = arvalid && i_axi_arready;
+  assign ar_take = arvalid && env_axi_arready;
   assign aw_take = awvalid && i_axi_awready;
   assign w_burst_end = wvalid && i_axi_wready && wlast;
 
@@ -358,7 +485,7 @@ module fel_l2_formal
   assign bid = AXI_ID_W'(b_pick);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       ar_open_r <= '0;
       aw_open_r <= '0;
       w_lead_r  <= '0;
@@ -395,13 +522,13 @@ module fel_l2_formal
   logic [           3:0] apb_strb_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       psel     <= 1'b0;
       access_r <= 1'b0;
     end else if (psel && !access_r) begin
       access_r <= 1'b1;
     end else if (!psel || pready) begin
-      psel     <= i_apb_start;
+      psel     <= env_apb_start;
       access_r <= 1'b0;
     end
     if (!psel || (access_r && pready)) begin
@@ -414,21 +541,22 @@ module fel_l2_formal
 
   assign penable = access_r;
 
+
   // ---------------------------------------------------------------------
   // Slice
   // ---------------------------------------------------------------------
   fel_l2 u_l2 (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (env_rst_n),
       .i_slice_id   (SLICE),
       .i_dreq_valid (dreq_valid),
       .o_dreq_ready (dreq_ready),
       .i_dreq_flit  (dreq_flit),
       .o_drsp_valid (drsp_valid),
-      .i_drsp_ready (i_drsp_ready),
+      .i_drsp_ready (env_drsp_ready),
       .o_drsp_flit  (drsp_flit),
       .o_creq_valid (creq_valid),
-      .i_creq_ready (i_creq_ready),
+      .i_creq_ready (env_creq_ready),
       .o_creq_flit  (creq_flit),
       .i_cack_valid (cack_valid),
       .o_cack_ready (cack_ready),
@@ -456,7 +584,7 @@ module fel_l2_formal
       .i_axi_bid    (bid),
       .i_axi_bresp  (i_axi_bresp),
       .o_axi_arvalid(arvalid),
-      .i_axi_arready(i_axi_arready),
+      .i_axi_arready(env_axi_arready),
       .o_axi_arid   (arid),
       .o_axi_araddr (araddr),
       .o_axi_arlen  (),
@@ -468,9 +596,9 @@ module fel_l2_formal
       .o_axi_rready (rready),
       .i_axi_rid    (rid),
       .i_axi_rdata  (axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rresp  (env_axi_rresp),
       .i_axi_rlast  (rlast),
-      .i_axi_ruser  (i_axi_ruser),
+      .i_axi_ruser  (env_axi_ruser),
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (apb_write_r),
@@ -542,7 +670,7 @@ module fel_l2_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       accepted_r <= '0;
       ended_r    <= '0;
     end else begin
@@ -599,10 +727,10 @@ module fel_l2_formal
   logic       rst_n_r;
 
   always_ff @(posedge i_clk) begin
-    rst_n_r      <= i_rst_n;
-    drsp_stall_r <= drsp_valid && !i_drsp_ready;
+    rst_n_r      <= env_rst_n;
+    drsp_stall_r <= drsp_valid && !env_drsp_ready;
     drsp_flit_r  <= drsp_flit;
-    creq_stall_r <= creq_valid && !i_creq_ready;
+    creq_stall_r <= creq_valid && !env_creq_ready;
     creq_flit_r  <= creq_flit;
   end
 
@@ -623,7 +751,7 @@ module fel_l2_formal
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!env_rst_n) begin
       a_quiet_in_reset : assert (quiet);
     end
     if (checking) begin
@@ -646,20 +774,43 @@ module fel_l2_formal
   end
 
   // What the proof depth reaches
-  always_ff @(posedge i_clk) begin
-    if (checking) begin
-      c_error_response : cover (drsp_take && drsp_flit.op == DRSP_ERROR);
-      c_ack_at_table : cover (u_l2.u_sink.ack_valid_r);
-      c_cleanup_in_p3 : cover (p3_clnup);
-      c_two_answers_waiting : cover (in_flight >= account_t'(4));
-      c_protocol_error : cover (u_l2.proto_err != '0);
-      c_read_issued : cover (arvalid);
+  if (!ONE_LINE) begin : g_cover_free
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_error_response : cover (drsp_take && drsp_flit.op == DRSP_ERROR);
+        c_ack_at_table : cover (u_l2.u_sink.ack_valid_r);
+        c_cleanup_in_p3 : cover (p3_clnup);
+        c_two_answers_waiting : cover (in_flight >= account_t'(4));
+        c_protocol_error : cover (u_l2.proto_err != '0);
+        c_read_issued : cover (arvalid);
+      end
     end
   end
+
+  if (STORY) begin : g_cover_story
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_fill_answered : cover (rsp_done && drsp_flit.op == DRSP_LINE);
+        c_cleanup_retires : cover (p3_clnup_dir);
+        c_update_acked : cover (rsp_done && drsp_flit.op == DRSP_WACK && ack_taken_r);
+      end
+    end
+  end
+
+  if (ONE_LINE && !STORY) begin : g_cover_one_line
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_miss_read : cover (ar_take);
+        c_fill_returned : cover (rvalid && rready && rlast);
+        c_fill_in_p3 : cover (u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.kind == OPK_FILL);
+      end
+    end
+  end
+
 `else
   // Concurrent twins for simulation
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> quiet)
+  assert property (@(posedge i_clk) !env_rst_n |-> quiet)
   else $error("slice active in reset");
 
   a_quiet_in_clear :
@@ -715,14 +866,14 @@ module fel_l2_formal
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)
-    drsp_valid && !i_drsp_ready |=> drsp_valid && $stable(
+    drsp_valid && !env_drsp_ready |=> drsp_valid && $stable(
       drsp_flit
   ))
   else $error("direct response dropped or changed before it was taken");
 
   a_creq_held :
   assert property (@(posedge i_clk) disable iff (!checking)
-    creq_valid && !i_creq_ready |=> creq_valid && $stable(
+    creq_valid && !env_creq_ready |=> creq_valid && $stable(
       creq_flit
   ))
   else $error("coherence request dropped or changed before it was taken");
