@@ -12,7 +12,7 @@ TOP := fel_l2
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth mutants formal formal-bmc formal-cover clean
+.PHONY: all lint lint-verilator lint-slang test elab model synth mutants formal clean
 
 all: lint elab test
 
@@ -44,13 +44,18 @@ clean:
 	rm -rf $(BUILD)
 
 # Proofs at three L1s and two sets of two ways. sby exits non-zero on a failed, undecided or
-# timed-out job, so either job failing fails the target.
+# timed-out job, so any job failing fails the target.
 FORMAL_JOB = rm -rf $(BUILD)/formal/$(1) && sby -d $(BUILD)/formal/$(1) -f dv/formal/fel_l2.sby $(1) \
   > $(BUILD)/formal/$(1).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(1).log; exit $$status
 
-formal: formal-bmc formal-cover
+# Every job runs at once, one core each
+FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
 
-formal-bmc formal-cover: formal-%:
+formal:
+	$(MAKE) -j$(words $(FORMAL_TASKS)) $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
 	$(call FORMAL_JOB,$*)
 

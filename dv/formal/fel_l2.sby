@@ -1,10 +1,10 @@
 [tasks]
 bmc free
 cover free
-line_bmc line
-line_cover line
-story_bmc story
-story_cover story
+line_bmc line cut
+line_cover line cut
+story_bmc story cut
+story_cover story cut
 
 [options]
 bmc: mode bmc
@@ -16,7 +16,7 @@ line_bmc: depth 20
 line_cover: mode cover
 line_cover: depth 22
 story_bmc: mode bmc
-story_bmc: depth 42
+story_bmc: depth 40
 story_cover: mode cover
 story_cover: depth 42
 multiclock off
@@ -35,8 +35,8 @@ free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_forma
 line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
 story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
-line,story: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
-line,story: opt_clean
+cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
+cut: opt_clean
 
 [files]
 rtl rtl

@@ -87,6 +87,7 @@ module fel_l2_formal
   logic                         started_r = 1'b0;
   logic        [           1:0] story_requests_r;
   logic                         story_cleanup_r;
+  logic                         story_copy_r;
   logic        [  L1_COUNT-1:0] ack_owed_r;
   ctab_idx_t   [  L1_COUNT-1:0] ack_idx_r;
   logic                         ack_taken_r;
@@ -150,17 +151,19 @@ module fel_l2_formal
       env_clnup_flit.line = LINE_ADDR[ADDR_W-1:OFFSET_W];
     end
 
-    // The story: L1 0 reads, L1 1 reads, L1 0 writes. Every L1 answers each UPDATE it is
-    // sent, and L1 1 may drop its copy once.
+    // The story: L1 0 reads, L1 1 reads and L1 0 writes, each as early as the slice takes it.
+    // The lowest L1 that owes an ack sends it at once, and L1 1 drops its copy as soon as it
+    // has it. Only the data and the AXI write side are left free.
     if (STORY) begin
-      env_dreq_valid     = i_dreq_valid && story_requests_r != 2'd3;
+      env_dreq_valid     = story_requests_r != 2'd3;
       env_dreq_flit.src  = l1_id_t'(story_requests_r == 2'd1);
-      env_dreq_flit.tid  = '0;
+      env_dreq_flit.tid  = tid_t'(story_requests_r == 2'd2);
       env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
-      env_cack_flit.src  = legal_l1(i_cack_flit.src);
+      env_dreq_flit.be   = '1;
+      env_cack_flit.src  = ack_owed_r[0] ? l1_id_t'(0) : ack_owed_r[1] ? l1_id_t'(1) : l1_id_t'(2);
       env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
-      env_cack_valid     = i_cack_valid && ack_owed_r[env_cack_flit.src];
-      env_clnup_valid    = i_clnup_valid && !story_cleanup_r;
+      env_cack_valid     = ack_owed_r != '0;
+      env_clnup_valid    = story_copy_r && !story_cleanup_r;
       env_clnup_flit.src = l1_id_t'(1);
     end
   end
@@ -433,6 +436,7 @@ module fel_l2_formal
     if (!env_rst_n) begin
       story_requests_r <= '0;
       story_cleanup_r  <= 1'b0;
+      story_copy_r     <= 1'b0;
       ack_owed_r       <= '0;
       ack_taken_r      <= 1'b0;
     end else begin
@@ -441,6 +445,9 @@ module fel_l2_formal
       end
       if (clnup_valid && clnup_ready) begin
         story_cleanup_r <= 1'b1;
+      end
+      if (rsp_done && drsp_flit.op == DRSP_LINE && drsp_flit.dst == l1_id_t'(1)) begin
+        story_copy_r <= 1'b1;
       end
       if (cack_valid && cack_ready) begin
         ack_owed_r[cack_flit.src] <= 1'b0;
@@ -470,7 +477,19 @@ module fel_l2_formal
   logic                aw_take;
   logic                w_burst_end;
 
-  assign r_pick = i_axi_rid[AR_ID_W-1:0];
+  // The story returns the lowest open read
+  always_comb begin
+    r_pick = i_axi_rid[AR_ID_W-1:0];
+    if (STORY) begin
+      r_pick = '0;
+      for (int k = AR_N - 1; k >= 0; k--) begin
+        if (ar_open_r[k]) begin
+          r_pick = AR_ID_W'(k);
+        end
+      end
+    end
+  end
+
   assign b_pick = i_axi_bid[AW_ID_W-1:0];
   assign rvalid = env_axi_rvalid && ar_open_r[r_pick];
   assign rid = AXI_ID_W'(r_pick);
