@@ -16,9 +16,10 @@ line_bmc: depth 20
 line_cover: mode cover
 line_cover: depth 22
 story_bmc: mode bmc
-story_bmc: depth 40
+story_bmc: depth 44
 story_cover: mode cover
 story_cover: depth 42
+story_cover: skip 27
 multiclock off
 timeout 600
 
