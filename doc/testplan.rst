@@ -521,6 +521,46 @@ The harness drives the ports as follows.
   values take no part in the properties and cost the solver most. Poison
   still arrives by RRESP and RUSER. The simulation run uses random data.
 
+This free environment is what the ``bmc`` and ``cover`` jobs see. It runs
+out of depth long before a miss completes, so two narrower environments
+are built from the same harness by a define. Both replace inputs by
+constants instead of assuming them, which lets the solver drop the logic
+behind them, and both are formal-only. The simulation run always uses the
+free environment.
+
+.. list-table:: Restricted environments
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Define (jobs)
+     - Environment
+   * - ``FEL_FORMAL_ONE_LINE`` (``line_bmc``, ``line_cover``)
+     - Reset lasts exactly one cycle. The response and coherence networks
+       never stall, AR is always ready and R beats flow whenever a read is
+       open, RRESP and RUSER are zero, and the APB port is idle. Requests
+       are single-flit RD or WR from L1 0 or 1, at any time, to line 0.
+       Acks and plain cleanups from L1 0 or 1 for that line stay free, so
+       protocol errors are still in. The AXI write side is as above.
+   * - ``FEL_FORMAL_STORY`` (``story_bmc``, ``story_cover``)
+     - As the one-line environment, but the requests are fixed: L1 0 reads
+       (tid 0), L1 1 reads (tid 0) and L1 0 writes (tid 1, all bytes),
+       each offered from reset until taken. An L1 that is sent an UPDATE
+       acks it at once with the right index (the lowest such L1 first).
+       L1 1 sends one plain cleanup as soon as its line response has
+       ended. R beats answer the lowest open ARID. What is left free is
+       the AXI write side and the data below.
+
+In both restricted environments the data array, the miss tracker's line
+data, the write-back buffer's line data and the response slots' data are
+cut out of the model (the ``cutpoint`` command in the job script), so
+every read of them returns a fresh free value. The properties do not look
+at data, and a free value is a superset of the real one, so an assertion
+that holds on the cut model holds on the slice. The cost is that the
+SECDED decoders see arbitrary words, so corrected and uncorrectable errors,
+scrubs and poisoned responses can occur at any read. A cover point reached
+on the cut model is reachable in the slice only if its trace does not rely
+on such an error, which we checked in the story traces listed below.
+
 Properties
 ----------
 
@@ -569,38 +609,89 @@ Properties
 Results
 -------
 
-``make formal`` runs two jobs and fails if either fails, is undecided or
-times out (10 minutes each). The figures below are from ``make formal -j2``,
-which took 2 minutes 46 seconds in all.
+``make formal`` starts its six jobs at once, one core each, and fails if
+any of them fails, is undecided or times out (10 minutes each). The
+figures below are from one ``make formal`` on 8 cores, which took
+STORY_TOTAL in all. The cover jobs stop once every cover point is reached.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 16 18 40 13
 
    * - Job
+     - Engine
      - Result
-     - Run time (8 cores)
-   * - bmc (abc bmc3)
+     - Run time
+   * - bmc
+     - abc bmc3
      - No counterexample to any property up to depth 14 from reset
-     - 165 s
-   * - cover (btormc)
-     - Every cover point reached, the last in 13 steps
-     - 139 s
+     - 172 s
+   * - cover
+     - btormc
+     - Every cover point reached, the last at step 12
+     - 175 s
+   * - line_bmc
+     - abc bmc3
+     - No counterexample to any property up to depth 20 from reset
+     - 174 s
+   * - line_cover
+     - btormc
+     - The miss's AR, the last R beat of its fill and the fill in P3
+       reached at steps 11, 15 and 19
+     - 190 s
+   * - story_bmc
+     - abc bmc3
+     - No counterexample to any property up to depth 44 from reset
+     - 142 s
+   * - story_cover
+     - btormc
+     - A fill's line response, an acked UPDATE's WACK and a cleanup
+       retiring a registration reached at steps 29, 34 and 40
+     - STORY_TIME
 
-Depth 14 is a bounded proof only, and a shallow one. Reset and the array
-clear take about the first 5 cycles, so the proof sees about 9 cycles of
-traffic. That reaches error responses, acks and cleanups meeting an empty
-table or directory (protocol errors), the cleanup queues up to P3 and the
-first AXI reads, which the cover points show. It does not reach a fill, so
-no line response, UPDATE, invalidation, table count or directory
-registration is retired within the proof. Those cases are checked only by
-the concurrent twins in simulation. The run time grows steeply with the
-depth, which is why the target stops at 14.
+With all six jobs running at once, the front end (reading and flattening
+the slice, and for the abc jobs writing the AIGER model) takes about 35
+seconds in the btormc jobs and 2 to 2.5 minutes in the abc jobs. The rest
+is the solver, which took 13 s in ``bmc``, 45 s in ``line_bmc`` and 6 s
+in ``story_bmc``, where the fixed story leaves the solver almost
+nothing to search. In the free and one-line jobs the solver time roughly
+doubles with each frame past these depths.
 
-We have no full proof. A trial of ``abc pdr`` on the same model, outside
+The story's cover job checks its cover points from step 27 on only
+(``skip`` in the job), because proving them unreachable at every earlier
+step costs more than the whole rest of the job. None of the three can
+happen before step 27, since the first line response needs the miss, its
+four R beats and the fill pass. The traces show both line responses,
+then L1 0's WACK after the acks of its UPDATEs, then L1 1's cleanup
+writing the directory. The last flit of every response in these traces
+carries no poison, and no scrub is requested, so they do not rely on the
+cut data.
+
+What the proof covers and what it does not:
+
+* In the free environment, every property holds for 14 steps, which is
+  about 9 cycles of traffic. That reaches error responses, protocol errors
+  and the first AXI reads, but no fill.
+* On one line with free timing of reads, writes, acks and cleanups, every
+  property holds for 20 steps. That reaches a fill in P3, but no line
+  response, UPDATE or directory registration.
+* On the story, every property holds for 44 steps, which takes a miss with
+  two readers through its fill and both line responses, an UPDATE to each
+  of the two copies with its ack, the WACK, and a cleanup that retires a
+  registration. The story fixes the requests and the acks, so it checks
+  one order of events, with the data, the ECC outcomes and the AXI write
+  side left free.
+* No job reaches an eviction, a write-back, an INVAL or BCAST_INVAL, a
+  FULL_INVAL, an atomic, a flush or an APB access after a fill. Nor does
+  any job cover a cleanup or an ack racing a fill or an UPDATE with free
+  timing beyond depth 20. These are checked only by the concurrent twins
+  in simulation.
+
+We have no full proof. A trial of ``abc pdr`` on the free model, outside
 the target, timed out after 5 minutes undecided, and we claim nothing from
-it. The model has about 14,000 flip-flop bits, most of them data, and its
-properties are not inductive on their own.
+it. Solver trials of ``smtbmc`` with yices, bitwuzla and boolector on the
+one-line and story models were slower than btormc at every depth, and we
+dropped them.
 
 The unit test ``formal`` runs the harness for 20,000 cycles on seed 1 with
 random data and a reset in mid-traffic. It passes (539 responses, 4,010
