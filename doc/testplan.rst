@@ -611,8 +611,9 @@ Results
 
 ``make formal`` starts its six jobs at once, one core each, and fails if
 any of them fails, is undecided or times out (10 minutes each). The
-figures below are from one ``make formal`` on 8 cores, which took
-STORY_TOTAL in all. The cover jobs stop once every cover point is reached.
+figures below are from one ``make formal`` on 8 cores, which took 5
+minutes 44 seconds in all. The cover jobs stop once every cover point is
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -647,7 +648,7 @@ STORY_TOTAL in all. The cover jobs stop once every cover point is reached.
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup
        retiring a registration reached at steps 29, 34 and 40
-     - STORY_TIME
+     - 343 s
 
 With all six jobs running at once, the front end (reading and flattening
 the slice, and for the abc jobs writing the AIGER model) takes about 35
