@@ -695,7 +695,7 @@ one-line and story models were slower than btormc at every depth, and we
 dropped them.
 
 The unit test ``formal`` runs the harness for 20,000 cycles on seed 1 with
-random data and a reset in mid-traffic. It passes (539 responses, 4,010
+random data and a reset in mid-traffic. It passes (583 responses, 4,010
 acks and cleanups) with every twin and every assertion of
 the slice on. The run does not measure how often the deeper cases occur.
 

@@ -65,10 +65,10 @@ module fel_l2_formal
 `endif
 
   // ---------------------------------------------------------------------
-  // One-line job
+  // Restricted jobs
   // ---------------------------------------------------------------------
-  // The one-line job keeps the slice whole and folds the environment down, so that the proof
-  // gets as deep as it can into a miss. Reset lasts one cycle, the memory and the networks never
+  // The one-line and story jobs keep the slice whole and fold the environment down, so that the
+  // proof gets as deep as it can into a miss. Reset lasts one cycle, the memory and the networks never
   // stall, the APB port is idle, and reads and writes come from L1 0 or 1 to one line. Acks and
   // plain cleanups of that line stay free. The inputs are replaced by constants rather than
   // assumed, which lets the solver drop the logic behind them.
@@ -134,8 +134,6 @@ module fel_l2_formal
       env_axi_ruser       = '0;
       env_apb_start       = 1'b0;
       env_dreq_two        = 1'b0;
-      env_cack_valid      = i_cack_valid;
-      env_clnup_valid     = i_clnup_valid;
 
       // Single-flit reads and writes
       env_dreq_flit       = '0;
