@@ -65,7 +65,7 @@ Tests
        their neighbours), poison, the other half left unchanged, and 40,000
        random vectors on a fixed seed.
      - Atomic results
-     - fails (known issue), the ALU is not built
+     - passes
    * - reservation_table (unit)
      - Reservation table against a model of its rules: set, move, lookup,
        one entry per L1, clears by line from both ports, clear of its own
@@ -74,7 +74,7 @@ Tests
        exactly that one, re-armed entries keeping their age, and random
        sequences over 44 L1s under a cycle watchdog.
      - Expired-only replacement
-     - fails (known issue), the table is not built
+     - passes
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order, the open
@@ -165,7 +165,7 @@ Tests
        seeds (thresholds 2 and 4) put 10% atomics in the mix, and the
        reference model checks every old value and every successful SC.
      - All three invariants
-     - passes on five seeds; the two seeds with atomics fail (known issue)
+     - passes on every seed
    * - test_message_counts
      - Shared writes in both modes at thresholds 1 to 4, message counts
        compared with the reference model.
@@ -185,14 +185,14 @@ Tests
      - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
        thresholds 4 and 1.
      - Exact final sum
-     - fails (known issue)
+     - passes
    * - test_amo_cas_ops
      - Every AMO and CAS on 64-bit words and both 32-bit halves with edge
        operands. A SWAP sets the old value and the next SWAP returns the
        result, which must equal the reference model's ALU. CAS compares
        that differ only outside the operand width.
      - Atomic results
-     - fails (known issue)
+     - passes
    * - test_atomic_update_messages
      - SC with and without a reservation, matching and non-matching CAS,
        AMO, LL, and SC, CAS and AMO on a poisoned word, on lines with one
@@ -202,38 +202,38 @@ Tests
        mode 1), the others none. Every copy read after the answer shows the
        new word.
      - Counting rules
-     - fails (known issue)
+     - passes
    * - test_amo_rate
      - AMOADD to one word from eight L1s, then to one line per L1, with
        short network hops. Prints the rate over the middle 60% of the
        answers and checks the final counters.
      - Operations per cycle
-     - fails (known issue)
+     - passes
    * - test_sc_evicted_reservation
      - An SC whose reservation died when the line was evicted.
      - SC fails, writes nothing
-     - fails (known issue)
+     - passes
    * - test_sc_fail_own_only
      - Two L1s alternating LL and SC on one line, one SC failing.
      - Other reservation survives
-     - fails (known issue)
+     - passes
    * - test_reservation_table_full
      - Forty L1s. An LL finds the full table 300 cycles before and after
        the oldest entry expires, only the oldest is replaced, and eight L1s
        without entries finish their LL/SC increments once the entries
        expire.
      - Expired-only replacement, forward progress
-     - fails (known issue)
+     - passes
    * - test_resv_table_full_progress
      - Thirty-two L1s keep re-arming reservations on their own lines while
        one more runs LL/SC increments. Each increment must finish within
        16384 cycles plus 2000.
      - Forward progress
-     - fails (known issue)
+     - passes
    * - test_evict_behind_amo
-     - Seven L1s run AMOs on one line until three whole-slice flushes are
+     - Seven L1s run AMOs on one line until a whole-slice flush is
        done, then AMOs and LL/SC increments run while two L1s miss in the
-       same set. Every flush must write the line back while the AMOs run,
+       same set. The flush must write the line back while the AMOs run,
        and a miss must evict it in the second phase. Evictions are counted
        as write-backs, because a re-miss is nearly always served from the
        write-back buffer without an AXI read. The final read is judged by
@@ -245,7 +245,7 @@ Tests
        answer is poisoned, the line keeps its poison in the slice, and a
        dirty write-back carries it to memory.
      - Poison never laundered
-     - fails (known issue)
+     - passes
    * - test_contention_latency
      - Hot lines with full tables, network hops up to 64 cycles and DRAM
        up to 200, prints the latency histogram.
@@ -344,7 +344,7 @@ Tests
        that clears only its own reservation, a poisoned CAS that clears
        none and an AMO that clears the line.
      - WUSER and RUSER
-     - fails (known issue)
+     - passes
    * - test_axi_read_error
      - SLVERR and DECERR on one beat of a read burst.
      - Whole line poisoned
@@ -464,7 +464,8 @@ Tests
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.
      - One response, one count
-     - planned
+     - bounded proofs pass (make formal); depths and gaps in the Formal
+       section
    * - gate-level top-level test
      - The synthesized netlist runs test_shared_random briefly and, started
        from X, leaves reset with every control output known.

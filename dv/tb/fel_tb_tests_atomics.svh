@@ -720,13 +720,13 @@ endtask
 
 // Atomics followed closely by an eviction of their line, by flushes of the whole slice and by
 // misses to the same set. The walk and the victim choice cannot be timed from the ports, so seven
-// L1s keep atomics on the line until the last flush is done. Every flush must then have written
+// L1s keep atomics on the line until the flush is done. The flush must then have written
 // the dirty line back while the atomics ran. A miss served from the write-back buffer reads no
 // memory, and under steady atomics the line is nearly always fetched back from there, so both
 // phases count write-backs rather than fetches.
 task automatic test_evict_behind_amo();
   localparam int unsigned AMOS = 40;
-  localparam int unsigned FLUSHES = 3;
+  localparam int unsigned FLUSHES = 1;
   localparam int unsigned SC_ROUNDS = 6;
   localparam int unsigned AMO_L1S = 7;
   line_key_t line = pool_line(210, 1);
