@@ -9,9 +9,9 @@ and resets in mid-operation) and recomputed its budgets. A second review
 covered the changes made after the first, and a third covered the atomics
 in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
-25). Every finding below was fixed in
-the architecture, and the interface and design documents describe the fixed
-version. A test marked planned is not yet written, and the state after each
+25). Rows 26 to 30 come from measurements and tests of the built slice.
+Every finding below was fixed in the architecture, and the interface and
+design documents describe the fixed version. A test marked planned is not yet written, and the state after each
 test is that of the last ``make test`` run.
 
 .. list-table::
@@ -66,8 +66,8 @@ test is that of the last ``make test`` run.
      - high
      - A wait class keyed by set. A released way wakes the oldest waiter of
        that set.
-     - test_way_locked_set (passes); formal run at two sets of two ways
-       (planned)
+     - test_way_locked_set (passes); make formal at two sets of two ways
+       passes but is bounded and not shown to reach this case
    * - 6
      - The wait buffer could be full when a request had to park at P2, and
        the pipeline cannot stall.
@@ -235,6 +235,53 @@ test is that of the last ``make test`` run.
        so a newcomer waits at most 16384 cycles.
      - test_resv_table_full_progress (passes), unit test
        reservation_table (passes)
+   * - 26
+     - The miss-throughput test read 256 lines in about 1,240 cycles, too
+       short for a steady state, and the slice's own share of a miss entry's
+       life (last R beat to the next allocation) was about 11 cycles, which
+       held the rate at 0.245 lines per cycle.
+     - medium
+     - The test reads 2,048 lines and measures the middle half. The miss
+       tracker frees an entry once its fill is in P1 and keeps the line and
+       way locks until the fill's P3, a replay holding a freed entry goes
+       ahead of cleanups while their queue has room, and the pending-write
+       list has 28 entries.
+     - test_miss_throughput (passes, 0.250 lines per cycle with whole
+       bursts)
+   * - 27
+     - Flush operations carried their way number in the tag field of their
+       line, so a request to a line whose tag equalled that way waited
+       behind them in the wait buffer.
+     - low
+     - A flush operation carries its set and way with a by-way flag, and
+       the wait buffer chains it by set and way in a key space of its own.
+     - test_flush_tag_equals_way (passes), ingress unit test (passes)
+   * - 28
+     - A register of the tag and directory unit fed only an assertion but
+       was part of the synthesized design, and a mutant on it could not be
+       killed.
+     - low
+     - The check is written on the read strobe one cycle later, and the
+       register is gone. Its mutant row and waiver left with the line.
+     - make mutants (no waiver)
+   * - 29
+     - A flush operation waiting for its set's write passes to land could
+       wait for as long as back-to-back AMOs to one line kept arriving.
+     - medium
+     - A waiting flush operation holds the other ingress port off
+       read-modify-writes until it has issued, so it waits at most 9
+       cycles.
+     - test_evict_behind_amo (passes), ingress unit test (passes, checks
+       the bound)
+   * - 30
+     - A plain cleanup queued in the slice before a FULL_INVAL of its line
+       opened could be overtaken by its sender's flagged answer, so the
+       FULL_INVAL completed first and the cleanup was reported as a
+       protocol error.
+     - low
+     - A FULL_INVAL does not retire while a plain cleanup of its line waits
+       in the sink or ingress cleanup queue.
+     - test_full_inval_queued_cleanup (passes), unit test ctab (passes)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
