@@ -11,8 +11,8 @@ in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
 25). Rows 26 to 30 come from measurements and tests of the built slice.
 Every finding below was fixed in the architecture, and the interface and
-design documents describe the fixed version. A test marked planned is not yet written, and the state after each
-test is that of the last ``make test`` run.
+design documents describe the fixed version. The state after each test
+is that of the last ``make test`` run.
 
 .. list-table::
    :header-rows: 1
