@@ -26,16 +26,18 @@ Block diagram
           v                     v                              v
     +------------+       +-------------+                +-------------+
     |  ingress   |<------| ack and     |                |  control    |--> o_irq
-    |  wait      | clnup | cleanup     |                |  registers  |
-    |  buffer    |       | sink        |                +-------------+
+    | wait buffer| clnup | cleanup     |                |  registers  |
+    | scrub queue|       | sink        |                +-------------+
     +------------+       +-------------+
        |      ^ fill           | count
        v      |                v
     +------------+  open  +-------------+      +-------------+
     | P0..P3     |------->| coherence   |----->| coherence   |--> coherence
     | tag, dir,  |        | table       |      | request     |    request
-    | PLRU       |        +-------------+      | engine      |
-    +------------+               | complete    +-------------+
+    | PLRU,      |        +-------------+      | engine      |
+    | reservation|               | complete    +-------------+
+    | table      |               |
+    +------------+               |
        |     |    |              v
        |     |    |        +-------------+
        |     |    |        | response    |--> direct response
@@ -44,8 +46,8 @@ Block diagram
        |     |    v              ^ beats, results
        |     |  +----------------+------+
        |     |  | data array D0..D3,    |
-       |     |  | SECDED, merge, atomics|
-       |     |  | reservation table     |
+       |     |  | SECDED, merge lanes,  |
+       |     |  | atomic ALU stage      |
        |     |  +-----------------------+
        |     |        | victim    ^ fill data
        |     v        v           |
