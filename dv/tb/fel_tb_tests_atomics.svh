@@ -724,23 +724,30 @@ endtask
 // the dirty line back while the atomics ran. A miss served from the write-back buffer reads no
 // memory, and under steady atomics the line is nearly always fetched back from there, so both
 // phases count write-backs rather than fetches.
+// Shared with the forked AMO loops as members, because Verilator gives each forked process its
+// own copy of a task's locals
+localparam int unsigned EVICT_AMO_L1S = 7;
+bit evict_amo_stop;
+int unsigned evict_amo_running;
+int unsigned evict_amo_done[EVICT_AMO_L1S];
+
 task automatic test_evict_behind_amo();
   localparam int unsigned AMOS = 40;
   localparam int unsigned FLUSHES = 1;
   localparam int unsigned SC_ROUNDS = 6;
-  localparam int unsigned AMO_L1S = 7;
+  localparam int unsigned AMO_L1S = EVICT_AMO_L1S;
   line_key_t line = pool_line(210, 1);
   line_list_t pressure;
   tb_op read;
   int unsigned waited;
   int unsigned fetches;
   int unsigned writes;
-  int unsigned done_amos[AMO_L1S];
-  int unsigned running = AMO_L1S;
-  bit stop = 0;
   bit [63:0] expected_word0;
   bit [31:0] expected_upper1;
   start(8, 2);
+  evict_amo_stop = 0;
+  evict_amo_running = AMO_L1S;
+  foreach (evict_amo_done[l1]) evict_amo_done[l1] = 0;
   run_op(probe, store_op(line, 0, '1, '0));
   writes = env.dram.line_writes.exists(line) ? env.dram.line_writes[line] : 0;
 
@@ -748,12 +755,12 @@ task automatic test_evict_behind_amo();
   for (int l1 = 0; l1 < AMO_L1S; l1++) begin
     fork
       automatic int unsigned index = l1;
-      while (!stop && tb_log::errors == 0) begin
+      while (!evict_amo_stop && tb_log::errors == 0) begin
         if (index < 6) run_op(index, atomic_op(OP_AMO, line, 0, 1, AMO_ADD, 1));
         else run_op(index, atomic_op(OP_AMO, line, 12, 0, AMO_ADD, 1));
-        done_amos[index]++;
+        evict_amo_done[index]++;
       end
-      running--;
+      evict_amo_running--;
     join_none
   end
   for (int f = 0; f < FLUSHES && tb_log::errors == 0; f++) begin
@@ -761,12 +768,12 @@ task automatic test_evict_behind_amo();
     wait_flush_done(waited, 1);
   end
   writes = env.dram.line_writes.exists(line) ? env.dram.line_writes[line] - writes : 0;
-  stop = 1;
-  while (running != 0) @(posedge clk);
+  evict_amo_stop = 1;
+  while (evict_amo_running != 0) @(posedge clk);
   run_programs();
   expected_word0 = 0;
-  for (int l1 = 0; l1 < 6; l1++) expected_word0 += done_amos[l1];
-  expected_upper1 = done_amos[6];
+  for (int l1 = 0; l1 < 6; l1++) expected_word0 += evict_amo_done[l1];
+  expected_upper1 = evict_amo_done[6];
   $display("MEASURED evict behind AMO: line written back %0d times during %0d flushes", writes,
            FLUSHES);
   tb_log::check(writes >= FLUSHES, $sformatf(
