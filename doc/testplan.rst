@@ -852,24 +852,21 @@ lines that no run can reach.
      - Target
      - State
    * - Lines of the RTL
-     - 99.0% (1,352 of 1,365)
+     - 99.1% (1,371 of 1,384)
      - 90%
      - met
    * - Branches of the RTL
-     - 99.6% (799 of 802)
+     - 99.6% (805 of 808)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit
-     - 15 of 16
+     - 16 of 16
      - 16
-     - not met, the eviction of an atomic's line is hit only by
-       test_evict_behind_amo, a known issue
+     - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 93 of 95
+     - 96 of 96
      - every test
-     - test_evict_behind_amo is a known issue. Unit pipe_random failed
-       on a testbench model fault that is now mended, and passes in
-       ``make test-open``. Its coverage data is not in these figures.
+     - met
 
 The lines not reached are five lines of the request classifier in the
 ingress, seven lines of the wait buffer's wake-up rule and one line of the
