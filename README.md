@@ -135,11 +135,16 @@ Targets and checks not met:
 - Formal: the proofs are bounded (depth 14 with free timing, 20 on one line, 44 on one fixed sequence of events). No
   unbounded proof was reached (abc pdr was undecided after five minutes), and with free timing no job reaches a
   completed fill, an eviction, an invalidation, a FULL_INVAL, an atomic or a flush.
-- Layout, equivalence of the routed netlist and the gate-level test (the release flow, `make pnr`) have not been run.
-  The clock figure above is the synthesis estimate only.
+- The release flow (layout at both corners, equivalence of the routed netlist and the gate-level test) has no make
+  target yet and has not been run. The clock figure above is the synthesis estimate only.
 - The pipeline model runs only to a depth bound, and the message model runs the parity fault and the atomics only at
   the smaller sizes in the table above (CAS and AMO are left out of its atomics run because it then passes five
   minutes). On a loaded machine the 3/3/3 run can pass its five-minute limit.
+- 13 RTL lines and 3 branches are not reached by any test (listed by `make coverage`); whether each can be reached at
+  the ports has not been checked.
+- The top-level test test_ecc_poison_merge (a double-bit error followed by a partial write, a full-word write, an
+  atomic and a scrub) is planned and not written; the data array's unit testbench and test_poison_writeback cover the
+  merge rules.
 - test_flush_tag_equals_way meets its cover point (a request waiting behind a flush operation whose way equals its
   tag) only twice per run, so a small change of timing can leave it unmet.
 
