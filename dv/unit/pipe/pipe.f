@@ -1,3 +1,4 @@
++incdir+dv/unit/pipe
 rtl/fel_pkg.sv
 rtl/fel_pipe_pkg.sv
 rtl/macros/fakeregfile_128x64.sv

@@ -439,26 +439,7 @@ module tb_fel_pipe;
     return o;
   endfunction
 
-  // Flip the low count bit of one directory entry in the array model (sets below 128)
-  task automatic flip_dir(int set, int way);
-    int position;
-    position = 48 * way + 38;
-    case (position / 64)
-      0: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[0].u_macro.mem[set][position%64] ^= 1'b1;
-      1: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[1].u_macro.mem[set][position%64] ^= 1'b1;
-      2: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[2].u_macro.mem[set][position%64] ^= 1'b1;
-      3: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[3].u_macro.mem[set][position%64] ^= 1'b1;
-      4: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[4].u_macro.mem[set][position%64] ^= 1'b1;
-      5: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[5].u_macro.mem[set][position%64] ^= 1'b1;
-      6: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[6].u_macro.mem[set][position%64] ^= 1'b1;
-      7: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[7].u_macro.mem[set][position%64] ^= 1'b1;
-      8: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[8].u_macro.mem[set][position%64] ^= 1'b1;
-      9: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[9].u_macro.mem[set][position%64] ^= 1'b1;
-      10: u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[10].u_macro.mem[set][position%64] ^= 1'b1;
-      default:
-      u_dut.u_tagdir.u_dir_ram.g_macro.g_row[0].g_col[11].u_macro.mem[set][position%64] ^= 1'b1;
-    endcase
-  endtask
+  `include "tb_pipe_dir_flip.svh"
 
   // A FULL_INVAL of a line elsewhere, held by the behavioural table
   task automatic fake_full(bit on);
@@ -752,7 +733,7 @@ module tb_fel_pipe;
       bring_in(lp, 1, 60, way);
       check(way == 0, "first fill of an empty set goes to way 0");
       one(rd(lp, 2, 61), r);
-      flip_dir(16, 0);
+      flip_dir_bit(16, 0);
 
       one(clnup(lp, 1), r);
       check(r.parity_err && r.parity_line == lp && !r.proto_err && !r.ctab_dec_valid,
@@ -803,7 +784,7 @@ module tb_fel_pipe;
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
 
       // An open transaction on the line comes first: its cleanup still counts, requests wait
-      flip_dir(16, 0);
+      flip_dir_bit(16, 0);
       c_valid[3] = 1'b1;
       c_line[3]  = lp;
       c_way[3]   = '0;
@@ -824,8 +805,8 @@ module tb_fel_pipe;
       // Back to back: the operation behind on the same line, then on another line
       lq = mk_line(1300, 17);
       bring_in(lq, 1, 64, way);
-      flip_dir(16, 0);
-      flip_dir(17, 0);
+      flip_dir_bit(16, 0);
+      flip_dir_bit(17, 0);
       issue('{wr(lp, 5, 65), rd(lp, 6, 66), clnup(lp, 3), rd(lq, 7, 67)}, ids);
       check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.type_ == TX_FULL_INVAL &&
               res[ids[0]].p2.park && !res[ids[0]].data_valid,
@@ -838,14 +819,14 @@ module tb_fel_pipe;
       check(res[ids[3]].p2.park && res[ids[3]].p2.wclass == WAIT_FULL && !res[ids[3]].parity_err,
             "parity error on another line waits for the open FULL_INVAL");
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
-      flip_dir(16, 0);
+      flip_dir_bit(16, 0);
       issue('{rd(lq, 7, 67), rd(lp, 5, 65)}, ids);
       check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.line == lq,
             "first of two errors opens");
       check(res[ids[1]].p2.park && res[ids[1]].p2.wclass == WAIT_FULL && !res[ids[1]].ctab_open_valid,
             "second error right behind waits for it");
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
-      flip_dir(17, 0);
+      flip_dir_bit(17, 0);
       issue('{rd(lp, 5, 65), rd(l0, 8, 68), wr(lq, 7, 69)}, ids);
       check(res[ids[0]].ctab_open_valid && res[ids[0]].ctab_open.line == lp,
             "error of the first line opens");
@@ -858,7 +839,7 @@ module tb_fel_pipe;
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
       one(rd(lq, 7, 69), r);
       check(r.rsp_valid && !r.parity_err, "second line repaired");
-      flip_dir(16, 0);
+      flip_dir_bit(16, 0);
       one(flush_of(16, 0), r);
       check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lp &&
               r.ctab_open.flush && !r.p2.park && r.parity_err && r.parity_line == lp &&
@@ -878,7 +859,7 @@ module tb_fel_pipe;
         m_way[MSHR_N-w] = way_t'(w);
         m_targets[MSHR_N-w] = MSHR_TARGETS;
       end
-      flip_dir(18, 0);
+      flip_dir_bit(18, 0);
       fake_full(1'b1);
       one(rd(mk_line(1401, 18), 11, 72), r);
       check(r.p2.park && r.p2.wclass == WAIT_FULL && !r.mshr_alloc_valid && !r.parity_err,
