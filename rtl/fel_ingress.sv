@@ -121,17 +121,19 @@ module fel_ingress
                                          logic [2:0] low, slice_t slice_id);
     logic atomic;
     logic misaligned;
+    drsp_err_e err;
     atomic     = op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO};
     misaligned = size64 ? (low != 3'd0) : (low[1:0] != 2'd0);
+    err        = ERR_NONE;
     if (!(op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO})
         || (op == DREQ_AMO && amo > AMO_MAXU)) begin
-      return ERR_OPCODE;
+      err = ERR_OPCODE;
     end else if (slice != slice_id) begin
-      return ERR_SLICE;
+      err = ERR_SLICE;
     end else if (atomic && misaligned) begin
-      return ERR_ALIGN;
+      err = ERR_ALIGN;
     end
-    return ERR_NONE;
+    return err;
   endfunction
 
   // Array clear gate, also closed in a reset cycle

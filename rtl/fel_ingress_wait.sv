@@ -160,6 +160,7 @@ module fel_ingress_wait
   function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key);
     logic line_hit;
     logic way_hit;
+    logic matched;
     line_hit = (seen.ctab_valid && seen.ctab_line == key)
             || (seen.mshr_valid && seen.mshr_line == key);
     way_hit = (seen.ctab_valid && line_set(seen.ctab_line) == line_set(key)) ||
@@ -167,14 +168,15 @@ module fel_ingress_wait
         (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
         (seen.drop.way && seen.drop_set == line_set(key));
     case (wclass)
-      WAIT_LINE: return line_hit;
-      WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
-      WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
-      WAIT_WB:   return seen.wb_valid || seen.drop.wb;
-      WAIT_WAY:  return way_hit;
-      WAIT_FULL: return seen.full_valid || seen.drop.full;
-      default:   return 1'b1;
+      WAIT_LINE: matched = line_hit;
+      WAIT_CTAB: matched = seen.ctab_valid || seen.drop.ctab;
+      WAIT_MSHR: matched = seen.mshr_valid || seen.drop.mshr;
+      WAIT_WB:   matched = seen.wb_valid || seen.drop.wb;
+      WAIT_WAY:  matched = way_hit;
+      WAIT_FULL: matched = seen.full_valid || seen.drop.full;
+      default:   matched = 1'b1;
     endcase
+    return matched;
   endfunction
 
   // Registered P2 outcome and event history
