@@ -8,6 +8,7 @@
 `include "fel_tb_tests_memory.svh"
 `include "fel_tb_tests_errors.svh"
 `include "fel_tb_tests_models.svh"
+`include "fel_tb_tests_reach.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -81,6 +82,8 @@ task automatic run_test(string name);
     "test_merge_back_to_back": test_merge_back_to_back();
     "test_woken_waiter_order": test_woken_waiter_order();
     "test_park_at_release": test_park_at_release();
+    "test_ll_miss_no_resource": test_ll_miss_no_resource();
+    "test_proto_error_backlog": test_proto_error_backlog();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

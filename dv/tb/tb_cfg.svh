@@ -7,6 +7,7 @@ class tb_cfg;
   int unsigned hop_max = 8;
   int unsigned source_gap_percent = 10;
   int unsigned sink_stall_percent = 10;
+  bit drsp_hold = 0;
 
   // Memory side
   int unsigned dram_latency_min = 20;

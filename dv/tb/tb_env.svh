@@ -1048,7 +1048,7 @@ class tb_env;
       end
     end
 
-    next.drsp_ready = !rng.chance(cfg.sink_stall_percent);
+    next.drsp_ready = !rng.chance(cfg.sink_stall_percent) && !cfg.drsp_hold;
     next.creq_ready = !rng.chance(cfg.sink_stall_percent);
     dram.drive(next, now);
     drive = next;
