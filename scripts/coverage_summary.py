@@ -77,6 +77,33 @@ def read_cover_counts(log_folder):
     return counts
 
 
+def early_returns(pattern):
+    """Positions of return statements that do not end their function. Verilator 5.052 places the
+    counter of a branch that ends in return behind the return, so such a branch never counts, and
+    it counts the lines after the branch even in calls that returned early."""
+    found = []
+    for path in sorted(glob.glob(pattern)):
+        if not path.endswith((".sv", ".svh", ".v")):
+            continue
+        lines = [line.split("//", 1)[0].strip() for line in open(path, errors="replace")]
+        in_function = False
+        for index, text in enumerate(lines):
+            if re.match(r"(\w+\s+)*function\b", text):
+                in_function = True
+            elif text.startswith("endfunction"):
+                in_function = False
+            elif in_function and re.search(r"(^|[\s:;)])return\b", text):
+                end = index
+                while end < len(lines) and ";" not in lines[end]:
+                    end += 1
+                after = end + 1
+                while after < len(lines) and not lines[after]:
+                    after += 1
+                if after >= len(lines) or not lines[after].startswith("endfunction"):
+                    found.append(f"{path}:{index + 1}")
+    return found
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -147,6 +174,9 @@ def main():
     for waiver in waivers:
         if not waiver["used"]:
             failures.append(f"waiver at {waiver['where']} matches no coverage point")
+    for place in early_returns(args.rtl):
+        failures.append(f"{place}: return before the end of a function, whose branches Verilator "
+                        "does not count")
     if line_total < args.target:
         failures.append("line coverage below the target")
     if branch_total < args.target:
