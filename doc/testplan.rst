@@ -134,6 +134,12 @@ Tests
        traffic continues.
      - PROTO_ERR_COUNT
      - passes
+   * - test_proto_error_backlog
+     - A stray ack and a surplus cleanup in every cycle for 400 cycles,
+       while a closed BCAST_INVAL waits in the coherence table behind a
+       full completion queue and the response port is not ready.
+     - Every one counted in PROTO_ERR_COUNT
+     - fails, 655 of 800 counted (known issue)
    * - test_hit_latency
      - First beat of every hit with no completions pending.
      - 8 cycles
@@ -277,6 +283,11 @@ Tests
    * - test_tables_full
      - Miss tracker, write-back buffer and coherence table each kept full.
      - Arrival order, no loss
+     - passes
+   * - test_ll_miss_no_resource
+     - An LL that misses while the miss tracker is full, and again while
+       every way of its set is locked, followed by an SC.
+     - LL value and SC outcome from the reference model
      - passes
    * - test_table_full_waiter_chain
      - Coherence table full, a write and a read to one line, the write's
@@ -836,12 +847,14 @@ lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
 The last ``make coverage`` run gave the figures below, over 13 unit
-testbenches and 82 top-level tests (the two runs that failed left no
-data). Every file in ``rtl/`` except the macro models reached 95% of
-lines or more. Two exclusions are in force: the simulation models of the
-SRAM macros, which the layout replaces, and the named property
-declarations of the concurrent assertions, which Verilator counts as
-lines that no run can reach.
+testbenches and 85 top-level tests. A run that fails writes no coverage
+data, so the failing test_proto_error_backlog (a known issue) adds
+nothing. Four exclusions are in force: the simulation models of the SRAM
+macros, which the layout replaces, the named property declarations of the
+concurrent assertions, which Verilator counts as lines that no run can
+reach, and the default arms of the tag array's clear state machine and of
+the wait buffer's wake-up match. Those two arms are kept for safety and
+cannot run, because their registers only ever hold the named values.
 
 .. list-table::
    :header-rows: 1
@@ -852,11 +865,11 @@ lines that no run can reach.
      - Target
      - State
    * - Lines of the RTL
-     - 99.1% (1,371 of 1,384)
+     - 100.0% (1,386 of 1,386)
      - 90%
      - met
    * - Branches of the RTL
-     - 99.6% (805 of 808)
+     - 99.9% (807 of 808)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit
@@ -864,15 +877,20 @@ lines that no run can reach.
      - 16
      - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 96 of 96
+     - 97 of 98, and test_proto_error_backlog fails as a known issue
      - every test
-     - met
+     - not met
 
-The lines not reached are five lines of the request classifier in the
-ingress, seven lines of the wait buffer's wake-up rule and one line of the
-tag and directory unit. The branches not reached are one each in the
-coherence table, the ingress and the pipeline's decision stage. We have
-not yet checked whether each of them can be reached at the ports.
+The one branch not reached is the saturation of the coherence table's
+protocol error backlog. test_proto_error_backlog reaches it at the ports
+(two protocol errors a cycle for 400 cycles while a closed BCAST_INVAL is
+held in the table) and then finds PROTO_ERR_COUNT short by the errors
+dropped at saturation, so the run fails and leaves no coverage data.
+
+Note that Verilator 5.052 does not count a branch of a function that ends
+in ``return``, and counts the lines after such a branch even when the call
+returned early. RTL functions therefore set a result and return it once at
+the end, and ``make coverage`` fails on a ``return`` anywhere else.
 
 Model counterexamples
 =====================
