@@ -1,0 +1,68 @@
+// Free inputs of the unit proof harnesses
+package fel_formal_pkg;
+  import fel_pkg::*;
+
+  // Ghost counters wrap, which keeps every sum exact modulo their width
+  parameter int unsigned ACCOUNT_W = 8;
+
+  typedef logic [ACCOUNT_W-1:0] account_t;
+
+  // Coherence table with the ack and cleanup sink
+  typedef struct packed {
+    logic        ready;
+    logic        cack_valid;
+    cack_flit_t  cack_flit;
+    logic        clnup_valid;
+    clnup_flit_t clnup_flit;
+    logic        queue_ready;
+    logic        pipe_dec_valid;
+    ctab_idx_t   pipe_dec_idx;
+    logic        open_valid;
+    ctab_idx_t   open_idx;
+    tx_type_e    open_type;
+    line_t       open_line;
+    count_t      open_count;
+    logic        open_rsp;
+    logic        open_pending;
+    count_t      l1_present;
+    logic        value_valid;
+    ctab_idx_t   value_idx;
+    logic        cpl_ready;
+    logic        ingress_full_queued;
+  } coh_free_t;
+
+  // Response formatter
+  typedef struct packed {
+    logic                    cmd_valid;
+    drsp_op_e                cmd_op;
+    logic [MSHR_TARGETS-1:0] cmd_target_valid;
+    logic                    cmd_value_pending;
+    logic [BEATS-1:0]        beat_valid;
+    rsp_idx_t [BEATS-1:0]    beat_slot;
+    logic                    value_valid;
+    rsp_idx_t                value_slot;
+    logic                    cpl_valid;
+    logic                    drsp_ready;
+  } rsp_free_t;
+
+  // Wait buffer inside the ingress, with the pipeline's outcome as a free choice
+  typedef struct packed {
+    logic        new_valid;
+    logic [1:0]  new_line;
+    logic        new_ordered;
+    logic        replay_issue;
+    logic        park;
+    wait_class_e wclass;
+    logic [1:0]  park_line;
+    hold_t       hold_unused;
+    logic        ctab_free_valid;
+    logic [1:0]  ctab_free_line;
+    logic        ctab_free_full;
+    logic        mshr_free_valid;
+    logic [1:0]  mshr_free_line;
+    logic        wb_free;
+    logic        wpass_done_valid;
+    set_t        wpass_done_set;
+  } wait_free_t;
+
+endpackage

@@ -1,0 +1,23 @@
+[tasks]
+coh_kind coh kind
+coh_cover coh cover
+
+[options]
+kind: mode prove
+kind: depth 3
+cover: mode cover
+cover: depth 12
+multiclock off
+timeout 600
+
+[engines]
+kind: smtbmc yices
+cover: btor btormc
+
+[script]
+coh: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_coh_formal
+coh: prep -top fel_coh_formal
+
+[files]
+rtl rtl
+dv/formal dv/formal

@@ -1,0 +1,8 @@
+-f dv/formal/sizes.f
+rtl/fel_pkg.sv
+dv/formal/fel_formal_pkg.sv
+rtl/fel_sink.sv
+rtl/fel_ctab.sv
+rtl/fel_rsp.sv
+rtl/fel_ingress_wait.sv
+dv/formal/fel_coh_formal.sv
