@@ -1,6 +1,8 @@
 [tasks]
 coh_kind coh kind
 coh_cover coh cover
+rsp_kind rsp kind
+rsp_cover rsp cover
 
 [options]
 kind: mode prove
@@ -17,6 +19,8 @@ cover: btor btormc
 [script]
 coh: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_coh_formal
 coh: prep -top fel_coh_formal
+rsp: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_rsp_formal
+rsp: prep -top fel_rsp_formal
 
 [files]
 rtl rtl
