@@ -7,3 +7,4 @@ rtl/fel_rsp.sv
 rtl/fel_ingress_wait.sv
 dv/formal/fel_coh_formal.sv
 dv/formal/fel_rsp_formal.sv
+dv/formal/fel_wait_formal.sv

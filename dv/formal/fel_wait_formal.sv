@@ -1,0 +1,309 @@
+// Unit proof harness of the ingress wait buffer
+//
+// New operations, replay grants, wake-up events and the pipeline's P2 decisions are free. The
+// pipeline is modelled as what it is to the wait buffer, a fixed delay from P0 to the P2 outcome
+// of every slotted operation, and new operations and replays are folded into the ingress rules
+// (a free slot, a direct park only behind an older slot of the line, one operation into P0 a
+// cycle). Operations name one of four lines in the two sets, and none is a by-way operation.
+module fel_wait_formal
+  import fel_pkg::*;
+  import fel_formal_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input wait_free_t i_free
+);
+
+  // Reset in the first cycle
+  logic started_r = 1'b0;
+  logic checking;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  assign checking = started_r && i_rst_n;
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+`endif
+
+  // Slot states of the wait buffer
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_FLIGHT = 2'd1;
+  localparam logic [1:0] SLOT_PARKED = 2'd2;
+  localparam logic [1:0] SLOT_READY = 2'd3;
+
+  function automatic line_t small_line(logic [1:0] pick);
+    line_t line;
+    line = '0;
+    line[SLICE_W] = pick[0];
+    line[SLICE_W+SET_W] = pick[1];
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Wait buffer and its inputs
+  // ---------------------------------------------------------------------
+  logic        new_follow;
+  logic        free_valid;
+  wait_idx_t   free_slot;
+  logic        alloc_valid;
+  logic        alloc_park;
+  req_t        alloc_req;
+  logic        replay_valid;
+  wait_idx_t   replay_slot;
+  req_t        replay_req;
+  logic        replay_issue;
+  logic        p2_valid;
+  p2_outcome_t p2;
+  logic        busy;
+
+  // Pipeline P0 to P2 of slotted operations
+  logic        p0_valid;
+  wait_idx_t   p0_slot;
+  line_t       p0_line;
+  logic        p1_valid_r;
+  wait_idx_t   p1_slot_r;
+  line_t       p1_line_r;
+  logic        p2_valid_r;
+  wait_idx_t   p2_slot_r;
+  line_t       p2_line_r;
+
+  always_comb begin
+    alloc_req = '0;
+    alloc_req.line = small_line(i_free.new_line);
+  end
+
+  assign alloc_valid = i_free.new_valid && free_valid;
+  assign alloc_park = i_free.new_ordered && new_follow;
+  assign replay_issue = i_free.replay_issue && replay_valid && !(alloc_valid && !alloc_park);
+  assign p0_valid = replay_issue || (alloc_valid && !alloc_park);
+  assign p0_slot = replay_issue ? replay_slot : free_slot;
+  assign p0_line = replay_issue ? replay_req.line : alloc_req.line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= p0_valid;
+      p2_valid_r <= p1_valid_r;
+    end
+    p1_slot_r <= p0_slot;
+    p1_line_r <= p0_line;
+    p2_slot_r <= p1_slot_r;
+    p2_line_r <= p1_line_r;
+  end
+
+  // P2 decision: leave, or park with any class keyed by the operation's line
+  assign p2_valid = p2_valid_r;
+
+  always_comb begin
+    p2 = '0;
+    p2.slot = p2_slot_r;
+    p2.park = i_free.park;
+    p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
+    p2.line = p2_line_r;
+    p2.hold_unused = i_free.hold_unused & u_wait.token_r[p2_slot_r];
+  end
+
+  fel_ingress_wait u_wait (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_new_line        (alloc_req.line),
+      .i_new_by_way      (1'b0),
+      .i_new_way         ('0),
+      .o_new_follow      (new_follow),
+      .o_free_valid      (free_valid),
+      .o_free_slot       (free_slot),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc_park      (alloc_park),
+      .i_alloc_ordered   (i_free.new_ordered),
+      .i_alloc_kind      (OPK_REQ),
+      .i_alloc_req       (alloc_req),
+      .i_alloc_maint_way ('0),
+      .i_alloc_by_way    (1'b0),
+      .o_replay_valid    (replay_valid),
+      .o_replay_slot     (replay_slot),
+      .o_replay_kind     (),
+      .o_replay_req      (replay_req),
+      .o_replay_maint_way(),
+      .o_replay_by_way   (),
+      .o_replay_holder   (),
+      .i_replay_issue    (replay_issue),
+      .i_p2_valid        (p2_valid),
+      .i_p2              (p2),
+      .i_ctab_free_valid (i_free.ctab_free_valid),
+      .i_ctab_free_line  (small_line(i_free.ctab_free_line)),
+      .i_ctab_free_full  (i_free.ctab_free_full),
+      .i_mshr_free_valid (i_free.mshr_free_valid),
+      .i_mshr_free_line  (small_line(i_free.mshr_free_line)),
+      .i_wb_free         (i_free.wb_free),
+      .i_wpass_done_valid(i_free.wpass_done_valid),
+      .i_wpass_done_set  (i_free.wpass_done_set),
+      .o_hold            (),
+      .o_hold_set        (),
+      .o_busy            (busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Accounting of operations
+  // ---------------------------------------------------------------------
+  // Every operation given a slot still holds it or has left at P2 exactly once, and a slot is in
+  // flight exactly when one pipeline stage or the registered outcome carries it.
+  account_t             accepted_r;
+  account_t             left_r;
+  account_t             used_count;
+  logic     [WAIT_N-1:0] in_flight;
+  logic     [WAIT_N-1:0] carried_once;
+  logic     [WAIT_N-1:0] flight_right;
+  logic     [WAIT_N-1:0] follower_right;
+  logic     [WAIT_N-1:0] key_right;
+  logic     [WAIT_N-1:0] order_right;
+
+  always_comb begin
+    used_count = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      logic [1:0] carriers;
+      used_count = used_count + account_t'(u_wait.state_r[i] != SLOT_FREE);
+      in_flight[i] = u_wait.state_r[i] == SLOT_FLIGHT;
+      carriers = 2'(p1_valid_r && p1_slot_r == wait_idx_t'(i)) +
+          2'(p2_valid_r && p2_slot_r == wait_idx_t'(i)) +
+          2'(u_wait.out_valid_r && u_wait.out_r.slot == wait_idx_t'(i));
+      carried_once[i] = carriers == (in_flight[i] ? 2'd1 : 2'd0);
+      flight_right[i] = !(p1_valid_r && p1_slot_r == wait_idx_t'(i)) ||
+          p1_line_r == u_wait.req_r[i].line;
+      flight_right[i] = flight_right[i] &&
+          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_line_r == u_wait.req_r[i].line);
+      // A follower waits behind used slots of its own line that are older than it
+      follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
+          (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
+          !u_wait.pred_r[i][i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (u_wait.pred_r[i][j]) begin
+          follower_right[i] = follower_right[i] && u_wait.req_r[j].line == u_wait.req_r[i].line;
+        end
+      end
+      key_right[i] = u_wait.state_r[i] != SLOT_PARKED ||
+          u_wait.wclass_r[i] != WAIT_LINE || u_wait.key_r[i] == u_wait.req_r[i].line;
+      // Age is a strict order of the used slots
+      order_right[i] = !u_wait.older_r[i][i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (j != i && u_wait.used[i] && u_wait.used[j]) begin
+          order_right[i] = order_right[i] && (u_wait.older_r[i][j] != u_wait.older_r[j][i]);
+          for (int unsigned k = 0; k < WAIT_N; k++) begin
+            if (u_wait.used[k] && u_wait.older_r[i][j] && u_wait.older_r[j][k]) begin
+              order_right[i] = order_right[i] && u_wait.older_r[i][k];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+      left_r     <= '0;
+    end else begin
+      accepted_r <= accepted_r + account_t'(alloc_valid);
+      left_r     <= left_r + account_t'(u_wait.out_valid_r && !u_wait.out_r.park);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Wake-up within one cycle of the end of a line lock
+  // ---------------------------------------------------------------------
+  // A head waiter parked in the line class whose line is released by the table or the miss
+  // tracker is ready to replay in the next cycle.
+  logic [WAIT_N-1:0] line_released;
+  logic [WAIT_N-1:0] line_released_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      line_released[i] = u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
+          u_wait.wclass_r[i] == WAIT_LINE && !(u_wait.out_valid_r && u_wait.out_r.slot ==
+                                               wait_idx_t'(i)) &&
+          ((i_free.ctab_free_valid && small_line(i_free.ctab_free_line) == u_wait.key_r[i]) ||
+           (i_free.mshr_free_valid && small_line(i_free.mshr_free_line) == u_wait.key_r[i]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_released_r <= '0;
+    end else begin
+      line_released_r <= line_released;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_wait_no_op_lost : assert (accepted_r == left_r + used_count);
+      a_wait_carried_once : assert (carried_once == '1);
+      a_wait_flight_line : assert (flight_right == '1);
+      a_wait_followers : assert (follower_right == '1);
+      a_wait_line_key : assert (key_right == '1);
+      a_wait_age_order : assert (order_right == '1);
+      a_wait_issue_ready : assert (!replay_issue || u_wait.state_r[replay_slot] == SLOT_READY);
+      a_wait_line_wake_bound : assert (
+          (line_released_r & ~u_wait.ready) == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      c_wait_park_and_replay : cover (replay_issue && u_wait.out_valid_r && u_wait.out_r.park);
+      c_wait_follower_promoted : cover (u_wait.promote != '0);
+      c_wait_full : cover (!free_valid);
+      c_wait_parked_woken_in_flight : cover (u_wait.park_woken);
+    end
+  end
+`else
+  a_wait_no_op_lost :
+  assert property (@(posedge i_clk) disable iff (!checking) accepted_r == left_r + used_count)
+  else $error("wait buffer operation lost or left twice");
+
+  a_wait_carried_once :
+  assert property (@(posedge i_clk) disable iff (!checking) carried_once == '1)
+  else $error("slot in flight without exactly one pipeline stage carrying it");
+
+  a_wait_flight_line :
+  assert property (@(posedge i_clk) disable iff (!checking) flight_right == '1)
+  else $error("operation in flight for a line other than its slot's");
+
+  a_wait_followers :
+  assert property (@(posedge i_clk) disable iff (!checking) follower_right == '1)
+  else $error("follower chained behind a free, younger or other-line slot");
+
+  a_wait_line_key :
+  assert property (@(posedge i_clk) disable iff (!checking) key_right == '1)
+  else $error("line waiter keyed to another line");
+
+  a_wait_age_order :
+  assert property (@(posedge i_clk) disable iff (!checking) order_right == '1)
+  else $error("age matrix is not a strict order of the used slots");
+
+  a_wait_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    replay_issue |-> u_wait.state_r[replay_slot] == SLOT_READY)
+  else $error("replay of a slot that was not woken");
+
+  a_wait_line_wake_bound :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    (line_released_r & ~u_wait.ready) == '0)
+  else $error("line waiter not ready in the cycle after its line was released");
+`endif
+
+endmodule
