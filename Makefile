@@ -77,19 +77,25 @@ clean:
 
 # Proofs at three L1s and two sets of two ways. sby exits non-zero on a failed, undecided or
 # timed-out job, so any job failing fails the target.
-FORMAL_JOB = rm -rf $(BUILD)/formal/$(1) && sby -d $(BUILD)/formal/$(1) -f dv/formal/fel_l2.sby $(1) \
-  > $(BUILD)/formal/$(1).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(1).log; exit $$status
+FORMAL_JOB = rm -rf $(BUILD)/formal/$(2) && sby -d $(BUILD)/formal/$(2) -f dv/formal/$(1).sby $(2) \
+  > $(BUILD)/formal/$(2).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(2).log; exit $$status
 
-# Every job runs at once, one core each
+# Slice jobs and unit induction jobs, every one at once, one core each
 FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover
-.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
+UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 
 formal:
-	$(MAKE) -j$(words $(FORMAL_TASKS)) $(addprefix formal-,$(FORMAL_TASKS))
+	$(MAKE) -j$(words $(FORMAL_TASKS) $(UNIT_FORMAL_TASKS)) $(addprefix formal-,$(FORMAL_TASKS)) \
+	  $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	$(call FORMAL_JOB,$*)
+	$(call FORMAL_JOB,fel_l2,$*)
+
+$(addprefix formal-unit-,$(UNIT_FORMAL_TASKS)): formal-unit-%:
+	mkdir -p $(BUILD)/formal
+	$(call FORMAL_JOB,fel_units,$*)
 
 # Full-size synthesis at the slow corner, outside CI
 synth:

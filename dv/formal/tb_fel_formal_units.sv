@@ -1,0 +1,83 @@
+// Random stimulus for the unit proof harnesses, which runs the concurrent twins of their properties
+module tb_fel_formal_units;
+  import fel_formal_pkg::*;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned RESET_AT = 12000;
+
+  logic       clk = 1'b0;
+  logic       rst_n;
+  coh_free_t  coh_free;
+  rsp_free_t  rsp_free;
+  wait_free_t wait_free;
+
+  int unsigned seed;
+  int unsigned answers;
+  int unsigned responses;
+  int unsigned replays;
+
+  always #5 clk = ~clk;
+
+  fel_coh_formal u_coh (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (coh_free)
+  );
+
+  fel_rsp_formal u_rsp (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (rsp_free)
+  );
+
+  fel_wait_formal u_wait (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (wait_free)
+  );
+
+  // Random bits for a whole struct, 32 at a time
+  function automatic logic [1023:0] noise();
+    logic [1023:0] bits;
+    for (int unsigned k = 0; k < 32; k++) begin
+      bits[k*32+:32] = $urandom;
+    end
+    return bits;
+  endfunction
+
+  // Stimulus, changed away from the sampling edge
+  task automatic drive();
+    coh_free  = coh_free_t'(noise());
+    rsp_free  = rsp_free_t'(noise());
+    wait_free = wait_free_t'(noise());
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_coh.i_free.cack_valid && u_coh.cack_ready) answers++;
+    if (rst_n && u_rsp.drsp_valid && u_rsp.i_free.drsp_ready && u_rsp.drsp_flit.last) responses++;
+    if (rst_n && u_wait.replay_issue) replays++;
+  end
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    drive();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      drive();
+      rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
+    end
+    if (answers == 0 || responses == 0 || replays == 0) begin
+      $display("TEST FAILED formal_units (%0d acks, %0d responses, %0d replays)", answers,
+               responses, replays);
+    end else begin
+      $display("TEST PASSED formal_units (%0d acks, %0d responses, %0d replays)", answers,
+               responses, replays);
+    end
+    $finish;
+  end
+
+endmodule
