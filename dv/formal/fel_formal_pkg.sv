@@ -50,6 +50,8 @@ package fel_formal_pkg;
     logic        new_valid;
     logic [1:0]  new_line;
     logic        new_ordered;
+    logic        new_by_way;
+    way_t        new_way;
     logic        replay_issue;
     logic        park;
     wait_class_e wclass;

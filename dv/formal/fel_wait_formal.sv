@@ -4,7 +4,8 @@
 // pipeline is modelled as what it is to the wait buffer, a fixed delay from P0 to the P2 outcome
 // of every slotted operation, and new operations and replays are folded into the ingress rules
 // (a free slot, a direct park only behind an older slot of the line, one operation into P0 a
-// cycle). Operations name one of four lines in the two sets, and none is a by-way operation.
+// cycle). Operations name one of four lines in the two sets, and may name a set and way as
+// the flush walk's do.
 module fel_wait_formal
   import fel_pkg::*;
   import fel_formal_pkg::*;
@@ -102,7 +103,8 @@ module fel_wait_formal
     p2_line_r <= p1_line_r;
   end
 
-  // P2 decision: leave, or park with any class keyed by the operation's line
+  // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
+  // keyed to the line it found in its way.
   assign p2_valid = p2_valid_r;
 
   always_comb begin
@@ -110,7 +112,7 @@ module fel_wait_formal
     p2.slot = p2_slot_r;
     p2.park = i_free.park;
     p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
-    p2.line = p2_line_r;
+    p2.line = small_line(i_free.park_line);
     p2.hold_unused = i_free.hold_unused & u_wait.token_r[p2_slot_r];
   end
 
@@ -118,18 +120,18 @@ module fel_wait_formal
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_new_line        (alloc_req.line),
-      .i_new_by_way      (1'b0),
-      .i_new_way         ('0),
+      .i_new_by_way      (i_free.new_by_way),
+      .i_new_way         (i_free.new_way),
       .o_new_follow      (new_follow),
       .o_free_valid      (free_valid),
       .o_free_slot       (free_slot),
       .i_alloc_valid     (alloc_valid),
       .i_alloc_park      (alloc_park),
       .i_alloc_ordered   (i_free.new_ordered),
-      .i_alloc_kind      (OPK_REQ),
+      .i_alloc_kind      (i_free.new_by_way ? OPK_FLUSH : OPK_REQ),
       .i_alloc_req       (alloc_req),
-      .i_alloc_maint_way ('0),
-      .i_alloc_by_way    (1'b0),
+      .i_alloc_maint_way (i_free.new_way),
+      .i_alloc_by_way    (i_free.new_by_way),
       .o_replay_valid    (replay_valid),
       .o_replay_slot     (replay_slot),
       .o_replay_kind     (),
@@ -165,7 +167,6 @@ module fel_wait_formal
   logic     [WAIT_N-1:0] carried_once;
   logic     [WAIT_N-1:0] flight_right;
   logic     [WAIT_N-1:0] follower_right;
-  logic     [WAIT_N-1:0] key_right;
   logic     [WAIT_N-1:0] order_right;
 
   always_comb begin
@@ -191,8 +192,6 @@ module fel_wait_formal
           follower_right[i] = follower_right[i] && u_wait.req_r[j].line == u_wait.req_r[i].line;
         end
       end
-      key_right[i] = u_wait.state_r[i] != SLOT_PARKED ||
-          u_wait.wclass_r[i] != WAIT_LINE || u_wait.key_r[i] == u_wait.req_r[i].line;
       // Age is a strict order of the used slots
       order_right[i] = !u_wait.older_r[i][i];
       for (int unsigned j = 0; j < WAIT_N; j++) begin
@@ -254,7 +253,6 @@ module fel_wait_formal
       a_wait_carried_once : assert (carried_once == '1);
       a_wait_flight_line : assert (flight_right == '1);
       a_wait_followers : assert (follower_right == '1);
-      a_wait_line_key : assert (key_right == '1);
       a_wait_age_order : assert (order_right == '1);
       a_wait_issue_ready : assert (!replay_issue || u_wait.state_r[replay_slot] == SLOT_READY);
       a_wait_line_wake_bound : assert (
@@ -268,6 +266,7 @@ module fel_wait_formal
       c_wait_follower_promoted : cover (u_wait.promote != '0);
       c_wait_full : cover (!free_valid);
       c_wait_parked_woken_in_flight : cover (u_wait.park_woken);
+      c_wait_way_chain : cover (alloc_valid && alloc_park && i_free.new_by_way);
     end
   end
 `else
@@ -286,10 +285,6 @@ module fel_wait_formal
   a_wait_followers :
   assert property (@(posedge i_clk) disable iff (!checking) follower_right == '1)
   else $error("follower chained behind a free, younger or other-line slot");
-
-  a_wait_line_key :
-  assert property (@(posedge i_clk) disable iff (!checking) key_right == '1)
-  else $error("line waiter keyed to another line");
 
   a_wait_age_order :
   assert property (@(posedge i_clk) disable iff (!checking) order_right == '1)
