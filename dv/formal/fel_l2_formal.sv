@@ -736,6 +736,99 @@ module fel_l2_formal
     end
   end
 
+  // ---------------------------------------------------------------------
+  // What the unit proofs take of their inputs
+  // ---------------------------------------------------------------------
+  // Each unit proof folds its inputs into these conditions, so each is checked here on the unit
+  // that drives them.
+  localparam int unsigned CREDIT_SUM_W = 8;
+
+  logic                             ctab_open_legal;
+  logic                             ctab_value_legal;
+  logic                             rsp_cmd_legal;
+  logic                             rsp_beats_legal;
+  logic                             rsp_value_legal;
+  logic        [CREDIT_SUM_W-1:0]   credit_held;
+  logic        [               1:0] slotted_r;
+  wait_idx_t   [               1:0] slotted_slot_r;
+  logic                             p2_outcome_timed;
+  logic                             wait_alloc_legal;
+  logic                             hold_unused_owned;
+  logic                             one_grant;
+
+  always_comb begin
+    ctab_open_legal = 1'b1;
+    if (u_l2.ctab_open_valid) begin
+      ctab_open_legal = !ctab_valid[u_l2.ctab_open_idx] && u_l2.u_ctab.open_count != '0 &&
+          !(u_l2.ctab_open.type_ == TX_FULL_INVAL &&
+            (u_l2.u_ctab.full_open_r || u_l2.ctab_open.rsp.valid));
+      for (int unsigned k = 0; k < CTAB_N; k++) begin
+        if (ctab_valid[k] && u_l2.u_ctab.entry_r[k].line == u_l2.ctab_open.line) begin
+          ctab_open_legal = 1'b0;
+        end
+      end
+      if (u_l2.ctab_open.type_ inside {TX_UPDATE, TX_INVAL}) begin
+        ctab_open_legal = ctab_open_legal && u_l2.ctab_open.count <= count_t'(PTR_N);
+      end
+    end
+    ctab_value_legal = !(u_l2.atomic_valid && u_l2.atomic.to_ctab) ||
+        (ctab_valid[u_l2.atomic.ctab_idx] && u_l2.u_ctab.entry_r[u_l2.atomic.ctab_idx].value_pending);
+  end
+
+  always_comb begin
+    rsp_cmd_legal = !u_l2.rsp_cmd_valid ||
+        (!u_l2.u_rsp.slot_busy_r[u_l2.rsp_cmd.slot] && u_l2.rsp_cmd.slot == u_l2.u_rsp.o_alloc_slot &&
+         u_l2.rsp_cmd.target_valid != '0 &&
+         (u_l2.rsp_cmd.op == DRSP_LINE || u_l2.rsp_cmd.target_valid == MSHR_TARGETS'(1)) &&
+         (!u_l2.rsp_cmd.value_pending || u_l2.rsp_cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC}));
+    rsp_beats_legal = 1'b1;
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      if (u_l2.beat_valid[k]) begin
+        rsp_beats_legal = rsp_beats_legal && u_l2.u_rsp.slot_busy_r[u_l2.beat_slot[k]] &&
+            u_l2.u_rsp.slot_cmd_r[u_l2.beat_slot[k]].op == DRSP_LINE &&
+            !u_l2.u_rsp.slot_present_r[u_l2.beat_slot[k]][k];
+      end
+    end
+    rsp_value_legal = !(u_l2.atomic_valid && !u_l2.atomic.to_ctab) ||
+        (u_l2.u_rsp.slot_busy_r[u_l2.atomic.rsp_slot] &&
+         !u_l2.u_rsp.slot_value_r[u_l2.atomic.rsp_slot] &&
+         u_l2.u_rsp.slot_cmd_r[u_l2.atomic.rsp_slot].value_pending);
+  end
+
+  // Response credits: each is in the ingress, with an operation in P1 to P3 that will use or
+  // return it, on a busy slot, or on its way back from a freed slot.
+  always_comb begin
+    credit_held = CREDIT_SUM_W'(u_l2.u_ingress.credit_r) + CREDIT_SUM_W'(u_l2.u_rsp.slot_free_r) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p1_valid_r && u_l2.u_pipe.p1_op_r.kind inside {OPK_REQ, OPK_FILL}) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL}) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid);
+    for (int unsigned s = 0; s < RSP_SLOTS; s++) begin
+      credit_held = credit_held + CREDIT_SUM_W'(u_l2.u_rsp.slot_busy_r[s]);
+    end
+  end
+
+  // Every slotted operation that enters P0 has its P2 outcome two cycles later
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      slotted_r <= '0;
+    end else begin
+      slotted_r <= {slotted_r[0], u_l2.u_ingress.o_op_valid && u_l2.u_ingress.o_op.has_slot};
+    end
+    slotted_slot_r <= {slotted_slot_r[0], u_l2.u_ingress.o_op.slot};
+  end
+
+  assign p2_outcome_timed = u_l2.u_ingress.i_p2_valid == slotted_r[1] &&
+      (!slotted_r[1] || u_l2.u_ingress.i_p2.slot == slotted_slot_r[1]);
+  assign wait_alloc_legal = !u_l2.u_ingress.alloc_valid ||
+      (u_l2.u_ingress.slot_free &&
+       (!u_l2.u_ingress.alloc_park || (u_l2.u_ingress.new_ordered && u_l2.u_ingress.new_follow)) &&
+       !(u_l2.u_ingress.grant_new && u_l2.u_ingress.grant_replay));
+  assign hold_unused_owned = !u_l2.u_ingress.u_wait.out_valid_r ||
+      (u_l2.u_ingress.u_wait.out_r.hold_unused &
+       ~u_l2.u_ingress.u_wait.token_r[u_l2.u_ingress.u_wait.out_r.slot]) == '0;
+  assign one_grant = 32'(u_l2.u_ingress.grant_fill) + 32'(u_l2.u_ingress.grant_clnup) +
+      32'(u_l2.u_ingress.grant_replay) + 32'(u_l2.u_ingress.grant_new) <= 1;
+
   // Previous-cycle copies for the one-expression forms
   logic       drsp_stall_r;
   drsp_flit_t drsp_flit_r;
@@ -783,6 +876,16 @@ module fel_l2_formal
       a_ar_line_once : assert (!arvalid || !ar_line_busy);
       a_ar_id_free : assert (!arvalid || !ar_open_r[arid[AR_ID_W-1:0]]);
       a_aw_id_free : assert (!awvalid || !aw_open_r[awid[AW_ID_W-1:0]]);
+      a_ctab_open_legal : assert (ctab_open_legal);
+      a_ctab_value_legal : assert (ctab_value_legal);
+      a_rsp_cmd_legal : assert (rsp_cmd_legal);
+      a_rsp_beats_legal : assert (rsp_beats_legal);
+      a_rsp_value_legal : assert (rsp_value_legal);
+      a_rsp_credit_chain : assert (credit_held == CREDIT_SUM_W'(RSP_SLOTS));
+      a_p2_outcome_timed : assert (p2_outcome_timed);
+      a_wait_alloc_legal : assert (wait_alloc_legal);
+      a_hold_unused_owned : assert (hold_unused_owned);
+      a_one_grant : assert (one_grant);
     end
     if (checking && rst_n_r && started_r) begin
       a_drsp_held : assert (!drsp_stall_r || (drsp_valid && drsp_flit == drsp_flit_r));
@@ -880,6 +983,46 @@ module fel_l2_formal
   a_aw_id_free :
   assert property (@(posedge i_clk) disable iff (!checking) awvalid |-> !aw_open_r[awid[AW_ID_W-1:0]])
   else $error("AWID reused while in flight");
+
+  a_ctab_open_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) ctab_open_legal)
+  else $error("coherence table opened in a way its unit proof does not allow");
+
+  a_ctab_value_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) ctab_value_legal)
+  else $error("atomic value for a table entry that does not wait for one");
+
+  a_rsp_cmd_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_cmd_legal)
+  else $error("response command to a busy slot or in a form the formatter proof does not allow");
+
+  a_rsp_beats_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_beats_legal)
+  else $error("beat into a slot that does not wait for it");
+
+  a_rsp_value_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_value_legal)
+  else $error("atomic value into a slot that does not wait for one");
+
+  a_rsp_credit_chain :
+  assert property (@(posedge i_clk) disable iff (!checking) credit_held == CREDIT_SUM_W'(RSP_SLOTS))
+  else $error("response credits lost or made: %0d held", credit_held);
+
+  a_p2_outcome_timed :
+  assert property (@(posedge i_clk) disable iff (!checking) p2_outcome_timed)
+  else $error("P2 outcome not two cycles after its slotted operation entered P0");
+
+  a_wait_alloc_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) wait_alloc_legal)
+  else $error("wait slot allocated without a free slot, or parked without an older slot");
+
+  a_hold_unused_owned :
+  assert property (@(posedge i_clk) disable iff (!checking) hold_unused_owned)
+  else $error("P2 reported a hold unused that its slot did not hold");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!checking) one_grant)
+  else $error("two operations into P0 in one cycle");
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)
