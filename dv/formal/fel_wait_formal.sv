@@ -243,6 +243,45 @@ module fel_wait_formal
     end
   end
 
+  // A freed table entry, line buffer or FULL_INVAL slot wakes a head waiter of its class in the
+  // next cycle, if any waits.
+  logic        [3:0]             class_freed;
+  wait_class_e [3:0]             class_of;
+  logic        [3:0][WAIT_N-1:0] class_waiters;
+  logic        [3:0][WAIT_N-1:0] class_waiters_r;
+
+  assign class_freed = {i_free.ctab_free_full, i_free.wb_free, i_free.mshr_free_valid,
+                        i_free.ctab_free_valid};
+  assign class_of = {WAIT_FULL, WAIT_WB, WAIT_MSHR, WAIT_CTAB};
+
+  always_comb begin
+    for (int unsigned c = 0; c < 4; c++) begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        class_waiters[c][i] = class_freed[c] && u_wait.state_r[i] == SLOT_PARKED &&
+            !u_wait.follow_r[i] && u_wait.wclass_r[i] == class_of[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_waiters_r <= '0;
+    end else begin
+      class_waiters_r <= class_waiters;
+    end
+  end
+
+  logic class_wake_right;
+
+  always_comb begin
+    class_wake_right = 1'b1;
+    for (int unsigned c = 0; c < 4; c++) begin
+      if (class_waiters_r[c] != '0) begin
+        class_wake_right = class_wake_right && (class_waiters_r[c] & u_wait.ready) != '0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
@@ -255,8 +294,8 @@ module fel_wait_formal
       a_wait_followers : assert (follower_right == '1);
       a_wait_age_order : assert (order_right == '1);
       a_wait_issue_ready : assert (!replay_issue || u_wait.state_r[replay_slot] == SLOT_READY);
-      a_wait_line_wake_bound : assert (
-          (line_released_r & ~u_wait.ready) == '0);
+      a_wait_line_wake_bound : assert ((line_released_r & ~u_wait.ready) == '0);
+      a_wait_class_wake_bound : assert (class_wake_right);
     end
   end
 
@@ -299,6 +338,10 @@ module fel_wait_formal
   assert property (@(posedge i_clk) disable iff (!checking)
     (line_released_r & ~u_wait.ready) == '0)
   else $error("line waiter not ready in the cycle after its line was released");
+
+  a_wait_class_wake_bound :
+  assert property (@(posedge i_clk) disable iff (!checking) class_wake_right)
+  else $error("resource freed with a waiter of its class asleep in the next cycle");
 `endif
 
 endmodule
