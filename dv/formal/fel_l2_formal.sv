@@ -829,6 +829,30 @@ module fel_l2_formal
   assign one_grant = 32'(u_l2.u_ingress.grant_fill) + 32'(u_l2.u_ingress.grant_clnup) +
       32'(u_l2.u_ingress.grant_replay) + 32'(u_l2.u_ingress.grant_new) <= 1;
 
+  // Woken waiters replay within the specification's latency bound of 4,000 cycles. The wait
+  // depends on credits and the response network, so it is checked in simulation only.
+  localparam int unsigned REPLAY_BOUND = 4000;
+
+  logic [WAIT_N-1:0][11:0] ready_age_r;
+  logic                    replay_late;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (!env_rst_n || u_l2.u_ingress.u_wait.state_r[i] != 2'd3) begin
+        ready_age_r[i] <= '0;
+      end else if (ready_age_r[i] != '1) begin
+        ready_age_r[i] <= ready_age_r[i] + 12'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_late = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      replay_late = replay_late || 32'(ready_age_r[i]) >= REPLAY_BOUND;
+    end
+  end
+
   // Previous-cycle copies for the one-expression forms
   logic       drsp_stall_r;
   drsp_flit_t drsp_flit_r;
@@ -1023,6 +1047,10 @@ module fel_l2_formal
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!checking) one_grant)
   else $error("two operations into P0 in one cycle");
+
+  a_replay_in_bound :
+  assert property (@(posedge i_clk) disable iff (!checking) !replay_late)
+  else $error("woken waiter not replayed within %0d cycles", REPLAY_BOUND);
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)

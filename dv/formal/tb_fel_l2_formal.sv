@@ -36,6 +36,7 @@ module tb_fel_l2_formal;
   int unsigned                  seed;
   int unsigned                  responses;
   int unsigned                  answers;
+  int unsigned                  longest_ready;
 
   always #5 clk = ~clk;
 
@@ -119,6 +120,9 @@ module tb_fel_l2_formal;
     if (u_harness.drsp_valid && drsp_ready && u_harness.drsp_flit.last) responses++;
     if (u_harness.cack_valid && u_harness.cack_ready) answers++;
     if (u_harness.clnup_valid && u_harness.clnup_ready) answers++;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (int'(u_harness.ready_age_r[i]) > longest_ready) longest_ready = u_harness.ready_age_r[i];
+    end
   end
 
   initial begin
@@ -136,7 +140,8 @@ module tb_fel_l2_formal;
     if (responses == 0 || answers == 0) begin
       $display("TEST FAILED formal (%0d responses, %0d acks and cleanups)", responses, answers);
     end else begin
-      $display("TEST PASSED formal (%0d responses, %0d acks and cleanups)", responses, answers);
+      $display("TEST PASSED formal (%0d responses, %0d acks and cleanups, longest wait of a woken waiter %0d cycles)",
+               responses, answers, longest_ready);
     end
     $finish;
   end
