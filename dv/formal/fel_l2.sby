@@ -5,6 +5,10 @@ line_bmc line cut
 line_cover line cut
 story_bmc story cut
 story_cover story cut
+free_deep free cut
+atomic_cover story_atomic cut
+evict_cover story_evict cut
+line_deep line cut
 
 [options]
 bmc: mode bmc
@@ -20,8 +24,16 @@ story_bmc: depth 44
 story_cover: mode cover
 story_cover: depth 42
 story_cover: skip 27
+free_deep: mode bmc
+free_deep: depth 21
+line_deep: mode bmc
+line_deep: depth 30
+atomic_cover: mode cover
+atomic_cover: depth 36
+evict_cover: mode cover
+evict_cover: depth 40
 multiclock off
-timeout 600
+timeout 1200
 
 [engines]
 bmc: abc bmc3
@@ -30,11 +42,17 @@ cover: btor btormc
 line_cover: btor btormc
 story_bmc: abc bmc3
 story_cover: btor btormc
+free_deep: abc bmc3
+atomic_cover: btor btormc
+evict_cover: btor btormc
+line_deep: abc bmc3
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
 line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
 story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
+story_atomic: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_ATOMIC -f dv/formal/formal.f --top fel_l2_formal
+story_evict: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_EVICT -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
 cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
 cut: opt_clean

@@ -75,6 +75,12 @@ module fel_l2_formal
 `ifdef FEL_FORMAL_STORY
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b1;
+`elsif FEL_FORMAL_STORY_ATOMIC
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b1;
+`elsif FEL_FORMAL_STORY_EVICT
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b1;
 `elsif FEL_FORMAL_ONE_LINE
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b0;
@@ -83,6 +89,30 @@ module fel_l2_formal
   localparam bit STORY = 1'b0;
 `endif
   localparam addr_t LINE_ADDR = addr_t'(0);
+
+  // Which fixed sequence the story runs: the shared read and write, one atomic, or two writes
+  // and a read to one set, which evicts a dirty line.
+  typedef enum logic [1:0] {
+    STORY_SHARED = 2'd0,
+    STORY_ATOMIC = 2'd1,
+    STORY_EVICT  = 2'd2
+  } story_e;
+
+`ifdef FEL_FORMAL_STORY_ATOMIC
+  localparam story_e STORY_KIND = STORY_ATOMIC;
+`elsif FEL_FORMAL_STORY_EVICT
+  localparam story_e STORY_KIND = STORY_EVICT;
+`else
+  localparam story_e STORY_KIND = STORY_SHARED;
+`endif
+
+  // Line of the set-0 tag, for the eviction story
+  function automatic addr_t tag_line(int unsigned tag);
+    addr_t addr;
+    addr = '0;
+    addr[OFFSET_W+SLICE_W+SET_W+:TAG_FREE_W] = TAG_FREE_W'(tag);
+    return addr;
+  endfunction
 
   logic                         started_r = 1'b0;
   logic        [           1:0] story_requests_r;
@@ -158,6 +188,21 @@ module fel_l2_formal
       env_dreq_flit.tid  = tid_t'(story_requests_r == 2'd2);
       env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
       env_dreq_flit.be   = '1;
+      if (STORY_KIND == STORY_ATOMIC) begin
+        env_dreq_valid        = story_requests_r == 2'd0;
+        env_dreq_flit.src     = l1_id_t'(0);
+        env_dreq_flit.tid     = tid_t'(0);
+        env_dreq_flit.op      = DREQ_AMO;
+        env_dreq_flit.amo     = AMO_ADD;
+        env_dreq_flit.size64  = 1'b1;
+        env_dreq_flit.be      = '0;
+      end
+      if (STORY_KIND == STORY_EVICT) begin
+        env_dreq_flit.src  = l1_id_t'(0);
+        env_dreq_flit.tid  = tid_t'(story_requests_r);
+        env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_RD : DREQ_WR;
+        env_dreq_flit.addr = tag_line(32'(story_requests_r));
+      end
       env_cack_flit.src  = ack_owed_r[0] ? l1_id_t'(0) : ack_owed_r[1] ? l1_id_t'(1) : l1_id_t'(2);
       env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
       env_cack_valid     = ack_owed_r != '0;
@@ -644,6 +689,7 @@ module fel_l2_formal
   logic                  p3_clnup;
   logic                  p3_clnup_dir;
   logic                  p3_clnup_drop;
+  logic                  p3_full_drop_r;
   logic                  sink_drop;
   account_t              in_flight;
   account_t              ends_now;
@@ -667,7 +713,14 @@ module fel_l2_formal
   assign p3_clnup_dir = p3_clnup && u_l2.u_pipe.p3_r.dir_we;
   assign p3_clnup_drop = p3_clnup && (u_l2.u_pipe.p3_r.parity_err ||
       (!u_l2.u_pipe.p3_r.ctab_dec_valid && !u_l2.u_pipe.p3_r.proto_err &&
-       !u_l2.u_pipe.p3_r.dir_we && full_on_p3_line != '0));
+       !u_l2.u_pipe.p3_r.dir_we && (full_on_p3_line != '0 || p3_full_drop_r)));
+
+  // The FULL_INVAL that a cleanup found in P2 can retire while the cleanup is in P3, because the
+  // table waits only for the queued cleanups of its line, so the drop is also taken from P2.
+  always_ff @(posedge i_clk) begin
+    p3_full_drop_r <= p2_clnup && u_l2.u_pipe.u_decide.ctab_hit &&
+        u_l2.u_pipe.u_decide.ctab_type == TX_FULL_INVAL;
+  end
   assign sink_drop = u_l2.u_sink.plain && u_l2.u_sink.full_match;
 
   always_comb begin
@@ -931,7 +984,24 @@ module fel_l2_formal
     end
   end
 
-  if (STORY) begin : g_cover_story
+  if (STORY && STORY_KIND == STORY_ATOMIC) begin : g_cover_atomic
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_atomic_answered : cover (rsp_done && drsp_flit.op == DRSP_ATOMIC);
+      end
+    end
+  end
+
+  if (STORY && STORY_KIND == STORY_EVICT) begin : g_cover_evict
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_write_back_issued : cover (aw_take);
+        c_write_back_done : cover (bvalid && bready);
+      end
+    end
+  end
+
+  if (STORY && STORY_KIND == STORY_SHARED) begin : g_cover_story
     always_ff @(posedge i_clk) begin
       if (checking) begin
         c_fill_answered : cover (rsp_done && drsp_flit.op == DRSP_LINE);
