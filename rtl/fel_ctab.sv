@@ -488,6 +488,14 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire_valid && !hold_r && (candidates_ack != '0) |-> ((grant & by_ack_r) != '0))
   else $error("fel_ctab: entry closed by an ack passed over");
+
+  // Invariant of the induction proof
+  for (genvar k = 0; k < CTAB_N; k++) begin : g_free_checks
+    a_free_entry_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !valid_r[k] |-> !closed_r[k] && count_r[k] == '0)
+    else $error("fel_ctab: free entry %0d with a count or a closed flag", k);
+  end
 `endif
 
 endmodule

@@ -628,6 +628,33 @@ module fel_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_r |-> (out_r.hold_unused & ~token_r[out_r.slot]) == '0)
   else $error("fel_ingress_wait: hold reported unused by a slot that did not hold it");
+
+  // Invariants of the induction proof
+  logic age_order_ok;
+
+  always_comb begin
+    age_order_ok = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      age_order_ok = age_order_ok && !older_r[i][i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (i != j && used[i] && used[j]) begin
+          age_order_ok = age_order_ok && (older_r[i][j] != older_r[j][i]);
+          for (int unsigned k = 0; k < WAIT_N; k++) begin
+            if (used[k] && older_r[i][j] && older_r[j][k]) begin
+              age_order_ok = age_order_ok && older_r[i][k];
+            end
+          end
+        end
+      end
+      if (pred_r[i] != '0) begin
+        age_order_ok = age_order_ok && (pred_r[i] & ~(older_r[i] & used)) == '0;
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) age_order_ok)
+  else $error("fel_ingress_wait: age matrix not a strict order, or a follower behind a younger slot");
 `endif
 
 endmodule

@@ -366,6 +366,28 @@ module fel_rsp
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_count_r <= CPL_CNT_W'(CTAB_N));
 
+  // Invariant of the induction proof: the send order holds every busy slot exactly once
+  logic [RSP_SLOTS-1:0] in_order;
+  logic                 order_once;
+
+  always_comb begin
+    in_order   = '0;
+    order_once = 1'b1;
+    for (int unsigned i = 0; i < RSP_SLOTS; i++) begin
+      int unsigned position;
+      position = 32'(order_head_r) + i;
+      if (position >= RSP_SLOTS) position = position - RSP_SLOTS;
+      if (i < 32'(order_count_r)) begin
+        order_once = order_once && !in_order[order_r[position]];
+        in_order[order_r[position]] = 1'b1;
+      end
+    end
+  end
+
+  a_order_holds_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_once && in_order == slot_busy_r)
+  else $error("fel_rsp: send order does not hold every busy slot exactly once");
+
   // A value only into a live slot that waits for it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_value_valid |-> (slot_busy_r[i_value_slot] && !slot_value_r[i_value_slot]
