@@ -486,7 +486,10 @@ illegal values into legal ones instead of assuming them away. The same
 harness therefore runs under the solver (``make formal``) and under the
 simulator with random inputs (the unit test ``formal``). Under the solver
 each property is an immediate assertion of one expression, and in
-simulation it is the concurrent assertion written beside it.
+simulation it is the concurrent assertion written beside it. The slice
+jobs are bounded. The accounting itself is proved unboundedly, by
+induction, on the three units that carry it, each in a harness of its own
+built the same way (see Unit proofs below).
 
 The sizes come in as defines that the package reads, from the harness's
 own file list. The product build sets none of them.
@@ -546,10 +549,10 @@ The harness drives the ports as follows.
   still arrives by RRESP and RUSER. The simulation run uses random data.
 
 This free environment is what the ``bmc`` and ``cover`` jobs see. It runs
-out of depth long before a miss completes, so two narrower environments
-are built from the same harness by a define. Both replace inputs by
+out of depth long before a miss completes, so narrower environments are
+built from the same harness by a define. Both replace inputs by
 constants instead of assuming them, which lets the solver drop the logic
-behind them, and both are formal-only. The simulation run always uses the
+behind them, and all are formal-only. The simulation run always uses the
 free environment.
 
 .. list-table:: Restricted environments
@@ -573,8 +576,15 @@ free environment.
        L1 1 sends one plain cleanup as soon as its line response has
        ended. R beats answer the lowest open ARID. What is left free is
        the AXI write side and the data below.
+   * - ``FEL_FORMAL_STORY_ATOMIC`` (``atomic_cover``)
+     - As the story, but the one request is L1 0's 64-bit AMOADD (tid 0)
+       to line 0.
+   * - ``FEL_FORMAL_STORY_EVICT`` (``evict_cover``)
+     - As the story, but L1 0 writes tag 0 (tid 0), writes tag 1 (tid 1)
+       and reads tag 2 (tid 2), all in set 0, so the read's miss must
+       evict one of the two written lines.
 
-In both restricted environments the data array, the miss tracker's line
+In all restricted environments the data array, the miss tracker's line
 data, the write-back buffer's line data and the response slots' data are
 cut out of the model (the ``cutpoint`` command in the job script), so
 every read of them returns a fresh free value. The properties do not look
@@ -629,6 +639,30 @@ Properties
    * - a_ar_line_once, a_ar_id_free, a_aw_id_free
      - No second read of a line in flight, and no ARID or AWID reused while
        in flight.
+   * - a_ctab_open_legal, a_ctab_value_legal
+     - The pipeline opens a transaction only in a free entry, for a line
+       with no open transaction, with a count above zero (at most 4 for an
+       UPDATE or INVAL), and no FULL_INVAL while one is open or with a held
+       response. An atomic value goes only to an entry that waits for one.
+   * - a_rsp_cmd_legal, a_rsp_beats_legal, a_rsp_value_legal
+     - A response command goes to the free slot the formatter offers, with
+       one target unless it is a line response, and a beat or an atomic
+       value only to a slot that waits for it.
+   * - a_rsp_credit_chain
+     - The ingress's response credits, the operations in P1 and P2 that
+       took one, an operation in P3 with a response command, the busy
+       slots and a freed slot's pulse add up to the slot count.
+   * - a_p2_outcome_timed, a_hold_unused_owned
+     - Every operation that enters P0 with a wait slot has its P2 outcome
+       two cycles later with that slot, and P2 reports unused only holds
+       the slot has.
+   * - a_wait_alloc_legal, a_one_grant
+     - The ingress gives a wait slot only when one is free, parks at once
+       only behind an older slot of the chain, and sends at most one
+       operation into P0 a cycle.
+   * - a_replay_in_bound (simulation only)
+     - A woken waiter replays within the specification's latency bound of
+       4,000 cycles.
 
 Results
 -------

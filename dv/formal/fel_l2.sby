@@ -5,10 +5,8 @@ line_bmc line cut
 line_cover line cut
 story_bmc story cut
 story_cover story cut
-free_deep free cut
 atomic_cover story_atomic cut
 evict_cover story_evict cut
-line_deep line cut
 
 [options]
 bmc: mode bmc
@@ -16,24 +14,20 @@ bmc: depth 14
 cover: mode cover
 cover: depth 14
 line_bmc: mode bmc
-line_bmc: depth 20
+line_bmc: depth 24
 line_cover: mode cover
-line_cover: depth 22
+line_cover: depth 28
 story_bmc: mode bmc
 story_bmc: depth 44
 story_cover: mode cover
 story_cover: depth 42
 story_cover: skip 27
-free_deep: mode bmc
-free_deep: depth 21
-line_deep: mode bmc
-line_deep: depth 30
 atomic_cover: mode cover
-atomic_cover: depth 36
+atomic_cover: depth 30
 evict_cover: mode cover
 evict_cover: depth 40
 multiclock off
-timeout 1200
+timeout 600
 
 [engines]
 bmc: abc bmc3
@@ -42,10 +36,8 @@ cover: btor btormc
 line_cover: btor btormc
 story_bmc: abc bmc3
 story_cover: btor btormc
-free_deep: abc bmc3
 atomic_cover: btor btormc
 evict_cover: btor btormc
-line_deep: abc bmc3
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal

@@ -987,7 +987,7 @@ module fel_l2_formal
   if (STORY && STORY_KIND == STORY_ATOMIC) begin : g_cover_atomic
     always_ff @(posedge i_clk) begin
       if (checking) begin
-        c_atomic_answered : cover (rsp_done && drsp_flit.op == DRSP_ATOMIC);
+        c_atomic_answered : cover (rsp_done && drsp_flit.op == DRSP_ATOMIC && drsp_flit.poison == '0);
       end
     end
   end
@@ -1017,6 +1017,7 @@ module fel_l2_formal
         c_miss_read : cover (ar_take);
         c_fill_returned : cover (rvalid && rready && rlast);
         c_fill_in_p3 : cover (u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.kind == OPK_FILL);
+        c_fill_first_beat : cover (drsp_take && drsp_flit.op == DRSP_LINE && drsp_flit.poison == '0);
       end
     end
   end
