@@ -579,10 +579,6 @@ free environment.
    * - ``FEL_FORMAL_STORY_ATOMIC`` (``atomic_cover``)
      - As the story, but the one request is L1 0's 64-bit AMOADD (tid 0)
        to line 0.
-   * - ``FEL_FORMAL_STORY_EVICT`` (``evict_cover``)
-     - As the story, but L1 0 writes tag 0 (tid 0), writes tag 1 (tid 1)
-       and reads tag 2 (tid 2), all in set 0, so the read's miss must
-       evict one of the two written lines.
 
 In all restricted environments the data array, the miss tracker's line
 data, the write-back buffer's line data and the response slots' data are

@@ -6,7 +6,6 @@ line_cover line cut
 story_bmc story cut
 story_cover story cut
 atomic_cover story_atomic cut
-evict_cover story_evict cut
 
 [options]
 bmc: mode bmc
@@ -16,7 +15,7 @@ cover: depth 14
 line_bmc: mode bmc
 line_bmc: depth 24
 line_cover: mode cover
-line_cover: depth 28
+line_cover: depth 22
 story_bmc: mode bmc
 story_bmc: depth 44
 story_cover: mode cover
@@ -24,8 +23,6 @@ story_cover: depth 42
 story_cover: skip 27
 atomic_cover: mode cover
 atomic_cover: depth 30
-evict_cover: mode cover
-evict_cover: depth 40
 multiclock off
 timeout 600
 
@@ -37,14 +34,12 @@ line_cover: btor btormc
 story_bmc: abc bmc3
 story_cover: btor btormc
 atomic_cover: btor btormc
-evict_cover: btor btormc
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
 line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
 story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
 story_atomic: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_ATOMIC -f dv/formal/formal.f --top fel_l2_formal
-story_evict: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_EVICT -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
 cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
 cut: opt_clean

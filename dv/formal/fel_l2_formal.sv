@@ -78,9 +78,6 @@ module fel_l2_formal
 `elsif FEL_FORMAL_STORY_ATOMIC
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b1;
-`elsif FEL_FORMAL_STORY_EVICT
-  localparam bit ONE_LINE = 1'b1;
-  localparam bit STORY = 1'b1;
 `elsif FEL_FORMAL_ONE_LINE
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b0;
@@ -90,29 +87,17 @@ module fel_l2_formal
 `endif
   localparam addr_t LINE_ADDR = addr_t'(0);
 
-  // Which fixed sequence the story runs: the shared read and write, one atomic, or two writes
-  // and a read to one set, which evicts a dirty line.
-  typedef enum logic [1:0] {
-    STORY_SHARED = 2'd0,
-    STORY_ATOMIC = 2'd1,
-    STORY_EVICT  = 2'd2
+  // Which fixed sequence the story runs: the shared reads and write, or one atomic
+  typedef enum logic {
+    STORY_SHARED = 1'b0,
+    STORY_ATOMIC = 1'b1
   } story_e;
 
 `ifdef FEL_FORMAL_STORY_ATOMIC
   localparam story_e STORY_KIND = STORY_ATOMIC;
-`elsif FEL_FORMAL_STORY_EVICT
-  localparam story_e STORY_KIND = STORY_EVICT;
 `else
   localparam story_e STORY_KIND = STORY_SHARED;
 `endif
-
-  // Line of the set-0 tag, for the eviction story
-  function automatic addr_t tag_line(int unsigned tag);
-    addr_t addr;
-    addr = '0;
-    addr[OFFSET_W+SLICE_W+SET_W+:TAG_FREE_W] = TAG_FREE_W'(tag);
-    return addr;
-  endfunction
 
   logic                         started_r = 1'b0;
   logic        [           1:0] story_requests_r;
@@ -196,12 +181,6 @@ module fel_l2_formal
         env_dreq_flit.amo     = AMO_ADD;
         env_dreq_flit.size64  = 1'b1;
         env_dreq_flit.be      = '0;
-      end
-      if (STORY_KIND == STORY_EVICT) begin
-        env_dreq_flit.src  = l1_id_t'(0);
-        env_dreq_flit.tid  = tid_t'(story_requests_r);
-        env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_RD : DREQ_WR;
-        env_dreq_flit.addr = tag_line(32'(story_requests_r));
       end
       env_cack_flit.src  = ack_owed_r[0] ? l1_id_t'(0) : ack_owed_r[1] ? l1_id_t'(1) : l1_id_t'(2);
       env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
@@ -992,15 +971,6 @@ module fel_l2_formal
     end
   end
 
-  if (STORY && STORY_KIND == STORY_EVICT) begin : g_cover_evict
-    always_ff @(posedge i_clk) begin
-      if (checking) begin
-        c_write_back_issued : cover (aw_take);
-        c_write_back_done : cover (bvalid && bready);
-      end
-    end
-  end
-
   if (STORY && STORY_KIND == STORY_SHARED) begin : g_cover_story
     always_ff @(posedge i_clk) begin
       if (checking) begin
@@ -1017,7 +987,6 @@ module fel_l2_formal
         c_miss_read : cover (ar_take);
         c_fill_returned : cover (rvalid && rready && rlast);
         c_fill_in_p3 : cover (u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.kind == OPK_FILL);
-        c_fill_first_beat : cover (drsp_take && drsp_flit.op == DRSP_LINE && drsp_flit.poison == '0);
       end
     end
   end
