@@ -464,8 +464,9 @@ Tests
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.
      - One response, one count
-     - bounded proofs pass (make formal); depths and gaps in the Formal
-       section
+     - the accounting of the coherence table and sink, the formatter and
+       the wait buffer proved by induction, the slice bounded (make
+       formal); depths and gaps in the Formal section
    * - gate-level top-level test
      - The synthesized netlist runs test_shared_random briefly and, started
        from X, leaves reset with every control output known.
@@ -660,57 +661,240 @@ Properties
      - A woken waiter replays within the specification's latency bound of
        4,000 cycles.
 
-Results
--------
+Unit proofs
+-----------
 
-``make formal`` starts its six jobs at once, one core each, and fails if
-any of them fails, is undecided or times out (10 minutes each). The
-figures below are from one ``make formal`` on 8 cores, which took 5
-minutes 44 seconds in all. The cover jobs stop once every cover point is
-reached.
+The slice as a whole is too large for induction, so the accounting is
+split along the three units that carry it, and each unit is proved on its
+own by k-induction (the ``smtbmc`` engine with Yices) at the formal
+sizes. Each unit harness in ``dv/formal/`` instantiates the unit, drives
+every input from a free input and folds the few inputs that the unit
+relies on into the form that the slice promises. The strengthening
+invariants that make the accounting provable step by step are written as
+assertions of their own, so the induction checks them too. The same
+harnesses run in simulation with random inputs as the unit test
+``formal_units``, where every property is its concurrent twin.
+
+.. list-table:: Unit harnesses
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Harness
+     - Units
+     - Free inputs and folded inputs
+   * - ``fel_coh_formal``
+     - Coherence table and the ack and cleanup sink
+     - Free: the ack and cleanup ports, the sink's ready, the pipeline's
+       decrements (any index, any time), the pipeline's take of the
+       sink's cleanup queue, the formatter's ready for completions, and
+       the ingress's report of a queued cleanup of the FULL_INVAL line.
+       Folded: an open goes to a free entry, for a line with no open
+       entry, with a count of 1 to 4 for an UPDATE or INVAL and above zero
+       otherwise, no FULL_INVAL while one is open and none holding a
+       response. An atomic value goes only to an open entry that waits for
+       one.
+   * - ``fel_rsp_formal``
+     - Response formatter
+     - Free: commands of any kind with one to two targets (a line response)
+       or one target (any other), beats, atomic values, completions and
+       the response port's ready. Folded: a command comes only while the
+       harness holds a response credit, which it takes per command and
+       gets back from ``o_slot_free`` as the ingress does, and goes to the
+       slot the formatter offers. A beat goes only to a live line slot that
+       lacks it, and a value only to a slot that waits for one.
+   * - ``fel_wait_formal``
+     - Wait buffer of the ingress
+     - Free: new operations (any of four lines in the two sets, ordered or
+       not, by line or by set and way), replay grants, the P2 decision
+       (leave or park, any class, any key, any subset of the holds it
+       owns reported unused) and every wake-up event. Folded: an operation
+       is taken only with a free slot, parks at once only behind an older
+       slot of its chain, and at most one operation enters P0 a cycle. The
+       pipeline is a two-cycle delay from P0 to the P2 outcome of every
+       slotted operation.
+
+.. list-table:: Unit properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - a_coh_answer_ends_once
+     - The acks and cleanups taken at the ports plus the pipeline's
+       decrements equal those still in the sink (port registers and queue),
+       plus those the pipeline took from the queue, plus those that ended
+       in exactly one table count, one protocol error (reported, or in the
+       table's error backlog), or the drop of a plain cleanup under a
+       FULL_INVAL. Errors lost to the saturated backlog are counted as a
+       term of their own (see the known issues).
+   * - a_coh_count_step
+     - Each open entry's count in the next cycle is its count less the
+       answers of the right kind addressed to it this cycle, and zero if
+       they are more, computed by the harness from the sink's outputs.
+   * - a_coh_zero_iff_closed, a_coh_retire_at_zero
+     - An open entry is closed exactly when its count is zero, and an entry
+       retires only closed, at zero and with no atomic value pending.
+   * - a_coh_one_completion, a_coh_cpl_retires
+     - The transactions opened with a held response equal the completions
+       sent plus the open entries holding one, and a completion leaves
+       only with its entry's retirement.
+   * - a_coh_sink_one_outcome
+     - A cleanup in the sink has at most one outcome (FULL_INVAL count,
+       INVAL count, queue, protocol error, drop).
+   * - a_coh_free_clean, a_coh_lines_unique, a_coh_full_once,
+       a_coh_full_flag, a_coh_hold, a_coh_sink_queue
+     - Invariants: a free entry has count zero and is not closed, no two
+       open entries share a line, at most one FULL_INVAL is open and the
+       table's flag says so, a held completion belongs to one closed entry
+       with a response, and the sink queue's pointers agree with its count.
+   * - a_rsp_one_response
+     - The targets of the accepted commands plus the accepted completions
+       equal the last flits taken at the port plus those still owed by the
+       busy slots (the head slot from its current target on), the
+       completion queue and the output register.
+   * - a_rsp_slot_offered_free, a_rsp_credits
+     - A command never finds its offered slot busy, and the credits held,
+       the busy slots and a freed slot's pulse add up to the slot count.
+   * - a_rsp_order, a_rsp_order_distinct, a_rsp_head_state,
+       a_rsp_busy_clean, a_rsp_cpl_count, a_rsp_free_pulse
+     - Invariants: the send order holds every busy slot exactly once, the
+       head's target and beat counters stay within its command, a busy
+       slot holds a well-formed command, and the queue counts are in range.
+   * - a_wait_no_op_lost
+     - The operations given a slot equal those that left at P2 plus the
+       slots in use.
+   * - a_wait_carried_once, a_wait_flight_line
+     - A slot is in flight exactly when one of P1, P2 or the registered
+       outcome carries it, and that stage carries the slot's own line.
+   * - a_wait_issue_ready
+     - A replay is always of a woken slot.
+   * - a_wait_followers, a_wait_age_order
+     - Invariants: a follower waits only behind older used slots of its
+       own line, and the age matrix is a strict, transitive order of the
+       used slots.
+   * - a_wait_line_wake_bound, a_wait_class_wake_bound
+     - Progress: a head waiter parked in the line class is ready to replay
+       in the cycle after its line's table entry or miss retires, and a
+       freed table entry, miss, line buffer or FULL_INVAL slot leaves a
+       waiter of its class ready in the next cycle whenever one waits.
+
+Chain from the ports
+--------------------
+
+Each unit proof takes a few facts about its inputs, and each of these is
+an assertion on the unit that drives the input. The table follows an ack
+or cleanup and a request from the slice's ports to the unit invariants.
+The unit proofs are unbounded, but the links between the units are
+checked by the slice harness (``fel_l2_formal``) to the depths of the slice
+jobs and in simulation, where the driving units also carry their own
+concurrent assertions. The slice is therefore not proved unboundedly end
+to end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 40 13
+   :widths: 26 30 44
+
+   * - Link
+     - Taken by the unit proof
+     - Where it is checked
+   * - Ack and cleanup ports to the sink
+     - Nothing, the ports are free in ``fel_coh_formal``
+     - Not needed
+   * - Sink to the coherence table
+     - Nothing, both are inside ``fel_coh_formal``
+     - Unbounded (coh_kind)
+   * - Sink queue to the ingress cleanup queue, P0 to P3, and the
+       pipeline's decrement or directory write
+     - Nothing, the queue's consumer and the decrements are free
+     - a_answer_ends_once on the slice, bounded. No unit proof of the
+       pipeline.
+   * - P3 opens a transaction, the data array returns an atomic value
+     - The folds of ``fel_coh_formal`` (free entry, new line, count, one
+       FULL_INVAL without a response, value only when waited for)
+     - a_ctab_open_legal and a_ctab_value_legal on the slice, bounded, and
+       the open and value assertions of the coherence table in every
+       simulation
+   * - Transaction completion to the formatter
+     - Nothing, completions and their ready are free on both sides
+     - Unbounded (coh_kind, rsp_kind)
+   * - Request port to a wait-buffer slot
+     - A free slot, a direct park only behind its chain, one operation
+       into P0 a cycle
+     - a_wait_alloc_legal and a_one_grant on the slice, bounded, and the
+       wait buffer's and ingress's own assertions in every simulation
+   * - Slot to its P2 outcome
+     - The outcome comes two cycles after P0 with the slot's index, and
+       reports unused only holds the slot has
+     - a_p2_outcome_timed and a_hold_unused_owned on the slice, bounded
+   * - P3 to a response command, beats and atomic values to their slots
+     - A command only with a credit, to the offered slot, well formed;
+       beats and values only where waited for
+     - a_rsp_credit_chain (the ingress's credits, the credit-taking
+       operations in P1 to P3, the busy slots and a freed slot's pulse add
+       up to the slot count), a_rsp_cmd_legal, a_rsp_beats_legal and
+       a_rsp_value_legal on the slice, bounded, and the formatter's own
+       assertions in every simulation
+   * - Each request to exactly one command, transaction or miss target
+     - Not a unit proof
+     - a_response_expected on the slice, bounded
+
+Progress bounds
+---------------
+
+The wait buffer proof bounds the first half of a waiter's progress. A head
+waiter parked in the line class is ready to replay in the cycle after its
+line's transaction or miss retires, and a freed coherence table entry,
+miss tracker entry, line buffer or FULL_INVAL slot leaves the oldest
+waiter of its class ready in the next cycle (a_wait_line_wake_bound and
+a_wait_class_wake_bound, unbounded). A waiter behind a set's write passes
+(the way class) is not covered by these two properties.
+
+From ready to P0 the replay competes with fills, cleanups and maintenance
+and needs a response credit, which the response network's backpressure
+can withhold for any time. No bound of that wait follows from the slice
+alone, so it is asserted in simulation only, with the specification's
+latency bound of 4,000 cycles (a_replay_in_bound in the slice harness).
+The unit test ``formal`` runs it on random traffic, where the longest wait
+of a woken waiter was 33 cycles (seed 1).
+
+Results
+-------
+
+``make formal`` starts every job at once, one core each, and fails if any
+of them fails, is undecided or times out (10 minutes each). The run times
+below were measured with at most three jobs running at a time on a shared
+machine, so they are upper figures for a ``make formal`` with all cores
+free. The whole target with all @JOBS@ jobs at once was not run here; the
+longest single job took @LONGEST@. The cover jobs stop once every cover
+point is reached. A k-induction job passes only when both the base case
+and the induction step pass at its depth, and "unbounded" below means
+exactly that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 46 14 14
 
    * - Job
      - Engine
      - Result
+     - Depth
      - Run time
-   * - bmc
-     - abc bmc3
-     - No counterexample to any property up to depth 14 from reset
-     - 172 s
-   * - cover
-     - btormc
-     - Every cover point reached, the last at step 12
-     - 175 s
-   * - line_bmc
-     - abc bmc3
-     - No counterexample to any property up to depth 20 from reset
-     - 174 s
-   * - line_cover
-     - btormc
-     - The miss's AR, the last R beat of its fill and the fill in P3
-       reached at steps 11, 15 and 19
-     - 190 s
-   * - story_bmc
-     - abc bmc3
-     - No counterexample to any property up to depth 44 from reset
-     - 142 s
-   * - story_cover
-     - btormc
-     - A fill's line response, an acked UPDATE's WACK and a cleanup
-       retiring a registration reached at steps 29, 34 and 40
-     - 343 s
+@ROWS@
 
-With all six jobs running at once, the front end (reading and flattening
-the slice, and for the abc jobs writing the AIGER model) takes about 35
-seconds in the btormc jobs and 2 to 2.5 minutes in the abc jobs. The rest
-is the solver, which took 13 s in ``bmc``, 45 s in ``line_bmc`` and 6 s
-in ``story_bmc``, where the fixed story leaves the solver almost
-nothing to search. In the free and one-line jobs the solver time roughly
-doubles with each frame past these depths.
+The k-induction depth of the unit jobs is the number of steps over which
+the invariants are assumed before the step that must keep them. A trial
+of ``abc pdr`` on the coherence unit, before its invariants were written,
+timed out after 10 minutes undecided, and the unit jobs use ``smtbmc``
+with Yices instead.
+
+With all slice jobs running at once, the front end (reading and
+flattening the slice, and for the abc jobs writing the AIGER model) takes
+about 35 seconds in the btormc jobs and 2 to 2.5 minutes in the abc jobs.
+In the free and one-line jobs the solver time grows by a factor of 1.3 to
+1.6 with each frame past these depths. A trial of the free environment to
+depth 21 reached frame 15 in 98 seconds and had not finished frame 16
+after a further 2 minutes, and the one-line environment took 80 seconds
+for frame 23 alone, so neither goes deeper within the time of CI.
 
 The story's cover job checks its cover points from step 27 on only
 (``skip`` in the job), because proving them unreachable at every earlier
@@ -720,38 +904,65 @@ four R beats and the fill pass. The traces show both line responses,
 then L1 0's WACK after the acks of its UPDATEs, then L1 1's cleanup
 writing the directory. The last flit of every response in these traces
 carries no poison, and no scrub is requested, so they do not rely on the
-cut data.
+cut data. The atomic's cover point asks for an answer without poison,
+because the first trace found returned a poisoned word from the cut data.
 
-What the proof covers and what it does not:
+What the proofs cover and what they do not:
 
+* The three units are proved for every input sequence that meets their
+  folds: no ack or cleanup is lost or counted twice between the sink's
+  ports and the coherence table, each answer takes exactly one count of
+  the entry it names or is a protocol error, and a transaction retires
+  only at zero and sends exactly one completion. The formatter sends
+  exactly one last flit for every target of every command and every
+  completion. The wait buffer neither loses nor duplicates an operation
+  between its slot and its leaving at P2.
+* The folds are checked on the slice only to the depths of the slice jobs
+  and in simulation, and the pipeline between P0 and P3 has no unit proof
+  of its own (see Chain from the ports). The slice as a whole is therefore
+  proved only to the depths below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
   and the first AXI reads, but no fill.
 * On one line with free timing of reads, writes, acks and cleanups, every
-  property holds for 20 steps. That reaches a fill in P3, but no line
-  response, UPDATE or directory registration.
+  property holds for 24 steps. That reaches the fill of a miss in P3 (step
+  19 in the cover trace) and the first cycles after it, but no UPDATE or
+  directory registration.
 * On the story, every property holds for 44 steps, which takes a miss with
   two readers through its fill and both line responses, an UPDATE to each
   of the two copies with its ack, the WACK, and a cleanup that retires a
   registration. The story fixes the requests and the acks, so it checks
   one order of events, with the data, the ECC outcomes and the AXI write
   side left free.
-* No job reaches an eviction, a write-back, an INVAL or BCAST_INVAL, a
-  FULL_INVAL, an atomic, a flush or an APB access after a fill. Nor does
-  any job cover a cleanup or an ack racing a fill or an UPDATE with free
-  timing beyond depth 20. These are checked only by the concurrent twins
-  in simulation.
+* The atomic story reaches the answer of an AMOADD that missed, without
+  poison, at step 28. Its cover job checks no assertion.
+* An eviction story (L1 0 writes two lines of set 0 and reads a third)
+  was tried as a cover job. It had not reached the write-back at depth 40
+  after 18 minutes, so it is not in the target, and no slice job reaches
+  an eviction or a write-back.
+* No slice job reaches an INVAL or BCAST_INVAL, a FULL_INVAL, a flush or
+  an APB access after a fill. The coherence unit's cover job reaches an
+  INVAL closed by a crossing cleanup, a FULL_INVAL retired, an UPDATE
+  closed by an ack and an answer beyond the count, but on the unit alone.
+  At the slice these cases are checked only by the concurrent twins and
+  the units' own assertions in simulation.
+* The error backlog of the coherence table holds 255 protocol errors. The
+  coherence proof counts errors lost when it is full as a term of its own,
+  because they can be lost: with the response network stalled, a closed
+  INVAL entry that cannot retire turns every plain cleanup of its line
+  into an error, and a bad ack in every cycle adds a second, while the
+  backlog drains one a cycle. PROTO_ERR_COUNT then misses errors, which
+  the interface specification does not allow. This was found by reasoning
+  and has not been run.
 
-We have no full proof. A trial of ``abc pdr`` on the free model, outside
-the target, timed out after 5 minutes undecided, and we claim nothing from
-it. Solver trials of ``smtbmc`` with yices, bitwuzla and boolector on the
-one-line and story models were slower than btormc at every depth, and we
-dropped them.
-
-The unit test ``formal`` runs the harness for 20,000 cycles on seed 1 with
-random data and a reset in mid-traffic. It passes (583 responses, 4,010
-acks and cleanups) with every twin and every assertion of
-the slice on. The run does not measure how often the deeper cases occur.
+The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
+1 with random data and a reset in mid-traffic. It passes (583 responses,
+4,010 acks and cleanups, longest wait of a woken waiter 33 cycles) with
+every twin and every assertion of the slice on. The unit test
+``formal_units`` runs the three unit harnesses for 20,000 cycles on seed 1
+with random inputs and a reset in mid-traffic, and passes (4,900 acks,
+8,587 responses, 5,908 replays) in the simulator of ``make test``. Neither
+run measures how often the deeper cases occur.
 
 Cover points
 ============

@@ -121,7 +121,9 @@ module tb_fel_l2_formal;
     if (u_harness.cack_valid && u_harness.cack_ready) answers++;
     if (u_harness.clnup_valid && u_harness.clnup_ready) answers++;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      if (int'(u_harness.ready_age_r[i]) > longest_ready) longest_ready = u_harness.ready_age_r[i];
+      if (u_harness.checking && int'(u_harness.ready_age_r[i]) > longest_ready) begin
+        longest_ready = u_harness.ready_age_r[i];
+      end
     end
   end
 
