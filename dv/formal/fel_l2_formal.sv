@@ -861,6 +861,51 @@ module fel_l2_formal
   assign one_grant = 32'(u_l2.u_ingress.grant_fill) + 32'(u_l2.u_ingress.grant_clnup) +
       32'(u_l2.u_ingress.grant_replay) + 32'(u_l2.u_ingress.grant_new) <= 1;
 
+  // Pipeline: every operation in the form the pipeline proof takes, each request that leaves at
+  // P2 answered once in P3 and a parked one not at all, each credit used or returned once
+  logic       ops_classified;
+  logic       pipe_req_left_r;
+  logic       pipe_req_parked_r;
+  logic       pipe_needs_r;
+  logic       pipe_return_r;
+  logic [2:0] pipe_req_answers;
+
+  always_comb begin
+    ops_classified = !u_l2.u_ingress.o_op_valid ||
+        u_l2.u_ingress.o_op.has_slot == !(u_l2.u_ingress.o_op.kind inside {OPK_FILL, OPK_CLNUP});
+    if (u_l2.u_ingress.o_op_valid && u_l2.u_ingress.o_op.kind == OPK_REQ &&
+        u_l2.u_ingress.o_op.req.err == ERR_NONE) begin
+      ops_classified = ops_classified && u_l2.u_ingress.o_op.req.op inside
+          {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO} &&
+          !(u_l2.u_ingress.o_op.req.op == DREQ_AMO && u_l2.u_ingress.o_op.req.amo > AMO_MAXU);
+      if (u_l2.u_ingress.o_op.req.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) begin
+        ops_classified = ops_classified && (u_l2.u_ingress.o_op.req.size64 ?
+            u_l2.u_ingress.o_op.req.offset[2:0] == 3'd0 : u_l2.u_ingress.o_op.req.offset[1:0] == 2'd0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      pipe_req_left_r   <= 1'b0;
+      pipe_req_parked_r <= 1'b0;
+      pipe_needs_r      <= 1'b0;
+      pipe_return_r     <= 1'b0;
+    end else begin
+      pipe_req_left_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind == OPK_REQ &&
+          !(u_l2.u_pipe.o_p2_valid && u_l2.u_pipe.o_p2.park);
+      pipe_req_parked_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind == OPK_REQ &&
+          u_l2.u_pipe.o_p2_valid && u_l2.u_pipe.o_p2.park;
+      pipe_needs_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
+      pipe_return_r <= u_l2.u_pipe.o_rsp_return;
+    end
+  end
+
+  assign pipe_req_answers = 3'(u_l2.u_pipe.p3_r.rsp_valid) +
+      3'(u_l2.u_pipe.p3_r.ctab_open_valid && u_l2.u_pipe.p3_r.ctab_open.rsp.valid) +
+      3'(u_l2.u_pipe.p3_r.mshr_alloc_valid && u_l2.u_pipe.p3_r.mshr_alloc.target_valid) +
+      3'(u_l2.u_pipe.p3_r.mshr_merge_valid);
+
   // Woken waiters replay within the specification's latency bound of 4,000 cycles. The wait
   // depends on credits and the response network, so it is checked in simulation only.
   localparam int unsigned REPLAY_BOUND = 4000;
@@ -942,6 +987,7 @@ module fel_l2_formal
       a_wait_alloc_legal : assert (wait_alloc_legal);
       a_hold_unused_owned : assert (hold_unused_owned);
       a_one_grant : assert (one_grant);
+      a_ops_classified : assert (ops_classified);
     end
     if (checking && rst_n_r && started_r) begin
       a_drsp_held : assert (!drsp_stall_r || (drsp_valid && drsp_flit == drsp_flit_r));
@@ -1087,6 +1133,25 @@ module fel_l2_formal
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!checking) one_grant)
   else $error("two operations into P0 in one cycle");
+
+  a_ops_classified :
+  assert property (@(posedge i_clk) disable iff (!checking) ops_classified)
+  else $error("operation into P0 in a form the pipeline proof does not take");
+
+  a_pipe_request_answered_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    pipe_req_left_r |-> pipe_req_answers == 3'd1)
+  else $error("request left P2 with other than one answer in P3");
+
+  a_pipe_parked_unanswered :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    pipe_req_parked_r |-> pipe_req_answers == 3'd0)
+  else $error("parked request answered in P3");
+
+  a_pipe_credit_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    32'(pipe_needs_r) == 32'(pipe_return_r) + 32'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid))
+  else $error("response credit neither used nor returned, or both");
 
   a_replay_in_bound :
   assert property (@(posedge i_clk) disable iff (!checking) !replay_late)

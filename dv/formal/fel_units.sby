@@ -5,10 +5,13 @@ rsp_kind rsp kind
 rsp_cover rsp cover
 wait_kind wait kind
 wait_cover wait cover
+pipe_kind pipe deep
 
 [options]
 kind: mode prove
 kind: depth 3
+deep: mode prove
+deep: depth 6
 cover: mode cover
 cover: depth 12
 multiclock off
@@ -16,6 +19,7 @@ timeout 600
 
 [engines]
 kind: smtbmc yices
+deep: smtbmc yices
 cover: btor btormc
 
 [script]
@@ -25,6 +29,8 @@ rsp: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_rsp_formal
 rsp: prep -top fel_rsp_formal
 wait: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_wait_formal
 wait: prep -top fel_wait_formal
+pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_formal
+pipe: prep -top fel_pipe_formal
 
 [files]
 rtl rtl

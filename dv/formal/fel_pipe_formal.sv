@@ -1,0 +1,249 @@
+// Unit proof harness of the pipeline, P0 to P3
+//
+// Every input of the pipeline is a free input of this harness, so its tables, the ingress's
+// operations and the array contents are arbitrary. The proof covers what the other unit proofs
+// take of the pipeline: each slotted operation's P2 outcome, each response credit used once,
+// each cleanup ended once in P3, and the form of its response commands and table opens. The
+// concurrent twins of these properties are in the slice harness, because the pipeline's own
+// assertions refuse the illegal operations that free inputs make.
+module fel_pipe_formal
+  import fel_pkg::*;
+  import fel_pipe_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  threshold_t i_threshold,
+    input  epoch_t     i_epoch,
+    input logic  i_flush_range,
+    input line_t i_flush_base,
+    input line_t i_flush_limit,
+    input logic     i_op_valid,
+    input pipe_op_t i_op_free,
+    input hold_t    i_hold,
+    input set_t     i_hold_set,
+    input  logic                   i_ctab_lookup_hit,
+    input  ctab_idx_t              i_ctab_lookup_idx,
+    input  tx_type_e               i_ctab_lookup_type,
+    input  way_mask_t              i_ctab_way_lock,
+    input  logic      [CTAB_N-1:0] i_ctab_free,
+    input  logic                   i_ctab_full_open,
+    input  logic   i_rsv_lookup_live,
+    input  logic   i_rsv_set_granted,
+    input  logic                   i_mshr_lookup_hit,
+    input  mshr_idx_t              i_mshr_lookup_idx,
+    input  logic                   i_mshr_lookup_mergeable,
+    input  way_mask_t              i_mshr_way_lock,
+    input  logic      [MSHR_N-1:0] i_mshr_free,
+    input  logic     [ WB_N-1:0] i_wb_free_lb,
+    input  logic     [PWL_N-1:0] i_wb_free_pwl,
+    input  logic      [WPASS_N-1:0] i_wpass_valid,
+    input  set_t      [WPASS_N-1:0] i_wpass_set,
+    input  way_t      [WPASS_N-1:0] i_wpass_way,
+    input  rsp_idx_t i_rsp_alloc_slot
+);
+
+  // Reset in the first cycle
+  logic started_r = 1'b0;
+  logic checking;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  assign checking = started_r && i_rst_n;
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Operations as the ingress sends them: every request, flush and scrub owns a wait slot and
+  // fills and cleanups none, a request with no error has a known opcode and AMO code, and an
+  // atomic is aligned to its size.
+  pipe_op_t i_op;
+  pipe_op_t op_in;
+  logic     known_op;
+  logic     aligned;
+
+  always_comb begin
+    i_op = i_op_free;
+    i_op.has_slot = !(i_op.kind inside {OPK_FILL, OPK_CLNUP});
+    known_op = i_op.req.op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO} &&
+        !(i_op.req.op == DREQ_AMO && i_op.req.amo > AMO_MAXU);
+    aligned = !(i_op.req.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
+        (i_op.req.size64 ? i_op.req.offset[2:0] == 3'd0 : i_op.req.offset[1:0] == 2'd0);
+    if (i_op.kind == OPK_REQ && i_op.req.err == ERR_NONE && !known_op) begin
+      i_op.req.err = ERR_OPCODE;
+    end else if (i_op.kind == OPK_REQ && i_op.req.err == ERR_NONE && !aligned) begin
+      i_op.req.err = ERR_ALIGN;
+    end
+    op_in = i_op;
+  end
+
+  logic        ready;
+  logic        p2_valid;
+  p2_outcome_t p2;
+  logic        rsp_return;
+  logic        open_valid;
+  ctab_open_t  open;
+  logic        dec_valid;
+  logic        cmd_valid;
+  rsp_cmd_t    cmd;
+  logic        proto_err;
+
+  fel_pipe u_pipe (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_threshold            (i_threshold),
+      .i_epoch                (i_epoch),
+      .i_flush_range          (i_flush_range),
+      .i_flush_base           (i_flush_base),
+      .i_flush_limit          (i_flush_limit),
+      .i_op_valid             (i_op_valid),
+      .i_op                   (op_in),
+      .i_hold                 (i_hold),
+      .i_hold_set             (i_hold_set),
+      .i_ctab_lookup_hit      (i_ctab_lookup_hit),
+      .i_ctab_lookup_idx      (i_ctab_lookup_idx),
+      .i_ctab_lookup_type     (i_ctab_lookup_type),
+      .i_ctab_way_lock        (i_ctab_way_lock),
+      .i_ctab_free            (i_ctab_free),
+      .i_ctab_full_open       (i_ctab_full_open),
+      .i_rsv_lookup_live      (i_rsv_lookup_live),
+      .i_rsv_set_granted      (i_rsv_set_granted),
+      .i_mshr_lookup_hit      (i_mshr_lookup_hit),
+      .i_mshr_lookup_idx      (i_mshr_lookup_idx),
+      .i_mshr_lookup_mergeable(i_mshr_lookup_mergeable),
+      .i_mshr_way_lock        (i_mshr_way_lock),
+      .i_mshr_free            (i_mshr_free),
+      .i_wb_free_lb           (i_wb_free_lb),
+      .i_wb_free_pwl          (i_wb_free_pwl),
+      .i_wpass_valid          (i_wpass_valid),
+      .i_wpass_set            (i_wpass_set),
+      .i_wpass_way            (i_wpass_way),
+      .i_rsp_alloc_slot       (i_rsp_alloc_slot),
+      .o_ready                (ready),
+      .o_p2_valid             (p2_valid),
+      .o_p2                   (p2),
+      .o_rsp_return           (rsp_return),
+      .o_flush_leave          (),
+      .o_ctab_lookup_line     (),
+      .o_ctab_lookup_set      (),
+      .o_ctab_open_valid      (open_valid),
+      .o_ctab_open_idx        (),
+      .o_ctab_open            (open),
+      .o_ctab_dec_valid       (dec_valid),
+      .o_ctab_dec_idx         (),
+      .o_rsv_lookup_src       (),
+      .o_rsv_lookup_line      (),
+      .o_rsv_set_valid        (),
+      .o_rsv_set_src          (),
+      .o_rsv_set_line         (),
+      .o_rsv_clear_own_valid  (),
+      .o_rsv_clear_own_src    (),
+      .o_rsv_clear_line_valid (),
+      .o_rsv_clear_line       (),
+      .o_mshr_lookup_line     (),
+      .o_mshr_lookup_set      (),
+      .o_mshr_alloc_valid     (),
+      .o_mshr_alloc_idx       (),
+      .o_mshr_alloc           (),
+      .o_mshr_merge_valid     (),
+      .o_mshr_merge_idx       (),
+      .o_mshr_merge_target    (),
+      .o_mshr_fill_done_valid (),
+      .o_mshr_fill_done_idx   (),
+      .o_wb_alloc_valid       (),
+      .o_wb_alloc_lb          (),
+      .o_wb_alloc_pwl         (),
+      .o_wb_alloc_line        (),
+      .o_data_cmd_valid       (),
+      .o_data_cmd             (),
+      .o_rsp_cmd_valid        (cmd_valid),
+      .o_rsp_cmd              (cmd),
+      .o_proto_err            (proto_err),
+      .o_dir_parity_err       (),
+      .o_dir_parity_line      ()
+  );
+
+  // ---------------------------------------------------------------------
+  // Operations entering P0, three cycles back
+  // ---------------------------------------------------------------------
+  logic      [2:0] clnup_r;
+  logic      [1:0] slotted_r;
+  wait_idx_t [1:0] slotted_slot_r;
+  logic            needs_r;
+  logic            return_r;
+  logic            full_drop_r;
+  logic            req_left_r;
+  logic            req_parked_r;
+  logic            p2_clnup;
+  logic            p3_clnup;
+
+  assign p2_clnup = u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_CLNUP;
+  assign p3_clnup = u_pipe.p3_valid_r && u_pipe.p3_r.kind == OPK_CLNUP;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clnup_r   <= '0;
+      slotted_r <= '0;
+      needs_r   <= 1'b0;
+      return_r  <= 1'b0;
+      req_left_r <= 1'b0;
+      req_parked_r <= 1'b0;
+    end else begin
+      req_left_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_REQ && !(p2_valid && p2.park);
+      req_parked_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_REQ && p2_valid && p2.park;
+      clnup_r   <= {clnup_r[1:0], i_op_valid && i_op.kind == OPK_CLNUP};
+      slotted_r <= {slotted_r[0], i_op_valid && i_op.has_slot};
+      needs_r   <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
+      return_r  <= rsp_return;
+    end
+    slotted_slot_r <= {slotted_slot_r[0], i_op.slot};
+
+    full_drop_r <= p2_clnup && u_pipe.u_decide.ctab_hit &&
+        u_pipe.u_decide.ctab_type == TX_FULL_INVAL;
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------
+  logic [2:0] clnup_ends;
+  logic [2:0] req_answers;
+  logic       cmd_legal;
+  logic       open_legal;
+
+  assign clnup_ends = 3'(u_pipe.p3_r.ctab_dec_valid) + 3'(u_pipe.p3_r.proto_err) +
+      3'(u_pipe.p3_r.parity_err) + 3'(u_pipe.p3_r.dir_we) + 3'(full_drop_r);
+  // A request that leaves at P2 is answered in P3 by exactly one of a response command, a
+  // transaction holding its response, or a miss that takes it as a target; a parked one by none.
+  assign req_answers = 3'(u_pipe.p3_r.rsp_valid) +
+      3'(u_pipe.p3_r.ctab_open_valid && u_pipe.p3_r.ctab_open.rsp.valid) +
+      3'(u_pipe.p3_r.mshr_alloc_valid && u_pipe.p3_r.mshr_alloc.target_valid) +
+      3'(u_pipe.p3_r.mshr_merge_valid);
+  assign cmd_legal = !cmd_valid ||
+      (cmd.slot == i_rsp_alloc_slot && cmd.target_valid != '0 &&
+       (cmd.op == DRSP_LINE || cmd.target_valid == MSHR_TARGETS'(1)) &&
+       (!cmd.value_pending || cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC}));
+  // The counts of opens come from the directory, whose contents are free here, so only the
+  // FULL_INVAL's lack of a response is a property of the pipeline alone.
+  assign open_legal = !open_valid || open.type_ != TX_FULL_INVAL || !open.rsp.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_pipe_clnup_carried : assert (p3_clnup == clnup_r[2]);
+      a_pipe_clnup_one_end : assert (!p3_clnup || clnup_ends == 3'd1);
+      a_pipe_p2_timed : assert (p2_valid == slotted_r[1] && (!p2_valid || p2.slot == slotted_slot_r[1]));
+      a_pipe_credit_once :
+      assert (32'(needs_r) == 32'(return_r) + 32'(u_pipe.p3_valid_r && u_pipe.p3_r.rsp_valid));
+      a_pipe_cmd_legal : assert (cmd_legal);
+      a_pipe_request_answered_once : assert (!req_left_r || req_answers == 3'd1);
+      a_pipe_parked_unanswered : assert (!req_parked_r || req_answers == 3'd0);
+      a_pipe_open_legal : assert (open_legal);
+    end
+  end
+
+endmodule
