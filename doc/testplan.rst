@@ -464,9 +464,9 @@ Tests
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.
      - One response, one count
-     - the accounting of the coherence table and sink, the formatter and
-       the wait buffer proved by induction, the slice bounded (make
-       formal); depths and gaps in the Formal section
+     - the accounting of the coherence table and sink, the formatter, the
+       wait buffer and the pipeline proved by induction, the slice bounded
+       (make formal); depths and gaps in the Formal section
    * - gate-level top-level test
      - The synthesized netlist runs test_shared_random briefly and, started
        from X, leaves reset with every control output known.
@@ -653,10 +653,14 @@ Properties
      - Every operation that enters P0 with a wait slot has its P2 outcome
        two cycles later with that slot, and P2 reports unused only holds
        the slot has.
-   * - a_wait_alloc_legal, a_one_grant
+   * - a_wait_alloc_legal, a_one_grant, a_ops_classified
      - The ingress gives a wait slot only when one is free, parks at once
        only behind an older slot of the chain, and sends at most one
-       operation into P0 a cycle.
+       operation into P0 a cycle, in the form the pipeline proof takes.
+   * - a_pipe_request_answered_once, a_pipe_parked_unanswered,
+       a_pipe_credit_once (simulation only)
+     - The concurrent twins of the pipeline proof's properties of the same
+       names.
    * - a_replay_in_bound (simulation only)
      - A woken waiter replays within the specification's latency bound of
        4,000 cycles.
@@ -665,15 +669,19 @@ Unit proofs
 -----------
 
 The slice as a whole is too large for induction, so the accounting is
-split along the three units that carry it, and each unit is proved on its
+split along the four units that carry it, and each unit is proved on its
 own by k-induction (the ``smtbmc`` engine with Yices) at the formal
 sizes. Each unit harness in ``dv/formal/`` instantiates the unit, drives
 every input from a free input and folds the few inputs that the unit
 relies on into the form that the slice promises. The strengthening
 invariants that make the accounting provable step by step are written as
-assertions of their own, so the induction checks them too. The same
-harnesses run in simulation with random inputs as the unit test
-``formal_units``, where every property is its concurrent twin.
+assertions of their own, so the induction checks them too. The harnesses
+of the table, the formatter and the wait buffer run in simulation with
+random inputs as the unit test ``formal_units``, where every property is
+its concurrent twin. The pipeline's harness is formal-only, because the
+pipeline's own assertions refuse the illegal operations that random inputs
+make. The concurrent twins of its properties run in the slice harness
+instead.
 
 .. list-table:: Unit harnesses
    :header-rows: 1
@@ -712,6 +720,14 @@ harnesses run in simulation with random inputs as the unit test
        slot of its chain, and at most one operation enters P0 a cycle. The
        pipeline is a two-cycle delay from P0 to the P2 outcome of every
        slotted operation.
+   * - ``fel_pipe_formal``
+     - Pipeline P0 to P3 with the tag and directory arrays
+     - Free: every input, so the tables' lookups, the miss tracker, the
+       write-back buffer, the write passes and the array contents are
+       arbitrary. Folded: operations come as the ingress sends them
+       (requests, flushes and scrubs own a wait slot and fills and
+       cleanups none, a request without an error has a known opcode and
+       AMO code, and an atomic is aligned).
 
 .. list-table:: Unit properties
    :header-rows: 1
@@ -772,6 +788,25 @@ harnesses run in simulation with random inputs as the unit test
      - Invariants: a follower waits only behind older used slots of its
        own line, and the age matrix is a strict, transitive order of the
        used slots.
+   * - a_pipe_request_answered_once, a_pipe_parked_unanswered
+     - A request that leaves at P2 is answered in P3 by exactly one of a
+       response command, a transaction holding its response, a new miss
+       that takes it as a target, or a merge into a miss. A request that
+       parks is answered by none.
+   * - a_pipe_clnup_carried, a_pipe_clnup_one_end
+     - A cleanup that enters P0 is in P3 three cycles later and ends there
+       in exactly one of a table decrement, a protocol error, the drop for
+       bad parity, a directory write, or the drop under the FULL_INVAL that
+       P2 found.
+   * - a_pipe_p2_timed, a_pipe_credit_once
+     - Every slotted operation has its P2 outcome two cycles after P0 with
+       its own slot, and a request or fill in P2 either returns its
+       response credit or has a response command in P3, never both.
+   * - a_pipe_cmd_legal, a_pipe_open_legal
+     - A response command goes to the slot the formatter offers, with one
+       target unless it is a line response, and a FULL_INVAL holds no
+       response. Open counts come from the directory, whose contents are
+       free here, so they are checked only on the slice.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -803,11 +838,14 @@ to end.
    * - Sink to the coherence table
      - Nothing, both are inside ``fel_coh_formal``
      - Unbounded (coh_kind)
-   * - Sink queue to the ingress cleanup queue, P0 to P3, and the
-       pipeline's decrement or directory write
-     - Nothing, the queue's consumer and the decrements are free
-     - a_answer_ends_once on the slice, bounded. No unit proof of the
-       pipeline.
+   * - Sink queue to the ingress cleanup queue and into P0
+     - Nothing, the queue's consumer is free in ``fel_coh_formal``
+     - a_answer_ends_once on the slice, bounded. The ingress cleanup queue
+       has no unit proof.
+   * - Cleanup from P0 to its end in P3
+     - Operations in the ingress's form (``fel_pipe_formal``)
+     - Unbounded (pipe_kind). The form is checked by a_ops_classified on
+       the slice, bounded.
    * - P3 opens a transaction, the data array returns an atomic value
      - The folds of ``fel_coh_formal`` (free entry, new line, count, one
        FULL_INVAL without a response, value only when waited for)
@@ -825,17 +863,26 @@ to end.
    * - Slot to its P2 outcome
      - The outcome comes two cycles after P0 with the slot's index, and
        reports unused only holds the slot has
-     - a_p2_outcome_timed and a_hold_unused_owned on the slice, bounded
+     - The timing unbounded (pipe_kind, a_pipe_p2_timed), and also
+       a_p2_outcome_timed on the slice. The holds by a_hold_unused_owned
+       on the slice, bounded, and by the wait buffer's own assertion in
+       every simulation.
    * - P3 to a response command, beats and atomic values to their slots
      - A command only with a credit, to the offered slot, well formed;
        beats and values only where waited for
-     - a_rsp_credit_chain (the ingress's credits, the credit-taking
-       operations in P1 to P3, the busy slots and a freed slot's pulse add
-       up to the slot count), a_rsp_cmd_legal, a_rsp_beats_legal and
-       a_rsp_value_legal on the slice, bounded, and the formatter's own
-       assertions in every simulation
-   * - Each request to exactly one command, transaction or miss target
-     - Not a unit proof
+     - The command's form and the credit's single use from P2 on are
+       unbounded (pipe_kind). The whole credit count is a_rsp_credit_chain
+       (the ingress's credits, the credit-taking operations in P1 to P3,
+       the busy slots and a freed slot's pulse add up to the slot count)
+       on the slice, bounded, as are a_rsp_cmd_legal, a_rsp_beats_legal
+       and a_rsp_value_legal. The formatter's own assertions check them
+       in every simulation.
+   * - Each request that leaves P2 to exactly one command, transaction or
+       miss target
+     - Operations in the ingress's form
+     - Unbounded (pipe_kind)
+   * - A miss target to its fill's response command
+     - Not a unit proof (the miss tracker is not split out)
      - a_response_expected on the slice, bounded
 
 Progress bounds
@@ -860,13 +907,18 @@ of a woken waiter was 33 cycles (seed 1).
 Results
 -------
 
-``make formal`` starts every job at once, one core each, and fails if any
-of them fails, is undecided or times out (10 minutes each). The run times
-below were measured with at most three jobs running at a time on a shared
-machine, so they are upper figures for a ``make formal`` with all cores
-free. The whole target with all @JOBS@ jobs at once was not run here; the
-longest single job took @LONGEST@. The cover jobs stop once every cover
-point is reached. A k-induction job passes only when both the base case
+``make formal`` starts all 14 jobs at once, each on one core, and fails if
+any of them fails, is undecided or times out (10 minutes each). The seven
+slice jobs take minutes each and the seven unit jobs seconds to a minute and
+a half, so 8 cores carry them without much waiting. The run times
+below were measured one target at a time, with at most three jobs running
+together, on a shared machine whose load average was 20 to 29 on its 8
+cores, so they are upper figures for a ``make formal`` with all cores free.
+The whole target with all 14 jobs at once was not run on free cores. The
+longest job, ``story_cover``, took 435 s here and 343 s in the previous
+``make formal`` on free cores, before the unit jobs were added, so the
+target should take 6 to 8 minutes on free cores, which is an estimate. The cover jobs stop once every
+cover point is reached. A k-induction job passes only when both the base case
 and the induction step pass at its depth, and "unbounded" below means
 exactly that.
 
@@ -879,7 +931,76 @@ exactly that.
      - Result
      - Depth
      - Run time
-@ROWS@
+   * - ``bmc``
+     - abc bmc3
+     - No counterexample to any property from reset
+     - 14
+     - 122 s
+   * - ``cover``
+     - btormc
+     - Every cover point of the free environment reached, the last at step 12
+     - 14
+     - 180 s
+   * - ``line_bmc``
+     - abc bmc3
+     - No counterexample to any property from reset
+     - 24
+     - 326 s
+   * - ``line_cover``
+     - btormc
+     - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
+     - 22
+     - 164 s
+   * - ``story_bmc``
+     - abc bmc3
+     - No counterexample to any property from reset
+     - 44
+     - 136 s
+   * - ``story_cover``
+     - btormc
+     - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
+     - 42
+     - 435 s
+   * - ``atomic_cover``
+     - btormc
+     - The answer of an AMOADD that missed, without poison, reached at step 28
+     - 30
+     - @ATOMIC@
+   * - ``coh_kind``
+     - smtbmc yices
+     - Every coherence unit property proved
+     - unbounded (induction, k = 3)
+     - 91 s
+   * - ``coh_cover``
+     - btormc
+     - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
+     - 12
+     - 8 s
+   * - ``rsp_kind``
+     - smtbmc yices
+     - Every formatter property proved
+     - unbounded (induction, k = 3)
+     - 7 s
+   * - ``rsp_cover``
+     - btormc
+     - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
+     - 12
+     - 9 s
+   * - ``wait_kind``
+     - smtbmc yices
+     - Every wait buffer property proved
+     - unbounded (induction, k = 3)
+     - 7 s
+   * - ``pipe_kind``
+     - smtbmc yices
+     - Every pipeline property proved
+     - unbounded (induction, k = 6)
+     - 7 s
+   * - ``wait_cover``
+     - btormc
+     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight and a set-and-way chain reached
+     - 12
+     - 5 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
@@ -909,17 +1030,18 @@ because the first trace found returned a poisoned word from the cut data.
 
 What the proofs cover and what they do not:
 
-* The three units are proved for every input sequence that meets their
+* The four units are proved for every input sequence that meets their
   folds: no ack or cleanup is lost or counted twice between the sink's
   ports and the coherence table, each answer takes exactly one count of
   the entry it names or is a protocol error, and a transaction retires
   only at zero and sends exactly one completion. The formatter sends
   exactly one last flit for every target of every command and every
   completion. The wait buffer neither loses nor duplicates an operation
-  between its slot and its leaving at P2.
+  between its slot and its leaving at P2. The pipeline answers every
+  request that leaves P2 exactly once and ends every cleanup exactly once.
 * The folds are checked on the slice only to the depths of the slice jobs
-  and in simulation, and the pipeline between P0 and P3 has no unit proof
-  of its own (see Chain from the ports). The slice as a whole is therefore
+  and in simulation, and the ingress queues and the miss tracker have no
+  unit proof (see Chain from the ports). The slice as a whole is therefore
   proved only to the depths below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
