@@ -891,8 +891,8 @@ Progress bounds
 The wait buffer proof bounds the first half of a waiter's progress. A head
 waiter parked in the line class is ready to replay in the cycle after its
 line's transaction or miss retires, and a freed coherence table entry,
-miss tracker entry, line buffer or FULL_INVAL slot leaves the oldest
-waiter of its class ready in the next cycle (a_wait_line_wake_bound and
+miss tracker entry, line buffer or FULL_INVAL slot leaves a head waiter
+of its class ready in the next cycle, whenever one waits (a_wait_line_wake_bound and
 a_wait_class_wake_bound, unbounded). A waiter behind a set's write passes
 (the way class) is not covered by these two properties.
 
@@ -902,7 +902,8 @@ can withhold for any time. No bound of that wait follows from the slice
 alone, so it is asserted in simulation only, with the specification's
 latency bound of 4,000 cycles (a_replay_in_bound in the slice harness).
 The unit test ``formal`` runs it on random traffic, where the longest wait
-of a woken waiter was 33 cycles (seed 1).
+of a woken waiter was 33 cycles in the simulator of ``make test`` and 21
+cycles in Verilator, whose random stream differs (seed 1 in both).
 
 Results
 -------
