@@ -654,7 +654,7 @@ module fel_ingress_wait
 
   a_age_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) age_order_ok)
-  else $error("fel_ingress_wait: age matrix not a strict order, or a follower behind a younger slot");
+  else $error("fel_ingress_wait: age order broken, or a follower behind a younger slot");
 `endif
 
 endmodule

@@ -39,38 +39,38 @@ module fel_coh_formal
   // ---------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------
-  logic                    cack_ready;
-  logic                    clnup_ready;
-  logic                    ack_valid;
-  ctab_idx_t               ack_idx;
-  l1_id_t                  ack_src;
-  line_t                   sink_line;
-  logic                    sink_hit;
-  ctab_idx_t               sink_idx;
-  tx_type_e                sink_type;
-  logic                    sink_dec_valid;
-  ctab_idx_t               sink_dec_idx;
-  logic                    full_dec_valid;
-  ctab_idx_t               full_dec_idx;
-  logic                    queue_valid;
-  line_t                   full_line;
-  logic                    sink_full_queued;
-  logic                    sink_proto_err;
+  logic                        cack_ready;
+  logic                        clnup_ready;
+  logic                        ack_valid;
+  ctab_idx_t                   ack_idx;
+  l1_id_t                      ack_src;
+  line_t                       sink_line;
+  logic                        sink_hit;
+  ctab_idx_t                   sink_idx;
+  tx_type_e                    sink_type;
+  logic                        sink_dec_valid;
+  ctab_idx_t                   sink_dec_idx;
+  logic                        full_dec_valid;
+  ctab_idx_t                   full_dec_idx;
+  logic                        queue_valid;
+  line_t                       full_line;
+  logic                        sink_full_queued;
+  logic                        sink_proto_err;
 
-  logic       [CTAB_N-1:0] ctab_free;
-  logic                    open_valid;
-  ctab_open_t              open;
-  logic                    value_valid;
-  atomic_result_t          value;
-  logic       [CTAB_N-1:0] entry_valid;
-  ctab_open_t [CTAB_N-1:0] entry;
-  logic                    cpl_valid;
-  held_rsp_t               cpl;
-  logic                    free_valid;
-  line_t                   free_line;
-  logic                    free_full;
-  logic                    ctab_proto_err;
-  count_t                  l1_present;
+  logic           [CTAB_N-1:0] ctab_free;
+  logic                        open_valid;
+  ctab_open_t                  open;
+  logic                        value_valid;
+  atomic_result_t              value;
+  logic           [CTAB_N-1:0] entry_valid;
+  ctab_open_t     [CTAB_N-1:0] entry;
+  logic                        cpl_valid;
+  held_rsp_t                   cpl;
+  logic                        free_valid;
+  line_t                       free_line;
+  logic                        free_full;
+  logic                        ctab_proto_err;
+  count_t                      l1_present;
 
   fel_sink u_sink (
       .i_clk           (i_clk),
@@ -245,18 +245,18 @@ module fel_coh_formal
   // went to the pipeline queue's consumer, or ended in exactly one table count, one protocol
   // error (out, or in the table's backlog), or the plain-cleanup drop under a FULL_INVAL. Errors
   // that the saturated backlog could not hold are counted apart in lost_r.
-  account_t table_dec;
-  account_t ends_now;
-  account_t in_sink;
-  account_t lost_now;
-  account_t accepted_r;
-  account_t pipe_in_r;
-  account_t handed_r;
-  account_t ended_r;
-  account_t lost_r;
-  logic     sink_drop;
+  account_t       table_dec;
+  account_t       ends_now;
+  account_t       in_sink;
+  account_t       lost_now;
+  account_t       accepted_r;
+  account_t       pipe_in_r;
+  account_t       handed_r;
+  account_t       ended_r;
+  account_t       lost_r;
+  logic           sink_drop;
 
-  logic [4:0] sink_outcomes;
+  logic     [4:0] sink_outcomes;
 
   assign sink_drop = u_sink.plain && u_sink.full_match;
   assign sink_outcomes = {full_dec_valid, sink_dec_valid, u_sink.push, sink_proto_err, sink_drop};
@@ -333,8 +333,7 @@ module fel_coh_formal
     full_flag_right = 1'b0;
     full_once = 1'b1;
     for (int unsigned k = 0; k < CTAB_N; k++) begin
-      zero_iff_closed[k] = !u_ctab.valid_r[k] ||
-          (u_ctab.closed_r[k] == (u_ctab.count_r[k] == '0));
+      zero_iff_closed[k] = !u_ctab.valid_r[k] || (u_ctab.closed_r[k] == (u_ctab.count_r[k] == '0));
       free_clean[k] = u_ctab.valid_r[k] || (!u_ctab.closed_r[k] && u_ctab.count_r[k] == '0);
       retire_at_zero[k] = !u_ctab.retire_mask[k] ||
           (u_ctab.valid_r[k] && u_ctab.closed_r[k] && u_ctab.count_r[k] == '0 &&
@@ -410,8 +409,7 @@ module fel_coh_formal
   else $error("ack or cleanup lost or retired twice in the table and sink");
 
   a_coh_one_completion :
-  assert property (@(posedge i_clk) disable iff (!checking)
-    opened_rsp_r == sent_rsp_r + held_rsp)
+  assert property (@(posedge i_clk) disable iff (!checking) opened_rsp_r == sent_rsp_r + held_rsp)
   else $error("transaction completion lost or sent twice");
 
   a_coh_zero_iff_closed :
@@ -457,10 +455,9 @@ module fel_coh_formal
 
   for (genvar k = 0; k < CTAB_N; k++) begin : g_count
     a_coh_count_step :
-    assert property (@(posedge i_clk) disable iff (!checking)
-      live[k] |=> entry[k].count == $past(
-      expect_count[k]
-  ))
+    assert property (@(posedge i_clk) disable iff (!checking) live[k] |=> entry[k].count == $past(
+        expect_count[k]
+    ))
     else $error("entry %0d count moved other than by its answers", k);
   end
 `endif

@@ -168,19 +168,19 @@ module fel_l2_formal
     // The lowest L1 that owes an ack sends it at once, and L1 1 drops its copy as soon as it
     // has it. Only the data and the AXI write side are left free.
     if (STORY) begin
-      env_dreq_valid     = story_requests_r != 2'd3;
-      env_dreq_flit.src  = l1_id_t'(story_requests_r == 2'd1);
-      env_dreq_flit.tid  = tid_t'(story_requests_r == 2'd2);
-      env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
-      env_dreq_flit.be   = '1;
+      env_dreq_valid    = story_requests_r != 2'd3;
+      env_dreq_flit.src = l1_id_t'(story_requests_r == 2'd1);
+      env_dreq_flit.tid = tid_t'(story_requests_r == 2'd2);
+      env_dreq_flit.op  = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
+      env_dreq_flit.be  = '1;
       if (STORY_KIND == STORY_ATOMIC) begin
-        env_dreq_valid        = story_requests_r == 2'd0;
-        env_dreq_flit.src     = l1_id_t'(0);
-        env_dreq_flit.tid     = tid_t'(0);
-        env_dreq_flit.op      = DREQ_AMO;
-        env_dreq_flit.amo     = AMO_ADD;
-        env_dreq_flit.size64  = 1'b1;
-        env_dreq_flit.be      = '0;
+        env_dreq_valid       = story_requests_r == 2'd0;
+        env_dreq_flit.src    = l1_id_t'(0);
+        env_dreq_flit.tid    = tid_t'(0);
+        env_dreq_flit.op     = DREQ_AMO;
+        env_dreq_flit.amo    = AMO_ADD;
+        env_dreq_flit.size64 = 1'b1;
+        env_dreq_flit.be     = '0;
       end
       env_cack_flit.src  = ack_owed_r[0] ? l1_id_t'(0) : ack_owed_r[1] ? l1_id_t'(1) : l1_id_t'(2);
       env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
@@ -775,18 +775,18 @@ module fel_l2_formal
   // that drives them.
   localparam int unsigned CREDIT_SUM_W = 8;
 
-  logic                             ctab_open_legal;
-  logic                             ctab_value_legal;
-  logic                             rsp_cmd_legal;
-  logic                             rsp_beats_legal;
-  logic                             rsp_value_legal;
-  logic        [CREDIT_SUM_W-1:0]   credit_held;
-  logic        [               1:0] slotted_r;
-  wait_idx_t   [               1:0] slotted_slot_r;
-  logic                             p2_outcome_timed;
-  logic                             wait_alloc_legal;
-  logic                             hold_unused_owned;
-  logic                             one_grant;
+  logic                         ctab_open_legal;
+  logic                         ctab_value_legal;
+  logic                         rsp_cmd_legal;
+  logic                         rsp_beats_legal;
+  logic                         rsp_value_legal;
+  logic      [CREDIT_SUM_W-1:0] credit_held;
+  logic      [             1:0] slotted_r;
+  wait_idx_t [             1:0] slotted_slot_r;
+  logic                         p2_outcome_timed;
+  logic                         wait_alloc_legal;
+  logic                         hold_unused_owned;
+  logic                         one_grant;
 
   always_comb begin
     ctab_open_legal = 1'b1;
@@ -1012,7 +1012,8 @@ module fel_l2_formal
   if (STORY && STORY_KIND == STORY_ATOMIC) begin : g_cover_atomic
     always_ff @(posedge i_clk) begin
       if (checking) begin
-        c_atomic_answered : cover (rsp_done && drsp_flit.op == DRSP_ATOMIC && drsp_flit.poison == '0);
+        c_atomic_answered :
+        cover (rsp_done && drsp_flit.op == DRSP_ATOMIC && drsp_flit.poison == '0);
       end
     end
   end

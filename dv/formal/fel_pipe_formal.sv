@@ -10,36 +10,36 @@ module fel_pipe_formal
   import fel_pkg::*;
   import fel_pipe_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  threshold_t i_threshold,
-    input  epoch_t     i_epoch,
-    input logic  i_flush_range,
-    input line_t i_flush_base,
-    input line_t i_flush_limit,
-    input logic     i_op_valid,
-    input pipe_op_t i_op_free,
-    input hold_t    i_hold,
-    input set_t     i_hold_set,
-    input  logic                   i_ctab_lookup_hit,
-    input  ctab_idx_t              i_ctab_lookup_idx,
-    input  tx_type_e               i_ctab_lookup_type,
-    input  way_mask_t              i_ctab_way_lock,
-    input  logic      [CTAB_N-1:0] i_ctab_free,
-    input  logic                   i_ctab_full_open,
-    input  logic   i_rsv_lookup_live,
-    input  logic   i_rsv_set_granted,
-    input  logic                   i_mshr_lookup_hit,
-    input  mshr_idx_t              i_mshr_lookup_idx,
-    input  logic                   i_mshr_lookup_mergeable,
-    input  way_mask_t              i_mshr_way_lock,
-    input  logic      [MSHR_N-1:0] i_mshr_free,
-    input  logic     [ WB_N-1:0] i_wb_free_lb,
-    input  logic     [PWL_N-1:0] i_wb_free_pwl,
-    input  logic      [WPASS_N-1:0] i_wpass_valid,
-    input  set_t      [WPASS_N-1:0] i_wpass_set,
-    input  way_t      [WPASS_N-1:0] i_wpass_way,
-    input  rsp_idx_t i_rsp_alloc_slot
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input threshold_t               i_threshold,
+    input epoch_t                   i_epoch,
+    input logic                     i_flush_range,
+    input line_t                    i_flush_base,
+    input line_t                    i_flush_limit,
+    input logic                     i_op_valid,
+    input pipe_op_t                 i_op_free,
+    input hold_t                    i_hold,
+    input set_t                     i_hold_set,
+    input logic                     i_ctab_lookup_hit,
+    input ctab_idx_t                i_ctab_lookup_idx,
+    input tx_type_e                 i_ctab_lookup_type,
+    input way_mask_t                i_ctab_way_lock,
+    input logic       [ CTAB_N-1:0] i_ctab_free,
+    input logic                     i_ctab_full_open,
+    input logic                     i_rsv_lookup_live,
+    input logic                     i_rsv_set_granted,
+    input logic                     i_mshr_lookup_hit,
+    input mshr_idx_t                i_mshr_lookup_idx,
+    input logic                     i_mshr_lookup_mergeable,
+    input way_mask_t                i_mshr_way_lock,
+    input logic       [ MSHR_N-1:0] i_mshr_free,
+    input logic       [   WB_N-1:0] i_wb_free_lb,
+    input logic       [  PWL_N-1:0] i_wb_free_pwl,
+    input logic       [WPASS_N-1:0] i_wpass_valid,
+    input set_t       [WPASS_N-1:0] i_wpass_set,
+    input way_t       [WPASS_N-1:0] i_wpass_way,
+    input rsp_idx_t                 i_rsp_alloc_slot
 );
 
   // Reset in the first cycle
@@ -188,19 +188,19 @@ module fel_pipe_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clnup_r   <= '0;
+      clnup_r <= '0;
       slotted_r <= '0;
-      needs_r   <= 1'b0;
-      return_r  <= 1'b0;
+      needs_r <= 1'b0;
+      return_r <= 1'b0;
       req_left_r <= 1'b0;
       req_parked_r <= 1'b0;
     end else begin
       req_left_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_REQ && !(p2_valid && p2.park);
       req_parked_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_REQ && p2_valid && p2.park;
-      clnup_r   <= {clnup_r[1:0], i_op_valid && i_op.kind == OPK_CLNUP};
+      clnup_r <= {clnup_r[1:0], i_op_valid && i_op.kind == OPK_CLNUP};
       slotted_r <= {slotted_r[0], i_op_valid && i_op.has_slot};
-      needs_r   <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
-      return_r  <= rsp_return;
+      needs_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
+      return_r <= rsp_return;
     end
     slotted_slot_r <= {slotted_slot_r[0], i_op.slot};
 
@@ -236,7 +236,8 @@ module fel_pipe_formal
     if (checking) begin
       a_pipe_clnup_carried : assert (p3_clnup == clnup_r[2]);
       a_pipe_clnup_one_end : assert (!p3_clnup || clnup_ends == 3'd1);
-      a_pipe_p2_timed : assert (p2_valid == slotted_r[1] && (!p2_valid || p2.slot == slotted_slot_r[1]));
+      a_pipe_p2_timed :
+      assert (p2_valid == slotted_r[1] && (!p2_valid || p2.slot == slotted_slot_r[1]));
       a_pipe_credit_once :
       assert (32'(needs_r) == 32'(return_r) + 32'(u_pipe.p3_valid_r && u_pipe.p3_r.rsp_valid));
       a_pipe_cmd_legal : assert (cmd_legal);

@@ -39,16 +39,16 @@ module fel_rsp_formal
   // ---------------------------------------------------------------------
   // Formatter and its inputs
   // ---------------------------------------------------------------------
-  logic                  cmd_valid;
-  rsp_cmd_t              cmd;
-  rsp_idx_t              alloc_slot;
-  logic     [BEATS-1:0]  beat_valid;
-  logic                  value_valid;
-  logic                  cpl_ready;
-  logic                  drsp_valid;
-  drsp_flit_t            drsp_flit;
-  logic                  slot_free;
-  logic     [CREDIT_W-1:0] credit_r;
+  logic                      cmd_valid;
+  rsp_cmd_t                  cmd;
+  rsp_idx_t                  alloc_slot;
+  logic       [   BEATS-1:0] beat_valid;
+  logic                      value_valid;
+  logic                      cpl_ready;
+  logic                      drsp_valid;
+  drsp_flit_t                drsp_flit;
+  logic                      slot_free;
+  logic       [CREDIT_W-1:0] credit_r;
 
   always_comb begin
     cmd = '0;
@@ -56,8 +56,7 @@ module fel_rsp_formal
     cmd.slot = alloc_slot;
     cmd.target_valid = (cmd.op == DRSP_LINE && i_free.cmd_target_valid != '0) ?
         i_free.cmd_target_valid : MSHR_TARGETS'(1);
-    cmd.value_pending = i_free.cmd_value_pending &&
-        cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC};
+    cmd.value_pending = i_free.cmd_value_pending && cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC};
     for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
       cmd.target[t].dst = l1_id_t'(t);
     end
@@ -123,30 +122,29 @@ module fel_rsp_formal
     return count;
   endfunction
 
-  account_t   owed;
-  account_t   accepted_r;
-  account_t   answered_r;
-  account_t   busy_count;
-  rsp_idx_t   head_slot;
-  logic       head_pending;
-  logic       order_right;
-  logic       order_distinct;
-  logic       head_state_right;
-  logic [RSP_SLOTS-1:0] busy_clean;
+  account_t                 owed;
+  account_t                 accepted_r;
+  account_t                 answered_r;
+  account_t                 busy_count;
+  rsp_idx_t                 head_slot;
+  logic                     head_pending;
+  logic                     order_right;
+  logic                     order_distinct;
+  logic                     head_state_right;
+  logic     [RSP_SLOTS-1:0] busy_clean;
 
   assign head_slot    = u_rsp.head_slot;
   assign head_pending = u_rsp.order_count_r != '0;
 
   always_comb begin
-    owed = account_t'(u_rsp.cpl_count_r) +
-        account_t'(u_rsp.out_valid_r && u_rsp.out_flit_r.last);
+    owed = account_t'(u_rsp.cpl_count_r) + account_t'(u_rsp.out_valid_r && u_rsp.out_flit_r.last);
     busy_count = '0;
     for (int unsigned s = 0; s < RSP_SLOTS; s++) begin
       if (u_rsp.slot_busy_r[s]) begin
         busy_count = busy_count + account_t'(1);
         owed = owed + targets_from(
-            u_rsp.slot_cmd_r[s].target_valid,
-            (head_pending && head_slot == rsp_idx_t'(s)) ? u_rsp.target_r : '0
+          u_rsp.slot_cmd_r[s].target_valid,
+          (head_pending && head_slot == rsp_idx_t'(s)) ? u_rsp.target_r : '0
         );
       end
     end
@@ -157,8 +155,9 @@ module fel_rsp_formal
       accepted_r <= '0;
       answered_r <= '0;
     end else begin
-      accepted_r <= accepted_r + (cmd_valid ? targets_from(cmd.target_valid, '0) : '0) +
-          account_t'(i_free.cpl_valid && cpl_ready);
+      accepted_r <= accepted_r + (cmd_valid ? targets_from(
+          cmd.target_valid, '0
+      ) : '0) + account_t'(i_free.cpl_valid && cpl_ready);
       answered_r <= answered_r + account_t'(drsp_valid && i_free.drsp_ready && drsp_flit.last);
     end
   end
@@ -208,7 +207,8 @@ module fel_rsp_formal
     if (checking) begin
       a_rsp_one_response : assert (accepted_r == answered_r + owed);
       a_rsp_slot_offered_free : assert (!cmd_valid || !u_rsp.slot_busy_r[alloc_slot]);
-      a_rsp_credits : assert (32'(credit_r) + 32'(busy_count) + 32'(u_rsp.slot_free_r) == RSP_SLOTS);
+      a_rsp_credits :
+      assert (32'(credit_r) + 32'(busy_count) + 32'(u_rsp.slot_free_r) == RSP_SLOTS);
       a_rsp_order : assert (order_right);
       a_rsp_order_distinct : assert (order_distinct);
       a_rsp_head_state : assert (head_state_right);
@@ -230,8 +230,13 @@ module fel_rsp_formal
 `else
   a_rsp_one_response :
   assert property (@(posedge i_clk) disable iff (!checking) accepted_r == answered_r + owed)
-  else $error("response lost or sent twice: %0d accepted, %0d answered, %0d owed", accepted_r,
-              answered_r, owed);
+  else
+    $error(
+        "response lost or sent twice: %0d accepted, %0d answered, %0d owed",
+        accepted_r,
+        answered_r,
+        owed
+    );
 
   a_rsp_slot_offered_free :
   assert property (@(posedge i_clk) disable iff (!checking)

@@ -160,9 +160,9 @@ module fel_wait_formal
   // ---------------------------------------------------------------------
   // Every operation given a slot still holds it or has left at P2 exactly once, and a slot is in
   // flight exactly when one pipeline stage or the registered outcome carries it.
-  account_t             accepted_r;
-  account_t             left_r;
-  account_t             used_count;
+  account_t              accepted_r;
+  account_t              left_r;
+  account_t              used_count;
   logic     [WAIT_N-1:0] in_flight;
   logic     [WAIT_N-1:0] carried_once;
   logic     [WAIT_N-1:0] flight_right;
@@ -231,7 +231,7 @@ module fel_wait_formal
           u_wait.wclass_r[i] == WAIT_LINE && !(u_wait.out_valid_r && u_wait.out_r.slot ==
                                                wait_idx_t'(i)) &&
           ((i_free.ctab_free_valid && small_line(i_free.ctab_free_line) == u_wait.key_r[i]) ||
-           (i_free.mshr_free_valid && small_line(i_free.mshr_free_line) == u_wait.key_r[i]));
+          (i_free.mshr_free_valid && small_line(i_free.mshr_free_line) == u_wait.key_r[i]));
     end
   end
 
@@ -250,8 +250,9 @@ module fel_wait_formal
   logic        [3:0][WAIT_N-1:0] class_waiters;
   logic        [3:0][WAIT_N-1:0] class_waiters_r;
 
-  assign class_freed = {i_free.ctab_free_full, i_free.wb_free, i_free.mshr_free_valid,
-                        i_free.ctab_free_valid};
+  assign class_freed = {
+    i_free.ctab_free_full, i_free.wb_free, i_free.mshr_free_valid, i_free.ctab_free_valid
+  };
   assign class_of = {WAIT_FULL, WAIT_WB, WAIT_MSHR, WAIT_CTAB};
 
   always_comb begin
@@ -335,8 +336,7 @@ module fel_wait_formal
   else $error("replay of a slot that was not woken");
 
   a_wait_line_wake_bound :
-  assert property (@(posedge i_clk) disable iff (!checking)
-    (line_released_r & ~u_wait.ready) == '0)
+  assert property (@(posedge i_clk) disable iff (!checking) (line_released_r & ~u_wait.ready) == '0)
   else $error("line waiter not ready in the cycle after its line was released");
 
   a_wait_class_wake_bound :

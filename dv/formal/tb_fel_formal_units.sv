@@ -5,11 +5,11 @@ module tb_fel_formal_units;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned RESET_AT = 12000;
 
-  logic       clk = 1'b0;
-  logic       rst_n;
-  coh_free_t  coh_free;
-  rsp_free_t  rsp_free;
-  wait_free_t wait_free;
+  logic        clk = 1'b0;
+  logic        rst_n;
+  coh_free_t   coh_free;
+  rsp_free_t   rsp_free;
+  wait_free_t  wait_free;
 
   int unsigned seed;
   int unsigned answers;

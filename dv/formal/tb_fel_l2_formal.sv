@@ -142,8 +142,9 @@ module tb_fel_l2_formal;
     if (responses == 0 || answers == 0) begin
       $display("TEST FAILED formal (%0d responses, %0d acks and cleanups)", responses, answers);
     end else begin
-      $display("TEST PASSED formal (%0d responses, %0d acks and cleanups, longest wait of a woken waiter %0d cycles)",
-               responses, answers, longest_ready);
+      $display(
+          "TEST PASSED formal (%0d responses, %0d acks and cleanups, longest wait of a woken waiter %0d cycles)",
+          responses, answers, longest_ready);
     end
     $finish;
   end
