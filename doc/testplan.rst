@@ -908,20 +908,20 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 14 jobs at once, each on one core, and fails if
+``make formal`` starts all 14 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to a minute and
-a half, so 8 cores carry them without much waiting. The run times
+slice jobs take minutes each and the seven unit jobs seconds to a minute
+and a half, so 8 cores carry them without much waiting. The run times
 below were measured one target at a time, with at most three jobs running
 together, on a shared machine whose load average was 20 to 29 on its 8
-cores, so they are upper figures for a ``make formal`` with all cores free.
-The whole target with all 14 jobs at once was not run on free cores. The
-longest job, ``story_cover``, took 435 s here and 343 s in the previous
-``make formal`` on free cores, before the unit jobs were added, so the
-target should take 6 to 8 minutes on free cores, which is an estimate. The cover jobs stop once every
-cover point is reached. A k-induction job passes only when both the base case
-and the induction step pass at its depth, and "unbounded" below means
-exactly that.
+cores, so they are upper figures for a ``make formal`` with all cores
+free. The whole target with all 14 jobs at once was not run on free cores.
+The longest job, ``story_cover``, took 435 s here and 343 s in the
+previous ``make formal`` on free cores, before the unit jobs were added,
+so the target should take 6 to 8 minutes on free cores, which is an
+estimate. The cover jobs stop once every cover point is reached. A
+k-induction job passes only when both the base case and the induction step
+pass at its depth, and "unbounded" below means exactly that.
 
 .. list-table::
    :header-rows: 1
