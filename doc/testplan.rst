@@ -936,7 +936,7 @@ pass at its depth, and "unbounded" below means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 122 s
+     - 227 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
@@ -946,7 +946,7 @@ pass at its depth, and "unbounded" below means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 24
-     - 326 s
+     - 300 s
    * - ``line_cover``
      - btormc
      - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
@@ -956,7 +956,7 @@ pass at its depth, and "unbounded" below means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 44
-     - 136 s
+     - 183 s
    * - ``story_cover``
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
@@ -966,12 +966,12 @@ pass at its depth, and "unbounded" below means exactly that.
      - btormc
      - The answer of an AMOADD that missed, without poison, reached at step 28
      - 30
-     - @ATOMIC@
+     - 141 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 91 s
+     - 73 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
@@ -991,12 +991,12 @@ pass at its depth, and "unbounded" below means exactly that.
      - smtbmc yices
      - Every wait buffer property proved
      - unbounded (induction, k = 3)
-     - 7 s
+     - 6 s
    * - ``pipe_kind``
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 7 s
+     - 11 s
    * - ``wait_cover``
      - btormc
      - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight and a set-and-way chain reached
