@@ -21,6 +21,20 @@ backdoor must have good parity, a count equal to the copies and, in mode 0,
 pointers naming exactly the holders. A line whose entry still has bad
 parity is read once first, which must repair it with one FULL_INVAL.
 
+Poison follows the rules of the interface document (Data errors and
+poison). The model keeps, for every word, its sources of poison (an
+injected double-bit error, and each memory read whose RUSER or RRESP
+poisons the word) and the writes that cover all 8 of its bytes. A read must
+be poisoned when a source lies before it and no such write or clean memory
+read can have come between, and it may be poisoned only when a source lies
+before its end that no full-word write is known to have replaced. An atomic
+answered poisoned writes nothing, and an SC answered poisoned must have
+failed and must follow an LL of its L1 to the line. Every read-modify-write
+rewrites its whole line, so one that read the line just before an injection
+can write the clean word back. An injected error therefore counts as a
+certain source only once the testbench has seen its codeword still stored
+24 cycles later.
+
 The model allows a read any byte value that no write known to be older has
 replaced, so writes in flight together all stay allowed. Atomics tell us
 more, because each returns the value it replaced. When exactly one allowed
@@ -334,10 +348,18 @@ Tests
      - Register map
      - passes
    * - test_ecc_poison_merge
-     - A double-bit error followed by a partial write, a full-word write, an
-       AMO, a CAS, an SC and a scrub.
+     - Double-bit errors in resident lines. One word takes writes of one
+       byte, seven bytes and two halves, which keep it poisoned, then a
+       full-word write that clears it. Another, with a copy registered,
+       takes LL, SC with and without its reservation, 64-bit and 32-bit
+       CAS and AMOs on both halves, then a full-word write and an AMO. A
+       third line has a corrected word beside the poisoned one, so a read
+       queues a scrub, which must write the poisoned word back poisoned. A
+       fourth is made dirty by a partial write and flushed, and its poison
+       must reach memory and come back on the next read. Every result is
+       judged by the reference model's poison rules.
      - Poison never laundered
-     - planned; tb_fel_data covers the merge rules
+     - passes
    * - test_poison_writeback
      - A poisoned word evicted and flushed, then read back from memory.
        Atomics on the poisoned word, an LL that reserves it, a poisoned SC

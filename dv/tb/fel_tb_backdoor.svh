@@ -281,7 +281,34 @@ task automatic inject_uncorrectable(line_key_t line, int unsigned word);
   positions.push_back(first);
   positions.push_back((first + 1 + env.rng.below(CODE_W - 1)) % CODE_W);
   inject_data_bits(line, word, positions);
-  env.ref_model.poison_injected(line, word);
+  env.ref_model.poison_injected(line, word, env.now);
+  watch_injection(line, word, env.now);
+endtask
+
+// A write pass, fill or scrub that read the line before the flip writes it back within a dozen
+// cycles. If the flipped codeword is still stored after POISON_SETTLE cycles, the poison is
+// certain from the injection on.
+localparam int unsigned POISON_SETTLE = 24;
+
+task automatic watch_injection(line_key_t line, int unsigned word, longint cycle);
+  way_t way;
+  codeword_t flipped;
+  if (!backdoor_find(line, way)) return;
+  flipped = backdoor_code(line_set(line), way, word);
+  fork
+    begin
+      line_key_t watched_line = line;
+      int unsigned watched_word = word;
+      longint injected_at = cycle;
+      way_t watched_way = way;
+      codeword_t stored = flipped;
+      way_t found;
+      repeat (POISON_SETTLE) @(posedge clk);
+      if (backdoor_find(watched_line, found) && found == watched_way &&
+          backdoor_code(line_set(watched_line), found, watched_word) === stored)
+        env.ref_model.poison_settled(watched_line, watched_word, injected_at);
+    end
+  join_none
 endtask
 
 // Flip one bit of a line's directory entry (a random bit when none is named)

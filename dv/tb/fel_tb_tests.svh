@@ -64,6 +64,7 @@ task automatic run_test(string name);
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
     "test_ecc_double": test_ecc_double();
+    "test_ecc_poison_merge": test_ecc_poison_merge();
     "test_error_registers": test_error_registers();
     "test_dir_parity": test_dir_parity();
     "test_full_inval_pending_read": test_full_inval_pending_read();

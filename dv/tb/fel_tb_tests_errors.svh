@@ -198,6 +198,140 @@ task automatic test_ecc_double();
   end_checks();
 endtask
 
+// Poison of one word as the reference model expects it for a finished read, compared with the
+// read's result and with what the interface document asks for at this step
+task automatic judge_poison(tb_op read, int unsigned word, bit poisoned, string step);
+  longint first = read.served_from >= 0 ? read.served_from : read.issue_cycle;
+  bit required = env.ref_model.poison_required(read.line, word, first, read.done_cycle);
+  bit allowed = env.ref_model.poison_allowed(read.line, word, read.issue_cycle, read.done_cycle);
+  bit seen = (read.kind == OP_READLINE) ? read.line_poison[word] : read.poison;
+  tb_log::check(required == poisoned && (poisoned || !allowed), $sformatf(
+                "%s: reference model expects word %0d of %h %s, the step leaves it %s", step,
+                word, read.line, required ? "poisoned" : allowed ? "either way" : "clean",
+                poisoned ? "poisoned" : "clean"));
+  tb_log::check(seen == required, $sformatf("%s: word %0d of %h read %s, expected %s", step, word,
+                                            read.line, seen ? "poisoned" : "clean",
+                                            required ? "poisoned" : "clean"));
+endtask
+
+task automatic read_judged(line_key_t line, int unsigned word, bit poisoned, string step);
+  tb_op read = readline_op(line);
+  run_op(probe, read);
+  judge_poison(read, word, poisoned, step);
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+    if (w != word)
+      tb_log::check(!read.line_poison[w], $sformatf("%s: word %0d of %h poisoned as well", step, w,
+                                                    line));
+endtask
+
+// Double-bit errors met by partial and full-word writes, atomics, a scrub and a flush. Each
+// result is judged by the reference model's poison rules.
+task automatic test_ecc_poison_merge();
+  line_list_t lines = pool_of_sets(160, 4, 1);
+  line_key_t merge_line = lines[0];
+  line_key_t atomic_line = lines[1];
+  line_key_t scrub_line = lines[2];
+  line_key_t flush_line = lines[3];
+  tb_op op;
+  tb_op read;
+  bit [31:0] corrected;
+  bit [31:0] uncorrectable;
+  int unsigned waited;
+  start(3, 4);
+  warm_lines(lines);
+
+  // Merges into word 5 (beat 2, bytes 8 to 15 of the beat)
+  inject_uncorrectable(merge_line, 5);
+  wait_cycles(POISON_SETTLE + 4);
+  read_judged(merge_line, 5, 1, "after the error");
+  run_op(0, store_op(merge_line, 2, 16'h0800, random_data()));
+  read_judged(merge_line, 5, 1, "after a one-byte write");
+  run_op(1, store_op(merge_line, 2, 16'h7F00, random_data()));
+  read_judged(merge_line, 5, 1, "after a seven-byte write");
+  run_op(0, store_op(merge_line, 2, 16'h0F00, random_data()));
+  run_op(1, store_op(merge_line, 2, 16'hF000, random_data()));
+  read_judged(merge_line, 5, 1, "after two half-word writes");
+  run_op(0, store_op(merge_line, 2, 16'hFF00, random_data()));
+  read_judged(merge_line, 5, 0, "after a full-word write");
+  op = load_op(merge_line, 5);
+  run_op(1, op);
+  judge_poison(op, 5, 0, "load after the full-word write");
+
+  // Atomics on word 2 (beat 1, word 0) with a copy held by L1 2, so each one opens a transaction
+  run_op(2, load_op(atomic_line, 0));
+  inject_uncorrectable(atomic_line, 2);
+  wait_cycles(POISON_SETTLE + 4);
+  op = atomic_op(OP_LL, atomic_line, 16, 1, AMO_SWAP, 0);
+  run_op(1, op);
+  judge_poison(op, 2, 1, "LL");
+  op = atomic_op(OP_SC, atomic_line, 16, 1, AMO_SWAP, 64'h5C);
+  run_op(1, op);
+  tb_log::check(op.poison && op.value[0] == 1, $sformatf(
+                "SC holding its reservation on a poisoned word: poison %0d result %0d, expected 1 and 1",
+                op.poison, op.value[0]));
+  op = atomic_op(OP_SC, atomic_line, 16, 1, AMO_SWAP, 64'h5D);
+  run_op(1, op);
+  tb_log::check(!op.poison && op.value[0] == 1, $sformatf(
+                "SC without a reservation: poison %0d result %0d, expected 0 and 1", op.poison,
+                op.value[0]));
+  op = atomic_op(OP_CAS, atomic_line, 16, 1, AMO_SWAP, 64'h77, 0);
+  run_op(0, op);
+  judge_poison(op, 2, 1, "64-bit CAS");
+  op = atomic_op(OP_CAS, atomic_line, 16, 0, AMO_SWAP, 64'h78, 0);
+  run_op(0, op);
+  judge_poison(op, 2, 1, "32-bit CAS on the low half");
+  op = atomic_op(OP_AMO, atomic_line, 16, 1, AMO_ADD, 1);
+  run_op(0, op);
+  judge_poison(op, 2, 1, "64-bit AMOADD");
+  op = atomic_op(OP_AMO, atomic_line, 20, 0, AMO_OR, 64'h10);
+  run_op(1, op);
+  judge_poison(op, 2, 1, "32-bit AMOOR on the high half");
+  read_judged(atomic_line, 2, 1, "after the atomics");
+  run_op(0, store_op(atomic_line, 1, 16'h00FF, random_data()));
+  op = atomic_op(OP_AMO, atomic_line, 16, 1, AMO_ADD, 3);
+  run_op(1, op);
+  judge_poison(op, 2, 0, "AMOADD after a full-word write");
+  read_judged(atomic_line, 2, 0, "after the AMO on the rewritten word");
+
+  // A corrected word in the same line queues a scrub, which must write word 6 back poisoned
+  apb_value(REG_ECC_CORR_COUNT, corrected);
+  apb_value(REG_ECC_UNCORR_COUNT, uncorrectable);
+  inject_uncorrectable(scrub_line, 6);
+  inject_correctable(scrub_line, 1);
+  wait_cycles(POISON_SETTLE + 4);
+  read = readline_op(scrub_line);
+  run_op(probe, read);
+  judge_poison(read, 6, 1, "read that queues the scrub");
+  judge_poison(read, 1, 0, "corrected word of the read that queues the scrub");
+  wait_scrubbed(scrub_line, 1, read.line_value[64+:64], SCRUB_IDLE_LIMIT);
+  tb_log::check(stored_syndrome(scrub_line, 6) != 0, "scrub wrote the poisoned word back clean");
+  read_judged(scrub_line, 6, 1, "after the scrub");
+  apb_expect(REG_ECC_CORR_COUNT, corrected + 1, "ECC_CORR_COUNT after the scrub and a second read");
+  apb_expect(REG_ECC_UNCORR_COUNT, uncorrectable + 2,
+             "ECC_UNCORR_COUNT after two reads of the poisoned word");
+
+  // A partial write makes the line dirty, and the flush carries the poison to memory
+  inject_uncorrectable(flush_line, 0);
+  wait_cycles(POISON_SETTLE + 4);
+  run_op(2, store_op(flush_line, 0, 16'h00F0, random_data()));
+  apb_write(REG_FLUSH_BASE_LO, line_addr(flush_line));
+  apb_write(REG_FLUSH_BASE_HI, 32'(line_addr(flush_line) >> 32));
+  apb_write(REG_FLUSH_LIMIT_LO, line_addr(flush_line));
+  apb_write(REG_FLUSH_LIMIT_HI, 32'(line_addr(flush_line) >> 32));
+  apb_write(REG_FLUSH_CTRL, 3);
+  wait_flush_done(waited);
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+    tb_log::check(env.dram.peek_poison(flush_line)[w] ==
+                  env.ref_model.poison_required(flush_line, w, env.now, env.now), $sformatf(
+                  "flushed line %h stored poison %b in memory", flush_line,
+                  env.dram.peek_poison(flush_line)));
+  read_judged(flush_line, 0, 1, "read from memory after the flush");
+
+  $display("MEASURED poison: %0d reads had to be poisoned, %0d had to be clean",
+           env.ref_model.poison_required_checks, env.ref_model.poison_clear_checks);
+  end_checks();
+endtask
+
 // Each error kind sets its own status bit, drives o_irq through its enable and clears by W1C
 task automatic test_error_registers();
   line_list_t lines = pool_of_sets(138, 3, 1);

@@ -20,6 +20,12 @@ class tb_axi_write;
   bit [1:0] resp;
 endclass
 
+// A read burst accepted on AR and the poison it will deliver, every word for an error response
+typedef struct packed {
+  longint cycle;
+  line_poison_t poison;
+} tb_fetch_t;
+
 class tb_dram;
   tb_cfg cfg;
   tb_rng rng;
@@ -28,6 +34,7 @@ class tb_dram;
   line_poison_t poison[line_key_t];
   bit [1:0] error_lines[line_key_t];
   bit [1:0] write_error_lines[line_key_t];
+  tb_fetch_t fetches[line_key_t][$];
 
   tb_axi_read reads[$];
   tb_axi_write writes[$];
@@ -136,6 +143,12 @@ class tb_dram;
     read.poison = peek_poison(read.line);
     read.error = error_lines.exists(read.line) ? error_lines[read.line] :
         rng.chance(cfg.rresp_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    begin
+      tb_fetch_t fetch;
+      fetch.cycle  = now;
+      fetch.poison = read.error[1] ? '1 : read.poison;
+      fetches[read.line].push_back(fetch);
+    end
     reads.push_back(read);
     reads_accepted++;
     line_reads[read.line]++;

@@ -1122,5 +1122,7 @@ class tb_env;
         "memory: %0d reads (%0d error beats), %0d writes (%0d error responses), peak %0d reads in flight; %0d loads and %0d bytes checked",
         dram.reads_done, dram.read_errors_sent, dram.writes_done, dram.write_errors_sent,
         dram.peak_reads, ref_model.loads_checked, ref_model.bytes_checked);
+    $display("poison: %0d reads had to be poisoned, %0d had to be clean",
+             ref_model.poison_required_checks, ref_model.poison_clear_checks);
   endfunction
 endclass

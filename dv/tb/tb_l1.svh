@@ -7,6 +7,7 @@ class tb_l1_line;
   bit full_seen;
   epoch_t full_epoch;
   epoch_t fill_epoch;
+  longint read_cycle;
   tb_op waiting[$];
 endclass
 
@@ -169,8 +170,10 @@ class tb_l1;
     return data;
   endfunction
 
-  function void finish_load(tb_op op, line_data_t data, line_poison_t poison);
+  // A load is served from the slice no earlier than the RD of the copy it reads
+  function void finish_load(tb_op op, line_data_t data, line_poison_t poison, longint read_cycle);
     line_data_t value = overlay(op.line, data, op.forward);
+    op.served_from = read_cycle;
     op.line_value = value;
     op.line_poison = poison;
     op.value = value[64*op.word+:64];
@@ -229,7 +232,7 @@ class tb_l1;
           in_flight++;
           loads_in_flight++;
           load_hits++;
-          finish_load(op, lines[op.line].data, lines[op.line].poison);
+          finish_load(op, lines[op.line].data, lines[op.line].poison, lines[op.line].read_cycle);
           if (op.drop_after) drop_line(op.line);
           return 1;
         end
@@ -250,6 +253,7 @@ class tb_l1;
         op.before_mark = 0;
         entry = new();
         entry.state = L1_PENDING;
+        entry.read_cycle = now;
         entry.waiting.push_back(op);
         lines[op.line] = entry;
         send_read(op.line, tid);
@@ -471,14 +475,14 @@ class tb_l1;
     // Registration wiped by a newer full invalidation
     if (entry.full_seen && epoch_older(epoch, entry.full_epoch)) begin
       foreach (entry.waiting[i]) begin
-        if (entry.waiting[i].before_mark) finish_load(entry.waiting[i], data, poison);
+        if (entry.waiting[i].before_mark) finish_load(entry.waiting[i], data, poison, entry.read_cycle);
         else still_waiting.push_back(entry.waiting[i]);
       end
       fills_epoch_dropped++;
       lines.delete(line);
     end else if (entry.drop) begin
       foreach (entry.waiting[i]) begin
-        if (entry.waiting[i].before_mark) finish_load(entry.waiting[i], data, poison);
+        if (entry.waiting[i].before_mark) finish_load(entry.waiting[i], data, poison, entry.read_cycle);
         else still_waiting.push_back(entry.waiting[i]);
       end
       fills_dropped++;
@@ -488,7 +492,7 @@ class tb_l1;
     end else begin
       keep = 1;
       foreach (entry.waiting[i]) begin
-        finish_load(entry.waiting[i], data, poison);
+        finish_load(entry.waiting[i], data, poison, entry.read_cycle);
         if (entry.waiting[i].drop_after) keep = 0;
       end
       entry.waiting.delete();
@@ -504,6 +508,7 @@ class tb_l1;
       int new_tid = alloc_tid();
       tb_l1_line fresh = new();
       fresh.state   = L1_PENDING;
+      fresh.read_cycle = now;
       fresh.waiting = still_waiting;
       lines[line]   = fresh;
       if (new_tid < 0) tb_log::error($sformatf("L1 %0d out of transaction ids", id));

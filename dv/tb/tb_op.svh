@@ -34,6 +34,7 @@ class tb_op;
   bit before_mark;
   longint issue_cycle;
   longint accept_cycle = -1;
+  longint served_from = -1;
   longint done_cycle;
   tid_t tid;
   int unsigned l1_id;

@@ -15,12 +15,23 @@ typedef struct packed {
   bit [7:0] value;
 } tb_byte_write_t;
 
+// A word made uncorrectable in the array. The injection is certain once the testbench has seen
+// the stored codeword outlive every write pass that could have read the line before it.
+typedef struct packed {
+  longint cycle;
+  bit certain;
+} tb_poison_source_t;
+
 class tb_ref_model;
   tb_dram dram;
 
   line_data_t base[line_key_t];
-  line_poison_t maybe_poison[line_key_t];
   line_poison_t injected_poison[line_key_t];
+
+  // Poison by word ({line, word}): injections, and the writes that cover all 8 bytes. Memory
+  // reads are the other sources, in the DRAM's fetch log.
+  tb_poison_source_t poison_sources[longint unsigned][$];
+  int unsigned word_clears[longint unsigned][$];
   tb_byte_write_t history[longint unsigned][$];
   tb_write_record writes[$];
   bit touched[line_key_t];
@@ -36,6 +47,8 @@ class tb_ref_model;
   int unsigned loads_checked;
   int unsigned bytes_checked;
   int unsigned sc_checked;
+  int unsigned poison_required_checks;
+  int unsigned poison_clear_checks;
 
   function new(tb_dram dram);
     this.dram = dram;
@@ -44,8 +57,10 @@ class tb_ref_model;
   // Forget every write; the memory side now holds the image
   function void reset();
     base.delete();
-    maybe_poison.delete();
     injected_poison.delete();
+    poison_sources.delete();
+    word_clears.delete();
+    dram.fetches.delete();
     history.delete();
     writes.delete();
     unchecked.delete();
@@ -55,11 +70,7 @@ class tb_ref_model;
   endfunction
 
   function void touch(line_key_t line);
-    if (!base.exists(line)) begin
-      base[line] = dram.peek(line);
-      maybe_poison[line] = dram.peek_poison(line);
-      if (dram.error_lines.exists(line)) maybe_poison[line] = '1;
-    end
+    if (!base.exists(line)) base[line] = dram.peek(line);
     touched[line] = 1;
   endfunction
 
@@ -90,8 +101,12 @@ class tb_ref_model;
       end
     end
     for (int w = 0; w < WORDS_PER_BEAT; w++) begin
-      if (be[8*w+:8] == 8'hFF) maybe_poison[line][2*beat+w] = 0;
+      if (be[8*w+:8] == 8'hFF) word_clears[word_key(line, 2 * beat + w)].push_back(id);
     end
+  endfunction
+
+  function longint unsigned word_key(line_key_t line, int unsigned word);
+    return {line, 3'(word)};
   endfunction
 
   function void ack_write(int unsigned id, longint cycle);
@@ -217,12 +232,85 @@ class tb_ref_model;
     return 1;
   endfunction
 
-  // A word made uncorrectable in the array reads poisoned until all its bytes are written
-  function void poison_injected(line_key_t line, int unsigned word);
+  // A word made uncorrectable in the array reads poisoned until all its bytes are written. Every
+  // read-modify-write rewrites the whole line, so one that read the line before the injection and
+  // writes it after puts the clean word back, and so does a fill or a scrub. The source therefore
+  // counts as certain only once poison_settled reports the codeword unchanged.
+  function void poison_injected(line_key_t line, int unsigned word, longint cycle);
+    tb_poison_source_t source;
+    source.cycle   = cycle;
+    source.certain = 0;
     touch(line);
-    maybe_poison[line][word] = 1;
+    poison_sources[word_key(line, word)].push_back(source);
     if (!injected_poison.exists(line)) injected_poison[line] = '0;
     injected_poison[line][word] = 1;
+  endfunction
+
+  function void poison_settled(line_key_t line, int unsigned word, longint cycle);
+    longint unsigned key = word_key(line, word);
+    if (poison_sources.exists(key))
+      foreach (poison_sources[key][i])
+        if (poison_sources[key][i].cycle == cycle) poison_sources[key][i].certain = 1;
+  endfunction
+
+  // Sources of poison for a word, memory reads of a poisoned word included
+  function void word_sources(line_key_t line, int unsigned word, output tb_poison_source_t sources[$]);
+    longint unsigned key = word_key(line, word);
+    sources.delete();
+    if (poison_sources.exists(key)) sources = poison_sources[key];
+    if (dram.fetches.exists(line))
+      foreach (dram.fetches[line][i])
+        if (dram.fetches[line][i].poison[word]) begin
+          tb_poison_source_t source;
+          source.cycle   = dram.fetches[line][i].cycle;
+          source.certain = 1;
+          sources.push_back(source);
+        end
+  endfunction
+
+  // A read that saw the slice no earlier than cycle first and finished at done must be poisoned
+  // when a certain source lies before first and no full-word write nor clean memory read can fall
+  // between that source and the read
+  function bit poison_required(line_key_t line, int unsigned word, longint first, longint done);
+    longint unsigned key = word_key(line, word);
+    tb_poison_source_t sources[$];
+    word_sources(line, word, sources);
+    foreach (sources[s]) begin
+      bit cleared = 0;
+      if (!sources[s].certain || sources[s].cycle > first) continue;
+      if (word_clears.exists(key))
+        foreach (word_clears[key][c]) begin
+          tb_write_record w = writes[word_clears[key][c]];
+          if ((!w.acked || w.ack_cycle >= sources[s].cycle) && w.issue_cycle <= done) cleared = 1;
+        end
+      if (dram.fetches.exists(line))
+        foreach (dram.fetches[line][f]) begin
+          tb_fetch_t fetch = dram.fetches[line][f];
+          if (!fetch.poison[word] && fetch.cycle > sources[s].cycle && fetch.cycle <= done)
+            cleared = 1;
+        end
+      if (!cleared) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A read issued at issue may be poisoned by any source up to its end that no full-word write
+  // certainly performed after the source had replaced before the read was issued
+  function bit poison_allowed(line_key_t line, int unsigned word, longint issue, longint done);
+    longint unsigned key = word_key(line, word);
+    tb_poison_source_t sources[$];
+    word_sources(line, word, sources);
+    foreach (sources[s]) begin
+      bit replaced = 0;
+      if (sources[s].cycle > done) continue;
+      if (word_clears.exists(key))
+        foreach (word_clears[key][c]) begin
+          tb_write_record w = writes[word_clears[key][c]];
+          if (w.acked && w.issue_cycle >= sources[s].cycle && w.ack_cycle <= issue) replaced = 1;
+        end
+      if (!replaced) return 1;
+    end
+    return 0;
   endfunction
 
   function bit was_injected(line_key_t line, int unsigned word);
@@ -237,10 +325,12 @@ class tb_ref_model;
   // Data bits of a poisoned word are meaningless, so only its poison flag is checked
   function void check_load(tb_op op);
     bit [511:0] value;
+    longint first = (op.served_from >= 0) ? op.served_from : op.issue_cycle;
     loads_checked++;
     if (op.kind inside {OP_LL, OP_CAS, OP_AMO}) begin
       int unsigned offset = op.addr[OFFSET_W-1:0];
-      check_poison(op.kind.name(), op.line, offset / 8, op.poison);
+      check_poison(op.kind.name(), op.line, offset / 8, op.poison, first, op.issue_cycle,
+                   op.done_cycle);
       value = 512'(op.value);
       if (!op.poison)
         void'(check_bytes(
@@ -256,7 +346,8 @@ class tb_ref_model;
         ));
     end else if (op.kind == OP_READLINE) begin
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
-        check_poison("line read", op.line, w, op.line_poison[w]);
+        check_poison("line read", op.line, w, op.line_poison[w], first, op.issue_cycle,
+                     op.done_cycle);
         if (!op.line_poison[w])
           void'(check_bytes(
               "line read",
@@ -269,7 +360,7 @@ class tb_ref_model;
           ));
       end
     end else begin
-      check_poison("load", op.line, op.word, op.poison);
+      check_poison("load", op.line, op.word, op.poison, first, op.issue_cycle, op.done_cycle);
       value = 512'(op.value);
       if (!op.poison)
         void'(check_bytes(
@@ -286,10 +377,33 @@ class tb_ref_model;
     end
   endfunction
 
-  function void check_poison(string what, line_key_t line, int unsigned word, bit poison);
+  // Poison travels with the data: a word stays poisoned until all 8 of its bytes are written
+  function void check_poison(string what, line_key_t line, int unsigned word, bit poison,
+                             longint first, longint issue, longint done);
     touch(line);
-    if (poison && !maybe_poison[line][word] && !was_injected(line, word))
-      tb_log::error($sformatf("%s %h word %0d poisoned unexpectedly", what, line, word));
+    if (poison_required(line, word, first, done)) begin
+      poison_required_checks++;
+      if (!poison)
+        tb_log::error($sformatf(
+                      "%s %h word %0d returned without poison (issued %0d, done %0d), but no write of all its bytes followed its poisoning",
+                      what,
+                      line,
+                      word,
+                      issue,
+                      done
+                      ));
+    end else if (!poison_allowed(line, word, issue, done)) begin
+      poison_clear_checks++;
+      if (poison)
+        tb_log::error($sformatf(
+                      "%s %h word %0d poisoned unexpectedly (issued %0d, done %0d)",
+                      what,
+                      line,
+                      word,
+                      issue,
+                      done
+                      ));
+    end
   endfunction
 
   // Atomics
@@ -362,7 +476,18 @@ class tb_ref_model;
   function void check_reservation(tb_op op);
     bit succeeded = op.value[0] == 1'b0 && !op.poison;
     int key = op.l1_id;
+    int unsigned word = op.addr[OFFSET_W-1:0] / 8;
     sc_checked++;
+
+    // Only an SC that holds its reservation reads its word, and a poisoned one fails
+    if (op.poison) begin
+      tb_log::check(op.value[0] == 1'b1, $sformatf("%s answered poisoned with success",
+                                                   op.describe()));
+      tb_log::check(reserved_line.exists(key) && reserved_line[key] == op.line, $sformatf(
+                    "%s answered poisoned without an LL to its line", op.describe()));
+    end
+    if (succeeded && poison_required(op.line, word, op.issue_cycle, op.done_cycle))
+      tb_log::error($sformatf("%s succeeded on a word that must still be poisoned", op.describe()));
     if (succeeded) begin
       if (!reserved_line.exists(key) || reserved_line[key] != op.line) begin
         tb_log::error($sformatf("%s succeeded without an LL to its line", op.describe()));
@@ -434,7 +559,7 @@ class tb_ref_model;
   function bit check_line(string what, line_key_t line, line_data_t value, line_poison_t poison,
                           longint now);
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
-      check_poison(what, line, w, poison[w]);
+      check_poison(what, line, w, poison[w], now, now, now);
       if (!poison[w] && !check_bytes(what, line, 8 * w, 8, value >> (64 * w), now, now)) return 0;
     end
     return 1;
