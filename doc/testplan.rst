@@ -453,11 +453,17 @@ Tests
    * - test_flush_tag_equals_way
      - Eight sets filled with dirty lines whose tags are 0 to 15, then a
        whole flush while six L1s read and write those lines and miss on
-       others of the sets against slow memory. At least one request must
-       enter the wait buffer unheld while a flush operation of its set
-       whose way equals its tag waits there (read inside the slice). A
-       second flush with the L1s quiet must leave memory equal to the
-       lines read just before it.
+       others of the sets against slow memory. A flush operation passes the
+       wait buffer in two or three cycles unless it parks, so as the walker
+       enters each of seven sets, a slow L1 (acks after 800 cycles) reads
+       five of its lines and another L1 writes them, and their flush
+       operations park on the open UPDATEs. For every flush operation seen
+       waiting (read inside the slice), one of six more L1s reads the line
+       whose tag equals its way, again every 12 cycles up to 16 times. At
+       least 20 requests must enter the wait buffer unheld while such a
+       flush operation waits there (80 to 129 on eight seeds). A second
+       flush with the L1s quiet must leave memory equal to the lines read
+       just before it.
      - Flush operations never chained with requests; memory image
      - passes
    * - test_flush_behind_write_same_line

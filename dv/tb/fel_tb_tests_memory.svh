@@ -236,8 +236,86 @@ task automatic test_flush(bit range, bit reorder);
   end_checks();
 endtask
 
+// Reads steered at flush operations that wait in the buffer: for each one, a steering L1 without
+// an entry for the line whose tag equals the operation's way reads it, again every ALIAS_REASK
+// cycles while the operation still waits. The steering L1s run nothing else and drop each line
+// after reading it, so the read leaves at once. The waiting operations are read inside the slice. Kept as members because each
+// forked process gets its own copy of a task's locals.
+localparam int unsigned FLUSH_ALIAS_MIN = 20;
+localparam int unsigned ALIAS_REASK = 12;
+localparam int unsigned ALIAS_ASKS_MAX = 16;
+bit alias_steer_stop;
+int unsigned alias_reads_steered;
+
+task automatic steer_alias_reads(int unsigned first_set, int unsigned sets, int unsigned first_l1,
+                                 int unsigned l1s);
+  longint asked_at[int];
+  int unsigned asks[int];
+  int unsigned next_l1 = 0;
+  while (!alias_steer_stop && tb_log::errors == 0) begin
+    @(posedge clk);
+    for (int i = 0; i < WAIT_N; i++) begin
+      int unsigned set;
+      int unsigned way;
+      int key;
+      line_key_t line;
+      if (dut.u_ingress.u_wait.state_r[i] == 0 || dut.u_ingress.u_wait.kind_r[i] != OPK_FLUSH)
+        continue;
+      set = line_set(dut.u_ingress.u_wait.req_r[i].line);
+      way = 32'(dut.u_ingress.u_wait.maint_way_r[i]);
+      key = set * WAYS + way;
+      if (set < first_set || set >= first_set + sets) continue;
+      if (asks.exists(key) && (asks[key] >= ALIAS_ASKS_MAX || env.now - asked_at[key] < ALIAS_REASK))
+        continue;
+      line = pool_line(set, way);
+      for (int k = 0; k < l1s; k++) begin
+        int unsigned l1 = first_l1 + (next_l1 + k) % l1s;
+        if (!env.l1s[l1].lines.exists(line)) begin
+          env.l1s[l1].workload.push_front(readline_op(line));
+          asked_at[key] = env.now;
+          asks[key] = asks.exists(key) ? asks[key] + 1 : 1;
+          alias_reads_steered++;
+          next_l1 = l1 - first_l1 + 1;
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+// A flush operation passes through the buffer in two or three cycles unless it parks, so the walk
+// is met by open transactions. As the walker enters the set before each held set, the slow L1
+// reads the held lines of that set, and as it enters the held set the writer L1 writes them. The
+// slow L1 acknowledges after ALIAS_ACK_DELAY cycles, so the flush operations of their ways park
+// on them while the steered reads arrive.
+localparam int unsigned ALIAS_ACK_DELAY = 800;
+
+task automatic open_slow_transactions(line_list_t held, int unsigned sharer, int unsigned writer);
+  int unsigned sets[$];
+  foreach (held[i]) if (!(int'(line_set(held[i])) inside {sets})) sets.push_back(line_set(held[i]));
+  foreach (sets[k]) begin
+    while (32'(dut.u_flush.set_r) + 1 < sets[k] && !alias_steer_stop && tb_log::errors == 0)
+      @(posedge clk);
+    foreach (held[i])
+      if (line_set(held[i]) == sets[k]) env.l1s[sharer].workload.push_back(load_op(held[i], 0));
+    while (32'(dut.u_flush.set_r) < sets[k] && !alias_steer_stop && tb_log::errors == 0)
+      @(posedge clk);
+    foreach (held[i])
+      if (line_set(held[i]) == sets[k])
+        env.l1s[writer].workload.push_back(store_op(held[i], 0, 16'h00F0, random_data()));
+  end
+endtask
+
 // Flush while the L1s use lines whose tags equal the way numbers being walked, or only write them
 task automatic test_flush_walk_traffic(bit writes_only);
+  // L1s 0 to 5 run the programs; the mixed run adds the slow sharer, its writer and the L1s of
+  // the steered reads. A steered read to a parked line waits as long as the line, and its L1
+  // cannot send a second one, so several L1s take turns.
+  localparam int unsigned SLOW_L1 = 6;
+  localparam int unsigned WRITER_L1 = 7;
+  localparam int unsigned STEER_L1 = 8;
+  localparam int unsigned STEER_L1S = 6;
+  line_list_t held;
   localparam int unsigned FIRST_SET = 40;
   localparam int unsigned SETS_USED = 8;
   line_list_t pool;
@@ -246,13 +324,20 @@ task automatic test_flush_walk_traffic(bit writes_only);
   int unsigned waited;
   longint started;
   cfg.l1_drop_permille = 2;
-  start(6, 2);
+  if (!writes_only) cfg.store_buffer_depth = 8;
+  start(writes_only ? 6 : STEER_L1 + STEER_L1S, 2);
   for (int s = 0; s < SETS_USED; s++)
     for (int t = 0; t < WAYS; t++) pool.push_back(pool_line(FIRST_SET + s, t));
 
   // Every way of the sets dirty
   foreach (pool[i]) env.l1s[i%6].workload.push_back(store_op(pool[i], i % 4, '1, random_data()));
   run_programs();
+  if (!writes_only) begin
+    for (int s = 1; s < SETS_USED; s++)
+      for (int t = 1; t < WAYS; t += 3) held.push_back(pool_line(FIRST_SET + s, t));
+    env.l1s[SLOW_L1].capacity = held.size() + 2;
+    env.l1s[SLOW_L1].answer_delay = ALIAS_ACK_DELAY;
+  end
 
   // Traffic on the sets while the walk passes them. Misses to further lines with slow memory keep
   // ways locked, so flush operations wait in the buffer while requests arrive. Flush operations no
@@ -273,21 +358,30 @@ task automatic test_flush_walk_traffic(bit writes_only);
   for (int i = 0; i < 6; i++)
     random_program(i, writes_only ? 200 : 400, writes_only ? pool : traffic, writes_only ? 60 : 50,
                    30);
+  alias_steer_stop = 0;
+  if (!writes_only)
+    fork
+      steer_alias_reads(FIRST_SET, SETS_USED, STEER_L1, STEER_L1S);
+      open_slow_transactions(held, SLOW_L1, WRITER_L1);
+    join_none
   wait_flush_done(waited, 1);
+  alias_steer_stop = 1;
   $display("MEASURED flush over traffic to the walked sets done %0d cycles after START", waited);
   run_programs();
   $display(
-      "MEASURED requests not held behind a flush operation of their set whose way equals their tag: %0d, flush operations held behind a write of their set: %0d cycles, parked on the line in their way: %0d",
-      flush_alias_seen, flush_set_held, flush_line_parks);
+      "MEASURED requests not held behind a flush operation of their set whose way equals their tag: %0d (%0d reads steered at them), flush operations held behind a write of their set: %0d cycles, parked on the line in their way: %0d",
+      flush_alias_seen, alias_reads_steered, flush_set_held, flush_line_parks);
   if (writes_only) begin
     tb_log::check(flush_set_held != 0, "no flush operation met a write wave of its set");
     tb_log::check(flush_line_parks != 0, "no flush operation parked on the line in its way");
   end else
-    tb_log::check(flush_alias_seen != 0,
-                  "no request passed a waiting flush operation whose way equals its tag");
+    tb_log::check(flush_alias_seen >= FLUSH_ALIAS_MIN, $sformatf(
+                  "%0d requests passed a waiting flush operation whose way equals their tag, expected at least %0d",
+                  flush_alias_seen, FLUSH_ALIAS_MIN));
 
   // A second flush with the L1s quiet leaves memory equal to the slice's contents
   cfg.l1_drop_permille = 0;
+  foreach (env.l1s[i]) env.l1s[i].answer_delay = 0;
   foreach (traffic[i]) begin
     tb_op read = readline_op(traffic[i]);
     run_op(probe, read);
