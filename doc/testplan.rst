@@ -474,6 +474,22 @@ Tests
        after a second flush.
      - No eviction before a write lands; memory image
      - passes
+   * - test_flush_starve_set
+     - Range flush of tags 0 to 15 of set 4, which were written and then
+       left alone, while twelve L1s keep four reads each outstanding to 64
+       other tags of set 4 (outside the range), so every miss takes a victim
+       way of the set. The stream runs until the walker has passed set 4 and
+       no flush operation of the set is left. At FLUSH_DONE, memory must
+       equal the reference model's image of the range and no line of the
+       range may be in the slice or an L1. Each flush operation of the set
+       (its wait-buffer slot and first P2 pass, read inside the slice) must
+       see no fill of its way (tag array) by a miss whose AR came after it
+       entered, and must leave within 400 cycles of the last beat of the
+       latest read burst of the set accepted before it entered. AR is always
+       ready, so the AR of a miss follows its P0 by four cycles.
+     - The flush wait bound: at most one fill per flush operation
+     - fails: 6 to 11 of the 16 flush operations see their way filled by a
+       later miss, up to two fills each, on the RTL without the bound
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event, and again with LL and SC. Two L1s, three

@@ -397,6 +397,247 @@ task automatic test_flush_walk_traffic(bit writes_only);
   end_checks();
 endtask
 
+// Misses to the flushed set that try to starve a range flush. The flush operations of the set are
+// read inside the slice (wait-buffer slots); the read bursts and their last beats are seen at the
+// AXI port. Kept as members because each forked process gets its own copy of a task's locals.
+bit starve_stop;
+longint starve_stream_end;
+longint starve_entry[int];
+longint starve_first_p2[int];
+int unsigned starve_way[int];
+int unsigned starve_done_way[$];
+longint starve_done_entry[$];
+longint starve_done_exit[$];
+longint starve_done_p2[$];
+int unsigned starve_fill_way[$];
+line_key_t starve_fill_line[$];
+longint starve_fill_cycle[$];
+
+// The stream stops once the walker has passed the set and no flush operation of the set is left
+// in the slice. With the wait buffer full of the stream's misses the walk takes a slot only after
+// the 32 cycles of maintenance patience, so running the stream over the other 4,000 flush
+// operations would only make the test long.
+task automatic feed_starve_stream(int unsigned set, int unsigned l1s, int unsigned tags);
+  int unsigned calm = 0;
+  while (!starve_stop && tb_log::errors == 0) begin
+    if (32'(dut.u_flush.set_r) > set && starve_entry.size() == 0) calm++;
+    else calm = 0;
+    if (calm == 16) begin
+      starve_stream_end = env.now;
+      break;
+    end
+    for (int i = 0; i < l1s; i++)
+      if (env.l1s[i].workload.size() < 4)
+        env.l1s[i].workload.push_back(load_op(pool_line(set, WAYS + env.rng.below(tags)),
+                                              env.rng.below(WORDS_PER_LINE)));
+    @(posedge clk);
+  end
+endtask
+
+// Fills of the set are seen in the tag array: a way that turns valid, or changes its tag
+task automatic watch_set_flush_ops(int unsigned set);
+  tag_entry_t seen[WAYS];
+  for (int w = 0; w < WAYS; w++) seen[w] = backdoor_tag(set_t'(set), way_t'(w));
+  while (!starve_stop && tb_log::errors == 0) begin
+    @(posedge clk);
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t now_entry = backdoor_tag(set_t'(set), way_t'(w));
+      if (now_entry.valid === 1'b1 && (seen[w].valid !== 1'b1 || seen[w].tag !== now_entry.tag))
+      begin
+        starve_fill_way.push_back(w);
+        starve_fill_line.push_back(make_line(now_entry.tag, set_t'(set), cfg.slice_id));
+        starve_fill_cycle.push_back(env.now);
+      end
+      seen[w] = now_entry;
+    end
+    for (int i = 0; i < WAIT_N; i++) begin
+      bit held = dut.u_ingress.u_wait.state_r[i] != 0 && dut.u_ingress.u_wait.kind_r[i] == OPK_FLUSH
+          && line_set(dut.u_ingress.u_wait.req_r[i].line) == set;
+      int unsigned way = 32'(dut.u_ingress.u_wait.maint_way_r[i]);
+      if (starve_entry.exists(i) && (!held || starve_way[i] != way)) begin
+        starve_done_way.push_back(starve_way[i]);
+        starve_done_entry.push_back(starve_entry[i]);
+        starve_done_exit.push_back(env.now);
+        starve_done_p2.push_back(starve_first_p2.exists(i) ? starve_first_p2[i] : -1);
+        starve_entry.delete(i);
+        starve_first_p2.delete(i);
+      end
+      if (held && !starve_entry.exists(i)) begin
+        starve_entry[i] = env.now;
+        starve_way[i] = way;
+      end
+    end
+    if (dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_FLUSH && dut.u_pipe.p2_r.op.has_slot &&
+        line_set(dut.u_pipe.p2_r.op.req.line) == set) begin
+      int slot = int'(dut.u_pipe.p2_r.op.slot);
+      if (starve_entry.exists(slot) && !starve_first_p2.exists(slot))
+        starve_first_p2[slot] = env.now;
+    end
+  end
+endtask
+
+// AR cycle of the burst that brought a line in by a cycle, -1 when none did
+function automatic longint fill_ar(line_key_t line, longint cycle);
+  longint ar = -1;
+  foreach (env.dram.bursts[b])
+    if (env.dram.bursts[b].line == line && env.dram.bursts[b].last_cycle >= 0 &&
+        env.dram.bursts[b].last_cycle <= cycle)
+      ar = env.dram.bursts[b].ar_cycle;
+  return ar;
+endfunction
+
+// The interface document bounds each flush operation: no miss that enters the pipeline while the
+// operation is in the slice chooses its way, so it waits for at most the one fill of a miss that
+// reserved the way before it entered. A fill of the way while the operation is in the slice whose
+// AR came after the operation entered breaks that rule. The operation enters P0 two cycles before
+// its first P2 pass (read inside the slice), and with AR always ready a miss's AR is accepted
+// four cycles after its own P0, so a miss that entered no later than the operation has its AR by
+// the operation's first P2 plus 2. ENTRY_SLACK adds three cycles for the sampling of the two
+// monitors. We also require that the operation leaves within FILL_SLACK cycles of the last beat
+// of the latest read burst of the set accepted before it entered, which covers that one fill, the
+// victim's invalidation and the operation's own pass.
+localparam longint STARVE_FILL_SLACK = 400;
+localparam longint STARVE_ENTRY_SLACK = 5;
+
+// Latest last beat of the set's read bursts accepted by a cycle; a burst still open counts as now
+function automatic longint set_fills_by(int unsigned set, longint cycle);
+  longint latest = -1;
+  foreach (env.dram.bursts[b]) begin
+    longint last;
+    if (line_set(env.dram.bursts[b].line) != set || env.dram.bursts[b].ar_cycle > cycle) continue;
+    last = env.dram.bursts[b].last_cycle < 0 ? env.now : env.dram.bursts[b].last_cycle;
+    if (last > latest) latest = last;
+  end
+  return latest;
+endfunction
+localparam longint STARVE_FLUSH_LIMIT = 60000;
+
+task automatic test_flush_starve_set();
+  localparam int unsigned SET = 4;
+  localparam int unsigned STREAM_L1S = 12;
+  localparam int unsigned STREAM_TAGS = 64;
+  line_list_t range_lines;
+  addr_t base;
+  addr_t limit;
+  bit [31:0] status;
+  longint started;
+  longint finished_at;
+  int unsigned late = 0;
+  int unsigned taken = 0;
+  int unsigned most_taken = 0;
+  longint worst_wait = 0;
+  longint worst_excess = -STARVE_FILL_SLACK;
+  int unsigned worst_way = 0;
+  cfg.dram_latency_min = 100;
+  cfg.dram_latency_max = 150;
+  cfg.axi_ready_percent = 100;
+  start(STREAM_L1S, 4);
+
+  // The range is tags 0 to 15 of the set; every line dirty, every third one with a copy
+  for (int t = 0; t < WAYS; t++) range_lines.push_back(pool_line(SET, t));
+  foreach (range_lines[i])
+    env.l1s[i%STREAM_L1S].workload.push_back(random_store(range_lines[i], 30));
+  run_programs();
+  foreach (range_lines[i])
+    if (i % 3 == 0) env.l1s[(i+5)%STREAM_L1S].workload.push_back(load_op(range_lines[i], 0));
+  run_programs();
+  base  = line_addr(range_lines[0]);
+  limit = line_addr(range_lines[WAYS-1]);
+  apb_write(REG_FLUSH_BASE_LO, base[31:0]);
+  apb_write(REG_FLUSH_BASE_HI, 32'(base[39:32]));
+  apb_write(REG_FLUSH_LIMIT_LO, limit[31:0]);
+  apb_write(REG_FLUSH_LIMIT_HI, 32'(limit[39:32]));
+
+  // Traffic to the range has stopped. The stream reads tags above 15 of the same set, which lie
+  // outside the range, and runs until FLUSH_DONE.
+  starve_stop = 0;
+  starve_stream_end = -1;
+  fork
+    feed_starve_stream(SET, STREAM_L1S, STREAM_TAGS);
+    watch_set_flush_ops(SET);
+  join_none
+  wait_cycles(400);
+  apb_write(REG_FLUSH_CTRL, 3);
+  started = env.now;
+  apb_read(REG_STATUS, status);
+  tb_log::check(status[1], "STATUS.FLUSH_BUSY not set right after START");
+  while (status[1] && env.now - started < STARVE_FLUSH_LIMIT && tb_log::errors == 0)
+    apb_read(REG_STATUS, status);
+  finished_at = env.now;
+
+  // At FLUSH_DONE, with the stream still running: memory equals the reference image in range and
+  // the slice holds no line of the range
+  if (!status[1]) begin
+    foreach (range_lines[i]) begin
+      way_t way;
+      void'(env.ref_model.check_line("memory at FLUSH_DONE", range_lines[i],
+                                     env.dram.peek(range_lines[i]),
+                                     env.dram.peek_poison(range_lines[i]), env.now));
+      tb_log::check(!backdoor_find(range_lines[i], way), $sformatf(
+                    "line %h of the range still in the slice at FLUSH_DONE", range_lines[i]));
+      tb_log::check(holder_count(range_lines[i]) == 0, $sformatf(
+                    "line %h of the range still held by %0d L1s at FLUSH_DONE", range_lines[i],
+                    holder_count(range_lines[i])));
+    end
+  end
+
+  // Each flush operation of the set against its bound; one still waiting ends now
+  foreach (starve_entry[i]) begin
+    starve_done_way.push_back(starve_way[i]);
+    starve_done_entry.push_back(starve_entry[i]);
+    starve_done_exit.push_back(env.now);
+    starve_done_p2.push_back(starve_first_p2.exists(i) ? starve_first_p2[i] : -1);
+  end
+  foreach (starve_done_way[k]) begin
+    longint entry = starve_done_p2[k] >= 0 ? starve_done_p2[k] : starve_done_entry[k];
+    longint fills = set_fills_by(SET, entry + STARVE_ENTRY_SLACK);
+    longint bound = (fills > entry ? fills : entry) + STARVE_FILL_SLACK;
+    if (starve_done_exit[k] - entry > worst_wait) begin
+      worst_wait = starve_done_exit[k] - entry;
+      worst_way  = starve_done_way[k];
+    end
+    int unsigned later_fills = 0;
+    if (starve_done_exit[k] - bound > worst_excess) worst_excess = starve_done_exit[k] - bound;
+    if (starve_done_exit[k] > bound) late++;
+    foreach (starve_fill_way[f]) begin
+      if (starve_fill_way[f] != starve_done_way[k] || starve_fill_cycle[f] <= entry ||
+          starve_fill_cycle[f] > starve_done_exit[k])
+        continue;
+      if (fill_ar(starve_fill_line[f], starve_fill_cycle[f]) > entry + STARVE_ENTRY_SLACK) begin
+        later_fills++;
+        if (env.trace)
+          $display("%0d fill of line %h into way %0d, AR %0d, flush operation in since %0d",
+                   starve_fill_cycle[f], starve_fill_line[f], starve_fill_way[f],
+                   fill_ar(starve_fill_line[f], starve_fill_cycle[f]), entry);
+      end
+    end
+    if (later_fills != 0) taken++;
+    if (later_fills > most_taken) most_taken = later_fills;
+  end
+  $display(
+      "MEASURED flush of a range under misses to its set: %s %0d cycles after START (stream %s, walker at set %0d), %0d flush operations of the set, longest wait %0d cycles (way %0d), %0d past their time bound (worst by %0d cycles), %0d with their way filled by a later miss (up to %0d fills), %0d fills of the set seen",
+      status[1] ? "still busy" : "done", finished_at - started,
+      starve_stream_end < 0 ? "still running" : $sformatf("stopped %0d cycles after START",
+                                                        starve_stream_end - started),
+      dut.u_flush.set_r, starve_done_way.size(), worst_wait, worst_way, late, worst_excess, taken,
+      most_taken, starve_fill_way.size());
+  tb_log::check(!status[1], $sformatf(
+                "range flush still busy %0d cycles after START while misses to set %0d continue",
+                finished_at - started, SET));
+  tb_log::check(starve_done_way.size() >= WAYS, $sformatf(
+                "%0d flush operations of set %0d seen waiting in the slice, expected %0d",
+                starve_done_way.size(), SET, WAYS));
+  tb_log::check(taken == 0, $sformatf(
+                "%0d flush operations of set %0d saw their way filled by a miss accepted after they entered (up to %0d such fills)",
+                taken, SET, most_taken));
+  tb_log::check(late == 0, $sformatf(
+                "%0d flush operations of set %0d waited past the last fill of a miss accepted before them (by up to %0d cycles beyond %0d)",
+                late, SET, worst_excess, STARVE_FILL_SLACK));
+  starve_stop = 1;
+  run_programs();
+  end_checks();
+endtask
+
 // Flush while the L1s keep reading and writing
 task automatic test_flush_under_traffic();
   line_list_t  pool = pool_of_sets(200, 3, 20);

@@ -1,6 +1,7 @@
 // AXI4 memory behind the slice
 class tb_axi_read;
   int unsigned id;
+  int unsigned log_index;
   line_key_t line;
   longint due;
   int unsigned beat;
@@ -26,6 +27,13 @@ typedef struct packed {
   line_poison_t poison;
 } tb_fetch_t;
 
+// Every read burst: its line, the cycle of its AR and of its last R beat (-1 until then)
+typedef struct packed {
+  line_key_t line;
+  longint ar_cycle;
+  longint last_cycle;
+} tb_burst_t;
+
 class tb_dram;
   tb_cfg cfg;
   tb_rng rng;
@@ -35,6 +43,7 @@ class tb_dram;
   bit [1:0] error_lines[line_key_t];
   bit [1:0] write_error_lines[line_key_t];
   tb_fetch_t fetches[line_key_t][$];
+  tb_burst_t bursts[$];
 
   tb_axi_read reads[$];
   tb_axi_write writes[$];
@@ -149,6 +158,14 @@ class tb_dram;
       fetch.poison = read.error[1] ? '1 : read.poison;
       fetches[read.line].push_back(fetch);
     end
+    begin
+      tb_burst_t burst;
+      burst.line = read.line;
+      burst.ar_cycle = now;
+      burst.last_cycle = -1;
+      read.log_index = bursts.size();
+      bursts.push_back(burst);
+    end
     reads.push_back(read);
     reads_accepted++;
     line_reads[read.line]++;
@@ -242,6 +259,7 @@ class tb_dram;
           end
         end
         read_id_busy[r_current.id] = 0;
+        bursts[r_current.log_index].last_cycle = now;
         set_reads[line_set(r_current.line)]--;
         reads_done++;
         last_read_done = now;
