@@ -490,6 +490,18 @@ Tests
      - The flush wait bound: at most one fill per flush operation
      - fails: 6 to 11 of the 16 flush operations see their way filled by a
        later miss, up to two fills each, on the RTL without the bound
+   * - test_flush_request_race
+     - 24 rounds, each a range flush of one line held by two L1s while a
+       third L1 writes, reads or AMOs the line within a few cycles of the
+       walk reaching its way (the walker's set read inside the slice). In
+       two rounds of three a holder drops the line as the flush's INVAL to
+       it leaves the slice, so its plain cleanup crosses the INVAL, and in
+       the others at a random offset. At least 8 cleanups must cross an
+       INVAL (11 to 17 on four seeds, with 1 to 8 writes or AMOs performed
+       ahead of the eviction). A last whole flush with the L1s quiet must
+       leave memory equal to the reference model's image.
+     - Cleanup crossing an INVAL, all three invariants
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event, and again with LL and SC. Two L1s, three

@@ -638,6 +638,103 @@ task automatic test_flush_starve_set();
   end_checks();
 endtask
 
+// A range flush of one line races a direct request to it, while a holder drops the line. Rounds
+// vary the request (write, read, AMO) and its offset from the cycle the walk reaches the line's
+// way. In two rounds of three the holder drops the line as the flush's INVAL to it leaves the
+// slice, so its plain cleanup crosses the INVAL; in the others it drops at a random offset too.
+// Every answer is judged by the reference model, and a last flush with the L1s quiet must leave
+// memory equal to its image.
+task automatic test_flush_request_race();
+  localparam int unsigned ROUNDS = 24;
+  localparam int unsigned RACE_MIN_CROSSINGS = 8;
+  int unsigned crossings_before;
+  int unsigned ahead = 0;
+  int unsigned waited;
+  line_list_t lines;
+  cfg.hop_min = 1;
+  cfg.hop_max = 4;
+  start(4, 4);
+  crossings_before = env.covered("cleanup crossing an INVAL");
+  for (int round = 0; round < ROUNDS; round++) begin
+    line_key_t line = pool_line(3 + (round % 4) * 5, 1 + round);
+    int offset = int'(env.rng.below(20)) - 16;
+    int drop_offset = int'(env.rng.below(20)) - 16;
+    bit drop_at_inval = (round % 3) != 2;
+    int unsigned log_start;
+    longint reached;
+    bit dropped = 0;
+    bit sent = 0;
+    way_t way;
+    tb_op request;
+    lines.push_back(line);
+
+    // Two copies, then a flush of that line alone
+    run_op(0, store_op(line, round % 4, 16'h0FF0, random_data()));
+    run_op(1, load_op(line, 0));
+    run_op(2, load_op(line, 1));
+    wait_quiet();
+    if (!backdoor_find(line, way)) begin
+      tb_log::error($sformatf("round %0d: line %h not in the slice before its flush", round, line));
+      break;
+    end
+    apb_write(REG_FLUSH_BASE_LO, line_addr(line));
+    apb_write(REG_FLUSH_BASE_HI, 32'(line_addr(line) >> 32));
+    apb_write(REG_FLUSH_LIMIT_LO, line_addr(line));
+    apb_write(REG_FLUSH_LIMIT_HI, 32'(line_addr(line) >> 32));
+    log_start = env.creq_log.size();
+    apb_write(REG_FLUSH_CTRL, 3);
+
+    // With the slice idle the walk takes one operation a cycle, so the line's way comes about
+    // way cycles after the walker enters its set (read inside the slice)
+    while (32'(dut.u_flush.set_r) < line_set(line) && tb_log::errors == 0) @(posedge clk);
+    reached = env.now;
+    case ((round / 2) % 3)
+      0: request = store_op(line, (round / 3) % 4, '1, random_data());
+      1: request = load_op(line, round % 8);
+      default: request = atomic_op(OP_AMO, line, 8 * (round % 8), 1, AMO_ADD, 64'(round + 1));
+    endcase
+    while ((!sent || !dropped) && env.now - reached < 400 && tb_log::errors == 0) begin
+      if (!sent && env.now - reached >= int'(way) + offset) begin
+        env.l1s[3].workload.push_back(request);
+        sent = 1;
+      end
+      if (!dropped && !drop_at_inval && env.now - reached >= int'(way) + drop_offset) dropped = 1;
+      for (int r = log_start; r < env.creq_log.size() && !dropped; r++)
+        if (env.creq_log[r].line == line && env.creq_log[r].op == CREQ_INVAL &&
+            env.creq_log[r].dst == env.l1s[1].id)
+          dropped = 1;
+      if (dropped && env.l1s[1].holds(line)) env.l1s[1].drop_line(line);
+      @(posedge clk);
+    end
+    tb_log::check(sent, $sformatf("round %0d: the request was never sent", round));
+    wait_flush_done(waited, 1);
+    for (int r = log_start; r < env.creq_log.size(); r++)
+      if (env.creq_log[r].line == line && env.creq_log[r].op == CREQ_UPDATE) begin
+        ahead++;
+        break;
+      end
+    wait_op(request);
+    wait_quiet();
+  end
+  $display(
+      "MEASURED flush and request race: %0d rounds, %0d cleanups crossed an INVAL, %0d writes or AMOs performed ahead of the eviction",
+      ROUNDS, env.covered("cleanup crossing an INVAL") - crossings_before, ahead);
+  tb_log::check(env.covered("cleanup crossing an INVAL") - crossings_before >= RACE_MIN_CROSSINGS,
+                $sformatf("%0d cleanups crossed an INVAL in %0d rounds, expected at least %0d",
+                          env.covered("cleanup crossing an INVAL") - crossings_before, ROUNDS,
+                          RACE_MIN_CROSSINGS));
+
+  // A whole flush with the L1s quiet: memory equals the reference image of every line
+  apb_write(REG_FLUSH_CTRL, 1);
+  wait_flush_done(waited);
+  wait_quiet();
+  foreach (lines[i])
+    void'(env.ref_model.check_line("memory after the last flush", lines[i],
+                                   env.dram.peek(lines[i]), env.dram.peek_poison(lines[i]),
+                                   env.now));
+  end_checks();
+endtask
+
 // Flush while the L1s keep reading and writing
 task automatic test_flush_under_traffic();
   line_list_t  pool = pool_of_sets(200, 3, 20);
