@@ -398,8 +398,9 @@ task automatic test_flush_walk_traffic(bit writes_only);
 endtask
 
 // Misses to the flushed set that try to starve a range flush. The flush operations of the set are
-// read inside the slice (wait-buffer slots); the read bursts and their last beats are seen at the
-// AXI port. Kept as members because each forked process gets its own copy of a task's locals.
+// read inside the slice (wait-buffer slots and the P2 register), the fills of the set in the tag
+// array, and the read bursts at the AXI port. Kept as members because each forked process gets its
+// own copy of a task's locals.
 bit starve_stop;
 longint starve_stream_end;
 longint starve_entry[int];
@@ -498,6 +499,7 @@ endfunction
 // victim's invalidation and the operation's own pass.
 localparam longint STARVE_FILL_SLACK = 400;
 localparam longint STARVE_ENTRY_SLACK = 5;
+localparam longint STARVE_FLUSH_LIMIT = 60000;
 
 // Latest last beat of the set's read bursts accepted by a cycle; a burst still open counts as now
 function automatic longint set_fills_by(int unsigned set, longint cycle);
@@ -510,7 +512,6 @@ function automatic longint set_fills_by(int unsigned set, longint cycle);
   end
   return latest;
 endfunction
-localparam longint STARVE_FLUSH_LIMIT = 60000;
 
 task automatic test_flush_starve_set();
   localparam int unsigned SET = 4;
