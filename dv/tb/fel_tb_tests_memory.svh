@@ -593,11 +593,11 @@ task automatic test_flush_starve_set();
     longint entry = starve_done_p2[k] >= 0 ? starve_done_p2[k] : starve_done_entry[k];
     longint fills = set_fills_by(SET, entry + STARVE_ENTRY_SLACK);
     longint bound = (fills > entry ? fills : entry) + STARVE_FILL_SLACK;
+    int unsigned later_fills = 0;
     if (starve_done_exit[k] - entry > worst_wait) begin
       worst_wait = starve_done_exit[k] - entry;
       worst_way  = starve_done_way[k];
     end
-    int unsigned later_fills = 0;
     if (starve_done_exit[k] - bound > worst_excess) worst_excess = starve_done_exit[k] - bound;
     if (starve_done_exit[k] > bound) late++;
     foreach (starve_fill_way[f]) begin
