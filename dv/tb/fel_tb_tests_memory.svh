@@ -617,7 +617,7 @@ task automatic test_flush_starve_set();
   end
   $display(
       "MEASURED flush of a range under misses to its set: %s %0d cycles after START (stream %s, walker at set %0d), %0d flush operations of the set, longest wait %0d cycles (way %0d), %0d past their time bound (worst by %0d cycles), %0d with their way filled by a later miss (up to %0d fills), %0d fills of the set seen",
-      status[1] ? "still busy" : "done", finished_at - started,
+      string'(status[1] ? "still busy" : "done"), finished_at - started,
       starve_stream_end < 0 ? "still running" : $sformatf("stopped %0d cycles after START",
                                                         starve_stream_end - started),
       dut.u_flush.set_r, starve_done_way.size(), worst_wait, worst_way, late, worst_excess, taken,
