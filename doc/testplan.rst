@@ -21,6 +21,20 @@ backdoor must have good parity, a count equal to the copies and, in mode 0,
 pointers naming exactly the holders. A line whose entry still has bad
 parity is read once first, which must repair it with one FULL_INVAL.
 
+Poison follows the rules of the interface document (Data errors and
+poison). The model keeps, for every word, its sources of poison (an
+injected double-bit error, and each memory read whose RUSER or RRESP
+poisons the word) and the writes that cover all 8 of its bytes. A read must
+be poisoned when a source lies before it and no such write or clean memory
+read can have come between, and it may be poisoned only when a source lies
+before its end that no full-word write is known to have replaced. An atomic
+answered poisoned writes nothing, and an SC answered poisoned must have
+failed and must follow an LL of its L1 to the line. Every read-modify-write
+rewrites its whole line, so one that read the line just before an injection
+can write the clean word back. An injected error therefore counts as a
+certain source only once the testbench has seen its codeword still stored
+24 cycles later.
+
 The model allows a read any byte value that no write known to be older has
 replaced, so writes in flight together all stay allowed. Atomics tell us
 more, because each returns the value it replaced. When exactly one allowed
@@ -345,10 +359,18 @@ Tests
      - Register map
      - passes
    * - test_ecc_poison_merge
-     - A double-bit error followed by a partial write, a full-word write, an
-       AMO, a CAS, an SC and a scrub.
+     - Double-bit errors in resident lines. One word takes writes of one
+       byte, seven bytes and two halves, which keep it poisoned, then a
+       full-word write that clears it. Another, with a copy registered,
+       takes LL, SC with and without its reservation, 64-bit and 32-bit
+       CAS and AMOs on both halves, then a full-word write and an AMO. A
+       third line has a corrected word beside the poisoned one, so a read
+       queues a scrub, which must write the poisoned word back poisoned. A
+       fourth is made dirty by a partial write and flushed, and its poison
+       must reach memory and come back on the next read. Every result is
+       judged by the reference model's poison rules.
      - Poison never laundered
-     - planned; tb_fel_data covers the merge rules
+     - passes
    * - test_poison_writeback
      - A poisoned word evicted and flushed, then read back from memory.
        Atomics on the poisoned word, an LL that reserves it, a poisoned SC
@@ -442,11 +464,17 @@ Tests
    * - test_flush_tag_equals_way
      - Eight sets filled with dirty lines whose tags are 0 to 15, then a
        whole flush while six L1s read and write those lines and miss on
-       others of the sets against slow memory. At least one request must
-       enter the wait buffer unheld while a flush operation of its set
-       whose way equals its tag waits there (read inside the slice). A
-       second flush with the L1s quiet must leave memory equal to the
-       lines read just before it.
+       others of the sets against slow memory. A flush operation passes the
+       wait buffer in two or three cycles unless it parks, so as the walker
+       enters each of seven sets, a slow L1 (acks after 800 cycles) reads
+       five of its lines and another L1 writes them, and their flush
+       operations park on the open UPDATEs. For every flush operation seen
+       waiting (read inside the slice), one of six more L1s reads the line
+       whose tag equals its way, again every 12 cycles up to 16 times. At
+       least 20 requests must enter the wait buffer unheld while such a
+       flush operation waits there (80 to 129 on eight seeds). A second
+       flush with the L1s quiet must leave memory equal to the lines read
+       just before it.
      - Flush operations never chained with requests; memory image
      - passes
    * - test_flush_behind_write_same_line
@@ -456,6 +484,34 @@ Tests
        the line in its way (both read inside the slice). Memory is compared
        after a second flush.
      - No eviction before a write lands; memory image
+     - passes
+   * - test_flush_starve_set
+     - Range flush of tags 0 to 15 of set 4, which were written and then
+       left alone, while twelve L1s keep four reads each outstanding to 64
+       other tags of set 4 (outside the range), so every miss takes a victim
+       way of the set. The stream runs until the walker has passed set 4 and
+       no flush operation of the set is left. At FLUSH_DONE, memory must
+       equal the reference model's image of the range and no line of the
+       range may be in the slice or an L1. Each flush operation of the set
+       (its wait-buffer slot and first P2 pass, read inside the slice) must
+       see no fill of its way (tag array) by a miss whose AR came after it
+       entered, and must leave within 400 cycles of the last beat of the
+       latest read burst of the set accepted before it entered. AR is always
+       ready, so the AR of a miss follows its P0 by four cycles.
+     - The flush wait bound: at most one fill per flush operation
+     - fails: 6 to 11 of the 16 flush operations see their way filled by a
+       later miss, up to two fills each, on the RTL without the bound
+   * - test_flush_request_race
+     - 24 rounds, each a range flush of one line held by two L1s while a
+       third L1 writes, reads or AMOs the line within a few cycles of the
+       walk reaching its way (the walker's set read inside the slice). In
+       two rounds of three a holder drops the line as the flush's INVAL to
+       it leaves the slice, so its plain cleanup crosses the INVAL, and in
+       the others at a random offset. At least 8 cleanups must cross an
+       INVAL (11 to 17 on four seeds, with 1 to 8 writes or AMOs performed
+       ahead of the eviction). A last whole flush with the L1s quiet must
+       leave memory equal to the reference model's image.
+     - Cleanup crossing an INVAL, all three invariants
      - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
