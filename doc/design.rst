@@ -208,7 +208,8 @@ Wake-up follows the resource that frees.
   matters when a write waiting for a table entry finishes without opening a
   transaction, so the read behind it is not left asleep.
 * A freed table entry wakes the oldest waiter for that kind of entry, and a
-  released way wakes the oldest waiter for a way of that set. A completed
+  released way wakes the oldest waiter for a way of that set (flush
+  operations are woken differently, see Flush). A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
 * A woken flush operation that waits at P0 for the write passes of its set
@@ -536,6 +537,45 @@ because a miss may be about to fill it with a line in range. We judge the range 
 keeps the 34-bit compares out of P2. The only write that could change the tag
 between P1 and P2 is a fill, and the fill's way is still locked by its miss
 when the flush operation reads it.
+
+Misses to the set must not be able to keep a flush operation waiting for
+ever. When the fill of a reserved way releases it, another miss of the set
+could choose the same way as its victim before the flush operation replays,
+and then again after that miss's fill, for as long as misses to the set keep
+coming. So a flush operation keeps its way out of victim choice while it is
+in the slice. The wait buffer reports the set and way of every slot that
+holds a flush operation, from the cycle after the operation first enters P0
+until its slot is freed after the pass that ends it. In P1 the ways of the
+looked-up set that these slots name are added to the locked ways that victim
+choice steers around, for both the first and the second choice. The lock
+checks of requests and the flush operation's own read of its way do not see
+these ways.
+
+A miss that entered P0 before the flush operation can still reserve the way,
+because its P1 came before the slot was reported. P2 of the flush operation
+then sees it as the operation directly ahead and parks. At most one miss can
+do this, since a reserved way stays locked until its fill. Every other miss
+that wants the way comes later and passes over it, so the flush operation
+waits for one fill at most.
+
+A kept way is free but unusable for a miss, which breaks an assumption of
+the way tokens. A request woken for a way of the set that finds only kept
+ways parks again and drops its token, and the release would never reach a
+flush operation queued behind it. Flush operations therefore take no way
+token. A way release in a set wakes the oldest request waiting for a way of
+that set with the token, as before, and also every flush operation waiting
+for a way of that set. A flush operation needs no hold, because no miss can
+take its way while it waits. When a flush operation's slot is freed, the
+ingress treats that as a way release in its set, which wakes a miss that
+parked because every way was reserved or kept.
+
+For example, miss A to line X reserves way 3 of set 5. The walk's operation
+for set 5 way 3 enters P0 and parks in the way class. Misses B and C to set
+5 then choose among the other ways, and park in the way class if those are
+all locked. When X has been filled into way 3, the release wakes the flush
+operation, which replays, finds X valid and unlocked, and evicts it. Its
+slot is freed two cycles after that pass, and the release wakes B, which may
+now take way 3.
 
 The walker counts the operations it has handed over and not yet seen leave
 P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these
