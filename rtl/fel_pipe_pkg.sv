@@ -1,4 +1,4 @@
-// Stage records of the lookup pipeline
+// Stage records of the lookup pipeline, and the free-entry pick and directory updates of P2
 package fel_pipe_pkg;
   import fel_pkg::*;
 
@@ -93,5 +93,92 @@ package fel_pipe_pkg;
     l1_id_t      rsv_src;
     line_t       rsv_clear_line;
   } p3_state_t;
+
+  // Lowest free entry, and whether a second one is free
+  function automatic pick_t pick_free(logic [PICK_N-1:0] free);
+    pick_t              pick;
+    logic  [PICK_N-1:0] lowest;
+    lowest   = free & (~free + 1'b1);
+    pick.any = |free;
+    pick.two = |(free & ~lowest);
+    pick.idx = '0;
+    for (int unsigned i = 0; i < PICK_N; i++) begin
+      if (lowest[i]) begin
+        pick.idx = pick.idx | PICK_W'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  // One more registration
+  function automatic dir_entry_t dir_register(dir_entry_t entry, l1_id_t src,
+                                              threshold_t threshold);
+    dir_entry_t result;
+    result = entry;
+    if (!entry.mode) begin
+      if (entry.count < count_t'(threshold)) begin
+        for (int unsigned j = 0; j < PTR_N; j++) begin
+          if (entry.count == count_t'(j)) begin
+            result.ptr[j] = src;
+          end
+        end
+      end else begin
+        result.mode = 1'b1;
+        result.ptr  = '0;
+      end
+    end
+    result.count  = entry.count + 1'b1;
+    result.parity = dir_parity(result);
+    return result;
+  endfunction
+
+  // One registration fewer; pointers stay packed by moving the last one into the gap
+  function automatic dir_entry_t dir_remove(dir_entry_t entry, l1_id_t src);
+    dir_entry_t             result;
+    logic       [PTR_N-1:0] match;
+    logic       [PTR_N-1:0] match_lowest;
+    count_t                 last;
+    l1_id_t                 last_ptr;
+    result = entry;
+    last = entry.count - 1'b1;
+    last_ptr = '0;
+    for (int unsigned j = 0; j < PTR_N; j++) begin
+      match[j] = count_t'(j) < entry.count && entry.ptr[j] == src;
+      if (last == count_t'(j)) begin
+        last_ptr = entry.ptr[j];
+      end
+    end
+    match_lowest = match & (~match + 1'b1);
+    if (!entry.mode) begin
+      for (int unsigned j = 0; j < PTR_N; j++) begin
+        if (last == count_t'(j)) begin
+          result.ptr[j] = '0;
+        end else if (match_lowest[j]) begin
+          result.ptr[j] = last_ptr;
+        end
+      end
+    end else if (last == '0) begin
+      result.mode = 1'b0;
+    end
+    result.count  = last;
+    result.parity = dir_parity(result);
+    return result;
+  endfunction
+
+  // Parity is checked in P1, not here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic dir_has(dir_entry_t entry, l1_id_t src);
+    logic found;
+    found = 1'b0;
+    if (entry.mode) begin
+      found = entry.count != '0;
+    end else begin
+      for (int unsigned j = 0; j < PTR_N; j++) begin
+        found = found | (count_t'(j) < entry.count && entry.ptr[j] == src);
+      end
+    end
+    return found;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
