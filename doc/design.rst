@@ -497,9 +497,12 @@ port issues no read-modify-write. This applies to the oldest woken waiter
 when it is a flush operation, and to a new flush operation once it has
 waited the 32 cycles of maintenance patience. No write of the set can then
 enter behind it, and the flush operation issues at most nine cycles after
-it first waited on the window. The stop covers writes to every set, which
-keeps the rule a single gate on each port and costs at most nine cycles of
-write issue per waiting flush operation.
+the stop began (for a new operation, after its patience ran out). The stop
+covers writes to every set, which keeps the rule a single gate on each port
+and costs at most nine cycles of write issue each time a flush operation
+waits on the window. A flush operation is woken only by events of its own
+way or line or by a freed table entry (see below), so that happens a few
+times per operation at most.
 
 In P1 a flush operation reads its own way instead of comparing tags. P1 also
 registers whether the way is locked, whether the coherence table locks it
@@ -520,8 +523,8 @@ may have just opened, and decides.
      - Parks in the line class, keyed by the line read from the tag, and
        replays when that transaction completes.
    * - Otherwise locked and not holding a line out of range
-     - Parks in the way class and replays when a way of the set is
-       released.
+     - Parks in the way class and replays when a fill is written into its
+       way.
    * - Valid, in range and unlocked
      - Evicted like a miss victim. The tag is invalidated, the directory
        written empty, an INVAL or BCAST_INVAL with the flush mark is opened
@@ -533,10 +536,15 @@ may have just opened, and decides.
 A flush operation that waits for the transaction of the line in its way is
 keyed by that line, so the completion wakes it like any waiter of the line,
 including a FULL_INVAL opened for it. A locked invalid way is waited for
-because a miss may be about to fill it with a line in range. We judge the range in P1 on the tag just read, which
-keeps the 34-bit compares out of P2. The only write that could change the tag
-between P1 and P2 is a fill, and the fill's way is still locked by its miss
-when the flush operation reads it.
+because a miss may be about to fill it with a line in range. We judge the
+range in P1 on the tag just read, which keeps the 34-bit compares out of P2.
+Two writes can change the tag between P1 and P2. A fill's way is still
+locked by its miss when the flush operation reads it, so the operation
+waits. A miss directly ahead that takes the way as its victim invalidates
+the tag, and P2 sees an invalid way with the lock the miss has just taken,
+so the operation waits for that miss's fill too. Either way the line that
+arrives is judged on its own tag when the operation replays, and it is
+evicted if it is in range.
 
 Misses to the set must not be able to keep a flush operation waiting for
 ever. When the fill of a reserved way releases it, another miss of the set
@@ -559,23 +567,49 @@ that wants the way comes later and passes over it, so the flush operation
 waits for one fill at most.
 
 A kept way is free but unusable for a miss, which breaks an assumption of
-the way tokens. A request woken for a way of the set that finds only kept
-ways parks again and drops its token, and the release would never reach a
-flush operation queued behind it. Flush operations therefore take no way
-token. A way release in a set wakes the oldest request waiting for a way of
-that set with the token, as before, and also every flush operation waiting
-for a way of that set. A flush operation needs no hold, because no miss can
-take its way while it waits. When a flush operation's slot is freed, the
-ingress treats that as a way release in its set, which wakes a miss that
-parked because every way was reserved or kept.
+the way tokens, so flush operations take no way token and are woken
+differently. A flush operation that parks in the way class always waits for
+a fill into its own way. The write passes of its set have landed before its
+P1, a transaction on a valid line sends it to the line class, and so a way
+that is locked while its tag is invalid has been reserved by a miss. The
+pipeline therefore reports every fill pass with its set and way in P3, and
+a fill into the way of a flush operation that waits in the way class wakes
+that operation, without a token. Way releases of the set wake requests
+only, the oldest with the token as before (a scrub counts as a request
+here). Like every waiter, a flush
+operation that parks is checked against the events since its P0, fills
+included, so a fill directly ahead of it or during its pass wakes it at
+once. A flush operation ignores request holds, which only keep misses off
+a freed way.
+
+A request woken with the token by the release of a kept way cannot use it.
+It parks again in the way class and drops the token, as every holder does
+that parks again in its own class. When a flush operation's slot is freed,
+the ingress treats that as a way release in its set, which wakes the oldest
+request waiting for a way there. This release also counts in the in-flight
+check of a request that parks at the same time, so a miss that met the
+kept way in its P1 is woken as it parks.
+
+A flush operation that parks in the line class is keyed by the line in its
+way. From then until it leaves, the wait buffer chains new requests to that
+line behind it, as it would behind a request to the line. Otherwise a write
+that arrives just as the transaction completes could take a pass before the
+flush operation's replay and open the next transaction, and a stream of
+writes from several L1s could repeat that for ever. No miss can evict the
+line from the kept way, so the requests behind the flush operation wait at
+most for its eviction and then miss. The chain uses the line read from the
+tag and never the operation's own set key, so a request still never waits
+behind a flush operation because its tag equals the way.
 
 For example, miss A to line X reserves way 3 of set 5. The walk's operation
 for set 5 way 3 enters P0 and parks in the way class. Misses B and C to set
 5 then choose among the other ways, and park in the way class if those are
-all locked. When X has been filled into way 3, the release wakes the flush
-operation, which replays, finds X valid and unlocked, and evicts it. Its
-slot is freed two cycles after that pass, and the release wakes B, which may
-now take way 3.
+all locked. When X has been filled into way 3, the fill wakes the flush
+operation, which replays, finds X valid and unlocked, and evicts it. The
+same fill also woke B with the token, and B parked again because way 3 was
+still kept. The flush operation's slot is freed two cycles after its pass,
+and that release wakes B, which may now take way 3 (once the invalidation
+of X has completed, if X had copies).
 
 The walker counts the operations it has handed over and not yet seen leave
 P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these

@@ -1257,21 +1257,25 @@ the write-back buffer and the AXI writes are all done. At that point
 FLUSH_BUSY clears and ``IRQ_STATUS.FLUSH_DONE`` is set. A START written
 during the array clear after reset begins its walk when the clear is done.
 
-Misses cannot hold a flush back indefinitely. The walk's operation for a set
-and way is in the slice from the cycle it enters the pipeline until it has
-evicted the line in its way or found nothing to do there. No miss that
-enters the pipeline (new or replayed) in that time chooses that way as its
-victim. An operation that finds its way reserved by a miss therefore waits
-for that one miss only, which reserved the way before the operation
-entered, and only until the miss's line has been filled. After that it
-evicts the line, or waits like a request for an open transaction of the
-line or for a free table entry. So each flush operation waits for at most
-one fill, however many misses to its set arrive. The bound is counted in
+Neither misses nor writes can hold a flush back indefinitely. The walk's
+operation for a set and way is in the slice from its first pass through the
+pipeline until it has evicted the line in its way or found nothing to do
+there. In that time no miss that enters the pipeline (new or replayed)
+chooses that way as its victim. An operation that finds its way reserved by
+a miss therefore waits for one fill into its way at most, by the miss that
+reserved the way before the operation's first pass, and evicts the line
+that fill brings if it is in range. An operation that finds the line in its
+way with an open transaction waits for that transaction, and requests to
+that line that arrive after that wait began queue behind the operation, so
+later writes cannot keep the line locked. In short, each flush operation
+waits at most for one fill into its way, one transaction of the line there,
+and the table entries that its eviction needs. The bound is counted in
 events. It holds for any memory and network latency, as long as every AXI
 read returns and every flit is delivered in bounded time (see `Obligations
-of the L1 and the network`_). A miss to a set whose ways are all reserved or
-held by waiting flush operations waits in the slice until one of them is
-free.
+of the L1 and the network`_). At the ports it means that a flush finishes
+while misses to its sets and writes to its lines go on. A miss to a set
+whose ways are all reserved or kept by waiting flush operations waits in
+the slice until one of them is free.
 
 For power-down, software stops L1 traffic to the range before it starts the
 flush. Memory then equals the reference image for every line in range and
