@@ -60,18 +60,20 @@ module fel_ingress
     input logic i_rsp_slot_free,
 
     // Wake-up events
-    input logic  i_ctab_free_valid,
-    input line_t i_ctab_free_line,
-    input logic  i_ctab_free_full,
-    input logic  i_mshr_free_valid,
-    input line_t i_mshr_free_line,
-    input logic  i_wb_free,
-    input logic  i_wpass_done_valid,
-    input set_t  i_wpass_done_set,
+    input logic                   i_ctab_free_valid,
+    input line_t                  i_ctab_free_line,
+    input logic                   i_ctab_free_full,
+    input logic                   i_mshr_free_valid,
+    input line_t                  i_mshr_free_line,
+    input logic                   i_wb_free,
+    input logic                   i_wpass_done_valid,
+    input set_t                   i_wpass_done_set,
+    input fel_pipe_pkg::set_way_t i_filled,
 
-    // Resources held for woken waiters
-    output hold_t o_hold,
-    output set_t  o_hold_set,
+    // Resources held for woken waiters, and ways kept out of victim choice
+    output hold_t                               o_hold,
+    output set_t                                o_hold_set,
+    output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
 
     output logic o_idle
 );
@@ -385,8 +387,10 @@ module fel_ingress
       .i_wb_free         (i_wb_free),
       .i_wpass_done_valid(i_wpass_done_valid),
       .i_wpass_done_set  (i_wpass_done_set),
+      .i_filled          (i_filled),
       .o_hold            (o_hold),
       .o_hold_set        (o_hold_set),
+      .o_kept            (o_kept),
       .o_busy            (wait_busy)
   );
 

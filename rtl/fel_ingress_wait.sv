@@ -4,11 +4,12 @@
 // that parks waits with a class and key until a freed line lock, table entry, way or FULL_INVAL
 // slot wakes it. An age matrix orders the slots and a predecessor matrix chains the slots of one
 // line, so only the oldest slot of a line ever replays. A maintenance operation that names a set
-// and way is chained by both, apart from every line. A parking slot is also checked against every
-// event since it entered P0, which closes the race where its wake-up came while it was still in
-// flight.
+// and way is chained by both, apart from every line, until it parks on the line it found in its
+// way. A parking slot is also checked against every event since it entered P0, which closes the
+// race where its wake-up came while it was still in flight.
 module fel_ingress_wait
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,18 +44,20 @@ module fel_ingress_wait
     input p2_outcome_t i_p2,
 
     // Wake-up events
-    input logic  i_ctab_free_valid,
-    input line_t i_ctab_free_line,
-    input logic  i_ctab_free_full,
-    input logic  i_mshr_free_valid,
-    input line_t i_mshr_free_line,
-    input logic  i_wb_free,
-    input logic  i_wpass_done_valid,
-    input set_t  i_wpass_done_set,
+    input logic     i_ctab_free_valid,
+    input line_t    i_ctab_free_line,
+    input logic     i_ctab_free_full,
+    input logic     i_mshr_free_valid,
+    input line_t    i_mshr_free_line,
+    input logic     i_wb_free,
+    input logic     i_wpass_done_valid,
+    input set_t     i_wpass_done_set,
+    input set_way_t i_filled,
 
-    // Resources held for woken waiters
-    output hold_t o_hold,
-    output set_t  o_hold_set,
+    // Resources held for woken waiters, and ways kept out of victim choice
+    output hold_t                 o_hold,
+    output set_t                  o_hold_set,
+    output set_way_t [WAIT_N-1:0] o_kept,
 
     output logic o_busy
 );
@@ -63,7 +66,7 @@ module fel_ingress_wait
   // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
   localparam int unsigned EVENT_DEPTH = 3;
   localparam int unsigned TABLE_N = 4;
-  localparam int unsigned WAY_SRC_N = 4;
+  localparam int unsigned WAY_SRC_N = 5;
 
   // Table classes, in this order
   localparam int unsigned T_CTAB = 0;
@@ -76,6 +79,7 @@ module fel_ingress_wait
   localparam int unsigned W_MSHR = 1;
   localparam int unsigned W_WPASS = 2;
   localparam int unsigned W_PASS = 3;
+  localparam int unsigned W_KEEP = 4;
 
   typedef enum logic [1:0] {
     SLOT_FREE   = 2'd0,
@@ -86,16 +90,18 @@ module fel_ingress_wait
 
   // Everything that can end a wait, as seen in one cycle
   typedef struct packed {
-    logic  ctab_valid;
-    line_t ctab_line;
-    logic  full_valid;
-    logic  mshr_valid;
-    line_t mshr_line;
-    logic  wb_valid;
-    logic  wpass_valid;
-    set_t  wpass_set;
-    hold_t drop;
-    set_t  drop_set;
+    logic     ctab_valid;
+    line_t    ctab_line;
+    logic     full_valid;
+    logic     mshr_valid;
+    line_t    mshr_line;
+    logic     wb_valid;
+    logic     wpass_valid;
+    set_t     wpass_set;
+    logic     keep_valid;
+    set_way_t fill;
+    hold_t    drop;
+    set_t     out_set;
   } wake_event_t;
 
   typedef logic [WAIT_N-1:0] slot_mask_t;
@@ -107,6 +113,8 @@ module fel_ingress_wait
   logic        [WAIT_N-1:0] follow_nxt;
   logic        [WAIT_N-1:0] ordered_r;
   logic        [WAIT_N-1:0] ordered_nxt;
+  logic        [WAIT_N-1:0] line_keyed_r;
+  logic        [WAIT_N-1:0] line_keyed_nxt;
   wait_class_e [WAIT_N-1:0] wclass_r;
   wait_class_e [WAIT_N-1:0] wclass_nxt;
   line_t       [WAIT_N-1:0] key_r;
@@ -156,8 +164,10 @@ module fel_ingress_wait
     return index;
   endfunction
 
-  // Would this event have ended a wait of this class and key
-  function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key);
+  // Would this event have ended a wait of this class and key. A set-and-way operation waits for a
+  // way only until a fill into its own way.
+  function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key,
+                                         logic by_way, way_t way);
     logic line_hit;
     logic way_hit;
     line_hit = (seen.ctab_valid && seen.ctab_line == key)
@@ -165,7 +175,11 @@ module fel_ingress_wait
     way_hit = (seen.ctab_valid && line_set(seen.ctab_line) == line_set(key)) ||
         (seen.mshr_valid && line_set(seen.mshr_line) == line_set(key)) ||
         (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
-        (seen.drop.way && seen.drop_set == line_set(key));
+        (seen.keep_valid && seen.out_set == line_set(key)) ||
+        (seen.drop.way && seen.out_set == line_set(key));
+    if (by_way) begin
+      way_hit = seen.fill.valid && seen.fill.set == line_set(key) && seen.fill.way == way;
+    end
     case (wclass)
       WAIT_LINE: return line_hit;
       WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
@@ -196,11 +210,16 @@ module fel_ingress_wait
   slot_mask_t                    free_first;
   slot_mask_t                    replay_pick;
 
-  // Same chain: a line, or a set and way
+  // Same chain: a line, or a set and way. A set-and-way operation that parked on the line in its
+  // way chains requests to that line instead.
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      same_chain[i] = req_r[i].line == i_new_line && by_way_r[i] == i_new_by_way
-                   && (!i_new_by_way || maint_way_r[i] == i_new_way);
+      if (line_keyed_r[i]) begin
+        same_chain[i] = key_r[i] == i_new_line && !i_new_by_way;
+      end else begin
+        same_chain[i] = req_r[i].line == i_new_line && by_way_r[i] == i_new_by_way
+                     && (!i_new_by_way || maint_way_r[i] == i_new_way);
+      end
     end
   end
 
@@ -214,6 +233,15 @@ module fel_ingress_wait
   end
 
   assign o_busy = (used != '0);
+
+  // Ways kept for set-and-way operations, from the cycle after allocation until the slot is free
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      o_kept[i].valid = used[i] && by_way_r[i];
+      o_kept[i].set   = line_set(req_r[i].line);
+      o_kept[i].way   = maint_way_r[i];
+    end
+  end
 
   // Free slot, lowest index first
   always_comb begin
@@ -248,6 +276,8 @@ module fel_ingress_wait
   hold_t out_token;
   logic  out_park;
   logic  out_leave;
+  logic  out_by_way;
+  logic  keep_end;
   set_t  out_set;
   hold_t token_back;
   hold_t pass;
@@ -259,6 +289,8 @@ module fel_ingress_wait
   assign out_leave = out_valid_r && !out_r.park;
   assign leave_mask = out_leave ? out_mask : '0;
   assign out_set    = line_set(key_r[out_r.slot]);
+  assign out_by_way = by_way_r[out_r.slot];
+  assign keep_end   = out_leave && out_by_way;
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
@@ -329,17 +361,19 @@ module fel_ingress_wait
   assign way_event[W_MSHR]  = i_mshr_free_valid;
   assign way_event[W_WPASS] = i_wpass_done_valid;
   assign way_event[W_PASS]  = pass.way;
+  assign way_event[W_KEEP]  = keep_end;
   assign way_set[W_CTAB]    = line_set(i_ctab_free_line);
   assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
   assign way_set[W_WPASS]   = i_wpass_done_set;
   assign way_set[W_PASS]    = out_set;
+  assign way_set[W_KEEP]    = out_set;
 
   // Several releases in one set wake that many waiters; past two we wake every waiter of the
-  // set rather than chain more age picks.
+  // set rather than chain more age picks. Set-and-way operations take no way token.
   always_comb begin
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY &&
+        way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
             line_set(key_r[i]) == way_set[w];
       end
       way_rank[w] = '0;
@@ -368,6 +402,16 @@ module fel_ingress_wait
   end
 
   assign way_drop = pass.way && (way_mask[W_PASS] == '0);
+
+  // A fill into the way of a waiting set-and-way operation wakes it, without a token
+  slot_mask_t fill_wake;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      fill_wake[i] = parked_head[i] && wclass_r[i] == WAIT_WAY && by_way_r[i] && i_filled.valid
+                  && i_filled.set == line_set(key_r[i]) && i_filled.way == maint_way_r[i];
+    end
+  end
 
   // Released line locks wake every waiter keyed to the line; for its own line that is the
   // single oldest slot of the line, because younger ones follow it.
@@ -400,12 +444,14 @@ module fel_ingress_wait
     event_now.wb_valid    = i_wb_free;
     event_now.wpass_valid = i_wpass_done_valid;
     event_now.wpass_set   = i_wpass_done_set;
+    event_now.keep_valid  = keep_end;
+    event_now.fill        = i_filled;
     event_now.drop.ctab   = table_drop[T_CTAB];
     event_now.drop.mshr   = table_drop[T_MSHR];
     event_now.drop.wb     = table_drop[T_WB];
     event_now.drop.full   = table_drop[T_FULL];
     event_now.drop.way    = way_drop;
-    event_now.drop_set    = out_set;
+    event_now.out_set     = out_set;
   end
 
   // Park check against every event since the operation entered P0
@@ -413,9 +459,11 @@ module fel_ingress_wait
   hold_t claim;
 
   always_comb begin
-    park_woken = event_matches(event_now, out_r.wclass, out_r.line);
+    park_woken =
+        event_matches(event_now, out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
     for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
-      park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line);
+      park_woken = park_woken ||
+          event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
     end
     park_woken = park_woken && out_park;
   end
@@ -424,14 +472,14 @@ module fel_ingress_wait
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
-  assign claim.way  = park_woken && out_r.wclass == WAIT_WAY;
+  assign claim.way  = park_woken && out_r.wclass == WAIT_WAY && !out_by_way;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
   slot_mask_t wake;
 
   always_comb begin
-    wake = line_wake | promote;
+    wake = line_wake | promote | fill_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       wake = wake | table_wake[t];
     end
@@ -441,14 +489,15 @@ module fel_ingress_wait
   end
 
   always_comb begin
-    state_nxt   = state_r;
-    follow_nxt  = follow_r;
-    ordered_nxt = ordered_r;
-    wclass_nxt  = wclass_r;
-    key_nxt     = key_r;
-    token_nxt   = token_r;
-    older_nxt   = older_r;
-    pred_nxt    = pred_r;
+    state_nxt      = state_r;
+    follow_nxt     = follow_r;
+    ordered_nxt    = ordered_r;
+    line_keyed_nxt = line_keyed_r;
+    wclass_nxt     = wclass_r;
+    key_nxt        = key_r;
+    token_nxt      = token_r;
+    older_nxt      = older_r;
+    pred_nxt       = pred_r;
 
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       // Woken waiters
@@ -466,9 +515,10 @@ module fel_ingress_wait
       if (out_mask[i]) begin
         token_nxt[i] = '0;
         if (out_r.park) begin
-          state_nxt[i]  = park_woken ? SLOT_READY : SLOT_PARKED;
-          wclass_nxt[i] = out_r.wclass;
-          key_nxt[i]    = out_r.line;
+          state_nxt[i]      = park_woken ? SLOT_READY : SLOT_PARKED;
+          wclass_nxt[i]     = out_r.wclass;
+          key_nxt[i]        = out_r.line;
+          line_keyed_nxt[i] = by_way_r[i] && out_r.wclass == WAIT_LINE;
         end else begin
           state_nxt[i] = SLOT_FREE;
         end
@@ -491,14 +541,15 @@ module fel_ingress_wait
 
       // New slot is the youngest of all and follows the older slots of its line
       if (alloc_mask[i]) begin
-        state_nxt[i]   = i_alloc_park ? SLOT_PARKED : SLOT_FLIGHT;
-        follow_nxt[i]  = i_alloc_park;
-        ordered_nxt[i] = i_alloc_ordered;
-        wclass_nxt[i]  = WAIT_LINE;
-        key_nxt[i]     = i_alloc_req.line;
-        token_nxt[i]   = '0;
-        older_nxt[i]   = used;
-        pred_nxt[i]    = i_alloc_park ? new_match : '0;
+        state_nxt[i]      = i_alloc_park ? SLOT_PARKED : SLOT_FLIGHT;
+        follow_nxt[i]     = i_alloc_park;
+        ordered_nxt[i]    = i_alloc_ordered;
+        line_keyed_nxt[i] = 1'b0;
+        wclass_nxt[i]     = WAIT_LINE;
+        key_nxt[i]        = i_alloc_req.line;
+        token_nxt[i]      = '0;
+        older_nxt[i]      = used;
+        pred_nxt[i]       = i_alloc_park ? new_match : '0;
       end
       for (int unsigned j = 0; j < WAIT_N; j++) begin
         if (alloc_mask[j]) begin
@@ -528,29 +579,31 @@ module fel_ingress_wait
         state_r[i]  <= SLOT_FREE;
         wclass_r[i] <= WAIT_LINE;
       end
-      follow_r    <= '0;
-      ordered_r   <= '0;
-      key_r       <= '0;
-      token_r     <= '0;
-      older_r     <= '0;
-      pred_r      <= '0;
-      hold_set_r  <= '0;
-      out_valid_r <= 1'b0;
-      out_r       <= '0;
-      event_r     <= '0;
+      follow_r     <= '0;
+      ordered_r    <= '0;
+      line_keyed_r <= '0;
+      key_r        <= '0;
+      token_r      <= '0;
+      older_r      <= '0;
+      pred_r       <= '0;
+      hold_set_r   <= '0;
+      out_valid_r  <= 1'b0;
+      out_r        <= '0;
+      event_r      <= '0;
     end else begin
-      state_r     <= state_nxt;
-      follow_r    <= follow_nxt;
-      ordered_r   <= ordered_nxt;
-      wclass_r    <= wclass_nxt;
-      key_r       <= key_nxt;
-      token_r     <= token_nxt;
-      older_r     <= older_nxt;
-      pred_r      <= pred_nxt;
-      hold_set_r  <= line_set(key_nxt[encode(way_oldest)]);
-      out_valid_r <= i_p2_valid;
-      out_r       <= i_p2;
-      event_r[0]  <= event_now;
+      state_r      <= state_nxt;
+      follow_r     <= follow_nxt;
+      ordered_r    <= ordered_nxt;
+      line_keyed_r <= line_keyed_nxt;
+      wclass_r     <= wclass_nxt;
+      key_r        <= key_nxt;
+      token_r      <= token_nxt;
+      older_r      <= older_nxt;
+      pred_r       <= pred_nxt;
+      hold_set_r   <= line_set(key_nxt[encode(way_oldest)]);
+      out_valid_r  <= i_p2_valid;
+      out_r        <= i_p2;
+      event_r[0]   <= event_now;
       for (int unsigned d = 1; d < EVENT_DEPTH; d++) begin
         event_r[d] <= event_r[d-1];
       end
@@ -576,6 +629,7 @@ module fel_ingress_wait
   // Checks only
   logic [WAIT_N-1:0] token_misplaced;
   logic [WAIT_N-1:0] head_with_pred;
+  logic [WAIT_N-1:0] way_token_by_way;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -584,6 +638,7 @@ module fel_ingress_wait
       head_with_pred[i]  = (state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT
                          || (state_r[i] == SLOT_PARKED && !follow_r[i]))
                         && (pred_r[i] != '0);
+      way_token_by_way[i] = token_r[i].way && by_way_r[i] && state_r[i] != SLOT_FREE;
     end
   end
 
@@ -623,6 +678,10 @@ module fel_ingress_wait
   a_only_heads_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
   else $error("fel_ingress_wait: a slot with an older slot of its line left the follower chain");
+
+  a_by_way_no_way_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) way_token_by_way == '0)
+  else $error("fel_ingress_wait: a set-and-way operation holds a way token");
 
   a_hold_unused_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,9 +1,9 @@
 rtl/fel_pkg.sv
+rtl/fel_pipe_pkg.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
 rtl/fel_ingress.sv
-rtl/fel_pipe_pkg.sv
 rtl/fel_ram_1r1w.sv
 rtl/fel_plru.sv
 rtl/fel_tagdir.sv

@@ -1,6 +1,7 @@
 // Felling-L2 slice top
 module fel_l2
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -101,6 +102,8 @@ module fel_l2
   pipe_op_t                      op;
   hold_t                         hold;
   set_t                          hold_set;
+  set_way_t    [     WAIT_N-1:0] kept;
+  set_way_t                      filled;
   logic                          ingress_idle;
   logic                          p2_valid;
   p2_outcome_t                   p2;
@@ -328,8 +331,10 @@ module fel_l2
       .i_wb_free         (wb_free_pulse),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_filled          (filled),
       .o_hold            (hold),
       .o_hold_set        (hold_set),
+      .o_kept            (kept),
       .o_idle            (ingress_idle)
   );
 
@@ -384,10 +389,12 @@ module fel_l2
       .i_op                   (op),
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
+      .i_kept                 (kept),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
       .o_flush_leave          (flush_leave),
+      .o_filled               (filled),
       .o_ctab_lookup_line     (ctab_lookup_line),
       .o_ctab_lookup_set      (ctab_lookup_set),
       .i_ctab_lookup_hit      (ctab_lookup_hit),

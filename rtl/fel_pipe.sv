@@ -19,16 +19,18 @@ module fel_pipe
     input line_t i_flush_limit,
 
     // From the ingress
-    input logic     i_op_valid,
-    input pipe_op_t i_op,
-    input hold_t    i_hold,
-    input set_t     i_hold_set,
+    input logic                  i_op_valid,
+    input pipe_op_t              i_op,
+    input hold_t                 i_hold,
+    input set_t                  i_hold_set,
+    input set_way_t [WAIT_N-1:0] i_kept,
 
     // To the ingress
     output logic        o_p2_valid,
     output p2_outcome_t o_p2,
     output logic        o_rsp_return,
     output logic        o_flush_leave,
+    output set_way_t    o_filled,
 
     // Coherence table lookup, P1
     output line_t                  o_ctab_lookup_line,
@@ -133,6 +135,7 @@ module fel_pipe
   plru_row_t  touched_row;
 
   way_mask_t  way_lock;
+  way_mask_t  kept;
   logic       lookup_mshr_hit;
   mshr_idx_t  lookup_mshr_idx;
   logic       lookup_mshr_mergeable;
@@ -238,6 +241,16 @@ module fel_pipe
     end
   end
 
+  // Ways of the set kept for flush operations, which victim choice passes over like locked ways
+  always_comb begin
+    kept = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_kept[k].valid && i_kept[k].set == p1_set) begin
+        kept[i_kept[k].way] = 1'b1;
+      end
+    end
+  end
+
   // Directory of a fill with every reader registered
   always_comb begin
     int unsigned readers;
@@ -285,7 +298,7 @@ module fel_pipe
       .i_tag       (line_tag(p1_line_r)),
       .i_select    (maint_select),
       .i_select_way(p1_op_r.maint_way),
-      .i_lock      (way_lock),
+      .i_lock      (way_lock | kept),
       .o_hit       (tagdir_hit),
       .o_hit_view  (tagdir_hit_view),
       .o_first     (tagdir_first),
@@ -390,6 +403,11 @@ module fel_pipe
   end
 
   assign o_flush_leave          = p2_valid_r && p2_r.op.kind == OPK_FLUSH && !want_park;
+
+  // Fill passes wake the flush operations waiting for their way
+  assign o_filled.valid         = p3_valid_r && p3_r.fill_done_valid;
+  assign o_filled.set           = p3_set;
+  assign o_filled.way           = p3_r.way;
 
   // P3 commands
   assign p3_set                 = line_set(p3_r.line);
@@ -570,6 +588,84 @@ module fel_pipe
   a_flush_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flush_p2 |-> !p3_nxt.rsp_valid && !p3_nxt.mshr_alloc_valid && !p3_nxt.plru_we);
+
+  // Flush wait bound. We follow every flush operation from its first P0 to the pass that ends it,
+  // apart from the kept ways the wait buffer reports. No miss that entered P0 after it reserves its
+  // way, and at most one fill is written into its way meanwhile.
+  logic     [WAIT_N-1:0] sva_flush_live_r;
+  set_way_t [WAIT_N-1:0] sva_flush_way_r;
+  logic     [WAIT_N-1:0] sva_flush_filled_r;
+  logic     [WAIT_N-1:0] sva_ahead_p1_r;
+  logic     [WAIT_N-1:0] sva_ahead_p2_r;
+  logic     [WAIT_N-1:0] sva_ahead_p3_r;
+  logic     [WAIT_N-1:0] sva_way_taken;
+  logic     [WAIT_N-1:0] sva_second_fill;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_flush_live_r   <= '0;
+      sva_flush_filled_r <= '0;
+      sva_ahead_p1_r     <= '0;
+      sva_ahead_p2_r     <= '0;
+      sva_ahead_p3_r     <= '0;
+    end else begin
+      sva_ahead_p1_r <= sva_flush_live_r;
+      sva_ahead_p2_r <= sva_ahead_p1_r & sva_flush_live_r;
+      sva_ahead_p3_r <= sva_ahead_p2_r & sva_flush_live_r;
+      for (int unsigned k = 0; k < WAIT_N; k++) begin
+        if (o_filled.valid && sva_flush_live_r[k] && o_filled.set == sva_flush_way_r[k].set &&
+            o_filled.way == sva_flush_way_r[k].way) begin
+          sva_flush_filled_r[k] <= 1'b1;
+        end
+      end
+      if (o_flush_leave) begin
+        sva_flush_live_r[p2_r.op.slot] <= 1'b0;
+      end
+      if (i_op_valid && i_op.kind == OPK_FLUSH && i_op.has_slot && !sva_flush_live_r[i_op.slot]) begin
+        sva_flush_live_r[i_op.slot] <= 1'b1;
+        sva_flush_filled_r[i_op.slot] <= 1'b0;
+        sva_flush_way_r[i_op.slot] <= '{
+            valid: 1'b1,
+            set: line_set(i_op.req.line),
+            way: i_op.maint_way
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      sva_way_taken[k] = o_mshr_alloc_valid && sva_ahead_p3_r[k] && sva_flush_live_r[k] &&
+          sva_flush_way_r[k].set == p3_set && sva_flush_way_r[k].way == o_mshr_alloc.way;
+      sva_second_fill[k] = o_filled.valid && sva_flush_live_r[k] && sva_flush_filled_r[k] &&
+          o_filled.set == sva_flush_way_r[k].set && o_filled.way == sva_flush_way_r[k].way;
+    end
+  end
+
+  a_flush_way_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_way_taken == '0)
+  else $error("fel_pipe: a miss that entered after a flush operation reserved its way");
+
+  a_flush_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_second_fill == '0)
+  else $error("fel_pipe: a second fill into the way of a waiting flush operation");
+
+  // A flush operation waits in the way class only for a way a miss has reserved, because only a
+  // fill into its way wakes it there
+  logic sva_p2_reserved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      sva_p2_reserved_r <= i_mshr_way_lock[p1_op_r.maint_way] || (p3_valid_r &&
+          p3_r.mshr_alloc_valid && p3_set == p1_set && p3_r.way == p1_op_r.maint_way);
+    end
+  end
+
+  a_flush_way_wait_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flush_p2 && want_park && o_p2.wclass == WAIT_WAY) |-> sva_p2_reserved_r || (p3_valid_r &&
+      p3_r.mshr_alloc_valid && p2_r.same_set && p3_r.way == p2_r.op.maint_way))
+  else $error("fel_pipe: flush operation waits for a way that no miss has reserved");
 `endif
 
 endmodule

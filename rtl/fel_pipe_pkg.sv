@@ -16,6 +16,13 @@ package fel_pipe_pkg;
     logic [PICK_W-1:0] idx;
   } pick_t;
 
+  // A set and way, as a kept way of the wait buffer or a fill pass names it
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+  } set_way_t;
+
   // One way of a set as a lookup sees it
   typedef struct packed {
     logic       valid;

@@ -1,4 +1,5 @@
 rtl/fel_pkg.sv
+rtl/fel_pipe_pkg.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv

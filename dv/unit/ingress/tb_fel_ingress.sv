@@ -1,6 +1,7 @@
 // Ingress unit testbench with a behavioural pipeline and a reference model of the wait buffer
 module tb_fel_ingress;
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 
   // Test shape
   localparam slice_t SLICE = 6'd5;
@@ -39,7 +40,10 @@ module tb_fel_ingress;
     bit    wb_valid;
     bit    wpass_valid;
     set_t  wpass_set;
-    hold_t drop;
+    bit       keep_valid;
+    set_t     keep_set;
+    set_way_t fill;
+    hold_t    drop;
     set_t  drop_set;
   } tb_event_t;
 
@@ -48,6 +52,7 @@ module tb_fel_ingress;
     longint due;
     line_t  line;
     set_t   set;
+    way_t   way;
     bit     full;
   } release_t;
 
@@ -98,6 +103,8 @@ module tb_fel_ingress;
   set_t        wpass_done_set;
   hold_t       hold;
   set_t        hold_set;
+  set_way_t   [WAIT_N-1:0] kept;
+  set_way_t    filled;
   logic        idle;
 
   fel_ingress dut (
@@ -137,8 +144,10 @@ module tb_fel_ingress;
       .i_wb_free         (wb_free),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_filled          (filled),
       .o_hold            (hold),
       .o_hold_set        (hold_set),
+      .o_kept            (kept),
       .o_idle            (idle)
   );
 
@@ -178,6 +187,10 @@ module tb_fel_ingress;
   // Coverage of the interesting cases; every one must be seen
   int cov_window_wake;
   int cov_pass_on;
+  int cov_kept;
+  int cov_way_op_wake;
+  int cov_line_keyed;
+  int cov_line_follow;
   int cov_promote;
   int cov_second_wake;
   int cov_way_dup;
@@ -436,6 +449,7 @@ module tb_fel_ingress;
   release_t    mshr_release    [     $];
   release_t    wb_release      [     $];
   release_t    wpass_release   [     $];
+  release_t    fill_release    [     $];
   longint      slot_free_due   [     $];
   stage_t      stage_p1;
   stage_t      stage_p2;
@@ -503,8 +517,10 @@ module tb_fel_ingress;
     wait_class_e wclass;
     bit          credit_op;
     bit          deferred;
+    line_t       key_line;
 
     item      = stage.op;
+    key_line  = item.req.line;
     used      = '0;
     park      = 1'b0;
     wclass    = WAIT_LINE;
@@ -552,6 +568,24 @@ module tb_fel_ingress;
         end else begin
           park   = 1'b1;
           wclass = WAIT_CTAB;
+        end
+      end else if (item.by_way && need >= need_ctab) begin
+        // A flush operation takes no way and sees no way hold. It may find its way reserved, and
+        // then waits for the fill into it, or the line in its way locked, and then waits on that
+        // line.
+        if (need < need_miss) begin
+          park   = 1'b1;
+          wclass = WAIT_WAY;
+          schedule(fill_release, '0, set);
+          fill_release[$].way = item.maint_way;
+        end else begin
+          foreach (line_pool[k]) begin
+            if (line_set(line_pool[k]) == set && line_locked(line_pool[k]) && !park) begin
+              park     = 1'b1;
+              wclass   = WAIT_LINE;
+              key_line = line_pool[k];
+            end
+          end
         end
       end else if (need < need_miss) begin
         if (!can_take(pool_mshr, hold.mshr, item.holder.mshr)) begin
@@ -601,7 +635,7 @@ module tb_fel_ingress;
     p2.slot        <= item.slot;
     p2.park        <= park;
     p2.wclass      <= wclass;
-    p2.line        <= item.req.line;
+    p2.line        <= key_line;
     p2.hold_unused <= item.holder & ~used;
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
@@ -626,16 +660,20 @@ module tb_fel_ingress;
               uid
           ) && wcls[uid] == wclass && (!by_set || line_set(
               key[uid]
-          ) == set)) begin
+          ) == set) && !(wclass == WAIT_WAY && by_way_of[uid])) begin
         if (best < 0 || age[uid] < age[best]) best = uid;
       end
     end
     return best;
   endfunction
 
-  function automatic bit event_hit(tb_event_t seen, wait_class_e wclass, line_t wait_key);
+  function automatic bit event_hit(tb_event_t seen, wait_class_e wclass, line_t wait_key,
+                                   bit by_way, way_t way);
     set_t wait_set;
     wait_set = line_set(wait_key);
+    if (wclass == WAIT_WAY && by_way) begin
+      return seen.fill.valid && seen.fill.set == wait_set && seen.fill.way == way;
+    end
     case (wclass)
       WAIT_LINE:
       return (seen.ctab_valid && seen.ctab_line == wait_key)
@@ -650,15 +688,33 @@ module tb_fel_ingress;
       ) == wait_set) || (seen.mshr_valid && line_set(
           seen.mshr_line
       ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
+          (seen.keep_valid && seen.keep_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
       default: return 1'b1;
     endcase
   endfunction
 
-  // Chained with each other: one line, or one set and way
+  // Chained with each other: one line, or one set and way. A set-and-way operation a that parked on
+  // the line in its way chains the requests to that line allocated while it stayed on that line.
+  localparam int KEYED_OPEN = 1 << 30;
+  int    keyed_from[UID_N][$];
+  int    keyed_to  [UID_N][$];
+  line_t keyed_line[UID_N][$];
+
   function automatic bit same_chain(int a, int b);
+    if (by_way_of[a]) begin
+      foreach (keyed_from[a][k]) begin
+        if (age[b] >= keyed_from[a][k] && age[b] < keyed_to[a][k]) begin
+          return !by_way_of[b] && exp_req[b].line == keyed_line[a][k];
+        end
+      end
+    end
     return exp_req[a].line == exp_req[b].line && by_way_of[a] == by_way_of[b]
         && (!by_way_of[a] || way_of[a] == way_of[b]);
+  endfunction
+
+  function automatic bit line_keyed(int a);
+    return keyed_to[a].size() != 0 && keyed_to[a][$] == KEYED_OPEN;
   endfunction
 
   function automatic bit older_in_line(int uid, int leaving);
@@ -742,9 +798,9 @@ module tb_fel_ingress;
     wait_class_e class_table   [4];
     int          first;
     int          second;
-    bit          way_valid     [4];
-    set_t        way_set       [4];
-    int          way_first     [4];
+    bit          way_valid     [5];
+    set_t        way_set       [5];
+    int          way_first     [5];
     int          rank;
     int          leaving;
     bit          woken;
@@ -752,6 +808,24 @@ module tb_fel_ingress;
     bit          alloc_park;
     int          issue_uid;
     bit          slot_reserved;
+
+    // Ways kept for set-and-way operations: every slot that holds one, from the cycle after its
+    // allocation until the cycle after its outcome frees the slot
+    for (int k = 0; k < WAIT_N; k++) begin
+      bit   expect_kept;
+      set_t expect_set;
+      way_t expect_way;
+      expect_kept = slot_owner[k] >= 0 && by_way_of[slot_owner[k]];
+      expect_set  = expect_kept ? line_set(exp_req[slot_owner[k]].line) : '0;
+      expect_way  = expect_kept ? way_of[slot_owner[k]] : '0;
+      if (kept[k].valid !== expect_kept ||
+          (expect_kept && (kept[k].set !== expect_set || kept[k].way !== expect_way))) begin
+        fail($sformatf("kept way of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d", k,
+                       kept[k].valid, kept[k].set, kept[k].way, expect_kept, expect_set,
+                       expect_way));
+      end
+      if (expect_kept) cov_kept++;
+    end
 
     // Tokens at the start of the cycle
     any_token = '0;
@@ -782,6 +856,9 @@ module tb_fel_ingress;
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
+        keep_valid: leaving >= 0 && by_way_of[leaving],
+        keep_set: out_set,
+        fill: filled,
         drop: '0,
         drop_set: out_set
     };
@@ -809,10 +886,10 @@ module tb_fel_ingress;
       end
     end
 
-    // Ways: coherence free, miss free, write pass, pass-on
-    way_valid = '{ctab_free_valid, mshr_free_valid, wpass_done_valid, pass.way};
-    way_set   = '{line_set(ctab_free_line), line_set(mshr_free_line), wpass_done_set, out_set};
-    for (int w = 0; w < 4; w++) begin
+    // Ways: coherence free, miss free, write pass, pass-on, end of a keep
+    way_valid = '{ctab_free_valid, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
+    way_set = '{line_set(ctab_free_line), line_set(mshr_free_line), wpass_done_set, out_set, out_set};
+    for (int w = 0; w < 5; w++) begin
       way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
       if (!way_valid[w]) continue;
       rank = 0;
@@ -836,7 +913,7 @@ module tb_fel_ingress;
                   buffer[k]
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
-              ) == way_set[w]) begin
+              ) == way_set[w] && !by_way_of[buffer[k]]) begin
             class_wake[4].push_back(buffer[k]);
           end
         end
@@ -845,6 +922,17 @@ module tb_fel_ingress;
     if (pass.way && way_first[3] < 0) begin
       now.drop.way = 1'b1;
       cov_token_drop++;
+    end
+
+    // A set-and-way operation waiting for a way wakes, without a token, at a fill into its way
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (parked_head(uid) && wcls[uid] == WAIT_WAY && by_way_of[uid] && filled.valid &&
+          filled.set == line_set(key[uid]) && filled.way == way_of[uid]) begin
+        wake.push_back(uid);
+        cov_way_op_wake++;
+      end
     end
 
     // Released line locks
@@ -872,8 +960,11 @@ module tb_fel_ingress;
     // Park check against the events since P0
     woken = 1'b0;
     if (out_park) begin
-      woken = event_hit(now, out.wclass, out.line);
-      for (int d = 0; d < 3; d++) woken = woken || event_hit(history[d], out.wclass, out.line);
+      woken = event_hit(now, out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
+      for (int d = 0; d < 3; d++) begin
+        woken = woken || event_hit(history[d], out.wclass, out.line, by_way_of[out_uid],
+                                   way_of[out_uid]);
+      end
       if (woken) cov_window_wake++;
     end
 
@@ -1007,6 +1098,10 @@ module tb_fel_ingress;
         if (slot_owner[dut.u_wait.o_free_slot] >= 0) begin
           fail($sformatf("slot %0d allocated twice", dut.u_wait.o_free_slot));
         end
+        age[alloc_uid] = age_next;
+        keyed_from[alloc_uid].delete();
+        keyed_to[alloc_uid].delete();
+        keyed_line[alloc_uid].delete();
         begin
           bit must_park;
           must_park = 1'b0;
@@ -1017,6 +1112,7 @@ module tb_fel_ingress;
                     other, alloc_uid
                 )) begin
               must_park = 1'b1;
+              if (by_way_of[other] && !by_way_of[alloc_uid]) cov_line_follow++;
             end
             if (other != leaving && ordered[other] && ordered[alloc_uid]
                 && exp_req[other].line == exp_req[alloc_uid].line
@@ -1047,6 +1143,19 @@ module tb_fel_ingress;
         st[out_uid]   = woken ? M_READY : M_PARKED;
         wcls[out_uid] = out.wclass;
         key[out_uid]  = out.line;
+        // Keyed from the next allocation on, which is this cycle's if there is one
+        if (by_way_of[out_uid]) begin
+          if (line_keyed(out_uid) && (out.wclass != WAIT_LINE || out.line != keyed_line[out_uid][$]))
+          begin
+            keyed_to[out_uid][$] = age_next + ((alloc_uid >= 0) ? 1 : 0);
+          end
+          if (out.wclass == WAIT_LINE && !line_keyed(out_uid)) begin
+            keyed_from[out_uid].push_back(age_next + ((alloc_uid >= 0) ? 1 : 0));
+            keyed_to[out_uid].push_back(KEYED_OPEN);
+            keyed_line[out_uid].push_back(out.line);
+            cov_line_keyed++;
+          end
+        end
         if (woken) ready_since[out_uid] = cycle;
       end else begin
         // Per-line arrival order of performed requests
@@ -1094,7 +1203,7 @@ module tb_fel_ingress;
         WAIT_CTAB: tok[out_uid].ctab = 1'b1;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
-        WAIT_WAY:  tok[out_uid].way = 1'b1;
+        WAIT_WAY:  tok[out_uid].way = !by_way_of[out_uid];
         WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
@@ -1106,6 +1215,7 @@ module tb_fel_ingress;
       st[alloc_uid]                  = alloc_park ? M_PARKED : M_FLIGHT;
       follow[alloc_uid]              = alloc_park;
       tok[alloc_uid]                 = '0;
+      key[alloc_uid]                 = exp_req[alloc_uid].line;
       age[alloc_uid]                 = age_next++;
       slot_of[alloc_uid]             = int'(dut.u_wait.o_free_slot);
       slot_owner[slot_of[alloc_uid]] = alloc_uid;
@@ -1347,6 +1457,7 @@ module tb_fel_ingress;
     mshr_free_valid  <= 1'b0;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
+    filled           <= '0;
 
     // P1 lock lookup
     if (stage_p1.valid) stage_p1.locked = line_locked(stage_p1.op.req.line);
@@ -1386,6 +1497,14 @@ module tb_fel_ingress;
       wb_free <= 1'b1;
       apply_wb = 1'b1;
       wb_release.delete(index);
+    end
+    // Fills: the ones flush operations wait for, and now and then a fill into another way
+    index = due_index(fill_release);
+    if (index >= 0 && chance(fire_percent)) begin
+      filled <= '{valid: 1'b1, set: fill_release[index].set, way: fill_release[index].way};
+      fill_release.delete(index);
+    end else if (chance(2)) begin
+      filled <= '{valid: 1'b1, set: set_t'(1 + rnd(SET_N)), way: way_t'(rnd(WAYS))};
     end
     index = due_index(wpass_release);
     if (index >= 0 && chance(fire_percent)) begin
@@ -1486,6 +1605,7 @@ module tb_fel_ingress;
     mshr_release.delete();
     wb_release.delete();
     wpass_release.delete();
+    fill_release.delete();
     slot_free_due.delete();
     lock_count.delete();
     for (int i = 0; i < WAIT_N; i++) slot_owner[i] = -1;
@@ -1541,6 +1661,7 @@ module tb_fel_ingress;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
     wpass_done_set   <= '0;
+    filled           <= '0;
   endtask
 
   // Reset, then the array clear with i_ready low
@@ -1561,7 +1682,8 @@ module tb_fel_ingress;
     return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
         && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
         && maint_q.size() == 0 && scrub_model.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
-        && wb_release.size() == 0 && wpass_release.size() == 0 && slot_free_due.size() == 0
+        && wb_release.size() == 0 && wpass_release.size() == 0 && fill_release.size() == 0
+        && slot_free_due.size() == 0
         && !stage_p1.valid && !stage_p2.valid;
   endfunction
 
@@ -1707,6 +1829,10 @@ module tb_fel_ingress;
              cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
     $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
              cov_key_apart, cov_set_block);
+    $display("coverage: slot-cycles with a kept way %0d, set-and-way operations woken by a fill %0d",
+             cov_kept, cov_way_op_wake);
+    $display("coverage: set-and-way operations keyed by a line %0d, requests queued behind one %0d",
+             cov_line_keyed, cov_line_follow);
     $display(
         "MEASURED ingress: longest wait of a woken set-and-way operation on its set %0d cycles (limit %0d)",
         cov_way_wait_longest, WAY_HOLD);
@@ -1714,6 +1840,9 @@ module tb_fel_ingress;
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
     if (cov_pass_on == 0) fail("no hold was passed on");
+    if (cov_kept == 0) fail("no way was kept for a set-and-way operation");
+    if (cov_way_op_wake == 0) fail("no set-and-way operation was woken by a fill into its way");
+    if (cov_line_follow == 0) fail("no request queued behind a set-and-way operation on its line");
     if (cov_promote == 0) fail("no follower was promoted");
     if (cov_second_wake == 0) fail("no free and pass-on met in one cycle");
     if (cov_way_dup == 0) fail("no two way releases of one set met in one cycle");

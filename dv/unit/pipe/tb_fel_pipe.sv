@@ -1,6 +1,7 @@
 // Directed smoke testbench of the lookup pipeline with behavioural tables
 module tb_fel_pipe;
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 
   localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned MAX_OPS = 512;
@@ -16,6 +17,7 @@ module tb_fel_pipe;
   pipe_op_t                  op;
   hold_t                     hold;
   set_t                      hold_set;
+  set_way_t   [ WAIT_N-1:0] kept;
   logic                      p2_valid;
   p2_outcome_t               p2;
   logic                      rsp_return;
@@ -79,6 +81,7 @@ module tb_fel_pipe;
       .i_op                   (op),
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
+      .i_kept                 (kept),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -485,6 +488,7 @@ module tb_fel_pipe;
     op          = '0;
     hold        = '0;
     hold_set    = '0;
+    kept        = '0;
     threshold   = 3'd2;
     epoch       = 8'h5A;
     mshr_full   = 1'b0;
@@ -632,6 +636,24 @@ module tb_fel_pipe;
     end
     one(rd(mk_line(700, 11), 1, 42), r);
     check(r.p2.park && r.p2.wclass == WAIT_WAY && !r.mshr_alloc_valid, "all ways locked");
+
+    // Every way locked but one, which is kept for a flush operation: the miss waits for a way, a
+    // keep of another set or way does not stop it, and the flush operation itself still reads
+    // its kept way
+    m_valid[0]    = 1'b0;
+    kept[5].valid = 1'b1;
+    kept[5].set   = set_t'(11);
+    kept[5].way   = '0;
+    one(rd(mk_line(703, 11), 1, 45), r);
+    check(r.p2.park && r.p2.wclass == WAIT_WAY && !r.mshr_alloc_valid, "kept way passed over");
+    one(flush_of(11, 0), r);
+    check(r.p2_valid && !r.p2.park && !r.wb_alloc_valid && !r.ctab_open_valid,
+          "flush of its own kept empty way");
+    kept[5].set = set_t'(12);
+    kept[9]     = '{valid: 1'b1, set: set_t'(11), way: way_t'(1)};
+    one(rd(mk_line(703, 11), 1, 45), r);
+    check(r.mshr_alloc_valid && r.mshr_alloc.way == '0, "way taken once no longer kept");
+    kept = '0;
     for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
 
     // No free miss entry

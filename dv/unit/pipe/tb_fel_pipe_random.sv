@@ -1,6 +1,7 @@
 // Random testbench of the lookup pipeline: behavioural tables and a directory model
 module tb_fel_pipe_random;
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 
   localparam int unsigned CLOCK_HALF = 5;
   localparam int unsigned CYCLES = 40000;
@@ -20,6 +21,7 @@ module tb_fel_pipe_random;
   threshold_t                threshold;
   hold_t                     hold;
   set_t                      hold_set;
+  set_way_t   [ WAIT_N-1:0] kept;
   logic                      op_valid;
   pipe_op_t                  op;
   logic                      p2_valid;
@@ -83,6 +85,7 @@ module tb_fel_pipe_random;
       .i_op                   (op),
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
+      .i_kept                 (kept),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -218,6 +221,7 @@ module tb_fel_pipe_random;
   int          c_closed_li  [CTAB_N];
   int          c_closed_at  [CTAB_N];
   bit          c_closed_full[CTAB_N];
+  bit          c_flush      [CTAB_N];
 
   int          lb_free_at   [  WB_N];
   int          pwl_free_at  [ PWL_N];
@@ -296,10 +300,27 @@ module tb_fel_pipe_random;
     return 0;
   endfunction
 
+  // Ways kept out of victim choice, and since when. Flush operations own the lower half of the
+  // wait slots and keep their way from their first P0 until they leave, as the wait buffer does;
+  // the upper half is kept at random.
+  localparam int unsigned FLUSH_SLOTS = WAIT_N / 2;
+  int kept_since[WAIT_N];
+  int set_hold  [SET_N];
+
+  function automatic bit way_kept(int s, int w, int since);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (kept[k].valid && int'(kept[k].set) == s + FIRST_SET && int'(kept[k].way) == w &&
+          kept_since[k] <= since) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int free_ways(int s);
     int n;
     n = 0;
-    for (int w = 0; w < WAYS; w++) if (!way_locked(s, w)) n++;
+    for (int w = 0; w < WAYS; w++) if (!way_locked(s, w) && !way_kept(s, w, cycle)) n++;
     return n;
   endfunction
 
@@ -372,6 +393,8 @@ module tb_fel_pipe_random;
   int          stat_parity_clnup;
   int          stat_flush;
   int          stat_flush_full;
+  int          stat_kept;
+  int          stat_kept_skip;
 
   always @(posedge i_clk) begin
     id_p3 <= id_p2;
@@ -433,6 +456,13 @@ module tb_fel_pipe_random;
     if (m_present[li]) fail("miss allocation for a present line");
     if (line_locked(li)) fail("miss allocation for a locked line");
     if (way_locked(s, v)) fail($sformatf("victim way %0d is locked", v));
+    if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
+    for (int w = 0; w < WAYS; w++) begin
+      if (w != v && way_kept(s, w, cycle - SLACK) && !way_locked(s, w)) begin
+        stat_kept_skip++;
+        break;
+      end
+    end
     if (s_mshr_alloc.line != line_of(li)) fail("miss allocation line");
     if (!s_mshr_free_ok(int'(s_mshr_alloc_idx))) fail("miss entry not free");
     vli = owner[s][v];
@@ -510,6 +540,7 @@ module tb_fel_pipe_random;
     c_li[s_ctab_open_idx]       = index_of(s_ctab_open.line);
     c_way[s_ctab_open_idx]      = int'(s_ctab_open.way);
     c_type[s_ctab_open_idx]     = s_ctab_open.type_;
+    c_flush[s_ctab_open_idx]    = s_ctab_open.flush;
     c_close_at[s_ctab_open_idx] = cycle + 10 + $urandom_range(0, pressure ? 600 : 80);
   endtask
 
@@ -599,6 +630,10 @@ module tb_fel_pipe_random;
     w      = int'(o.maint_way);
     vli    = owner[s][w];
     parked = r_p2_valid[id] && r_p2[id].park;
+    if (!parked) begin
+      kept[o.slot].valid = 1'b0;
+      set_release[s]     = cycle;
+    end
     if (s_rsp_valid || s_mshr_alloc_valid || s_mshr_merge_valid) fail("flush answered or missed");
     if (parked && r_p2[id].wclass == WAIT_WAY) begin
       stat_park++;
@@ -908,6 +943,29 @@ module tb_fel_pipe_random;
       o.maint_way = way_t'(w);
       o.req.line  = make_line(tag_t'(w), set_t'(FIRST_SET + s), SLICE);
       o.holder    = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
+      o.slot      = wait_idx_t'(FLUSH_SLOTS);
+      for (int k = FLUSH_SLOTS - 1; k >= 0; k--) if (!kept[k].valid) o.slot = wait_idx_t'(k);
+      // A walk has one operation per set and way, and the next walk starts once the invalidations
+      // of the last have completed. Without a free slot, or against that rule, the operation
+      // becomes a read.
+      for (int k = 0; k < FLUSH_SLOTS; k++) begin
+        if (kept[k].valid && kept[k].set == line_set(o.req.line) && kept[k].way == o.maint_way) begin
+          o.slot = wait_idx_t'(FLUSH_SLOTS);
+        end
+      end
+      for (int k = 0; k < CTAB_N; k++) begin
+        if (c_valid[k] && c_flush[k] && line_set(c_line[k]) == line_set(o.req.line) &&
+            c_way[k] == w) begin
+          o.slot = wait_idx_t'(FLUSH_SLOTS);
+        end
+      end
+      if (o.slot == wait_idx_t'(FLUSH_SLOTS)) begin
+        o.kind      = OPK_REQ;
+        o.req.op    = DREQ_RD;
+        o.req.line  = line_of(li);
+        o.slot      = '0;
+        o.maint_way = '0;
+      end
     end else if (kind < 30) begin
       o.kind = OPK_CLNUP;
       o.clnup_src = l1_id_t'($urandom_range(0, SRC_N - 1));
@@ -935,8 +993,10 @@ module tb_fel_pipe_random;
     m_bad[li] = 1'b1;
   endtask
 
+  // A flush operation is held until the write passes of its set have landed, as at the ingress
   function automatic bit line_held(pipe_op_t o);
     int li;
+    if (o.kind == OPK_FLUSH) return cycle < set_hold[set_index(o.req.line)];
     li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
     return li >= 0 && cycle < line_hold[li];
   endfunction
@@ -960,6 +1020,9 @@ module tb_fel_pipe_random;
     threshold = 3'd2;
     hold      = '0;
     hold_set  = '0;
+    kept      = '0;
+    for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
+    for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
     pressure  = 1'b0;
     for (int li = 0; li < LINE_N; li++) begin
       m_present[li] = 1'b0;
@@ -1053,6 +1116,26 @@ module tb_fel_pipe_random;
       // Long table lifetimes in every other phase keep the tables nearly full
       pressure = (c / 4000) % 2 == 1;
 
+      // A few ways are kept for flush operations now and then, never every way of a set. Ending a
+      // keep releases the way.
+      if ($urandom_range(0, 99) < 4) begin
+        int k;
+        int kept_n;
+        k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
+        kept_n = 0;
+        for (int j = FLUSH_SLOTS; j < WAIT_N; j++) kept_n += kept[j].valid;
+        if (kept[k].valid) begin
+          kept[k].valid = 1'b0;
+          set_release[int'(kept[k].set) - FIRST_SET] = cycle;
+        end else if (kept_n < WAYS / 4) begin
+          kept[k].valid = 1'b1;
+          kept[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
+          kept[k].way   = way_t'($urandom_range(0, WAYS - 1));
+          kept_since[k] = cycle;
+          stat_kept++;
+        end
+      end
+
       // Holds change now and then
       if (c % 64 == 0) begin
         hold     = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
@@ -1083,6 +1166,11 @@ module tb_fel_pipe_random;
         next_id = (next_id + 1) % MAX_OPS;
         if (o.kind == OPK_REQ && o.req.op == DREQ_WR && o.req.err == ERR_NONE) begin
           line_hold[index_of(o.req.line)] = cycle + RMW_WAVE_GAP + 2;
+          set_hold[set_index(o.req.line)] = cycle + RMW_WAVE_GAP + BEATS + 4;
+        end
+        if (o.kind == OPK_FLUSH && !kept[o.slot].valid) begin
+          kept[o.slot]       = '{valid: 1'b1, set: line_set(o.req.line), way: o.maint_way};
+          kept_since[o.slot] = cycle;
         end
       end
     end
@@ -1096,9 +1184,10 @@ module tb_fel_pipe_random;
     $display("FULL_INVAL own line %0d victim %0d waits %0d, parity cleanups %0d", stat_full_own,
              stat_full_victim, stat_full_wait, stat_parity_clnup);
     $display("flush evictions %0d, of them with bad parity %0d", stat_flush, stat_flush_full);
+    $display("ways kept %0d, misses beside an unlocked kept way %0d", stat_kept, stat_kept_skip);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
-        stat_flush < 20 || stat_flush_full < 2) begin
+        stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
