@@ -653,7 +653,7 @@ module fel_ingress_wait
 
   a_outcome_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_p2_valid |-> ##1 state_r[out_r.slot] == SLOT_FLIGHT)
+    out_valid_r |-> state_r[out_r.slot] == SLOT_FLIGHT)
   else $error("fel_ingress_wait: P2 outcome for a slot that is not in flight");
 
   a_outcome_class :

@@ -222,6 +222,9 @@ module tb_fel_pipe_random;
   int          c_closed_at  [CTAB_N];
   bit          c_closed_full[CTAB_N];
   bit          c_flush      [CTAB_N];
+  // Now and then the table shows no free entry, so that misses over a victim with bad parity meet
+  // a full table with the FULL_INVAL slot free
+  bit          ctab_hidden;
 
   int          lb_free_at   [  WB_N];
   int          pwl_free_at  [ PWL_N];
@@ -262,7 +265,8 @@ module tb_fel_pipe_random;
     ctab_way_lock    = '0;
     ctab_full_open   = 1'b0;
     for (int k = 0; k < CTAB_N; k++) begin
-      ctab_free[k] = !c_valid[k];
+      ctab_free[k] = !c_valid[k] &&
+          (!ctab_hidden || (ctab_open_valid && int'(ctab_open_idx) == k));
       if (c_valid[k] && c_type[k] == TX_FULL_INVAL) ctab_full_open = 1'b1;
       if (c_valid[k] && c_line[k] == ctab_lookup_line) begin
         ctab_lookup_hit  = 1'b1;
@@ -597,7 +601,7 @@ module tb_fel_pipe_random;
           fail("needless miss wait");
       end
       WAIT_CTAB: begin
-        if (count_free(c_valid, CTAB_N) > 1 && cycle - ctab_release > SLACK)
+        if (count_free(c_valid, CTAB_N) > 1 && cycle - ctab_release > SLACK && !ctab_hidden)
           fail("needless table wait");
       end
       WAIT_WB: begin
@@ -983,6 +987,28 @@ module tb_fel_pipe_random;
     return o;
   endfunction
 
+  // A few ways of the upper wait slots are kept now and then, never many of a set. Ending a keep
+  // releases the way. This runs in its own process, so its random draws leave the stimulus alone.
+  always @(negedge i_clk) begin
+    if (i_rst_n && ready && $urandom_range(0, 99) < 4) begin
+      int k;
+      int kept_n;
+      k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
+      kept_n = 0;
+      for (int j = FLUSH_SLOTS; j < WAIT_N; j++) kept_n += kept[j].valid;
+      if (kept[k].valid) begin
+        kept[k].valid = 1'b0;
+        set_release[int'(kept[k].set) - FIRST_SET] = cycle;
+      end else if (kept_n < WAYS / 4) begin
+        kept[k].valid = 1'b1;
+        kept[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
+        kept[k].way   = way_t'($urandom_range(0, WAYS - 1));
+        kept_since[k] = cycle;
+        stat_kept++;
+      end
+    end
+  end
+
   `include "tb_pipe_dir_flip.svh"
 
   // Flip the low count bit of a present line's directory entry in the array model
@@ -1115,25 +1141,9 @@ module tb_fel_pipe_random;
 
       // Long table lifetimes in every other phase keep the tables nearly full
       pressure = (c / 4000) % 2 == 1;
-
-      // A few ways are kept for flush operations now and then, never every way of a set. Ending a
-      // keep releases the way.
-      if ($urandom_range(0, 99) < 4) begin
-        int k;
-        int kept_n;
-        k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
-        kept_n = 0;
-        for (int j = FLUSH_SLOTS; j < WAIT_N; j++) kept_n += kept[j].valid;
-        if (kept[k].valid) begin
-          kept[k].valid = 1'b0;
-          set_release[int'(kept[k].set) - FIRST_SET] = cycle;
-        end else if (kept_n < WAYS / 4) begin
-          kept[k].valid = 1'b1;
-          kept[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
-          kept[k].way   = way_t'($urandom_range(0, WAYS - 1));
-          kept_since[k] = cycle;
-          stat_kept++;
-        end
+      if (ctab_hidden != (c % 600 >= 400 && c % 600 < 480)) begin
+        ctab_hidden  = !ctab_hidden;
+        ctab_release = cycle;
       end
 
       // Holds change now and then
