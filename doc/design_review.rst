@@ -10,6 +10,8 @@ covered the changes made after the first, and a third covered the atomics
 in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
 25). Rows 26 to 30 come from measurements and tests of the built slice.
+Row 31 is the wait bound of flush operations, and rows 32 to 39 come from
+the review of its design text.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run.
@@ -282,6 +284,85 @@ is that of the last ``make test`` run.
      - A FULL_INVAL does not retire while a plain cleanup of its line waits
        in the sink or ingress cleanup queue.
      - test_full_inval_queued_cleanup (passes), unit test ctab (passes)
+   * - 31
+     - A flush operation whose way a miss had reserved could find the way
+       taken again by the next miss of the set after each fill, so a stream
+       of misses to one set could keep a flush from finishing.
+     - high
+     - While a flush operation is in the slice its way is kept out of
+       victim choice, and it is woken by the fill into its own way. It
+       waits for one fill into its way at most.
+     - test_flush_starve_set (written on another branch, not run here);
+       unit tests pipe and pipe_random (pass, check that no miss takes a
+       kept way); the pipeline's assertions that no later miss reserves
+       the way and that at most one fill lands in it (hold in every test of
+       make test)
+   * - 32
+     - A flush operation that read its way reserved while the fill was in
+       the stage ahead could park after the release and sleep.
+     - high
+     - The fill into its way is a wake-up event, and the in-flight check of
+       a parking slot covers it, so the operation is ready as it parks.
+     - ingress unit test (passes, models the fill wake-up and the
+       in-flight check); the pipeline's assertion that a flush operation
+       waits in the way class only for a reserved way
+   * - 33
+     - A miss that met a kept way in P1 and parked as the flush operation's
+       slot was freed could miss the release and sleep.
+     - medium
+     - The release at the end of a keep is a way release of the set and
+       counts in the in-flight check of a parking request.
+     - ingress unit test (passes, models the release and the kept ways)
+   * - 34
+     - The text did not say whether a request's way hold blocks a flush
+       operation, which would leave it beside a free line.
+     - high
+     - A flush operation ignores request holds. A request woken for a kept
+       way parks again and is woken by the release at the end of the keep.
+     - unit test pipe_random (passes, flush operations under random holds);
+       ingress unit test (passes)
+   * - 35
+     - A flush operation waiting on the transaction of the line in its way
+       could be overtaken by each new write to the line, for ever.
+     - high
+     - Requests to that line that arrive after the operation parked on it
+       queue behind it until it leaves.
+     - ingress unit test (passes, requests queued behind such an
+       operation); test_flush_behind_write_same_line and
+       test_flush_under_traffic (pass)
+   * - 36
+     - Waking every flush operation at every way release of its set could
+       stop read-modify-write issue about half the time while a fill was
+       awaited.
+     - medium
+     - A flush operation in the way class is woken only by the fill into
+       its own way.
+     - ingress unit test (passes); test_evict_behind_amo (passes); the
+       pipeline's assertion that a flush operation waits in the way class
+       only for a reserved way
+   * - 37
+     - The text left open whether a woken request that parks again in the
+       way class passes its token on or drops it.
+     - medium
+     - It drops the token, as every holder that parks again in its own
+       class does, and the Flush section of the design says so.
+     - ingress unit test (passes, models the token rules)
+   * - 38
+     - The design said only a fill can change the tag between a flush
+       operation's P1 and P2, which missed a victim eviction directly ahead.
+     - medium
+     - The text now describes what P2 already does: the eviction ahead
+       makes the way invalid and locked, so the operation waits for that
+       miss's fill and judges the new line.
+     - test_flush_range (passes); no test places a miss directly ahead of
+       a flush operation over a line out of range
+   * - 39
+     - Wording: "held" for a kept way, the rules for a scrub waiting for a
+       way, and when the nine cycles of a new flush operation start.
+     - low
+     - Kept ways are called kept, a scrub follows the request rules, and
+       a new operation's nine cycles start when its patience runs out.
+     - ingress unit test (passes, checks the nine-cycle bound)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
