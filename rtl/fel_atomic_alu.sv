@@ -1,10 +1,11 @@
 // Atomic ALU: the new value of an SC, CAS or AMO word from its decoded old value
 //
 // A 32-bit operation moves its half of the word to the low 32 bits, works there and puts the
-// result back in its half, leaving the other half as it was. The 64-bit add and compares are
-// split into 32-bit halves that run side by side, the upper sum for both carries, so the
-// longest path is one 32-bit carry chain and a few muxes. Nothing is written on a poisoned word
-// or a CAS that does not match, and then the word comes back unchanged.
+// result back in its half, leaving the other half as it was. The add and the compares are
+// written as whole operators, so synthesis builds their carry networks as wide as the lane's
+// cycle needs; with the upper halves zero, a 32-bit operation uses the same 64-bit add and
+// unsigned compare. Nothing is written on a poisoned word or a CAS that does not match, and then
+// the word comes back unchanged.
 module fel_atomic_alu
   import fel_pkg::*;
 (
@@ -37,36 +38,19 @@ module fel_atomic_alu
   assign b = i_size64 ? i_operand : {half_t'(0), i_operand[HALF_W-1:0]};
   assign c = i_size64 ? i_compare : {half_t'(0), i_compare[HALF_W-1:0]};
 
-  // Carry-select add
-  logic  carry_low;
-  half_t sum_low;
-  half_t sum_high_carry0;
-  half_t sum_high_carry1;
+  // Add; the carry out of a 32-bit sum lands in the unused upper half
   word_t sum;
 
-  assign {carry_low, sum_low} = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
-  assign sum_high_carry0 = a[WORD_W-1:HALF_W] + b[WORD_W-1:HALF_W];
-  assign sum_high_carry1 = a[WORD_W-1:HALF_W] + b[WORD_W-1:HALF_W] + half_t'(1);
-  assign sum = {carry_low ? sum_high_carry1 : sum_high_carry0, sum_low};
+  assign sum = a + b;
 
-  // Compares by halves
-  logic low_ltu;
-  logic low_lts;
-  logic high_eq;
-  logic high_ltu;
-  logic high_lts;
+  // Compares; a signed compare of 32 bits looks at the sign of the low half
   logic less_unsigned;
   logic less_signed;
   logic cas_match;
 
-  assign low_ltu = a[HALF_W-1:0] < b[HALF_W-1:0];
-  assign low_lts = (a[HALF_W-1] != b[HALF_W-1]) ? a[HALF_W-1] : low_ltu;
-  assign high_eq = a[WORD_W-1:HALF_W] == b[WORD_W-1:HALF_W];
-  assign high_ltu = a[WORD_W-1:HALF_W] < b[WORD_W-1:HALF_W];
-  assign high_lts = (a[WORD_W-1] != b[WORD_W-1]) ? a[WORD_W-1] : high_ltu;
-
-  assign less_unsigned = i_size64 ? (high_ltu || (high_eq && low_ltu)) : low_ltu;
-  assign less_signed = i_size64 ? (high_lts || (high_eq && low_ltu)) : low_lts;
+  assign less_unsigned = a < b;
+  assign less_signed = i_size64 ? ($signed(a) < $signed(b))
+                                : ($signed(a[HALF_W-1:0]) < $signed(b[HALF_W-1:0]));
   assign cas_match = (a == c);
 
   // Value to write

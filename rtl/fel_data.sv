@@ -17,7 +17,11 @@ module fel_data
     input logic      i_cmd_valid,
     input data_cmd_t i_cmd,
 
-    // Fill data from the miss tracker
+    // Fill that enters D0 in the next cycle, from P2
+    input logic      i_fill_next_valid,
+    input mshr_idx_t i_fill_next_mshr,
+
+    // Fill data from the miss tracker, read a cycle before the bank writes it
     output mshr_idx_t o_fill_rd_idx,
     output beat_t     o_fill_rd_beat,
     input  data_t     i_fill_rd_data,
@@ -195,28 +199,44 @@ module fel_data
   // ---------------------------------------------------------------------
   // Fill data
   // ---------------------------------------------------------------------
-  // The miss tracker has a single read port, so the ingress must start fills at least BEATS
-  // cycles apart. A fill ahead in the banks would otherwise need a second beat in the same cycle.
+  // Bank k writes beat k of a fill in D0+k from a register, so the beat is read from the miss
+  // tracker one cycle earlier: beat 0 while the fill is still in P2, beat k+1 in D0+k. The register
+  // keeps the tracker's 96-way read out of the bank's write path. A second register holds the beat
+  // for the response port in D0+1+k. The miss tracker has a single read port, so the ingress must
+  // start fills at least BEATS cycles apart; a fill ahead would otherwise need a second beat in the
+  // same cycle.
   logic    [BEATS-1:0] fill_now;
+  logic                fill_rd;
+  data_t               fill_wr_data_r;
+  poison_t             fill_wr_poison_r;
   data_t               fill_beat_data_r;
   poison_t             fill_beat_poison_r;
 
   always_comb begin
-    o_fill_rd_idx  = '0;
+    fill_rd        = i_fill_next_valid;
+    o_fill_rd_idx  = i_fill_next_mshr;
     o_fill_rd_beat = '0;
     for (int unsigned k = 0; k < BEATS; k++) begin
       fill_now[k] = stage_valid[k] && stage[k].op == DOP_FILL;
-      if (fill_now[k]) begin
+      if (k < BEATS - 1 && fill_now[k]) begin
+        fill_rd        = 1'b1;
         o_fill_rd_idx  = stage[k].mshr;
-        o_fill_rd_beat = beat_t'(k);
+        o_fill_rd_beat = beat_t'(k + 1);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (fill_rd) begin
+      fill_wr_data_r   <= i_fill_rd_data;
+      fill_wr_poison_r <= i_fill_rd_poison;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (|fill_now) begin
-      fill_beat_data_r   <= i_fill_rd_data;
-      fill_beat_poison_r <= i_fill_rd_poison;
+      fill_beat_data_r   <= fill_wr_data_r;
+      fill_beat_poison_r <= fill_wr_poison_r;
     end
   end
 
@@ -274,8 +294,8 @@ module fel_data
     assign we = fill_now[k] | merge_valid;
     assign addr = merge_valid ? {stage[RMW_WAVE_GAP+k].set, stage[RMW_WAVE_GAP+k].way}
                               : {stage[k].set, stage[k].way};
-    assign write_data = merge_valid ? merge_data : i_fill_rd_data;
-    assign write_poison = merge_valid ? merge_poison : i_fill_rd_poison;
+    assign write_data = merge_valid ? merge_data : fill_wr_data_r;
+    assign write_poison = merge_valid ? merge_poison : fill_wr_poison_r;
 
     for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_word
       fel_secded_enc u_enc (
@@ -623,6 +643,14 @@ module fel_data
 
   // One fill on the miss tracker read port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_now));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_fill_next_valid && |fill_now[BEATS-2:0]));
+
+  // The fill announced from P2 is the one that enters D0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_next_valid |=> fill_now[0] && stage[0].mshr == $past(i_fill_next_mshr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_now[0] |-> $past(i_fill_next_valid));
 
   // The slot reservation allows at most one pass per bank lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

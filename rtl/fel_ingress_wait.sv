@@ -88,6 +88,8 @@ module fel_ingress_wait
   typedef struct packed {
     logic  ctab_valid;
     line_t ctab_line;
+    logic  ctab_way_valid;
+    set_t  ctab_way_set;
     logic  full_valid;
     logic  mshr_valid;
     line_t mshr_line;
@@ -156,16 +158,23 @@ module fel_ingress_wait
     return index;
   endfunction
 
+  // Would this event have freed a way of the key's set. It reads the way fields of the event.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic event_frees_way(wake_event_t seen, line_t key);
+    // verilator lint_on UNUSEDSIGNAL
+    return (seen.ctab_way_valid && seen.ctab_way_set == line_set(key)) ||
+        (seen.mshr_valid && line_set(seen.mshr_line) == line_set(key)) ||
+        (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
+        (seen.drop.way && seen.drop_set == line_set(key));
+  endfunction
+
   // Would this event have ended a wait of this class and key
   function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key);
     logic line_hit;
     logic way_hit;
     line_hit = (seen.ctab_valid && seen.ctab_line == key)
             || (seen.mshr_valid && seen.mshr_line == key);
-    way_hit = (seen.ctab_valid && line_set(seen.ctab_line) == line_set(key)) ||
-        (seen.mshr_valid && line_set(seen.mshr_line) == line_set(key)) ||
-        (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
-        (seen.drop.way && seen.drop_set == line_set(key));
+    way_hit = event_frees_way(seen, key);
     case (wclass)
       WAIT_LINE: return line_hit;
       WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
@@ -315,6 +324,29 @@ module fel_ingress_wait
   end
 
   // Way wake-up
+  //
+  // The coherence table drops a way lock from the cycle after it frees the entry, so P1 sees the
+  // way free a cycle later and P2 can take it a cycle after that. A way freed by the table
+  // therefore wakes its waiter, and counts as a way event for parkers, one cycle after the free,
+  // which still raises the hold before that P2. This keeps the table's retirement pick out of
+  // the way wake-up and the hold set.
+  logic                       ctab_way_valid_r;
+  set_t                       ctab_way_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctab_way_valid_r <= 1'b0;
+    end else begin
+      ctab_way_valid_r <= i_ctab_free_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ctab_free_valid) begin
+      ctab_way_set_r <= line_set(i_ctab_free_line);
+    end
+  end
+
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
   slot_mask_t [WAY_SRC_N-1:0] way_mask;
@@ -325,11 +357,11 @@ module fel_ingress_wait
   slot_mask_t                 way_grant;
   logic                       way_drop;
 
-  assign way_event[W_CTAB]  = i_ctab_free_valid;
+  assign way_event[W_CTAB]  = ctab_way_valid_r;
   assign way_event[W_MSHR]  = i_mshr_free_valid;
   assign way_event[W_WPASS] = i_wpass_done_valid;
   assign way_event[W_PASS]  = pass.way;
-  assign way_set[W_CTAB]    = line_set(i_ctab_free_line);
+  assign way_set[W_CTAB]    = ctab_way_set_r;
   assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
   assign way_set[W_WPASS]   = i_wpass_done_set;
   assign way_set[W_PASS]    = out_set;
@@ -394,6 +426,8 @@ module fel_ingress_wait
   always_comb begin
     event_now.ctab_valid  = i_ctab_free_valid;
     event_now.ctab_line   = i_ctab_free_line;
+    event_now.ctab_way_valid = ctab_way_valid_r;
+    event_now.ctab_way_set = ctab_way_set_r;
     event_now.full_valid  = i_ctab_free_full;
     event_now.mshr_valid  = i_mshr_free_valid;
     event_now.mshr_line   = i_mshr_free_line;
@@ -420,11 +454,22 @@ module fel_ingress_wait
     park_woken = park_woken && out_park;
   end
 
-  // A parker woken by an event of its own flight holds a token like any woken waiter
+  // A parker woken by an event of its own flight holds a token like any woken waiter. The way
+  // claim is worked out from the way events alone, so the hold set does not wait for the line
+  // compares of the other classes.
+  logic park_way_woken;
+
+  always_comb begin
+    park_way_woken = event_frees_way(event_now, out_r.line);
+    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
+      park_way_woken = park_way_woken || event_frees_way(event_r[d], out_r.line);
+    end
+  end
+
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
-  assign claim.way  = park_woken && out_r.wclass == WAIT_WAY;
+  assign claim.way  = out_park && out_r.wclass == WAIT_WAY && park_way_woken;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
@@ -509,13 +554,23 @@ module fel_ingress_wait
     end
   end
 
-  // The pipeline protects a way in the set of the oldest way holder
-  slot_mask_t way_holder;
-  slot_mask_t way_oldest;
+  // The pipeline protects a way in the set of the oldest way holder. The holders and their sets
+  // are those of the next state, but for the slot being allocated: it is free now, so it holds no
+  // token, and leaving it out keeps the ingress's pick out of this path.
+  slot_mask_t       way_holder;
+  slot_mask_t       way_oldest;
+  set_t [WAIT_N-1:0] holder_set;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      way_holder[i] = token_nxt[i].way;
+      if (out_mask[i]) begin
+        way_holder[i] = claim.way;
+      end else if (state_r[i] == SLOT_PARKED) begin
+        way_holder[i] = way_grant[i];
+      end else begin
+        way_holder[i] = token_r[i].way;
+      end
+      holder_set[i] = (out_mask[i] && out_r.park) ? line_set(out_r.line) : line_set(key_r[i]);
     end
   end
 
@@ -547,7 +602,7 @@ module fel_ingress_wait
       token_r     <= token_nxt;
       older_r     <= older_nxt;
       pred_r      <= pred_nxt;
-      hold_set_r  <= line_set(key_nxt[encode(way_oldest)]);
+      hold_set_r  <= holder_set[encode(way_oldest)];
       out_valid_r <= i_p2_valid;
       out_r       <= i_p2;
       event_r[0]  <= event_now;
@@ -576,6 +631,15 @@ module fel_ingress_wait
   // Checks only
   logic [WAIT_N-1:0] token_misplaced;
   logic [WAIT_N-1:0] head_with_pred;
+  logic [WAIT_N-1:0] holder_off;
+
+  // The hold set's short form of the next way holders and their keys
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      holder_off[i] = way_holder[i] != token_nxt[i].way
+                   || (way_holder[i] && holder_set[i] != line_set(key_nxt[i]));
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -623,6 +687,10 @@ module fel_ingress_wait
   a_only_heads_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
   else $error("fel_ingress_wait: a slot with an older slot of its line left the follower chain");
+
+  a_way_holder_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_off == '0)
+  else $error("fel_ingress_wait: way holder or its set apart from the next state");
 
   a_hold_unused_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -206,6 +206,8 @@ module fel_l2
 
   logic                          data_cmd_valid;
   data_cmd_t                     data_cmd;
+  logic                          data_fill_next_valid;
+  mshr_idx_t                     data_fill_next_mshr;
   logic        [      BEATS-1:0] beat_valid;
   rsp_idx_t    [      BEATS-1:0] beat_slot;
   data_t       [      BEATS-1:0] beat_data;
@@ -435,6 +437,8 @@ module fel_l2
       .o_wb_alloc_line        (wb_alloc_line),
       .o_data_cmd_valid       (data_cmd_valid),
       .o_data_cmd             (data_cmd),
+      .o_data_fill_next_valid (data_fill_next_valid),
+      .o_data_fill_next_mshr  (data_fill_next_mshr),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
@@ -452,6 +456,8 @@ module fel_l2
       .i_rst_n           (i_rst_n),
       .i_cmd_valid       (data_cmd_valid),
       .i_cmd             (data_cmd),
+      .i_fill_next_valid (data_fill_next_valid),
+      .i_fill_next_mshr  (data_fill_next_mshr),
       .o_fill_rd_idx     (fill_rd_idx),
       .o_fill_rd_beat    (fill_rd_beat),
       .i_fill_rd_data    (fill_rd_data),

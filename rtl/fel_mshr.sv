@@ -272,12 +272,14 @@ module fel_mshr
   assign o_wb_lb_pin = pin;
 
   // The fill is offered as the last R beat arrives on the port, a cycle before it reaches the
-  // input stage. The beat is in the store from the cycle after, and the fill pass reads bank 3 no
-  // earlier than four cycles later. We count the beats ourselves rather than trust RLAST.
+  // input stage. The beat is in the store from the cycle after, and the data array reads beat 3
+  // for its bank no earlier than four cycles later, in the fill's D2. We count the beats ourselves
+  // rather than trust RLAST. Outside reset every beat is taken, and in reset the fill stage is
+  // held, so the ready does not gate the offer.
   always_comb begin
     for (int unsigned e = 0; e < MSHR_N; e++) begin
       r_staged[e] = r_valid_r && r_idx == mshr_idx_t'(e);
-      r_last_on_port[e] = i_axi_rvalid && rready && i_axi_rid[MSHR_IDX_W-1:0] == mshr_idx_t'(e)
+      r_last_on_port[e] = i_axi_rvalid && i_axi_rid[MSHR_IDX_W-1:0] == mshr_idx_t'(e)
                        && beat_r[e] == (r_staged[e] ? BEFORE_LAST_BEAT : LAST_BEAT);
     end
   end
@@ -671,12 +673,15 @@ module fel_mshr
   logic [MSHR_N-1:0] sva_ar_sent_r;
   logic [MSHR_N-1:0] sva_ar_done_r;
   logic [MSHR_N-1:0] sva_fill_taken_r;
-  logic [ BEATS-3:0] sva_fill_done_hist_r[MSHR_N];
+  logic [ BEATS-4:0] sva_fill_done_hist_r[MSHR_N];
   logic [MSHR_N-1:0] sva_fill_reading;
 
+  // The data array reads the fill's beats from the cycle before its P3 (D0) to D0 + BEATS - 2, so
+  // a write to the entry from D0 to D0 + BEATS - 3 would reach a read
   always_comb begin
     for (int unsigned e = 0; e < MSHR_N; e++) begin
-      sva_fill_reading[e] = |sva_fill_done_hist_r[e];
+      sva_fill_reading[e] = (i_fill_done_valid && i_fill_done_idx == mshr_idx_t'(e))
+                         || |sva_fill_done_hist_r[e];
     end
   end
 
@@ -690,7 +695,7 @@ module fel_mshr
       end
     end else begin
       for (int unsigned e = 0; e < MSHR_N; e++) begin
-        sva_fill_done_hist_r[e] <= (BEATS - 2)'({
+        sva_fill_done_hist_r[e] <= (BEATS - 3)'({
           sva_fill_done_hist_r[e], i_fill_done_valid && i_fill_done_idx == mshr_idx_t'(e)
         });
       end
@@ -785,7 +790,7 @@ module fel_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match))
   else $error("fel_mshr: two entries for one line");
 
-  // The fill reads one beat a cycle from its P3 on, and a store write counts from the next cycle
+  // The fill reads one beat a cycle from its P2 on, and a store write counts from the next cycle
   a_line_write_after_fill_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(copy_valid_r && sva_fill_reading[copy_idx_r]) && !(r_valid_r && sva_fill_reading[r_idx]))

@@ -25,8 +25,8 @@ module fel_mshr_store
 );
 
   // We keep the lines in flip-flops rather than a RAM. An R beat can land in any entry every cycle
-  // while a write-back copy writes all four beats of another entry, and the fill read is
-  // combinational because the data array writes the beat in the same cycle.
+  // while a write-back copy writes all four beats of another entry. The fill read is
+  // combinational, and the data array registers the beat a cycle before its bank writes it.
   data_t   data_r  [MSHR_N][BEATS];
   poison_t poison_r[MSHR_N][BEATS];
 

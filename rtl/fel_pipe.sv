@@ -90,6 +90,8 @@ module fel_pipe
     // Data array
     output logic                    o_data_cmd_valid,
     output data_cmd_t               o_data_cmd,
+    output logic                    o_data_fill_next_valid,
+    output mshr_idx_t               o_data_fill_next_mshr,
     input  logic      [WPASS_N-1:0] i_wpass_valid,
     input  set_t      [WPASS_N-1:0] i_wpass_set,
     input  way_t      [WPASS_N-1:0] i_wpass_way,
@@ -430,6 +432,11 @@ module fel_pipe
     o_rsp_cmd           = p3_r.rsp_cmd;
     o_rsp_cmd.slot      = i_rsp_alloc_slot;
   end
+
+  // A fill in P2 always sends its data command from P3 in the next cycle. The data array reads
+  // the fill's first beat from the miss tracker one cycle ahead of its bank write.
+  assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL;
+  assign o_data_fill_next_mshr  = p2_r.op.fill.idx;
 
   assign o_proto_err       = p3_valid_r && p3_r.proto_err;
   assign o_dir_parity_err  = p3_valid_r && p3_r.parity_err;

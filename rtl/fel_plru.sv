@@ -1,8 +1,9 @@
 // Tree pseudo-LRU state of every set and the victim choice that reads it.
-// Each set keeps WAYS-1 node bits in flops, read in P0 and written in P3, with the
-// P3 write bypassed into both the read and the row handed to P1. A node bit of 1
-// points the victim at its upper half. The choice prefers invalid ways, steers
-// around locked ones and also gives a second choice for when P2 loses the first.
+// Each set keeps WAYS-1 node bits in flops, written in P3. The set is registered
+// in P0 and its row read in P1, with that cycle's P3 write bypassed, so the row
+// mux is not behind the ingress's pick. A node bit of 1 points the victim at its
+// upper half. The choice prefers invalid ways, steers around locked ones and also
+// gives a second choice for when P2 loses the first.
 module fel_plru
   import fel_pkg::*;
   import fel_pipe_pkg::*;
@@ -10,7 +11,7 @@ module fel_plru
     input logic i_clk,
     input logic i_rst_n,
 
-    // Read in P0, row in P1
+    // Set in P0, row in P1
     input  logic      i_rd_valid,
     input  set_t      i_rd_set,
     output plru_row_t o_rd_row,
@@ -41,7 +42,6 @@ module fel_plru
   end
 
   plru_row_t [SETS-1:0] state_r;
-  plru_row_t            rd_row_r;
   set_t                 rd_set_r;
 
   // One-hot choice along the tree: a way wins when every node above it points
@@ -65,19 +65,15 @@ module fel_plru
     return pick;
   endfunction
 
-  // Read with the P3 write bypassed
+  // Read in P1 with the P3 write of the same cycle bypassed. The write of the P0 cycle is
+  // already in the state.
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
       rd_set_r <= i_rd_set;
-      if (i_wr_valid && i_wr_set == i_rd_set) begin
-        rd_row_r <= i_wr_row;
-      end else begin
-        rd_row_r <= state_r[i_rd_set];
-      end
     end
   end
 
-  assign o_rd_row = (i_wr_valid && i_wr_set == rd_set_r) ? i_wr_row : rd_row_r;
+  assign o_rd_row = (i_wr_valid && i_wr_set == rd_set_r) ? i_wr_row : state_r[rd_set_r];
 
   // State
   always_ff @(posedge i_clk) begin

@@ -43,6 +43,8 @@ module tb_fel_data;
   logic                        rst_n;
   logic                        cmd_valid;
   data_cmd_t                   cmd;
+  logic                        fill_next_valid;
+  mshr_idx_t                   fill_next_mshr;
   mshr_idx_t                   fill_rd_idx;
   beat_t                       fill_rd_beat;
   data_t                       fill_rd_data;
@@ -74,6 +76,8 @@ module tb_fel_data;
       .i_rst_n           (rst_n),
       .i_cmd_valid       (cmd_valid),
       .i_cmd             (cmd),
+      .i_fill_next_valid (fill_next_valid),
+      .i_fill_next_mshr  (fill_next_mshr),
       .o_fill_rd_idx     (fill_rd_idx),
       .o_fill_rd_beat    (fill_rd_beat),
       .i_fill_rd_data    (fill_rd_data),
@@ -141,6 +145,11 @@ module tb_fel_data;
   int         cycle;
   int         errors;
   bit         force_access;
+
+  // A command is chosen in the period before it enters D0, when the pipeline announces a fill
+  // from P2, and driven in its own period
+  logic       next_valid;
+  data_cmd_t  next_cmd;
 
   // Coverage of the cases the test exists for
   int         cov_corrected;
@@ -265,8 +274,8 @@ module tb_fel_data;
     bit        fill_free;
 
     next = '0;
-    cmd_valid <= 1'b0;
-    cmd <= next;
+    next_valid = 1'b0;
+    next_cmd = next;
     if (reserved_cycle.exists(d0) || (!force_access && $urandom_range(0, 9) == 0)) return;
 
     fill_free = (d0 - fill_issue_cycle) >= BEATS;
@@ -308,7 +317,8 @@ module tb_fel_data;
         next.mshr = mshr_idx_t'($urandom_range(0, MSHR_N - 1));
         next.to_rsp = 1'($urandom_range(0, 1));
         next.rsp_slot = rsp_idx_t'($urandom());
-        // The table changes after this edge, because the previous fill may read it at this edge
+        // The table changes from this period on, in which the data array reads beat 0. The
+        // previous fill read its last beat at least a cycle earlier.
         for (int k = 0; k < BEATS; k++) begin
           exp_beat_t beat;
           beat.valid = 1'b1;
@@ -402,8 +412,8 @@ module tb_fel_data;
       end
     endcase
 
-    cmd_valid <= 1'b1;
-    cmd <= next;
+    next_valid = 1'b1;
+    next_cmd = next;
   endtask
 
   // ---------------------------------------------------------------------
@@ -551,7 +561,8 @@ module tb_fel_data;
     int seen_n;
     expected_n = 0;
     seen_n = 0;
-    while (rmw_issue_cycle.size() > 0 && cycle - rmw_issue_cycle[0] > LAST_STAGE) begin
+    // The list also holds the RMW chosen for the next period, a negative age
+    while (rmw_issue_cycle.size() > 0 && cycle - rmw_issue_cycle[0] > int'(LAST_STAGE)) begin
       void'(rmw_issue_cycle.pop_front());
       void'(rmw_issue_row.pop_front());
     end
@@ -587,9 +598,10 @@ module tb_fel_data;
     if (expected_n > cov_wpass_max) cov_wpass_max = expected_n;
   endtask
 
+  // Beat k of a fill is read in the period before the fill reaches bank k
   task automatic check_fill_port();
     int age;
-    age = cycle - fill_issue_cycle;
+    age = cycle - fill_issue_cycle + 1;
     if (age >= 0 && age < BEATS) begin
       if (fill_rd_idx != fill_issue_mshr || fill_rd_beat != beat_t'(age)) begin
         $error("cycle %0d: fill read of %0d beat %0d, expected %0d beat %0d", cycle, fill_rd_idx,
@@ -655,6 +667,10 @@ module tb_fel_data;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
+    next_valid = 1'b0;
+    next_cmd = '0;
+    fill_next_valid = 1'b0;
+    fill_next_mshr = '0;
     for (int i = 0; i < MSHR_N; i++) begin
       for (int k = 0; k < BEATS; k++) begin
         fill_line_data[i][k]   = '0;
@@ -689,21 +705,27 @@ module tb_fel_data;
       inject_go = 1'b0;
       check_cycle();
       cycle++;
-      force_access = 1'b0;
       if (cycle == RESET_AT) begin
         rst_n <= 1'b0;
       end else if (cycle == RESET_AT + 1) begin
         forget_state();
       end else if (cycle == RESET_AT + 3) begin
         rst_n <= 1'b1;
-        force_access = 1'b1;
       end
+      // The command chosen in the previous period enters D0, then the next one is chosen
+      cmd_valid <= next_valid;
+      cmd <= next_cmd;
+      next_valid = 1'b0;
+      next_cmd = '0;
       if (cycle < RESET_AT || cycle >= RESET_AT + 3) begin
-        issue(cycle);
         maybe_inject(cycle);
-      end else begin
-        cmd_valid <= 1'b0;
       end
+      if (cycle + 1 < RESET_AT || cycle + 1 >= RESET_AT + 3) begin
+        force_access = (cycle + 1 == RESET_AT + 3);
+        issue(cycle + 1);
+      end
+      fill_next_valid <= next_valid && next_cmd.op == DOP_FILL;
+      fill_next_mshr <= next_cmd.mshr;
     end
 
     // Every case the test is for must have happened

@@ -33,6 +33,8 @@ module tb_fel_ingress;
   typedef struct {
     bit    ctab_valid;
     line_t ctab_line;
+    bit    ctab_way_valid;
+    set_t  ctab_way_set;
     bit    full_valid;
     bit    mshr_valid;
     line_t mshr_line;
@@ -244,6 +246,9 @@ module tb_fel_ingress;
   int          accepted       [     $];
   set_t        hold_set_model;
   tb_event_t   history        [     3];
+  // A way freed by the coherence table counts one cycle after the free
+  bit          ctab_way_valid_q;
+  set_t        ctab_way_set_q;
 
   function automatic int tag_of(l1_id_t src, tid_t tid);
     return int'(src) * 256 + int'(tid);
@@ -645,9 +650,7 @@ module tb_fel_ingress;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
-      return (seen.ctab_valid && line_set(
-          seen.ctab_line
-      ) == wait_set) || (seen.mshr_valid && line_set(
+      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) || (seen.mshr_valid && line_set(
           seen.mshr_line
       ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
@@ -776,6 +779,8 @@ module tb_fel_ingress;
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
+        ctab_way_valid: ctab_way_valid_q,
+        ctab_way_set: ctab_way_set_q,
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
@@ -810,8 +815,8 @@ module tb_fel_ingress;
     end
 
     // Ways: coherence free, miss free, write pass, pass-on
-    way_valid = '{ctab_free_valid, mshr_free_valid, wpass_done_valid, pass.way};
-    way_set   = '{line_set(ctab_free_line), line_set(mshr_free_line), wpass_done_set, out_set};
+    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way};
+    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set};
     for (int w = 0; w < 4; w++) begin
       way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
       if (!way_valid[w]) continue;
@@ -1126,6 +1131,8 @@ module tb_fel_ingress;
     history[2] = history[1];
     history[1] = history[0];
     history[0] = now;
+    ctab_way_valid_q = ctab_free_valid;
+    if (ctab_free_valid) ctab_way_set_q = line_set(ctab_free_line);
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -1501,6 +1508,7 @@ module tb_fel_ingress;
       late_line_hist[k] = '0;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
+    ctab_way_valid_q = 1'b0;
     pool_ctab      = size_ctab;
     pool_mshr      = size_mshr;
     pool_wb        = size_wb;

@@ -60,6 +60,8 @@ module tb_fel_pipe_random;
   line_t                     wb_alloc_line;
   logic                      data_cmd_valid;
   data_cmd_t                 data_cmd;
+  logic                      data_fill_next_valid;
+  mshr_idx_t                 data_fill_next_mshr;
   logic        [WPASS_N-1:0] wpass_valid;
   set_t        [WPASS_N-1:0] wpass_set;
   way_t        [WPASS_N-1:0] wpass_way;
@@ -125,6 +127,8 @@ module tb_fel_pipe_random;
       .o_wb_alloc_line        (wb_alloc_line),
       .o_data_cmd_valid       (data_cmd_valid),
       .o_data_cmd             (data_cmd),
+      .o_data_fill_next_valid (data_fill_next_valid),
+      .o_data_fill_next_mshr  (data_fill_next_mshr),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
@@ -377,6 +381,23 @@ module tb_fel_pipe_random;
     id_p3 <= id_p2;
     id_p2 <= id_p1;
     id_p1 <= op_valid ? id_p0 : -1;
+  end
+
+  // The data array reads a fill's first beat on the word from P2, so each fill command in P3
+  // was announced in the cycle before with its miss tracker entry
+  logic      fill_next_valid_q;
+  mshr_idx_t fill_next_mshr_q;
+
+  always @(negedge i_clk) begin
+    if (i_rst_n) begin
+      if ((data_cmd_valid && data_cmd.op == DOP_FILL) != fill_next_valid_q) begin
+        fail("fill command without its announcement, or an announcement without its fill");
+      end else if (fill_next_valid_q && data_cmd.mshr != fill_next_mshr_q) begin
+        fail("fill command for another miss tracker entry than announced");
+      end
+    end
+    fill_next_valid_q = i_rst_n && data_fill_next_valid;
+    fill_next_mshr_q  = data_fill_next_mshr;
   end
 
   always @(negedge i_clk) begin
