@@ -64,7 +64,8 @@ module fel_creq
   creq_flit_t               out_flit_r;
   logic                     lock_r;
   entry_mask_t              lock_grant_r;
-  entry_mask_t              above_r;
+  // Entries above the last granted message; entry 0 never is
+  logic        [CTAB_N-1:1] above_r;
 
   entry_mask_t              eligible;
   entry_mask_t              grant;
@@ -95,7 +96,7 @@ module fel_creq
     if (lock_r && ((lock_grant_r & eligible) != '0)) begin
       grant = lock_grant_r;
     end else begin
-      grant = round_robin(eligible, above_r);
+      grant = round_robin(eligible, {above_r, 1'b0});
     end
     grant_idx = encode(grant);
   end
@@ -173,7 +174,7 @@ module fel_creq
         lock_r <= !message_done;
         lock_grant_r <= grant;
         if (message_done) begin
-          for (int unsigned k = 0; k < CTAB_N; k++) begin
+          for (int unsigned k = 1; k < CTAB_N; k++) begin
             above_r[k] <= (grant & ((entry_mask_t'(1) << k) - entry_mask_t'(1))) != '0;
           end
         end

@@ -126,6 +126,7 @@ module fel_ctab
   entry_mask_t              closed_r;
   entry_mask_t              by_ack_r;
   count_t      [CTAB_N-1:0] count_r;
+  // The atomic answer held in an entry is one word, so its rsp.poison[1] stays zero
   ctab_open_t  [CTAB_N-1:0] entry_r;
   epoch_t                   epoch_r;
   logic                     full_open_r;
@@ -135,7 +136,8 @@ module fel_ctab
   // Retirement state
   logic                     hold_r;
   entry_mask_t              hold_grant_r;
-  entry_mask_t              above_r;
+  // Entries above the last retired one; entry 0 never is
+  logic        [CTAB_N-1:1] above_r;
 
   entry_mask_t              open_hit;
   count_t                   open_count;
@@ -261,7 +263,7 @@ module fel_ctab
   logic        retire_valid;
   logic        retire;
   entry_mask_t retire_mask;
-  entry_mask_t above_nxt;
+  logic [CTAB_N-1:1] above_nxt;
 
   entry_mask_t pending;
   entry_mask_t full_entry;
@@ -278,9 +280,9 @@ module fel_ctab
     if (hold_r) begin
       grant = hold_grant_r;
     end else if (candidates_ack != '0) begin
-      grant = round_robin(candidates_ack, above_r);
+      grant = round_robin(candidates_ack, {above_r, 1'b0});
     end else begin
-      grant = round_robin(candidates, above_r);
+      grant = round_robin(candidates, {above_r, 1'b0});
     end
     grant_idx = encode(grant);
     retire_valid = hold_r || (candidates != '0);
@@ -299,7 +301,7 @@ module fel_ctab
   always_comb begin
     above_nxt = above_r;
     if (retire) begin
-      for (int unsigned k = 0; k < CTAB_N; k++) begin
+      for (int unsigned k = 1; k < CTAB_N; k++) begin
         above_nxt[k] = (grant & ((entry_mask_t'(1) << k) - entry_mask_t'(1))) != '0;
       end
     end

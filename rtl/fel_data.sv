@@ -139,8 +139,11 @@ module fel_data
     return op_reads(op) && !op_writes_back(op) && op != DOP_VICTIM;
   endfunction
 
-  function automatic addr_t word_addr(line_t line, beat_t beat, logic [WORD_IDX_W-1:0] word);
-    return {line, beat, word, BYTE_IDX_W'(0)};
+  // Address of a word without its byte bits, which are zero
+  typedef logic [ADDR_W-1:BYTE_IDX_W] word_addr_t;
+
+  function automatic word_addr_t word_addr(line_t line, beat_t beat, logic [WORD_IDX_W-1:0] word);
+    return {line, beat, word};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -541,8 +544,8 @@ module fel_data
   // Counts and the lowest bank and word of each kind
   logic   [ECC_EVENT_W-1:0] corr_count;
   logic   [ECC_EVENT_W-1:0] uncorr_count;
-  addr_t                    corr_addr;
-  addr_t                    uncorr_addr;
+  word_addr_t               corr_addr;
+  word_addr_t               uncorr_addr;
   check_t                   corr_synd;
   check_t                   uncorr_synd;
 
@@ -579,16 +582,23 @@ module fel_data
     end
   end
 
+  // The log names a word, so the byte bits of its address are zero and not registered
+  word_addr_t ecc_corr_word_r;
+  word_addr_t ecc_uncorr_word_r;
+
   always_ff @(posedge i_clk) begin
     if (corr_r != '0) begin
-      o_ecc_corr_addr <= corr_addr;
+      ecc_corr_word_r <= corr_addr;
       o_ecc_corr_synd <= corr_synd;
     end
     if (uncorr_r != '0) begin
-      o_ecc_uncorr_addr <= uncorr_addr;
+      ecc_uncorr_word_r <= uncorr_addr;
       o_ecc_uncorr_synd <= uncorr_synd;
     end
   end
+
+  assign o_ecc_corr_addr   = {ecc_corr_word_r, BYTE_IDX_W'(0)};
+  assign o_ecc_uncorr_addr = {ecc_uncorr_word_r, BYTE_IDX_W'(0)};
 
   // A read collects its corrections over the four banks and asks for one scrub of its line after
   // the last bank, so at most one request leaves per cycle.

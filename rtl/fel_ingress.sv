@@ -176,6 +176,8 @@ module fel_ingress
   // Two-flit write reassembly; the header and error come from the first flit
   logic dreq_fire;
   logic first_valid_r;
+  // The first flit's request; its second part and two-flit flag stay zero, since the second flit
+  // brings them
   req_t first_r;
   req_t dreq_in;
   logic dreq_push;

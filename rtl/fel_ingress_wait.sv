@@ -115,6 +115,7 @@ module fel_ingress_wait
   line_t       [WAIT_N-1:0] key_nxt;
   hold_t       [WAIT_N-1:0] token_r;
   hold_t       [WAIT_N-1:0] token_nxt;
+  // A slot is neither older than nor a predecessor of itself, so both diagonals stay zero
   slot_mask_t  [WAIT_N-1:0] older_r;
   slot_mask_t  [WAIT_N-1:0] older_nxt;
   slot_mask_t  [WAIT_N-1:0] pred_r;

@@ -114,6 +114,9 @@ module fel_pipe
   set_t       p1_set;
   line_t      p0_line;
 
+  // The stage registers hold whole command types. A fill's reader count uses the low bits of the
+  // directory count, and the response slot and the atomic value and poison of the response and
+  // UPDATE commands are filled in after P3, so those bits stay zero here.
   logic       p2_valid_r;
   p2_state_t  p2_r;
   p2_state_t  p2_op;
@@ -294,6 +297,7 @@ module fel_pipe
       .o_second    (tagdir_second),
       .o_plru      (tagdir_plru),
       .i_wr_set    (p3_set),
+      .i_next_set  (line_set(p2_r.line)),
       .i_tag_we    (p3_valid_r && p3_r.tag_we),
       .i_dir_we    (p3_valid_r && p3_r.dir_we),
       .i_wr_way    (p3_r.way),

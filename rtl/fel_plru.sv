@@ -1,7 +1,8 @@
 // Tree pseudo-LRU state of every set and the victim choice that reads it.
 // Each set keeps WAYS-1 node bits in flops, written in P3. The set is registered
-// in P0 and its row read in P1, with that cycle's P3 write bypassed, so the row
-// mux is not behind the ingress's pick. A node bit of 1 points the victim at its
+// in P0 and its row read in P1, with that cycle's P3 write bypassed by a set
+// match made in P0, so the row mux is not behind the ingress's pick and the
+// bypass not behind a set compare. A node bit of 1 points the victim at its
 // upper half. The choice prefers invalid ways, steers around locked ones and also
 // gives a second choice for when P2 loses the first.
 module fel_plru
@@ -16,9 +17,10 @@ module fel_plru
     input  set_t      i_rd_set,
     output plru_row_t o_rd_row,
 
-    // Write in P3
+    // Write in P3; the P1 set is the written one
     input logic      i_wr_valid,
     input set_t      i_wr_set,
+    input logic      i_wr_same,
     input plru_row_t i_wr_row,
 
     // Victim choice
@@ -73,7 +75,7 @@ module fel_plru
     end
   end
 
-  assign o_rd_row = (i_wr_valid && i_wr_set == rd_set_r) ? i_wr_row : state_r[rd_set_r];
+  assign o_rd_row = (i_wr_valid && i_wr_same) ? i_wr_row : state_r[rd_set_r];
 
   // State
   always_ff @(posedge i_clk) begin
@@ -124,6 +126,11 @@ module fel_plru
       p1_valid_r <= i_rd_valid;
     end
   end
+
+  // The set match for the bypass, made in P0
+  a_wr_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_valid_r && i_wr_valid |-> i_wr_same == (i_wr_set == rd_set_r));
 
   // Choice is one of the eligible ways, and the two choices differ
   a_first_onehot :

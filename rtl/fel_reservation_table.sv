@@ -44,7 +44,7 @@ module fel_reservation_table
   rsv_entry_t  [RSV_N-1:0] entry_r;
   entry_mask_t             valid_r;
   entry_mask_t             expired_r;
-  // older_r[i][j]: entry j was set before entry i
+  // older_r[i][j]: entry j was set before entry i. The diagonal stays zero.
   entry_mask_t [RSV_N-1:0] older_r;
   rsv_stamp_t              now_r;
   rsv_stamp_t              expiry_stamp;

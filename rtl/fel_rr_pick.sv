@@ -12,18 +12,19 @@ module fel_rr_pick #(
     output logic [IDX_W-1:0] o_idx
 );
 
-  logic [N-1:0] above_r;
-  logic [N-1:0] above_nxt;
+  // Requesters above the last grant; requester 0 never is, so the pointer keeps bits 1 and up
+  logic [N-1:1] above_r;
+  logic [N-1:1] above_nxt;
   logic [N-1:0] masked;
   logic [N-1:0] source;
   logic [N-1:0] grant;
-  logic [N-1:0] after_grant;
+  logic [N-1:1] after_grant;
   logic         below;
   logic         seen;
 
   // Lowest request above the last grant, else the lowest overall
   always_comb begin
-    masked = i_request & above_r;
+    masked = i_request & {above_r, 1'b0};
     source = (|masked) ? masked : i_request;
 
     grant  = '0;
@@ -45,8 +46,8 @@ module fel_rr_pick #(
 
   // Pointer past the grant
   always_comb begin
-    seen = 1'b0;
-    for (int unsigned i = 0; i < N; i++) begin
+    seen = grant[0];
+    for (int unsigned i = 1; i < N; i++) begin
       after_grant[i] = seen;
       seen           = seen | grant[i];
     end
@@ -59,6 +60,10 @@ module fel_rr_pick #(
     end else begin
       above_r <= above_nxt;
     end
+  end
+
+  if (N < 2) begin : g_bad_n
+    $error("fel_rr_pick: N must be at least 2");
   end
 
 `ifndef SYNTHESIS

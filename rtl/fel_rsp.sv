@@ -55,6 +55,7 @@ module fel_rsp
   // Slots
   // ---------------------------------------------------------------------
   logic     [RSP_SLOTS-1:0]            slot_busy_r;
+  // An atomic answer is one word, so poison[1] of a slot's command stays zero
   rsp_cmd_t [RSP_SLOTS-1:0]            slot_cmd_r;
   logic     [RSP_SLOTS-1:0][BEATS-1:0] slot_present_r;
   logic     [RSP_SLOTS-1:0]            slot_value_r;
@@ -152,6 +153,7 @@ module fel_rsp
   // ---------------------------------------------------------------------
   // Completion queue
   // ---------------------------------------------------------------------
+  // A completion's atomic answer is one word, so its poison[1] stays zero
   held_rsp_t [   CTAB_N-1:0] cpl_r;
   cpl_ptr_t                  cpl_head_r;
   cpl_ptr_t                  cpl_tail_r;

@@ -2,7 +2,9 @@
 // Rows are read in P0 and written one way at a time in P3. In P1 we bypass the
 // write of the current cycle and the write that met our read on the RAM edge,
 // compare all ways, check directory parity and pick two victim candidates. A
-// maintenance operation selects its own way instead of comparing tags.
+// maintenance operation selects its own way instead of comparing tags. Both
+// bypass set compares are made in P0, against the set of the P3 write of the
+// P0 cycle and that of the operation in P2, which writes from P3 in P1.
 // After reset every row is written empty before o_ready rises.
 module fel_tagdir
   import fel_pkg::*;
@@ -27,8 +29,9 @@ module fel_tagdir
     output way_view_t o_second,
     output plru_row_t o_plru,
 
-    // P3 write
+    // P3 write, and the set of the operation in P2, which P3 writes in the next cycle
     input set_t       i_wr_set,
+    input set_t       i_next_set,
     input logic       i_tag_we,
     input logic       i_dir_we,
     input way_t       i_wr_way,
@@ -54,6 +57,8 @@ module fel_tagdir
   logic                                clearing;
 
   set_t                                p1_set_r;
+  logic                                p1_same_now_r;
+  logic                                p1_same_next_r;
 
   logic                                last_tag_we_r;
   logic                                last_dir_we_r;
@@ -165,7 +170,9 @@ module fel_tagdir
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      p1_set_r <= i_rd_set;
+      p1_set_r       <= i_rd_set;
+      p1_same_now_r  <= i_rd_set == i_wr_set;
+      p1_same_next_r <= i_rd_set == i_next_set;
     end
     if (i_tag_we || i_dir_we) begin
       last_set_r <= i_wr_set;
@@ -178,16 +185,16 @@ module fel_tagdir
   // Bypass, newest first
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (i_tag_we && i_wr_set == p1_set_r && i_wr_way == way_t'(w)) begin
+      if (i_tag_we && p1_same_next_r && i_wr_way == way_t'(w)) begin
         tag_view[w] = i_wr_tag;
-      end else if (last_tag_we_r && last_set_r == p1_set_r && last_way_r == way_t'(w)) begin
+      end else if (last_tag_we_r && p1_same_now_r && last_way_r == way_t'(w)) begin
         tag_view[w] = last_tag_r;
       end else begin
         tag_view[w] = ram_tag_rdata[w];
       end
-      if (i_dir_we && i_wr_set == p1_set_r && i_wr_way == way_t'(w)) begin
+      if (i_dir_we && p1_same_next_r && i_wr_way == way_t'(w)) begin
         dir_view[w] = i_wr_dir;
-      end else if (last_dir_we_r && last_set_r == p1_set_r && last_way_r == way_t'(w)) begin
+      end else if (last_dir_we_r && p1_same_now_r && last_way_r == way_t'(w)) begin
         dir_view[w] = last_dir_r;
       end else begin
         dir_view[w] = ram_dir_rdata[w];
@@ -233,6 +240,7 @@ module fel_tagdir
       .o_rd_row   (o_plru),
       .i_wr_valid (i_plru_we),
       .i_wr_set   (i_wr_set),
+      .i_wr_same  (p1_same_next_r),
       .i_wr_row   (i_plru_row),
       .i_row      (o_plru),
       .i_eligible (~i_lock),
@@ -257,6 +265,13 @@ module fel_tagdir
   a_no_write_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_tag_we || i_dir_we || i_plru_we) |-> o_ready);
+  // The set matches of the bypass, made in P0, for a lookup in P1
+  a_same_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid ##1 (i_tag_we || i_dir_we || i_plru_we) |-> p1_same_next_r == (i_wr_set == p1_set_r));
+  a_same_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid ##1 (last_tag_we_r || last_dir_we_r) |-> p1_same_now_r == (last_set_r == p1_set_r));
 `endif
 
 endmodule
