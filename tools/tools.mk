@@ -19,9 +19,13 @@ SYNTH_LIBS := \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/fakeram7_2048x39.lib \
   $(ASAP7_LIB)/fakeregfile_128x64.lib
-SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/fel_l2.sdc --same-polarity \
-  --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --stat $(BUILD)/synth/fel_l2.stat -o $(BUILD)/synth/fel_l2.v -f $(RTL_LIST)
+# The script (tools/synth.tcl) also writes the estimate's latest paths of each kind (fel_l2.estimate)
+# and why register bits have no flip-flop (fel_l2.removed). SYNTH_FIGURES replaces figures of the
+# layout estimate, for example SYNTH_FIGURES='aim 0.946' to build for a period 100 ps short of the
+# clock while the report still times against it.
+SYNTH_FIGURES ?=
+SYNTH = SYNTH_FIGURES='$(SYNTH_FIGURES)' gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth $(JOBS) \
+  syn/fel_l2.sdc $(RTL_LIST) $(SYNTH_LIBS)
 
 # The same testbench with every register of the slice starting from a random value
 SIM_TOP_RANDOM_START = $(SIM_TOP) --two-state=random:7 --two-state-module fel_l2
