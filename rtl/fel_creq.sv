@@ -214,6 +214,14 @@ module fel_creq
   ) && ((grant & eligible) == grant))
   else $error("fel_creq: flit of an entry with nothing to send");
 
+  // Round-robin order between messages: while an entry above the last one waits, the grant goes
+  // above it
+  a_grant_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(lock_r && ((lock_grant_r & eligible) != '0)) && (eligible[CTAB_N-1:1] & above_r) != '0
+    |-> (grant[CTAB_N-1:1] & above_r) != '0)
+  else $error("fel_creq: message of an entry below the last one while one above it waits");
+
   a_pointer_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send && ((entry.type_ == TX_UPDATE) || (entry.type_ == TX_INVAL)) |->

@@ -689,6 +689,12 @@ module fel_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
   else $error("fel_ingress_wait: a slot with an older slot of its line left the follower chain");
 
+  // The coherence table's way event is its free of the cycle before
+  a_ctab_way_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctab_way_valid_r == ($past(i_rst_n) && $past(i_ctab_free_valid)))
+  else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
+
   a_way_holder_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_off == '0)
   else $error("fel_ingress_wait: way holder or its set apart from the next state");

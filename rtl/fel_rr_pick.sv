@@ -74,6 +74,12 @@ module fel_rr_pick #(
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~i_request) == '0)
   else $error("fel_rr_pick: grant without request");
+
+  // Round-robin order: while a requester above the last grant waits, the grant goes above it
+  a_grant_above :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_request[N-1:1] & above_r) != '0 |-> (grant[N-1:1] & above_r) != '0)
+  else $error("fel_rr_pick: grant below the last one while a requester above it waits");
 `endif
 
 endmodule
