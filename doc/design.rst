@@ -126,13 +126,15 @@ Pipeline
    * - Stage
      - Work
    * - P0
-     - The ingress picks one operation. Tag and directory RAM reads and the
-       PLRU read are issued.
+     - The ingress picks one operation. Tag and directory RAM reads are
+       issued, and the set is registered for the PLRU read. The set is
+       compared with those of the P3 write and of the operation in P2, for
+       the forwarding in P1.
    * - P1
-     - RAM data arrives. Tag compare, directory parity, lock lookups in the
-       coherence table and miss tracker by line, way-lock masks for the set,
-       victim first and second choice. Forwarding from P3 and from the
-       previous cycle's P3 write.
+     - RAM data arrives and the PLRU row is read. Tag compare, directory
+       parity, lock lookups in the coherence table and miss tracker by line,
+       way-lock masks for the set, victim first and second choice.
+       Forwarding from P3 and from the previous cycle's P3 write.
    * - P2
      - Correction for the operation now in P3, the decision, the new
        directory entry, and the choice of table indices from the tables'
@@ -208,7 +210,11 @@ Wake-up follows the resource that frees.
   matters when a write waiting for a table entry finishes without opening a
   transaction, so the read behind it is not left asleep.
 * A freed table entry wakes the oldest waiter for that kind of entry, and a
-  released way wakes the oldest waiter for a way of that set. A completed
+  released way wakes the oldest waiter for a way of that set. A way that the
+  coherence table releases does so a cycle after the entry frees: P1 sees
+  the way unlocked only from the cycle after the free, so the hold still
+  stands before a P2 could take the way, and the table's retirement pick
+  stays out of the wait buffer's way wake-up. A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
 * A woken flush operation that waits at P0 for the write passes of its set
@@ -248,6 +254,17 @@ read-modify-write writes the whole row back: a corrected word gets fresh
 check bits and a poisoned word gets the poison pattern again. An atomic on
 a poisoned word enables no byte of it, so that word goes back with the
 poison pattern too.
+
+A fill writes bank ``k`` in D\ ``k`` like any other operation, but the
+beat comes from a register, not straight from the miss tracker's line
+store, whose read is a 24-entry by 4-beat mux of 128-bit beats. The data
+unit reads each beat a cycle ahead: beat 0 while the fill is in P2, which
+the pipeline announces because a fill in P2 always sends its data command
+from P3 in the next cycle, and beat ``k`` + 1 in D\ ``k``. The SECDED
+encoder and the bank's write port then start from that register. A second
+register holds the beat for the response port in D\ ``k`` + 1. Fills enter
+at least four cycles apart, so the one read port of the line store serves
+the four beats of one fill at a time.
 
 The data command carries the line address as well as the set and way, so
 the data unit can name the word of an ECC event by its byte address,
@@ -334,9 +351,10 @@ the line to the wait buffer, and from the next cycle the entry shows as free.
 The line lock and the way lock stay until the fill pass is in P3. The earliest operation
 that can take the entry is the one right behind the fill, which allocates
 in its own P3, after the fill's P3. The old line is therefore gone before
-the new one arrives, and the fill reads its last beat from the line store
-no later than the cycle in which a copy from the write-back buffer for the
-new allocation can write it. A waiter woken by the report replays into P0
+the new one arrives. The data array reads the fill's beats from the line
+store from the fill's P2 to D2 (see Data array), so it reads the last beat
+at least a cycle before a copy from the write-back buffer for the new
+allocation can write it. A waiter woken by the report replays into P0
 in the fill's P2 at the earliest and reaches P1 with the fill in P3, where
 the tag bypass shows the new line and the fill-done correction drops the
 entry's line match.
