@@ -852,7 +852,7 @@ lines that no run can reach.
      - Target
      - State
    * - Lines of the RTL
-     - 99.1% (1,371 of 1,384)
+     - 99.1% (1,394 of 1,407)
      - 90%
      - met
    * - Branches of the RTL

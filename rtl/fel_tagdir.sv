@@ -268,7 +268,8 @@ module fel_tagdir
   // The set matches of the bypass, made in P0, for a lookup in P1
   a_same_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid ##1 (i_tag_we || i_dir_we || i_plru_we) |-> p1_same_next_r == (i_wr_set == p1_set_r));
+    i_rd_valid ##1 (i_tag_we || i_dir_we || i_plru_we)
+    |-> p1_same_next_r == (i_wr_set == p1_set_r));
   a_same_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid ##1 (last_tag_we_r || last_dir_we_r) |-> p1_same_now_r == (last_set_r == p1_set_r));

@@ -101,9 +101,9 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,371 of 1,384), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 57 of 57, none waived | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth) | 1,876 ps met with 25 ps to spare by the synthesis estimate, 267,377 cells of which 61,680 registers | 533 MHz | met before layout; layout not run |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,394 of 1,407), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 79 of 79, none waived | 30 drawn, at most two waived | met |
+| Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met before layout; layout not run |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
