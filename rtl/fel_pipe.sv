@@ -92,6 +92,8 @@ module fel_pipe
     // Data array
     output logic                    o_data_cmd_valid,
     output data_cmd_t               o_data_cmd,
+    output logic                    o_data_fill_next_valid,
+    output mshr_idx_t               o_data_fill_next_mshr,
     input  logic      [WPASS_N-1:0] i_wpass_valid,
     input  set_t      [WPASS_N-1:0] i_wpass_set,
     input  way_t      [WPASS_N-1:0] i_wpass_way,
@@ -114,6 +116,9 @@ module fel_pipe
   set_t       p1_set;
   line_t      p0_line;
 
+  // The stage registers hold whole command types. A fill's reader count uses the low bits of the
+  // directory count, and the response slot and the atomic value and poison of the response and
+  // UPDATE commands are filled in after P3, so those bits stay zero here.
   logic       p2_valid_r;
   p2_state_t  p2_r;
   p2_state_t  p2_op;
@@ -305,6 +310,7 @@ module fel_pipe
       .o_second    (tagdir_second),
       .o_plru      (tagdir_plru),
       .i_wr_set    (p3_set),
+      .i_next_set  (line_set(p2_r.line)),
       .i_tag_we    (p3_valid_r && p3_r.tag_we),
       .i_dir_we    (p3_valid_r && p3_r.dir_we),
       .i_wr_way    (p3_r.way),
@@ -448,6 +454,11 @@ module fel_pipe
     o_rsp_cmd           = p3_r.rsp_cmd;
     o_rsp_cmd.slot      = i_rsp_alloc_slot;
   end
+
+  // A fill in P2 always sends its data command from P3 in the next cycle. The data array reads
+  // the fill's first beat from the miss tracker one cycle ahead of its bank write.
+  assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL;
+  assign o_data_fill_next_mshr  = p2_r.op.fill.idx;
 
   assign o_proto_err       = p3_valid_r && p3_r.proto_err;
   assign o_dir_parity_err  = p3_valid_r && p3_r.parity_err;
