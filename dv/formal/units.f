@@ -1,5 +1,6 @@
 -f dv/formal/sizes.f
 rtl/fel_pkg.sv
+rtl/fel_pipe_pkg.sv
 dv/formal/fel_formal_pkg.sv
 rtl/fel_sink.sv
 rtl/fel_ctab.sv
