@@ -499,8 +499,8 @@ Tests
        latest read burst of the set accepted before it entered. AR is always
        ready, so the AR of a miss follows its P0 by four cycles.
      - The flush wait bound: at most one fill per flush operation
-     - fails: 6 to 11 of the 16 flush operations see their way filled by a
-       later miss, up to two fills each, on the RTL without the bound
+     - passes (seed 85: 16 flush operations of the set, longest wait 136
+       cycles, no way filled by a later miss)
    * - test_flush_request_race
      - 24 rounds, each a range flush of one line held by two L1s while a
        third L1 writes, reads or AMOs the line within a few cycles of the
