@@ -38,6 +38,7 @@ module fel_csr
 
     // Events
     input logic   [PROTO_SRC_N-1:0] i_proto_err,
+    input logic   [ CTAB_ERR_W-1:0] i_proto_err_count,
     input logic   [ECC_EVENT_W-1:0] i_ecc_corr_count,
     input addr_t                    i_ecc_corr_addr,
     input logic   [      ECC_W-1:0] i_ecc_corr_synd,
@@ -97,7 +98,7 @@ module fel_csr
   localparam int unsigned ECC_ADDR_LSB = 3;
   localparam int unsigned ECC_ADDR_W = ADDR_W - ECC_ADDR_LSB;
   localparam int unsigned ECC_ADDR_LO_W = APB_DATA_W - ECC_ADDR_LSB;
-  localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + 1);
+  localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + (1 << CTAB_ERR_W));
   localparam int unsigned INC_W = (PROTO_INC_W > ECC_EVENT_W) ? PROTO_INC_W : ECC_EVENT_W;
 
   localparam threshold_t THRESHOLD_RESET = THRESHOLD_W'(THRESHOLD_MAX);
@@ -148,9 +149,10 @@ module fel_csr
     return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
   endfunction
 
-  function automatic logic [INC_W-1:0] ones(logic [PROTO_SRC_N-1:0] bits);
+  function automatic logic [INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
+                                                   logic [CTAB_ERR_W-1:0] count);
     logic [INC_W-1:0] total;
-    total = '0;
+    total = INC_W'(count);
     for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
       total = total + INC_W'(bits[k]);
     end
@@ -183,6 +185,7 @@ module fel_csr
 
   // Registered events
   logic       [PROTO_SRC_N-1:0] proto_err_r;
+  logic       [ CTAB_ERR_W-1:0] proto_err_count_event_r;
   logic       [ECC_EVENT_W-1:0] ecc_corr_event_count_r;
   logic       [ ECC_ADDR_W-1:0] ecc_corr_event_addr_r;
   logic       [      ECC_W-1:0] ecc_corr_event_synd_r;
@@ -489,6 +492,7 @@ module fel_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       proto_err_r <= '0;
+      proto_err_count_event_r <= '0;
       ecc_corr_event_count_r <= '0;
       ecc_uncorr_event_count_r <= '0;
       scrub_drop_r <= 1'b0;
@@ -498,6 +502,7 @@ module fel_csr
       dir_parity_r <= 1'b0;
     end else begin
       proto_err_r <= i_proto_err;
+      proto_err_count_event_r <= i_proto_err_count;
       ecc_corr_event_count_r <= i_ecc_corr_count;
       ecc_uncorr_event_count_r <= i_ecc_uncorr_count;
       scrub_drop_r <= i_scrub_drop;
@@ -531,7 +536,7 @@ module fel_csr
 
   always_comb begin
     irq_event = '0;
-    irq_event[IRQ_PROTO_ERR] = |proto_err_r;
+    irq_event[IRQ_PROTO_ERR] = (proto_err_r != '0) || (proto_err_count_event_r != '0);
     irq_event[IRQ_ECC_CORR] = ecc_corr_valid_r;
     irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_valid_r;
     irq_event[IRQ_AXI_RERR] = axi_rerr_r;
@@ -553,6 +558,10 @@ module fel_csr
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // Error counters
+  logic [INC_W-1:0] proto_increment;
+
+  assign proto_increment = proto_total(proto_err_r, proto_err_count_event_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       proto_err_count_r  <= '0;
@@ -560,7 +569,7 @@ module fel_csr
       axi_berr_count_r   <= '0;
       dir_parity_count_r <= '0;
     end else begin
-      proto_err_count_r  <= sat_add(proto_err_count_r, ones(proto_err_r));
+      proto_err_count_r  <= sat_add(proto_err_count_r, proto_increment);
       axi_rerr_count_r   <= sat_add(axi_rerr_count_r, INC_W'(axi_rerr_r));
       axi_berr_count_r   <= sat_add(axi_berr_count_r, INC_W'(axi_berr_r));
       dir_parity_count_r <= sat_add(dir_parity_count_r, INC_W'(dir_parity_r));

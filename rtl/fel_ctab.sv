@@ -78,15 +78,14 @@ module fel_ctab
     output line_t o_full_line,
     input  logic  i_full_queued,
 
-    output epoch_t o_epoch,
-    output logic   o_idle,
-    output logic   o_flush_open,
-    output logic   o_proto_err
+    output epoch_t                  o_epoch,
+    output logic                    o_idle,
+    output logic                    o_flush_open,
+    output logic   [CTAB_ERR_W-1:0] o_proto_err_count
 );
 
   localparam int unsigned SOURCE_N = 4;
   localparam int unsigned DEC_W = $clog2(SOURCE_N + 1);
-  localparam int unsigned ERR_BACKLOG_W = 8;
   localparam int unsigned SRC_ACK = 0;
   localparam int unsigned SRC_FULL = 1;
   localparam int unsigned SRC_SINK = 2;
@@ -95,7 +94,11 @@ module fel_ctab
 
   typedef logic [CTAB_N-1:0] entry_mask_t;
   typedef logic [DEC_W-1:0] dec_t;
-  typedef logic [ERR_BACKLOG_W-1:0] backlog_t;
+  typedef logic [CTAB_ERR_W-1:0] errors_t;
+
+  if ((1 << CTAB_ERR_W) <= SOURCE_N) begin : g_error_width
+    $error("fel_ctab: CTAB_ERR_W cannot hold one error per answer source");
+  end
 
   function automatic ctab_idx_t encode(entry_mask_t mask);
     ctab_idx_t idx;
@@ -130,7 +133,7 @@ module fel_ctab
   epoch_t                   epoch_r;
   logic                     full_open_r;
   line_t                    full_line_r;
-  backlog_t                 backlog_r;
+  errors_t                  error_count_r;
 
   // Retirement state
   logic                     hold_r;
@@ -226,25 +229,21 @@ module fel_ctab
     end
   end
 
-  // Protocol errors go out one a cycle from a backlog, so each is counted. The backlog
-  // saturates at 255, far beyond a burst that the four sources can build.
-  logic [ERR_BACKLOG_W:0] error_new;
-  logic [ERR_BACKLOG_W:0] backlog_sum;
-  logic                   proto_err;
+  // Protocol errors of the cycle. Every source ends in one count or one error, so the sum is at
+  // most SOURCE_N and fits. It is registered here to keep the adder off the register block's path.
+  errors_t error_new;
 
   always_comb begin
     error_new = '0;
     for (int unsigned s = 0; s < SOURCE_N; s++) begin
-      error_new = error_new + (ERR_BACKLOG_W + 1)'(source_err[s]);
+      error_new = error_new + errors_t'(source_err[s]);
     end
     for (int unsigned k = 0; k < CTAB_N; k++) begin
-      error_new = error_new + (ERR_BACKLOG_W + 1)'(excess[k]);
+      error_new = error_new + errors_t'(excess[k]);
     end
-    proto_err   = (backlog_r != '0) || (error_new != '0);
-    backlog_sum = (ERR_BACKLOG_W + 1)'(backlog_r) + error_new - (ERR_BACKLOG_W + 1)'(proto_err);
   end
 
-  assign o_proto_err = proto_err;
+  assign o_proto_err_count = error_count_r;
 
   // Open
   always_comb begin
@@ -315,7 +314,7 @@ module fel_ctab
       epoch_r <= '0;
       full_open_r <= 1'b0;
       full_line_r <= '0;
-      backlog_r <= '0;
+      error_count_r <= '0;
       hold_r <= 1'b0;
       hold_grant_r <= '0;
       above_r <= '0;
@@ -344,7 +343,7 @@ module fel_ctab
       end else if (o_free_full) begin
         full_open_r <= 1'b0;
       end
-      backlog_r <= backlog_sum[ERR_BACKLOG_W] ? '1 : backlog_sum[ERR_BACKLOG_W-1:0];
+      error_count_r <= error_new;
       hold_r <= o_cpl_valid && !i_cpl_ready;
       hold_grant_r <= grant;
       above_r <= above_nxt;
@@ -442,7 +441,7 @@ module fel_ctab
 
   a_ack_to_free_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ack_valid && !valid_r[i_ack_idx] |-> o_proto_err)
+    i_ack_valid && !valid_r[i_ack_idx] |=> (o_proto_err_count != '0))
   else $error("fel_ctab: ack for a free entry not reported");
 
   a_ack_src_known :

@@ -234,6 +234,7 @@ module fel_l2
   rsp_idx_t                      rsp_alloc_slot;
 
   logic        [PROTO_SRC_N-1:0] proto_err;
+  logic        [ CTAB_ERR_W-1:0] ctab_proto_err_count;
   logic                          dir_parity_err;
   line_t                         dir_parity_line;
   logic                          axi_rerr;
@@ -441,7 +442,7 @@ module fel_l2
       .o_rsp_cmd_valid        (rsp_cmd_valid),
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_alloc_slot),
-      .o_proto_err            (proto_err[2]),
+      .o_proto_err            (proto_err[1]),
       .o_dir_parity_err       (dir_parity_err),
       .o_dir_parity_line      (dir_parity_line)
   );
@@ -642,7 +643,7 @@ module fel_l2
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
-      .o_proto_err        (proto_err[1])
+      .o_proto_err_count  (ctab_proto_err_count)
   );
 
   // Coherence request engine
@@ -739,6 +740,7 @@ module fel_l2
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
+      .i_proto_err_count (ctab_proto_err_count),
       .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),

@@ -59,7 +59,9 @@ package fel_pkg;
   parameter int unsigned RMW_WAVE_GAP = 4;
   parameter int unsigned RSV_TIMEOUT = `FEL_RSV_TIMEOUT;
   parameter int unsigned WPASS_N = RMW_WAVE_GAP + 6;
-  parameter int unsigned PROTO_SRC_N = 3;
+  // Protocol errors: one-bit sources (sink, pipeline) and the table's count of a cycle
+  parameter int unsigned PROTO_SRC_N = 2;
+  parameter int unsigned CTAB_ERR_W = 3;
 
   // Address and line geometry
   parameter int unsigned ADDR_W = 40;

@@ -39,38 +39,38 @@ module fel_coh_formal
   // ---------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------
-  logic                        cack_ready;
-  logic                        clnup_ready;
-  logic                        ack_valid;
-  ctab_idx_t                   ack_idx;
-  l1_id_t                      ack_src;
-  line_t                       sink_line;
-  logic                        sink_hit;
-  ctab_idx_t                   sink_idx;
-  tx_type_e                    sink_type;
-  logic                        sink_dec_valid;
-  ctab_idx_t                   sink_dec_idx;
-  logic                        full_dec_valid;
-  ctab_idx_t                   full_dec_idx;
-  logic                        queue_valid;
-  line_t                       full_line;
-  logic                        sink_full_queued;
-  logic                        sink_proto_err;
+  logic                            cack_ready;
+  logic                            clnup_ready;
+  logic                            ack_valid;
+  ctab_idx_t                       ack_idx;
+  l1_id_t                          ack_src;
+  line_t                           sink_line;
+  logic                            sink_hit;
+  ctab_idx_t                       sink_idx;
+  tx_type_e                        sink_type;
+  logic                            sink_dec_valid;
+  ctab_idx_t                       sink_dec_idx;
+  logic                            full_dec_valid;
+  ctab_idx_t                       full_dec_idx;
+  logic                            queue_valid;
+  line_t                           full_line;
+  logic                            sink_full_queued;
+  logic                            sink_proto_err;
 
-  logic           [CTAB_N-1:0] ctab_free;
-  logic                        open_valid;
-  ctab_open_t                  open;
-  logic                        value_valid;
-  atomic_result_t              value;
-  logic           [CTAB_N-1:0] entry_valid;
-  ctab_open_t     [CTAB_N-1:0] entry;
-  logic                        cpl_valid;
-  held_rsp_t                   cpl;
-  logic                        free_valid;
-  line_t                       free_line;
-  logic                        free_full;
-  logic                        ctab_proto_err;
-  count_t                      l1_present;
+  logic           [    CTAB_N-1:0] ctab_free;
+  logic                            open_valid;
+  ctab_open_t                      open;
+  logic                            value_valid;
+  atomic_result_t                  value;
+  logic           [    CTAB_N-1:0] entry_valid;
+  ctab_open_t     [    CTAB_N-1:0] entry;
+  logic                            cpl_valid;
+  held_rsp_t                       cpl;
+  logic                            free_valid;
+  line_t                           free_line;
+  logic                            free_full;
+  logic           [CTAB_ERR_W-1:0] ctab_proto_err_count;
+  count_t                          l1_present;
 
   fel_sink u_sink (
       .i_clk           (i_clk),
@@ -149,7 +149,7 @@ module fel_coh_formal
       .o_epoch            (),
       .o_idle             (),
       .o_flush_open       (),
-      .o_proto_err        (ctab_proto_err)
+      .o_proto_err_count  (ctab_proto_err_count)
   );
 
   // ---------------------------------------------------------------------
@@ -243,17 +243,15 @@ module fel_coh_formal
   // ---------------------------------------------------------------------
   // Every ack or cleanup taken at the ports, and every pipeline decrement, is still in the sink,
   // went to the pipeline queue's consumer, or ended in exactly one table count, one protocol
-  // error (out, or in the table's backlog), or the plain-cleanup drop under a FULL_INVAL. Errors
-  // that the saturated backlog could not hold are counted apart in lost_r.
+  // error, or the plain-cleanup drop under a FULL_INVAL. An error is ended when the table reports
+  // it, a cycle after it was found, and the table's registered count holds it until then.
   account_t       table_dec;
   account_t       ends_now;
   account_t       in_sink;
-  account_t       lost_now;
   account_t       accepted_r;
   account_t       pipe_in_r;
   account_t       handed_r;
   account_t       ended_r;
-  account_t       lost_r;
   logic           sink_drop;
 
   logic     [4:0] sink_outcomes;
@@ -268,11 +266,10 @@ module fel_coh_formal
         table_dec = table_dec + account_t'(u_ctab.count_r[k] - u_ctab.count_nxt[k]);
       end
     end
-    ends_now = table_dec + account_t'(ctab_proto_err) + account_t'(sink_proto_err) +
+    ends_now = table_dec + account_t'(ctab_proto_err_count) + account_t'(sink_proto_err) +
         account_t'(sink_drop);
     in_sink = account_t'(u_sink.ack_valid_r) + account_t'(u_sink.clnup_valid_r) +
         account_t'(u_sink.count_r);
-    lost_now = u_ctab.backlog_sum[8] ? account_t'(u_ctab.backlog_sum - 9'd255) : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -281,14 +278,12 @@ module fel_coh_formal
       pipe_in_r  <= '0;
       handed_r   <= '0;
       ended_r    <= '0;
-      lost_r     <= '0;
     end else begin
       accepted_r <= accepted_r + account_t'(i_free.cack_valid && cack_ready) +
           account_t'(i_free.clnup_valid && clnup_ready);
       pipe_in_r <= pipe_in_r + account_t'(i_free.pipe_dec_valid);
       handed_r <= handed_r + account_t'(queue_valid && i_free.queue_ready);
       ended_r <= ended_r + ends_now;
-      lost_r <= lost_r + lost_now;
     end
   end
 
@@ -368,7 +363,7 @@ module fel_coh_formal
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_coh_answer_ends_once :
-      assert (accepted_r + pipe_in_r == ended_r + lost_r + handed_r + account_t'(u_ctab.backlog_r) +
+      assert (accepted_r + pipe_in_r == ended_r + handed_r + account_t'(u_ctab.error_count_r) +
               in_sink);
       a_coh_one_completion : assert (opened_rsp_r == sent_rsp_r + held_rsp);
       a_coh_zero_iff_closed : assert (zero_iff_closed == '1);
@@ -405,7 +400,7 @@ module fel_coh_formal
 `else
   a_coh_answer_ends_once :
   assert property (@(posedge i_clk) disable iff (!checking)
-    accepted_r + pipe_in_r == ended_r + lost_r + handed_r + account_t'(u_ctab.backlog_r) + in_sink)
+    accepted_r + pipe_in_r == ended_r + handed_r + account_t'(u_ctab.error_count_r) + in_sink)
   else $error("ack or cleanup lost or retired twice in the table and sink");
 
   a_coh_one_completion :

@@ -659,7 +659,7 @@ module fel_l2_formal
   // Every accepted ack or cleanup is either still held in a register on its way (sink port
   // registers, the two cleanup queues, pipeline stages up to P3) or has met exactly one of
   // these ends: a coherence table count, a directory registration written out in P3, a
-  // protocol error (reported, or waiting in the table's error backlog), or one of the two
+  // protocol error (reported, or in the table's registered error count), or one of the two
   // specified drops (plain cleanup under its line's FULL_INVAL, plain cleanup on bad parity).
   logic     [CTAB_N-1:0] full_on_p3_line;
   logic     [CTAB_N-1:0] ctab_valid;
@@ -675,7 +675,7 @@ module fel_l2_formal
   account_t              table_dec;
   account_t              accepted_r;
   account_t              ended_r;
-  account_t              backlog;
+  account_t              ctab_errors;
 
   assign ctab_valid = u_l2.u_ctab.valid_r;
 
@@ -711,11 +711,11 @@ module fel_l2_formal
     end
     ends_now = table_dec + account_t'(p3_clnup_dir) + account_t'(p3_clnup_drop) +
         account_t'(sink_drop) + account_t'(u_l2.proto_err[0]) + account_t'(u_l2.proto_err[1]) +
-        account_t'(u_l2.proto_err[2]);
+        account_t'(u_l2.ctab_proto_err_count);
     in_flight = account_t'(u_l2.u_sink.ack_valid_r) + account_t'(u_l2.u_sink.clnup_valid_r) +
         account_t'(u_l2.u_sink.count_r) + account_t'(u_l2.u_ingress.u_clnup_queue.count_r) +
         account_t'(p1_clnup) + account_t'(p2_clnup) + account_t'(p3_clnup);
-    backlog = account_t'(u_l2.u_ctab.backlog_r);
+    ctab_errors = account_t'(u_l2.u_ctab.error_count_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -968,7 +968,7 @@ module fel_l2_formal
     if (checking) begin
       a_quiet_in_clear : assert (u_l2.pipe_ready || quiet_in_clear);
       a_response_expected : assert (!drsp_valid || rsp_expected);
-      a_answer_ends_once : assert (accepted_r == ended_r + backlog + in_flight);
+      a_answer_ends_once : assert (accepted_r == ended_r + ctab_errors + in_flight);
       a_cleanup_one_registration :
       assert (!p3_clnup_dir || u_l2.u_pipe.p3_r.dir.count == p3_old_count_r - count_t'(1));
       a_one_full_inval : assert (!full_inval_two);
@@ -1003,7 +1003,7 @@ module fel_l2_formal
         c_ack_at_table : cover (u_l2.u_sink.ack_valid_r);
         c_cleanup_in_p3 : cover (p3_clnup);
         c_two_answers_waiting : cover (in_flight >= account_t'(4));
-        c_protocol_error : cover (u_l2.proto_err != '0);
+        c_protocol_error : cover (u_l2.proto_err != '0 || u_l2.ctab_proto_err_count != '0);
         c_read_issued : cover (arvalid);
       end
     end
@@ -1054,13 +1054,13 @@ module fel_l2_formal
 
   a_answer_ends_once :
   assert property (@(posedge i_clk) disable iff (!checking)
-    accepted_r == ended_r + backlog + in_flight)
+    accepted_r == ended_r + ctab_errors + in_flight)
   else
     $error(
         "ack or cleanup lost or retired twice: %0d accepted, %0d ended, %0d waiting",
         accepted_r,
         ended_r,
-        backlog + in_flight
+        ctab_errors + in_flight
     );
 
   a_cleanup_one_registration :

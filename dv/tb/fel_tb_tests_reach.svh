@@ -69,10 +69,10 @@ task automatic test_ll_miss_no_resource();
   end_checks();
 endtask
 
-// Protocol errors arriving faster than one a cycle are counted from a backlog in the coherence
-// table. We hold one closed BCAST_INVAL in the table behind a full completion queue, with the
-// response port not ready, and then send a stray ack and a surplus cleanup of that line in every
-// cycle. Each of them must be counted in PROTO_ERR_COUNT.
+// Protocol errors can reach the coherence table at two a cycle for as long as the L1s send them.
+// We hold one closed BCAST_INVAL in the table behind a full completion queue, with the response
+// port not ready, and then send a stray ack and a surplus cleanup of that line in every cycle.
+// Each of them must be counted in PROTO_ERR_COUNT.
 task automatic test_proto_error_backlog();
   line_list_t lines = pool_of_sets(10, CTAB_N + 2, 1);
   line_key_t held;
@@ -122,7 +122,7 @@ task automatic test_proto_error_backlog();
   cfg.drsp_hold = 0;
   run_programs();
 
-  // The backlog drains one error a cycle after the traffic has stopped
+  // Read the count well after the last error
   wait_cycles(2 * stream);
   apb_read(REG_PROTO_ERR_COUNT, counted);
   $display("MEASURED protocol error backlog: %0d stray answers in %0d cycles, %0d counted",

@@ -68,67 +68,67 @@ module tb_fel_coh;
   endclass
 
   // DUT wiring
-  logic                     clk;
-  logic                     rst_n;
-  logic                     ready;
-  logic        [ CNT_W-1:0] l1_present;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         ready;
+  logic        [     CNT_W-1:0] l1_present;
 
-  logic        [CTAB_N-1:0] ctab_free;
-  logic                     open_valid;
-  ctab_idx_t                open_idx;
-  ctab_open_t               open_entry;
-  line_t                    lookup_line;
-  set_t                     lookup_set;
-  logic                     lookup_hit;
-  ctab_idx_t                lookup_idx;
-  tx_type_e                 lookup_type;
-  way_mask_t                way_lock;
-  line_t                    sink_line;
-  logic                     sink_hit;
-  ctab_idx_t                sink_idx;
-  tx_type_e                 sink_type;
-  logic                     ack_valid;
-  ctab_idx_t                ack_idx;
-  l1_id_t                   ack_src;
-  logic                     sink_dec_valid;
-  ctab_idx_t                sink_dec_idx;
-  logic                     full_dec_valid;
-  ctab_idx_t                full_dec_idx;
-  logic                     pipe_dec_valid;
-  ctab_idx_t                pipe_dec_idx;
-  logic        [CTAB_N-1:0] entry_valid;
-  ctab_open_t  [CTAB_N-1:0] entry;
-  logic                     opened_valid;
-  ctab_idx_t                opened_idx;
-  logic                     cpl_valid;
-  held_rsp_t                cpl;
-  logic                     cpl_ready;
-  logic                     notify_valid;
-  mshr_idx_t                notify_idx;
-  logic                     free_valid;
-  line_t                    free_line;
-  logic                     free_full;
-  logic                     full_open_flag;
-  line_t                    full_line;
-  logic                     full_queued;
-  epoch_t                   epoch;
-  logic                     idle;
-  logic                     ctab_proto_err;
-  logic                     sink_proto_err;
+  logic        [    CTAB_N-1:0] ctab_free;
+  logic                         open_valid;
+  ctab_idx_t                    open_idx;
+  ctab_open_t                   open_entry;
+  line_t                        lookup_line;
+  set_t                         lookup_set;
+  logic                         lookup_hit;
+  ctab_idx_t                    lookup_idx;
+  tx_type_e                     lookup_type;
+  way_mask_t                    way_lock;
+  line_t                        sink_line;
+  logic                         sink_hit;
+  ctab_idx_t                    sink_idx;
+  tx_type_e                     sink_type;
+  logic                         ack_valid;
+  ctab_idx_t                    ack_idx;
+  l1_id_t                       ack_src;
+  logic                         sink_dec_valid;
+  ctab_idx_t                    sink_dec_idx;
+  logic                         full_dec_valid;
+  ctab_idx_t                    full_dec_idx;
+  logic                         pipe_dec_valid;
+  ctab_idx_t                    pipe_dec_idx;
+  logic        [    CTAB_N-1:0] entry_valid;
+  ctab_open_t  [    CTAB_N-1:0] entry;
+  logic                         opened_valid;
+  ctab_idx_t                    opened_idx;
+  logic                         cpl_valid;
+  held_rsp_t                    cpl;
+  logic                         cpl_ready;
+  logic                         notify_valid;
+  mshr_idx_t                    notify_idx;
+  logic                         free_valid;
+  line_t                        free_line;
+  logic                         free_full;
+  logic                         full_open_flag;
+  line_t                        full_line;
+  logic                         full_queued;
+  epoch_t                       epoch;
+  logic                         idle;
+  logic        [CTAB_ERR_W-1:0] ctab_proto_err_count;
+  logic                         sink_proto_err;
 
-  logic                     creq_valid;
-  logic                     creq_ready;
-  creq_flit_t               creq_flit;
-  logic                     cack_valid;
-  logic                     cack_ready;
-  cack_flit_t               cack_flit;
-  logic                     clnup_in_valid;
-  logic                     clnup_in_ready;
-  clnup_flit_t              clnup_in_flit;
-  logic                     clnup_out_valid;
-  logic                     clnup_out_ready;
-  l1_id_t                   clnup_out_src;
-  line_t                    clnup_out_line;
+  logic                         creq_valid;
+  logic                         creq_ready;
+  creq_flit_t                   creq_flit;
+  logic                         cack_valid;
+  logic                         cack_ready;
+  cack_flit_t                   cack_flit;
+  logic                         clnup_in_valid;
+  logic                         clnup_in_ready;
+  clnup_flit_t                  clnup_in_flit;
+  logic                         clnup_out_valid;
+  logic                         clnup_out_ready;
+  l1_id_t                       clnup_out_src;
+  line_t                        clnup_out_line;
 
   fel_ctab u_ctab (
       .i_clk              (clk),
@@ -176,7 +176,7 @@ module tb_fel_coh;
       .i_full_queued      (full_queued),
       .o_epoch            (epoch),
       .o_idle             (idle),
-      .o_proto_err        (ctab_proto_err)
+      .o_proto_err_count  (ctab_proto_err_count)
   );
 
   fel_creq u_creq (
@@ -752,7 +752,7 @@ module tb_fel_coh;
     end
 
     // Protocol errors reported this cycle
-    seen_errors += int'(ctab_proto_err) + int'(sink_proto_err);
+    seen_errors += int'(ctab_proto_err_count) + int'(sink_proto_err);
 
     // Completions
     if (cpl_prev_valid && !cpl_prev_accept && (!cpl_valid || cpl !== cpl_prev)) begin

@@ -6,50 +6,50 @@ module tb_fel_ctab;
   localparam int unsigned CYCLES = 30000;
   localparam int unsigned PRESENT = 5;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic       [ CNT_W-1:0] l1_present;
-  logic       [CTAB_N-1:0] ctab_free;
-  logic                    open_valid;
-  ctab_idx_t               open_idx;
-  ctab_open_t              open_entry;
-  line_t                   lookup_line;
-  set_t                    lookup_set;
-  logic                    lookup_hit;
-  ctab_idx_t               lookup_idx;
-  tx_type_e                lookup_type;
-  way_mask_t               way_lock;
-  line_t                   sink_line;
-  logic                    sink_hit;
-  ctab_idx_t               sink_idx;
-  tx_type_e                sink_type;
-  logic                    ack_valid;
-  ctab_idx_t               ack_idx;
-  l1_id_t                  ack_src;
-  logic                    sink_dec_valid;
-  ctab_idx_t               sink_dec_idx;
-  logic                    full_dec_valid;
-  ctab_idx_t               full_dec_idx;
-  logic                    pipe_dec_valid;
-  ctab_idx_t               pipe_dec_idx;
-  logic       [CTAB_N-1:0] entry_valid;
-  ctab_open_t [CTAB_N-1:0] entry;
-  logic                    opened_valid;
-  ctab_idx_t               opened_idx;
-  logic                    cpl_valid;
-  held_rsp_t               cpl;
-  logic                    cpl_ready;
-  logic                    notify_valid;
-  mshr_idx_t               notify_idx;
-  logic                    free_valid;
-  line_t                   free_line;
-  logic                    free_full;
-  logic                    full_open_flag;
-  line_t                   full_line;
-  logic                    full_queued;
-  epoch_t                  epoch;
-  logic                    idle;
-  logic                    proto_err;
+  logic                        clk;
+  logic                        rst_n;
+  logic       [     CNT_W-1:0] l1_present;
+  logic       [    CTAB_N-1:0] ctab_free;
+  logic                        open_valid;
+  ctab_idx_t                   open_idx;
+  ctab_open_t                  open_entry;
+  line_t                       lookup_line;
+  set_t                        lookup_set;
+  logic                        lookup_hit;
+  ctab_idx_t                   lookup_idx;
+  tx_type_e                    lookup_type;
+  way_mask_t                   way_lock;
+  line_t                       sink_line;
+  logic                        sink_hit;
+  ctab_idx_t                   sink_idx;
+  tx_type_e                    sink_type;
+  logic                        ack_valid;
+  ctab_idx_t                   ack_idx;
+  l1_id_t                      ack_src;
+  logic                        sink_dec_valid;
+  ctab_idx_t                   sink_dec_idx;
+  logic                        full_dec_valid;
+  ctab_idx_t                   full_dec_idx;
+  logic                        pipe_dec_valid;
+  ctab_idx_t                   pipe_dec_idx;
+  logic       [    CTAB_N-1:0] entry_valid;
+  ctab_open_t [    CTAB_N-1:0] entry;
+  logic                        opened_valid;
+  ctab_idx_t                   opened_idx;
+  logic                        cpl_valid;
+  held_rsp_t                   cpl;
+  logic                        cpl_ready;
+  logic                        notify_valid;
+  mshr_idx_t                   notify_idx;
+  logic                        free_valid;
+  line_t                       free_line;
+  logic                        free_full;
+  logic                        full_open_flag;
+  line_t                       full_line;
+  logic                        full_queued;
+  epoch_t                      epoch;
+  logic                        idle;
+  logic       [CTAB_ERR_W-1:0] proto_err_count;
 
   fel_ctab u_ctab (
       .i_clk              (clk),
@@ -97,7 +97,7 @@ module tb_fel_ctab;
       .i_full_queued      (full_queued),
       .o_epoch            (epoch),
       .o_idle             (idle),
-      .o_proto_err        (proto_err)
+      .o_proto_err_count  (proto_err_count)
   );
 
   initial begin
@@ -117,6 +117,7 @@ module tb_fel_ctab;
   bit        m_notify           [CTAB_N];
   int        m_expected_errors;
   int        m_seen_errors;
+  int        m_errors_last;
   int        m_serial;
   int        errors;
   int        checks;
@@ -200,7 +201,14 @@ module tb_fel_ctab;
       end
       if (ctab_free[e] !== !m_valid[e]) fail($sformatf("free bit %0d", e));
     end
-    m_seen_errors += int'(proto_err);
+    // The table reports a cycle's errors one cycle later, all at once
+    if (int'(proto_err_count) != m_errors_last) begin
+      fail(
+          $sformatf(
+          "%0d protocol errors reported, %0d found the cycle before", proto_err_count, m_errors_last
+          ));
+    end
+    m_seen_errors += int'(proto_err_count);
 
     // Retirement: ack-closed entries go first
     waiting_ack = 0;
@@ -282,6 +290,7 @@ module tb_fel_ctab;
     end
     if (errors_now > 1) multi_error_cycles++;
     m_expected_errors += errors_now;
+    m_errors_last = errors_now;
 
     // Retired entry frees after this cycle
     if (free_valid && k >= 0) begin
@@ -384,6 +393,7 @@ module tb_fel_ctab;
     multi_error_cycles = 0;
     m_expected_errors = 0;
     m_seen_errors = 0;
+    m_errors_last = 0;
     m_serial = 0;
     prev_cpl_hold = 1'b0;
     prev_cpl_entry = -1;

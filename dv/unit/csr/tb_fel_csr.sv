@@ -98,6 +98,7 @@ module tb_fel_csr;
   logic                         flush_busy;
   logic                         flush_done;
   logic       [PROTO_SRC_N-1:0] proto_err;
+  logic       [ CTAB_ERR_W-1:0] proto_err_count;
   logic       [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                        ecc_corr_addr;
   logic       [      ECC_W-1:0] ecc_corr_synd;
@@ -136,6 +137,7 @@ module tb_fel_csr;
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
+      .i_proto_err_count (proto_err_count),
       .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),
@@ -408,6 +410,7 @@ module tb_fel_csr;
 
   task automatic idle_inputs();
     proto_err = '0;
+    proto_err_count = '0;
     ecc_corr_count = '0;
     ecc_uncorr_count = '0;
     scrub_drop = 1'b0;
@@ -423,6 +426,9 @@ module tb_fel_csr;
     @(negedge clk);
     idle_inputs();
     for (int k = 0; k < PROTO_SRC_N; k++) proto_err[k] = ($urandom_range(99) < percent);
+    if ($urandom_range(99) < percent) begin
+      proto_err_count = CTAB_ERR_W'($urandom_range(1, (1 << CTAB_ERR_W) - 1));
+    end
     if ($urandom_range(99) < percent) ecc_corr_count = ECC_EVENT_W'(random_count());
     ecc_corr_addr = 40'({$urandom, $urandom});
     ecc_corr_synd = 8'($urandom);
@@ -437,8 +443,8 @@ module tb_fel_csr;
     flush_done = ($urandom_range(99) < percent);
     epoch = 8'($urandom);
 
-    m_proto_count = sat(m_proto_count, $countones(proto_err));
-    if (|proto_err) m_irq_status[0] = 1'b1;
+    m_proto_count = sat(m_proto_count, $countones(proto_err) + int'(proto_err_count));
+    if (|proto_err || proto_err_count != '0) m_irq_status[0] = 1'b1;
     model_ecc_events();
     if (axi_rerr) begin
       m_rerr_count = sat(m_rerr_count, 1);
