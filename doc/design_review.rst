@@ -9,7 +9,7 @@ and resets in mid-operation) and recomputed its budgets. A second review
 covered the changes made after the first, and a third covered the atomics
 in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
-25). Rows 26 to 30 come from measurements and tests of the built slice.
+25). Rows 26 to 31 come from measurements and tests of the built slice.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run.
@@ -282,6 +282,19 @@ is that of the last ``make test`` run.
      - A FULL_INVAL does not retire while a plain cleanup of its line waits
        in the sink or ingress cleanup queue.
      - test_full_inval_queued_cleanup (passes), unit test ctab (passes)
+   * - 31
+     - The coherence table reported its protocol errors one a cycle through
+       a backlog that saturated at 255, but a stray ack and a surplus
+       cleanup can arrive in every cycle. With the response port held not
+       ready and a closed BCAST_INVAL kept in the table, 400 cycles of both
+       gave 800 errors and PROTO_ERR_COUNT rose by 655.
+     - medium
+     - The table registers the number of errors it finds in a cycle (at
+       most one per answer source), and the register block adds that number
+       to PROTO_ERR_COUNT and sets IRQ_STATUS.PROTO_ERR when it is not zero.
+     - test_proto_error_backlog (passes, 800 of 800 counted) and the coherence
+       unit proof (a_coh_answer_ends_once, proved by induction with no term
+       for lost errors)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

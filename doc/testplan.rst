@@ -139,7 +139,7 @@ Tests
        while a closed BCAST_INVAL waits in the coherence table behind a
        full completion queue and the response port is not ready.
      - Every one counted in PROTO_ERR_COUNT
-     - fails, 655 of 800 counted (known issue)
+     - passes, 800 of 800 counted
    * - test_hit_latency
      - First beat of every hit with no completions pending.
      - 8 cycles
@@ -630,8 +630,8 @@ Properties
        (sink registers, the two cleanup queues, P1 to P3) plus those that
        have ended, where each ends in exactly one of a coherence table
        count, a directory registration written in P3, a protocol error
-       (reported, or waiting in the table's error backlog) or one of the
-       two specified drops.
+       (reported, or held for a cycle in the table's registered error
+       count) or one of the two specified drops.
    * - a_cleanup_one_registration
      - A cleanup that writes its directory entry takes exactly one off the
        count read in P2.
@@ -750,10 +750,9 @@ instead.
      - The acks and cleanups taken at the ports plus the pipeline's
        decrements equal those still in the sink (port registers and queue),
        plus those the pipeline took from the queue, plus those that ended
-       in exactly one table count, one protocol error (reported, or in the
-       table's error backlog), or the drop of a plain cleanup under a
-       FULL_INVAL. Errors lost to the saturated backlog are counted as a
-       term of their own (see the known issues).
+       in exactly one table count, one protocol error (reported, or held
+       for a cycle in the table's registered error count), or the drop of a
+       plain cleanup under a FULL_INVAL. No error is left out of the sum.
    * - a_coh_count_step
      - Each open entry's count in the next cycle is its count less the
        answers of the right kind addressed to it this cycle, and zero if
@@ -866,6 +865,10 @@ to end.
    * - Transaction completion to the formatter
      - Nothing, completions and their ready are free on both sides
      - Unbounded (coh_kind, rsp_kind)
+   * - The table's protocol error count to PROTO_ERR_COUNT
+     - Nothing, the register block is outside every proof
+     - In simulation only, by the csr unit test and
+       test_proto_error_backlog
    * - Request port to a wait-buffer slot
      - A free slot, a direct park only behind its chain, one operation
        into P0 a cycle
@@ -982,12 +985,12 @@ pass at its depth, and "unbounded" below means exactly that.
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 73 s
+     - 2 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
      - 12
-     - 8 s
+     - 2 s
    * - ``rsp_kind``
      - smtbmc yices
      - Every formatter property proved
@@ -1080,14 +1083,6 @@ What the proofs cover and what they do not:
   closed by an ack and an answer beyond the count, but on the unit alone.
   At the slice these cases are checked only by the concurrent twins and
   the units' own assertions in simulation.
-* The error backlog of the coherence table holds 255 protocol errors. The
-  coherence proof counts errors lost when it is full as a term of its own,
-  because they can be lost: with the response network stalled, a closed
-  INVAL entry that cannot retire turns every plain cleanup of its line
-  into an error, and a bad ack in every cycle adds a second, while the
-  backlog drains one a cycle. PROTO_ERR_COUNT then misses errors, which
-  the interface specification does not allow. This was found by reasoning
-  and has not been run.
 
 The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 1 with random data and a reset in mid-traffic. It passes (583 responses,
