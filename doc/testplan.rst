@@ -1205,10 +1205,9 @@ branches, and ``make coverage`` exits non-zero below it unless
 lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
-The last ``make coverage`` run gave the figures below, over 13 unit
+The last ``make coverage`` run gave the figures below, over 14 unit
 testbenches and 85 top-level tests. A run that fails writes no coverage
-data, so the failing test_proto_error_backlog (a known issue) adds
-nothing. Four exclusions are in force: the simulation models of the SRAM
+data. Four exclusions are in force: the simulation models of the SRAM
 macros, which the layout replaces, the named property declarations of the
 concurrent assertions, which Verilator counts as lines that no run can
 reach, and the default arms of the tag array's clear state machine and of
@@ -1224,11 +1223,11 @@ cannot run, because their registers only ever hold the named values.
      - Target
      - State
    * - Lines of the RTL
-     - 100.0% (1,386 of 1,386)
+     - 100.0% (1,396 of 1,396)
      - 90%
      - met
    * - Branches of the RTL
-     - 99.9% (807 of 808)
+     - 100.0% (816 of 816)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit
@@ -1236,15 +1235,9 @@ cannot run, because their registers only ever hold the named values.
      - 16
      - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 97 of 98, and test_proto_error_backlog fails as a known issue
+     - 99 of 99
      - every test
-     - not met
-
-The one branch not reached is the saturation of the coherence table's
-protocol error backlog. test_proto_error_backlog reaches it at the ports
-(two protocol errors a cycle for 400 cycles while a closed BCAST_INVAL is
-held in the table) and then finds PROTO_ERR_COUNT short by the errors
-dropped at saturation, so the run fails and leaves no coverage data.
+     - met
 
 Note that Verilator 5.052 does not count a branch of a function that ends
 in ``return``, and counts the lines after such a branch even when the call
