@@ -9,9 +9,9 @@ and resets in mid-operation) and recomputed its budgets. A second review
 covered the changes made after the first, and a third covered the atomics
 in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
-25). Rows 26 to 30 come from measurements and tests of the built slice.
-Row 31 is the wait bound of flush operations, and rows 32 to 39 come from
-the review of its design text.
+25). Rows 26 to 30 and row 40 come from measurements and tests of the
+built slice. Row 31 is the wait bound of flush operations, and rows 32 to
+39 come from the review of its design text.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run.
@@ -292,7 +292,7 @@ is that of the last ``make test`` run.
      - While a flush operation is in the slice its way is kept out of
        victim choice, and it is woken by the fill into its own way. It
        waits for one fill into its way at most.
-     - test_flush_starve_set (written on another branch, not run here);
+     - test_flush_starve_set (passes, no way filled by a later miss);
        unit tests pipe and pipe_random (pass, check that no miss takes a
        kept way); the pipeline's assertions that no later miss reserves
        the way and that at most one fill lands in it (hold in every test of
@@ -363,6 +363,19 @@ is that of the last ``make test`` run.
      - Kept ways are called kept, a scrub follows the request rules, and
        a new operation's nine cycles start when its patience runs out.
      - ingress unit test (passes, checks the nine-cycle bound)
+   * - 40
+     - The coherence table reported its protocol errors one a cycle through
+       a backlog that saturated at 255, but a stray ack and a surplus
+       cleanup can arrive in every cycle. With the response port held not
+       ready and a closed BCAST_INVAL kept in the table, 400 cycles of both
+       gave 800 errors and PROTO_ERR_COUNT rose by 655.
+     - medium
+     - The table registers the number of errors it finds in a cycle (at
+       most one per answer source), and the register block adds that number
+       to PROTO_ERR_COUNT and sets IRQ_STATUS.PROTO_ERR when it is not zero.
+     - test_proto_error_backlog (passes, 800 of 800 counted) and the coherence
+       unit proof (a_coh_answer_ends_once, proved by induction with no term
+       for lost errors)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

@@ -153,7 +153,7 @@ Tests
        while a closed BCAST_INVAL waits in the coherence table behind a
        full completion queue and the response port is not ready.
      - Every one counted in PROTO_ERR_COUNT
-     - fails, 655 of 800 counted (known issue)
+     - passes, 800 of 800 counted
    * - test_hit_latency
      - First beat of every hit with no completions pending.
      - 8 cycles
@@ -686,8 +686,8 @@ Properties
        (sink registers, the two cleanup queues, P1 to P3) plus those that
        have ended, where each ends in exactly one of a coherence table
        count, a directory registration written in P3, a protocol error
-       (reported, or waiting in the table's error backlog) or one of the
-       two specified drops.
+       (reported, or held for a cycle in the table's registered error
+       count) or one of the two specified drops.
    * - a_cleanup_one_registration
      - A cleanup that writes its directory entry takes exactly one off the
        count read in P2.
@@ -806,10 +806,9 @@ instead.
      - The acks and cleanups taken at the ports plus the pipeline's
        decrements equal those still in the sink (port registers and queue),
        plus those the pipeline took from the queue, plus those that ended
-       in exactly one table count, one protocol error (reported, or in the
-       table's error backlog), or the drop of a plain cleanup under a
-       FULL_INVAL. Errors lost to the saturated backlog are counted as a
-       term of their own (see the known issues).
+       in exactly one table count, one protocol error (reported, or held
+       for a cycle in the table's registered error count), or the drop of a
+       plain cleanup under a FULL_INVAL. No error is left out of the sum.
    * - a_coh_count_step
      - Each open entry's count in the next cycle is its count less the
        answers of the right kind addressed to it this cycle, and zero if
@@ -922,6 +921,10 @@ to end.
    * - Transaction completion to the formatter
      - Nothing, completions and their ready are free on both sides
      - Unbounded (coh_kind, rsp_kind)
+   * - The table's protocol error count to PROTO_ERR_COUNT
+     - Nothing, the register block is outside every proof
+     - In simulation only, by the csr unit test and
+       test_proto_error_backlog
    * - Request port to a wait-buffer slot
      - A free slot, a direct park only behind its chain, one operation
        into P0 a cycle
@@ -1038,12 +1041,12 @@ pass at its depth, and "unbounded" below means exactly that.
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 73 s
+     - 2 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
      - 12
-     - 8 s
+     - 2 s
    * - ``rsp_kind``
      - smtbmc yices
      - Every formatter property proved
@@ -1136,14 +1139,6 @@ What the proofs cover and what they do not:
   closed by an ack and an answer beyond the count, but on the unit alone.
   At the slice these cases are checked only by the concurrent twins and
   the units' own assertions in simulation.
-* The error backlog of the coherence table holds 255 protocol errors. The
-  coherence proof counts errors lost when it is full as a term of its own,
-  because they can be lost: with the response network stalled, a closed
-  INVAL entry that cannot retire turns every plain cleanup of its line
-  into an error, and a bad ack in every cycle adds a second, while the
-  backlog drains one a cycle. PROTO_ERR_COUNT then misses errors, which
-  the interface specification does not allow. This was found by reasoning
-  and has not been run.
 
 The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 1 with random data and a reset in mid-traffic. It passes (583 responses,
@@ -1266,10 +1261,9 @@ branches, and ``make coverage`` exits non-zero below it unless
 lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
-The last ``make coverage`` run gave the figures below, over 13 unit
+The last ``make coverage`` run gave the figures below, over 14 unit
 testbenches and 85 top-level tests. A run that fails writes no coverage
-data, so the failing test_proto_error_backlog (a known issue) adds
-nothing. Four exclusions are in force: the simulation models of the SRAM
+data. Four exclusions are in force: the simulation models of the SRAM
 macros, which the layout replaces, the named property declarations of the
 concurrent assertions, which Verilator counts as lines that no run can
 reach, and the default arms of the tag array's clear state machine and of
@@ -1285,11 +1279,11 @@ cannot run, because their registers only ever hold the named values.
      - Target
      - State
    * - Lines of the RTL
-     - 100.0% (1,386 of 1,386)
+     - 100.0% (1,396 of 1,396)
      - 90%
      - met
    * - Branches of the RTL
-     - 99.9% (807 of 808)
+     - 100.0% (816 of 816)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit
@@ -1297,15 +1291,9 @@ cannot run, because their registers only ever hold the named values.
      - 16
      - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 97 of 98, and test_proto_error_backlog fails as a known issue
+     - 99 of 99
      - every test
-     - not met
-
-The one branch not reached is the saturation of the coherence table's
-protocol error backlog. test_proto_error_backlog reaches it at the ports
-(two protocol errors a cycle for 400 cycles while a closed BCAST_INVAL is
-held in the table) and then finds PROTO_ERR_COUNT short by the errors
-dropped at saturation, so the run fails and leaves no coverage data.
+     - met
 
 Note that Verilator 5.052 does not count a branch of a function that ends
 in ``return``, and counts the lines after such a branch even when the call
