@@ -8,6 +8,7 @@ const
   TARGET_N: 2;
   LIVE_MAX: 3;
   AGE_N: 8;
+  DRAIN_CHECK: true;
   HIT_WAY_CHECK: true;
   RELEASE_CHECK: true;
   VICTIM_STATE_CHECK: true;
@@ -16,9 +17,9 @@ const
 
 type
   Line: scalarset(LINE_N);
-  Way: 0..WAY_N - 1;
+  Way: scalarset(WAY_N);
   MissIndex: 0..MSHR_N - 1;
-  Slot: 0..WAIT_N - 1;
+  Slot: scalarset(WAIT_N);
   Age: 0..AGE_N - 1;
 
   OpKind: enum { OP_RD, OP_WR, OP_FILL };
@@ -99,7 +100,7 @@ var
   incoming: Op;
   ctab_finish: boolean;
   wb_finish: boolean;
-  event_taken: boolean;
+  stopped: boolean;
 
   -- resources released at this clock edge
   released_line: array [Line] of boolean;
@@ -201,61 +202,62 @@ begin
          & waiting[s].class = class;
 end;
 
-function OldestWaiter(class: WaitClass): 0..WAIT_N;
-var
-  best: 0..WAIT_N;
+-- Oldest parked waiter of a class, and of one line for line waiters. Ages are
+-- unique, so the result does not depend on the slot order.
+procedure OldestWaiter(class: WaitClass; var found: boolean; var best: Slot);
 begin
-  best := WAIT_N;
+  found := false;
   for s: Slot do
     if Parked(s, class) then
-      if best = WAIT_N then
+      if !found then
+        found := true;
         best := s;
       elsif waiting[s].age < waiting[best].age then
         best := s;
       end;
     end;
   end;
-  return best;
 end;
 
-function OldestLineWaiter(l: Line): 0..WAIT_N;
-var
-  best: 0..WAIT_N;
+procedure OldestLineWaiter(l: Line; var found: boolean; var best: Slot);
 begin
-  best := WAIT_N;
+  found := false;
   for s: Slot do
     if Parked(s, CL_LINE) & waiting[s].line = l then
-      if best = WAIT_N then
+      if !found then
+        found := true;
         best := s;
       elsif waiting[s].age < waiting[best].age then
         best := s;
       end;
     end;
   end;
-  return best;
 end;
 
 procedure WakeLine(l: Line);
 var
-  s: 0..WAIT_N;
+  found: boolean;
+  s: Slot;
 begin
   released_line[l] := true;
-  s := OldestLineWaiter(l);
-  if s != WAIT_N then
+  OldestLineWaiter(l, found, s);
+  if found then
     waiting[s].woken := true;
   end;
 end;
 
-function WakeForHold(class: WaitClass): 0..WAIT_N;
+-- Wake the oldest waiter of the class and hold the released resource for it
+procedure WakeForHold(class: WaitClass; var hold: Slot);
 var
-  s: 0..WAIT_N;
+  found: boolean;
+  s: Slot;
 begin
   released_class[class] := true;
-  s := OldestWaiter(class);
-  if s != WAIT_N then
+  OldestWaiter(class, found, s);
+  if found then
     waiting[s].woken := true;
+    hold := s;
   end;
-  return s;
 end;
 
 function HoldsFor(h: Slot; op: Op): boolean;
@@ -273,8 +275,6 @@ end;
 
 -- A woken waiter that did not take its held resource passes the hold on
 procedure PassHolds(op: Op);
-var
-  s: 0..WAIT_N;
 begin
   if !op.replay then
     return;
@@ -282,47 +282,33 @@ begin
   for k: MissIndex do
     if HoldsFor(mshr_hold[k], op) then
       undefine mshr_hold[k];
-      s := WakeForHold(CL_MSHR);
-      if s != WAIT_N then mshr_hold[k] := s; end;
+      WakeForHold(CL_MSHR, mshr_hold[k]);
     end;
   end;
   if HoldsFor(wb_hold, op) then
     undefine wb_hold;
-    s := WakeForHold(CL_WB);
-    if s != WAIT_N then wb_hold := s; end;
+    WakeForHold(CL_WB, wb_hold);
   end;
   if HoldsFor(ctab_hold, op) then
     undefine ctab_hold;
-    s := WakeForHold(CL_CTAB);
-    if s != WAIT_N then ctab_hold := s; end;
+    WakeForHold(CL_CTAB, ctab_hold);
   end;
   for w: Way do
     if HoldsFor(way_hold[w], op) then
       undefine way_hold[w];
-      s := WakeForHold(CL_WAY);
-      if s != WAIT_N then way_hold[w] := s; end;
+      WakeForHold(CL_WAY, way_hold[w]);
     end;
   end;
 end;
 
-procedure ReleaseMissEntry(k: MissIndex);
-var
-  s: 0..WAIT_N;
+function OtherWay(w: Way): Way;
 begin
-  s := WakeForHold(CL_MSHR);
-  if s != WAIT_N then
-    mshr_hold[k] := s;
+  for v: Way do
+    if v != w then
+      return v;
+    end;
   end;
-end;
-
-procedure ReleaseWay(w: Way);
-var
-  s: 0..WAIT_N;
-begin
-  s := WakeForHold(CL_WAY);
-  if s != WAIT_N then
-    way_hold[w] := s;
-  end;
+  return w;
 end;
 
 -- Lookup in P1: tags after the P3 write of this cycle, table locks as registered
@@ -337,7 +323,13 @@ begin
       op.hit_way := w;
     end;
   end;
-  op.locked := locked;
+  -- the lock bit from P1 is read only without the repeated lookup in P2
+  if !RELEASE_CHECK then
+    op.locked := locked;
+  end;
+  if op.hit then
+    return;
+  end;
 
   -- invalid ways first, then the LRU way
   undefine op.first;
@@ -469,7 +461,7 @@ begin
   end;
 
   -- lock check repeated against the allocation just made
-  if (op.locked & !RELEASE_CHECK) | LineLocked(op.line) then
+  if (!RELEASE_CHECK & op.locked) | LineLocked(op.line) then
     if op.kind = OP_RD then
       for m: MissIndex do
         if mshr[m].valid & mshr[m].line = op.line & mshr[m].targets < TARGET_N then
@@ -582,7 +574,7 @@ begin
       ctab.line := op.line;
       ctab.victim := false;
     end;
-    lru := (op.hit_way = 0 ? 1 : 0);
+    lru := OtherWay(op.hit_way);
 
   case ACT_MERGE:
     k := op.entry;
@@ -629,7 +621,7 @@ begin
     end;
     undefine tag[op.victim];
     tag[op.victim].valid := false;
-    lru := (op.victim = 0 ? 1 : 0);
+    lru := OtherWay(op.victim);
 
   case ACT_FILL:
     k := op.entry;
@@ -645,8 +637,8 @@ begin
     undefine mshr[k];
     mshr[k].valid := false;
     WakeLine(op.line);
-    ReleaseMissEntry(k);
-    ReleaseWay(op.victim);
+    WakeForHold(CL_MSHR, mshr_hold[k]);
+    WakeForHold(CL_WAY, way_hold[op.victim]);
   end;
 end;
 
@@ -681,8 +673,8 @@ end;
 
 procedure Select();
 var
-  best: 0..WAIT_N;
-  free: 0..WAIT_N;
+  found: boolean;
+  best: Slot;
   parks: boolean;
 begin
   ClearOp(p0);
@@ -703,17 +695,18 @@ begin
     return;
   end;
 
-  best := WAIT_N;
+  found := false;
   for s: Slot do
     if waiting[s].valid & waiting[s].woken & !waiting[s].inflight then
-      if best = WAIT_N then
+      if !found then
+        found := true;
         best := s;
       elsif waiting[s].age < waiting[best].age then
         best := s;
       end;
     end;
   end;
-  if best != WAIT_N then
+  if found then
     waiting[best].inflight := true;
     waiting[best].replay := true;
     waiting[best].woken := false;
@@ -730,34 +723,36 @@ begin
   if !incoming.valid then
     return;
   end;
-  free := WAIT_N;
+  -- free slots hold no reference, so any of them will do
+  found := false;
   parks := false;
   for s: Slot do
-    if !waiting[s].valid & free = WAIT_N then
-      free := s;
+    if !waiting[s].valid & !found then
+      found := true;
+      best := s;
     end;
     if waiting[s].valid & waiting[s].line = incoming.line
        & (!waiting[s].inflight | waiting[s].replay) then
       parks := true;
     end;
   end;
-  if free = WAIT_N then
+  if !found then
     return;
   end;
 
-  waiting[free].valid := true;
-  waiting[free].kind := incoming.kind;
-  waiting[free].line := incoming.line;
-  waiting[free].age := incoming.age;
-  waiting[free].woken := false;
-  waiting[free].replay := false;
+  waiting[best].valid := true;
+  waiting[best].kind := incoming.kind;
+  waiting[best].line := incoming.line;
+  waiting[best].age := incoming.age;
+  waiting[best].woken := false;
+  waiting[best].replay := false;
   if parks then
-    waiting[free].inflight := false;
-    waiting[free].class := CL_LINE;
+    waiting[best].inflight := false;
+    waiting[best].class := CL_LINE;
   else
-    waiting[free].inflight := true;
+    waiting[best].inflight := true;
     p0 := incoming;
-    p0.slot := free;
+    p0.slot := best;
     p0.replay := false;
   end;
   ClearOp(incoming);
@@ -777,7 +772,7 @@ begin
     tag[w].valid := false;
     undefine way_hold[w];
   end;
-  lru := 0;
+  undefine lru;
   for k: MissIndex do
     undefine mshr[k];
     mshr[k].valid := false;
@@ -793,7 +788,7 @@ begin
   end;
   ctab_finish := false;
   wb_finish := false;
-  event_taken := false;
+  stopped := false;
   for l: Line do
     released_line[l] := false;
   end;
@@ -803,20 +798,14 @@ begin
 end;
 
 procedure FinishWriteBack();
-var
-  s: 0..WAIT_N;
 begin
   wb_busy := false;
   wb_finish := false;
-  s := WakeForHold(CL_WB);
-  if s != WAIT_N then
-    wb_hold := s;
-  end;
+  WakeForHold(CL_WB, wb_hold);
 end;
 
 procedure FinishCoherence();
 var
-  s: 0..WAIT_N;
   l: Line;
 begin
   l := ctab.line;
@@ -829,21 +818,23 @@ begin
   ctab.valid := false;
   ctab_finish := false;
   WakeLine(l);
-  s := WakeForHold(CL_CTAB);
-  if s != WAIT_N then
-    ctab_hold := s;
+  WakeForHold(CL_CTAB, ctab_hold);
+end;
+
+-- The LRU bit is read only when no way is free, and a free way is taken by a miss
+-- that sets the bit, so we forget it while a way is free to merge equal states
+procedure ForgetLru();
+begin
+  for w: Way do
+    if !tag[w].valid & !WayReserved(w) then
+      undefine lru;
+    end;
   end;
 end;
 
 -- Clock edge
 
-rule "clock"
-  p0.valid | p1.valid | p2.valid | p3.valid | incoming.valid | ctab_finish | wb_finish
-  | event_taken
-  | exists s: Slot do waiting[s].valid & waiting[s].woken end
-  | exists k: MissIndex do mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
-                          & !mshr[k].inval_wait end
-==>
+procedure Clock();
 var
   x: Op;
   y: Op;
@@ -950,58 +941,92 @@ begin
   for c: WaitClass do
     released_class[c] := false;
   end;
-  event_taken := false;
+  ForgetLru();
 end;
 
--- Environment
+-- Environment, at most one event per clock edge
+
+function Active(): boolean;
+begin
+  return p0.valid | p1.valid | p2.valid | p3.valid | incoming.valid | ctab_finish
+    | wb_finish
+    | exists s: Slot do waiting[s].valid & waiting[s].woken end
+    | exists k: MissIndex do mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
+                             & !mshr[k].inval_wait end;
+end;
+
+rule "clock edge"
+  Active()
+==>
+begin
+  Clock();
+end;
 
 ruleset kind: OpKind; l: Line do
   rule "request arrives"
-    kind != OP_FILL & !incoming.valid & LiveRequests() < LIVE_MAX & !event_taken
+    kind != OP_FILL & !incoming.valid & LiveRequests() < LIVE_MAX & !stopped
   ==>
   begin
-    event_taken := true;
     incoming.valid := true;
     incoming.kind := kind;
     incoming.line := l;
     incoming.age := AGE_N - 1;
     CompactAges();
+    Clock();
   end;
 end;
 
 ruleset k: MissIndex do
   rule "memory returns line"
-    mshr[k].valid & !mshr[k].returned & !event_taken
+    mshr[k].valid & !mshr[k].returned
   ==>
   begin
-    event_taken := true;
     mshr[k].returned := true;
+    Clock();
   end;
 end;
 
 rule "write-back completes"
-  wb_busy & !wb_finish & !event_taken
+  wb_busy & !wb_finish
 ==>
 begin
-  event_taken := true;
   wb_finish := true;
+  Clock();
 end;
 
 rule "coherence transaction completes"
-  ctab.valid & !ctab_finish & !event_taken
+  ctab.valid & !ctab_finish
 ==>
 begin
-  event_taken := true;
   ctab_finish := true;
+  Clock();
+end;
+
+-- Once no new request arrives, the pipeline must drain, or deadlock detection
+-- reports where it got stuck
+function Drained(): boolean;
+begin
+  return !incoming.valid & !p0.valid & !p1.valid & !p2.valid & !p3.valid
+    & !wb_busy & !ctab.valid
+    & forall s: Slot do !waiting[s].valid end
+    & forall k: MissIndex do !mshr[k].valid end;
+end;
+
+rule "requests stop until the pipeline drains"
+  DRAIN_CHECK & !stopped & !Drained()
+==>
+begin
+  stopped := true;
+end;
+
+rule "requests may arrive again once drained"
+  stopped & Drained()
+==>
+begin
+  stopped := false;
 end;
 
 -- Properties
-
-function Idle(): boolean;
-begin
-  return !incoming.valid & !p0.valid & !p1.valid & !p2.valid & !p3.valid
-    & forall s: Slot do !waiting[s].valid end;
-end;
 
 invariant "no two valid ways hold one line"
   forall v: Way do forall w: Way do
@@ -1022,5 +1047,3 @@ invariant "no write transaction and miss for one line"
   forall k: MissIndex do
     !mshr[k].valid | !ctab.valid | ctab.victim | ctab.line != mshr[k].line
   end;
-
-liveness "every parked request replays" Idle();
