@@ -593,154 +593,166 @@ begin
   return slice[a].txn.kind != TX_NONE;
 end;
 
--- Invariant helpers
+-- Invariant helpers. Each scans every channel and queue once, because the
+-- invariants are checked in every state and dominate the run time otherwise.
 
-function Registrations(a: Addr; i: L1): Count;
+-- A registration is a Valid copy, a line response its L1 will keep or clean up,
+-- or a plain cleanup. A FULL_INVAL answer is a flagged cleanup still to come.
+function DirectoryMatches(): boolean;
 var
-  n: Count;
+  held: array [Addr] of array [L1] of Count;
+  due: array [Addr] of array [L1] of Count;
+  total: 0..L1_N * COUNT_MAX;
+  n: 0..DIRECT_DEPTH;
+  b: Addr;
 begin
-  n := 0;
-  if l1[i][a].state = L1_V then
-    n := n + 1;
+  for a: Addr do
+    for i: L1 do
+      held[a][i] := (l1[i][a].state = L1_V ? 1 : 0);
+      due[a][i] := 0;
+    end;
   end;
-  for k := 0 to DIRECT_DEPTH - 1 do
-    if k < drsp[i].count then
-      if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a then
-        if isundefined(l1[i][a].full_epoch) then
-          n := n + 1;
-        elsif drsp[i].slot[k].epoch >= l1[i][a].full_epoch then
-          n := n + 1;
+
+  for i: L1 do
+    n := drsp[i].count;
+    for k := 0 to DIRECT_DEPTH - 1 do
+      if k < n then
+        if drsp[i].slot[k].kind = RS_LINE then
+          b := drsp[i].slot[k].addr;
+          if isundefined(l1[i][b].full_epoch) then
+            held[b][i] := held[b][i] + 1;
+          elsif drsp[i].slot[k].epoch >= l1[i][b].full_epoch then
+            held[b][i] := held[b][i] + 1;
+          end;
+        end;
+      end;
+    end;
+    for k := 0 to COH_DEPTH - 1 do
+      if k < creq[i].count then
+        if creq[i].slot[k].kind = CR_FULL then
+          b := creq[i].slot[k].addr;
+          due[b][i] := due[b][i] + 1;
+        end;
+      end;
+    end;
+    for k := 0 to ANSWER_DEPTH - 1 do
+      if k < clnup[i].count then
+        b := clnup[i].slot[k].addr;
+        if clnup[i].slot[k].flagged then
+          due[b][i] := due[b][i] + 1;
+        else
+          held[b][i] := held[b][i] + 1;
         end;
       end;
     end;
   end;
-  for k := 0 to ANSWER_DEPTH - 1 do
-    if k < clnup[i].count then
-      if clnup[i].slot[k].addr = a & !clnup[i].slot[k].flagged then
-        n := n + 1;
+
+  -- A bad entry says nothing, but the table entry of an open transaction must
+  -- still count its answers
+  for a: Addr do
+    total := 0;
+    switch slice[a].txn.kind
+    case TX_FULL:
+      for i: L1 do
+        total := total + slice[a].txn.to_send[i] + due[a][i];
       end;
-    end;
-  end;
-  return n;
-end;
-
-function FullAnswersDue(a: Addr; i: L1): Count;
-var
-  n: Count;
-begin
-  n := slice[a].txn.to_send[i];
-  for k := 0 to COH_DEPTH - 1 do
-    if k < creq[i].count then
-      if creq[i].slot[k].kind = CR_FULL & creq[i].slot[k].addr = a then
-        n := n + 1;
-      end;
-    end;
-  end;
-  for k := 0 to ANSWER_DEPTH - 1 do
-    if k < clnup[i].count then
-      if clnup[i].slot[k].addr = a & clnup[i].slot[k].flagged then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
-end;
-
--- A bad entry says nothing, but the table entry of an open transaction must still
--- count its answers
-function CountHolds(a: Addr): boolean;
-var
-  held: Count;
-  total: 0..L1_N * COUNT_MAX;
-begin
-  total := 0;
-  switch slice[a].txn.kind
-  case TX_FULL:
-    for i: L1 do
-      total := total + FullAnswersDue(a, i);
-    end;
-    return (slice[a].corrupt | slice[a].count = 0) & slice[a].txn.expect = total;
-
-  case TX_INVAL, TX_BCAST:
-    for i: L1 do
-      total := total + Registrations(a, i);
-    end;
-    return (slice[a].corrupt | slice[a].count = 0) & slice[a].txn.expect = total;
-
-  else
-    if slice[a].corrupt then
-      return true;
-    end;
-    for i: L1 do
-      held := Registrations(a, i);
-      total := total + held;
-      if !slice[a].broadcast & slice[a].pointer[i] != held then
+      if !(slice[a].corrupt | slice[a].count = 0) | slice[a].txn.expect != total then
         return false;
       end;
+
+    case TX_INVAL, TX_BCAST:
+      for i: L1 do
+        total := total + held[a][i];
+      end;
+      if !(slice[a].corrupt | slice[a].count = 0) | slice[a].txn.expect != total then
+        return false;
+      end;
+
+    else
+      if !slice[a].corrupt then
+        for i: L1 do
+          total := total + held[a][i];
+          if !slice[a].broadcast & slice[a].pointer[i] != held[a][i] then
+            return false;
+          end;
+        end;
+        if slice[a].count != total then
+          return false;
+        end;
+      end;
     end;
-    return slice[a].count = total;
   end;
+  return true;
 end;
 
-function WriteRequestsHeld(i: L1): 0..DIRECT_DEPTH + 2 * QUEUE_DEPTH + ADDR_N;
+-- Requests and responses on their way, per L1 for writes and atomics and per L1
+-- and line for reads
+function RequestsMatch(): boolean;
 var
-  n: 0..DIRECT_DEPTH + 2 * QUEUE_DEPTH + ADDR_N;
+  writes: array [L1] of 0..DIRECT_DEPTH + 2 * QUEUE_DEPTH + ADDR_N;
+  reads: array [L1] of array [Addr] of 0..DIRECT_DEPTH * 2 + QUEUE_DEPTH;
+  n: 0..QUEUE_DEPTH + DIRECT_DEPTH;
+  i: L1;
 begin
-  n := 0;
-  for k := 0 to DIRECT_DEPTH - 1 do
-    if k < dreq[i].count then
-      if dreq[i].slot[k].kind != RQ_RD then
-        n := n + 1;
+  for j: L1 do
+    writes[j] := 0;
+    for a: Addr do
+      reads[j][a] := 0;
+    end;
+  end;
+
+  for j: L1 do
+    n := dreq[j].count;
+    for k := 0 to DIRECT_DEPTH - 1 do
+      if k < n then
+        if dreq[j].slot[k].kind = RQ_RD then
+          reads[j][dreq[j].slot[k].addr] := reads[j][dreq[j].slot[k].addr] + 1;
+        else
+          writes[j] := writes[j] + 1;
+        end;
       end;
     end;
-    if k < drsp[i].count then
-      if drsp[i].slot[k].kind != RS_LINE then
-        n := n + 1;
+    n := drsp[j].count;
+    for k := 0 to DIRECT_DEPTH - 1 do
+      if k < n then
+        if drsp[j].slot[k].kind = RS_LINE then
+          reads[j][drsp[j].slot[k].addr] := reads[j][drsp[j].slot[k].addr] + 1;
+        else
+          writes[j] := writes[j] + 1;
+        end;
       end;
     end;
   end;
+
   for a: Addr do
+    n := slice[a].waiters;
     for k := 0 to QUEUE_DEPTH - 1 do
-      if k < slice[a].waiters then
-        if slice[a].queue[k].who = i & slice[a].queue[k].kind != RQ_RD then
-          n := n + 1;
+      if k < n then
+        i := slice[a].queue[k].who;
+        if slice[a].queue[k].kind = RQ_RD then
+          reads[i][a] := reads[i][a] + 1;
+        else
+          writes[i] := writes[i] + 1;
         end;
       end;
     end;
     if !isundefined(slice[a].txn.requester) then
-      if slice[a].txn.requester = i then
-        n := n + 1;
-      end;
+      i := slice[a].txn.requester;
+      writes[i] := writes[i] + 1;
     end;
   end;
-  return n;
-end;
 
-function ReadRequestsHeld(i: L1; a: Addr): 0..DIRECT_DEPTH * 2 + QUEUE_DEPTH;
-var
-  n: 0..DIRECT_DEPTH * 2 + QUEUE_DEPTH;
-begin
-  n := 0;
-  for k := 0 to DIRECT_DEPTH - 1 do
-    if k < dreq[i].count then
-      if dreq[i].slot[k].kind = RQ_RD & dreq[i].slot[k].addr = a then
-        n := n + 1;
-      end;
+  for j: L1 do
+    if writes[j] != (isundefined(core_op[j]) ? 0 : 1) then
+      return false;
     end;
-    if k < drsp[i].count then
-      if drsp[i].slot[k].kind = RS_LINE & drsp[i].slot[k].addr = a then
-        n := n + 1;
+    for a: Addr do
+      if reads[j][a] != (l1[j][a].state = L1_P ? 1 : 0) then
+        return false;
       end;
     end;
   end;
-  for k := 0 to QUEUE_DEPTH - 1 do
-    if k < slice[a].waiters then
-      if slice[a].queue[k].who = i & slice[a].queue[k].kind = RQ_RD then
-        n := n + 1;
-      end;
-    end;
-  end;
-  return n;
+  return true;
 end;
 
 function Quiescent(): boolean;
@@ -1255,22 +1267,15 @@ end;
 -- Properties
 
 invariant "directory count equals registrations"
-  forall a: Addr do CountHolds(a) end;
+  DirectoryMatches();
 
 invariant "valid copy is never older than an acknowledged write"
   forall i: L1 do forall a: Addr do
     l1[i][a].state != L1_V | Age(l1[i][a].datum) = 0
   end end;
 
-invariant "every write or atomic has exactly one response on its way"
-  forall i: L1 do
-    WriteRequestsHeld(i) = (isundefined(core_op[i]) ? 0 : 1)
-  end;
-
-invariant "every pending read has exactly one response on its way"
-  forall i: L1 do forall a: Addr do
-    ReadRequestsHeld(i, a) = (l1[i][a].state = L1_P ? 1 : 0)
-  end end;
+invariant "every write, atomic and pending read has exactly one message on its way"
+  RequestsMatch();
 
 invariant "one full invalidation at a time"
   (exists a: Addr do slice[a].txn.kind = TX_FULL end) = full_busy;
