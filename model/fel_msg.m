@@ -10,6 +10,7 @@ const
   COH_DEPTH: 2;
   ANSWER_DEPTH: 1;
   ATOMICS: false;
+  EVICT_ON: true;
   DIRECT_DEPTH: ADDR_N + 1;
   QUEUE_DEPTH: 2 * L1_N;
   COUNT_MAX: L1_N * (ANSWER_DEPTH + 1);
@@ -1130,7 +1131,7 @@ ruleset a: Addr do
 
   -- A flush of the way, or a miss to a line outside the model
   rule "slice evicts line"
-    slice[a].present & !Locked(a) & issued < EPISODE_EVENTS
+    EVICT_ON & slice[a].present & !Locked(a) & issued < EPISODE_EVENTS
     & (!slice[a].corrupt | FullSlotFor(a, true) | !FullQueued(a, true))
   ==>
   begin
