@@ -10,7 +10,7 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
-MODEL_RUMUR_FLAGS ?= --quiet --deadlock-detection stuck --threads $(MODEL_THREADS)
+MODEL_RUMUR_FLAGS ?= --quiet --threads $(MODEL_THREADS)
 
 # Constant overrides per configuration (name=value, substituted into the model's const block)
 MSG_CONFIGS := 3_2_2 2_2_1_atomics 2_3_1_parity 3_3_3 4_2_2
@@ -19,6 +19,11 @@ MSG_SET_2_2_1_atomics := L1_N=2 ADDR_N=2 THRESHOLD=1 ATOMICS=true CAS_ON=true AM
 MSG_SET_2_3_1_parity := L1_N=2 ADDR_N=3 THRESHOLD=1 FAULT_N=2 FAULT_UNDER_TXN=false
 MSG_SET_3_3_3 := L1_N=3 ADDR_N=3 THRESHOLD=3 FAULT_N=0 COH_DEPTH=1 EVICT_ON=false
 MSG_SET_4_2_2 := L1_N=4 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1
+
+# A state whose only moves lead back to itself is a deadlock in the pipeline model,
+# where a request waiting at the door keeps the clock running
+MSG_DEADLOCK := stuck
+PIPE_DEADLOCK := stuttering
 
 PIPE_CONFIGS := tiny tiny_drain
 PIPE_SET_tiny := DRAIN_CHECK=false
@@ -37,7 +42,7 @@ $(MODEL_OUT)/$(1)_$(2).m: $(MODEL_SRC)/$(1).m $(MODEL_SRC)/model.mk
 	done
 
 $(MODEL_OUT)/$(1)_$(2).c: $(MODEL_OUT)/$(1)_$(2).m
-	$(RUMUR) $(MODEL_RUMUR_FLAGS) --output $$@ $$<
+	$(RUMUR) $(MODEL_RUMUR_FLAGS) --deadlock-detection $(4) --output $$@ $$<
 
 $(MODEL_OUT)/$(1)_$(2): $(MODEL_OUT)/$(1)_$(2).c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
@@ -64,7 +69,7 @@ model: model-$(1)-$(2)
 endef
 
 .PHONY: model
-$(foreach cfg,$(MSG_CONFIGS),$(eval $(call model_rules,fel_msg,$(cfg),$(MSG_SET_$(cfg)))))
-$(foreach cfg,$(PIPE_CONFIGS),$(eval $(call model_rules,fel_pipe,$(cfg),$(PIPE_SET_$(cfg)))))
+$(foreach cfg,$(MSG_CONFIGS),$(eval $(call model_rules,fel_msg,$(cfg),$(MSG_SET_$(cfg)),$(MSG_DEADLOCK))))
+$(foreach cfg,$(PIPE_CONFIGS),$(eval $(call model_rules,fel_pipe,$(cfg),$(PIPE_SET_$(cfg)),$(PIPE_DEADLOCK))))
 
 .DEFAULT_GOAL := $(model_saved_goal)
