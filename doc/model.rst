@@ -11,9 +11,12 @@ wait buffer, and checks tags, locks, same-line order and lost wake-ups.
 
 ``make model`` builds and runs every configuration. Each model is copied into
 ``$(BUILD)/model`` with its constants replaced, translated to C by rumur, compiled
-with ``-O2 -mcx16`` and run with a five-minute limit. The target fails when rumur,
-the compiler or a run fails or reports an error, and it prints one result line per
-configuration.
+with ``-O2 -mcx16`` and run on two threads (``MODEL_THREADS``). Every configuration
+explores its whole state space, with no depth bound. A run is stopped after five
+minutes (``MODEL_TIMEOUT``, the specification's limit for a model) and then
+fails. The target also fails when rumur or the compiler fails, when a constant
+of a configuration is not found in the model, or when a run reports an error, and
+it prints one result line per configuration.
 
 Message model
 -------------
@@ -158,12 +161,14 @@ Pipeline model
 
 The pipeline model runs one set of two ways with three lines, two miss tracker
 entries, one write-back entry, one coherence table entry and a wait buffer of two.
-Each clock rule moves every stage at once. P3 writes the tag array and allocates
+Each clock edge moves every stage at once. P3 writes the tag array and allocates
 table entries, P2 decides with the correction for the op in P3, P1 compares tags
 after the P3 write of the same cycle and looks up the table locks as registered,
-and P0 picks a fill, then the oldest woken waiter, then a new request. Memory
-returns, write-back completions and coherence completions are requested by the
-environment at any time and take effect at the next clock edge.
+and P0 picks a fill, then the oldest woken waiter, then a new request. The
+environment starts at most one event per clock edge: a new request, a memory
+return, a write-back completion or a coherence completion. The event takes effect
+at that edge. A step of the model is one clock edge together with the event before
+it, if any, so the state between an event and its edge is never stored.
 
 Requests are reads and writes. A read that misses allocates a miss entry, a victim
 way and, if the victim needs it, the write-back entry and the coherence entry for
@@ -177,23 +182,59 @@ pass-on of a hold that the woken waiter did not take.
 
 The checks are: no two valid ways hold one line, no miss for a present line, no two
 misses or transactions for one line, no entry or way allocated twice, same-line
-requests performed in arrival order, and (as a liveness property) that the system
-can always return to an empty wait buffer and pipeline.
+requests performed in arrival order, and that the pipeline drains. A hit on a way
+that does not hold the line, a merge into a miss that cannot take it and a
+coherence or write-back entry taken twice are errors as well.
+
+Draining is checked as in the message model. A rule lets new requests stop in any
+state, after which only the pipeline and the environment's completions move, and a
+second rule lets them arrive again once the pipeline, the wait buffer and every
+table are empty. A state in which nothing can move and something is still held is
+reported as a deadlock, and so is a state whose only moves lead back to itself
+(see below). Unlike the message model, the pipeline model has no ranking argument
+that a drain ends, so a request that replays for ever in a cycle of several states
+would not be reported. The stop flag doubles the state space, which is why
+the drain is checked only at two live requests (see below). We first kept the rumur
+liveness statement (the pipeline can always return to empty), but its pass proved
+about a hundred states per second on the two-request configuration and was
+stopped.
+
+Lines, ways and wait buffer slots are rumur scalarsets. The model picks the first
+free slot, and a free slot is referred to by nothing, so any free slot does. It
+picks the first invalid unreserved way as the victim, and such a way holds no data,
+no hold and no reservation, so again any of them does. The LRU bit is a way, and
+it is forgotten (undefined) while a way is invalid and unreserved, because the next
+victim is then that way and the miss that takes it writes the bit again. Miss
+tracker entries stay a plain range, because the fill pass and the entry choice
+take the lowest-numbered entry among entries that are not interchangeable (one may
+be held for a woken waiter), and renaming them would check a different choice.
 
 What the models leave out
 -------------------------
 
 The message model leaves out:
 
-- CAS and AMO in the configurations that ``make model`` runs. The model has both,
-  switched on by ``CAS_ON`` and ``AMO_ON``, but with them the atomics configuration
-  went past five minutes. Each is performed exactly like an SC that holds its
-  reservation (it writes or not and opens the same transaction), and only the
-  reservations it clears differ.
-- LL and SC in every configuration but ``3_2_2_atomics``, which runs without the
-  parity fault and with one-deep coherence request channels.
+- LL, SC, CAS and AMO at three or more L1s. The ``2_2_1_atomics`` configuration
+  runs them with plain writes at two L1s, two lines and threshold one, so both
+  UPDATE and BCAST_INVAL transactions carry atomics, with two-deep coherence request
+  channels and no parity fault. We cut it down from 3/2/2 in two steps, with runs
+  by hand. With plain writes, LL, SC, CAS and AMO at 3/2/2, one-deep coherence
+  request channels and no parity fault, the run had stored 3.1 million states
+  after 547 s on one thread, with 494,000 still queued. Leaving plain writes out
+  (an AMO that writes and whose value returns at once does all that a write does)
+  did not shrink it enough: 0.9 million states after 210 s on one thread, with
+  167,000 queued and the queue still growing. At two L1s, one parity fault on top
+  of the atomics still grew past 2 million states in 150 s on two threads. The
+  earlier 3/2/2 run with LL and SC alone (2,967,780 states) is not run any more,
+  because it has nearly twice the states of 3/2/2 with its parity fault, which
+  took up to 207 s on two threads.
 - The parity fault at 3/3/3 and 4/2/2, which also run with one-deep coherence request
   channels.
+- The eviction on its own (a flush, or a miss to a line outside the model) at 3/3/3
+  (``EVICT_ON``). Misses there still evict their victims with INVAL or
+  BCAST_INVAL, and 3/2/2 and 4/2/2 keep the eviction on its own. On two threads the
+  full 3/3/3 run had explored 2,050,000 of its 3,091,018 states when the time-out
+  stopped it at 300 s.
 - A second parity fault at 3/2/2. There the fault strikes once, at any time, also
   under an open transaction. With two faults the state space grew past five
   minutes. The ``2_3_1_parity`` configuration (two L1s, three lines, threshold one)
@@ -214,19 +255,27 @@ The message model leaves out:
 
 The pipeline model leaves out the data banks and the read-modify-write timing
 (rule 6), cleanups as pipeline operations, atomics, the response credits and more
-than one set. The environment starts at most one event (a request, a memory
-return, a write-back or coherence completion) per clock edge. The three lines are a
-rumur scalarset, which stores about one sixth of the states at a given depth. Ways,
-miss entries and wait buffer slots stay plain ranges because the model computes with
-their numbers (the LRU bit, the search for a free entry and the value that stands
-for no slot). The full state space of
-the tiny configuration still does not fit in five minutes. An unbounded run had
-stored 6.1 million states after 190 s with 200,000 still queued, so ``make model``
-runs it to a depth of 28 steps with the invariants and deadlock detection, and
-without the liveness check. The environment starts at most one event per clock edge,
-so a trace of 28 steps holds at least 14 clock edges, and the bound covers
-everything that can happen in the first 14 cycles after reset. The counterexamples
-below were found in unbounded runs.
+than one set. It runs in two configurations:
+
+- ``tiny`` allows three live requests (at the door, in the pipeline or in the wait
+  buffer) and checks the invariants and deadlock, but not that the pipeline
+  drains. With the drain check it had 3,450,491 states and took 261 s on two
+  threads in a run by hand, too close to the limit.
+- ``tiny_drain`` adds the drain check and allows two live requests. It leaves out
+  a full wait buffer with a request waiting at the door, and any case that needs
+  three requests at once. Every pipeline counterexample below needs only two.
+
+Deadlock detection in the pipeline model reports a stuttering state, one whose
+only moves lead back to itself, and not only a state with no move at all. We need
+this because a request waiting at the door of a full wait buffer keeps the clock
+running without changing the state, so a state with no move at all never appears
+in ``tiny``. With
+``SAME_EDGE_WAKE`` off and stuck states only, ``tiny`` passed with 2,028,780
+states. With stuttering states it reports the deadlock of case 5 (131,190 states).
+
+Before these changes, the unbounded model had stored 10.5 million states after 214 s
+on two threads with 1.2 million still queued, and ``make model`` ran it only to a
+depth of 28 steps (14 cycles after reset).
 
 Decisions
 ---------
@@ -291,7 +340,11 @@ Counterexamples and the rules they led to
 Each case below was found by a model, fixed in the rules, and must become a directed
 test. In the pipeline model the constants ``VICTIM_STATE_CHECK``,
 ``REPLAY_ORDER_CHECK`` and ``SAME_EDGE_WAKE`` switch off the rules of cases 2, 4
-and 5 to reproduce them.
+and 5 to reproduce them. With each switched off, and with the P2 target check of
+case 3 undone by hand, ``tiny_drain`` reports the case again: case 2 as a
+coherence entry taken twice (351,242 states), case 3 as a merge into a miss that
+cannot take it, case 4 as requests performed out of order and case 5 as a deadlock
+(each within 11,000 states).
 
 1. A read joins a fill that a FULL_INVAL has already wiped (message model, two L1s
    and one line). L1 B reads, and its line response leaves with epoch 0. A request
@@ -337,11 +390,11 @@ Results
 -------
 
 The table gives the configurations that ``make model`` runs, with the states, the
-rules fired and the time rumur reported. They were measured with ``make model``,
-one or two configurations at a time, on a shared 8-thread machine that was running
-simulations at the same time (load average between 20 and 70), so the times are upper
-bounds. An earlier run of 3/3/3 with the same state count used 801 s of CPU time,
-which is under two minutes on eight idle threads.
+rules fired and the wall time of each run on two threads. They were measured in
+one ``make model`` run on the shared 8-thread machine while others ran simulations
+and builds (load average between 10 and 20). Under heavier load the times grow. In
+earlier runs 3/2/2 took 207 s at a load average near 50, and 4/2/2 took 169 s at
+about 40. A time past five minutes fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -354,44 +407,55 @@ which is under two minutes on eight idle threads.
      - Time
      - Result
    * - fel_msg
-     - 3/2/2
-     - 3 L1s, 2 lines, threshold 2, one parity fault, two events per episode, full
+     - 3_2_2
+     - 3 L1s, 2 lines, threshold 2, one parity fault, two events per episode
      - 1,608,732
      - 6,446,806
-     - 109 s
+     - 97 s
      - pass
    * - fel_msg
-     - 3/2/2_atomics
-     - as 3/2/2 with LL and SC, no parity fault, one-deep coherence requests, full
-     - 2,967,780
-     - 10,597,044
-     - 90 s
+     - 2_2_1_atomics
+     - 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO, no parity fault
+     - 428,088
+     - 1,273,674
+     - 15 s
      - pass
    * - fel_msg
-     - 2/3/1_parity
-     - 2 L1s, 3 lines, threshold 1, two parity faults on unlocked lines, full
+     - 2_3_1_parity
+     - 2 L1s, 3 lines, threshold 1, two parity faults on unlocked lines
      - 2,115,668
      - 6,635,066
      - 113 s
      - pass
    * - fel_msg
-     - 3/3/3
-     - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence requests, full
-     - 3,091,018
-     - 11,305,641
-     - 281 s
+     - 3_3_3
+     - 3 L1s, 3 lines, threshold 3, no parity fault, no eviction on its own,
+       one-deep coherence requests
+     - 2,029,118
+     - 7,306,711
+     - 183 s
      - pass
    * - fel_msg
-     - 4/2/2
-     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests, full
+     - 4_2_2
+     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests
      - 1,105,863
      - 5,153,403
-     - 70 s
+     - 129 s
      - pass
    * - fel_pipe
      - tiny
-     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, depth 28
-     - 3,902,053
-     - 5,541,737
-     - 62 s
+     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, no
+       drain check
+     - 1,724,600
+     - 5,985,703
+     - 100 s
      - pass
+   * - fel_pipe
+     - tiny_drain
+     - as tiny with 2 live requests and the drain check
+     - 731,455
+     - 2,143,029
+     - 33 s
+     - pass
+
+Every run explores the whole state space.

@@ -448,18 +448,20 @@ Tests
      - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
-       two, with a parity event, and again with LL and SC. Two L1s, three
-       addresses and threshold one with two parity events.
+       two, with a parity event. Two L1s, two addresses and threshold one
+       with writes, LL, SC, CAS and AMO. Two L1s, three addresses and
+       threshold one with two parity events.
      - No deadlock, data and count invariants
      - passes (make model)
    * - message model at 3/3/3 and 4/2/2
-     - The same model at the larger sizes, without the parity event.
+     - The same model at the larger sizes, without the parity event, and
+       at 3/3/3 without evictions on their own.
      - No deadlock, data and count invariants
      - passes, full state space (make model)
    * - pipeline model
      - Cycle-level model of the pipeline, its tables, stalls and bypasses.
      - No deadlock, arrival order
-     - passes to depth 28 (make model)
+     - passes, full state space (make model)
    * - formal at 3 L1s, two sets of two ways
      - Proof on the RTL that every request gets exactly one response and
        every answer retires exactly one count, with its depth stated.

@@ -110,14 +110,15 @@ is randomly held not ready, which the 4-cycle bound excludes.
 
 Protocol models (`make model`, run outside CI; the document Protocol and pipeline models says what each leaves out):
 
-| Configuration | States | Result |
-|---|---|---|
-| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | no error, no deadlock |
-| Message model, 3/2/2 with LL/SC (CAS and AMO off) | 2,967,780 | no error, no deadlock |
-| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | no error, no deadlock |
-| Message model, 3/3/3, full exploration | 3,091,018 | no error, no deadlock |
-| Message model, 4/2/2, full exploration | 1,105,863 | no error, no deadlock |
-| Pipeline model, depth 28 (14 cycles after reset) | 3,902,053 | no error to that depth |
+| Configuration | States | Time | Result |
+|---|---|---|---|
+| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | 97 s | no error, no deadlock |
+| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO | 428,088 | 15 s | no error, no deadlock |
+| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | 113 s | no error, no deadlock |
+| Message model, 3/3/3 without evictions on their own | 2,029,118 | 183 s | no error, no deadlock |
+| Message model, 4/2/2 | 1,105,863 | 129 s | no error, no deadlock |
+| Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
+| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments):
 
@@ -137,9 +138,10 @@ Targets and checks not met:
   completed fill, an eviction, an invalidation, a FULL_INVAL, an atomic or a flush.
 - The release flow (layout at both corners, equivalence of the routed netlist and the gate-level test) has no make
   target yet and has not been run. The clock figure above is the synthesis estimate only.
-- The pipeline model runs only to a depth bound, and the message model runs the parity fault and the atomics only at
-  the smaller sizes in the table above (CAS and AMO are left out of its atomics run because it then passes five
-  minutes). On a loaded machine the 3/3/3 run can pass its five-minute limit.
+- The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
+  only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
+  only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
+  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail.
 - 13 RTL lines and 3 branches are not reached by any test (listed by `make coverage`); whether each can be reached at
   the ports has not been checked.
 - The top-level test test_ecc_poison_merge (a double-bit error followed by a partial write, a full-word write, an
