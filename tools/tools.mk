@@ -21,9 +21,11 @@ SYNTH_LIBS := \
   $(ASAP7_LIB)/fakeregfile_128x64.lib
 # The script (tools/synth.tcl) also writes the estimate's latest paths of each kind (fel_l2.estimate)
 # and why register bits have no flip-flop (fel_l2.removed). SYNTH_FIGURES replaces figures of the
-# layout estimate, for example SYNTH_FIGURES='aim 0.946' to build for a period 100 ps short of the
-# clock while the report still times against it.
-SYNTH_FIGURES ?=
+# layout estimate. By default we build for a period 100 ps short of the clock (aim 0.946) while the
+# report still times against the clock, because gatesyn otherwise trades every spare picosecond for
+# area and leaves nothing for the wires and clock tree of the layout. SYNTH_FIGURES= builds at the
+# clock itself.
+SYNTH_FIGURES ?= aim 0.946
 SYNTH = SYNTH_FIGURES='$(SYNTH_FIGURES)' gatesyn tools/synth.tcl $(TOP) $(BUILD)/synth $(JOBS) \
   syn/fel_l2.sdc $(RTL_LIST) $(SYNTH_LIBS)
 
