@@ -65,6 +65,9 @@ package fel_formal_pkg;
     logic        wb_free;
     logic        wpass_done_valid;
     set_t        wpass_done_set;
+    logic        filled_valid;
+    set_t        filled_set;
+    way_t        filled_way;
   } wait_free_t;
 
 endpackage

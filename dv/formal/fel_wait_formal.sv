@@ -8,6 +8,7 @@
 // the flush walk's do.
 module fel_wait_formal
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
   import fel_formal_pkg::*;
 (
     input logic       i_clk,
@@ -65,6 +66,8 @@ module fel_wait_formal
   logic        p2_valid;
   p2_outcome_t p2;
   logic        busy;
+  set_way_t    filled;
+  set_way_t    [WAIT_N-1:0] kept;
 
   // Pipeline P0 to P2 of slotted operations
   logic        p0_valid;
@@ -81,6 +84,11 @@ module fel_wait_formal
     alloc_req = '0;
     alloc_req.line = small_line(i_free.new_line);
   end
+
+  // A fill into any set and way, as the pipeline reports in P3
+  assign filled.valid = i_free.filled_valid;
+  assign filled.set   = i_free.filled_set;
+  assign filled.way   = i_free.filled_way;
 
   assign alloc_valid = i_free.new_valid && free_valid;
   assign alloc_park = i_free.new_ordered && new_follow;
@@ -104,7 +112,7 @@ module fel_wait_formal
   end
 
   // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
-  // keyed to the line it found in its way.
+  // keyed to the line it found in its way, but a flush operation's key stays in its own set.
   assign p2_valid = p2_valid_r;
 
   always_comb begin
@@ -113,6 +121,9 @@ module fel_wait_formal
     p2.park = i_free.park;
     p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
     p2.line = small_line(i_free.park_line);
+    if (u_wait.by_way_r[p2_slot_r]) begin
+      p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
+    end
     p2.hold_unused = i_free.hold_unused & u_wait.token_r[p2_slot_r];
   end
 
@@ -150,8 +161,10 @@ module fel_wait_formal
       .i_wb_free         (i_free.wb_free),
       .i_wpass_done_valid(i_free.wpass_done_valid),
       .i_wpass_done_set  (i_free.wpass_done_set),
+      .i_filled          (filled),
       .o_hold            (),
       .o_hold_set        (),
+      .o_kept            (kept),
       .o_busy            (busy)
   );
 
@@ -168,6 +181,7 @@ module fel_wait_formal
   logic     [WAIT_N-1:0] flight_right;
   logic     [WAIT_N-1:0] follower_right;
   logic     [WAIT_N-1:0] order_right;
+  logic     [WAIT_N-1:0] keyed_right;
 
   always_comb begin
     used_count = '0;
@@ -187,11 +201,18 @@ module fel_wait_formal
       follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
           (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
           !u_wait.pred_r[i][i];
+      // or behind a flush operation of its set, which chains requests to the line it parked on
       for (int unsigned j = 0; j < WAIT_N; j++) begin
         if (u_wait.pred_r[i][j]) begin
-          follower_right[i] = follower_right[i] && u_wait.req_r[j].line == u_wait.req_r[i].line;
+          follower_right[i] = follower_right[i] &&
+              (u_wait.req_r[j].line == u_wait.req_r[i].line ||
+               (u_wait.by_way_r[j] && !u_wait.by_way_r[i] &&
+                line_set(u_wait.req_r[j].line) == line_set(u_wait.req_r[i].line)));
         end
       end
+      keyed_right[i] = !(u_wait.used[i] && u_wait.line_keyed_r[i]) ||
+          (u_wait.by_way_r[i] && u_wait.wclass_r[i] == WAIT_LINE &&
+           line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
       // Age is a strict order of the used slots
       order_right[i] = !u_wait.older_r[i][i];
       for (int unsigned j = 0; j < WAIT_N; j++) begin
@@ -214,6 +235,47 @@ module fel_wait_formal
     end else begin
       accepted_r <= accepted_r + account_t'(alloc_valid);
       left_r     <= left_r + account_t'(u_wait.out_valid_r && !u_wait.out_r.park);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Ways kept for flush operations
+  // ---------------------------------------------------------------------
+  // Each slot's use and its operation's set and way as given at allocation. The way is kept
+  // exactly while a flush operation holds the slot, and such an operation never takes a way token.
+  logic     [WAIT_N-1:0] held_r;
+  logic     [WAIT_N-1:0] by_way_r;
+  set_way_t [WAIT_N-1:0] own_way_r;
+  logic     [WAIT_N-1:0] kept_right;
+  logic     [WAIT_N-1:0] way_token_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        if (alloc_valid && free_slot == wait_idx_t'(i)) begin
+          held_r[i] <= 1'b1;
+        end else if (u_wait.out_valid_r && !u_wait.out_r.park && u_wait.out_r.slot == wait_idx_t'(i)) begin
+          held_r[i] <= 1'b0;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (alloc_valid && free_slot == wait_idx_t'(i)) begin
+        by_way_r[i]        <= i_free.new_by_way;
+        own_way_r[i].valid <= 1'b1;
+        own_way_r[i].set   <= line_set(alloc_req.line);
+        own_way_r[i].way   <= i_free.new_way;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      kept_right[i] = kept[i].valid == (held_r[i] && by_way_r[i]) &&
+          (!kept[i].valid || kept[i] == own_way_r[i]);
+      way_token_free[i] = !(held_r[i] && by_way_r[i] && u_wait.token_r[i].way);
     end
   end
 
@@ -297,6 +359,10 @@ module fel_wait_formal
       a_wait_issue_ready : assert (!replay_issue || u_wait.state_r[replay_slot] == SLOT_READY);
       a_wait_line_wake_bound : assert ((line_released_r & ~u_wait.ready) == '0);
       a_wait_class_wake_bound : assert (class_wake_right);
+      a_wait_line_keyed : assert (keyed_right == '1);
+      a_wait_slot_held : assert (held_r == u_wait.used);
+      a_wait_kept_way : assert (kept_right == '1);
+      a_wait_flush_no_way_token : assert (way_token_free == '1);
     end
   end
 
@@ -307,6 +373,10 @@ module fel_wait_formal
       c_wait_full : cover (!free_valid);
       c_wait_parked_woken_in_flight : cover (u_wait.park_woken);
       c_wait_way_chain : cover (alloc_valid && alloc_park && i_free.new_by_way);
+      c_wait_line_keyed_chain : cover (alloc_valid && alloc_park && !i_free.new_by_way &&
+                                       (u_wait.new_match & u_wait.line_keyed_r) != '0);
+      c_wait_fill_wake : cover (u_wait.fill_wake != '0);
+      c_wait_keep_end_wake : cover (u_wait.keep_end && u_wait.way_grant != '0);
     end
   end
 `else
@@ -342,6 +412,22 @@ module fel_wait_formal
   a_wait_class_wake_bound :
   assert property (@(posedge i_clk) disable iff (!checking) class_wake_right)
   else $error("resource freed with a waiter of its class asleep in the next cycle");
+
+  a_wait_line_keyed :
+  assert property (@(posedge i_clk) disable iff (!checking) keyed_right == '1)
+  else $error("slot keyed to a line that is not a flush operation's line of its own set");
+
+  a_wait_slot_held :
+  assert property (@(posedge i_clk) disable iff (!checking) held_r == u_wait.used)
+  else $error("slot used apart from its allocation and leave");
+
+  a_wait_kept_way :
+  assert property (@(posedge i_clk) disable iff (!checking) kept_right == '1)
+  else $error("kept way reported apart from a flush operation's slot, or with another set or way");
+
+  a_wait_flush_no_way_token :
+  assert property (@(posedge i_clk) disable iff (!checking) way_token_free == '1)
+  else $error("flush operation holds a way token");
 `endif
 
 endmodule
