@@ -210,9 +210,12 @@ module fel_wait_formal
                 line_set(u_wait.req_r[j].line) == line_set(u_wait.req_r[i].line)));
         end
       end
+      // A flush operation's key stays in its own set, and only a flush operation parked in the
+      // line class chains by its key
       keyed_right[i] = !(u_wait.used[i] && u_wait.line_keyed_r[i]) ||
-          (u_wait.by_way_r[i] && u_wait.wclass_r[i] == WAIT_LINE &&
-           line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
+          (u_wait.by_way_r[i] && u_wait.wclass_r[i] == WAIT_LINE);
+      keyed_right[i] = keyed_right[i] && (!(u_wait.used[i] && u_wait.by_way_r[i]) ||
+          line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
       // Age is a strict order of the used slots
       order_right[i] = !u_wait.older_r[i][i];
       for (int unsigned j = 0; j < WAIT_N; j++) begin
@@ -345,6 +348,42 @@ module fel_wait_formal
     end
   end
 
+  // A flush operation parked in the way class as a head waiter is ready in the cycle after a fill
+  // into its own way, and a flush operation that leaves wakes a way waiter of its set, if any
+  // waits, in the next cycle.
+  logic [WAIT_N-1:0] fill_waiters;
+  logic [WAIT_N-1:0] fill_waiters_r;
+  logic [WAIT_N-1:0] keep_waiters;
+  logic [WAIT_N-1:0] keep_waiters_r;
+  logic              flush_left;
+  set_t              flush_left_set;
+
+  assign flush_left = u_wait.out_valid_r && !u_wait.out_r.park && by_way_r[u_wait.out_r.slot];
+  assign flush_left_set = line_set(u_wait.key_r[u_wait.out_r.slot]);
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      logic head_way_waiter;
+      head_way_waiter = u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
+          u_wait.wclass_r[i] == WAIT_WAY && !(u_wait.out_valid_r &&
+                                              u_wait.out_r.slot == wait_idx_t'(i));
+      fill_waiters[i] = head_way_waiter && by_way_r[i] && filled.valid &&
+          filled.set == own_way_r[i].set && filled.way == own_way_r[i].way;
+      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left &&
+          line_set(u_wait.key_r[i]) == flush_left_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_waiters_r <= '0;
+      keep_waiters_r <= '0;
+    end else begin
+      fill_waiters_r <= fill_waiters;
+      keep_waiters_r <= keep_waiters;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
@@ -363,6 +402,8 @@ module fel_wait_formal
       a_wait_slot_held : assert (held_r == u_wait.used);
       a_wait_kept_way : assert (kept_right == '1);
       a_wait_flush_no_way_token : assert (way_token_free == '1);
+      a_wait_fill_wake_bound : assert ((fill_waiters_r & ~u_wait.ready) == '0);
+      a_wait_keep_wake_bound : assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
     end
   end
 
@@ -376,7 +417,8 @@ module fel_wait_formal
       c_wait_line_keyed_chain : cover (alloc_valid && alloc_park && !i_free.new_by_way &&
                                        (u_wait.new_match & u_wait.line_keyed_r) != '0);
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
-      c_wait_keep_end_wake : cover (u_wait.keep_end && u_wait.way_grant != '0);
+      c_wait_keep_end_wake : cover (keep_waiters != '0);
+      c_wait_fill_waiter : cover (fill_waiters != '0);
     end
   end
 `else
@@ -428,6 +470,15 @@ module fel_wait_formal
   a_wait_flush_no_way_token :
   assert property (@(posedge i_clk) disable iff (!checking) way_token_free == '1)
   else $error("flush operation holds a way token");
+
+  a_wait_fill_wake_bound :
+  assert property (@(posedge i_clk) disable iff (!checking) (fill_waiters_r & ~u_wait.ready) == '0)
+  else $error("flush operation not ready in the cycle after a fill into its way");
+
+  a_wait_keep_wake_bound :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0)
+  else $error("flush operation left with a way waiter of its set asleep in the next cycle");
 `endif
 
 endmodule
