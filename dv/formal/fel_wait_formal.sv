@@ -53,32 +53,32 @@ module fel_wait_formal
   // ---------------------------------------------------------------------
   // Wait buffer and its inputs
   // ---------------------------------------------------------------------
-  logic        new_follow;
-  logic        free_valid;
-  wait_idx_t   free_slot;
-  logic        alloc_valid;
-  logic        alloc_park;
-  req_t        alloc_req;
-  logic        replay_valid;
-  wait_idx_t   replay_slot;
-  req_t        replay_req;
-  logic        replay_issue;
-  logic        p2_valid;
-  p2_outcome_t p2;
-  logic        busy;
-  set_way_t    filled;
+  logic                     new_follow;
+  logic                     free_valid;
+  wait_idx_t                free_slot;
+  logic                     alloc_valid;
+  logic                     alloc_park;
+  req_t                     alloc_req;
+  logic                     replay_valid;
+  wait_idx_t                replay_slot;
+  req_t                     replay_req;
+  logic                     replay_issue;
+  logic                     p2_valid;
+  p2_outcome_t              p2;
+  logic                     busy;
+  set_way_t                 filled;
   set_way_t    [WAIT_N-1:0] kept;
 
   // Pipeline P0 to P2 of slotted operations
-  logic        p0_valid;
-  wait_idx_t   p0_slot;
-  line_t       p0_line;
-  logic        p1_valid_r;
-  wait_idx_t   p1_slot_r;
-  line_t       p1_line_r;
-  logic        p2_valid_r;
-  wait_idx_t   p2_slot_r;
-  line_t       p2_line_r;
+  logic                     p0_valid;
+  wait_idx_t                p0_slot;
+  line_t                    p0_line;
+  logic                     p1_valid_r;
+  wait_idx_t                p1_slot_r;
+  line_t                    p1_line_r;
+  logic                     p2_valid_r;
+  wait_idx_t                p2_slot_r;
+  line_t                    p2_line_r;
 
   always_comb begin
     alloc_req = '0;
@@ -87,8 +87,8 @@ module fel_wait_formal
 
   // A fill into any set and way, as the pipeline reports in P3
   assign filled.valid = i_free.filled_valid;
-  assign filled.set   = i_free.filled_set;
-  assign filled.way   = i_free.filled_way;
+  assign filled.set = i_free.filled_set;
+  assign filled.way = i_free.filled_way;
 
   assign alloc_valid = i_free.new_valid && free_valid;
   assign alloc_park = i_free.new_ordered && new_follow;
@@ -214,8 +214,8 @@ module fel_wait_formal
       // line class chains by its key
       keyed_right[i] = !(u_wait.used[i] && u_wait.line_keyed_r[i]) ||
           (u_wait.by_way_r[i] && u_wait.wclass_r[i] == WAIT_LINE);
-      keyed_right[i] = keyed_right[i] && (!(u_wait.used[i] && u_wait.by_way_r[i]) ||
-          line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
+      keyed_right[i] = keyed_right[i] && (!(u_wait.used[i] && u_wait.by_way_r[i]) || line_set(
+                                          u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
       // Age is a strict order of the used slots
       order_right[i] = !u_wait.older_r[i][i];
       for (int unsigned j = 0; j < WAIT_N; j++) begin
@@ -403,7 +403,8 @@ module fel_wait_formal
       a_wait_kept_way : assert (kept_right == '1);
       a_wait_flush_no_way_token : assert (way_token_free == '1);
       a_wait_fill_wake_bound : assert ((fill_waiters_r & ~u_wait.ready) == '0);
-      a_wait_keep_wake_bound : assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
+      a_wait_keep_wake_bound :
+      assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
     end
   end
 
@@ -414,7 +415,8 @@ module fel_wait_formal
       c_wait_full : cover (!free_valid);
       c_wait_parked_woken_in_flight : cover (u_wait.park_woken);
       c_wait_way_chain : cover (alloc_valid && alloc_park && i_free.new_by_way);
-      c_wait_line_keyed_chain : cover (alloc_valid && alloc_park && !i_free.new_by_way &&
+      c_wait_line_keyed_chain :
+      cover (alloc_valid && alloc_park && !i_free.new_by_way &&
                                        (u_wait.new_match & u_wait.line_keyed_r) != '0);
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
