@@ -782,16 +782,18 @@ instead.
      - Free: new operations (any of four lines in the two sets, ordered or
        not, by line or by set and way), replay grants, the P2 decision
        (leave or park, any class, any key, any subset of the holds it
-       owns reported unused) and every wake-up event. Folded: an operation
-       is taken only with a free slot, parks at once only behind an older
-       slot of its chain, and at most one operation enters P0 a cycle. The
-       pipeline is a two-cycle delay from P0 to the P2 outcome of every
-       slotted operation.
+       owns reported unused), every wake-up event and the pipeline's
+       report of a fill into any set and way. Folded: an operation is
+       taken only with a free slot, parks at once only behind an older
+       slot of its chain, and at most one operation enters P0 a cycle. A
+       set-and-way operation parks keyed to a line of its own set, as the
+       line it finds in its way is. The pipeline is a two-cycle delay from
+       P0 to the P2 outcome of every slotted operation.
    * - ``fel_pipe_formal``
      - Pipeline P0 to P3 with the tag and directory arrays
      - Free: every input, so the tables' lookups, the miss tracker, the
-       write-back buffer, the write passes and the array contents are
-       arbitrary. Folded: operations come as the ingress sends them
+       write-back buffer, the write passes, the kept ways and the array
+       contents are arbitrary. Folded: operations come as the ingress sends them
        (requests, flushes and scrubs own a wait slot and fills and
        cleanups none, a request without an error has a known opcode and
        AMO code, and an atomic is aligned).
@@ -851,10 +853,20 @@ instead.
        outcome carries it, and that stage carries the slot's own line.
    * - a_wait_issue_ready
      - A replay is always of a woken slot.
-   * - a_wait_followers, a_wait_age_order
+   * - a_wait_followers, a_wait_age_order, a_wait_line_keyed
      - Invariants: a follower waits only behind older used slots of its
-       own line, and the age matrix is a strict, transitive order of the
-       used slots.
+       own line, or behind a set-and-way operation of its set that parked
+       in the line class, and the age matrix is a strict, transitive order
+       of the used slots. Only a set-and-way operation parked in the line
+       class chains by its key, and a set-and-way operation's key stays in
+       its own set.
+   * - a_wait_slot_held, a_wait_kept_way
+     - A slot is used exactly from its allocation to its leave at P2, as
+       the harness counts them, and the buffer reports a kept way for a
+       slot exactly while a set-and-way operation holds it, with the set
+       and way the operation was given.
+   * - a_wait_flush_no_way_token
+     - A set-and-way operation never holds a way token.
    * - a_pipe_request_answered_once, a_pipe_parked_unanswered
      - A request that leaves at P2 is answered in P3 by exactly one of a
        response command, a transaction holding its response, a new miss
@@ -879,6 +891,12 @@ instead.
        in the cycle after its line's table entry or miss retires, and a
        freed table entry, miss, line buffer or FULL_INVAL slot leaves a
        waiter of its class ready in the next cycle whenever one waits.
+   * - a_wait_fill_wake_bound, a_wait_keep_wake_bound
+     - Progress: a set-and-way operation parked as a head waiter in the
+       way class is ready in the cycle after a fill into its own way, and
+       a set-and-way operation that leaves at P2 leaves a head waiter of
+       the way class in its set ready in the next cycle whenever one
+       waits.
 
 Chain from the ports
 --------------------
@@ -960,8 +978,12 @@ waiter parked in the line class is ready to replay in the cycle after its
 line's transaction or miss retires, and a freed coherence table entry,
 miss tracker entry, line buffer or FULL_INVAL slot leaves a head waiter
 of its class ready in the next cycle, whenever one waits (a_wait_line_wake_bound and
-a_wait_class_wake_bound, unbounded). A waiter behind a set's write passes
-(the way class) is not covered by these two properties.
+a_wait_class_wake_bound, unbounded). In the way class, a flush operation
+is ready in the cycle after a fill into its own way, and a flush
+operation's leave wakes a way waiter of its set in the next cycle
+(a_wait_fill_wake_bound and a_wait_keep_wake_bound, unbounded). A way
+waiter behind a set's write passes, a freed miss or a table entry's way
+lock is not covered by these properties.
 
 From ready to P0 the replay competes with fills, cleanups and maintenance
 and needs a response credit, which the response network's backpressure
@@ -1105,7 +1127,9 @@ What the proofs cover and what they do not:
   only at zero and sends exactly one completion. The formatter sends
   exactly one last flit for every target of every command and every
   completion. The wait buffer neither loses nor duplicates an operation
-  between its slot and its leaving at P2. The pipeline answers every
+  between its slot and its leaving at P2, reports a flush operation's way
+  as kept exactly while the operation holds its slot, and gives a flush
+  operation no way token. The pipeline answers every
   request that leaves P2 exactly once and ends every cleanup exactly once.
 * The folds are checked on the slice only to the depths of the slice jobs
   and in simulation, and the ingress queues and the miss tracker have no
