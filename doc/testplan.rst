@@ -991,7 +991,7 @@ can withhold for any time. No bound of that wait follows from the slice
 alone, so it is asserted in simulation only, with the specification's
 latency bound of 4,000 cycles (a_replay_in_bound in the slice harness).
 The unit test ``formal`` runs it on random traffic, where the longest wait
-of a woken waiter was 33 cycles in the simulator of ``make test`` and 21
+of a woken waiter was 30 cycles in the simulator of ``make test`` and 19
 cycles in Verilator, whose random stream differs (seed 1 in both).
 
 Results
@@ -999,18 +999,18 @@ Results
 
 ``make formal`` starts all 14 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to a minute
-and a half, so 8 cores carry them without much waiting. The run times
-below were measured one target at a time, with at most three jobs running
-together, on a shared machine whose load average was 20 to 29 on its 8
-cores, so they are upper figures for a ``make formal`` with all cores
-free. The whole target with all 14 jobs at once was not run on free cores.
-The longest job, ``story_cover``, took 435 s here and 343 s in the
-previous ``make formal`` on free cores, before the unit jobs were added,
-so the target should take 6 to 8 minutes on free cores, which is an
-estimate. The cover jobs stop once every cover point is reached. A
-k-induction job passes only when both the base case and the induction step
-pass at its depth, and "unbounded" below means exactly that.
+slice jobs take minutes each and the seven unit jobs seconds to half a
+minute, so 8 cores carry them without much waiting. The run times below
+were measured by running the 14 targets of ``make formal`` with
+``make -j4``, so at most four jobs ran together, on a shared machine whose
+load average was 12 to 21 on its 8 cores. They are upper figures for a
+``make formal`` with all cores free. The four-job run took 372 s in all,
+and its longest job, ``story_cover``, took 281 s. The whole target with
+all 14 jobs at once was not run, so its wall time on 8 free cores, about
+5 minutes, is an estimate. The cover jobs stop once every cover point is
+reached. A k-induction job passes only when both the base case and the
+induction step pass at its depth, and "unbounded" below means exactly
+that.
 
 .. list-table::
    :header-rows: 1
@@ -1025,62 +1025,62 @@ pass at its depth, and "unbounded" below means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 227 s
+     - 102 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
      - 14
-     - 180 s
+     - 89 s
    * - ``line_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 24
-     - 300 s
+     - 236 s
    * - ``line_cover``
      - btormc
      - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
      - 22
-     - 164 s
+     - 88 s
    * - ``story_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 44
-     - 183 s
+     - 70 s
    * - ``story_cover``
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
      - 42
-     - 435 s
+     - 281 s
    * - ``atomic_cover``
      - btormc
-     - The answer of an AMOADD that missed, without poison, reached at step 28
+     - The answer of an AMOADD that missed, without poison, reached at step 29
      - 30
-     - 141 s
+     - 152 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 73 s
+     - 27 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
      - 12
-     - 8 s
+     - 4 s
    * - ``rsp_kind``
      - smtbmc yices
      - Every formatter property proved
      - unbounded (induction, k = 3)
-     - 7 s
+     - 4 s
    * - ``rsp_cover``
      - btormc
      - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
      - 12
-     - 9 s
+     - 6 s
    * - ``wait_kind``
      - smtbmc yices
      - Every wait buffer property proved
      - unbounded (induction, k = 3)
-     - 6 s
+     - 8 s
    * - ``pipe_kind``
      - smtbmc yices
      - Every pipeline property proved
@@ -1088,9 +1088,9 @@ pass at its depth, and "unbounded" below means exactly that.
      - 11 s
    * - ``wait_cover``
      - btormc
-     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight and a set-and-way chain reached
+     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
      - 12
-     - 5 s
+     - 7 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
@@ -1117,6 +1117,12 @@ writing the directory. The last flit of every response in these traces
 carries no poison, and no scrub is requested, so they do not rely on the
 cut data. The atomic's cover point asks for an answer without poison,
 because the first trace found returned a poisoned word from the cut data.
+
+The story's bmc job settles nearly every frame by simplification alone
+(the solver reports a single variable per frame), since the story fixes
+the requests and the acks. To check that the job is not vacuous we added,
+in a scratch copy, an assertion that no line response is ever sent, and
+the job refuted it at step 29.
 
 What the proofs cover and what they do not:
 
@@ -1149,7 +1155,7 @@ What the proofs cover and what they do not:
   one order of events, with the data, the ECC outcomes and the AXI write
   side left free.
 * The atomic story reaches the answer of an AMOADD that missed, without
-  poison, at step 28. Its cover job checks no assertion.
+  poison, at step 29. Its cover job checks no assertion.
 * An eviction story (L1 0 writes two lines of set 0 and reads a third)
   was tried as a cover job. It had not reached the write-back at depth 40
   after 18 minutes, so it is not in the target, and no slice job reaches
