@@ -856,12 +856,12 @@ instead.
    * - a_wait_followers, a_wait_age_order, a_wait_line_keyed
      - Invariants: a follower waits only behind older used slots of its
        own line, or a request behind an older set-and-way operation of its
-       set (which chains the requests to the line it parked on), and the
-       age matrix is a strict, transitive order of the used slots. Only a
-       set-and-way operation parked in the line class chains by its key,
-       and a set-and-way operation's key stays in its own set. That the
-       request's line is the key the operation parked on when the request
-       was chained is not checked.
+       set, and the age matrix is a strict, transitive order of the used
+       slots. Only a set-and-way operation parked in the line class chains
+       by its key, and a set-and-way operation's key stays in its own set.
+   * - a_wait_chain_by_key
+     - A new request chains behind a set-and-way operation only while that
+       operation is parked in the line class on the request's line.
    * - a_wait_slot_held, a_wait_kept_way
      - A slot is used exactly from its allocation to its leave at P2, as
        the harness counts them, and the buffer reports a kept way for a

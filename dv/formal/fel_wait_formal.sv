@@ -182,6 +182,7 @@ module fel_wait_formal
   logic     [WAIT_N-1:0] follower_right;
   logic     [WAIT_N-1:0] order_right;
   logic     [WAIT_N-1:0] keyed_right;
+  logic     [WAIT_N-1:0] chain_key_right;
 
   always_comb begin
     used_count = '0;
@@ -214,6 +215,10 @@ module fel_wait_formal
       // line class chains by its key
       keyed_right[i] = !(u_wait.used[i] && u_wait.line_keyed_r[i]) ||
           (u_wait.by_way_r[i] && u_wait.wclass_r[i] == WAIT_LINE);
+      // A request chains behind a flush operation only while that one is parked on its line
+      chain_key_right[i] = !(alloc_valid && alloc_park && !i_free.new_by_way &&
+                             u_wait.new_match[i] && u_wait.by_way_r[i]) ||
+          (u_wait.line_keyed_r[i] && u_wait.key_r[i] == alloc_req.line);
       keyed_right[i] = keyed_right[i] && (!(u_wait.used[i] && u_wait.by_way_r[i]) || line_set(
                                           u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
       // Age is a strict order of the used slots
@@ -399,6 +404,7 @@ module fel_wait_formal
       a_wait_line_wake_bound : assert ((line_released_r & ~u_wait.ready) == '0);
       a_wait_class_wake_bound : assert (class_wake_right);
       a_wait_line_keyed : assert (keyed_right == '1);
+      a_wait_chain_by_key : assert (chain_key_right == '1);
       a_wait_slot_held : assert (held_r == u_wait.used);
       a_wait_kept_way : assert (kept_right == '1);
       a_wait_flush_no_way_token : assert (way_token_free == '1);
@@ -460,6 +466,10 @@ module fel_wait_formal
   a_wait_line_keyed :
   assert property (@(posedge i_clk) disable iff (!checking) keyed_right == '1)
   else $error("slot keyed to a line that is not a flush operation's line of its own set");
+
+  a_wait_chain_by_key :
+  assert property (@(posedge i_clk) disable iff (!checking) chain_key_right == '1)
+  else $error("request chained behind a flush operation not parked on its line");
 
   a_wait_slot_held :
   assert property (@(posedge i_clk) disable iff (!checking) held_r == u_wait.used)
