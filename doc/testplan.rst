@@ -1005,9 +1005,9 @@ slice jobs take minutes each and the seven unit jobs seconds to half a
 minute, so 8 cores carry them without much waiting. The run times below
 were measured by running the 14 targets of ``make formal`` with
 ``make -j4``, so at most four jobs ran together, on a shared machine whose
-load average was 12 to 21 on its 8 cores. They are upper figures for a
-``make formal`` with all cores free. The four-job run took 372 s in all,
-and its longest job, ``story_cover``, took 281 s. The whole target with
+load average fell from about 12 to 4 on its 8 cores during the run. They
+are upper figures for a ``make formal`` with all cores free. The four-job
+run took 307 s in all, and its longest job, ``story_cover``, took 232 s. The whole target with
 all 14 jobs at once was not run, so its wall time on 8 free cores, about
 5 minutes, is an estimate. The cover jobs stop once every cover point is
 reached. A k-induction job passes only when both the base case and the
@@ -1027,47 +1027,47 @@ that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 102 s
+     - 88 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
      - 14
-     - 89 s
+     - 73 s
    * - ``line_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 24
-     - 236 s
+     - 183 s
    * - ``line_cover``
      - btormc
      - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
      - 22
-     - 88 s
+     - 73 s
    * - ``story_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 44
-     - 70 s
+     - 62 s
    * - ``story_cover``
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
      - 42
-     - 281 s
+     - 232 s
    * - ``atomic_cover``
      - btormc
      - The answer of an AMOADD that missed, without poison, reached at step 29
      - 30
-     - 152 s
+     - 104 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 27 s
+     - 16 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
      - 12
-     - 4 s
+     - 3 s
    * - ``rsp_kind``
      - smtbmc yices
      - Every formatter property proved
@@ -1077,22 +1077,22 @@ that.
      - btormc
      - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
      - 12
-     - 6 s
+     - 4 s
    * - ``wait_kind``
      - smtbmc yices
      - Every wait buffer property proved
      - unbounded (induction, k = 3)
-     - 8 s
+     - 4 s
    * - ``pipe_kind``
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 11 s
+     - 7 s
    * - ``wait_cover``
      - btormc
      - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
      - 12
-     - 7 s
+     - 5 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
