@@ -784,16 +784,18 @@ instead.
      - Free: new operations (any of four lines in the two sets, ordered or
        not, by line or by set and way), replay grants, the P2 decision
        (leave or park, any class, any key, any subset of the holds it
-       owns reported unused) and every wake-up event. Folded: an operation
-       is taken only with a free slot, parks at once only behind an older
-       slot of its chain, and at most one operation enters P0 a cycle. The
-       pipeline is a two-cycle delay from P0 to the P2 outcome of every
-       slotted operation.
+       owns reported unused), every wake-up event and the pipeline's
+       report of a fill into any set and way. Folded: an operation is
+       taken only with a free slot, parks at once only behind an older
+       slot of its chain, and at most one operation enters P0 a cycle. A
+       set-and-way operation parks keyed to a line of its own set, as the
+       line it finds in its way is. The pipeline is a two-cycle delay from
+       P0 to the P2 outcome of every slotted operation.
    * - ``fel_pipe_formal``
      - Pipeline P0 to P3 with the tag and directory arrays
      - Free: every input, so the tables' lookups, the miss tracker, the
-       write-back buffer, the write passes and the array contents are
-       arbitrary. Folded: operations come as the ingress sends them
+       write-back buffer, the write passes, the kept ways and the array
+       contents are arbitrary. Folded: operations come as the ingress sends them
        (requests, flushes and scrubs own a wait slot and fills and
        cleanups none, a request without an error has a known opcode and
        AMO code, and an atomic is aligned).
@@ -852,10 +854,22 @@ instead.
        outcome carries it, and that stage carries the slot's own line.
    * - a_wait_issue_ready
      - A replay is always of a woken slot.
-   * - a_wait_followers, a_wait_age_order
+   * - a_wait_followers, a_wait_age_order, a_wait_line_keyed
      - Invariants: a follower waits only behind older used slots of its
-       own line, and the age matrix is a strict, transitive order of the
-       used slots.
+       own line, or a request behind an older set-and-way operation of its
+       set, and the age matrix is a strict, transitive order of the used
+       slots. Only a set-and-way operation parked in the line class chains
+       by its key, and a set-and-way operation's key stays in its own set.
+   * - a_wait_chain_by_key
+     - A new request chains behind a set-and-way operation only while that
+       operation is parked in the line class on the request's line.
+   * - a_wait_slot_held, a_wait_kept_way
+     - A slot is used exactly from its allocation to its leave at P2, as
+       the harness counts them, and the buffer reports a kept way for a
+       slot exactly while a set-and-way operation holds it, with the set
+       and way the operation was given.
+   * - a_wait_flush_no_way_token
+     - A set-and-way operation never holds a way token.
    * - a_pipe_request_answered_once, a_pipe_parked_unanswered
      - A request that leaves at P2 is answered in P3 by exactly one of a
        response command, a transaction holding its response, a new miss
@@ -880,6 +894,12 @@ instead.
        in the cycle after its line's table entry or miss retires, and a
        freed table entry, miss, line buffer or FULL_INVAL slot leaves a
        waiter of its class ready in the next cycle whenever one waits.
+   * - a_wait_fill_wake_bound, a_wait_keep_wake_bound
+     - Progress: a set-and-way operation parked as a head waiter in the
+       way class is ready in the cycle after a fill into its own way, and
+       a set-and-way operation that leaves at P2 leaves a head waiter of
+       the way class in its set ready in the next cycle whenever one
+       waits.
 
 Chain from the ports
 --------------------
@@ -965,8 +985,12 @@ waiter parked in the line class is ready to replay in the cycle after its
 line's transaction or miss retires, and a freed coherence table entry,
 miss tracker entry, line buffer or FULL_INVAL slot leaves a head waiter
 of its class ready in the next cycle, whenever one waits (a_wait_line_wake_bound and
-a_wait_class_wake_bound, unbounded). A waiter behind a set's write passes
-(the way class) is not covered by these two properties.
+a_wait_class_wake_bound, unbounded). In the way class, a flush operation
+is ready in the cycle after a fill into its own way, and a flush
+operation's leave wakes a way waiter of its set in the next cycle
+(a_wait_fill_wake_bound and a_wait_keep_wake_bound, unbounded). A way
+waiter behind a set's write passes, a freed miss or a table entry's way
+lock is not covered by these properties.
 
 From ready to P0 the replay competes with fills, cleanups and maintenance
 and needs a response credit, which the response network's backpressure
@@ -974,7 +998,7 @@ can withhold for any time. No bound of that wait follows from the slice
 alone, so it is asserted in simulation only, with the specification's
 latency bound of 4,000 cycles (a_replay_in_bound in the slice harness).
 The unit test ``formal`` runs it on random traffic, where the longest wait
-of a woken waiter was 33 cycles in the simulator of ``make test`` and 21
+of a woken waiter was 30 cycles in the simulator of ``make test`` and 19
 cycles in Verilator, whose random stream differs (seed 1 in both).
 
 Results
@@ -982,18 +1006,18 @@ Results
 
 ``make formal`` starts all 14 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to a minute
-and a half, so 8 cores carry them without much waiting. The run times
-below were measured one target at a time, with at most three jobs running
-together, on a shared machine whose load average was 20 to 29 on its 8
-cores, so they are upper figures for a ``make formal`` with all cores
-free. The whole target with all 14 jobs at once was not run on free cores.
-The longest job, ``story_cover``, took 435 s here and 343 s in the
-previous ``make formal`` on free cores, before the unit jobs were added,
-so the target should take 6 to 8 minutes on free cores, which is an
-estimate. The cover jobs stop once every cover point is reached. A
-k-induction job passes only when both the base case and the induction step
-pass at its depth, and "unbounded" below means exactly that.
+slice jobs take minutes each and the seven unit jobs seconds to half a
+minute, so 8 cores carry them without much waiting. The run times below
+were measured by running the 14 targets of ``make formal`` with
+``make -j4``, so at most four jobs ran together, on a shared machine whose
+load average fell from about 12 to 4 on its 8 cores during the run. They
+are upper figures for a ``make formal`` with all cores free. The four-job
+run took 307 s in all, and its longest job, ``story_cover``, took 232 s. The whole target with
+all 14 jobs at once was not run, so its wall time on 8 free cores, about
+5 minutes, is an estimate. The cover jobs stop once every cover point is
+reached. A k-induction job passes only when both the base case and the
+induction step pass at its depth, and "unbounded" below means exactly
+that.
 
 .. list-table::
    :header-rows: 1
@@ -1008,37 +1032,37 @@ pass at its depth, and "unbounded" below means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 227 s
+     - 88 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
      - 14
-     - 180 s
+     - 73 s
    * - ``line_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 24
-     - 300 s
+     - 183 s
    * - ``line_cover``
      - btormc
      - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
      - 22
-     - 164 s
+     - 73 s
    * - ``story_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 44
-     - 183 s
+     - 62 s
    * - ``story_cover``
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
      - 42
-     - 435 s
+     - 232 s
    * - ``atomic_cover``
      - btormc
-     - The answer of an AMOADD that missed, without poison, reached at step 28
+     - The answer of an AMOADD that missed, without poison, reached at step 29
      - 30
-     - 141 s
+     - 104 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
@@ -1053,25 +1077,25 @@ pass at its depth, and "unbounded" below means exactly that.
      - smtbmc yices
      - Every formatter property proved
      - unbounded (induction, k = 3)
-     - 7 s
+     - 4 s
    * - ``rsp_cover``
      - btormc
      - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
      - 12
-     - 9 s
+     - 4 s
    * - ``wait_kind``
      - smtbmc yices
      - Every wait buffer property proved
      - unbounded (induction, k = 3)
-     - 6 s
+     - 4 s
    * - ``pipe_kind``
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 11 s
+     - 7 s
    * - ``wait_cover``
      - btormc
-     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight and a set-and-way chain reached
+     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
      - 12
      - 5 s
 
@@ -1101,6 +1125,12 @@ carries no poison, and no scrub is requested, so they do not rely on the
 cut data. The atomic's cover point asks for an answer without poison,
 because the first trace found returned a poisoned word from the cut data.
 
+The story's bmc job settles nearly every frame by simplification alone
+(the solver reports a single variable per frame), since the story fixes
+the requests and the acks. To check that the job is not vacuous we added,
+in a scratch copy, an assertion that no line response is ever sent, and
+the job refuted it at step 29.
+
 What the proofs cover and what they do not:
 
 * The four units are proved for every input sequence that meets their
@@ -1110,7 +1140,9 @@ What the proofs cover and what they do not:
   only at zero and sends exactly one completion. The formatter sends
   exactly one last flit for every target of every command and every
   completion. The wait buffer neither loses nor duplicates an operation
-  between its slot and its leaving at P2. The pipeline answers every
+  between its slot and its leaving at P2, reports a flush operation's way
+  as kept exactly while the operation holds its slot, and gives a flush
+  operation no way token. The pipeline answers every
   request that leaves P2 exactly once and ends every cleanup exactly once.
 * The folds are checked on the slice only to the depths of the slice jobs
   and in simulation, and the ingress queues and the miss tracker have no
@@ -1130,7 +1162,7 @@ What the proofs cover and what they do not:
   one order of events, with the data, the ECC outcomes and the AXI write
   side left free.
 * The atomic story reaches the answer of an AMOADD that missed, without
-  poison, at step 28. Its cover job checks no assertion.
+  poison, at step 29. Its cover job checks no assertion.
 * An eviction story (L1 0 writes two lines of set 0 and reads a third)
   was tried as a cover job. It had not reached the write-back at depth 40
   after 18 minutes, so it is not in the target, and no slice job reaches
