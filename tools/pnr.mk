@@ -1,0 +1,30 @@
+# Release flow commands: synthesis (gatesyn), layout (laypnr under the OpenROAD flow scripts),
+# equivalence of the routed netlist (eqcheck) and the gate-level test (Poppy)
+
+PNR_BUILD = $(abspath $(BUILD))/pnr
+PNR_CONFIG = $(abspath syn/pnr/config.mk)
+PNR_CORES ?= 5
+PNR_NETLIST = $(PNR_BUILD)/synth/fel_l2.v
+PNR_EQ_DIR = $(PNR_BUILD)/equivalence
+PNR_FLOW_RESULTS = $(PNR_BUILD)/flow/results/asap7/fel_l2/base
+
+# Synthesis for layout: the same run as make synth, with its inner stages kept as hints for eqcheck
+PNR_SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/fel_l2.sdc --same-polarity \
+  --threads $(PNR_CORES) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --stages $(PNR_EQ_DIR)/in/stages --stat $(PNR_BUILD)/synth/fel_l2.stat -o $(PNR_NETLIST) -f $(RTL_LIST)
+
+# The stock flow on laypnr. PNR_FLOW_ARGS passes more, such as -o with the synthesis results to
+# redo the layout alone.
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_BUILD)/flow \
+  OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS)
+
+# Gate-level test of the synthesized netlist from unknown register values, with the kit's cell
+# models (timing off) and the macros' simulation models
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_GATE_TEST ?= test_hit_latency
+PNR_GATE_SEED ?= 7
+PNR_RTL_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
+PNR_GATE_SIM = poppy sim --cache $(SIM_CACHE) -nospecify +define+FEL_GATE_LEVEL $(PNR_CELL_MODELS) \
+  $(PNR_RTL_PACKAGES) -f $(MACRO_LIST) $(PNR_NETLIST) -f $(DV_LIST) --top fel_tb --seed $(PNR_GATE_SEED) \
+  +TEST=$(PNR_GATE_TEST) +SEED=$(PNR_GATE_SEED)
