@@ -10,6 +10,7 @@ TOP := fel_l2
 
 # Simulator, synthesis and equivalence commands
 include tools/tools.mk
+include tools/pnr.mk
 -include model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-open coverage elab model synth mutants formal clean
@@ -100,3 +101,35 @@ synth:
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --tests dv/mutants/tests.txt \
 	  --waived dv/mutants/waived.txt --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300
+
+# Release flow, outside CI: synthesis, layout at both corners, its figures, equivalence of the
+# routed netlist and the gate-level test. Each stage's wall time goes to $(BUILD)/pnr/times.txt.
+PNR_TIME = /usr/bin/time -a -o $(BUILD)/pnr/times.txt -f "$(1) %e s"
+
+.PHONY: pnr pnr-synth pnr-layout pnr-figures pnr-equivalence pnr-gate-sim
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	rm -f $(BUILD)/pnr/times.txt
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-layout
+	$(MAKE) pnr-figures
+	$(MAKE) pnr-equivalence
+	$(MAKE) pnr-gate-sim
+	cat $(BUILD)/pnr/times.txt
+
+pnr-synth:
+	rm -rf $(BUILD)/pnr/synth $(BUILD)/pnr/equivalence
+	mkdir -p $(BUILD)/pnr/synth $(BUILD)/pnr/equivalence/in
+	$(call PNR_TIME,synthesis) $(PNR_SYNTH) > $(BUILD)/pnr/synth/synth.log 2>&1; \
+	  status=$$?; cat $(BUILD)/pnr/synth/synth.log; exit $$status
+
+pnr-layout:
+	rm -rf $(BUILD)/pnr/flow
+	$(call PNR_TIME,layout) $(PNR_FLOW)
+
+pnr-gate-sim:
+	mkdir -p $(BUILD)/pnr/gate_sim
+	$(call PNR_TIME,gate-level test) $(PNR_GATE_SIM) > $(BUILD)/pnr/gate_sim/sim.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/pnr/gate_sim/sim.log; \
+	  test $$status -eq 0 && grep -q "^TEST PASSED" $(BUILD)/pnr/gate_sim/sim.log
