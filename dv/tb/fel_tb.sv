@@ -288,7 +288,11 @@ module fel_tb;
 
   always @(posedge clk) begin
     logic [MSHR_N-1:0] free_now;
+`ifndef FEL_GATE_LEVEL
     free_now = dut.u_mshr.o_free;
+`else
+    free_now = '1;
+`endif
     miss_cycle++;
     if (!rst_n) begin
       miss_free_seen = '1;
@@ -330,6 +334,7 @@ module fel_tb;
   int unsigned flush_set_held;
   int unsigned flush_line_parks;
 
+`ifndef FEL_GATE_LEVEL
   always @(posedge clk) begin
     if (rst_n && ((dut.u_ingress.new_valid && dut.u_ingress.new_by_way && dut.u_ingress.new_held)
         || (dut.u_ingress.replay_valid && dut.u_ingress.replay_by_way && dut.u_ingress.replay_held)))
@@ -359,6 +364,7 @@ module fel_tb;
       end
     end
   end
+`endif
 
   // FULL_INVAL entries that close while a plain cleanup of their line still waits in the sink or
   // ingress cleanup queue, read inside the slice
@@ -373,6 +379,7 @@ module fel_tb;
     return 0;
   endfunction
 
+`ifndef FEL_GATE_LEVEL
   always @(posedge clk) begin
     line_key_t sink_lines[4];
     line_key_t ingress_lines[4];
@@ -391,6 +398,18 @@ module fel_tb;
       end
     end
   end
+`endif
+
+`ifdef FEL_GATE_LEVEL
+  // A netlist starts from unknown register values, and every control output must be known once
+  // the reset has been released
+  always @(posedge clk) begin
+    if (rst_n && !finished && $isunknown({o_dreq_ready, o_cack_ready, o_clnup_ready, o_drsp_valid,
+                                         o_creq_valid, o_irq, o_axi_awvalid, o_axi_wvalid,
+                                         o_axi_bready, o_axi_arvalid, o_axi_rready, o_apb_pready}))
+      tb_log::error("a control output is unknown after reset");
+  end
+`endif
 
   // Models step on every edge with the values of the cycle that ended
   always @(posedge clk) begin

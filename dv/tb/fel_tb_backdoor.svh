@@ -13,6 +13,7 @@ localparam int unsigned DATA_COLS = (BANK_W + SRAM_WIDTH - 1) / SRAM_WIDTH;
 
 typedef logic [CODE_W-1:0] codeword_t;
 
+`ifndef FEL_GATE_LEVEL
 // Hierarchical views of the macros. Every function reaches its macros by the full path, because
 // a function in a generate block that calls a function of a nested generate block stops the
 // open simulator (Verilator 5.052) with an internal fault.
@@ -104,6 +105,41 @@ end
 `undef TB_TAG_MEM
 `undef TB_DIR_MEM
 `undef TB_DATA_MEM
+`else
+// A gate-level netlist is flat, so the macros have no hierarchical path. The views stop the run
+// when a test reaches for them.
+for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_tag_view
+  function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
+    $fatal(1, "no backdoor to the tag array in a gate-level run");
+    return 'x;
+  endfunction
+end
+
+for (genvar row = 0; row < REGFILE_ROWS; row++) begin : g_dir_view
+  function automatic logic [REGFILE_WIDTH-1:0] peek(int unsigned col, int unsigned addr);
+    $fatal(1, "no backdoor to the directory array in a gate-level run");
+    return 'x;
+  endfunction
+
+  function automatic void poke(int unsigned col, int unsigned addr,
+                               logic [REGFILE_WIDTH-1:0] value);
+    $fatal(1, "no backdoor to the directory array in a gate-level run");
+  endfunction
+end
+
+for (genvar bank = 0; bank < BEATS; bank++) begin : g_data_view
+  function automatic logic [SRAM_WIDTH-1:0] peek(int unsigned row, int unsigned col,
+                                                  int unsigned addr);
+    $fatal(1, "no backdoor to the data array in a gate-level run");
+    return 'x;
+  endfunction
+
+  function automatic void poke(int unsigned row, int unsigned col, int unsigned addr,
+                               logic [SRAM_WIDTH-1:0] value);
+    $fatal(1, "no backdoor to the data array in a gate-level run");
+  endfunction
+end
+`endif
 
 // Bit access by position in a wrapper's flat row
 function automatic logic tag_bit(set_t set, int unsigned position);

@@ -432,10 +432,16 @@ task automatic end_checks(bit probe_directory = 1, int unsigned protocol_errors 
   // Own drops would race the probe writes below
   cfg.l1_drop_permille = 0;
   wait_quiet();
+`ifndef FEL_GATE_LEVEL
   repair_directory();
+`endif
   env.ref_model.process_checks(1);
   env.check_registrations();
+`ifndef FEL_GATE_LEVEL
   check_directory_backdoor();
+`else
+  $display("directory backdoor: skipped, the netlist has no path to the arrays");
+`endif
   if (tb_log::errors != 0) return;
   if (probe_directory) begin
     directory_probe();

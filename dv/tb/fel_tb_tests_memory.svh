@@ -269,7 +269,11 @@ task automatic test_flush_walk_traffic(bit writes_only);
   end
   apb_write(REG_FLUSH_CTRL, 1);
   started = env.now;
+`ifndef FEL_GATE_LEVEL
   while (32'(dut.u_flush.set_r) + 8 < FIRST_SET && env.now - started < 20000) wait_cycles(1);
+`else
+  $fatal(1, "the flush walk is read inside the slice, which a gate-level run cannot");
+`endif
   for (int i = 0; i < 6; i++)
     random_program(i, writes_only ? 200 : 400, writes_only ? pool : traffic, writes_only ? 60 : 50,
                    30);
