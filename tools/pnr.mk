@@ -7,6 +7,8 @@ PNR_CORES ?= 5
 PNR_NETLIST = $(PNR_BUILD)/synth/fel_l2.v
 PNR_EQ_DIR = $(PNR_BUILD)/equivalence
 PNR_FLOW_RESULTS = $(PNR_BUILD)/flow/results/asap7/fel_l2/base
+PNR_FLOW_REPORTS = $(PNR_BUILD)/flow/reports/asap7/fel_l2/base
+PNR_FLOW_LOGS = $(PNR_BUILD)/flow/logs/asap7/fel_l2/base
 
 # Synthesis for layout: the same run as make synth, with its inner stages kept as hints for eqcheck
 PNR_SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/fel_l2.sdc --same-polarity \
@@ -28,3 +30,31 @@ PNR_RTL_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
 PNR_GATE_SIM = poppy sim --cache $(SIM_CACHE) -nospecify +define+FEL_GATE_LEVEL $(PNR_CELL_MODELS) \
   $(PNR_RTL_PACKAGES) -f $(MACRO_LIST) $(PNR_NETLIST) -f $(DV_LIST) --top fel_tb --seed $(PNR_GATE_SEED) \
   +TEST=$(PNR_GATE_TEST) +SEED=$(PNR_GATE_SEED)
+
+# Equivalence of the routed netlist against the RTL (eqcheck). eqcheck refuses inputs in its
+# working folder, so they lie one folder below it. golden_x is dont_care because the reference
+# leaves the default arm of unique cases as x, which synthesis fills as it likes.
+PNR_LIB_LIST = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
+comma := ,
+PNR_REFERENCE = gatesyn ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
+  --findings $(PNR_EQ_DIR)/in/findings.txt -f $(RTL_LIST)
+PNR_EQ_BUDGET ?= 3000
+define PNR_EQ_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(TOP)'
+verilog_design2_top: '$(TOP)'
+liberty_files: [$(PNR_LIB_LIST)]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+budget_wall_s: $(PNR_EQ_BUDGET)
+threads: $(PNR_CORES)
+report_json: 'report.json'
+log_file: 'equivalence.log'
+endef
+export PNR_EQ_JOB
+PNR_EQUIVALENCE = cd $(PNR_EQ_DIR) && eqcheck --config job.yaml
