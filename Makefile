@@ -133,3 +133,15 @@ pnr-gate-sim:
 	$(call PNR_TIME,gate-level test) $(PNR_GATE_SIM) > $(BUILD)/pnr/gate_sim/sim.log 2>&1; \
 	  status=$$?; tail -n 20 $(BUILD)/pnr/gate_sim/sim.log; \
 	  test $$status -eq 0 && grep -q "^TEST PASSED" $(BUILD)/pnr/gate_sim/sim.log
+
+pnr-figures:
+	python3 scripts/pnr_figures.py --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) \
+	  > $(BUILD)/pnr/figures.txt 2>&1; status=$$?; cat $(BUILD)/pnr/figures.txt; exit $$status
+
+pnr-equivalence:
+	rm -rf $(BUILD)/pnr/equivalence/in/ref.v* $(BUILD)/pnr/equivalence/in/routed.v
+	$(PNR_REFERENCE)
+	cp $(PNR_FLOW_RESULTS)/6_final.v $(BUILD)/pnr/equivalence/in/routed.v
+	printf '%s\n' "$$PNR_EQ_JOB" > $(BUILD)/pnr/equivalence/job.yaml
+	$(call PNR_TIME,equivalence) sh -c '$(PNR_EQUIVALENCE)' > $(BUILD)/pnr/equivalence/run.log 2>&1; \
+	  status=$$?; tail -n 5 $(BUILD)/pnr/equivalence/run.log; exit $$status

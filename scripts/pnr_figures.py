@@ -61,11 +61,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path, help="the flow's reports folder")
     parser.add_argument("--logs", required=True, type=Path, help="the flow's logs folder")
-    parser.add_argument("--period", required=True, type=float, help="clock period in ps")
     args = parser.parse_args()
 
     try:
         figures = read_signoff(args.reports / "6_signoff.rpt")
+        period = number(figures, "period_ps")
         cells = number(figures, "cells", int)
         macros = number(figures, "macros", int)
         area = number(figures, "cell_area_um2")
@@ -87,7 +87,7 @@ def main():
         print(f"pnr figures: {error}", file=sys.stderr)
         return 1
 
-    print(f"Clock period            {args.period:.0f} ps")
+    print(f"Clock period            {period:.0f} ps")
     print(f"Cells                   {cells} and {macros} macros")
     print(f"Area                    {area:.1f} um2 of {core:.1f} um2 core, die {die} um")
     print(f"Utilization             {utilization:.1f}%")

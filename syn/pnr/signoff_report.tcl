@@ -7,6 +7,8 @@ proc figure { out name value } {
   puts $out "$name $value"
 }
 
+figure $out period_ps [format %.0f [get_property [get_clocks clk] period]]
+
 # Cells and area, fillers, taps and decaps left out
 set block [ord::get_db_block]
 set cell_count 0
