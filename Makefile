@@ -108,15 +108,14 @@ PNR_TIME = /usr/bin/time -a -o $(BUILD)/pnr/times.txt -f "$(1) %e s"
 
 .PHONY: pnr pnr-synth pnr-layout pnr-figures pnr-equivalence pnr-gate-sim
 
+# Synthesis must pass for the rest to run. The other steps all run, and any failure fails the target.
 pnr:
 	mkdir -p $(BUILD)/pnr
 	rm -f $(BUILD)/pnr/times.txt
 	$(MAKE) pnr-synth
-	$(MAKE) pnr-layout
-	$(MAKE) pnr-figures
-	$(MAKE) pnr-equivalence
-	$(MAKE) pnr-gate-sim
-	cat $(BUILD)/pnr/times.txt
+	status=0; for step in pnr-layout pnr-figures pnr-equivalence pnr-gate-sim; do \
+	  $(MAKE) $$step || { echo "FAIL $$step"; status=1; }; done; \
+	  cat $(BUILD)/pnr/times.txt; exit $$status
 
 pnr-synth:
 	rm -rf $(BUILD)/pnr/synth $(BUILD)/pnr/equivalence
@@ -127,12 +126,6 @@ pnr-synth:
 pnr-layout:
 	rm -rf $(BUILD)/pnr/flow
 	$(call PNR_TIME,layout) $(PNR_FLOW)
-
-pnr-gate-sim:
-	mkdir -p $(BUILD)/pnr/gate_sim
-	$(call PNR_TIME,gate-level test) $(PNR_GATE_SIM) > $(BUILD)/pnr/gate_sim/sim.log 2>&1; \
-	  status=$$?; tail -n 20 $(BUILD)/pnr/gate_sim/sim.log; \
-	  test $$status -eq 0 && grep -q "^TEST PASSED" $(BUILD)/pnr/gate_sim/sim.log
 
 pnr-figures:
 	python3 scripts/pnr_figures.py --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) \
@@ -145,3 +138,9 @@ pnr-equivalence:
 	printf '%s\n' "$$PNR_EQ_JOB" > $(BUILD)/pnr/equivalence/job.yaml
 	$(call PNR_TIME,equivalence) sh -c '$(PNR_EQUIVALENCE)' > $(BUILD)/pnr/equivalence/run.log 2>&1; \
 	  status=$$?; tail -n 5 $(BUILD)/pnr/equivalence/run.log; exit $$status
+
+pnr-gate-sim:
+	mkdir -p $(BUILD)/pnr/gate_sim
+	$(call PNR_TIME,gate-level test) $(PNR_GATE_SIM) > $(BUILD)/pnr/gate_sim/sim.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/pnr/gate_sim/sim.log; \
+	  test $$status -eq 0 && grep -q "^TEST PASSED" $(BUILD)/pnr/gate_sim/sim.log
