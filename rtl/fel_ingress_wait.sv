@@ -160,6 +160,7 @@ module fel_ingress_wait
   function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key);
     logic line_hit;
     logic way_hit;
+    logic matched;
     line_hit = (seen.ctab_valid && seen.ctab_line == key)
             || (seen.mshr_valid && seen.mshr_line == key);
     way_hit = (seen.ctab_valid && line_set(seen.ctab_line) == line_set(key)) ||
@@ -167,14 +168,15 @@ module fel_ingress_wait
         (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
         (seen.drop.way && seen.drop_set == line_set(key));
     case (wclass)
-      WAIT_LINE: return line_hit;
-      WAIT_CTAB: return seen.ctab_valid || seen.drop.ctab;
-      WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
-      WAIT_WB:   return seen.wb_valid || seen.drop.wb;
-      WAIT_WAY:  return way_hit;
-      WAIT_FULL: return seen.full_valid || seen.drop.full;
-      default:   return 1'b1;
+      WAIT_LINE: matched = line_hit;
+      WAIT_CTAB: matched = seen.ctab_valid || seen.drop.ctab;
+      WAIT_MSHR: matched = seen.mshr_valid || seen.drop.mshr;
+      WAIT_WB:   matched = seen.wb_valid || seen.drop.wb;
+      WAIT_WAY:  matched = way_hit;
+      WAIT_FULL: matched = seen.full_valid || seen.drop.full;
+      default:   matched = 1'b1;
     endcase
+    return matched;
   endfunction
 
   // Registered P2 outcome and event history
@@ -628,6 +630,33 @@ module fel_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_r |-> (out_r.hold_unused & ~token_r[out_r.slot]) == '0)
   else $error("fel_ingress_wait: hold reported unused by a slot that did not hold it");
+
+  // Invariants of the induction proof
+  logic age_order_ok;
+
+  always_comb begin
+    age_order_ok = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      age_order_ok = age_order_ok && !older_r[i][i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (i != j && used[i] && used[j]) begin
+          age_order_ok = age_order_ok && (older_r[i][j] != older_r[j][i]);
+          for (int unsigned k = 0; k < WAIT_N; k++) begin
+            if (used[k] && older_r[i][j] && older_r[j][k]) begin
+              age_order_ok = age_order_ok && older_r[i][k];
+            end
+          end
+        end
+      end
+      if (pred_r[i] != '0) begin
+        age_order_ok = age_order_ok && (pred_r[i] & ~(older_r[i] & used)) == '0;
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) age_order_ok)
+  else $error("fel_ingress_wait: age order broken, or a follower behind a younger slot");
 `endif
 
 endmodule

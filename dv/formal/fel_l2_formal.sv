@@ -75,6 +75,9 @@ module fel_l2_formal
 `ifdef FEL_FORMAL_STORY
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b1;
+`elsif FEL_FORMAL_STORY_ATOMIC
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b1;
 `elsif FEL_FORMAL_ONE_LINE
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b0;
@@ -83,6 +86,18 @@ module fel_l2_formal
   localparam bit STORY = 1'b0;
 `endif
   localparam addr_t LINE_ADDR = addr_t'(0);
+
+  // Which fixed sequence the story runs: the shared reads and write, or one atomic
+  typedef enum logic {
+    STORY_SHARED = 1'b0,
+    STORY_ATOMIC = 1'b1
+  } story_e;
+
+`ifdef FEL_FORMAL_STORY_ATOMIC
+  localparam story_e STORY_KIND = STORY_ATOMIC;
+`else
+  localparam story_e STORY_KIND = STORY_SHARED;
+`endif
 
   logic                         started_r = 1'b0;
   logic        [           1:0] story_requests_r;
@@ -153,11 +168,20 @@ module fel_l2_formal
     // The lowest L1 that owes an ack sends it at once, and L1 1 drops its copy as soon as it
     // has it. Only the data and the AXI write side are left free.
     if (STORY) begin
-      env_dreq_valid     = story_requests_r != 2'd3;
-      env_dreq_flit.src  = l1_id_t'(story_requests_r == 2'd1);
-      env_dreq_flit.tid  = tid_t'(story_requests_r == 2'd2);
-      env_dreq_flit.op   = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
-      env_dreq_flit.be   = '1;
+      env_dreq_valid    = story_requests_r != 2'd3;
+      env_dreq_flit.src = l1_id_t'(story_requests_r == 2'd1);
+      env_dreq_flit.tid = tid_t'(story_requests_r == 2'd2);
+      env_dreq_flit.op  = (story_requests_r == 2'd2) ? DREQ_WR : DREQ_RD;
+      env_dreq_flit.be  = '1;
+      if (STORY_KIND == STORY_ATOMIC) begin
+        env_dreq_valid       = story_requests_r == 2'd0;
+        env_dreq_flit.src    = l1_id_t'(0);
+        env_dreq_flit.tid    = tid_t'(0);
+        env_dreq_flit.op     = DREQ_AMO;
+        env_dreq_flit.amo    = AMO_ADD;
+        env_dreq_flit.size64 = 1'b1;
+        env_dreq_flit.be     = '0;
+      end
       env_cack_flit.src  = ack_owed_r[0] ? l1_id_t'(0) : ack_owed_r[1] ? l1_id_t'(1) : l1_id_t'(2);
       env_cack_flit.idx  = ack_idx_r[env_cack_flit.src];
       env_cack_valid     = ack_owed_r != '0;
@@ -644,6 +668,7 @@ module fel_l2_formal
   logic                  p3_clnup;
   logic                  p3_clnup_dir;
   logic                  p3_clnup_drop;
+  logic                  p3_full_drop_r;
   logic                  sink_drop;
   account_t              in_flight;
   account_t              ends_now;
@@ -667,7 +692,14 @@ module fel_l2_formal
   assign p3_clnup_dir = p3_clnup && u_l2.u_pipe.p3_r.dir_we;
   assign p3_clnup_drop = p3_clnup && (u_l2.u_pipe.p3_r.parity_err ||
       (!u_l2.u_pipe.p3_r.ctab_dec_valid && !u_l2.u_pipe.p3_r.proto_err &&
-       !u_l2.u_pipe.p3_r.dir_we && full_on_p3_line != '0));
+       !u_l2.u_pipe.p3_r.dir_we && (full_on_p3_line != '0 || p3_full_drop_r)));
+
+  // The FULL_INVAL that a cleanup found in P2 can retire while the cleanup is in P3, because the
+  // table waits only for the queued cleanups of its line, so the drop is also taken from P2.
+  always_ff @(posedge i_clk) begin
+    p3_full_drop_r <= p2_clnup && u_l2.u_pipe.u_decide.ctab_hit &&
+        u_l2.u_pipe.u_decide.ctab_type == TX_FULL_INVAL;
+  end
   assign sink_drop = u_l2.u_sink.plain && u_l2.u_sink.full_match;
 
   always_comb begin
@@ -736,6 +768,168 @@ module fel_l2_formal
     end
   end
 
+  // ---------------------------------------------------------------------
+  // What the unit proofs take of their inputs
+  // ---------------------------------------------------------------------
+  // Each unit proof folds its inputs into these conditions, so each is checked here on the unit
+  // that drives them.
+  localparam int unsigned CREDIT_SUM_W = 8;
+
+  logic                         ctab_open_legal;
+  logic                         ctab_value_legal;
+  logic                         rsp_cmd_legal;
+  logic                         rsp_beats_legal;
+  logic                         rsp_value_legal;
+  logic      [CREDIT_SUM_W-1:0] credit_held;
+  logic      [             1:0] slotted_r;
+  wait_idx_t [             1:0] slotted_slot_r;
+  logic                         p2_outcome_timed;
+  logic                         wait_alloc_legal;
+  logic                         hold_unused_owned;
+  logic                         one_grant;
+
+  always_comb begin
+    ctab_open_legal = 1'b1;
+    if (u_l2.ctab_open_valid) begin
+      ctab_open_legal = !ctab_valid[u_l2.ctab_open_idx] && u_l2.u_ctab.open_count != '0 &&
+          !(u_l2.ctab_open.type_ == TX_FULL_INVAL &&
+            (u_l2.u_ctab.full_open_r || u_l2.ctab_open.rsp.valid));
+      for (int unsigned k = 0; k < CTAB_N; k++) begin
+        if (ctab_valid[k] && u_l2.u_ctab.entry_r[k].line == u_l2.ctab_open.line) begin
+          ctab_open_legal = 1'b0;
+        end
+      end
+      if (u_l2.ctab_open.type_ inside {TX_UPDATE, TX_INVAL}) begin
+        ctab_open_legal = ctab_open_legal && u_l2.ctab_open.count <= count_t'(PTR_N);
+      end
+    end
+    ctab_value_legal = !(u_l2.atomic_valid && u_l2.atomic.to_ctab) ||
+        (ctab_valid[u_l2.atomic.ctab_idx] && u_l2.u_ctab.entry_r[u_l2.atomic.ctab_idx].value_pending);
+  end
+
+  always_comb begin
+    rsp_cmd_legal = !u_l2.rsp_cmd_valid ||
+        (!u_l2.u_rsp.slot_busy_r[u_l2.rsp_cmd.slot] && u_l2.rsp_cmd.slot == u_l2.u_rsp.o_alloc_slot &&
+         u_l2.rsp_cmd.target_valid != '0 &&
+         (u_l2.rsp_cmd.op == DRSP_LINE || u_l2.rsp_cmd.target_valid == MSHR_TARGETS'(1)) &&
+         (!u_l2.rsp_cmd.value_pending || u_l2.rsp_cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC}));
+    rsp_beats_legal = 1'b1;
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      if (u_l2.beat_valid[k]) begin
+        rsp_beats_legal = rsp_beats_legal && u_l2.u_rsp.slot_busy_r[u_l2.beat_slot[k]] &&
+            u_l2.u_rsp.slot_cmd_r[u_l2.beat_slot[k]].op == DRSP_LINE &&
+            !u_l2.u_rsp.slot_present_r[u_l2.beat_slot[k]][k];
+      end
+    end
+    rsp_value_legal = !(u_l2.atomic_valid && !u_l2.atomic.to_ctab) ||
+        (u_l2.u_rsp.slot_busy_r[u_l2.atomic.rsp_slot] &&
+         !u_l2.u_rsp.slot_value_r[u_l2.atomic.rsp_slot] &&
+         u_l2.u_rsp.slot_cmd_r[u_l2.atomic.rsp_slot].value_pending);
+  end
+
+  // Response credits: each is in the ingress, with an operation in P1 to P3 that will use or
+  // return it, on a busy slot, or on its way back from a freed slot.
+  always_comb begin
+    credit_held = CREDIT_SUM_W'(u_l2.u_ingress.credit_r) + CREDIT_SUM_W'(u_l2.u_rsp.slot_free_r) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p1_valid_r && u_l2.u_pipe.p1_op_r.kind inside {OPK_REQ, OPK_FILL}) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL}) +
+        CREDIT_SUM_W'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid);
+    for (int unsigned s = 0; s < RSP_SLOTS; s++) begin
+      credit_held = credit_held + CREDIT_SUM_W'(u_l2.u_rsp.slot_busy_r[s]);
+    end
+  end
+
+  // Every slotted operation that enters P0 has its P2 outcome two cycles later
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      slotted_r <= '0;
+    end else begin
+      slotted_r <= {slotted_r[0], u_l2.u_ingress.o_op_valid && u_l2.u_ingress.o_op.has_slot};
+    end
+    slotted_slot_r <= {slotted_slot_r[0], u_l2.u_ingress.o_op.slot};
+  end
+
+  assign p2_outcome_timed = u_l2.u_ingress.i_p2_valid == slotted_r[1] &&
+      (!slotted_r[1] || u_l2.u_ingress.i_p2.slot == slotted_slot_r[1]);
+  assign wait_alloc_legal = !u_l2.u_ingress.alloc_valid ||
+      (u_l2.u_ingress.slot_free &&
+       (!u_l2.u_ingress.alloc_park || (u_l2.u_ingress.new_ordered && u_l2.u_ingress.new_follow)) &&
+       !(u_l2.u_ingress.grant_new && u_l2.u_ingress.grant_replay));
+  assign hold_unused_owned = !u_l2.u_ingress.u_wait.out_valid_r ||
+      (u_l2.u_ingress.u_wait.out_r.hold_unused &
+       ~u_l2.u_ingress.u_wait.token_r[u_l2.u_ingress.u_wait.out_r.slot]) == '0;
+  assign one_grant = 32'(u_l2.u_ingress.grant_fill) + 32'(u_l2.u_ingress.grant_clnup) +
+      32'(u_l2.u_ingress.grant_replay) + 32'(u_l2.u_ingress.grant_new) <= 1;
+
+  // Pipeline: every operation in the form the pipeline proof takes, each request that leaves at
+  // P2 answered once in P3 and a parked one not at all, each credit used or returned once
+  logic       ops_classified;
+  logic       pipe_req_left_r;
+  logic       pipe_req_parked_r;
+  logic       pipe_needs_r;
+  logic       pipe_return_r;
+  logic [2:0] pipe_req_answers;
+
+  always_comb begin
+    ops_classified = !u_l2.u_ingress.o_op_valid ||
+        u_l2.u_ingress.o_op.has_slot == !(u_l2.u_ingress.o_op.kind inside {OPK_FILL, OPK_CLNUP});
+    if (u_l2.u_ingress.o_op_valid && u_l2.u_ingress.o_op.kind == OPK_REQ &&
+        u_l2.u_ingress.o_op.req.err == ERR_NONE) begin
+      ops_classified = ops_classified && u_l2.u_ingress.o_op.req.op inside
+          {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO} &&
+          !(u_l2.u_ingress.o_op.req.op == DREQ_AMO && u_l2.u_ingress.o_op.req.amo > AMO_MAXU);
+      if (u_l2.u_ingress.o_op.req.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) begin
+        ops_classified = ops_classified && (u_l2.u_ingress.o_op.req.size64 ?
+            u_l2.u_ingress.o_op.req.offset[2:0] == 3'd0 : u_l2.u_ingress.o_op.req.offset[1:0] == 2'd0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      pipe_req_left_r   <= 1'b0;
+      pipe_req_parked_r <= 1'b0;
+      pipe_needs_r      <= 1'b0;
+      pipe_return_r     <= 1'b0;
+    end else begin
+      pipe_req_left_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind == OPK_REQ &&
+          !(u_l2.u_pipe.o_p2_valid && u_l2.u_pipe.o_p2.park);
+      pipe_req_parked_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind == OPK_REQ &&
+          u_l2.u_pipe.o_p2_valid && u_l2.u_pipe.o_p2.park;
+      pipe_needs_r <= u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
+      pipe_return_r <= u_l2.u_pipe.o_rsp_return;
+    end
+  end
+
+  assign pipe_req_answers = 3'(u_l2.u_pipe.p3_r.rsp_valid) +
+      3'(u_l2.u_pipe.p3_r.ctab_open_valid && u_l2.u_pipe.p3_r.ctab_open.rsp.valid) +
+      3'(u_l2.u_pipe.p3_r.mshr_alloc_valid && u_l2.u_pipe.p3_r.mshr_alloc.target_valid) +
+      3'(u_l2.u_pipe.p3_r.mshr_merge_valid);
+
+  // Woken waiters replay within the specification's latency bound of 4,000 cycles. The wait
+  // depends on credits and the response network, so it is checked in simulation only.
+  localparam int unsigned REPLAY_BOUND = 4000;
+
+  logic [WAIT_N-1:0][11:0] ready_age_r;
+  logic                    replay_late;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (!env_rst_n || u_l2.u_ingress.u_wait.state_r[i] != 2'd3) begin
+        ready_age_r[i] <= '0;
+      end else if (ready_age_r[i] != '1) begin
+        ready_age_r[i] <= ready_age_r[i] + 12'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_late = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      replay_late = replay_late || 32'(ready_age_r[i]) >= REPLAY_BOUND;
+    end
+  end
+
   // Previous-cycle copies for the one-expression forms
   logic       drsp_stall_r;
   drsp_flit_t drsp_flit_r;
@@ -783,6 +977,17 @@ module fel_l2_formal
       a_ar_line_once : assert (!arvalid || !ar_line_busy);
       a_ar_id_free : assert (!arvalid || !ar_open_r[arid[AR_ID_W-1:0]]);
       a_aw_id_free : assert (!awvalid || !aw_open_r[awid[AW_ID_W-1:0]]);
+      a_ctab_open_legal : assert (ctab_open_legal);
+      a_ctab_value_legal : assert (ctab_value_legal);
+      a_rsp_cmd_legal : assert (rsp_cmd_legal);
+      a_rsp_beats_legal : assert (rsp_beats_legal);
+      a_rsp_value_legal : assert (rsp_value_legal);
+      a_rsp_credit_chain : assert (credit_held == CREDIT_SUM_W'(RSP_SLOTS));
+      a_p2_outcome_timed : assert (p2_outcome_timed);
+      a_wait_alloc_legal : assert (wait_alloc_legal);
+      a_hold_unused_owned : assert (hold_unused_owned);
+      a_one_grant : assert (one_grant);
+      a_ops_classified : assert (ops_classified);
     end
     if (checking && rst_n_r && started_r) begin
       a_drsp_held : assert (!drsp_stall_r || (drsp_valid && drsp_flit == drsp_flit_r));
@@ -804,7 +1009,16 @@ module fel_l2_formal
     end
   end
 
-  if (STORY) begin : g_cover_story
+  if (STORY && STORY_KIND == STORY_ATOMIC) begin : g_cover_atomic
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_atomic_answered :
+        cover (rsp_done && drsp_flit.op == DRSP_ATOMIC && drsp_flit.poison == '0);
+      end
+    end
+  end
+
+  if (STORY && STORY_KIND == STORY_SHARED) begin : g_cover_story
     always_ff @(posedge i_clk) begin
       if (checking) begin
         c_fill_answered : cover (rsp_done && drsp_flit.op == DRSP_LINE);
@@ -880,6 +1094,69 @@ module fel_l2_formal
   a_aw_id_free :
   assert property (@(posedge i_clk) disable iff (!checking) awvalid |-> !aw_open_r[awid[AW_ID_W-1:0]])
   else $error("AWID reused while in flight");
+
+  a_ctab_open_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) ctab_open_legal)
+  else $error("coherence table opened in a way its unit proof does not allow");
+
+  a_ctab_value_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) ctab_value_legal)
+  else $error("atomic value for a table entry that does not wait for one");
+
+  a_rsp_cmd_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_cmd_legal)
+  else $error("response command to a busy slot or in a form the formatter proof does not allow");
+
+  a_rsp_beats_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_beats_legal)
+  else $error("beat into a slot that does not wait for it");
+
+  a_rsp_value_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) rsp_value_legal)
+  else $error("atomic value into a slot that does not wait for one");
+
+  a_rsp_credit_chain :
+  assert property (@(posedge i_clk) disable iff (!checking) credit_held == CREDIT_SUM_W'(RSP_SLOTS))
+  else $error("response credits lost or made: %0d held", credit_held);
+
+  a_p2_outcome_timed :
+  assert property (@(posedge i_clk) disable iff (!checking) p2_outcome_timed)
+  else $error("P2 outcome not two cycles after its slotted operation entered P0");
+
+  a_wait_alloc_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) wait_alloc_legal)
+  else $error("wait slot allocated without a free slot, or parked without an older slot");
+
+  a_hold_unused_owned :
+  assert property (@(posedge i_clk) disable iff (!checking) hold_unused_owned)
+  else $error("P2 reported a hold unused that its slot did not hold");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!checking) one_grant)
+  else $error("two operations into P0 in one cycle");
+
+  a_ops_classified :
+  assert property (@(posedge i_clk) disable iff (!checking) ops_classified)
+  else $error("operation into P0 in a form the pipeline proof does not take");
+
+  a_pipe_request_answered_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    pipe_req_left_r |-> pipe_req_answers == 3'd1)
+  else $error("request left P2 with other than one answer in P3");
+
+  a_pipe_parked_unanswered :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    pipe_req_parked_r |-> pipe_req_answers == 3'd0)
+  else $error("parked request answered in P3");
+
+  a_pipe_credit_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    32'(pipe_needs_r) == 32'(pipe_return_r) + 32'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid))
+  else $error("response credit neither used nor returned, or both");
+
+  a_replay_in_bound :
+  assert property (@(posedge i_clk) disable iff (!checking) !replay_late)
+  else $error("woken waiter not replayed within %0d cycles", REPLAY_BOUND);
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)

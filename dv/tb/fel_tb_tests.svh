@@ -8,6 +8,7 @@
 `include "fel_tb_tests_memory.svh"
 `include "fel_tb_tests_errors.svh"
 `include "fel_tb_tests_models.svh"
+`include "fel_tb_tests_reach.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -60,10 +61,13 @@ task automatic run_test(string name);
     "test_flush_under_traffic": test_flush_under_traffic();
     "test_flush_tag_equals_way": test_flush_walk_traffic(0);
     "test_flush_behind_write_same_line": test_flush_walk_traffic(1);
+    "test_flush_starve_set": test_flush_starve_set();
+    "test_flush_request_race": test_flush_request_race();
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
     "test_ecc_double": test_ecc_double();
+    "test_ecc_poison_merge": test_ecc_poison_merge();
     "test_error_registers": test_error_registers();
     "test_dir_parity": test_dir_parity();
     "test_full_inval_pending_read": test_full_inval_pending_read();
@@ -81,6 +85,8 @@ task automatic run_test(string name);
     "test_merge_back_to_back": test_merge_back_to_back();
     "test_woken_waiter_order": test_woken_waiter_order();
     "test_park_at_release": test_park_at_release();
+    "test_ll_miss_no_resource": test_ll_miss_no_resource();
+    "test_proto_error_backlog": test_proto_error_backlog();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

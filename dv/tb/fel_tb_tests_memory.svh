@@ -236,8 +236,86 @@ task automatic test_flush(bit range, bit reorder);
   end_checks();
 endtask
 
+// Reads steered at flush operations that wait in the buffer: for each one, a steering L1 without
+// an entry for the line whose tag equals the operation's way reads it, again every ALIAS_REASK
+// cycles while the operation still waits. The steering L1s run nothing else and drop each line
+// after reading it, so the read leaves at once. The waiting operations are read inside the slice. Kept as members because each
+// forked process gets its own copy of a task's locals.
+localparam int unsigned FLUSH_ALIAS_MIN = 20;
+localparam int unsigned ALIAS_REASK = 12;
+localparam int unsigned ALIAS_ASKS_MAX = 16;
+bit alias_steer_stop;
+int unsigned alias_reads_steered;
+
+task automatic steer_alias_reads(int unsigned first_set, int unsigned sets, int unsigned first_l1,
+                                 int unsigned l1s);
+  longint asked_at[int];
+  int unsigned asks[int];
+  int unsigned next_l1 = 0;
+  while (!alias_steer_stop && tb_log::errors == 0) begin
+    @(posedge clk);
+    for (int i = 0; i < WAIT_N; i++) begin
+      int unsigned set;
+      int unsigned way;
+      int key;
+      line_key_t line;
+      if (dut.u_ingress.u_wait.state_r[i] == 0 || dut.u_ingress.u_wait.kind_r[i] != OPK_FLUSH)
+        continue;
+      set = line_set(dut.u_ingress.u_wait.req_r[i].line);
+      way = 32'(dut.u_ingress.u_wait.maint_way_r[i]);
+      key = set * WAYS + way;
+      if (set < first_set || set >= first_set + sets) continue;
+      if (asks.exists(key) && (asks[key] >= ALIAS_ASKS_MAX || env.now - asked_at[key] < ALIAS_REASK))
+        continue;
+      line = pool_line(set, way);
+      for (int k = 0; k < l1s; k++) begin
+        int unsigned l1 = first_l1 + (next_l1 + k) % l1s;
+        if (!env.l1s[l1].lines.exists(line)) begin
+          env.l1s[l1].workload.push_front(readline_op(line));
+          asked_at[key] = env.now;
+          asks[key] = asks.exists(key) ? asks[key] + 1 : 1;
+          alias_reads_steered++;
+          next_l1 = l1 - first_l1 + 1;
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+// A flush operation passes through the buffer in two or three cycles unless it parks, so the walk
+// is met by open transactions. As the walker enters the set before each held set, the slow L1
+// reads the held lines of that set, and as it enters the held set the writer L1 writes them. The
+// slow L1 acknowledges after ALIAS_ACK_DELAY cycles, so the flush operations of their ways park
+// on them while the steered reads arrive.
+localparam int unsigned ALIAS_ACK_DELAY = 800;
+
+task automatic open_slow_transactions(line_list_t held, int unsigned sharer, int unsigned writer);
+  int unsigned sets[$];
+  foreach (held[i]) if (!(int'(line_set(held[i])) inside {sets})) sets.push_back(line_set(held[i]));
+  foreach (sets[k]) begin
+    while (32'(dut.u_flush.set_r) + 1 < sets[k] && !alias_steer_stop && tb_log::errors == 0)
+      @(posedge clk);
+    foreach (held[i])
+      if (line_set(held[i]) == sets[k]) env.l1s[sharer].workload.push_back(load_op(held[i], 0));
+    while (32'(dut.u_flush.set_r) < sets[k] && !alias_steer_stop && tb_log::errors == 0)
+      @(posedge clk);
+    foreach (held[i])
+      if (line_set(held[i]) == sets[k])
+        env.l1s[writer].workload.push_back(store_op(held[i], 0, 16'h00F0, random_data()));
+  end
+endtask
+
 // Flush while the L1s use lines whose tags equal the way numbers being walked, or only write them
 task automatic test_flush_walk_traffic(bit writes_only);
+  // L1s 0 to 5 run the programs; the mixed run adds the slow sharer, its writer and the L1s of
+  // the steered reads. A steered read to a parked line waits as long as the line, and its L1
+  // cannot send a second one, so several L1s take turns.
+  localparam int unsigned SLOW_L1 = 6;
+  localparam int unsigned WRITER_L1 = 7;
+  localparam int unsigned STEER_L1 = 8;
+  localparam int unsigned STEER_L1S = 6;
+  line_list_t held;
   localparam int unsigned FIRST_SET = 40;
   localparam int unsigned SETS_USED = 8;
   line_list_t pool;
@@ -246,13 +324,20 @@ task automatic test_flush_walk_traffic(bit writes_only);
   int unsigned waited;
   longint started;
   cfg.l1_drop_permille = 2;
-  start(6, 2);
+  if (!writes_only) cfg.store_buffer_depth = 8;
+  start(writes_only ? 6 : STEER_L1 + STEER_L1S, 2);
   for (int s = 0; s < SETS_USED; s++)
     for (int t = 0; t < WAYS; t++) pool.push_back(pool_line(FIRST_SET + s, t));
 
   // Every way of the sets dirty
   foreach (pool[i]) env.l1s[i%6].workload.push_back(store_op(pool[i], i % 4, '1, random_data()));
   run_programs();
+  if (!writes_only) begin
+    for (int s = 1; s < SETS_USED; s++)
+      for (int t = 1; t < WAYS; t += 3) held.push_back(pool_line(FIRST_SET + s, t));
+    env.l1s[SLOW_L1].capacity = held.size() + 2;
+    env.l1s[SLOW_L1].answer_delay = ALIAS_ACK_DELAY;
+  end
 
   // Traffic on the sets while the walk passes them. Misses to further lines with slow memory keep
   // ways locked, so flush operations wait in the buffer while requests arrive. Flush operations no
@@ -277,21 +362,30 @@ task automatic test_flush_walk_traffic(bit writes_only);
   for (int i = 0; i < 6; i++)
     random_program(i, writes_only ? 200 : 400, writes_only ? pool : traffic, writes_only ? 60 : 50,
                    30);
+  alias_steer_stop = 0;
+  if (!writes_only)
+    fork
+      steer_alias_reads(FIRST_SET, SETS_USED, STEER_L1, STEER_L1S);
+      open_slow_transactions(held, SLOW_L1, WRITER_L1);
+    join_none
   wait_flush_done(waited, 1);
+  alias_steer_stop = 1;
   $display("MEASURED flush over traffic to the walked sets done %0d cycles after START", waited);
   run_programs();
   $display(
-      "MEASURED requests not held behind a flush operation of their set whose way equals their tag: %0d, flush operations held behind a write of their set: %0d cycles, parked on the line in their way: %0d",
-      flush_alias_seen, flush_set_held, flush_line_parks);
+      "MEASURED requests not held behind a flush operation of their set whose way equals their tag: %0d (%0d reads steered at them), flush operations held behind a write of their set: %0d cycles, parked on the line in their way: %0d",
+      flush_alias_seen, alias_reads_steered, flush_set_held, flush_line_parks);
   if (writes_only) begin
     tb_log::check(flush_set_held != 0, "no flush operation met a write wave of its set");
     tb_log::check(flush_line_parks != 0, "no flush operation parked on the line in its way");
   end else
-    tb_log::check(flush_alias_seen != 0,
-                  "no request passed a waiting flush operation whose way equals its tag");
+    tb_log::check(flush_alias_seen >= FLUSH_ALIAS_MIN, $sformatf(
+                  "%0d requests passed a waiting flush operation whose way equals their tag, expected at least %0d",
+                  flush_alias_seen, FLUSH_ALIAS_MIN));
 
   // A second flush with the L1s quiet leaves memory equal to the slice's contents
   cfg.l1_drop_permille = 0;
+  foreach (env.l1s[i]) env.l1s[i].answer_delay = 0;
   foreach (traffic[i]) begin
     tb_op read = readline_op(traffic[i]);
     run_op(probe, read);
@@ -304,6 +398,345 @@ task automatic test_flush_walk_traffic(bit writes_only);
   foreach (traffic[i])
     tb_log::check(env.dram.peek(traffic[i]) == image[traffic[i]], $sformatf(
                   "memory after the flush differs for line %h", traffic[i]));
+  end_checks();
+endtask
+
+// Misses to the flushed set that try to starve a range flush. The flush operations of the set are
+// read inside the slice (wait-buffer slots and the P2 register), the fills of the set in the tag
+// array, and the read bursts at the AXI port. Kept as members because each forked process gets its
+// own copy of a task's locals.
+bit starve_stop;
+longint starve_stream_end;
+longint starve_entry[int];
+longint starve_first_p2[int];
+int unsigned starve_way[int];
+int unsigned starve_done_way[$];
+longint starve_done_entry[$];
+longint starve_done_exit[$];
+longint starve_done_p2[$];
+int unsigned starve_fill_way[$];
+line_key_t starve_fill_line[$];
+longint starve_fill_cycle[$];
+
+// The stream stops once the walker has passed the set and no flush operation of the set is left
+// in the slice. With the wait buffer full of the stream's misses the walk takes a slot only after
+// the 32 cycles of maintenance patience, so running the stream over the other 4,000 flush
+// operations would only make the test long.
+task automatic feed_starve_stream(int unsigned set, int unsigned l1s, int unsigned tags);
+  int unsigned calm = 0;
+  while (!starve_stop && tb_log::errors == 0) begin
+    if (32'(dut.u_flush.set_r) > set && starve_entry.size() == 0) calm++;
+    else calm = 0;
+    if (calm == 16) begin
+      starve_stream_end = env.now;
+      break;
+    end
+    for (int i = 0; i < l1s; i++)
+      if (env.l1s[i].workload.size() < 4)
+        env.l1s[i].workload.push_back(load_op(pool_line(set, WAYS + env.rng.below(tags)),
+                                              env.rng.below(WORDS_PER_LINE)));
+    @(posedge clk);
+  end
+endtask
+
+// Fills of the set are seen in the tag array: a way that turns valid, or changes its tag
+task automatic watch_set_flush_ops(int unsigned set);
+  tag_entry_t seen[WAYS];
+  for (int w = 0; w < WAYS; w++) seen[w] = backdoor_tag(set_t'(set), way_t'(w));
+  while (!starve_stop && tb_log::errors == 0) begin
+    @(posedge clk);
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t now_entry = backdoor_tag(set_t'(set), way_t'(w));
+      if (now_entry.valid === 1'b1 && (seen[w].valid !== 1'b1 || seen[w].tag !== now_entry.tag))
+      begin
+        starve_fill_way.push_back(w);
+        starve_fill_line.push_back(make_line(now_entry.tag, set_t'(set), cfg.slice_id));
+        starve_fill_cycle.push_back(env.now);
+      end
+      seen[w] = now_entry;
+    end
+    for (int i = 0; i < WAIT_N; i++) begin
+      bit held = dut.u_ingress.u_wait.state_r[i] != 0 && dut.u_ingress.u_wait.kind_r[i] == OPK_FLUSH
+          && line_set(dut.u_ingress.u_wait.req_r[i].line) == set;
+      int unsigned way = 32'(dut.u_ingress.u_wait.maint_way_r[i]);
+      if (starve_entry.exists(i) && (!held || starve_way[i] != way)) begin
+        starve_done_way.push_back(starve_way[i]);
+        starve_done_entry.push_back(starve_entry[i]);
+        starve_done_exit.push_back(env.now);
+        starve_done_p2.push_back(starve_first_p2.exists(i) ? starve_first_p2[i] : -1);
+        starve_entry.delete(i);
+        starve_first_p2.delete(i);
+      end
+      if (held && !starve_entry.exists(i)) begin
+        starve_entry[i] = env.now;
+        starve_way[i] = way;
+      end
+    end
+    if (dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_FLUSH && dut.u_pipe.p2_r.op.has_slot &&
+        line_set(dut.u_pipe.p2_r.op.req.line) == set) begin
+      int slot = int'(dut.u_pipe.p2_r.op.slot);
+      if (starve_entry.exists(slot) && !starve_first_p2.exists(slot))
+        starve_first_p2[slot] = env.now;
+    end
+  end
+endtask
+
+// AR cycle of the burst that brought a line in by a cycle, -1 when none did
+function automatic longint fill_ar(line_key_t line, longint cycle);
+  longint ar = -1;
+  foreach (env.dram.bursts[b])
+    if (env.dram.bursts[b].line == line && env.dram.bursts[b].last_cycle >= 0 &&
+        env.dram.bursts[b].last_cycle <= cycle)
+      ar = env.dram.bursts[b].ar_cycle;
+  return ar;
+endfunction
+
+// The interface document bounds each flush operation: no miss that enters the pipeline while the
+// operation is in the slice chooses its way, so it waits for at most the one fill of a miss that
+// reserved the way before it entered. A fill of the way while the operation is in the slice whose
+// AR came after the operation entered breaks that rule. The operation enters P0 two cycles before
+// its first P2 pass (read inside the slice), and with AR always ready a miss's AR is accepted
+// four cycles after its own P0, so a miss that entered no later than the operation has its AR by
+// the operation's first P2 plus 2. ENTRY_SLACK adds three cycles for the sampling of the two
+// monitors. We also require that the operation leaves within FILL_SLACK cycles of the last beat
+// of the latest read burst of the set accepted before it entered, which covers that one fill, the
+// victim's invalidation and the operation's own pass.
+localparam longint STARVE_FILL_SLACK = 400;
+localparam longint STARVE_ENTRY_SLACK = 5;
+localparam longint STARVE_FLUSH_LIMIT = 60000;
+
+// Latest last beat of the set's read bursts accepted by a cycle; a burst still open counts as now
+function automatic longint set_fills_by(int unsigned set, longint cycle);
+  longint latest = -1;
+  foreach (env.dram.bursts[b]) begin
+    longint last;
+    if (line_set(env.dram.bursts[b].line) != set || env.dram.bursts[b].ar_cycle > cycle) continue;
+    last = env.dram.bursts[b].last_cycle < 0 ? env.now : env.dram.bursts[b].last_cycle;
+    if (last > latest) latest = last;
+  end
+  return latest;
+endfunction
+
+task automatic test_flush_starve_set();
+  localparam int unsigned SET = 4;
+  localparam int unsigned STREAM_L1S = 12;
+  localparam int unsigned STREAM_TAGS = 64;
+  line_list_t range_lines;
+  addr_t base;
+  addr_t limit;
+  bit [31:0] status;
+  longint started;
+  longint finished_at;
+  int unsigned late = 0;
+  int unsigned taken = 0;
+  int unsigned most_taken = 0;
+  longint worst_wait = 0;
+  longint worst_excess = -STARVE_FILL_SLACK;
+  int unsigned worst_way = 0;
+  cfg.dram_latency_min = 100;
+  cfg.dram_latency_max = 150;
+  cfg.axi_ready_percent = 100;
+  start(STREAM_L1S, 4);
+
+  // The range is tags 0 to 15 of the set; every line dirty, every third one with a copy
+  for (int t = 0; t < WAYS; t++) range_lines.push_back(pool_line(SET, t));
+  foreach (range_lines[i])
+    env.l1s[i%STREAM_L1S].workload.push_back(random_store(range_lines[i], 30));
+  run_programs();
+  foreach (range_lines[i])
+    if (i % 3 == 0) env.l1s[(i+5)%STREAM_L1S].workload.push_back(load_op(range_lines[i], 0));
+  run_programs();
+  base  = line_addr(range_lines[0]);
+  limit = line_addr(range_lines[WAYS-1]);
+  apb_write(REG_FLUSH_BASE_LO, base[31:0]);
+  apb_write(REG_FLUSH_BASE_HI, 32'(base[39:32]));
+  apb_write(REG_FLUSH_LIMIT_LO, limit[31:0]);
+  apb_write(REG_FLUSH_LIMIT_HI, 32'(limit[39:32]));
+
+  // Traffic to the range has stopped. The stream reads tags above 15 of the same set, which lie
+  // outside the range, and runs until FLUSH_DONE.
+  starve_stop = 0;
+  starve_stream_end = -1;
+  fork
+    feed_starve_stream(SET, STREAM_L1S, STREAM_TAGS);
+    watch_set_flush_ops(SET);
+  join_none
+  wait_cycles(400);
+  apb_write(REG_FLUSH_CTRL, 3);
+  started = env.now;
+  apb_read(REG_STATUS, status);
+  tb_log::check(status[1], "STATUS.FLUSH_BUSY not set right after START");
+  while (status[1] && env.now - started < STARVE_FLUSH_LIMIT && tb_log::errors == 0)
+    apb_read(REG_STATUS, status);
+  finished_at = env.now;
+
+  // At FLUSH_DONE, with the stream still running: memory equals the reference image in range and
+  // the slice holds no line of the range
+  if (!status[1]) begin
+    foreach (range_lines[i]) begin
+      way_t way;
+      void'(env.ref_model.check_line("memory at FLUSH_DONE", range_lines[i],
+                                     env.dram.peek(range_lines[i]),
+                                     env.dram.peek_poison(range_lines[i]), env.now));
+      tb_log::check(!backdoor_find(range_lines[i], way), $sformatf(
+                    "line %h of the range still in the slice at FLUSH_DONE", range_lines[i]));
+      tb_log::check(holder_count(range_lines[i]) == 0, $sformatf(
+                    "line %h of the range still held by %0d L1s at FLUSH_DONE", range_lines[i],
+                    holder_count(range_lines[i])));
+    end
+  end
+
+  // Each flush operation of the set against its bound; one still waiting ends now
+  foreach (starve_entry[i]) begin
+    starve_done_way.push_back(starve_way[i]);
+    starve_done_entry.push_back(starve_entry[i]);
+    starve_done_exit.push_back(env.now);
+    starve_done_p2.push_back(starve_first_p2.exists(i) ? starve_first_p2[i] : -1);
+  end
+  foreach (starve_done_way[k]) begin
+    longint entry = starve_done_p2[k] >= 0 ? starve_done_p2[k] : starve_done_entry[k];
+    longint fills = set_fills_by(SET, entry + STARVE_ENTRY_SLACK);
+    longint bound = (fills > entry ? fills : entry) + STARVE_FILL_SLACK;
+    int unsigned later_fills = 0;
+    if (starve_done_exit[k] - entry > worst_wait) begin
+      worst_wait = starve_done_exit[k] - entry;
+      worst_way  = starve_done_way[k];
+    end
+    if (starve_done_exit[k] - bound > worst_excess) worst_excess = starve_done_exit[k] - bound;
+    if (starve_done_exit[k] > bound) late++;
+    foreach (starve_fill_way[f]) begin
+      if (starve_fill_way[f] != starve_done_way[k] || starve_fill_cycle[f] <= entry ||
+          starve_fill_cycle[f] > starve_done_exit[k])
+        continue;
+      if (fill_ar(starve_fill_line[f], starve_fill_cycle[f]) > entry + STARVE_ENTRY_SLACK) begin
+        later_fills++;
+        if (env.trace)
+          $display("%0d fill of line %h into way %0d, AR %0d, flush operation in since %0d",
+                   starve_fill_cycle[f], starve_fill_line[f], starve_fill_way[f],
+                   fill_ar(starve_fill_line[f], starve_fill_cycle[f]), entry);
+      end
+    end
+    if (later_fills != 0) taken++;
+    if (later_fills > most_taken) most_taken = later_fills;
+  end
+  $display(
+      "MEASURED flush of a range under misses to its set: %s %0d cycles after START (stream %s, walker at set %0d), %0d flush operations of the set, longest wait %0d cycles (way %0d), %0d past their time bound (worst by %0d cycles), %0d with their way filled by a later miss (up to %0d fills), %0d fills of the set seen",
+      string'(status[1] ? "still busy" : "done"), finished_at - started,
+      starve_stream_end < 0 ? "still running" : $sformatf("stopped %0d cycles after START",
+                                                        starve_stream_end - started),
+      dut.u_flush.set_r, starve_done_way.size(), worst_wait, worst_way, late, worst_excess, taken,
+      most_taken, starve_fill_way.size());
+  tb_log::check(!status[1], $sformatf(
+                "range flush still busy %0d cycles after START while misses to set %0d continue",
+                finished_at - started, SET));
+  tb_log::check(starve_done_way.size() >= WAYS, $sformatf(
+                "%0d flush operations of set %0d seen waiting in the slice, expected %0d",
+                starve_done_way.size(), SET, WAYS));
+  tb_log::check(taken == 0, $sformatf(
+                "%0d flush operations of set %0d saw their way filled by a miss accepted after they entered (up to %0d such fills)",
+                taken, SET, most_taken));
+  tb_log::check(late == 0, $sformatf(
+                "%0d flush operations of set %0d waited past the last fill of a miss accepted before them (by up to %0d cycles beyond %0d)",
+                late, SET, worst_excess, STARVE_FILL_SLACK));
+  starve_stop = 1;
+  run_programs();
+  end_checks();
+endtask
+
+// A range flush of one line races a direct request to it, while a holder drops the line. Rounds
+// vary the request (write, read, AMO) and its offset from the cycle the walk reaches the line's
+// way. In two rounds of three the holder drops the line as the flush's INVAL to it leaves the
+// slice, so its plain cleanup crosses the INVAL; in the others it drops at a random offset too.
+// Every answer is judged by the reference model, and a last flush with the L1s quiet must leave
+// memory equal to its image.
+task automatic test_flush_request_race();
+  localparam int unsigned ROUNDS = 24;
+  localparam int unsigned RACE_MIN_CROSSINGS = 8;
+  int unsigned crossings_before;
+  int unsigned ahead = 0;
+  int unsigned waited;
+  line_list_t lines;
+  cfg.hop_min = 1;
+  cfg.hop_max = 4;
+  start(4, 4);
+  crossings_before = env.covered("cleanup crossing an INVAL");
+  for (int round = 0; round < ROUNDS; round++) begin
+    line_key_t line = pool_line(3 + (round % 4) * 5, 1 + round);
+    int offset = int'(env.rng.below(20)) - 16;
+    int drop_offset = int'(env.rng.below(20)) - 16;
+    bit drop_at_inval = (round % 3) != 2;
+    int unsigned log_start;
+    longint reached;
+    bit dropped = 0;
+    bit sent = 0;
+    way_t way;
+    tb_op request;
+    lines.push_back(line);
+
+    // Two copies, then a flush of that line alone
+    run_op(0, store_op(line, round % 4, 16'h0FF0, random_data()));
+    run_op(1, load_op(line, 0));
+    run_op(2, load_op(line, 1));
+    wait_quiet();
+    if (!backdoor_find(line, way)) begin
+      tb_log::error($sformatf("round %0d: line %h not in the slice before its flush", round, line));
+      break;
+    end
+    apb_write(REG_FLUSH_BASE_LO, line_addr(line));
+    apb_write(REG_FLUSH_BASE_HI, 32'(line_addr(line) >> 32));
+    apb_write(REG_FLUSH_LIMIT_LO, line_addr(line));
+    apb_write(REG_FLUSH_LIMIT_HI, 32'(line_addr(line) >> 32));
+    log_start = env.creq_log.size();
+    apb_write(REG_FLUSH_CTRL, 3);
+
+    // With the slice idle the walk takes one operation a cycle, so the line's way comes about
+    // way cycles after the walker enters its set (read inside the slice)
+    while (32'(dut.u_flush.set_r) < line_set(line) && tb_log::errors == 0) @(posedge clk);
+    reached = env.now;
+    case ((round / 2) % 3)
+      0: request = store_op(line, (round / 3) % 4, '1, random_data());
+      1: request = load_op(line, round % 8);
+      default: request = atomic_op(OP_AMO, line, 8 * (round % 8), 1, AMO_ADD, 64'(round + 1));
+    endcase
+    while ((!sent || !dropped) && env.now - reached < 400 && tb_log::errors == 0) begin
+      if (!sent && env.now - reached >= int'(way) + offset) begin
+        env.l1s[3].workload.push_back(request);
+        sent = 1;
+      end
+      if (!dropped && !drop_at_inval && env.now - reached >= int'(way) + drop_offset) dropped = 1;
+      for (int r = log_start; r < env.creq_log.size() && !dropped; r++)
+        if (env.creq_log[r].line == line && env.creq_log[r].op == CREQ_INVAL &&
+            env.creq_log[r].dst == env.l1s[1].id)
+          dropped = 1;
+      if (dropped && env.l1s[1].holds(line)) env.l1s[1].drop_line(line);
+      @(posedge clk);
+    end
+    tb_log::check(sent, $sformatf("round %0d: the request was never sent", round));
+    wait_flush_done(waited, 1);
+    for (int r = log_start; r < env.creq_log.size(); r++)
+      if (env.creq_log[r].line == line && env.creq_log[r].op == CREQ_UPDATE) begin
+        ahead++;
+        break;
+      end
+    wait_op(request);
+    wait_quiet();
+  end
+  $display(
+      "MEASURED flush and request race: %0d rounds, %0d cleanups crossed an INVAL, %0d writes or AMOs performed ahead of the eviction",
+      ROUNDS, env.covered("cleanup crossing an INVAL") - crossings_before, ahead);
+  tb_log::check(env.covered("cleanup crossing an INVAL") - crossings_before >= RACE_MIN_CROSSINGS,
+                $sformatf("%0d cleanups crossed an INVAL in %0d rounds, expected at least %0d",
+                          env.covered("cleanup crossing an INVAL") - crossings_before, ROUNDS,
+                          RACE_MIN_CROSSINGS));
+
+  // A whole flush with the L1s quiet: memory equals the reference image of every line
+  apb_write(REG_FLUSH_CTRL, 1);
+  wait_flush_done(waited);
+  wait_quiet();
+  foreach (lines[i])
+    void'(env.ref_model.check_line("memory after the last flush", lines[i],
+                                   env.dram.peek(lines[i]), env.dram.peek_poison(lines[i]),
+                                   env.now));
   end_checks();
 endtask
 
