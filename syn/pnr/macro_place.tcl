@@ -5,10 +5,10 @@
 # could not reach them. We place them by hand so that every pin edge faces a channel of standard
 # cells, and leave the data arrays to the macro placer.
 
-set column_pitch 30.0
-set row_pitch 40.0
-set left 200.0
-set bottom 190.0
+set column_pitch 22.0
+set row_pitch 38.0
+set left 322.0
+set bottom 388.2
 set columns 9
 
 set regfiles {}
