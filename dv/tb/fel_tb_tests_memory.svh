@@ -249,6 +249,7 @@ int unsigned alias_reads_steered;
 
 task automatic steer_alias_reads(int unsigned first_set, int unsigned sets, int unsigned first_l1,
                                  int unsigned l1s);
+`ifndef FEL_GATE_LEVEL
   longint asked_at[int];
   int unsigned asks[int];
   int unsigned next_l1 = 0;
@@ -281,6 +282,9 @@ task automatic steer_alias_reads(int unsigned first_set, int unsigned sets, int 
       end
     end
   end
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "steer_alias_reads");
+`endif
 endtask
 
 // A flush operation passes through the buffer in two or three cycles unless it parks, so the walk
@@ -291,6 +295,7 @@ endtask
 localparam int unsigned ALIAS_ACK_DELAY = 800;
 
 task automatic open_slow_transactions(line_list_t held, int unsigned sharer, int unsigned writer);
+`ifndef FEL_GATE_LEVEL
   int unsigned sets[$];
   foreach (held[i]) if (!(int'(line_set(held[i])) inside {sets})) sets.push_back(line_set(held[i]));
   foreach (sets[k]) begin
@@ -304,6 +309,9 @@ task automatic open_slow_transactions(line_list_t held, int unsigned sharer, int
       if (line_set(held[i]) == sets[k])
         env.l1s[writer].workload.push_back(store_op(held[i], 0, 16'h00F0, random_data()));
   end
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "open_slow_transactions");
+`endif
 endtask
 
 // Flush while the L1s use lines whose tags equal the way numbers being walked, or only write them
@@ -423,6 +431,7 @@ longint starve_fill_cycle[$];
 // the 32 cycles of maintenance patience, so running the stream over the other 4,000 flush
 // operations would only make the test long.
 task automatic feed_starve_stream(int unsigned set, int unsigned l1s, int unsigned tags);
+`ifndef FEL_GATE_LEVEL
   int unsigned calm = 0;
   while (!starve_stop && tb_log::errors == 0) begin
     if (32'(dut.u_flush.set_r) > set && starve_entry.size() == 0) calm++;
@@ -437,10 +446,14 @@ task automatic feed_starve_stream(int unsigned set, int unsigned l1s, int unsign
                                               env.rng.below(WORDS_PER_LINE)));
     @(posedge clk);
   end
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "feed_starve_stream");
+`endif
 endtask
 
 // Fills of the set are seen in the tag array: a way that turns valid, or changes its tag
 task automatic watch_set_flush_ops(int unsigned set);
+`ifndef FEL_GATE_LEVEL
   tag_entry_t seen[WAYS];
   for (int w = 0; w < WAYS; w++) seen[w] = backdoor_tag(set_t'(set), way_t'(w));
   while (!starve_stop && tb_log::errors == 0) begin
@@ -479,6 +492,9 @@ task automatic watch_set_flush_ops(int unsigned set);
         starve_first_p2[slot] = env.now;
     end
   end
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "watch_set_flush_ops");
+`endif
 endtask
 
 // AR cycle of the burst that brought a line in by a cycle, -1 when none did
@@ -518,6 +534,7 @@ function automatic longint set_fills_by(int unsigned set, longint cycle);
 endfunction
 
 task automatic test_flush_starve_set();
+`ifndef FEL_GATE_LEVEL
   localparam int unsigned SET = 4;
   localparam int unsigned STREAM_L1S = 12;
   localparam int unsigned STREAM_TAGS = 64;
@@ -641,6 +658,9 @@ task automatic test_flush_starve_set();
   starve_stop = 1;
   run_programs();
   end_checks();
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "test_flush_starve_set");
+`endif
 endtask
 
 // A range flush of one line races a direct request to it, while a holder drops the line. Rounds
@@ -650,6 +670,7 @@ endtask
 // Every answer is judged by the reference model, and a last flush with the L1s quiet must leave
 // memory equal to its image.
 task automatic test_flush_request_race();
+`ifndef FEL_GATE_LEVEL
   localparam int unsigned ROUNDS = 24;
   localparam int unsigned RACE_MIN_CROSSINGS = 8;
   int unsigned crossings_before;
@@ -738,6 +759,9 @@ task automatic test_flush_request_race();
                                    env.dram.peek(lines[i]), env.dram.peek_poison(lines[i]),
                                    env.now));
   end_checks();
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "test_flush_request_race");
+`endif
 endtask
 
 // Flush while the L1s keep reading and writing
