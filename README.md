@@ -103,7 +103,14 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,371 of 1,384), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 57 of 57, none waived | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth) | 1,876 ps met with 25 ps to spare by the synthesis estimate, 267,377 cells of which 61,680 registers | 533 MHz | met before layout; layout not run |
+| Clock at the slow corner, full size (make synth) | 1,876 ps met with 25 ps to spare by the synthesis estimate, 267,377 cells of which 61,680 registers | 533 MHz | met by the estimate (RTL before the induction invariants were merged) |
+| Clock at the slow corner, synthesis estimate of the current RTL (make pnr) | 1,876 ps missed by 8 ps, latest path u_ctab.valid_r[3] to u_ingress.u_wait.hold_set_r[1]; 272,450 cells of which 61,680 registers | 533 MHz | not met |
+| Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 4,188 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
+| Worst slack after global routing, estimated parasitics (make pnr) | setup +0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]), hold -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) | no negative slack at 1,876 ps | not met |
+| Size after global routing (make pnr) | 435,868 standard cells (taps, clock tree and hold buffers included) and 68 macros, 52,376 um2 of standard cells, 59.4% of a 287,677 um2 core (540.6 um square die) | | |
+| Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 906 s | | met |
+| Equivalence of the routed netlist with the RTL (make pnr) | not run, because no layout completed | equivalent | not met |
+| Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -135,8 +142,23 @@ Targets and checks not met:
 - Formal: the proofs are bounded (depth 14 with free timing, 20 on one line, 44 on one fixed sequence of events). No
   unbounded proof was reached (abc pdr was undecided after five minutes), and with free timing no job reaches a
   completed fill, an eviction, an invalidation, a FULL_INVAL, an atomic or a flush.
-- The release flow (layout at both corners, equivalence of the routed netlist and the gate-level test) has no make
-  target yet and has not been run. The clock figure above is the synthesis estimate only.
+- The layout of the whole slice does not complete (`make pnr`), so there are no sign-off figures, no GDS and no
+  routed netlist to check. The tag and directory macros (fakeregfile_128x64) carry 211 signal pins on M4 at a 0.144 um
+  pitch along one long edge, with supply stripes on M4 between them, and detailed routing leaves thousands of M4
+  spacing faults and shorts at those edges. The first attempt, with the macro placer's packing two microns apart, left
+  3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
+  channel in front of every pin edge, pins on the M4 tracks), left 4,188 and stopped on unrouted nets. The data arrays
+  caused no faults. A layout unit by unit was not started.
+- Timing of the current RTL is short of the 1,876 ps clock: the synthesis estimate misses by 8 ps (u_ctab.valid_r[3]
+  to u_ingress.u_wait.hold_set_r[1], a path new with the merged RTL), and after global routing the worst hold slack
+  is -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) with setup met by 0.5 ps at WC. Both layout figures are estimates
+  before detailed routing.
+- Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
+  many ends need them at BC was not analysed.
+- At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
+  the slow one lacks. What this leaves out of the BC figures was not checked.
+- The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
+  directory check and its probes inside the slice, and the tests that need them stop with a fatal error.
 - The pipeline model runs only to a depth bound, and the message model runs the parity fault and the atomics only at
   the smaller sizes in the table above (CAS and AMO are left out of its atomics run because it then passes five
   minutes). On a loaded machine the 3/3/3 run can pass its five-minute limit.
