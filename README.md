@@ -105,11 +105,11 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 57 of 57, none waived | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth) | 1,876 ps met with 25 ps to spare by the synthesis estimate, 267,377 cells of which 61,680 registers | 533 MHz | met by the estimate (RTL before the induction invariants were merged) |
 | Clock at the slow corner, synthesis estimate of the current RTL (make pnr) | 1,876 ps missed by 8 ps, latest path u_ctab.valid_r[3] to u_ingress.u_wait.hold_set_r[1]; 272,450 cells of which 61,680 registers | 533 MHz | not met |
-| Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 4,188 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
+| Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 3,901 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
 | Worst slack after global routing, estimated parasitics (make pnr) | setup +0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]), hold -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) | no negative slack at 1,876 ps | not met |
 | Size after global routing (make pnr) | 435,868 standard cells (taps, clock tree and hold buffers included) and 68 macros, 52,376 um2 of standard cells, 59.4% of a 287,677 um2 core (540.6 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 906 s | | met |
-| Equivalence of the routed netlist with the RTL (make pnr) | not run, because no layout completed | equivalent | not met |
+| Equivalence of the routed netlist with the RTL (make pnr) | not run on the current RTL, because no layout completed; the routed netlist of the first layout attempt (RTL before the merge, with its router faults) was proven equal to that RTL by the same job in 408 s | equivalent | not met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
@@ -147,8 +147,8 @@ Targets and checks not met:
   pitch along one long edge, with supply stripes on M4 between them, and detailed routing leaves thousands of M4
   spacing faults and shorts at those edges. The first attempt, with the macro placer's packing two microns apart, left
   3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
-  channel in front of every pin edge, pins on the M4 tracks), left 4,188 and stopped on unrouted nets. The data arrays
-  caused no faults. A layout unit by unit was not started.
+  channel in front of every pin edge, pins on the M4 tracks), left 4,188 on the RTL before the merge and 3,901 on the
+  current RTL, and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
 - Timing of the current RTL is short of the 1,876 ps clock: the synthesis estimate misses by 8 ps (u_ctab.valid_r[3]
   to u_ingress.u_wait.hold_set_r[1], a path new with the merged RTL), and after global routing the worst hold slack
   is -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) with setup met by 0.5 ps at WC. Both layout figures are estimates
