@@ -1,6 +1,7 @@
 // Felling-L2 slice top
 module fel_l2
   import fel_pkg::*;
+  import fel_pipe_pkg::*;
 (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -101,6 +102,8 @@ module fel_l2
   pipe_op_t                      op;
   hold_t                         hold;
   set_t                          hold_set;
+  set_way_t    [     WAIT_N-1:0] kept;
+  set_way_t                      filled;
   logic                          ingress_idle;
   logic                          p2_valid;
   p2_outcome_t                   p2;
@@ -206,6 +209,8 @@ module fel_l2
 
   logic                          data_cmd_valid;
   data_cmd_t                     data_cmd;
+  logic                          data_fill_next_valid;
+  mshr_idx_t                     data_fill_next_mshr;
   logic        [      BEATS-1:0] beat_valid;
   rsp_idx_t    [      BEATS-1:0] beat_slot;
   data_t       [      BEATS-1:0] beat_data;
@@ -234,6 +239,7 @@ module fel_l2
   rsp_idx_t                      rsp_alloc_slot;
 
   logic        [PROTO_SRC_N-1:0] proto_err;
+  logic        [ CTAB_ERR_W-1:0] ctab_proto_err_count;
   logic                          dir_parity_err;
   line_t                         dir_parity_line;
   logic                          axi_rerr;
@@ -328,8 +334,10 @@ module fel_l2
       .i_wb_free         (wb_free_pulse),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_filled          (filled),
       .o_hold            (hold),
       .o_hold_set        (hold_set),
+      .o_kept            (kept),
       .o_idle            (ingress_idle)
   );
 
@@ -384,10 +392,12 @@ module fel_l2
       .i_op                   (op),
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
+      .i_kept                 (kept),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
       .o_flush_leave          (flush_leave),
+      .o_filled               (filled),
       .o_ctab_lookup_line     (ctab_lookup_line),
       .o_ctab_lookup_set      (ctab_lookup_set),
       .i_ctab_lookup_hit      (ctab_lookup_hit),
@@ -435,13 +445,15 @@ module fel_l2
       .o_wb_alloc_line        (wb_alloc_line),
       .o_data_cmd_valid       (data_cmd_valid),
       .o_data_cmd             (data_cmd),
+      .o_data_fill_next_valid (data_fill_next_valid),
+      .o_data_fill_next_mshr  (data_fill_next_mshr),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
       .o_rsp_cmd_valid        (rsp_cmd_valid),
       .o_rsp_cmd              (rsp_cmd),
       .i_rsp_alloc_slot       (rsp_alloc_slot),
-      .o_proto_err            (proto_err[2]),
+      .o_proto_err            (proto_err[1]),
       .o_dir_parity_err       (dir_parity_err),
       .o_dir_parity_line      (dir_parity_line)
   );
@@ -452,6 +464,8 @@ module fel_l2
       .i_rst_n           (i_rst_n),
       .i_cmd_valid       (data_cmd_valid),
       .i_cmd             (data_cmd),
+      .i_fill_next_valid (data_fill_next_valid),
+      .i_fill_next_mshr  (data_fill_next_mshr),
       .o_fill_rd_idx     (fill_rd_idx),
       .o_fill_rd_beat    (fill_rd_beat),
       .i_fill_rd_data    (fill_rd_data),
@@ -642,7 +656,7 @@ module fel_l2
       .o_epoch            (epoch),
       .o_idle             (ctab_idle),
       .o_flush_open       (ctab_flush_open),
-      .o_proto_err        (proto_err[1])
+      .o_proto_err_count  (ctab_proto_err_count)
   );
 
   // Coherence request engine
@@ -739,6 +753,7 @@ module fel_l2
       .i_flush_busy      (flush_busy),
       .i_flush_done      (flush_done),
       .i_proto_err       (proto_err),
+      .i_proto_err_count (ctab_proto_err_count),
       .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_corr_addr   (ecc_corr_addr),
       .i_ecc_corr_synd   (ecc_corr_synd),

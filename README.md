@@ -101,9 +101,9 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,371 of 1,384), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 57 of 57, none waived | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth) | 1,876 ps met with 25 ps to spare by the synthesis estimate, 267,377 cells of which 61,680 registers | 533 MHz | met by the estimate (RTL before the induction invariants were merged) |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,394 of 1,407), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 79 of 79, none waived | 30 drawn, at most two waived | met |
+| Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis estimate of the current RTL (make pnr) | 1,876 ps missed by 8 ps, latest path u_ctab.valid_r[3] to u_ingress.u_wait.hold_set_r[1]; 272,450 cells of which 61,680 registers | 533 MHz | not met |
 | Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 3,901 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
 | Worst slack after global routing, estimated parasitics (make pnr) | setup +0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]), hold -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) | no negative slack at 1,876 ps | not met |
@@ -117,14 +117,15 @@ is randomly held not ready, which the 4-cycle bound excludes.
 
 Protocol models (`make model`, run outside CI; the document Protocol and pipeline models says what each leaves out):
 
-| Configuration | States | Result |
-|---|---|---|
-| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | no error, no deadlock |
-| Message model, 3/2/2 with LL/SC (CAS and AMO off) | 2,967,780 | no error, no deadlock |
-| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | no error, no deadlock |
-| Message model, 3/3/3, full exploration | 3,091,018 | no error, no deadlock |
-| Message model, 4/2/2, full exploration | 1,105,863 | no error, no deadlock |
-| Pipeline model, depth 28 (14 cycles after reset) | 3,902,053 | no error to that depth |
+| Configuration | States | Time | Result |
+|---|---|---|---|
+| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | 97 s | no error, no deadlock |
+| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO | 428,088 | 15 s | no error, no deadlock |
+| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | 113 s | no error, no deadlock |
+| Message model, 3/3/3 without evictions on their own | 2,029,118 | 183 s | no error, no deadlock |
+| Message model, 4/2/2 | 1,105,863 | 129 s | no error, no deadlock |
+| Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
+| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments):
 
@@ -159,9 +160,10 @@ Targets and checks not met:
   the slow one lacks. What this leaves out of the BC figures was not checked.
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
   directory check and its probes inside the slice, and the tests that need them stop with a fatal error.
-- The pipeline model runs only to a depth bound, and the message model runs the parity fault and the atomics only at
-  the smaller sizes in the table above (CAS and AMO are left out of its atomics run because it then passes five
-  minutes). On a loaded machine the 3/3/3 run can pass its five-minute limit.
+- The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
+  only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
+  only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
+  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail.
 - 13 RTL lines and 3 branches are not reached by any test (listed by `make coverage`); whether each can be reached at
   the ports has not been checked.
 - The top-level test test_ecc_poison_merge (a double-bit error followed by a partial write, a full-word write, an
