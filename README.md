@@ -108,9 +108,9 @@ specification's target only where the last column says so.
 | Layout of the whole slice at WC and BC (make pnr, RTL before the latest merge of main) | not completed: detailed routing left 3,901 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
 | Worst slack after global routing, estimated parasitics (make pnr, RTL before the latest merge of main) | setup +0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]), hold -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) | no negative slack at 1,876 ps | not met |
 | Size after global routing (make pnr, RTL before the latest merge of main) | 435,868 standard cells (taps, clock tree and hold buffers included) and 68 macros, 52,376 um2 of standard cells, 59.4% of a 287,677 um2 core (540.6 um square die) | | |
-| Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 906 s | | met |
+| Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
 | Equivalence of the routed netlist with the RTL (make pnr) | not run on the current RTL, because no layout completed; the routed netlist of the first layout attempt (RTL before the merge, with its router faults) was proven equal to that RTL by the same job in 408 s | equivalent | not met |
-| Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset, 26 s | | met |
+| Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
