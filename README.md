@@ -106,8 +106,8 @@ specification's target only where the last column says so.
 | Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout at the clock itself (make pnr) | 1,876 ps met with 47 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r[5] to u_pipe.p2_r[86]; 275,683 cells of which 61,871 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr, RTL before the latest merge of main) | not completed: detailed routing left 3,901 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
-| Worst slack after global routing, estimated parasitics (make pnr, RTL before the latest merge of main) | setup +0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]), hold -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) | no negative slack at 1,876 ps | not met |
-| Size after global routing (make pnr, RTL before the latest merge of main) | 435,868 standard cells (taps, clock tree and hold buffers included) and 68 macros, 52,376 um2 of standard cells, 59.4% of a 287,677 um2 core (540.6 um square die) | | |
+| Worst slack after global routing, estimated parasitics (make pnr) | setup -11.8 ps at WC (38 ends, -194 ps in all; worst u_ingress.u_wait.state_r[1] to the directory macro u_dir_ram g_row[1].g_col[4]), hold +0.04 ps at BC (i_rst_n to u_ctab.epoch_r[7]) | no negative slack at 1,876 ps | not met |
+| Size after global routing (make pnr) | 411,837 standard cells (taps, clock tree and hold buffers included) and 68 macros, 49,907 um2 of standard cells, 58.5% of a 287,677 um2 core (540.6 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
 | Equivalence of the routed netlist with the RTL (make pnr) | not run on the current RTL, because no layout completed; the routed netlist of the first layout attempt (RTL before the merge, with its router faults) was proven equal to that RTL by the same job in 408 s | equivalent | not met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
@@ -150,9 +150,11 @@ Targets and checks not met:
   3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
   channel in front of every pin edge, pins on the M4 tracks), left 4,188 on the RTL before the merge and 3,901 on the
   current RTL, and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
-- After global routing the worst hold slack is -0.3 ps at BC (i_rst_n to u_pipe.p1_line_r[0]) and setup is met by
-  only 0.5 ps at WC (i_axi_rvalid to u_mshr.r_user_r[1]). Both are estimates before detailed routing, taken on the RTL
-  before the latest merge of main.
+- After global routing the current RTL misses setup at WC by 11.8 ps on 38 ends, the worst from
+  u_ingress.u_wait.state_r[1] to the directory macro u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[1].g_col[4].u_macro, and
+  meets hold at BC by 0.04 ps (i_rst_n to u_ctab.epoch_r[7]). These are estimates before detailed routing. The RTL
+  before the latest merge of main met setup there by 0.5 ps and missed hold by 0.3 ps (i_rst_n to
+  u_pipe.p1_line_r[0]).
 - Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
   many ends need them at BC was not analysed.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
