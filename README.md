@@ -105,7 +105,7 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 79 of 79, none waived | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout at the clock itself (make pnr) | 1,876 ps met with 47 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r[5] to u_pipe.p2_r[86]; 275,683 cells of which 61,871 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr, RTL before the latest merge of main) | not completed: detailed routing left 3,901 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
+| Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 4,099 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
 | Worst slack after global routing, estimated parasitics (make pnr) | setup -11.8 ps at WC (38 ends, -194 ps in all; worst u_ingress.u_wait.state_r[1] to the directory macro u_dir_ram g_row[1].g_col[4]), hold +0.04 ps at BC (i_rst_n to u_ctab.epoch_r[7]) | no negative slack at 1,876 ps | not met |
 | Size after global routing (make pnr) | 411,837 standard cells (taps, clock tree and hold buffers included) and 68 macros, 49,907 um2 of standard cells, 58.5% of a 287,677 um2 core (540.6 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
@@ -148,8 +148,8 @@ Targets and checks not met:
   pitch along one long edge, with supply stripes on M4 between them, and detailed routing leaves thousands of M4
   spacing faults and shorts at those edges. The first attempt, with the macro placer's packing two microns apart, left
   3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
-  channel in front of every pin edge, pins on the M4 tracks), left 4,188 on the RTL before the merge and 3,901 on the
-  current RTL, and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
+  channel in front of every pin edge, pins on the M4 tracks), left 4,188, 3,901 and 4,099 on three successive
+  versions of the RTL (the last the current one), and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
 - After global routing the current RTL misses setup at WC by 11.8 ps on 38 ends, the worst from
   u_ingress.u_wait.state_r[1] to the directory macro u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[1].g_col[4].u_macro, and
   meets hold at BC by 0.04 ps (i_rst_n to u_ctab.epoch_r[7]). These are estimates before detailed routing. The RTL
