@@ -103,7 +103,9 @@ Tests
        wait at P0 until every write pass of their set has left. While a
        woken one waits there, no read-modify-write may pass it, and it must
        issue within nine cycles of its first wait (the testbench prints the
-       longest wait).
+       longest wait). It runs on seeds 1 and 3, because seed 1 alone never
+       brings the fill of a flush operation's own way while that operation
+       is in the pipeline (a deliberate fault of that wake-up survived it).
      - Arrival order per line
      - passes
    * - pipe (unit)
