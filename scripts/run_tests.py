@@ -67,7 +67,8 @@ def main():
         for _, words in read_rows(args.unit_list):
             name, top, file_list, seed = words[0], words[1], words[2], words[3]
             command = prefix + ["-f", file_list, "--top", top, "--seed", seed, "+SEED=" + seed]
-            unit_jobs.append(("unit_" + name, command, name))
+            # A second run of a unit on another seed is named unit.label and passes on the unit's marker
+            unit_jobs.append(("unit_" + name, command, name.split(".")[0]))
 
     # The first top-level test goes ahead of the unit tests, so a simulator that builds once per
     # file list starts its longest build first

@@ -47,7 +47,8 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
   AXI user signals.
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
-  block.
+  block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
+  however many misses reach its set.
 
 ## Layout
 
@@ -58,9 +59,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 | dv/ | top-level testbench, reference model, test lists, unit testbenches, formal harness (dv/formal/) and mutant table |
 | doc/ | interface specification, design description, design review, test plan, protocol models |
 | model/ | protocol models for the rumur model checker |
-| syn/ | synthesis constraints |
+| syn/ | timing constraints, and the layout configuration and its scripts (syn/pnr/) |
 | tools/ | everything specific to the team's simulator and synthesis tools |
-| scripts/ | test runner, open-simulator wrapper, coverage summary, mutant draw and run |
+| scripts/ | test runner, open-simulator wrapper, coverage summary, mutant draw and run, layout figures |
 
 ## Running the checks
 
@@ -77,8 +78,9 @@ top-level tests on fixed seeds in the team simulator, and six of them again from
 exclusion is in dv/coverage_waivers.txt with its reason). `make formal` runs the SymbiYosys jobs of dv/formal/ at three
 L1s and two sets of two ways. `make mutants` runs every deliberate one-line fault of dv/mutants/table.tsv against its
 test. `make test-open` runs the unit testbenches and a subset of the top-level tests in Verilator without coverage.
-`make model` and `make synth` run outside CI. The README in tools/ names the tools behind each target. The whole CI run
-took 16 minutes on a clean clone on 8 cores.
+`make model`, `make synth` and `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
+netlist and the gate-level test) run outside CI. The README in tools/ names the tools behind each target. The whole CI
+run took 15 minutes on a clean clone on 8 cores, with a layout running beside it.
 
 ## Measured results
 
@@ -101,9 +103,9 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 99.1% (1,394 of 1,407), branches 99.6% (805 of 808), 16 of 16 cover points | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 79 of 79, none waived | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met by the estimate |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; three default arms excluded with their reasons | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 93 of 94, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout at the clock itself (make pnr) | 1,876 ps met with 47 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r[5] to u_pipe.p2_r[86]; 275,683 cells of which 61,871 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 4,099 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
 | Worst slack after global routing, estimated parasitics (make pnr) | setup -11.8 ps at WC (38 ends, -194 ps in all; worst u_ingress.u_wait.state_r[1] to the directory macro u_dir_ram g_row[1].g_col[4]), hold +0.04 ps at BC (i_rst_n to u_ctab.epoch_r[7]) | no negative slack at 1,876 ps | not met |
@@ -127,54 +129,63 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
 | Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
-Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments):
+Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
+the chain of unit assumptions):
 
 | Job | Result |
 |---|---|
-| Free environment, bounded model check | every property holds to depth 14 |
-| One line, bounded model check | every property holds to depth 20 |
+| Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
+| Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
+| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once |
+| Free environment, bounded model check (bmc) | every property holds to depth 14 |
+| One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
-| Cover jobs | every cover point reached: a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration |
+| Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a crossing cleanup closing an INVAL and a retired FULL_INVAL (the last two on the coherence unit only) |
 
 ## Known issues
 
 Targets and checks not met:
 
-- Formal: the proofs are bounded (depth 14 with free timing, 20 on one line, 44 on one fixed sequence of events). No
-  unbounded proof was reached (abc pdr was undecided after five minutes), and with free timing no job reaches a
-  completed fill, an eviction, an invalidation, a FULL_INVAL, an atomic or a flush.
-- The layout of the whole slice does not complete (`make pnr`), so there are no sign-off figures, no GDS and no
-  routed netlist to check. The tag and directory macros (fakeregfile_128x64) carry 211 signal pins on M4 at a 0.144 um
-  pitch along one long edge, with supply stripes on M4 between them, and detailed routing leaves thousands of M4
-  spacing faults and shorts at those edges. The first attempt, with the macro placer's packing two microns apart, left
-  3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
-  channel in front of every pin edge, pins on the M4 tracks), left 4,188, 3,901 and 4,099 on three successive
-  versions of the RTL (the last the current one), and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
-- After global routing the current RTL misses setup at WC by 11.8 ps on 38 ends, the worst from
-  u_ingress.u_wait.state_r[1] to the directory macro u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[1].g_col[4].u_macro, and
-  meets hold at BC by 0.04 ps (i_rst_n to u_ctab.epoch_r[7]). These are estimates before detailed routing. The RTL
-  before the latest merge of main met setup there by 0.5 ps and missed hold by 0.3 ps (i_rst_n to
-  u_pipe.p1_line_r[0]).
+- The layout of the whole slice does not complete (`make pnr`), so there are no sign-off figures at either corner, no
+  GDS and no routed netlist of the current RTL to check for equivalence. The tag and directory macros
+  (fakeregfile_128x64) carry 211 signal pins on M4 at a 0.144 um pitch along one edge, with supply stripes on M4
+  between them, and detailed routing leaves about 4,000 M4 spacing faults and shorts at those edges. With the macro
+  placer's packing it left 3,614 faults and failed at extraction. With the hand placement of syn/pnr/macro_place.tcl
+  (a 13.6 um channel in front of every pin edge) it left 4,188, 3,901 and 4,099 on three successive versions of the
+  RTL, the last the current one, and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit
+  was not started.
+- After global routing (estimated parasitics) the current RTL misses setup at WC by 11.8 ps on 38 ends, the worst from
+  the wait buffer's slot state (u_ingress.u_wait.state_r) through the ingress pick to the address of a directory macro.
+  That path has not been restructured yet. Hold at BC is met by 0.04 ps.
 - Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
   many ends need them at BC was not analysed.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
   directory check and its probes inside the slice, and the tests that need them stop with a fatal error.
+- Formal: the exactly-once accounting is proved without a bound on four units (coherence table with sink, response
+  formatter, wait buffer, pipeline), but not on the whole slice. The unit proofs' input assumptions are checked on the
+  slice only by bounded jobs and in simulation, and the ingress request and cleanup queues, the miss tracker's delivery
+  of a fill to its targets and the directory-dependent open counts have no unit proof. abc pdr on the coherence unit
+  was undecided after ten minutes. With free timing the slice jobs reach no completed line response, no eviction with
+  write-back, no BCAST_INVAL answered, no flush and no FULL_INVAL. The replay of a woken waiter within the
+  specification's bound is asserted in simulation only, because credit backpressure leaves no provable bound.
 - The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
   only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
   only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
-  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail.
-- 13 RTL lines and 3 branches are not reached by any test (listed by `make coverage`); whether each can be reached at
-  the ports has not been checked.
-- The top-level test test_ecc_poison_merge (a double-bit error followed by a partial write, a full-word write, an
-  atomic and a scrub) is planned and not written; the data array's unit testbench and test_poison_writeback cover the
-  merge rules.
-- test_flush_tag_equals_way meets its cover point (a request waiting behind a flush operation whose way equals its
-  tag) only twice per run, so a small change of timing can leave it unmet.
+  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
+  model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
+  proof of the wait buffer and test_flush_starve_set only.
 
-Weaknesses found by reasoning and not run:
+Weaknesses found by tests or reasoning and not fixed:
 
-- A flush operation whose way is reserved again and again by different misses has no stated wait bound.
+- The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
+  most one fill), so test_flush_starve_set reads wait-buffer and pipeline state to check it and breaks on a rename.
+- No test places a miss directly ahead of a flush operation over a line outside the flush range (the line filled
+  afterwards must be evicted if it is in range).
+- The coherence unit's testbench (the mutants' test for the table) does not notice a dropped "answer beyond the count"
+  error; the table's own unit testbench and the coherence unit proof do.
+- Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
 
 No test is listed as failing in dv/known_issues.txt.
