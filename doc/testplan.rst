@@ -1297,8 +1297,8 @@ branches, and ``make coverage`` exits non-zero below it unless
 lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
-The last ``make coverage`` run gave the figures below, over 14 unit
-testbenches and 85 top-level tests. A run that fails writes no coverage
+The last ``make coverage`` run gave the figures below, over 15 unit
+testbench runs and 88 top-level tests. A run that fails writes no coverage
 data. Four exclusions are in force: the simulation models of the SRAM
 macros, which the layout replaces, the named property declarations of the
 concurrent assertions, which Verilator counts as lines that no run can
@@ -1315,7 +1315,7 @@ cannot run, because their registers only ever hold the named values.
      - Target
      - State
    * - Lines of the RTL
-     - 100.0% (1,396 of 1,396)
+     - 100.0% (1,401 of 1,401)
      - 90%
      - met
    * - Branches of the RTL
@@ -1327,7 +1327,7 @@ cannot run, because their registers only ever hold the named values.
      - 16
      - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 99 of 99
+     - 103 of 103
      - every test
      - met
 
