@@ -8,7 +8,7 @@
 # The pins are 24 nm squares at the very edge, and the macro's own M4 supply rails start 24 nm
 # behind them, closer than the 72 nm that wide M4 needs. Where an M5 track ran over the pin column
 # the router dropped a via onto every pin, whose M4 pad reached the rails and whose M5 stubs
-# collided along that one track. Those three columns held about 3,700 of the 4,000 faults of the
+# collided along that one track. Those three columns held about 3,800 of the 4,000 faults of the
 # earlier layouts. The column pitch is therefore a whole number of M5 pitches, so that every pin
 # edge sits 32 nm past an M5 track (the columns placed that way had the fewest faults), and an M5
 # blockage in front of each pin edge makes the router leave the pins on M4 before it climbs.

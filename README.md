@@ -105,9 +105,9 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 79 of 79, none waived | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth) | 1,876 ps met with 30 ps to spare by the synthesis estimate, 269,787 cells of which 61,816 registers; built for a period 100 ps shorter (`make synth SYNTH_FIGURES='aim 0.946'`), 137 ps to spare with 271,420 cells | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout at the clock itself (make pnr) | 1,876 ps met with 47 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r[5] to u_pipe.p2_r[86]; 275,683 cells of which 61,871 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | not completed: detailed routing left 4,099 spacing faults and shorts at the pins of the tag and directory macros, and the flow stopped on unrouted nets | every net routed, no router violation | not met |
-| Worst slack after global routing, estimated parasitics (make pnr) | setup -11.8 ps at WC (38 ends, -194 ps in all; worst u_ingress.u_wait.state_r[1] to the directory macro u_dir_ram g_row[1].g_col[4]), hold +0.04 ps at BC (i_rst_n to u_ctab.epoch_r[7]) | no negative slack at 1,876 ps | not met |
-| Size after global routing (make pnr) | 411,837 standard cells (taps, clock tree and hold buffers included) and 68 macros, 49,907 um2 of standard cells, 58.5% of a 287,677 um2 core (540.6 um square die) | | |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup -112.6 ps at WC (-3,018.7 ps in all; worst i_apb_pwdata[0] to u_csr.ecc_scrub_drop_count_r[20], worst between registers -45.1 ps), +376.6 ps at BC; hold +9.0 ps at WC, +4.2 ps at BC | no negative slack at 1,876 ps | not met |
+| Size after routing (make pnr) | 391,884 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,384 um2 of cells and macros, 58.5% of a 287,880 um2 core (540.7 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
 | Equivalence of the routed netlist with the RTL (make pnr) | not run on the current RTL, because no layout completed; the routed netlist of the first layout attempt (RTL before the merge, with its router faults) was proven equal to that RTL by the same job in 408 s | equivalent | not met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
@@ -143,18 +143,22 @@ Targets and checks not met:
 - Formal: the proofs are bounded (depth 14 with free timing, 20 on one line, 44 on one fixed sequence of events). No
   unbounded proof was reached (abc pdr was undecided after five minutes), and with free timing no job reaches a
   completed fill, an eviction, an invalidation, a FULL_INVAL, an atomic or a flush.
-- The layout of the whole slice does not complete (`make pnr`), so there are no sign-off figures, no GDS and no
-  routed netlist to check. The tag and directory macros (fakeregfile_128x64) carry 211 signal pins on M4 at a 0.144 um
-  pitch along one long edge, with supply stripes on M4 between them, and detailed routing leaves thousands of M4
-  spacing faults and shorts at those edges. The first attempt, with the macro placer's packing two microns apart, left
-  3,614 faults and failed at extraction. The second, with the hand placement of syn/pnr/macro_place.tcl (a 13.6 um
-  channel in front of every pin edge, pins on the M4 tracks), left 4,188, 3,901 and 4,099 on three successive
-  versions of the RTL (the last the current one), and stopped on unrouted nets. The data arrays caused no faults. A layout unit by unit was not started.
-- After global routing the current RTL misses setup at WC by 11.8 ps on 38 ends, the worst from
-  u_ingress.u_wait.state_r[1] to the directory macro u_pipe.u_tagdir.u_dir_ram.g_macro.g_row[1].g_col[4].u_macro, and
-  meets hold at BC by 0.04 ps (i_rst_n to u_ctab.epoch_r[7]). These are estimates before detailed routing. The RTL
-  before the latest merge of main met setup there by 0.5 ps and missed hold by 0.3 ps (i_rst_n to
-  u_pipe.p1_line_r[0]).
+- The layout of the whole slice (`make pnr`) routes with no router violation, but it misses setup at WC (next item).
+  No DRC or LVS beyond the router's own check was run. The first layouts stopped in detailed routing with about 4,000
+  M4 spacing faults and shorts at the pin edges of the tag and directory macros (fakeregfile_128x64), 3,614 with the
+  macro placer's packing and 4,188, 3,901 and 4,099 with a hand placement on three versions of the RTL. These macros
+  carry 211 signal pins on M4 at a 0.144 um pitch along one long edge, and their own M4 supply rails start 24 nm
+  behind the pins, closer than wide M4 may come. In the three columns whose pins lay under an M5 track the router
+  dropped a via onto every pin, and those columns held 3,802 of the 3,974 faults in the last report. The hand
+  placement of syn/pnr/macro_place.tcl now puts every pin edge 32 nm past an M5 track and blocks M5 in front of the
+  pins, and with that the layout routed with no fault.
+- After routing, with extracted parasitics, the slice misses setup at WC by 112.6 ps (-3,018.7 ps in all) and meets
+  hold at both corners (+9.0 ps at WC, +4.2 ps at BC). The worst path runs from the input i_apb_pwdata[0] to
+  u_csr.ecc_scrub_drop_count_r[20] and carries 37 hold buffers (992 ps). Their likely cause, read from this path and
+  not checked further, is that the input's minimum delay (94 ps) counts from the ideal clock while the capturing
+  register sees about 600 ps of clock tree. The input constraints were not changed. The worst path between registers
+  misses by 45.1 ps (u_csr.axi_rerr_count_r[0] to u_csr.axi_rerr_count_r[26]). After global routing the same RTL had
+  been estimated 11.8 ps short at WC.
 - Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
   many ends need them at BC was not analysed.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
