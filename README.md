@@ -109,7 +109,7 @@ specification's target only where the last column says so.
 | Worst slack after routing, extracted parasitics (make pnr) | setup -112.6 ps at WC (-3,018.7 ps in all; worst i_apb_pwdata[0] to u_csr.ecc_scrub_drop_count_r[20], worst between registers -45.1 ps), +376.6 ps at BC; hold +9.0 ps at WC, +4.2 ps at BC | no negative slack at 1,876 ps | not met |
 | Size after routing (make pnr) | 391,884 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,384 um2 of cells and macros, 58.5% of a 287,880 um2 core (540.7 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
-| Equivalence of the routed netlist with the RTL (make pnr) | not run on the current RTL, because no layout completed; the routed netlist of the first layout attempt (RTL before the merge, with its router faults) was proven equal to that RTL by the same job in 408 s | equivalent | not met |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 216 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
