@@ -10,9 +10,11 @@ PNR_FLOW_RESULTS = $(PNR_BUILD)/flow/results/asap7/fel_l2/base
 PNR_FLOW_REPORTS = $(PNR_BUILD)/flow/reports/asap7/fel_l2/base
 PNR_FLOW_LOGS = $(PNR_BUILD)/flow/logs/asap7/fel_l2/base
 
-# Synthesis for layout at the clock of the constraints (make synth aims shorter), with its inner
-# stages kept as hints for eqcheck
+# Synthesis for layout with the figures of make synth (SYNTH_FIGURES, a period 100 ps short of the
+# clock by default, so the layout keeps some margin for wires), with its inner stages kept as hints
+# for eqcheck
 PNR_SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/fel_l2.sdc --same-polarity \
+  $(if $(SYNTH_FIGURES),--figures '$(SYNTH_FIGURES)') \
   --threads $(PNR_CORES) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --stages $(PNR_EQ_DIR)/in/stages --stat $(PNR_BUILD)/synth/fel_l2.stat -o $(PNR_NETLIST) -f $(RTL_LIST)
 
