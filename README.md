@@ -106,12 +106,12 @@ specification's target only where the last column says so.
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 93 of 94, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout at the clock itself (make pnr) | 1,876 ps met with 47 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r[5] to u_pipe.p2_r[86]; 275,683 cells of which 61,871 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup -112.6 ps at WC (-3,018.7 ps in all; worst i_apb_pwdata[0] to u_csr.ecc_scrub_drop_count_r[20], worst between registers -45.1 ps), +376.6 ps at BC; hold +9.0 ps at WC, +4.2 ps at BC | no negative slack at 1,876 ps | not met |
-| Size after routing (make pnr) | 391,884 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,384 um2 of cells and macros, 58.5% of a 287,880 um2 core (540.7 um square die) | | |
+| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 140 ps to spare by the synthesis estimate, 272,923 cells of which 61,871 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup -113.9 ps at WC (-2,744.7 ps in all), +395.4 ps at BC; hold +8.4 ps at WC, +2.3 ps at BC | no negative slack at 1,876 ps | not met |
+| Size after routing (make pnr) | 392,681 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,924 um2 of cells and macros, 58.7% of a 287,966 um2 core (540.9 um square die) | | |
 | Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 216 s | equivalent | met |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 178 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
@@ -148,9 +148,8 @@ the chain of unit assumptions):
 Targets and checks not met:
 
 - The layout of the whole slice (`make pnr`) routes with no router violation, but it misses setup at WC (next item).
-  No DRC or LVS beyond the router's own check was run. The layout figures come from the steps of make pnr
-  (pnr-synth, pnr-layout, pnr-figures, pnr-equivalence, pnr-gate-sim) run one after another in a working tree; make pnr
-  as one command has not been run from a clean clone. The first layouts stopped in detailed routing with about 4,000
+  No DRC or LVS beyond the router's own check was run. The layout figures come from one run of make pnr in a working
+  tree on 8 cores, which fails only on the WC setup slack; make pnr has not been run from a clean clone. The first layouts stopped in detailed routing with about 4,000
   M4 spacing faults and shorts at the pin edges of the tag and directory macros (fakeregfile_128x64), 3,614 with the
   macro placer's packing and 4,188, 3,901 and 4,099 with a hand placement on three versions of the RTL. These macros
   carry 211 signal pins on M4 at a 0.144 um pitch along one long edge, and their own M4 supply rails start 24 nm
@@ -158,14 +157,15 @@ Targets and checks not met:
   dropped a via onto every pin, and those columns held 3,802 of the 3,974 faults in the last report. The hand
   placement of syn/pnr/macro_place.tcl now puts every pin edge 32 nm past an M5 track and blocks M5 in front of the
   pins, and with that the layout routed with no fault.
-- After routing, with extracted parasitics, the slice misses setup at WC by 112.6 ps (-3,018.7 ps in all) and meets
-  hold at both corners (+9.0 ps at WC, +4.2 ps at BC). The worst path runs from the input i_apb_pwdata[0] to
-  u_csr.ecc_scrub_drop_count_r[20] and carries 37 hold buffers (992 ps). Their likely cause, read from this path and
-  not checked further, is that the input's minimum delay (94 ps) counts from the ideal clock while the capturing
-  register sees about 600 ps of clock tree. The input constraints were not changed. The worst path between registers
-  misses by 45.1 ps (u_csr.axi_rerr_count_r[0] to u_csr.axi_rerr_count_r[26]), the carry chain of a 32-bit error
-  counter's increment, which has not been restructured yet. After global routing the same RTL had been estimated
-  11.8 ps short at WC.
+- After routing, with extracted parasitics, the slice misses setup at WC by 113.9 ps (-2,744.7 ps in all) and meets
+  hold at both corners (+8.4 ps at WC, +2.3 ps at BC). In the layout before this one (synthesis at the clock itself)
+  the worst path ran from the input i_apb_pwdata[0] to u_csr.ecc_scrub_drop_count_r[20] through 37 hold buffers
+  (992 ps). Their likely cause, read from that path and not checked further, is that the input's minimum delay
+  (94 ps) counts from the ideal clock while the capturing register sees about 600 ps of clock tree; hold repair
+  reported 14,440 ends short of hold before it ran. The input constraints were not changed. The worst path between
+  registers there missed by 45.1 ps (u_csr.axi_rerr_count_r[0] to u_csr.axi_rerr_count_r[26]), the carry chain of a
+  32-bit error counter's increment, which has not been restructured. The paths of the last layout were not broken
+  down by kind.
 - Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
   many ends need them at BC was not analysed.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
