@@ -110,7 +110,6 @@ specification's target only where the last column says so.
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup -113.9 ps at WC (-2,744.7 ps in all), +395.4 ps at BC; hold +8.4 ps at WC, +2.3 ps at BC | no negative slack at 1,876 ps | not met |
 | Size after routing (make pnr) | 392,681 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,924 um2 of cells and macros, 58.7% of a 287,966 um2 core (540.9 um square die) | | |
-| Equivalence of the synthesized netlist with the RTL (the equivalence job of make pnr, run by hand on the synthesized netlist) | equivalent, whole slice, 237 s | | met |
 | Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 178 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
