@@ -44,22 +44,13 @@ module fel_pipe_formal
 );
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
   logic checking;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= 1'b1;
-    end
-  end
-
-  assign checking = started_r && i_rst_n;
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  fel_formal_reset_start u_reset_start (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_checking(checking)
+  );
 
   // Operations as the ingress sends them: every request, flush and scrub owns a wait slot and
   // fills and cleanups none, a request with no error has a known opcode and AMO code, and an

@@ -17,24 +17,13 @@ module fel_rsp_formal
   localparam int unsigned TARGET_W = (MSHR_TARGETS > 1) ? $clog2(MSHR_TARGETS) : 1;
 
   // Reset in the first cycle
-  logic started_r = 1'b0;
   logic checking;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= 1'b1;
-    end
-  end
-
-  assign checking = started_r && i_rst_n;
-
-`ifdef FORMAL
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
-`endif
+  fel_formal_reset_start u_reset_start (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_checking(checking)
+  );
 
   // ---------------------------------------------------------------------
   // Formatter and its inputs

@@ -6,4 +6,5 @@ rtl/fel_plru.sv
 rtl/fel_tagdir.sv
 rtl/fel_pipe_decide.sv
 rtl/fel_pipe.sv
+dv/formal/fel_formal_reset_start.sv
 dv/formal/fel_pipe_formal.sv

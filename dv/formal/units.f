@@ -2,6 +2,7 @@
 rtl/fel_pkg.sv
 rtl/fel_pipe_pkg.sv
 dv/formal/fel_formal_pkg.sv
+dv/formal/fel_formal_reset_start.sv
 rtl/fel_sink.sv
 rtl/fel_ctab.sv
 rtl/fel_rsp.sv
