@@ -59,6 +59,7 @@ module fel_coh_formal
   line_t                           free_line;
   logic                            free_full;
   logic           [CTAB_ERR_W-1:0] ctab_proto_err_count;
+  logic                            full_open;
   count_t                          l1_present;
 
   fel_sink u_sink (
@@ -132,7 +133,7 @@ module fel_coh_formal
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
       .o_free_full        (free_full),
-      .o_full_open        (),
+      .o_full_open        (full_open),
       .o_full_line        (full_line),
       .i_full_queued      (sink_full_queued || i_free.ingress_full_queued),
       .o_epoch            (),
@@ -346,6 +347,34 @@ module fel_coh_formal
   end
 
   // ---------------------------------------------------------------------
+  // Entries taken and the FULL_INVAL flag raised only by an open
+  // ---------------------------------------------------------------------
+  // The pipeline proof folds the table's free entries and flag by these two properties.
+  logic [CTAB_N-1:0] free_before_r;
+  logic [CTAB_N-1:0] opened_r;
+  logic              full_before_r;
+  logic              full_opened_r;
+  logic              taken_by_open;
+  logic              full_by_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_before_r <= '1;
+      opened_r      <= '0;
+      full_before_r <= 1'b0;
+      full_opened_r <= 1'b0;
+    end else begin
+      free_before_r <= ctab_free;
+      opened_r      <= open_valid ? CTAB_N'(1) << i_free.open_idx : '0;
+      full_before_r <= full_open;
+      full_opened_r <= open_valid && open.type_ == TX_FULL_INVAL;
+    end
+  end
+
+  assign taken_by_open = (free_before_r & ~opened_r & ~ctab_free) == '0;
+  assign full_by_open  = !full_open || full_before_r || full_opened_r;
+
+  // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
 `ifdef FORMAL
@@ -365,6 +394,8 @@ module fel_coh_formal
       a_coh_sink_queue : assert (queue_right);
       a_coh_sink_one_outcome : assert ((sink_outcomes & (sink_outcomes - 1'b1)) == '0);
       a_coh_cpl_retires : assert (!(cpl_valid && i_free.cpl_ready) || free_valid);
+      a_coh_taken_by_open : assert (taken_by_open);
+      a_coh_full_by_open : assert (full_by_open);
     end
   end
 
@@ -436,6 +467,14 @@ module fel_coh_formal
   assert property (@(posedge i_clk) disable iff (!checking)
     cpl_valid && i_free.cpl_ready |-> free_valid)
   else $error("completion sent without its entry retiring");
+
+  a_coh_taken_by_open :
+  assert property (@(posedge i_clk) disable iff (!checking) taken_by_open)
+  else $error("table entry taken without an open");
+
+  a_coh_full_by_open :
+  assert property (@(posedge i_clk) disable iff (!checking) full_by_open)
+  else $error("FULL_INVAL flag raised without an open");
 
   for (genvar k = 0; k < CTAB_N; k++) begin : g_count
     a_coh_count_step :
