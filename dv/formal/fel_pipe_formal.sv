@@ -75,11 +75,26 @@ module fel_pipe_formal
     op_in = i_op;
   end
 
+  // The table's free entries and FULL_INVAL flag: an entry is taken and the flag raised only by
+  // the pipeline's own open in the cycle before, as the coherence table proof shows
+  logic [CTAB_N-1:0] ctab_free;
+  logic              ctab_full_open;
+  logic [CTAB_N-1:0] free_before_r;
+  logic [CTAB_N-1:0] opened_r;
+  logic              full_before_r;
+  logic              full_opened_r;
+
+  always_comb begin
+    ctab_free = i_ctab_free | (free_before_r & ~opened_r);
+    ctab_full_open = i_ctab_full_open && (full_before_r || full_opened_r);
+  end
+
   logic        ready;
   logic        p2_valid;
   p2_outcome_t p2;
   logic        rsp_return;
   logic        open_valid;
+  ctab_idx_t   open_idx;
   ctab_open_t  open;
   logic        dec_valid;
   logic        cmd_valid;
@@ -103,8 +118,8 @@ module fel_pipe_formal
       .i_ctab_lookup_idx      (i_ctab_lookup_idx),
       .i_ctab_lookup_type     (i_ctab_lookup_type),
       .i_ctab_way_lock        (i_ctab_way_lock),
-      .i_ctab_free            (i_ctab_free),
-      .i_ctab_full_open       (i_ctab_full_open),
+      .i_ctab_free            (ctab_free),
+      .i_ctab_full_open       (ctab_full_open),
       .i_rsv_lookup_live      (i_rsv_lookup_live),
       .i_rsv_set_granted      (i_rsv_set_granted),
       .i_mshr_lookup_hit      (i_mshr_lookup_hit),
@@ -127,7 +142,7 @@ module fel_pipe_formal
       .o_ctab_lookup_line     (),
       .o_ctab_lookup_set      (),
       .o_ctab_open_valid      (open_valid),
-      .o_ctab_open_idx        (),
+      .o_ctab_open_idx        (open_idx),
       .o_ctab_open            (open),
       .o_ctab_dec_valid       (dec_valid),
       .o_ctab_dec_idx         (),
@@ -176,6 +191,13 @@ module fel_pipe_formal
   logic            req_parked_r;
   logic            p2_clnup;
   logic            p3_clnup;
+  logic      [1:0] credit_in_r;
+  logic      [1:0] by_way_in_r;
+  line_t     [1:0] line_in_r;
+  hold_t     [1:0] holder_in_r;
+  logic            credit_at_p2;
+
+  assign credit_at_p2 = u_pipe.p2_valid_r && u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
 
   assign p2_clnup = u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_CLNUP;
   assign p3_clnup = u_pipe.p3_valid_r && u_pipe.p3_r.kind == OPK_CLNUP;
@@ -184,6 +206,11 @@ module fel_pipe_formal
     if (!i_rst_n) begin
       clnup_r <= '0;
       slotted_r <= '0;
+      credit_in_r <= '0;
+      free_before_r <= '1;
+      opened_r <= '0;
+      full_before_r <= 1'b0;
+      full_opened_r <= 1'b0;
       needs_r <= 1'b0;
       return_r <= 1'b0;
       req_left_r <= 1'b0;
@@ -193,10 +220,18 @@ module fel_pipe_formal
       req_parked_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_REQ && p2_valid && p2.park;
       clnup_r <= {clnup_r[1:0], i_op_valid && i_op.kind == OPK_CLNUP};
       slotted_r <= {slotted_r[0], i_op_valid && i_op.has_slot};
+      credit_in_r <= {credit_in_r[0], i_op_valid && i_op.kind inside {OPK_REQ, OPK_FILL}};
+      free_before_r <= ctab_free;
+      opened_r <= open_valid ? CTAB_N'(1) << open_idx : '0;
+      full_before_r <= ctab_full_open;
+      full_opened_r <= open_valid && open.type_ == TX_FULL_INVAL;
       needs_r <= u_pipe.p2_valid_r && u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL};
       return_r <= rsp_return;
     end
     slotted_slot_r <= {slotted_slot_r[0], i_op.slot};
+    by_way_in_r <= {by_way_in_r[0], i_op.by_way};
+    line_in_r <= {line_in_r[0], i_op.req.line};
+    holder_in_r <= {holder_in_r[0], i_op.holder};
 
     full_drop_r <= p2_clnup && u_pipe.u_decide.ctab_hit &&
         u_pipe.u_decide.ctab_type == TX_FULL_INVAL;
@@ -209,6 +244,8 @@ module fel_pipe_formal
   logic [2:0] req_answers;
   logic       cmd_legal;
   logic       open_legal;
+  logic       open_placed;
+  logic       outcome_legal;
 
   assign clnup_ends = 3'(u_pipe.p3_r.ctab_dec_valid) + 3'(u_pipe.p3_r.proto_err) +
       3'(u_pipe.p3_r.parity_err) + 3'(u_pipe.p3_r.dir_we) + 3'(full_drop_r);
@@ -219,12 +256,24 @@ module fel_pipe_formal
       3'(u_pipe.p3_r.mshr_alloc_valid && u_pipe.p3_r.mshr_alloc.target_valid) +
       3'(u_pipe.p3_r.mshr_merge_valid);
   assign cmd_legal = !cmd_valid ||
-      (cmd.slot == i_rsp_alloc_slot && cmd.target_valid != '0 &&
+      (cmd.op <= DRSP_ERROR && cmd.slot == i_rsp_alloc_slot && cmd.target_valid != '0 &&
        (cmd.op == DRSP_LINE || cmd.target_valid == MSHR_TARGETS'(1)) &&
        (!cmd.value_pending || cmd.op inside {DRSP_LL, DRSP_SC, DRSP_ATOMIC}));
   // The counts of opens come from the directory, whose contents are free here, so only the
   // FULL_INVAL's lack of a response is a property of the pipeline alone.
   assign open_legal = !open_valid || open.type_ != TX_FULL_INVAL || !open.rsp.valid;
+  assign open_placed = !open_valid ||
+      (ctab_free[open_idx] && !(open.type_ == TX_FULL_INVAL && ctab_full_open));
+
+  // A P2 outcome has a known class, reports unused only holds its operation entered P0 with, and
+  // a set-and-way operation parks keyed to a line of its own set
+  assign outcome_legal = !p2_valid ||
+      (p2.wclass <= WAIT_FULL && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
+       (!by_way_in_r[1] || line_set(
+      p2.line
+  ) == line_set(
+      line_in_r[1]
+  )));
 
   always_ff @(posedge i_clk) begin
     if (checking) begin
@@ -238,6 +287,9 @@ module fel_pipe_formal
       a_pipe_request_answered_once : assert (!req_left_r || req_answers == 3'd1);
       a_pipe_parked_unanswered : assert (!req_parked_r || req_answers == 3'd0);
       a_pipe_open_legal : assert (open_legal);
+      a_pipe_open_placed : assert (open_placed);
+      a_pipe_credit_carried : assert (credit_at_p2 == credit_in_r[1]);
+      a_pipe_outcome_legal : assert (outcome_legal);
     end
   end
 
