@@ -52,6 +52,7 @@ module fel_wait_formal
   wait_idx_t                replay_slot;
   req_t                     replay_req;
   logic                     replay_issue;
+  hold_t                    replay_holder;
   logic                     p2_valid;
   p2_outcome_t              p2;
   logic                     busy;
@@ -68,6 +69,8 @@ module fel_wait_formal
   logic                     p2_valid_r;
   wait_idx_t                p2_slot_r;
   line_t                    p2_line_r;
+  hold_t                    p1_holder_r;
+  hold_t                    p2_holder_r;
 
   always_comb begin
     alloc_req = '0;
@@ -94,14 +97,17 @@ module fel_wait_formal
       p1_valid_r <= p0_valid;
       p2_valid_r <= p1_valid_r;
     end
-    p1_slot_r <= p0_slot;
-    p1_line_r <= p0_line;
-    p2_slot_r <= p1_slot_r;
-    p2_line_r <= p1_line_r;
+    p1_slot_r   <= p0_slot;
+    p1_line_r   <= p0_line;
+    p2_slot_r   <= p1_slot_r;
+    p2_line_r   <= p1_line_r;
+    p1_holder_r <= replay_issue ? replay_holder : '0;
+    p2_holder_r <= p1_holder_r;
   end
 
   // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
-  // keyed to the line it found in its way, but a flush operation's key stays in its own set.
+  // keyed to the line it found in its way, but a flush operation's key stays in its own set. The
+  // holds reported unused are among those the operation carried from its replay.
   assign p2_valid = p2_valid_r;
 
   always_comb begin
@@ -113,7 +119,7 @@ module fel_wait_formal
     if (u_wait.by_way_r[p2_slot_r]) begin
       p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     end
-    p2.hold_unused = i_free.hold_unused & u_wait.token_r[p2_slot_r];
+    p2.hold_unused = i_free.hold_unused & p2_holder_r;
   end
 
   fel_ingress_wait u_wait (
@@ -138,7 +144,7 @@ module fel_wait_formal
       .o_replay_req      (replay_req),
       .o_replay_maint_way(),
       .o_replay_by_way   (),
-      .o_replay_holder   (),
+      .o_replay_holder   (replay_holder),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (p2_valid),
       .i_p2              (p2),
@@ -187,6 +193,10 @@ module fel_wait_formal
           p1_line_r == u_wait.req_r[i].line;
       flight_right[i] = flight_right[i] &&
           (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_line_r == u_wait.req_r[i].line);
+      // and the holds it was replayed with, which stay the slot's own until its outcome
+      flight_right[i] = flight_right[i] &&
+          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || p1_holder_r == u_wait.token_r[i]) &&
+          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_holder_r == u_wait.token_r[i]);
       // A follower waits behind used slots of its own line that are older than it
       follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
           (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
