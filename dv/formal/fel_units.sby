@@ -6,6 +6,7 @@ rsp_cover rsp cover
 wait_kind wait kind
 wait_cover wait cover
 pipe_kind pipe deep
+issue_kind issue kind
 
 [options]
 kind: mode prove
@@ -31,6 +32,8 @@ wait: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_wait_form
 wait: prep -top fel_wait_formal
 pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_formal
 pipe: prep -top fel_pipe_formal
+issue: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/issue.f --top fel_issue_formal
+issue: prep -top fel_issue_formal
 
 [files]
 rtl rtl

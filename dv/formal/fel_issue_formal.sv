@@ -1,0 +1,278 @@
+// Unit proof harness of the ingress's issue into P0, with the flush walker as its maintenance source
+//
+// Every input is free apart from the P2 outcome, which comes two cycles after each slotted
+// operation with its slot, as the pipeline proof shows, and reports unused only holds the slot
+// has. The properties are the forms that the wait buffer, pipeline and formatter proofs take of
+// the ingress. Their concurrent twins run in the slice harness, because the ingress's own
+// assertions refuse the free inputs used here.
+module fel_issue_formal
+  import fel_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_ready,
+    input logic                   i_dreq_valid,
+    input dreq_flit_t             i_dreq_flit,
+    input logic                   i_clnup_valid,
+    input l1_id_t                 i_clnup_src,
+    input line_t                  i_clnup_line,
+    input line_t                  i_full_line,
+    input logic                   i_fill_valid,
+    input fill_req_t              i_fill,
+    input logic                   i_flush_start,
+    input logic                   i_flush_leave,
+    input logic                   i_ctab_flush_open,
+    input logic                   i_wb_idle,
+    input logic                   i_scrub_valid,
+    input line_t                  i_scrub_line,
+    input logic                   i_p2_park,
+    input wait_class_e            i_p2_wclass,
+    input line_t                  i_p2_line,
+    input hold_t                  i_p2_hold_unused,
+    input logic                   i_rsp_return,
+    input logic                   i_rsp_slot_free,
+    input logic                   i_ctab_free_valid,
+    input line_t                  i_ctab_free_line,
+    input logic                   i_ctab_free_full,
+    input logic                   i_mshr_free_valid,
+    input line_t                  i_mshr_free_line,
+    input logic                   i_wb_free,
+    input logic                   i_wpass_done_valid,
+    input set_t                   i_wpass_done_set,
+    input fel_pipe_pkg::set_way_t i_filled
+);
+
+  localparam slice_t SLICE = slice_t'(0);
+  localparam int unsigned DREQ_DEPTH = 2;
+
+  // Reset in the first cycle
+  logic checking;
+
+  fel_formal_reset_start u_reset_start (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_checking(checking)
+  );
+
+  // ---------------------------------------------------------------------
+  // Flush walker and ingress
+  // ---------------------------------------------------------------------
+  logic        maint_valid;
+  logic        maint_ready;
+  pipe_op_t    maint_op;
+  logic        op_valid;
+  pipe_op_t    op;
+  logic        p2_valid;
+  p2_outcome_t p2;
+
+  fel_flush u_flush (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_slice_id       (SLICE),
+      .i_start          (i_flush_start),
+      .o_busy           (),
+      .o_done           (),
+      .o_maint_valid    (maint_valid),
+      .i_maint_ready    (maint_ready),
+      .o_maint_op       (maint_op),
+      .i_leave          (i_flush_leave),
+      .i_ctab_flush_open(i_ctab_flush_open),
+      .i_wb_idle        (i_wb_idle)
+  );
+
+  fel_ingress u_ingress (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_slice_id        (SLICE),
+      .i_ready           (i_ready),
+      .i_dreq_valid      (i_dreq_valid),
+      .o_dreq_ready      (),
+      .i_dreq_flit       (i_dreq_flit),
+      .i_clnup_valid     (i_clnup_valid),
+      .o_clnup_ready     (),
+      .i_clnup_src       (i_clnup_src),
+      .i_clnup_line      (i_clnup_line),
+      .i_full_line       (i_full_line),
+      .o_full_queued     (),
+      .i_fill_valid      (i_fill_valid),
+      .o_fill_ready      (),
+      .i_fill            (i_fill),
+      .i_maint_valid     (maint_valid),
+      .o_maint_ready     (maint_ready),
+      .i_maint_op        (maint_op),
+      .i_scrub_valid     (i_scrub_valid),
+      .i_scrub_line      (i_scrub_line),
+      .o_scrub_drop      (),
+      .o_op_valid        (op_valid),
+      .o_op              (op),
+      .i_p2_valid        (p2_valid),
+      .i_p2              (p2),
+      .i_rsp_return      (i_rsp_return),
+      .i_rsp_slot_free   (i_rsp_slot_free),
+      .i_ctab_free_valid (i_ctab_free_valid),
+      .i_ctab_free_line  (i_ctab_free_line),
+      .i_ctab_free_full  (i_ctab_free_full),
+      .i_mshr_free_valid (i_mshr_free_valid),
+      .i_mshr_free_line  (i_mshr_free_line),
+      .i_wb_free         (i_wb_free),
+      .i_wpass_done_valid(i_wpass_done_valid),
+      .i_wpass_done_set  (i_wpass_done_set),
+      .i_filled          (i_filled),
+      .o_hold            (),
+      .o_hold_set        (),
+      .o_kept            (),
+      .o_idle            ()
+  );
+
+  // ---------------------------------------------------------------------
+  // P2 outcome two cycles after each slotted operation
+  // ---------------------------------------------------------------------
+  logic      [1:0] slotted_r;
+  wait_idx_t [1:0] slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slotted_r <= '0;
+    end else begin
+      slotted_r <= {slotted_r[0], op_valid && op.has_slot};
+    end
+    slot_r <= {slot_r[0], op.slot};
+  end
+
+  assign p2_valid = slotted_r[1];
+
+  always_comb begin
+    p2 = '0;
+    p2.slot = slot_r[1];
+    p2.park = i_p2_park;
+    p2.wclass = (i_p2_wclass > WAIT_FULL) ? WAIT_LINE : i_p2_wclass;
+    p2.line = i_p2_line;
+    p2.hold_unused = i_p2_hold_unused & u_ingress.u_wait.token_r[slot_r[1]];
+  end
+
+  // A slot is in flight exactly when one of P1, P2 or the wait buffer's registered outcome
+  // carries it, and age is a strict order of the used slots, as in the wait buffer proof. These
+  // keep outcomes and replays to slots in the right state.
+  logic [WAIT_N-1:0] carried_once;
+  logic [WAIT_N-1:0] order_right;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      order_right[i] = !u_ingress.u_wait.older_r[i][i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (j != i && u_ingress.u_wait.used[i] && u_ingress.u_wait.used[j]) begin
+          order_right[i] = order_right[i] &&
+              (u_ingress.u_wait.older_r[i][j] != u_ingress.u_wait.older_r[j][i]);
+          for (int unsigned k = 0; k < WAIT_N; k++) begin
+            if (u_ingress.u_wait.used[k] && u_ingress.u_wait.older_r[i][j] &&
+                u_ingress.u_wait.older_r[j][k]) begin
+              order_right[i] = order_right[i] && u_ingress.u_wait.older_r[i][k];
+            end
+          end
+        end
+      end
+    end
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      logic [1:0] carriers;
+      carriers = 2'(slotted_r[0] && slot_r[0] == wait_idx_t'(i)) +
+          2'(slotted_r[1] && slot_r[1] == wait_idx_t'(i)) +
+          2'(u_ingress.u_wait.out_valid_r && u_ingress.u_wait.out_r.slot == wait_idx_t'(i));
+      carried_once[i] = carriers == ((u_ingress.u_wait.state_r[i] == 2'd1) ? 2'd1 : 2'd0);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Requests in the form the pipeline proof takes
+  // ---------------------------------------------------------------------
+  // A request without an error has a known opcode and AMO code, and an atomic is aligned. This
+  // holds for every request held on the way: the first flit of a write, the request queue and
+  // the wait slots of requests. The request queue of two entries has its tail a count past its
+  // head.
+  function automatic logic classified(req_t req);
+    logic known;
+    logic aligned;
+    known = req.op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO} &&
+        !(req.op == DREQ_AMO && req.amo > AMO_MAXU);
+    aligned = !(req.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
+        (req.size64 ? req.offset[2:0] == 3'd0 : req.offset[1:0] == 2'd0);
+    return req.err != ERR_NONE || (known && aligned);
+  endfunction
+
+  logic              first_right;
+  logic              queue_shape;
+  logic              queue_right;
+  logic [WAIT_N-1:0] slots_right;
+  logic              op_right;
+
+  always_comb begin
+    first_right = !u_ingress.first_valid_r || classified(u_ingress.first_r);
+    queue_shape = u_ingress.u_dreq_queue.count_r <= 2'(DREQ_DEPTH) &&
+        u_ingress.u_dreq_queue.tail_r == u_ingress.u_dreq_queue.head_r +
+        1'(u_ingress.u_dreq_queue.count_r);
+    queue_right = 1'b1;
+    for (int unsigned k = 0; k < DREQ_DEPTH; k++) begin
+      queue_right = queue_right &&
+          (!u_ingress.dreq_occupied[k] || classified(req_t'(u_ingress.dreq_entries[k])));
+    end
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      slots_right[i] = !u_ingress.u_wait.used[i] ||
+          (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} &&
+           (u_ingress.u_wait.kind_r[i] != OPK_REQ || classified(u_ingress.u_wait.req_r[i])));
+    end
+    op_right = !op_valid || (op.has_slot == !(op.kind inside {OPK_FILL, OPK_CLNUP}) &&
+                             (op.kind != OPK_REQ || classified(op.req)));
+  end
+
+  // ---------------------------------------------------------------------
+  // Use of the wait buffer and of response credits
+  // ---------------------------------------------------------------------
+  // A new operation takes a slot only when one is free and parks at once exactly when it is
+  // ordered behind an older slot. At most one operation enters P0 a cycle, and a slotted one is
+  // the replay or the new operation with its own slot and line. Only the flush walk names a set
+  // and way, and a response credit is taken only while one is held.
+  logic alloc_right;
+  logic p0_right;
+  logic credit_right;
+  logic grants_right;
+
+  always_comb begin
+    alloc_right = !u_ingress.alloc_valid || (u_ingress.slot_free &&
+        u_ingress.alloc_park == (u_ingress.new_ordered && u_ingress.new_follow) &&
+        (!u_ingress.new_by_way || u_ingress.new_kind == OPK_FLUSH));
+    grants_right = !(u_ingress.replay_issue && u_ingress.alloc_valid && !u_ingress.alloc_park);
+    p0_right = (op_valid && op.has_slot) ==
+        (u_ingress.replay_issue || (u_ingress.alloc_valid && !u_ingress.alloc_park));
+    if (u_ingress.replay_issue) begin
+      p0_right = p0_right && u_ingress.replay_valid && op.slot == u_ingress.replay_slot &&
+          op.req.line == u_ingress.replay_req.line && op.by_way == u_ingress.replay_by_way &&
+          op.holder == u_ingress.replay_holder;
+    end else if (u_ingress.alloc_valid && !u_ingress.alloc_park) begin
+      p0_right = p0_right && op.slot == u_ingress.free_slot &&
+          op.req.line == u_ingress.new_req.line && op.by_way == u_ingress.new_by_way &&
+          op.holder == '0;
+    end
+    credit_right = !u_ingress.take_credit || u_ingress.credit_r != '0;
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_issue_carried_once : assert (carried_once == '1);
+      a_issue_age_order : assert (order_right == '1);
+      a_issue_first_classified : assert (first_right);
+      a_issue_queue_shape : assert (queue_shape);
+      a_issue_queue_classified : assert (queue_right);
+      a_issue_slots_classified : assert (slots_right == '1);
+      a_issue_op_classified : assert (op_right);
+      a_issue_alloc_legal : assert (alloc_right);
+      a_issue_one_into_p0 : assert (grants_right);
+      a_issue_p0_slot : assert (p0_right);
+      a_issue_credit_held : assert (credit_right);
+    end
+  end
+`endif
+
+endmodule
