@@ -7,6 +7,7 @@ wait_kind wait kind
 wait_cover wait cover
 pipe_kind pipe deep
 issue_kind issue kind
+csr_kind csr kind
 
 [options]
 kind: mode prove
@@ -34,6 +35,8 @@ pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_forma
 pipe: prep -top fel_pipe_formal
 issue: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/issue.f --top fel_issue_formal
 issue: prep -top fel_issue_formal
+csr: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/csr.f --top fel_csr_formal
+csr: prep -top fel_csr_formal
 
 [files]
 rtl rtl

@@ -1,0 +1,120 @@
+// Unit proof harness of the register block's L1_PRESENT range
+//
+// The APB port runs legal transfers from free inputs (a setup cycle, then one access cycle with
+// the same address, direction, data and strobes, since the block has no wait states). Every
+// other input is free.
+module fel_csr_formal
+  import fel_pkg::*;
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_ready,
+    input logic                     i_apb_start,
+    input logic                     i_apb_pwrite,
+    input logic   [ APB_ADDR_W-1:0] i_apb_paddr,
+    input logic   [ APB_DATA_W-1:0] i_apb_pwdata,
+    input logic   [            3:0] i_apb_pstrb,
+    input logic                     i_flush_busy,
+    input logic                     i_flush_done,
+    input logic   [PROTO_SRC_N-1:0] i_proto_err,
+    input logic   [ CTAB_ERR_W-1:0] i_proto_err_count,
+    input logic   [ECC_EVENT_W-1:0] i_ecc_corr_count,
+    input addr_t                    i_ecc_corr_addr,
+    input logic   [      ECC_W-1:0] i_ecc_corr_synd,
+    input logic   [ECC_EVENT_W-1:0] i_ecc_uncorr_count,
+    input addr_t                    i_ecc_uncorr_addr,
+    input logic   [      ECC_W-1:0] i_ecc_uncorr_synd,
+    input logic                     i_scrub_drop,
+    input logic                     i_axi_rerr,
+    input logic                     i_axi_berr,
+    input logic                     i_dir_parity,
+    input line_t                    i_dir_parity_line,
+    input epoch_t                   i_epoch
+);
+
+  // Reset in the first cycle
+  logic checking;
+
+  fel_formal_reset_start u_reset_start (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_checking(checking)
+  );
+
+  // APB transfers
+  logic                  psel_r;
+  logic                  access_r;
+  logic                  write_r;
+  logic [APB_ADDR_W-1:0] addr_r;
+  logic [APB_DATA_W-1:0] wdata_r;
+  logic [           3:0] strb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      psel_r   <= 1'b0;
+      access_r <= 1'b0;
+    end else if (psel_r && !access_r) begin
+      access_r <= 1'b1;
+    end else begin
+      psel_r   <= i_apb_start;
+      access_r <= 1'b0;
+    end
+    if (!psel_r || access_r) begin
+      write_r <= i_apb_pwrite;
+      addr_r  <= i_apb_paddr;
+      wdata_r <= i_apb_pwdata;
+      strb_r  <= i_apb_pstrb;
+    end
+  end
+
+  logic [CNT_W-1:0] l1_present;
+
+  fel_csr u_csr (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_slice_id        (slice_t'(0)),
+      .i_ready           (i_ready),
+      .i_apb_psel        (psel_r),
+      .i_apb_penable     (access_r),
+      .i_apb_pwrite      (write_r),
+      .i_apb_paddr       (addr_r),
+      .i_apb_pwdata      (wdata_r),
+      .i_apb_pstrb       (strb_r),
+      .i_apb_pprot       (3'b000),
+      .o_apb_pready      (),
+      .o_apb_prdata      (),
+      .o_apb_pslverr     (),
+      .o_threshold       (),
+      .o_l1_present      (l1_present),
+      .o_flush_start     (),
+      .o_flush_range     (),
+      .o_flush_base      (),
+      .o_flush_limit     (),
+      .i_flush_busy      (i_flush_busy),
+      .i_flush_done      (i_flush_done),
+      .i_proto_err       (i_proto_err),
+      .i_proto_err_count (i_proto_err_count),
+      .i_ecc_corr_count  (i_ecc_corr_count),
+      .i_ecc_corr_addr   (i_ecc_corr_addr),
+      .i_ecc_corr_synd   (i_ecc_corr_synd),
+      .i_ecc_uncorr_count(i_ecc_uncorr_count),
+      .i_ecc_uncorr_addr (i_ecc_uncorr_addr),
+      .i_ecc_uncorr_synd (i_ecc_uncorr_synd),
+      .i_scrub_drop      (i_scrub_drop),
+      .i_axi_rerr        (i_axi_rerr),
+      .i_axi_berr        (i_axi_berr),
+      .i_dir_parity      (i_dir_parity),
+      .i_dir_parity_line (i_dir_parity_line),
+      .i_epoch           (i_epoch),
+      .o_irq             ()
+  );
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_csr_l1_present_range : assert (l1_present != '0 && l1_present <= CNT_W'(L1_COUNT));
+    end
+  end
+`endif
+
+endmodule
