@@ -82,7 +82,7 @@ FORMAL_JOB = rm -rf $(BUILD)/formal/$(2) && sby -d $(BUILD)/formal/$(2) -f dv/fo
   > $(BUILD)/formal/$(2).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(2).log; exit $$status
 
 # Slice jobs and unit induction jobs, every one at once, one core each
-FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover atomic_cover
+FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover atomic_cover flush_cover
 UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover pipe_kind issue_kind csr_kind
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 

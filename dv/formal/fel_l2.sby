@@ -6,6 +6,7 @@ line_cover line cut
 story_bmc story cut
 story_cover story cut
 atomic_cover story_atomic cut
+flush_cover flush cut
 
 [options]
 bmc: mode bmc
@@ -23,6 +24,9 @@ story_cover: depth 42
 story_cover: skip 27
 atomic_cover: mode cover
 atomic_cover: depth 30
+flush_cover: mode cover
+flush_cover: depth 30
+flush_cover: skip 28
 multiclock off
 timeout 600
 
@@ -34,11 +38,13 @@ line_cover: btor btormc
 story_bmc: abc bmc3
 story_cover: btor btormc
 atomic_cover: btor btormc
+flush_cover: btor btormc
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
 line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
 story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
+flush: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_FLUSH -f dv/formal/formal.f --top fel_l2_formal
 story_atomic: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_ATOMIC -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
 cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r

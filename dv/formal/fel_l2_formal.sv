@@ -81,11 +81,23 @@ module fel_l2_formal
 `elsif FEL_FORMAL_ONE_LINE
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b0;
+`elsif FEL_FORMAL_FLUSH
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b0;
 `else
   localparam bit ONE_LINE = 1'b0;
   localparam bit STORY = 1'b0;
 `endif
+
+  // The flush environment is the one-line one with L1 0 alone, reads of tid 0 only, no acks, and
+  // a whole-cache flush that the APB port may start at any time
+`ifdef FEL_FORMAL_FLUSH
+  localparam bit FLUSH_ONLY = 1'b1;
+`else
+  localparam bit FLUSH_ONLY = 1'b0;
+`endif
   localparam addr_t LINE_ADDR = addr_t'(0);
+  localparam logic [7:0] FLUSH_CTRL_ADDR = 8'h20;
 
   // Which fixed sequence the story runs: the shared reads and write, or one atomic
   typedef enum logic {
@@ -116,6 +128,10 @@ module fel_l2_formal
   logic        [           1:0] env_axi_rresp;
   logic        [AXI_USER_W-1:0] env_axi_ruser;
   logic                         env_apb_start;
+  logic                         env_apb_pwrite;
+  logic        [           7:0] env_apb_paddr;
+  logic        [APB_DATA_W-1:0] env_apb_pwdata;
+  logic        [           3:0] env_apb_pstrb;
   logic                         env_dreq_two;
   logic                         env_cack_valid;
   logic                         env_clnup_valid;
@@ -133,6 +149,10 @@ module fel_l2_formal
     env_axi_rresp   = i_axi_rresp;
     env_axi_ruser   = i_axi_ruser;
     env_apb_start   = i_apb_start;
+    env_apb_pwrite  = i_apb_pwrite;
+    env_apb_paddr   = i_apb_paddr;
+    env_apb_pwdata  = i_apb_pwdata;
+    env_apb_pstrb   = i_apb_pstrb;
     env_dreq_two    = i_dreq_two;
     env_cack_valid  = i_cack_valid;
     env_clnup_valid = i_clnup_valid;
@@ -162,6 +182,20 @@ module fel_l2_formal
       env_clnup_flit      = '0;
       env_clnup_flit.src  = l1_id_t'(i_clnup_flit.src[0]);
       env_clnup_flit.line = LINE_ADDR[ADDR_W-1:OFFSET_W];
+    end
+
+    if (FLUSH_ONLY) begin
+      env_apb_start      = i_apb_start;
+      env_apb_pwrite     = 1'b1;
+      env_apb_paddr      = FLUSH_CTRL_ADDR;
+      env_apb_pwdata     = APB_DATA_W'(1);
+      env_apb_pstrb      = 4'b0001;
+      env_dreq_flit.src  = l1_id_t'(0);
+      env_dreq_flit.tid  = tid_t'(0);
+      env_dreq_flit.op   = DREQ_RD;
+      env_dreq_flit.be   = '0;
+      env_cack_valid     = 1'b0;
+      env_clnup_flit.src = l1_id_t'(0);
     end
 
     // The story: L1 0 reads, L1 1 reads and L1 0 writes, each as early as the slice takes it.
@@ -573,10 +607,10 @@ module fel_l2_formal
       access_r <= 1'b0;
     end
     if (!psel || (access_r && pready)) begin
-      apb_write_r <= i_apb_pwrite;
-      apb_addr_r  <= APB_ADDR_W'({i_apb_paddr[7:2], 2'b00});
-      apb_wdata_r <= i_apb_pwdata;
-      apb_strb_r  <= i_apb_pstrb;
+      apb_write_r <= env_apb_pwrite;
+      apb_addr_r  <= APB_ADDR_W'({env_apb_paddr[7:2], 2'b00});
+      apb_wdata_r <= env_apb_pwdata;
+      apb_strb_r  <= env_apb_pstrb;
     end
   end
 
@@ -1028,7 +1062,54 @@ module fel_l2_formal
     end
   end
 
-  if (ONE_LINE && !STORY) begin : g_cover_one_line
+  // A line response has ended, and a whole-cache flush of the line has sent L1 0 an INVAL whose
+  // entry retires after a cleanup taken once the INVAL was out has been counted. One cover point
+  // asks for both, because one search at the final depth costs the solver less than two.
+  logic line_answered_r;
+  logic inval_sent_r;
+  logic inval_answered_r;
+  logic inval_counted_r;
+  logic inval_retired;
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      line_answered_r  <= 1'b0;
+      inval_sent_r     <= 1'b0;
+      inval_answered_r <= 1'b0;
+      inval_counted_r  <= 1'b0;
+    end else begin
+      if (rsp_done && drsp_flit.op == DRSP_LINE) begin
+        line_answered_r <= 1'b1;
+      end
+      if (creq_valid && env_creq_ready && creq_flit.op == CREQ_INVAL) begin
+        inval_sent_r <= 1'b1;
+      end
+      if (inval_sent_r && clnup_valid && clnup_ready) begin
+        inval_answered_r <= 1'b1;
+      end
+      if (inval_answered_r && (u_l2.sink_dec_valid || u_l2.ctab_dec_valid)) begin
+        inval_counted_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    inval_retired = 1'b0;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      inval_retired = inval_retired ||
+          (u_l2.u_ctab.retire_mask[k] && u_l2.u_ctab.entry_r[k].type_ == TX_INVAL);
+    end
+  end
+
+  if (FLUSH_ONLY) begin : g_cover_flush
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_line_and_inval_answered : cover (line_answered_r && inval_counted_r && inval_retired);
+      end
+    end
+  end
+
+  if (ONE_LINE && !STORY && !FLUSH_ONLY) begin : g_cover_one_line
     always_ff @(posedge i_clk) begin
       if (checking) begin
         c_miss_read : cover (ar_take);
