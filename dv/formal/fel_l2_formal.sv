@@ -1235,6 +1235,53 @@ module fel_l2_formal
     32'(pipe_needs_r) == 32'(pipe_return_r) + 32'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid))
   else $error("response credit neither used nor returned, or both");
 
+  // Twins of the pipeline proof's open placement, credit carry and P2 outcome form
+  logic  [1:0] pipe_credit_in_r;
+  logic  [1:0] pipe_by_way_in_r;
+  line_t [1:0] pipe_line_in_r;
+  hold_t [1:0] pipe_holder_in_r;
+  logic        pipe_outcome_legal;
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      pipe_credit_in_r <= '0;
+    end else begin
+      pipe_credit_in_r <= {
+        pipe_credit_in_r[0],
+        u_l2.u_ingress.o_op_valid && u_l2.u_ingress.o_op.kind inside {OPK_REQ, OPK_FILL}
+      };
+    end
+    pipe_by_way_in_r <= {pipe_by_way_in_r[0], u_l2.u_ingress.o_op.by_way};
+    pipe_line_in_r   <= {pipe_line_in_r[0], u_l2.u_ingress.o_op.req.line};
+    pipe_holder_in_r <= {pipe_holder_in_r[0], u_l2.u_ingress.o_op.holder};
+  end
+
+  assign pipe_outcome_legal = !u_l2.u_ingress.i_p2_valid ||
+      (u_l2.u_ingress.i_p2.wclass <= WAIT_FULL &&
+       (u_l2.u_ingress.i_p2.hold_unused & ~pipe_holder_in_r[1]) == '0 &&
+       (!pipe_by_way_in_r[1] ||
+        line_set(
+      u_l2.u_ingress.i_p2.line
+  ) == line_set(
+      pipe_line_in_r[1]
+  )));
+
+  a_pipe_open_placed :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    u_l2.ctab_open_valid |-> u_l2.ctab_free[u_l2.ctab_open_idx] &&
+      !(u_l2.ctab_open.type_ == TX_FULL_INVAL && u_l2.ctab_full_open))
+  else $error("table open of an entry in use, or a second FULL_INVAL");
+
+  a_pipe_credit_carried :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    (u_l2.u_pipe.p2_valid_r && u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_FILL}) ==
+      pipe_credit_in_r[1])
+  else $error("request or fill not in P2 two cycles after it entered P0");
+
+  a_pipe_outcome_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) pipe_outcome_legal)
+  else $error("P2 outcome with an unknown class, a foreign hold or a key outside its set");
+
   a_replay_in_bound :
   assert property (@(posedge i_clk) disable iff (!checking) !replay_late)
   else $error("woken waiter not replayed within %0d cycles", REPLAY_BOUND);
