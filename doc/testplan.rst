@@ -560,8 +560,10 @@ simulator with random inputs (the unit test ``formal``). Under the solver
 each property is an immediate assertion of one expression, and in
 simulation it is the concurrent assertion written beside it. The slice
 jobs are bounded. The accounting itself is proved unboundedly, by
-induction, on the three units that carry it, each in a harness of its own
-built the same way (see Unit proofs below).
+induction, on the four units that carry it, each in a harness of its own
+built the same way, and the facts these proofs take of their inputs are
+proved on the units that drive them (see Unit proofs and Chain of
+assumptions below).
 
 The sizes come in as defines that the package reads, from the harness's
 own file list. The product build sets none of them.
@@ -651,6 +653,12 @@ free environment.
    * - ``FEL_FORMAL_STORY_ATOMIC`` (``atomic_cover``)
      - As the story, but the one request is L1 0's 64-bit AMOADD (tid 0)
        to line 0.
+   * - ``FEL_FORMAL_FLUSH`` (``flush_cover``)
+     - As the one-line environment, but only L1 0 takes part: its
+       requests are reads with tid 0, it sends no ack, and the APB port
+       may start a write of FLUSH_CTRL with START (a whole-cache flush) at
+       any time. When the reads come, when the flush starts and when L1 0
+       sends a plain cleanup of the line are free.
 
 In all restricted environments the data array, the miss tracker's line
 data, the write-back buffer's line data and the response slots' data are
@@ -729,7 +737,8 @@ Properties
        only behind an older slot of the chain, and sends at most one
        operation into P0 a cycle, in the form the pipeline proof takes.
    * - a_pipe_request_answered_once, a_pipe_parked_unanswered,
-       a_pipe_credit_once (simulation only)
+       a_pipe_credit_once, a_pipe_open_placed, a_pipe_credit_carried,
+       a_pipe_outcome_legal (simulation only)
      - The concurrent twins of the pipeline proof's properties of the same
        names.
    * - a_replay_in_bound (simulation only)
@@ -752,7 +761,11 @@ random inputs as the unit test ``formal_units``, where every property is
 its concurrent twin. The pipeline's harness is formal-only, because the
 pipeline's own assertions refuse the illegal operations that random inputs
 make. The concurrent twins of its properties run in the slice harness
-instead.
+instead. Two more harnesses prove what the four take of the units that
+drive their inputs: the ingress's issue into P0 and the register block's
+L1_PRESENT. Both are formal-only for the same reason, and the twins of
+the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
+``a_ops_classified`` and ``a_rsp_credit_chain`` of the slice harness.
 
 .. list-table:: Unit harnesses
    :header-rows: 1
@@ -786,7 +799,7 @@ instead.
      - Free: new operations (any of four lines in the two sets, ordered or
        not, by line or by set and way), replay grants, the P2 decision
        (leave or park, any class, any key, any subset of the holds it
-       owns reported unused), every wake-up event and the pipeline's
+       was replayed with reported unused), every wake-up event and the pipeline's
        report of a fill into any set and way. Folded: an operation is
        taken only with a free slot, parks at once only behind an older
        slot of its chain, and at most one operation enters P0 a cycle. A
@@ -800,7 +813,24 @@ instead.
        contents are arbitrary. Folded: operations come as the ingress sends them
        (requests, flushes and scrubs own a wait slot and fills and
        cleanups none, a request without an error has a known opcode and
-       AMO code, and an atomic is aligned).
+       AMO code, and an atomic is aligned). The table's free entries and
+       FULL_INVAL flag change only as the table allows (an entry is taken
+       and the flag raised only by the pipeline's open of the cycle
+       before).
+   * - ``fel_issue_formal``
+     - Ingress with its queues and wait buffer, and the flush walker
+     - Free: every input of the ingress and of the flush walker apart from
+       the P2 outcome, so requests, cleanups, fills, scrubs, flushes,
+       credits returned and wake-up events come at any time and with any
+       payload. Folded: the P2 outcome of each slotted operation comes two
+       cycles after it entered P0, with its slot, any class, key and park
+       decision, and reports unused only holds the slot has.
+   * - ``fel_csr_formal``
+     - Register block
+     - Free: every input, with the APB port running legal transfers (a
+       setup cycle, then one access cycle with the same address,
+       direction, data and strobes) to any address, of any data and
+       strobes.
 
 .. list-table:: Unit properties
    :header-rows: 1
@@ -835,6 +865,10 @@ instead.
        open entries share a line, at most one FULL_INVAL is open and the
        table's flag says so, a held completion belongs to one closed entry
        with a response, and the sink queue's pointers agree with its count.
+   * - a_coh_taken_by_open, a_coh_full_by_open
+     - An entry that was free is taken only by an open of it in the cycle
+       before, and the FULL_INVAL flag rises only after an open of a
+       FULL_INVAL in the cycle before.
    * - a_rsp_one_response
      - The targets of the accepted commands plus the accepted completions
        equal the last flits taken at the port plus those still owed by the
@@ -853,7 +887,8 @@ instead.
        slots in use.
    * - a_wait_carried_once, a_wait_flight_line
      - A slot is in flight exactly when one of P1, P2 or the registered
-       outcome carries it, and that stage carries the slot's own line.
+       outcome carries it, and that stage carries the slot's own line and
+       the holds it was replayed with, which are still the slot's own.
    * - a_wait_issue_ready
      - A replay is always of a woken slot.
    * - a_wait_followers, a_wait_age_order, a_wait_line_keyed
@@ -887,10 +922,41 @@ instead.
        its own slot, and a request or fill in P2 either returns its
        response credit or has a response command in P3, never both.
    * - a_pipe_cmd_legal, a_pipe_open_legal
-     - A response command goes to the slot the formatter offers, with one
-       target unless it is a line response, and a FULL_INVAL holds no
-       response. Open counts come from the directory, whose contents are
-       free here, so they are checked only on the slice.
+     - A response command has a defined kind and goes to the slot the
+       formatter offers, with one target unless it is a line response, and
+       a FULL_INVAL holds no response. Open counts come from the
+       directory, whose contents are free here, so they are checked only
+       on the slice.
+   * - a_pipe_open_placed
+     - An open goes to an entry the table reports free, and a FULL_INVAL
+       opens only while the table reports none open.
+   * - a_pipe_credit_carried
+     - A request or fill is in P2 exactly two cycles after it entered P0.
+   * - a_pipe_outcome_legal
+     - A P2 outcome has a defined class, reports unused only holds its
+       operation entered P0 with, and a set-and-way operation parks keyed
+       to a line of its own set.
+   * - a_issue_alloc_legal, a_issue_one_into_p0, a_issue_p0_slot
+     - The ingress gives a wait slot only when one is free, parks a new
+       operation at once exactly when it is ordered behind an older slot,
+       names a set and way only for a flush operation, sends at most one
+       operation into P0 a cycle, and a slotted one is the replay or the
+       new operation with its own slot, line, set-and-way flag and holds.
+   * - a_issue_op_classified, a_issue_first_classified,
+       a_issue_queue_classified, a_issue_slots_classified
+     - An operation into P0 has a wait slot exactly when it is not a fill
+       or a cleanup, and a request without an error has a known opcode
+       and AMO code and is aligned if atomic. The same holds of the first
+       flit of a write, every request in the request queue and every wait
+       slot, whose kind is a request, flush or scrub.
+   * - a_issue_credit_held
+     - The ingress takes a response credit only while it holds one.
+   * - a_issue_carried_once, a_issue_age_order, a_issue_queue_shape
+     - Invariants: as in the wait buffer proof, a slot is in flight exactly
+       when one stage carries it and age is a strict order, and the
+       request queue's tail is a count past its head.
+   * - a_csr_l1_present_range
+     - L1_PRESENT stays between 1 and the L1 count.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -903,81 +969,158 @@ instead.
        the way class in its set ready in the next cycle whenever one
        waits.
 
-Chain from the ports
+Chain of assumptions
 --------------------
 
-Each unit proof takes a few facts about its inputs, and each of these is
-an assertion on the unit that drives the input. The table follows an ack
-or cleanup and a request from the slice's ports to the unit invariants.
-The unit proofs are unbounded, but the links between the units are
-checked by the slice harness (``fel_l2_formal``) to the depths of the slice
-jobs and in simulation, where the driving units also carry their own
-concurrent assertions. The slice is therefore not proved unboundedly end
-to end.
+Every fold of a unit harness is an assumption of that unit's proof. The
+table gives, for each one, the unit that drives the input in the slice
+and the job that proves the guarantee. Where the guarantee is proved in a
+harness that folds inputs of its own, those folds are rows of the table
+too, so following the rows closes the chain. Two pairs of units lean on
+each other. The ingress proof takes the pipeline's P2 timing and the
+pipeline proof takes the ingress's operation form, and the pipeline proof
+takes the table's free entries while the table proof takes the
+pipeline's opens. This is sound because each guarantee at a cycle
+depends on the other unit only at earlier cycles: an operation takes two
+cycles from P0 to P2, the wait buffer registers the P2 outcome before it
+acts on it, and an open changes the table only from the next cycle.
 
-.. list-table::
+The response credits need a short argument, because no single unit holds
+them. Take the ingress's credits, plus one for each request or fill in P1
+and in P2, plus one for a P3 that sends a response command. The ingress
+takes a credit exactly when it sends a request or fill into P0 and adds
+back ``o_rsp_return`` and ``o_slot_free`` (its counter update, read from
+the RTL). A request or fill reaches P2 two cycles after P0
+(``a_pipe_credit_carried``) and there either returns its credit or sends
+a command from P3, never both (``a_pipe_credit_once``), and a command
+comes only from P3. So the sum drops by one at each command and grows by
+one at each freed slot, and it starts at the slot count, which is exactly
+the credit count that ``fel_rsp_formal`` keeps. A command always finds
+the sum above zero, and the ingress takes a credit only while it holds
+one (``a_issue_credit_held``).
+
+.. list-table:: Assumptions of the unit proofs
    :header-rows: 1
-   :widths: 26 30 44
+   :widths: 40 20 40
 
-   * - Link
-     - Taken by the unit proof
-     - Where it is checked
-   * - Ack and cleanup ports to the sink
-     - Nothing, the ports are free in ``fel_coh_formal``
-     - Not needed
-   * - Sink to the coherence table
-     - Nothing, both are inside ``fel_coh_formal``
-     - Unbounded (coh_kind)
-   * - Sink queue to the ingress cleanup queue and into P0
-     - Nothing, the queue's consumer is free in ``fel_coh_formal``
-     - a_answer_ends_once on the slice, bounded. The ingress cleanup queue
-       has no unit proof.
-   * - Cleanup from P0 to its end in P3
-     - Operations in the ingress's form (``fel_pipe_formal``)
-     - Unbounded (pipe_kind). The form is checked by a_ops_classified on
-       the slice, bounded.
-   * - P3 opens a transaction, the data array returns an atomic value
-     - The folds of ``fel_coh_formal`` (free entry, new line, count, one
-       FULL_INVAL without a response, value only when waited for)
-     - a_ctab_open_legal and a_ctab_value_legal on the slice, bounded, and
-       the open and value assertions of the coherence table in every
-       simulation
-   * - Transaction completion to the formatter
-     - Nothing, completions and their ready are free on both sides
-     - Unbounded (coh_kind, rsp_kind)
-   * - The table's protocol error count to PROTO_ERR_COUNT
-     - Nothing, the register block is outside every proof
-     - In simulation only, by the csr unit test and
-       test_proto_error_backlog
-   * - Request port to a wait-buffer slot
-     - A free slot, a direct park only behind its chain, one operation
-       into P0 a cycle
-     - a_wait_alloc_legal and a_one_grant on the slice, bounded, and the
-       wait buffer's and ingress's own assertions in every simulation
-   * - Slot to its P2 outcome
-     - The outcome comes two cycles after P0 with the slot's index, and
-       reports unused only holds the slot has
-     - The timing unbounded (pipe_kind, a_pipe_p2_timed), and also
-       a_p2_outcome_timed on the slice. The holds by a_hold_unused_owned
-       on the slice, bounded, and by the wait buffer's own assertion in
-       every simulation.
-   * - P3 to a response command, beats and atomic values to their slots
-     - A command only with a credit, to the offered slot, well formed;
-       beats and values only where waited for
-     - The command's form and the credit's single use from P2 on are
-       unbounded (pipe_kind). The whole credit count is a_rsp_credit_chain
-       (the ingress's credits, the credit-taking operations in P1 to P3,
-       the busy slots and a freed slot's pulse add up to the slot count)
-       on the slice, bounded, as are a_rsp_cmd_legal, a_rsp_beats_legal
-       and a_rsp_value_legal. The formatter's own assertions check them
-       in every simulation.
-   * - Each request that leaves P2 to exactly one command, transaction or
-       miss target
-     - Operations in the ingress's form
-     - Unbounded (pipe_kind)
-   * - A miss target to its fill's response command
-     - Not a unit proof (the miss tracker is not split out)
-     - a_response_expected on the slice, bounded
+   * - Assumption (harness)
+     - Guaranteed by
+     - Proved by
+   * - L1_PRESENT is never zero (``fel_coh_formal``)
+     - Register block
+     - ``csr_kind`` (``a_csr_l1_present_range``), under the APB rows
+       below
+   * - APB transfers are legal: address, direction, data and strobes
+       are held from the setup cycle through the access cycle
+       (``fel_csr_formal``)
+     - Environment
+     - Interface document, section APB4 slave (standard APB4 access
+       phases)
+   * - An open goes to a free entry, and a FULL_INVAL only while none is
+       open (``fel_coh_formal``)
+     - Pipeline, P3
+     - ``pipe_kind`` (``a_pipe_open_placed``), under the table row below
+   * - An entry is taken, and the FULL_INVAL flag raised, only by an open
+       of the cycle before (``fel_pipe_formal``)
+     - Coherence table
+     - ``coh_kind`` (``a_coh_taken_by_open``, ``a_coh_full_by_open``)
+   * - A FULL_INVAL holds no response (``fel_coh_formal``)
+     - Pipeline, P3
+     - ``pipe_kind`` (``a_pipe_open_legal``)
+   * - An open is for a line with no open entry (``fel_coh_formal``)
+     - Pipeline, with the table's lookup and way locks and the tag array
+     - Not proved without a bound. ``a_ctab_open_legal`` holds to depth 14
+       (``bmc``), 24 (``line_bmc``) and 44 (``story_bmc``). The victim
+       line of an eviction or a flush comes from the tag array, so the
+       guarantee spans three units.
+   * - An UPDATE or INVAL opens with a count of 1 to 4 equal to its
+       pointer count, a BCAST_INVAL with a count above zero
+       (``fel_coh_formal``)
+     - Pipeline, with the directory array
+     - Not proved without a bound, as the row above
+       (``a_ctab_open_legal``). The pipeline opens only with a count
+       above zero, but the upper limit rests on what the directory array
+       holds, which no unit proof bounds.
+   * - An atomic value goes only to an open entry that waits for one
+       (``fel_coh_formal``)
+     - Data array
+     - Not proved without a bound. ``a_ctab_value_legal`` holds to the
+       depths above.
+   * - A response command has a defined kind, goes to the offered slot,
+       has one target unless it is a line response, and waits for a value
+       only as LL, SC or ATOMIC (``fel_rsp_formal``)
+     - Pipeline, P3
+     - ``pipe_kind`` (``a_pipe_cmd_legal``)
+   * - A command comes only while a response credit is held, and credits
+       come back by ``o_slot_free`` (``fel_rsp_formal``)
+     - Ingress and pipeline
+     - ``issue_kind`` (``a_issue_credit_held``) and ``pipe_kind``
+       (``a_pipe_credit_carried``, ``a_pipe_credit_once``), with the
+       argument above
+   * - A beat goes only to a busy line slot that lacks it
+       (``fel_rsp_formal``)
+     - Data array
+     - Not proved without a bound. ``a_rsp_beats_legal`` holds to the
+       depths above.
+   * - An atomic value goes only to a busy slot that waits for one
+       (``fel_rsp_formal``)
+     - Data array
+     - Not proved without a bound. ``a_rsp_value_legal`` holds to the
+       depths above.
+   * - A new operation takes a slot only when one is free, parks at once
+       exactly when it is ordered behind an older slot, and names a set
+       and way only as a flush operation (``fel_wait_formal``)
+     - Ingress, with the flush walker
+     - ``issue_kind`` (``a_issue_alloc_legal``)
+   * - At most one operation enters P0 a cycle, a replay only of the slot
+       offered, and a slotted operation carries its slot, line, set and
+       way flag and holds (``fel_wait_formal``)
+     - Ingress
+     - ``issue_kind`` (``a_issue_one_into_p0``, ``a_issue_p0_slot``)
+   * - The P2 outcome of a slotted operation comes two cycles after P0
+       with its slot (``fel_wait_formal``, ``fel_issue_formal``)
+     - Pipeline
+     - ``pipe_kind`` (``a_pipe_p2_timed``)
+   * - A P2 outcome has a defined class, a set-and-way operation parks
+       keyed to a line of its own set, and the holds reported unused are
+       among those the operation entered P0 with (``fel_wait_formal``,
+       ``fel_issue_formal``)
+     - Pipeline, P2
+     - ``pipe_kind`` (``a_pipe_outcome_legal``). The holds an operation
+       enters with are its slot's own until the outcome
+       (``a_wait_flight_line``), which ``fel_issue_formal`` takes.
+   * - An operation has a wait slot exactly when it is not a fill or a
+       cleanup, and a request without an error has a known opcode and
+       AMO code and, if atomic, is aligned (``fel_pipe_formal``)
+     - Ingress
+     - ``issue_kind`` (``a_issue_op_classified``, with the same form
+       proved of the first flit of a write, the request queue and the
+       wait slots)
+   * - Ingress request queue, two-flit reassembly and cleanup queue
+     -
+     - Rows of their own proof to be added here
+   * - Miss tracker, delivery of a fill to its targets
+     -
+     - Rows of their own proof to be added here
+
+Two folds are restrictions of a harness rather than promises of the
+slice, and are not proved. The wait buffer harness names only four lines
+in the two sets (two tags), where the slice jobs use eight, and leaves the
+request's fields other than its line at zero. The buffer compares lines
+only for equality and by set and does not read the other fields, so we
+expect no change from more tags, but no job shows it. The coherence and
+formatter harnesses also drive zero into fields that the units only carry
+(the held response, pointers, tids, data), which the counting and
+retirement logic does not read (read from the RTL, not proved).
+
+Some links of the slice's exactly-once accounting lie outside these four
+units and are not assumptions of theirs. A cleanup goes from the sink's
+queue through the ingress cleanup queue into P0, a miss target waits in
+the miss tracker for its fill's response command, and the table's
+protocol error count goes to PROTO_ERR_COUNT. The first two are checked
+by ``a_answer_ends_once`` and ``a_response_expected`` on the slice to the
+depths above, and the third in simulation only (the csr unit test and
+test_proto_error_backlog).
 
 Progress bounds
 ---------------
@@ -1006,20 +1149,19 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 14 jobs at once, each a single process, and fails if
-any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to half a
-minute, so 8 cores carry them without much waiting. The run times below
-were measured by running the 14 targets of ``make formal`` with
-``make -j4``, so at most four jobs ran together, on a shared machine whose
-load average fell from about 12 to 4 on its 8 cores during the run. They
-are upper figures for a ``make formal`` with all cores free. The four-job
-run took 307 s in all, and its longest job, ``story_cover``, took 232 s. The whole target with
-all 14 jobs at once was not run, so its wall time on 8 free cores, about
-5 minutes, is an estimate. The cover jobs stop once every cover point is
-reached. A k-induction job passes only when both the base case and the
-induction step pass at its depth, and "unbounded" below means exactly
-that.
+``make formal`` starts all 17 jobs at once, each a single process, and fails if
+any of them fails, is undecided or times out (10 minutes each). The eight
+slice jobs take one to five minutes each and the nine unit jobs a few
+seconds. The run times below were measured by running the targets of
+``make formal`` two at a time (``make formal-JOB``) on a shared machine
+whose load average was between 8 and 18 on its 8 cores. The process
+time of each slice job was within about a quarter of the wall time given
+here. The whole target with all 17 jobs at once was not run. Its
+wall time on free cores is bounded below by its longest job,
+``flush_cover`` at about 5.3 minutes. The cover jobs stop once every
+cover point is reached. A k-induction job passes only when both the base
+case and the induction step pass at its depth, and "unbounded" below
+means exactly that.
 
 .. list-table::
    :header-rows: 1
@@ -1034,42 +1176,47 @@ that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 88 s
+     - 154 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
      - 14
-     - 73 s
+     - 89 s
    * - ``line_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 24
-     - 183 s
+     - 160 s
    * - ``line_cover``
      - btormc
      - The miss's AR, the last R beat of its fill and the fill in P3 reached at steps 11, 15 and 19
      - 22
-     - 73 s
+     - 87 s
    * - ``story_bmc``
      - abc bmc3
      - No counterexample to any property from reset
      - 44
-     - 62 s
+     - 57 s
    * - ``story_cover``
      - btormc
      - A fill's line response, an acked UPDATE's WACK and a cleanup retiring a registration reached at steps 29, 34 and 40
      - 42
-     - 232 s
+     - 268 s
    * - ``atomic_cover``
      - btormc
      - The answer of an AMOADD that missed, without poison, reached at step 29
      - 30
-     - 104 s
+     - 86 s
+   * - ``flush_cover``
+     - btormc
+     - A completed line response and an INVAL answered after a flush, in one trace, reached at step 28
+     - 30 (checked from step 28)
+     - 317 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 2 s
+     - 3 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
@@ -1079,7 +1226,7 @@ that.
      - smtbmc yices
      - Every formatter property proved
      - unbounded (induction, k = 3)
-     - 4 s
+     - 3 s
    * - ``rsp_cover``
      - btormc
      - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
@@ -1089,23 +1236,56 @@ that.
      - smtbmc yices
      - Every wait buffer property proved
      - unbounded (induction, k = 3)
+     - 5 s
+   * - ``wait_cover``
+     - btormc
+     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
+     - 12
      - 4 s
    * - ``pipe_kind``
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 7 s
-   * - ``wait_cover``
-     - btormc
-     - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
-     - 12
-     - 5 s
+     - 6 s
+   * - ``issue_kind``
+     - smtbmc yices
+     - Every ingress issue property proved
+     - unbounded (induction, k = 3)
+     - 4 s
+   * - ``csr_kind``
+     - smtbmc yices
+     - L1_PRESENT range proved
+     - unbounded (induction, k = 3)
+     - 1 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
 of ``abc pdr`` on the coherence unit, before its invariants were written,
 timed out after 10 minutes undecided, and the unit jobs use ``smtbmc``
 with Yices instead.
+
+To check that the folds and properties added for the chain are not
+vacuous, we ran the unit jobs on scratch copies of the harnesses with one
+change each. With the table's free entries or FULL_INVAL flag left
+unfolded in ``fel_pipe_formal``, ``pipe_kind`` fails on
+``a_pipe_open_placed``. Without the fold of requests with an unknown
+opcode into ``ERR_OPCODE`` it fails on ``a_pipe_request_answered_once``,
+so the ingress's classification is really needed. With the APB data
+allowed to change between setup and access, ``csr_kind`` fails on
+``a_csr_l1_present_range``.
+
+The flush job reaches its cover point only when the solver is asked at
+the step of the trace itself (``skip`` in the job). Asked at step 27, it
+had not answered after 10 minutes, while the same point with a crossing
+cleanup allowed (one sent before the INVAL) was reached at step 27 in
+5 minutes. With both L1s and any tid in the environment, a search from
+step 22 timed out at step 22, and ``abc bmc3`` on an assertion that the
+point is never reached had finished frame 22 after 4.7 minutes when we
+stopped it. In the trace the line response ends
+at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
+step 25 and the entry retires at step 28, and no flit of the line
+response is poisoned. The same sequence, driven in the simulator on the
+slice without the data cut, retired the INVAL at step 27.
 
 With all slice jobs running at once, the front end (reading and
 flattening the slice, and for the abc jobs writing the AIGER model) takes
@@ -1146,10 +1326,14 @@ What the proofs cover and what they do not:
   as kept exactly while the operation holds its slot, and gives a flush
   operation no way token. The pipeline answers every
   request that leaves P2 exactly once and ends every cleanup exactly once.
-* The folds are checked on the slice only to the depths of the slice jobs
-  and in simulation, and the ingress queues and the miss tracker have no
-  unit proof (see Chain from the ports). The slice as a whole is therefore
-  proved only to the depths below.
+* Most folds are proved on the units that drive them, by the ingress,
+  pipeline, coherence table and register block proofs (see Chain of
+  assumptions). Five are not: an open for a line with no open entry, the
+  open counts, the atomic value to the table, and the beats and atomic
+  values to the formatter. These are checked only to the depths of the
+  slice jobs and in simulation, and the ingress cleanup queue and the miss
+  tracker have no unit proof. The slice as a whole is therefore proved
+  only to the depths below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
   and the first AXI reads, but no fill.
@@ -1169,20 +1353,27 @@ What the proofs cover and what they do not:
   was tried as a cover job. It had not reached the write-back at depth 40
   after 18 minutes, so it is not in the target, and no slice job reaches
   an eviction or a write-back.
-* No slice job reaches an INVAL or BCAST_INVAL, a FULL_INVAL, a flush or
-  an APB access after a fill. The coherence unit's cover job reaches an
-  INVAL closed by a crossing cleanup, a FULL_INVAL retired, an UPDATE
-  closed by an ack and an answer beyond the count, but on the unit alone.
-  At the slice these cases are checked only by the concurrent twins and
-  the units' own assertions in simulation.
+* The flush environment reaches, with free timing of the read, the flush
+  and the cleanup, a completed line response and an INVAL that the flush
+  sends to L1 0 and that retires after a cleanup taken once the INVAL was
+  out has been counted (``flush_cover``, step 28). Its cover job checks no assertion, so
+  no property is checked on this environment.
+* No slice job reaches a BCAST_INVAL, a FULL_INVAL or an eviction. The
+  free environment's cover job reaches neither a completed line response
+  nor an answered INVAL at its depth of 14, and the one-line job reaches
+  no line response at its depth of 22. The coherence unit's cover job
+  reaches an INVAL closed by a crossing cleanup, a FULL_INVAL retired, an
+  UPDATE closed by an ack and an answer beyond the count, but on the unit
+  alone. At the slice these cases are checked only by the concurrent
+  twins and the units' own assertions in simulation.
 
 The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
-1 with random data and a reset in mid-traffic. It passes (583 responses,
-4,010 acks and cleanups, longest wait of a woken waiter 33 cycles) with
+1 with random data and a reset in mid-traffic. It passes (615 responses,
+4,010 acks and cleanups, longest wait of a woken waiter 30 cycles) with
 every twin and every assertion of the slice on. The unit test
 ``formal_units`` runs the three unit harnesses for 20,000 cycles on seed 1
 with random inputs and a reset in mid-traffic, and passes (4,900 acks,
-8,587 responses, 5,908 replays) in the simulator of ``make test``. Neither
+8,587 responses, 5,653 replays) in the simulator of ``make test``. Neither
 run measures how often the deeper cases occur.
 
 Cover points
