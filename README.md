@@ -136,11 +136,13 @@ the chain of unit assumptions):
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
 | Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
-| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands and P2 outcomes in the form the other unit proofs take |
+| Ingress issue into P0 (issue_kind) | proved by k-induction: wait slots, operations into P0 and response credits in the form the wait buffer, pipeline and formatter proofs take |
+| Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
 | Free environment, bounded model check (bmc) | every property holds to depth 14 |
 | One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
-| Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a crossing cleanup closing an INVAL and a retired FULL_INVAL (the last two on the coherence unit only) |
+| Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a line response and an INVAL answered after a flush with free timing (flush_cover, step 28), and a retired FULL_INVAL (on the coherence unit only) |
 
 ## Known issues
 
@@ -172,11 +174,15 @@ Targets and checks not met:
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
   directory check and its probes inside the slice, and the tests that need them stop with a fatal error.
 - Formal: the exactly-once accounting is proved without a bound on four units (coherence table with sink, response
-  formatter, wait buffer, pipeline), but not on the whole slice. The unit proofs' input assumptions are checked on the
-  slice only by bounded jobs and in simulation, and the ingress request and cleanup queues, the miss tracker's delivery
-  of a fill to its targets and the directory-dependent open counts have no unit proof. abc pdr on the coherence unit
-  was undecided after ten minutes. With free timing the slice jobs reach no completed line response, no eviction with
-  write-back, no BCAST_INVAL answered, no flush and no FULL_INVAL. The replay of a woken waiter within the
+  formatter, wait buffer, pipeline), but not on the whole slice. Most of their input assumptions are proved on the
+  units that drive them (the test plan's chain of assumptions), but five are checked only by the bounded slice jobs
+  and in simulation: a table open for a line with no open entry, the open counts that come from the directory, and
+  the atomic values and response beats that the data array sends. The ingress request and cleanup queues (apart from
+  the form of the requests held) and the miss tracker's delivery of a fill to its targets have no unit proof. abc pdr
+  on the coherence unit was undecided after ten minutes. With free timing the free and one-line jobs reach no
+  completed line response, and no slice job reaches an eviction with write-back, a BCAST_INVAL answered or a
+  FULL_INVAL. The flush job (flush_cover) reaches a line response and an answered INVAL with free timing, on one line
+  with L1 0 alone, and checks no assertion. The replay of a woken waiter within the
   specification's bound is asserted in simulation only, because credit backpressure leaves no provable bound.
 - The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
   only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
