@@ -143,12 +143,6 @@ module fel_csr
     return merged;
   endfunction
 
-  function automatic word_t sat_add(word_t count, logic [INC_W-1:0] inc);
-    logic [APB_DATA_W:0] sum;
-    sum = {1'b0, count} + (APB_DATA_W + 1)'(inc);
-    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
-  endfunction
-
   function automatic logic [INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
                                                    logic [CTAB_ERR_W-1:0] count);
     logic [INC_W-1:0] total;
@@ -164,23 +158,23 @@ module fel_csr
   logic       [      CNT_W-1:0] l1_present_r;
   logic       [      IRQ_N-1:0] irq_status_r;
   logic       [      IRQ_N-1:0] irq_enable_r;
-  word_t                        proto_err_count_r;
+  word_t                        proto_err_count;
   logic                         flush_range_r;
   logic                         flush_pending_r;
   line_t                        flush_base_r;
   line_t                        flush_limit_r;
-  word_t                        ecc_corr_count_r;
+  word_t                        ecc_corr_count;
   logic       [ ECC_ADDR_W-1:0] ecc_corr_addr_r;
   logic       [      ECC_W-1:0] ecc_corr_synd_r;
-  word_t                        ecc_uncorr_count_r;
+  word_t                        ecc_uncorr_count;
   logic       [ ECC_ADDR_W-1:0] ecc_uncorr_addr_r;
   logic       [      ECC_W-1:0] ecc_uncorr_synd_r;
   logic                         ecc_uncorr_armed_r;
   logic                         ecc_uncorr_overflow_r;
-  word_t                        ecc_scrub_drop_count_r;
-  word_t                        axi_rerr_count_r;
-  word_t                        axi_berr_count_r;
-  word_t                        dir_parity_count_r;
+  word_t                        ecc_scrub_drop_count;
+  word_t                        axi_rerr_count;
+  word_t                        axi_berr_count;
+  word_t                        dir_parity_count;
   line_t                        dir_parity_line_r;
 
   // Registered events
@@ -286,7 +280,7 @@ module fel_csr
       end
       ADDR_PROTO_ERR_COUNT: begin
         read_only  = 1'b1;
-        read_value = proto_err_count_r;
+        read_value = proto_err_count;
       end
       ADDR_FLUSH_CTRL: begin
         read_value[FLUSH_CTRL_RANGE] = flush_range_r;
@@ -310,7 +304,7 @@ module fel_csr
       end
       ADDR_ECC_CORR_COUNT: begin
         read_only  = 1'b1;
-        read_value = ecc_corr_count_r;
+        read_value = ecc_corr_count;
       end
       ADDR_ECC_CORR_ADDR_LO: begin
         read_only  = 1'b1;
@@ -326,7 +320,7 @@ module fel_csr
       end
       ADDR_ECC_UNCORR_COUNT: begin
         read_only  = 1'b1;
-        read_value = ecc_uncorr_count_r;
+        read_value = ecc_uncorr_count;
       end
       ADDR_ECC_UNCORR_ADDR_LO: begin
         read_only  = 1'b1;
@@ -345,15 +339,15 @@ module fel_csr
       end
       ADDR_AXI_RERR_COUNT: begin
         read_only  = 1'b1;
-        read_value = axi_rerr_count_r;
+        read_value = axi_rerr_count;
       end
       ADDR_AXI_BERR_COUNT: begin
         read_only  = 1'b1;
-        read_value = axi_berr_count_r;
+        read_value = axi_berr_count;
       end
       ADDR_DIR_PARITY_COUNT: begin
         read_only  = 1'b1;
-        read_value = dir_parity_count_r;
+        read_value = dir_parity_count;
       end
       ADDR_EPOCH: begin
         read_only  = 1'b1;
@@ -373,7 +367,7 @@ module fel_csr
       end
       ADDR_ECC_SCRUB_DROP_COUNT: begin
         read_only  = 1'b1;
-        read_value = ecc_scrub_drop_count_r;
+        read_value = ecc_scrub_drop_count;
       end
       default: begin
         mapped = 1'b0;
@@ -562,19 +556,49 @@ module fel_csr
 
   assign proto_increment = proto_total(proto_err_r, proto_err_count_event_r);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      proto_err_count_r  <= '0;
-      axi_rerr_count_r   <= '0;
-      axi_berr_count_r   <= '0;
-      dir_parity_count_r <= '0;
-    end else begin
-      proto_err_count_r  <= sat_add(proto_err_count_r, proto_increment);
-      axi_rerr_count_r   <= sat_add(axi_rerr_count_r, INC_W'(axi_rerr_r));
-      axi_berr_count_r   <= sat_add(axi_berr_count_r, INC_W'(axi_berr_r));
-      dir_parity_count_r <= sat_add(dir_parity_count_r, INC_W'(dir_parity_r));
-    end
-  end
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(INC_W)
+  ) u_proto_err_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
+      .i_increment(proto_increment),
+      .o_count    (proto_err_count)
+  );
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(1)
+  ) u_axi_rerr_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
+      .i_increment(axi_rerr_r),
+      .o_count    (axi_rerr_count)
+  );
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(1)
+  ) u_axi_berr_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
+      .i_increment(axi_berr_r),
+      .o_count    (axi_berr_count)
+  );
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(1)
+  ) u_dir_parity_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
+      .i_increment(dir_parity_r),
+      .o_count    (dir_parity_count)
+  );
 
   // Line of the last directory parity error
   always_ff @(posedge i_clk) begin
@@ -588,18 +612,12 @@ module fel_csr
   // ECC log, an event in the cycle of a clear is logged after it. The uncorrectable address and
   // syndrome keep the first event, and any later one, or a second in the same cycle, only sets
   // the overflow flag.
-  word_t ecc_corr_count_base;
-  word_t ecc_uncorr_count_base;
-  word_t ecc_scrub_drop_count_base;
-  logic  ecc_uncorr_armed_base;
-  logic  ecc_uncorr_overflow_base;
-  logic  ecc_uncorr_capture;
-  logic  ecc_uncorr_spill;
+  logic ecc_uncorr_armed_base;
+  logic ecc_uncorr_overflow_base;
+  logic ecc_uncorr_capture;
+  logic ecc_uncorr_spill;
 
   assign ecc_clear = write_en[WR_ECC_CLEAR] & wstrb[0] & wdata[0];
-  assign ecc_corr_count_base = ecc_clear ? '0 : ecc_corr_count_r;
-  assign ecc_uncorr_count_base = ecc_clear ? '0 : ecc_uncorr_count_r;
-  assign ecc_scrub_drop_count_base = ecc_clear ? '0 : ecc_scrub_drop_count_r;
   assign ecc_uncorr_armed_base = ecc_clear | ecc_uncorr_armed_r;
   assign ecc_uncorr_overflow_base = !ecc_clear && ecc_uncorr_overflow_r;
   assign ecc_uncorr_capture = ecc_uncorr_valid_r && ecc_uncorr_armed_base;
@@ -608,17 +626,13 @@ module fel_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ecc_corr_count_r <= '0;
       ecc_corr_addr_r <= '0;
       ecc_corr_synd_r <= '0;
-      ecc_uncorr_count_r <= '0;
       ecc_uncorr_addr_r <= '0;
       ecc_uncorr_synd_r <= '0;
       ecc_uncorr_armed_r <= 1'b1;
       ecc_uncorr_overflow_r <= 1'b0;
-      ecc_scrub_drop_count_r <= '0;
     end else begin
-      ecc_corr_count_r <= sat_add(ecc_corr_count_base, ecc_corr_event_count_r);
       if (ecc_corr_valid_r) begin
         ecc_corr_addr_r <= ecc_corr_event_addr_r;
         ecc_corr_synd_r <= ecc_corr_event_synd_r;
@@ -627,7 +641,6 @@ module fel_csr
         ecc_corr_synd_r <= '0;
       end
 
-      ecc_uncorr_count_r <= sat_add(ecc_uncorr_count_base, ecc_uncorr_event_count_r);
       if (ecc_uncorr_capture) begin
         ecc_uncorr_addr_r  <= ecc_uncorr_event_addr_r;
         ecc_uncorr_synd_r  <= ecc_uncorr_event_synd_r;
@@ -637,11 +650,42 @@ module fel_csr
         ecc_uncorr_synd_r  <= '0;
         ecc_uncorr_armed_r <= 1'b1;
       end
-      ecc_uncorr_overflow_r  <= ecc_uncorr_overflow_base || ecc_uncorr_spill;
-
-      ecc_scrub_drop_count_r <= sat_add(ecc_scrub_drop_count_base, INC_W'(scrub_drop_r));
+      ecc_uncorr_overflow_r <= ecc_uncorr_overflow_base || ecc_uncorr_spill;
     end
   end
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(ECC_EVENT_W)
+  ) u_ecc_corr_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (ecc_clear),
+      .i_increment(ecc_corr_event_count_r),
+      .o_count    (ecc_corr_count)
+  );
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(ECC_EVENT_W)
+  ) u_ecc_uncorr_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (ecc_clear),
+      .i_increment(ecc_uncorr_event_count_r),
+      .o_count    (ecc_uncorr_count)
+  );
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(1)
+  ) u_ecc_scrub_drop_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (ecc_clear),
+      .i_increment(scrub_drop_r),
+      .o_count    (ecc_scrub_drop_count)
+  );
 
 `ifndef SYNTHESIS
   // APB protocol

@@ -18,6 +18,7 @@ rtl/fel_atomic_alu.sv
 rtl/fel_data_merge.sv
 rtl/fel_data.sv
 rtl/fel_rr_pick.sv
+rtl/fel_sat_counter.sv
 rtl/fel_mshr_store.sv
 rtl/fel_wbuf_store.sv
 rtl/fel_mshr.sv

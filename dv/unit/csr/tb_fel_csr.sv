@@ -734,16 +734,46 @@ module tb_fel_csr;
     end
   endtask
 
+  // Counter preset through the halves of a split counter
+`define PRESET_COUNT(counter, value) \
+    u_dut.counter.low_r = 16'((value)); \
+    u_dut.counter.high_r = 16'((value) >> 16); \
+    u_dut.counter.high_next_r = 16'((value) >> 16) + 16'd1; \
+    u_dut.counter.high_full_r = (16'((value) >> 16) == 16'hFFFF);
+
+  // Counters carry from the low half into the high half
+  task automatic test_half_carry();
+    @(negedge clk);
+    `PRESET_COUNT(u_proto_err_count, 32'h0000_FFFD)
+    `PRESET_COUNT(u_ecc_corr_count, 32'h1234_FFFE)
+    `PRESET_COUNT(u_ecc_uncorr_count, 32'hFFFE_FFFF)
+    `PRESET_COUNT(u_axi_rerr_count, 32'h0001_FFFF)
+    `PRESET_COUNT(u_axi_berr_count, 32'h7FFF_FFFF)
+    `PRESET_COUNT(u_dir_parity_count, 32'h00FF_FFFE)
+    `PRESET_COUNT(u_ecc_scrub_drop_count, 32'hABCD_FFFF)
+    m_proto_count = 32'h0000_FFFD;
+    m_corr_count = 32'h1234_FFFE;
+    m_uncorr_count = 32'hFFFE_FFFF;
+    m_rerr_count = 32'h0001_FFFF;
+    m_berr_count = 32'h7FFF_FFFF;
+    m_parity_count = 32'h00FF_FFFE;
+    m_scrub_drop_count = 32'hABCD_FFFF;
+    repeat (4) begin
+      random_events(100);
+      read_all();
+    end
+  endtask
+
   // Counters stop at all ones
   task automatic test_saturation();
     @(negedge clk);
-    u_dut.proto_err_count_r = COUNT_MAX - 32'd2;
-    u_dut.ecc_corr_count_r = COUNT_MAX - 32'd1;
-    u_dut.ecc_uncorr_count_r = COUNT_MAX;
-    u_dut.axi_rerr_count_r = COUNT_MAX - 32'd1;
-    u_dut.axi_berr_count_r = COUNT_MAX;
-    u_dut.dir_parity_count_r = COUNT_MAX - 32'd3;
-    u_dut.ecc_scrub_drop_count_r = COUNT_MAX - 32'd1;
+    `PRESET_COUNT(u_proto_err_count, COUNT_MAX - 32'd2)
+    `PRESET_COUNT(u_ecc_corr_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_ecc_uncorr_count, COUNT_MAX)
+    `PRESET_COUNT(u_axi_rerr_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_axi_berr_count, COUNT_MAX)
+    `PRESET_COUNT(u_dir_parity_count, COUNT_MAX - 32'd3)
+    `PRESET_COUNT(u_ecc_scrub_drop_count, COUNT_MAX - 32'd1)
     m_scrub_drop_count = COUNT_MAX - 32'd1;
     m_proto_count = COUNT_MAX - 32'd2;
     m_corr_count = COUNT_MAX - 32'd1;
@@ -822,6 +852,7 @@ module tb_fel_csr;
     test_flush();
     test_ecc_log();
     test_ecc_collision();
+    test_half_carry();
     test_saturation();
 
     // Reset in mid-traffic, then everything again from reset values
