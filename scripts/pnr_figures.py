@@ -8,6 +8,14 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+GROUPS = ("in2reg", "reg2reg", "reg2out", "in2out", "macro")
+GROUP_NAMES = {"in2reg": "input to register", "reg2reg": "register to register",
+               "reg2out": "register to output", "in2out": "input to output",
+               "macro": "into or out of a macro"}
+LIMITS = ("max_slew_violations", "max_capacitance_violations", "max_fanout_violations")
+HOLD_LOGS = ("4_1_cts.log", "5_1_grt.log")
+HOLD_INSERTED = re.compile(r"Inserted (\d+) hold buffers")
+HOLD_NONE = re.compile(r"No hold violations found")
 FIGURE_LINE = re.compile(r"^([A-Za-z0-9_]+) (\S+)$")
 DRC_KEY = "detailedroute__route__drc_errors"
 
@@ -57,6 +65,46 @@ def read_drc_count(path):
     return value
 
 
+def read_groups(figures):
+    """Worst slack (None where the group has no path), total negative slack and failing ends."""
+    groups = {}
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            for group in GROUPS:
+                prefix = f"{corner}_{kind}_{group}"
+                ends = number(figures, f"{prefix}_ends", int)
+                worst_text = figures.get(f"{prefix}_worst_ps")
+                if worst_text is None:
+                    raise ReportError(f"the sign-off report has no {prefix}_worst_ps")
+                if worst_text == "none":
+                    if ends:
+                        raise ReportError(f"{prefix}: {ends} ends but no worst slack")
+                    worst = None
+                else:
+                    worst = number(figures, f"{prefix}_worst_ps")
+                groups[corner, kind, group] = (ends, worst, number(figures, f"{prefix}_tns_ps"),
+                                               number(figures, f"{prefix}_failing", int))
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if groups[corner, kind, "reg2reg"][0] == 0 or groups[corner, kind, "macro"][0] == 0:
+                raise ReportError(f"{corner} {kind}: no register or macro paths were found")
+    return groups
+
+
+def read_hold_buffers(logs):
+    total = 0
+    for name in HOLD_LOGS:
+        path = logs / name
+        if not path.is_file():
+            raise ReportError(f"missing log {path}")
+        text = path.read_text(errors="replace")
+        counts = [int(value) for value in HOLD_INSERTED.findall(text)]
+        if not counts and not HOLD_NONE.search(text):
+            raise ReportError(f"{path} tells neither a hold buffer count nor that none was needed")
+        total += sum(counts)
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path, help="the flow's reports folder")
@@ -82,6 +130,13 @@ def main():
                     number(figures, f"{corner}_{kind}_tns_ps"),
                 )
         unrouted = number(figures, "unrouted_nets", int)
+        groups = read_groups(figures)
+        limits = {name: number(figures, name, int) for name in LIMITS}
+        tree = {name: number(figures, name) for name in (
+            "clock_latency_min_ps", "clock_latency_mean_ps", "clock_latency_max_ps",
+            "clock_skew_setup_ps", "clock_skew_hold_ps")}
+        sinks = number(figures, "clock_sinks", int)
+        hold_buffers = read_hold_buffers(args.logs)
         drc = read_drc_count(args.logs / "5_2_route.json")
     except ReportError as error:
         print(f"pnr figures: {error}", file=sys.stderr)
@@ -95,6 +150,19 @@ def main():
         for kind in ("setup", "hold"):
             worst, total = slacks[corner, kind]
             print(f"{corner} {kind:5}                {worst:.1f} ps worst, {total:.1f} ps total negative")
+    print("Path groups             ends  worst ps  total negative ps  failing ends")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            for group in GROUPS:
+                ends, worst, total, failing = groups[corner, kind, group]
+                worst_text = "no path" if worst is None else f"{worst:.1f}"
+                print(f"  {corner} {kind:5} {group:8} {ends:8d}  {worst_text:>8}  {total:17.1f}  {failing:12d}")
+    print(f"Clock tree              {sinks} sinks, latency {tree['clock_latency_min_ps']:.1f} to "
+          f"{tree['clock_latency_max_ps']:.1f} ps (mean {tree['clock_latency_mean_ps']:.1f}) at the slow corner, "
+          f"worst skew {tree['clock_skew_setup_ps']:.1f} ps setup, {tree['clock_skew_hold_ps']:.1f} ps hold")
+    print(f"Hold buffers inserted   {hold_buffers}")
+    for name, count in limits.items():
+        print(f"{name.replace('_', ' ').capitalize():24}{count}")
     print(f"Router DRC violations   {drc}")
     print(f"Unrouted nets           {unrouted}")
 
@@ -102,6 +170,9 @@ def main():
     for (corner, kind), (worst, _) in slacks.items():
         if worst < 0:
             failures.append(f"negative {kind} slack at {corner}")
+    for name, count in limits.items():
+        if count:
+            failures.append(f"{count} {name.replace('_', ' ')}")
     if drc:
         failures.append(f"{drc} router DRC violations")
     if unrouted:
@@ -109,7 +180,7 @@ def main():
     for failure in failures:
         print(f"FAIL {failure}")
     if not failures:
-        print("PASS every net routed, no DRC violation, no negative slack at either corner")
+        print("PASS every net routed, no DRC violation, no negative slack at either corner, no limit violated")
     return 1 if failures else 0
 
 

@@ -7,7 +7,18 @@ proc figure { out name value } {
   puts $out "$name $value"
 }
 
-figure $out period_ps [format %.0f [get_property [get_clocks clk] period]]
+# The real clock, the one with a source
+set real_clocks {}
+foreach clock [all_clocks] {
+  if { ![get_property $clock is_virtual] } {
+    lappend real_clocks $clock
+  }
+}
+if { [llength $real_clocks] != 1 } {
+  error "expected one clock with a source, found [llength $real_clocks]"
+}
+set clock [lindex $real_clocks 0]
+figure $out period_ps [format %.0f [get_property $clock period]]
 
 # Cells and area, fillers, taps and decaps left out
 set block [ord::get_db_block]
@@ -59,6 +70,114 @@ foreach corner $::env(CORNERS) {
     figure $out ${corner}_${kind}_tns_ps [format %.1f $total]
   }
 }
+
+# Path groups per corner: worst slack, total negative slack and failing ends. A path that starts
+# or ends at a macro counts in the macro group only.
+set macro_names {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend macro_names [$inst getName]
+  }
+}
+set macro_cells [get_cells $macro_names]
+set is_macro [dict create]
+foreach name $macro_names {
+  dict set is_macro $name 1
+}
+set register_cells {}
+foreach cell [all_registers -cells] {
+  if { ![dict exists $is_macro [get_full_name $cell]] } {
+    lappend register_cells $cell
+  }
+}
+set data_inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+
+# Worst path per end of one query, as end name to slack
+proc end_slacks { corner delay args } {
+  set slacks [dict create]
+  foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1000000 \
+                  -endpoint_path_count 1 -unique_paths_to_endpoint {*}$args] {
+    set end [get_full_name [get_property $path endpoint]]
+    set slack [get_property $path slack]
+    if { ![dict exists $slacks $end] || $slack < [dict get $slacks $end] } {
+      dict set slacks $end $slack
+    }
+  }
+  return $slacks
+}
+
+proc group_figures { out corner kind group slacks } {
+  set worst ""
+  set total 0.0
+  set failing 0
+  dict for {end slack} $slacks {
+    if { $worst == "" || $slack < $worst } {
+      set worst $slack
+    }
+    if { $slack < 0 } {
+      set total [expr { $total + $slack }]
+      incr failing
+    }
+  }
+  set prefix ${corner}_${kind}_${group}
+  figure $out ${prefix}_ends [dict size $slacks]
+  figure $out ${prefix}_worst_ps [expr { $worst == "" ? "none" : [format %.1f $worst] }]
+  figure $out ${prefix}_tns_ps [format %.1f $total]
+  figure $out ${prefix}_failing [format %d $failing]
+}
+
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    group_figures $out $corner $kind in2reg \
+      [end_slacks $corner $delay -from $data_inputs -to $register_cells]
+    group_figures $out $corner $kind reg2reg \
+      [end_slacks $corner $delay -from $register_cells -to $register_cells]
+    group_figures $out $corner $kind reg2out \
+      [end_slacks $corner $delay -from $register_cells -to $outputs]
+    group_figures $out $corner $kind in2out \
+      [end_slacks $corner $delay -from $data_inputs -to $outputs]
+    if { [llength $macro_names] > 0 } {
+      set macro_slacks [end_slacks $corner $delay -from $macro_cells]
+      dict for {end slack} [end_slacks $corner $delay -to $macro_cells] {
+        if { ![dict exists $macro_slacks $end] || $slack < [dict get $macro_slacks $end] } {
+          dict set macro_slacks $end $slack
+        }
+      }
+    } else {
+      set macro_slacks [dict create]
+    }
+    group_figures $out $corner $kind macro $macro_slacks
+  }
+}
+
+# Clock tree: latency at the register and macro clock pins, spread over them, and the worst skew
+# between a launching and a capturing register
+set latencies {}
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_max_rise]
+  if { $arrival != "" } {
+    lappend latencies $arrival
+  }
+}
+if { [llength $latencies] == 0 } {
+  error "no clock arrival at any register"
+}
+set latency_sum 0.0
+foreach latency $latencies {
+  set latency_sum [expr { $latency_sum + $latency }]
+}
+figure $out clock_sinks [llength $latencies]
+figure $out clock_latency_min_ps [format %.1f [tcl::mathfunc::min {*}$latencies]]
+figure $out clock_latency_mean_ps [format %.1f [expr { $latency_sum / [llength $latencies] }]]
+figure $out clock_latency_max_ps [format %.1f [tcl::mathfunc::max {*}$latencies]]
+figure $out clock_skew_setup_ps [format %.1f [worst_clock_skew -setup]]
+figure $out clock_skew_hold_ps [format %.1f [worst_clock_skew -hold]]
+
+# Slew, capacitance and fanout limits, the output ports' limits among them
+figure $out max_slew_violations [sta::max_slew_violation_count]
+figure $out max_capacitance_violations [sta::max_capacitance_violation_count]
+figure $out max_fanout_violations [sta::max_fanout_violation_count]
 
 # Nets that carry signals but have no routed wire
 set unrouted 0
