@@ -92,7 +92,15 @@ Tests
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order, the open
-       FULL_INVAL flag and the FULL_INVAL mark on a freed entry.
+       FULL_INVAL flag and the FULL_INVAL mark on a freed entry. In its
+       protocol-error phase coh also sends acks, plain cleanups and flagged
+       cleanups to entries whose count the testbench's model has already
+       taken to zero. Each one that reaches an open entry is a protocol
+       error beyond the count (374 of 679 on seed 1), and the test fails if
+       none does. A fault on a copy of the RTL that sets the table's excess
+       of answers over the count to zero was run by the mutant script from a
+       scratch table: coh then counted 400 protocol errors where 774 were
+       expected and failed, while ctab also failed on it.
      - One count per answer
      - passes
    * - ingress (unit)

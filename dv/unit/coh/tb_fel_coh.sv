@@ -274,6 +274,8 @@ module tb_fel_coh;
   // Results
   int          expected_errors;
   int          seen_errors;
+  int          beyond_sent;
+  int          beyond_counted;
   int          ack_latency_max;
   int          ack_latency_ready_max;
   int          ack_latency_samples;
@@ -359,6 +361,17 @@ module tb_fel_coh;
 
   function automatic l1_id_t present_l1();
     return l1_id_t'($urandom_range(int'(l1_present) - 1));
+  endfunction
+
+  // An open entry that has all its answers, an update for acks or an invalidation for cleanups
+  function automatic int answered_entry(bit by_ack);
+    int found[$];
+    for (int k = 0; k < CTAB_N; k++) begin
+      if (by_idx[k] == null || by_idx[k].delivered < by_idx[k].count) continue;
+      if ((by_idx[k].open.type_ == TX_UPDATE) == by_ack) found.push_back(k);
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1)];
   endfunction
 
   // Expected flits of a transaction
@@ -835,6 +848,9 @@ module tb_fel_coh;
         pipe_counted_total++;
       end else begin
         expected_errors++;
+        if (txn != null && (txn.open.type_ == TX_INVAL || txn.open.type_ == TX_BCAST_INVAL)) begin
+          beyond_counted++;
+        end
       end
     end
 
@@ -875,6 +891,7 @@ module tb_fel_coh;
         ack_now = 1'b1;
       end else begin
         expected_errors++;
+        if (txn != null && txn.open.type_ == TX_UPDATE) beyond_counted++;
       end
     end
     if (clnup_in_valid && clnup_in_ready) begin
@@ -889,6 +906,9 @@ module tb_fel_coh;
           clnup_now = 1'b1;
         end else begin
           expected_errors++;
+          if (txn != null && txn.open.type_ == TX_FULL_INVAL && txn.idx == clnup_in_flit.idx) begin
+            beyond_counted++;
+          end
         end
       end else begin
         flight(clnup_in_flit.line, -1);
@@ -904,6 +924,7 @@ module tb_fel_coh;
             sink_counted_total++;
           end else begin
             expected_errors++;
+            beyond_counted++;
           end
         end else if (txn != null && txn.open.type_ == TX_FULL_INVAL) begin
           dropped_total++;
@@ -1062,6 +1083,12 @@ module tb_fel_coh;
             cack_flit.idx = ctab_idx_t'(k);
           end
         end
+      end else if (inject_errors && chance(40) && answered_entry(1'b1) >= 0) begin
+        // Ack for an update whose count is already zero
+        cack_valid = 1'b1;
+        cack_flit.src = present_l1();
+        cack_flit.idx = ctab_idx_t'(answered_entry(1'b1));
+        beyond_sent++;
       end else if (pick.size() != 0) begin
         choice = pick[$urandom_range(pick.size()-1)];
         cack_valid = 1'b1;
@@ -1091,6 +1118,20 @@ module tb_fel_coh;
             clnup_in_flit.idx  = ctab_idx_t'(k + 1);
           end
         end
+      end else if (inject_errors && chance(40) && answered_entry(1'b0) >= 0) begin
+        // Cleanup for an invalidation whose count is already zero, flagged for a FULL_INVAL
+        txn = by_idx[answered_entry(1'b0)];
+        clnup_in_valid = 1'b1;
+        clnup_in_flit = '0;
+        clnup_in_flit.src = present_l1();
+        clnup_in_flit.line = txn.open.line;
+        if (txn.open.type_ == TX_FULL_INVAL) begin
+          clnup_in_flit.answer = 1'b1;
+          clnup_in_flit.idx = txn.idx;
+        end else begin
+          flight(txn.open.line, 1);
+        end
+        beyond_sent++;
       end else if (pick.size() != 0) begin
         choice = pick[$urandom_range(pick.size()-1)];
         clnup_in_valid = 1'b1;
@@ -1300,6 +1341,8 @@ module tb_fel_coh;
     serial = 0;
     expected_errors = 0;
     seen_errors = 0;
+    beyond_sent = 0;
+    beyond_counted = 0;
     ack_latency_max = 0;
     ack_latency_ready_max = -1;
     ack_latency_samples = 0;
@@ -1407,6 +1450,9 @@ module tb_fel_coh;
     if (dropped_total == 0 || forwarded_total == 0 || pipe_counted_total == 0) begin
       fail("a cleanup path was never taken");
     end
+    $display("coverage: %0d answers sent beyond the count, %0d reached an open entry", beyond_sent,
+             beyond_counted);
+    if (beyond_counted == 0) fail("no answer beyond the count reached an open entry");
     if (completed_total < 1000) fail($sformatf("only %0d transactions", completed_total));
     if (errors == 0) begin
       $display("TEST PASSED coh (%0d checks, %0d transactions)", checks, completed_total);

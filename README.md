@@ -191,8 +191,6 @@ Weaknesses found by tests or reasoning and not fixed:
   most one fill), so test_flush_starve_set reads wait-buffer and pipeline state to check it and breaks on a rename.
 - No test places a miss directly ahead of a flush operation over a line outside the flush range (the line filled
   afterwards must be evicted if it is in range).
-- The coherence unit's testbench (the mutants' test for the table) does not notice a dropped "answer beyond the count"
-  error; the table's own unit testbench and the coherence unit proof do.
 - Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
 
 No test is listed as failing in dv/known_issues.txt.
