@@ -361,3 +361,28 @@ task automatic inject_dir_parity(line_key_t line, int position = -1);
     $display("%0d inject directory line %h set %0d way %0d bit %0d", env.now, line,
              line_set(line), way, chosen);
 endtask
+
+// Flush walk, read inside the slice: the walker's set, and whether the flush operation of a set
+// and way holds a wait-buffer slot
+function automatic int unsigned flush_walk_set();
+`ifndef FEL_GATE_LEVEL
+  return 32'(dut.u_flush.set_r);
+`else
+  $fatal(1, "no probe of the flush walk in a gate-level run");
+  return 0;
+`endif
+endfunction
+
+function automatic bit flush_op_waiting(set_t set, way_t way);
+`ifndef FEL_GATE_LEVEL
+  for (int i = 0; i < WAIT_N; i++)
+    if (dut.u_ingress.u_wait.state_r[i] != 0 && dut.u_ingress.u_wait.kind_r[i] == OPK_FLUSH &&
+        line_set(dut.u_ingress.u_wait.req_r[i].line) == set &&
+        32'(dut.u_ingress.u_wait.maint_way_r[i]) == 32'(way))
+      return 1;
+  return 0;
+`else
+  $fatal(1, "no probe of the wait buffer in a gate-level run");
+  return 0;
+`endif
+endfunction

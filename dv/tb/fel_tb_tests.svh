@@ -63,6 +63,7 @@ task automatic run_test(string name);
     "test_flush_behind_write_same_line": test_flush_walk_traffic(1);
     "test_flush_starve_set": test_flush_starve_set();
     "test_flush_request_race": test_flush_request_race();
+    "test_flush_miss_ahead": test_flush_miss_ahead();
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
