@@ -362,17 +362,7 @@ task automatic inject_dir_parity(line_key_t line, int position = -1);
              line_set(line), way, chosen);
 endtask
 
-// Flush walk, read inside the slice: the walker's set, and whether the flush operation of a set
-// and way holds a wait-buffer slot
-function automatic int unsigned flush_walk_set();
-`ifndef FEL_GATE_LEVEL
-  return 32'(dut.u_flush.set_r);
-`else
-  $fatal(1, "no probe of the flush walk in a gate-level run");
-  return 0;
-`endif
-endfunction
-
+// Flush operation of a set and way holding a wait-buffer slot, read inside the slice
 function automatic bit flush_op_waiting(set_t set, way_t way);
 `ifndef FEL_GATE_LEVEL
   for (int i = 0; i < WAIT_N; i++)
@@ -383,6 +373,31 @@ function automatic bit flush_op_waiting(set_t set, way_t way);
   return 0;
 `else
   $fatal(1, "no probe of the wait buffer in a gate-level run");
+  return 0;
+`endif
+endfunction
+
+// Operation at P2, read inside the slice: a request and its line, or a flush operation and the
+// set and way of its wait-buffer slot
+function automatic bit p2_request(output line_key_t line);
+`ifndef FEL_GATE_LEVEL
+  line = dut.u_pipe.p2_r.op.req.line;
+  return dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_REQ;
+`else
+  $fatal(1, "no probe of the pipeline in a gate-level run");
+  return 0;
+`endif
+endfunction
+
+function automatic bit p2_flush(output set_t set, output way_t way);
+`ifndef FEL_GATE_LEVEL
+  int unsigned slot = 32'(dut.u_pipe.p2_r.op.slot);
+  set = line_set(dut.u_pipe.p2_r.op.req.line);
+  way = way_t'(dut.u_ingress.u_wait.maint_way_r[slot]);
+  return dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_FLUSH &&
+      dut.u_pipe.p2_r.op.has_slot;
+`else
+  $fatal(1, "no probe of the pipeline in a gate-level run");
   return 0;
 `endif
 endfunction

@@ -764,50 +764,65 @@ task automatic test_flush_request_race();
 `endif
 endtask
 
-// A miss accepted just ahead of the flush walk in a set whose ways all hold lines outside the
+// A miss sent just ahead of the flush walk into a set whose ways all hold lines outside the
 // range, so that its fill replaces one of them while the flush operation of that way is in the
-// slice. Rounds alternate a miss line inside the range (read or write) and one outside it. The
-// fill (tag array) and the flush operations of the set (wait-buffer slots) are read inside the
-// slice. Kept as members because each forked process gets its own copy of a task's locals.
-localparam int unsigned AHEAD_ROUNDS = 24;
+// slice. Rounds alternate a miss line inside the range and one outside it, and every other pair
+// of rounds writes instead of reading. The P2 passes of the miss and of the flush operations,
+// their wait-buffer slots and the fill (tag array) are read inside the slice. Kept as members
+// because each forked process gets its own copy of a task's locals.
+localparam int unsigned AHEAD_ROUNDS = 32;
 localparam int unsigned AHEAD_RANGE_TAGS = 4;
 localparam int unsigned AHEAD_RESIDENT_TAG = 16;
 localparam int unsigned AHEAD_OUT_TAG = 40;
-localparam int unsigned AHEAD_SETS_BEFORE = 5;
-localparam int unsigned AHEAD_SPREAD = 96;
 localparam int unsigned AHEAD_MISS_L1 = 5;
+localparam int unsigned AHEAD_WALK_LIMIT = 20000;
+
+// A miss is ahead of the flush operation of the way it fills when its first P2 pass comes before
+// the operation's and issued its read (with AR always ready the AR is seen three cycles after
+// that P2). It is directly ahead when the two passes are at most three cycles apart, so they
+// overlap in the pipeline.
+localparam int AHEAD_AR_AFTER_P2 = 3;
+localparam int AHEAD_DIRECT_MAX = 3;
 bit ahead_stop;
+longint ahead_walk_before;
+longint ahead_miss_p2;
 longint ahead_fill_cycle;
 int ahead_fill_way;
+longint ahead_op_p2[WAYS];
 longint ahead_op_entry[WAYS];
 longint ahead_op_exit[WAYS];
 
 task automatic watch_miss_ahead(line_key_t line);
   set_t set = line_set(line);
+  ahead_miss_p2 = -1;
   ahead_fill_cycle = -1;
   ahead_fill_way = -1;
-  foreach (ahead_op_entry[w]) begin
+  foreach (ahead_op_p2[w]) begin
+    ahead_op_p2[w] = -1;
     ahead_op_entry[w] = -1;
-    ahead_op_exit[w]  = -1;
+    ahead_op_exit[w] = -1;
   end
   while (!ahead_stop && tb_log::errors == 0) begin
     way_t way;
+    set_t p2_set;
+    line_key_t p2_line;
     @(posedge clk);
     for (int w = 0; w < WAYS; w++) begin
       if (!flush_op_waiting(set, way_t'(w))) continue;
       if (ahead_op_entry[w] < 0) ahead_op_entry[w] = env.now;
       ahead_op_exit[w] = env.now;
     end
+    if (p2_flush(p2_set, way)) begin
+      if (p2_set + 1 == set && ahead_walk_before < 0) ahead_walk_before = env.now;
+      if (p2_set == set && ahead_op_p2[way] < 0) ahead_op_p2[way] = env.now;
+    end
+    if (ahead_miss_p2 < 0 && p2_request(p2_line) && p2_line == line) ahead_miss_p2 = env.now;
     if (ahead_fill_cycle < 0 && backdoor_find(line, way)) begin
       ahead_fill_cycle = env.now;
       ahead_fill_way   = way;
     end
   end
 endtask
-
-function automatic bit ahead_in_range(line_key_t line);
-  return line_tag(line) < AHEAD_RANGE_TAGS;
-endfunction
 
 // Valid lines of the range anywhere in the tag array, but for one that may stay
 function automatic int unsigned range_lines_cached(line_key_t allowed, bit allow);
@@ -825,13 +840,26 @@ task automatic test_flush_miss_ahead();
 `ifndef FEL_GATE_LEVEL
   addr_t base = line_addr(pool_line(0, 0));
   addr_t limit = line_addr(pool_line(SETS - 1, AHEAD_RANGE_TAGS - 1));
-  int unsigned ahead[2] = '{0, 0};
+  int unsigned direct[2] = '{0, 0};
+  int unsigned ahead_of[2] = '{0, 0};
   int unsigned earlier[2] = '{0, 0};
   int unsigned behind[2] = '{0, 0};
   int unsigned refetched = 0;
   int unsigned waited;
+
+  // Timing of the last round: the victim way, the cycles from sending the miss to its P2, and
+  // those from the first P2 of a flush operation of the set before to the P2 of the flush
+  // operation of a way, less 16 for that set and the way number
+  int predicted_way = 0;
+  int lead = 8;
+  int op_lag = 0;
   cfg.dram_latency_min = 40;
   cfg.dram_latency_max = 90;
+  cfg.hop_min = 1;
+  cfg.hop_max = 1;
+  cfg.source_gap_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.axi_ready_percent = 100;
   start(6, 2);
   apb_write(REG_FLUSH_BASE_LO, base[31:0]);
   apb_write(REG_FLUSH_BASE_HI, 32'(base[39:32]));
@@ -839,7 +867,7 @@ task automatic test_flush_miss_ahead();
   apb_write(REG_FLUSH_LIMIT_HI, 32'(limit[39:32]));
 
   for (int round = 0; round < AHEAD_ROUNDS; round++) begin
-    int unsigned set = 16 + 9 * round;
+    int unsigned set = 16 + 7 * round;
     bit in_range = round % 2 == 0;
     bit write = (round / 2) % 2 == 1;
     line_key_t miss_line = pool_line(set, in_range ? round % AHEAD_RANGE_TAGS : AHEAD_OUT_TAG);
@@ -848,19 +876,24 @@ task automatic test_flush_miss_ahead();
     line_key_t victim;
     tb_op miss;
     int unsigned reads_before;
+    int delay;
+    int gap;
+    longint ar;
+    bit miss_ahead;
     longint started;
-    longint done_at;
+    longint sent;
     way_t way;
+    way_t found;
     string timing;
     bit may_stay;
     int unsigned left;
 
     // Every way of the set holds a dirty line outside the range, some of them with a copy. The
-    // neighbouring sets hold lines of the range, so the walk slows down just before the set.
+    // two sets after it hold lines of the range.
     for (int t = 0; t < WAYS; t++) residents.push_back(pool_line(set, AHEAD_RESIDENT_TAG + t));
     for (int t = 0; t < AHEAD_RANGE_TAGS; t++) begin
-      range_lines.push_back(pool_line(set - 1, t));
       range_lines.push_back(pool_line(set + 1, t));
+      range_lines.push_back(pool_line(set + 2, t));
     end
     foreach (residents[i]) env.l1s[i%4].workload.push_back(random_store(residents[i], 0));
     foreach (range_lines[i]) env.l1s[i%4].workload.push_back(random_store(range_lines[i], 0));
@@ -871,65 +904,80 @@ task automatic test_flush_miss_ahead();
       if (i % 2 == 0) env.l1s[i%4].workload.push_back(load_op(range_lines[i], 1));
     run_programs();
     foreach (residents[i])
-      tb_log::check(backdoor_find(residents[i], way), $sformatf(
+      tb_log::check(backdoor_find(residents[i], found), $sformatf(
                     "round %0d: line %h of set %0d not in the slice before the flush", round,
                     residents[i], set));
     if (tb_log::errors != 0) break;
 
-    // Start the flush and send the miss while the walker is a few sets short of the set
+    // Three rounds in four aim the miss one to three cycles ahead of the flush operation of the
+    // way the last round's miss filled; the fourth sends it at a random point around the set
     reads_before = env.dram.line_reads.exists(miss_line) ? env.dram.line_reads[miss_line] : 0;
     apb_write(REG_FLUSH_CTRL, 3);
     started = env.now;
-    while (flush_walk_set() + AHEAD_SETS_BEFORE < set && env.now - started < 20000 && tb_log::errors == 0)
-      @(posedge clk);
     ahead_stop = 0;
+    ahead_walk_before = -1;
     fork
       watch_miss_ahead(miss_line);
     join_none
-    wait_cycles(env.rng.below(AHEAD_SPREAD));
+    while (ahead_walk_before < 0 && env.now - started < AHEAD_WALK_LIMIT && tb_log::errors == 0)
+      @(posedge clk);
+    if (round % 4 == 3) delay = int'(env.rng.below(48));
+    else delay = WAYS + predicted_way + op_lag - lead - (1 + round % AHEAD_DIRECT_MAX);
+    wait_until(ahead_walk_before + delay);
+    sent = env.now;
     miss = write ? random_store(miss_line, 0) : load_op(miss_line, env.rng.below(WORDS_PER_LINE));
     env.l1s[AHEAD_MISS_L1].workload.push_back(miss);
     wait_flush_done(waited);
-    done_at = env.now;
     ahead_stop = 1;
 
     // Where the fill went and how it met the flush operation of its way
-    if (ahead_fill_cycle < 0) begin
+    if (ahead_fill_cycle < 0 || ahead_miss_p2 < 0) begin
       tb_log::error($sformatf("round %0d: the fill of line %h was not seen by FLUSH_DONE", round,
                               miss_line));
       break;
     end
-    victim = residents[0];
-    foreach (residents[i]) if (!backdoor_find(residents[i], way)) victim = residents[i];
-    if (ahead_op_entry[ahead_fill_way] < 0) begin
+    way = way_t'(ahead_fill_way);
+    if (ahead_op_entry[way] < 0 || ahead_op_p2[way] < 0) begin
       tb_log::error($sformatf("round %0d: no flush operation of set %0d way %0d seen", round, set,
-                              ahead_fill_way));
+                              way));
       break;
     end
-    if (ahead_fill_cycle < ahead_op_entry[ahead_fill_way]) begin
+    victim = residents[0];
+    foreach (residents[i]) if (!backdoor_find(residents[i], found)) victim = residents[i];
+    gap = int'(ahead_op_p2[way] - ahead_miss_p2);
+    ar = fill_ar(miss_line, ahead_fill_cycle);
+    miss_ahead = gap > 0 && ar >= 0 && ar - ahead_miss_p2 <= AHEAD_AR_AFTER_P2;
+    if (ahead_fill_cycle < ahead_op_entry[way]) begin
       earlier[in_range]++;
-      timing = "before the flush operation of its way";
-    end else if (ahead_fill_cycle <= ahead_op_exit[ahead_fill_way] + 1) begin
-      ahead[in_range]++;
-      timing = "while the flush operation of its way waited";
+      timing = "filled before the flush operation of its way came";
+    end else if (miss_ahead) begin
+      ahead_of[in_range]++;
+      timing = "ahead of the flush operation of its way";
+      if (gap <= AHEAD_DIRECT_MAX) begin
+        direct[in_range]++;
+        timing = "directly ahead of the flush operation of its way";
+      end
     end else begin
       behind[in_range]++;
-      timing = "after the flush operation of its way";
+      timing = "behind the flush operation of its way";
     end
     $display(
-        "%0d round %0d: %s of line %h accepted %0d, filled way %0d at %0d %s (%0d to %0d, way 0 from %0d)",
-        env.now, round, write ? "write" : "read", miss_line, miss.accept_cycle, ahead_fill_way,
-        ahead_fill_cycle, timing, ahead_op_entry[ahead_fill_way], ahead_op_exit[ahead_fill_way],
-        ahead_op_entry[0]);
+        "%0d round %0d: %s of line %h sent %0d, P2 %0d, AR %0d, filled way %0d at %0d, %s (P2 %0d, waiting %0d to %0d), %s at FLUSH_DONE",
+        env.now, round, write ? "write" : "read", miss_line, sent, ahead_miss_p2, ar, way,
+        ahead_fill_cycle, timing, ahead_op_p2[way], ahead_op_entry[way], ahead_op_exit[way],
+        backdoor_find(miss_line, found) ? "cached" : "not cached");
+    predicted_way = way;
+    lead = int'(ahead_miss_p2 - sent);
+    op_lag = int'(ahead_op_p2[way] - ahead_walk_before) - WAYS - int'(way);
 
     // At FLUSH_DONE: the replaced line and every line of the range in memory, and no line of the
-    // range left in the slice or an L1. A miss line of the range filled once the walk had passed
-    // its way may stay, and so may one fetched again after the eviction.
-    if (!backdoor_find(victim, way))
+    // range left in the slice or an L1. A miss line of the range that was behind the flush
+    // operation of its way may stay, and so may one fetched again after the eviction.
+    if (!backdoor_find(victim, found))
       void'(env.ref_model.check_line("replaced line in memory at FLUSH_DONE", victim,
                                      env.dram.peek(victim), env.dram.peek_poison(victim),
                                      env.now));
-    may_stay = !in_range || ahead_fill_cycle > ahead_op_exit[ahead_fill_way] + 1 ||
+    may_stay = !in_range || !(miss_ahead || ahead_fill_cycle < ahead_op_entry[way]) ||
         env.dram.line_reads[miss_line] > reads_before + 1;
     if (in_range && env.dram.line_reads[miss_line] > reads_before + 1) refetched++;
     if (!may_stay) range_lines.push_back(miss_line);
@@ -937,7 +985,7 @@ task automatic test_flush_miss_ahead();
       void'(env.ref_model.check_line("memory at FLUSH_DONE", range_lines[i],
                                      env.dram.peek(range_lines[i]),
                                      env.dram.peek_poison(range_lines[i]), env.now));
-      tb_log::check(!backdoor_find(range_lines[i], way), $sformatf(
+      tb_log::check(!backdoor_find(range_lines[i], found), $sformatf(
                     "round %0d: line %h of the range still in the slice at FLUSH_DONE", round,
                     range_lines[i]));
       tb_log::check(holder_count(range_lines[i]) == 0, $sformatf(
@@ -947,6 +995,7 @@ task automatic test_flush_miss_ahead();
     left = range_lines_cached(miss_line, may_stay);
     tb_log::check(left == 0, $sformatf(
                   "round %0d: %0d lines of the range in the tag array at FLUSH_DONE", round, left));
+
     // A write answered after FLUSH_DONE must still be in memory once it has been acknowledged
     wait_op(miss);
     wait_quiet();
@@ -954,17 +1003,20 @@ task automatic test_flush_miss_ahead();
       void'(env.ref_model.check_line("memory after the miss was answered", miss_line,
                                      env.dram.peek(miss_line), env.dram.peek_poison(miss_line),
                                      env.now));
-      tb_log::check(!backdoor_find(miss_line, way), $sformatf(
+      tb_log::check(!backdoor_find(miss_line, found), $sformatf(
                     "round %0d: line %h back in the slice after the flush", round, miss_line));
     end
     if (tb_log::errors != 0) break;
   end
 
   $display(
-      "MEASURED flush with a miss ahead: fills in the range %0d while the flush operation of their way waited, %0d before it, %0d after it (%0d fetched again); outside the range %0d, %0d, %0d",
-      ahead[1], earlier[1], behind[1], refetched, ahead[0], earlier[0], behind[0]);
-  tb_log::check(ahead[1] != 0, "no fill of a line in the range met a waiting flush operation");
-  tb_log::check(ahead[0] != 0, "no fill of a line outside the range met a waiting flush operation");
+      "MEASURED flush with a miss ahead: misses to the range %0d ahead of the flush operation of their way (%0d directly), %0d filled before it came, %0d behind it (%0d fetched again); outside the range %0d (%0d), %0d, %0d",
+      ahead_of[1], direct[1], earlier[1], behind[1], refetched, ahead_of[0], direct[0], earlier[0],
+      behind[0]);
+  tb_log::check(direct[1] != 0,
+                "no miss to the range came directly ahead of the flush operation of its way");
+  tb_log::check(direct[0] != 0,
+                "no miss outside the range came directly ahead of the flush operation of its way");
   end_checks();
 `else
   $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "test_flush_miss_ahead");
