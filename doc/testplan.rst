@@ -523,6 +523,31 @@ Tests
        leave memory equal to the reference model's image.
      - Cleanup crossing an INVAL, all three invariants
      - passes
+   * - test_flush_miss_ahead
+     - 32 rounds, each a range flush of tags 0 to 3 of every set while
+       every way of the round's set holds a dirty line outside the range,
+       a third of them with a copy. As the walk comes to the set, an L1
+       misses on a line of that set, in the range in even rounds and
+       outside it in odd ones, reading in two rounds of four and writing in
+       the others. Three rounds in four aim the miss one to three cycles
+       ahead of the flush operation of the way it will fill, from the
+       victim way and latencies of the round before, and the fourth sends
+       it at a random point. The P2 passes of both, the operation's
+       wait-buffer slot and the fill (tag array) are read inside the slice.
+       A miss is ahead when its first P2 pass comes before the operation's
+       and issued its read. At FLUSH_DONE a line of the range filled by a
+       miss that was ahead, or filled before the operation came, must be
+       gone from the slice and every L1, memory must equal the reference
+       model's image for it, for the lines of the range in the next two
+       sets and for the line it replaced, and the tag array must hold no
+       other line of the range. A miss line outside the range, or one
+       behind the operation, may stay. Both kinds of miss line must come
+       directly ahead (P2 passes at most three cycles apart) at least once
+       (1 to 2 times in the range and 2 to 5 outside on seeds 87 to 90). A
+       copy of the RTL in which a flush operation no longer waits for the
+       fill of a reserved way fails it in the first round on those seeds.
+     - The fill of a miss ahead of a flush operation is evicted if in range
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one

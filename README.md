@@ -183,14 +183,13 @@ Targets and checks not met:
   only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
   183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
   model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
-  proof of the wait buffer and test_flush_starve_set only.
+  proof of the wait buffer, test_flush_starve_set and test_flush_miss_ahead only.
 
 Weaknesses found by tests or reasoning and not fixed:
 
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
-  most one fill), so test_flush_starve_set reads wait-buffer and pipeline state to check it and breaks on a rename.
-- No test places a miss directly ahead of a flush operation over a line outside the flush range (the line filled
-  afterwards must be evicted if it is in range).
+  most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
+  and break on a rename.
 - Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
 
 No test is listed as failing in dv/known_issues.txt.
