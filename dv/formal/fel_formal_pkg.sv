@@ -45,6 +45,44 @@ package fel_formal_pkg;
     logic                    drsp_ready;
   } rsp_free_t;
 
+  // Whole ingress, with the pipeline, the formatter and the miss tracker as free choices
+  typedef struct packed {
+    logic        ready;
+    slice_t      slice;
+    logic        narrow;
+    logic [7:0]  thin;
+    logic        dreq_valid;
+    dreq_flit_t  dreq_flit;
+    logic        clnup_valid;
+    l1_id_t      clnup_src;
+    line_t       clnup_line;
+    line_t       full_line;
+    logic        fill_valid;
+    fill_req_t   fill;
+    logic        maint_valid;
+    set_t        maint_set;
+    way_t        maint_way;
+    logic        scrub_valid;
+    line_t       scrub_line;
+    logic        park;
+    wait_class_e wclass;
+    line_t       park_line;
+    hold_t       hold_unused;
+    logic        rsp_return;
+    logic        rsp_slot_free;
+    logic        ctab_free_valid;
+    line_t       ctab_free_line;
+    logic        ctab_free_full;
+    logic        mshr_free_valid;
+    line_t       mshr_free_line;
+    logic        wb_free;
+    logic        wpass_done_valid;
+    set_t        wpass_done_set;
+    logic        filled_valid;
+    set_t        filled_set;
+    way_t        filled_way;
+  } ingress_free_t;
+
   // Wait buffer inside the ingress, with the pipeline's outcome as a free choice
   typedef struct packed {
     logic        new_valid;

@@ -7,6 +7,10 @@ rtl/fel_sink.sv
 rtl/fel_ctab.sv
 rtl/fel_rsp.sv
 rtl/fel_ingress_wait.sv
+rtl/fel_ingress_queue.sv
+rtl/fel_ingress_scrub.sv
+rtl/fel_ingress.sv
 dv/formal/fel_coh_formal.sv
 dv/formal/fel_rsp_formal.sv
 dv/formal/fel_wait_formal.sv
+dv/formal/fel_ingress_formal.sv
