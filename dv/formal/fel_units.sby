@@ -6,6 +6,8 @@ rsp_cover rsp cover
 wait_kind wait kind
 wait_cover wait cover
 pipe_kind pipe deep
+ingress_kind ingress kind
+ingress_cover ingress cover
 
 [options]
 kind: mode prove
@@ -31,6 +33,8 @@ wait: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_wait_form
 wait: prep -top fel_wait_formal
 pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_formal
 pipe: prep -top fel_pipe_formal
+ingress: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_ingress_formal
+ingress: prep -top fel_ingress_formal
 
 [files]
 rtl rtl
