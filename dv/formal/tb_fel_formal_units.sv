@@ -5,16 +5,20 @@ module tb_fel_formal_units;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned RESET_AT = 12000;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  coh_free_t   coh_free;
-  rsp_free_t   rsp_free;
-  wait_free_t  wait_free;
+  logic          clk = 1'b0;
+  logic          rst_n;
+  coh_free_t     coh_free;
+  rsp_free_t     rsp_free;
+  wait_free_t    wait_free;
+  ingress_free_t ingress_free;
 
-  int unsigned seed;
-  int unsigned answers;
-  int unsigned responses;
-  int unsigned replays;
+  int unsigned   seed;
+  int unsigned   answers;
+  int unsigned   responses;
+  int unsigned   replays;
+  int unsigned   two_flit_writes;
+  int unsigned   cleanups;
+  string         counts;
 
   always #5 clk = ~clk;
 
@@ -36,6 +40,12 @@ module tb_fel_formal_units;
       .i_free (wait_free)
   );
 
+  fel_ingress_formal u_ingress (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (ingress_free)
+  );
+
   // Random bits for a whole struct, 32 at a time
   function automatic logic [1023:0] noise();
     logic [1023:0] bits;
@@ -47,15 +57,18 @@ module tb_fel_formal_units;
 
   // Stimulus, changed away from the sampling edge
   task automatic drive();
-    coh_free  = coh_free_t'(noise());
-    rsp_free  = rsp_free_t'(noise());
+    coh_free = coh_free_t'(noise());
+    rsp_free = rsp_free_t'(noise());
     wait_free = wait_free_t'(noise());
+    ingress_free = ingress_free_t'(noise());
   endtask
 
   always @(posedge clk) begin
     if (rst_n && u_coh.i_free.cack_valid && u_coh.cack_ready) answers++;
     if (rst_n && u_rsp.drsp_valid && u_rsp.i_free.drsp_ready && u_rsp.drsp_flit.last) responses++;
     if (rst_n && u_wait.replay_issue) replays++;
+    if (rst_n && u_ingress.req_slotted && u_ingress.u_ingress.new_req.two) two_flit_writes++;
+    if (rst_n && u_ingress.clnup_issued) cleanups++;
   end
 
   initial begin
@@ -70,12 +83,19 @@ module tb_fel_formal_units;
       drive();
       rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
     end
-    if (answers == 0 || responses == 0 || replays == 0) begin
-      $display("TEST FAILED formal_units (%0d acks, %0d responses, %0d replays)", answers,
-               responses, replays);
+    counts = $sformatf(
+        "%0d acks, %0d responses, %0d replays, %0d two-flit writes, %0d cleanups",
+        answers,
+        responses,
+        replays,
+        two_flit_writes,
+        cleanups
+    );
+    if (answers == 0 || responses == 0 || replays == 0 || two_flit_writes == 0 || cleanups == 0)
+    begin
+      $display("TEST FAILED formal_units (%s)", counts);
     end else begin
-      $display("TEST PASSED formal_units (%0d acks, %0d responses, %0d replays)", answers,
-               responses, replays);
+      $display("TEST PASSED formal_units (%s)", counts);
     end
     $finish;
   end
