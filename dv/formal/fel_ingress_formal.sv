@@ -3,10 +3,10 @@
 // Every input of the ingress is free. The harness reassembles the accepted request flits and
 // queues the accepted cleanups on its own, by the interface's rules, and checks that every
 // request reaches the wait buffer and every cleanup reaches P0 exactly once, in order and
-// unchanged. The inputs are folded into what the slice promises the ingress: request flits as the
-// network delivers them, a fixed slice id, a fill held until it is taken, credits returned only
-// after they were taken, flush operations as the walker builds them, and the pipeline as a
-// two-cycle delay from P0 to the P2 outcome of every slotted operation.
+// unchanged. The proof takes request flits as the network delivers them, a fixed slice id, flush
+// operations as the walker builds them, and the pipeline as a two-cycle delay from P0 to the P2
+// outcome of every slotted operation. Simulation also folds the fill, credit and P2 decision
+// inputs, which the ingress's own assertions check.
 module fel_ingress_formal
   import fel_pkg::*;
   import fel_pipe_pkg::*;
@@ -167,6 +167,9 @@ module fel_ingress_formal
   // ---------------------------------------------------------------------
   // Other inputs in the form the slice gives them
   // ---------------------------------------------------------------------
+  // The proof does not need the fill, credit and P2 decision folds below, so they apply in
+  // simulation only, where the ingress's own assertions check these inputs.
+
   // Fill held until taken
   logic      fill_valid;
   fill_req_t fill;
@@ -177,12 +180,18 @@ module fel_ingress_formal
   always_comb begin
     fill = i_free.fill;
     fill.line = narrowed(i_free.narrow, i_free.fill.line, slice_r);
+`ifndef FORMAL
     if (fill_held_r) begin
       fill = fill_r;
     end
+`endif
   end
 
+`ifdef FORMAL
+  assign fill_valid = fill_offer;
+`else
   assign fill_valid = fill_held_r || fill_offer;
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,8 +222,13 @@ module fel_ingress_formal
   logic     [CREDIT_W-1:0] credit_out_r;
 
   assign take_credit = op_valid && op.kind inside {OPK_REQ, OPK_FILL};
+`ifdef FORMAL
+  assign rsp_return = i_free.rsp_return;
+  assign rsp_slot_free = i_free.rsp_slot_free;
+`else
   assign rsp_return = i_free.rsp_return && credit_out_r != '0;
   assign rsp_slot_free = i_free.rsp_slot_free && credit_out_r > CREDIT_W'(rsp_return);
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,7 +239,8 @@ module fel_ingress_formal
     end
   end
 
-  // Pipeline P0 to P2 of slotted operations, with a free decision at P2. A flush operation parks
+  // Pipeline P0 to P2 of slotted operations, with a free decision at P2. In simulation the class
+  // is a known one, only holds the slot has are reported unused, and a flush operation parks
   // keyed to a line of its own set, as the line it found in its way is.
   logic        p1_valid_r;
   wait_idx_t   p1_slot_r;
@@ -253,12 +268,18 @@ module fel_ingress_formal
     p2 = '0;
     p2.slot = p2_slot_r;
     p2.park = i_free.park;
-    p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
+    p2.wclass = i_free.wclass;
     p2.line = narrowed(i_free.narrow, i_free.park_line, slice_r);
+    p2.hold_unused = i_free.hold_unused;
+`ifndef FORMAL
+    if (i_free.wclass > WAIT_FULL) begin
+      p2.wclass = WAIT_LINE;
+    end
     if (u_ingress.u_wait.by_way_r[p2_slot_r]) begin
       p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     end
     p2.hold_unused = i_free.hold_unused & u_ingress.u_wait.token_r[p2_slot_r];
+`endif
   end
 
   // With the narrow bit, a table or miss tracker release names the key of a waiter, so that line
