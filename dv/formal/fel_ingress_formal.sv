@@ -503,11 +503,16 @@ module fel_ingress_formal
   // ---------------------------------------------------------------------
   // Operations in the form the pipeline proof takes
   // ---------------------------------------------------------------------
-  // A slot is in flight exactly when P1, P2 or the wait buffer's registered outcome carries it
+  logic              alloc_legal;
   logic              op_formed;
   logic [WAIT_N-1:0] slot_formed;
   logic [WAIT_N-1:0] carried_once;
   logic [WAIT_N-1:0] order_right;
+
+  // What the wait buffer proof takes of the ingress
+  assign alloc_legal = !u_ingress.alloc_valid || (u_ingress.slot_free &&
+      (!u_ingress.alloc_park || (u_ingress.new_ordered && u_ingress.new_follow)) &&
+      !(u_ingress.grant_new && u_ingress.grant_replay));
 
   assign op_formed = !op_valid || (op.has_slot == !(op.kind inside {OPK_FILL, OPK_CLNUP}) &&
       request_formed(
@@ -517,6 +522,7 @@ module fel_ingress_formal
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       logic [1:0] carriers;
+      // A slot is in flight exactly when P1, P2 or the wait buffer's registered outcome carries it
       carriers = 2'(p1_valid_r && p1_slot_r == wait_idx_t'(i)) +
           2'(p2_valid_r && p2_slot_r == wait_idx_t'(i)) +
           2'(u_ingress.u_wait.out_valid_r && u_ingress.u_wait.out_r.slot == wait_idx_t'(i));
@@ -558,6 +564,7 @@ module fel_ingress_formal
       a_ingress_clnup_in_order : assert (clnup_in_order);
       a_ingress_clnup_queue : assert (clnup_queue_right);
       a_ingress_full_queued : assert (full_queued == full_queued_r);
+      a_ingress_alloc_legal : assert (alloc_legal);
       a_ingress_op_formed : assert (op_formed);
       a_ingress_slot_formed : assert (slot_formed == '1);
       a_ingress_carried_once : assert (carried_once == '1);
@@ -616,6 +623,10 @@ module fel_ingress_formal
   a_ingress_full_queued :
   assert property (@(posedge i_clk) disable iff (!checking) full_queued == full_queued_r)
   else $error("FULL_INVAL line's queued cleanup misreported");
+
+  a_ingress_alloc_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) alloc_legal)
+  else $error("wait slot given while none is free, or a park outside a chain");
 
   a_ingress_op_formed :
   assert property (@(posedge i_clk) disable iff (!checking) op_formed)
