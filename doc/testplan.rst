@@ -560,7 +560,7 @@ simulator with random inputs (the unit test ``formal``). Under the solver
 each property is an immediate assertion of one expression, and in
 simulation it is the concurrent assertion written beside it. The slice
 jobs are bounded. The accounting itself is proved unboundedly, by
-induction, on the three units that carry it, each in a harness of its own
+induction, on the units that carry it, each in a harness of its own
 built the same way (see Unit proofs below).
 
 The sizes come in as defines that the package reads, from the harness's
@@ -740,19 +740,19 @@ Unit proofs
 -----------
 
 The slice as a whole is too large for induction, so the accounting is
-split along the four units that carry it, and each unit is proved on its
+split along the five units that carry it, and each unit is proved on its
 own by k-induction (the ``smtbmc`` engine with Yices) at the formal
 sizes. Each unit harness in ``dv/formal/`` instantiates the unit, drives
 every input from a free input and folds the few inputs that the unit
 relies on into the form that the slice promises. The strengthening
 invariants that make the accounting provable step by step are written as
 assertions of their own, so the induction checks them too. The harnesses
-of the table, the formatter and the wait buffer run in simulation with
-random inputs as the unit test ``formal_units``, where every property is
-its concurrent twin. The pipeline's harness is formal-only, because the
-pipeline's own assertions refuse the illegal operations that random inputs
-make. The concurrent twins of its properties run in the slice harness
-instead.
+of the table, the formatter, the wait buffer and the ingress run in
+simulation with random inputs as the unit test ``formal_units``, where
+every property is its concurrent twin. The pipeline's harness is
+formal-only, because the pipeline's own assertions refuse the illegal
+operations that random inputs make. The concurrent twins of its properties
+run in the slice harness instead.
 
 .. list-table:: Unit harnesses
    :header-rows: 1
@@ -801,6 +801,79 @@ instead.
        (requests, flushes and scrubs own a wait slot and fills and
        cleanups none, a request without an error has a known opcode and
        AMO code, and an atomic is aligned).
+   * - ``fel_ingress_formal``
+     - The whole ingress: request reassembly, request, cleanup and scrub
+       queues, arbitration and wait buffer
+     - Free: request flits, cleanups (any source and line, at any time),
+       the FULL_INVAL line, fills, flush and scrub requests, the array
+       clear's ready, credit returns, the P2 decision (leave or park, any
+       class, key and unused holds), every wake-up event and fill report.
+       Folded in the proof: the first four rows of the table below. The
+       simulation also folds the last three, because the ingress's own
+       assertions check those inputs.
+
+The ingress harness builds its expected requests and cleanups from the
+inputs, by the interface's rules, and never from the ingress. A request's
+header and error come from its first flit, and each flit brings one data
+part. A few more free bits serve the simulation only. One maps every line
+input onto four lines of the slice, and with it a table or miss release
+names the key of a parked waiter, so that lines meet and waiters wake. Two
+bits each thin out fills, cleanups, flushes and scrubs, which would
+otherwise keep requests out of P0. These bits only select, so every input
+sequence stays possible for the solver.
+
+.. list-table:: Folds of the ingress harness
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Fold
+     - Driven by
+     - Where it is checked
+   * - The second flit of a WR follows its first at once and carries the
+       first's ``src``, ``tid``, ``op`` and ``addr`` with ``last`` set.
+       Only a WR has two flits.
+     - L1s and the request network
+     - Nowhere, an obligation of the environment in the interface
+       document (the L1's and the network's rules)
+   * - The slice id does not change after reset.
+     - The slice's strap input
+     - Nowhere, an obligation of the environment
+   * - A flush operation is the walker's: kind flush, by set and way, a
+       line of tag zero in its set, all other fields zero.
+     - Flush walker
+     - Nowhere. The walker sets these fields to constants and only the
+       set and way vary.
+   * - Every slotted operation has its P2 outcome two cycles after P0,
+       with its slot.
+     - Pipeline
+     - Unbounded (pipe_kind, a_pipe_p2_timed). That proof in turn takes
+       the ingress's operation form, which ingress_kind proves
+       (a_ingress_op_formed).
+   * - Simulation only: a fill is held until it is taken.
+     - Miss tracker
+     - The miss tracker's a_fill_stable and the ingress's a_fill_held, in
+       simulation only
+   * - Simulation only: no more response credits come back than were
+       taken.
+     - Pipeline (P2 return) and formatter (slot free)
+     - In parts unbounded (a_pipe_credit_once, a_rsp_credits), as a whole
+       a_rsp_credit_chain on the slice, bounded
+   * - Simulation only: a P2 outcome has a known class, reports unused
+       only holds the slot has, and keys a flush operation to a line of
+       its own set.
+     - Pipeline
+     - The holds by a_hold_unused_owned on the slice, bounded, and the
+       class by the wait buffer's own assertion in simulation. The key's
+       set is not checked.
+
+The proof needs the P2 timing, because an outcome for a slot that is not
+in flight would bring a free slot into use with a stale operation. It does
+not need the three simulation-only folds, which the solver does not see.
+The jobs ingress_kind and pipe_kind each take a fact that the other proves. This
+is sound step by step, because the ingress sees a P2 outcome only through
+the wait buffer's outcome register and a P2 outcome follows its P0 by two
+cycles, so each fact at a cycle rests on the other's at earlier cycles.
+We argued this from the RTL and did not prove the composition.
 
 .. list-table:: Unit properties
    :header-rows: 1
@@ -891,6 +964,37 @@ instead.
        target unless it is a line response, and a FULL_INVAL holds no
        response. Open counts come from the directory, whose contents are
        free here, so they are checked only on the slice.
+   * - a_ingress_req_once
+     - The requests completed at the request port (a single flit, or the
+       second flit of a WR) equal those given a wait slot plus those in
+       the request queue.
+   * - a_ingress_req_in_order, a_ingress_req_to_slot
+     - A request given a slot is the oldest one not yet given one, and in
+       every field it is the request the harness built from its own
+       flits. It parks at once or enters P0 with that slot, and a slot
+       was free.
+   * - a_ingress_clnup_once, a_ingress_clnup_in_order
+     - The cleanups taken at the ingress's cleanup port equal the cleanup
+       operations sent into P0 plus those queued, and each one sent
+       carries the source and line of the oldest one queued.
+   * - a_ingress_full_queued
+     - The ingress reports a queued cleanup of the FULL_INVAL line exactly
+       when its queue held one in the cycle before.
+   * - a_ingress_alloc_legal
+     - The ingress gives a wait slot only when one is free, parks at once
+       only an ordered operation behind its chain, and never sends a new
+       operation and a replay in one cycle.
+   * - a_ingress_op_formed
+     - Every operation into P0 has the form the pipeline proof takes.
+   * - a_ingress_first_flit, a_ingress_req_queue, a_ingress_clnup_queue,
+       a_ingress_slot_formed, a_ingress_carried_once, a_ingress_age_order
+     - Invariants: the ingress holds a first flit exactly when the harness
+       does, as the request built from it. Both queues hold the harness's
+       requests or cleanups in order, with pointers that agree with the
+       count. Every used wait slot holds a request, flush or scrub in the
+       pipeline's form. A slot is in flight exactly when P1, P2 or the
+       registered outcome carries it, and the age matrix is a strict order
+       of the used slots.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -929,13 +1033,17 @@ to end.
      - Nothing, both are inside ``fel_coh_formal``
      - Unbounded (coh_kind)
    * - Sink queue to the ingress cleanup queue and into P0
-     - Nothing, the queue's consumer is free in ``fel_coh_formal``
-     - a_answer_ends_once on the slice, bounded. The ingress cleanup queue
-       has no unit proof.
+     - Nothing, the queue's consumer is free in ``fel_coh_formal`` and
+       its producer in ``fel_ingress_formal``
+     - Unbounded, the count up to the hand-over (coh_kind) and from there
+       the count and content into P0 (ingress_kind). The source and line
+       are not followed through the sink's queue by any unit proof, only
+       by a_answer_ends_once on the slice, bounded, which counts.
    * - Cleanup from P0 to its end in P3
      - Operations in the ingress's form (``fel_pipe_formal``)
-     - Unbounded (pipe_kind). The form is checked by a_ops_classified on
-       the slice, bounded.
+     - Unbounded (pipe_kind). The form is proved unboundedly
+       (ingress_kind, a_ingress_op_formed), and also checked by
+       a_ops_classified on the slice, bounded.
    * - P3 opens a transaction, the data array returns an atomic value
      - The folds of ``fel_coh_formal`` (free entry, new line, count, one
        FULL_INVAL without a response, value only when waited for)
@@ -952,8 +1060,11 @@ to end.
    * - Request port to a wait-buffer slot
      - A free slot, a direct park only behind its chain, one operation
        into P0 a cycle
-     - a_wait_alloc_legal and a_one_grant on the slice, bounded, and the
-       wait buffer's and ingress's own assertions in every simulation
+     - Unbounded, each request once and unchanged (ingress_kind,
+       a_ingress_req_once, a_ingress_req_in_order) and the wait buffer's
+       folds (a_ingress_alloc_legal), under the ingress harness's folds.
+       Also a_wait_alloc_legal and a_one_grant on the slice, bounded, and
+       the wait buffer's and ingress's own assertions in every simulation.
    * - Slot to its P2 outcome
      - The outcome comes two cycles after P0 with the slot's index, and
        reports unused only holds the slot has
@@ -1006,17 +1117,19 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 14 jobs at once, each a single process, and fails if
+``make formal`` starts all 16 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to half a
-minute, so 8 cores carry them without much waiting. The run times below
+slice jobs take minutes each and the nine unit jobs seconds to two
+minutes, so 8 cores carry them without much waiting. The run times below
 were measured by running the 14 targets of ``make formal`` with
 ``make -j4``, so at most four jobs ran together, on a shared machine whose
 load average fell from about 12 to 4 on its 8 cores during the run. They
 are upper figures for a ``make formal`` with all cores free. The four-job
-run took 307 s in all, and its longest job, ``story_cover``, took 232 s. The whole target with
-all 14 jobs at once was not run, so its wall time on 8 free cores, about
-5 minutes, is an estimate. The cover jobs stop once every cover point is
+run took 307 s in all, and its longest job, ``story_cover``, took 232 s.
+The two ingress jobs were added later and measured on their own, with
+the machine's load average between 13 and 17 from other work. The whole
+target with all 16 jobs at once was not run, so its wall time on 8 free
+cores, about 5 minutes, is an estimate. The cover jobs stop once every cover point is
 reached. A k-induction job passes only when both the base case and the
 induction step pass at its depth, and "unbounded" below means exactly
 that.
@@ -1095,6 +1208,19 @@ that.
      - Every pipeline property proved
      - unbounded (induction, k = 6)
      - 7 s
+   * - ``ingress_kind``
+     - smtbmc yices
+     - Every ingress property proved
+     - unbounded (induction, k = 3)
+     - 106 s
+   * - ``ingress_cover``
+     - btormc
+     - A reassembled WR given a slot and one parked at once, a cleanup
+       sent into P0 with another queued, both queues full, a first flit
+       waiting behind a queued request, and a queued cleanup of the
+       FULL_INVAL line reported, all by step 6
+     - 12
+     - 6 s
    * - ``wait_cover``
      - btormc
      - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
@@ -1141,14 +1267,17 @@ What the proofs cover and what they do not:
   the entry it names or is a protocol error, and a transaction retires
   only at zero and sends exactly one completion. The formatter sends
   exactly one last flit for every target of every command and every
-  completion. The wait buffer neither loses nor duplicates an operation
+  completion. The ingress gives every request taken at its port a wait
+  slot exactly once, in order and as its own flits made it, and sends
+  every cleanup taken at its cleanup port into P0 exactly once, in order
+  and unchanged. The wait buffer neither loses nor duplicates an operation
   between its slot and its leaving at P2, reports a flush operation's way
   as kept exactly while the operation holds its slot, and gives a flush
   operation no way token. The pipeline answers every
   request that leaves P2 exactly once and ends every cleanup exactly once.
 * The folds are checked on the slice only to the depths of the slice jobs
-  and in simulation, and the ingress queues and the miss tracker have no
-  unit proof (see Chain from the ports). The slice as a whole is therefore
+  and in simulation, apart from those that another unit proof proves, and
+  the miss tracker has no unit proof (see Chain from the ports). The slice as a whole is therefore
   proved only to the depths below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
@@ -1180,9 +1309,10 @@ The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 1 with random data and a reset in mid-traffic. It passes (583 responses,
 4,010 acks and cleanups, longest wait of a woken waiter 33 cycles) with
 every twin and every assertion of the slice on. The unit test
-``formal_units`` runs the three unit harnesses for 20,000 cycles on seed 1
-with random inputs and a reset in mid-traffic, and passes (4,900 acks,
-8,587 responses, 5,908 replays) in the simulator of ``make test``. Neither
+``formal_units`` runs the four simulated unit harnesses for 20,000 cycles
+on seed 1 with random inputs and a reset in mid-traffic, and passes (4,962
+acks, 8,599 responses, 5,781 replays, 88 two-flit WRs given a slot and
+2,548 cleanups into P0) in the simulator of ``make test``. Neither
 run measures how often the deeper cases occur.
 
 Cover points
