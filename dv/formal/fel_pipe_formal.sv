@@ -53,8 +53,8 @@ module fel_pipe_formal
   );
 
   // Operations as the ingress sends them: every request, flush and scrub owns a wait slot and
-  // fills and cleanups none, a request with no error has a known opcode and AMO code, and an
-  // atomic is aligned to its size.
+  // fills and cleanups none, only a flush operation goes by set and way, a request with no error
+  // has a known opcode and AMO code, and an atomic is aligned to its size.
   pipe_op_t i_op;
   pipe_op_t op_in;
   logic     known_op;
@@ -63,6 +63,7 @@ module fel_pipe_formal
   always_comb begin
     i_op = i_op_free;
     i_op.has_slot = !(i_op.kind inside {OPK_FILL, OPK_CLNUP});
+    i_op.by_way = i_op.by_way && i_op.kind == OPK_FLUSH;
     known_op = i_op.req.op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO} &&
         !(i_op.req.op == DREQ_AMO && i_op.req.amo > AMO_MAXU);
     aligned = !(i_op.req.op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
@@ -238,6 +239,125 @@ module fel_pipe_formal
       a_pipe_request_answered_once : assert (!req_left_r || req_answers == 3'd1);
       a_pipe_parked_unanswered : assert (!req_parked_r || req_answers == 3'd0);
       a_pipe_open_legal : assert (open_legal);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Commands to the miss tracker and write-back buffer
+  // ---------------------------------------------------------------------
+  // The miss tracker proof takes these as its pipeline: a merge or an allocation in P3 follows
+  // the tracker's P1 lookup of the operation's line, corrected for the commands of P3 in its P1
+  // and P2, an allocation takes an entry from the free mask of its P2 less the one P3 allocates
+  // then, a fill passes from P0 to P3 in three cycles, and P3 sends at most one such command.
+  logic                   look_hit;
+  mshr_idx_t              look_idx;
+  logic                   look_mergeable;
+  logic                   look2_hit_r;
+  mshr_idx_t              look2_idx_r;
+  logic                   look2_mergeable_r;
+  logic                   look3_hit_r;
+  mshr_idx_t              look3_idx_r;
+  logic                   look3_mergeable_r;
+  line_t                  line2_r;
+  line_t                  line3_r;
+  logic                   ahead_same;
+  logic                   look2_hit;
+  mshr_idx_t              look2_idx;
+  logic                   look2_mergeable;
+  logic      [MSHR_N-1:0] mshr_pick;
+  logic      [MSHR_N-1:0] mshr_pick_r;
+  logic      [  WB_N-1:0] lb_pick;
+  logic      [  WB_N-1:0] lb_pick_r;
+  logic      [ PWL_N-1:0] pwl_pick;
+  logic      [ PWL_N-1:0] pwl_pick_r;
+  logic      [       2:0] fill_r;
+  mshr_idx_t [       2:0] fill_idx_r;
+  logic                   mshr_cmd_right;
+  logic                   wb_alloc_right;
+  logic                   fill_done_right;
+
+  always_comb begin
+    look_hit = i_mshr_lookup_hit;
+    look_idx = i_mshr_lookup_idx;
+    look_mergeable = i_mshr_lookup_mergeable;
+    if (u_pipe.o_mshr_fill_done_valid && u_pipe.o_mshr_fill_done_idx == i_mshr_lookup_idx) begin
+      look_hit = 1'b0;
+    end
+    if (u_pipe.o_mshr_merge_valid && u_pipe.o_mshr_merge_idx == i_mshr_lookup_idx) begin
+      look_mergeable = 1'b0;
+    end
+    if (u_pipe.o_mshr_alloc_valid && u_pipe.o_mshr_alloc.line == u_pipe.o_mshr_lookup_line) begin
+      look_hit = 1'b1;
+      look_idx = u_pipe.o_mshr_alloc_idx;
+      look_mergeable = MSHR_TARGETS > 1 && u_pipe.o_mshr_alloc.target_valid;
+    end
+  end
+
+  assign ahead_same = line3_r == line2_r;
+
+  always_comb begin
+    look2_hit = look2_hit_r && !(ahead_same && u_pipe.o_mshr_fill_done_valid);
+    look2_idx = look2_idx_r;
+    look2_mergeable = look2_mergeable_r && !(ahead_same && u_pipe.o_mshr_merge_valid);
+    if (ahead_same && u_pipe.o_mshr_alloc_valid) begin
+      look2_hit = 1'b1;
+      look2_idx = u_pipe.o_mshr_alloc_idx;
+      look2_mergeable = MSHR_TARGETS > 1 && u_pipe.o_mshr_alloc.target_valid;
+    end
+    mshr_pick = i_mshr_free;
+    lb_pick   = i_wb_free_lb;
+    pwl_pick  = i_wb_free_pwl;
+    if (u_pipe.o_mshr_alloc_valid) begin
+      mshr_pick[u_pipe.o_mshr_alloc_idx] = 1'b0;
+    end
+    if (u_pipe.o_wb_alloc_valid) begin
+      lb_pick[u_pipe.o_wb_alloc_lb]   = 1'b0;
+      pwl_pick[u_pipe.o_wb_alloc_pwl] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else begin
+      fill_r <= {fill_r[1:0], i_op_valid && i_op.kind == OPK_FILL};
+    end
+    fill_idx_r <= {fill_idx_r[1:0], i_op.fill.idx};
+    look2_hit_r <= look_hit;
+    look2_idx_r <= look_idx;
+    look2_mergeable_r <= look_mergeable;
+    look3_hit_r <= look2_hit;
+    look3_idx_r <= look2_idx;
+    look3_mergeable_r <= look2_mergeable;
+    line2_r <= u_pipe.o_mshr_lookup_line;
+    line3_r <= line2_r;
+    mshr_pick_r <= mshr_pick;
+    lb_pick_r <= lb_pick;
+    pwl_pick_r <= pwl_pick;
+  end
+
+  assign mshr_cmd_right = 2'(u_pipe.o_mshr_alloc_valid) + 2'(u_pipe.o_mshr_merge_valid) +
+      2'(u_pipe.o_mshr_fill_done_valid) <= 2'd1 && (!u_pipe.o_mshr_merge_valid ||
+        (look3_hit_r && look3_mergeable_r && u_pipe.o_mshr_merge_idx == look3_idx_r)) &&
+      (!u_pipe.o_mshr_alloc_valid || (!look3_hit_r && mshr_pick_r[u_pipe.o_mshr_alloc_idx] &&
+                                      u_pipe.o_mshr_alloc.line == line3_r));
+  assign wb_alloc_right = !u_pipe.o_wb_alloc_valid ||
+      (lb_pick_r[u_pipe.o_wb_alloc_lb] && pwl_pick_r[u_pipe.o_wb_alloc_pwl]);
+  assign fill_done_right = u_pipe.o_mshr_fill_done_valid == fill_r[2] &&
+      (!fill_r[2] || u_pipe.o_mshr_fill_done_idx == fill_idx_r[2]);
+
+  // P2 registers the same corrected lookup, and P2 and P3 hold the lines looked up
+  assign look_carried = (!u_pipe.p2_valid_r ||
+      (u_pipe.p2_r.mshr_hit == look2_hit_r && u_pipe.p2_r.mshr_idx == look2_idx_r &&
+       u_pipe.p2_r.mshr_mergeable == look2_mergeable_r && u_pipe.p2_r.line == line2_r)) &&
+      (!u_pipe.p3_valid_r || u_pipe.p3_r.line == line3_r);
+
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_pipe_mshr_look_carried : assert (look_carried);
+      a_pipe_mshr_cmd_looked : assert (mshr_cmd_right);
+      a_pipe_wb_alloc_picked : assert (wb_alloc_right);
+      a_pipe_fill_carried : assert (fill_done_right);
     end
   end
 
