@@ -83,7 +83,8 @@ FORMAL_JOB = rm -rf $(BUILD)/formal/$(2) && sby -d $(BUILD)/formal/$(2) -f dv/fo
 
 # Slice jobs and unit induction jobs, every one at once, one core each
 FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover atomic_cover
-UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover pipe_kind
+UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover pipe_kind mshr_kind \
+  mshr_cover
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 
 formal:

@@ -70,4 +70,39 @@ package fel_formal_pkg;
     way_t        filled_way;
   } wait_free_t;
 
+  // Miss tracker and write-back buffer, with the pipeline's P1 to P3 as a free choice
+  typedef struct packed {
+    logic                req_valid;
+    line_t               req_line;
+    logic                req_read;
+    rsp_target_t         req_target;
+    logic                merge_go;
+    logic                alloc_go;
+    mshr_idx_t           alloc_pick;
+    way_t                alloc_way;
+    logic                alloc_wait_ctab;
+    logic                fill_ready;
+    logic                notify_valid;
+    mshr_idx_t           notify_idx;
+    mshr_idx_t           fill_rd_idx;
+    beat_t               fill_rd_beat;
+    logic                arready;
+    logic                r_valid;
+    mshr_idx_t           r_id;
+    logic [1:0]          r_resp;
+    poison_t             r_poison;
+    logic                wb_alloc_valid;
+    wb_idx_t             wb_alloc_lb;
+    pwl_idx_t            wb_alloc_pwl;
+    line_t               wb_alloc_line;
+    logic [BEATS-1:0]    wb_valid;
+    wb_idx_t [BEATS-1:0] wb_idx;
+    logic                awready;
+    logic                wready;
+    logic                b_valid;
+    pwl_idx_t            b_id;
+    logic [1:0]          b_resp;
+    rsp_target_t         tracked;
+  } mshr_free_t;
+
 endpackage

@@ -6,6 +6,8 @@ rsp_cover rsp cover
 wait_kind wait kind
 wait_cover wait cover
 pipe_kind pipe deep
+mshr_kind mshr kind
+mshr_cover mshr long_cover
 
 [options]
 kind: mode prove
@@ -14,6 +16,8 @@ deep: mode prove
 deep: depth 6
 cover: mode cover
 cover: depth 12
+long_cover: mode cover
+long_cover: depth 24
 multiclock off
 timeout 600
 
@@ -21,6 +25,7 @@ timeout 600
 kind: smtbmc yices
 deep: smtbmc yices
 cover: btor btormc
+long_cover: btor btormc
 
 [script]
 coh: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_coh_formal
@@ -31,6 +36,10 @@ wait: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_wait_form
 wait: prep -top fel_wait_formal
 pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_formal
 pipe: prep -top fel_pipe_formal
+mshr: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/mshr.f --top fel_mshr_formal
+mshr: prep -top fel_mshr_formal
+mshr: memory_map
+mshr: opt_clean
 
 [files]
 rtl rtl
