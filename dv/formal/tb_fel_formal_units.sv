@@ -10,11 +10,14 @@ module tb_fel_formal_units;
   coh_free_t   coh_free;
   rsp_free_t   rsp_free;
   wait_free_t  wait_free;
+  mshr_free_t  mshr_free;
 
   int unsigned seed;
   int unsigned answers;
   int unsigned responses;
   int unsigned replays;
+  int unsigned fills;
+  int unsigned buffer_fills;
 
   always #5 clk = ~clk;
 
@@ -36,6 +39,21 @@ module tb_fel_formal_units;
       .i_free (wait_free)
   );
 
+  fel_mshr_formal u_mshr (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (mshr_free)
+  );
+
+  // One of four lines in the two sets, so that misses meet entries and line buffers of their line
+  function automatic fel_pkg::line_t small_line(logic [1:0] pick);
+    fel_pkg::line_t line;
+    line = '0;
+    line[fel_pkg::SLICE_W] = pick[0];
+    line[fel_pkg::SLICE_W+fel_pkg::SET_W] = pick[1];
+    return line;
+  endfunction
+
   // Random bits for a whole struct, 32 at a time
   function automatic logic [1023:0] noise();
     logic [1023:0] bits;
@@ -47,15 +65,20 @@ module tb_fel_formal_units;
 
   // Stimulus, changed away from the sampling edge
   task automatic drive();
-    coh_free  = coh_free_t'(noise());
-    rsp_free  = rsp_free_t'(noise());
+    coh_free = coh_free_t'(noise());
+    rsp_free = rsp_free_t'(noise());
     wait_free = wait_free_t'(noise());
+    mshr_free = mshr_free_t'(noise());
+    mshr_free.req_line = small_line(2'($urandom));
+    mshr_free.wb_alloc_line = small_line(2'($urandom));
   endtask
 
   always @(posedge clk) begin
     if (rst_n && u_coh.i_free.cack_valid && u_coh.cack_ready) answers++;
     if (rst_n && u_rsp.drsp_valid && u_rsp.i_free.drsp_ready && u_rsp.drsp_flit.last) responses++;
     if (rst_n && u_wait.replay_issue) replays++;
+    if (rst_n && u_mshr.fill_done_valid && u_mshr.p3_r.fill_req.target_valid != '0) fills++;
+    if (rst_n && u_mshr.fill_done_valid && u_mshr.from_lb_r[u_mshr.fill_done_idx]) buffer_fills++;
   end
 
   initial begin
@@ -70,12 +93,14 @@ module tb_fel_formal_units;
       drive();
       rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
     end
-    if (answers == 0 || responses == 0 || replays == 0) begin
-      $display("TEST FAILED formal_units (%0d acks, %0d responses, %0d replays)", answers,
-               responses, replays);
+    if (answers == 0 || responses == 0 || replays == 0 || fills == 0 || buffer_fills == 0) begin
+      $display(
+          "TEST FAILED formal_units (%0d acks, %0d responses, %0d replays, %0d fills, %0d copied)",
+          answers, responses, replays, fills, buffer_fills);
     end else begin
-      $display("TEST PASSED formal_units (%0d acks, %0d responses, %0d replays)", answers,
-               responses, replays);
+      $display(
+          "TEST PASSED formal_units (%0d acks, %0d responses, %0d replays, %0d fills, %0d copied)",
+          answers, responses, replays, fills, buffer_fills);
     end
     $finish;
   end
