@@ -747,9 +747,9 @@ every input from a free input and folds the few inputs that the unit
 relies on into the form that the slice promises. The strengthening
 invariants that make the accounting provable step by step are written as
 assertions of their own, so the induction checks them too. The harnesses
-of the table, the formatter and the wait buffer run in simulation with
-random inputs as the unit test ``formal_units``, where every property is
-its concurrent twin. The pipeline's harness is formal-only, because the
+of the table, the formatter, the wait buffer and the miss tracker run in
+simulation with random inputs as the unit test ``formal_units``, where
+every property is its concurrent twin. The pipeline's harness is formal-only, because the
 pipeline's own assertions refuse the illegal operations that random inputs
 make. The concurrent twins of its properties run in the slice harness
 instead.
@@ -799,8 +799,41 @@ instead.
        write-back buffer, the write passes, the kept ways and the array
        contents are arbitrary. Folded: operations come as the ingress sends them
        (requests, flushes and scrubs own a wait slot and fills and
-       cleanups none, a request without an error has a known opcode and
-       AMO code, and an atomic is aligned).
+       cleanups none, only a flush operation goes by set and way, a
+       request without an error has a known opcode and AMO code, and an
+       atomic is aligned).
+   * - ``fel_mshr_formal``
+     - Miss tracker and write-back buffer, with their line stores
+     - Free: the lines, targets and read flag of requests, each request's
+       choice to merge or allocate, the fill port's ready, AR, AW and W
+       ready, RRESP, RUSER and the interleaving of R beats, and victims of
+       any line. Read and victim data are zero. Folded, by the unit that
+       drives the input in the slice:
+
+       * Pipeline. Requests pass P1 to P3 one a cycle, and the tracker is
+         looked up with the line in P1. A request merges in P3 only if
+         that lookup, corrected as the pipeline corrects it for the
+         commands of P3 in its P1 and P2, found the entry mergeable, and
+         allocates only if it found no entry, taking an entry of the free
+         mask of its P2 less the one P3 allocates then. P3 sends at most
+         one command, and a fill reaches P3 three cycles after P0. Proved
+         (pipe_kind).
+       * Pipeline. A victim takes a free line buffer and pending-write
+         entry. Proved as a pick from the P2 free masks (pipe_kind).
+       * Ingress. The fill request taken at the handshake enters P0 in the
+         same cycle, as the tracker offers it. Not proved.
+       * Coherence table. An entry that waits for its victim's
+         invalidation is notified once, after its allocation. Not proved.
+       * Data array. Each beat of a victim arrives once, after its
+         buffer's allocation. Not proved.
+       * Memory, which is environment. An accepted AR gets exactly four R
+         beats with RLAST on the fourth, and a B comes only for an AWID in
+         flight once every accepted AW has had its W burst.
+
+       The properties also hold with the notification and the victim
+       beats left free (trial runs of ``mshr_kind`` with those two folds
+       removed passed). The folds stay because the simulation run needs
+       them to keep the tracker's and the buffer's own assertions quiet.
 
 .. list-table:: Unit properties
    :header-rows: 1
@@ -891,6 +924,52 @@ instead.
        target unless it is a line response, and a FULL_INVAL holds no
        response. Open counts come from the directory, whose contents are
        free here, so they are checked only on the slice.
+   * - a_pipe_mshr_cmd_looked, a_pipe_mshr_look_carried
+     - P3 sends at most one command to the miss tracker. A merge goes to
+       the entry that the operation's P1 lookup, corrected for the
+       commands of P3 in its P1 and P2, found mergeable, and an allocation
+       is for the line looked up, which that lookup found in no entry,
+       into an entry of the free mask of its P2 less the one P3 allocated
+       then. P2 registers the same corrected lookup.
+   * - a_pipe_fill_carried, a_pipe_wb_alloc_picked
+     - A fill that enters P0 frees its entry in P3 three cycles later, and
+       nothing else does. A victim takes a line buffer and pending-write
+       entry of the free masks of its P2 less those P3 took then. These
+       four pipeline properties have no twin in the slice harness. The
+       tracker's own assertions on its commands check their effect in
+       every simulation.
+   * - a_mshr_target_once, a_mshr_tracked_once
+     - The targets taken by allocations and merges equal those answered by
+       fill passes in P3 plus those held by valid entries, counted in all
+       and for one target value chosen freely at reset. No target is lost
+       or answered twice.
+   * - a_mshr_fill_targets, a_mshr_answer_live, a_mshr_fill_once
+     - A fill pass answers exactly the targets its entry holds, and only
+       for an allocated entry whose fill request was taken. The fill
+       request of an allocation is taken once.
+   * - a_mshr_merge_open, a_mshr_alloc_free
+     - A merge finds a free target slot in a valid entry whose fill request
+       has not been picked, and an allocation finds its entry idle. These
+       are the tracker's own rules for its commands, so they follow here
+       from the pipeline's timing.
+   * - a_mshr_line_in, a_mshr_copy_once, a_mshr_copy_held, a_mshr_lb_held
+     - A taken fill has its whole line, from exactly one copy of the line
+       buffer that the allocation found, or else from exactly four R beats.
+       That line buffer stays valid with the entry's line until the copy,
+       and is complete when it is copied.
+   * - a_mshr_ar_id_free
+     - No AR goes out for an ARID with R beats still owed.
+   * - a_mshr_fill_carried, a_mshr_fill_copy, a_mshr_settle,
+       a_mshr_line_source, a_mshr_read_beats, a_mshr_lines_unique,
+       a_mshr_lookup_held
+     - Invariants: a picked fill request is carried by exactly one of the
+       fill stage and P1 to P3 with its entry's line and targets, and the
+       entry is released exactly while its fill is in P2 or P3. A picked
+       entry is closed to merges and has its line in. The phase agrees
+       with where the line comes from, and the R beats owed, staged and
+       counted add up to one burst. No two valid entries, and no two
+       newest line buffers, share a line. What P2 holds of its lookup, and
+       what P3 commands, still agree with the entries.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -1006,14 +1085,16 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 14 jobs at once, each a single process, and fails if
+``make formal`` starts all 16 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The seven
-slice jobs take minutes each and the seven unit jobs seconds to half a
+slice jobs take minutes each and the nine unit jobs seconds to half a
 minute, so 8 cores carry them without much waiting. The run times below
-were measured by running the 14 targets of ``make formal`` with
+were measured by running the 14 targets that ``make formal`` had then with
 ``make -j4``, so at most four jobs ran together, on a shared machine whose
 load average fell from about 12 to 4 on its 8 cores during the run. They
-are upper figures for a ``make formal`` with all cores free. The four-job
+are upper figures for a ``make formal`` with all cores free. The two miss
+tracker jobs, and ``pipe_kind`` after its miss tracker checks were added,
+were timed alone, one ``make formal-unit-`` target at a time. The four-job
 run took 307 s in all, and its longest job, ``story_cover``, took 232 s. The whole target with
 all 14 jobs at once was not run, so its wall time on 8 free cores, about
 5 minutes, is an estimate. The cover jobs stop once every cover point is
@@ -1094,7 +1175,19 @@ that.
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 7 s
+     - 9 s
+   * - ``mshr_kind``
+     - smtbmc yices
+     - Every miss tracker property proved
+     - unbounded (induction, k = 3)
+     - 9 s
+   * - ``mshr_cover``
+     - btormc
+     - A fill pass of an entry copied from a line buffer, of an entry that
+       waited for the B of its line's write, and of an entry with two
+       merged targets reached at steps 13, 15 and 20
+     - 24
+     - 18 s
    * - ``wait_cover``
      - btormc
      - A park and a replay in one cycle, a follower promoted, the buffer full, a parker woken by an event of its own flight, a set-and-way chain, a request chained behind a set-and-way operation parked on its line, a fill waking a set-and-way operation, and the leave of a set-and-way operation with a way waiter of its set reached
@@ -1139,7 +1232,10 @@ What the proofs cover and what they do not:
   folds: no ack or cleanup is lost or counted twice between the sink's
   ports and the coherence table, each answer takes exactly one count of
   the entry it names or is a protocol error, and a transaction retires
-  only at zero and sends exactly one completion. The formatter sends
+  only at zero and sends exactly one completion. The miss tracker answers
+  every target it takes exactly once, in the fill pass of its entry, and
+  an entry allocated on a line still in a line buffer is filled from
+  exactly one copy of that buffer, which stays pinned until the copy. The formatter sends
   exactly one last flit for every target of every command and every
   completion. The wait buffer neither loses nor duplicates an operation
   between its slot and its leaving at P2, reports a flush operation's way
@@ -1147,8 +1243,14 @@ What the proofs cover and what they do not:
   operation no way token. The pipeline answers every
   request that leaves P2 exactly once and ends every cleanup exactly once.
 * The folds are checked on the slice only to the depths of the slice jobs
-  and in simulation, and the ingress queues and the miss tracker have no
-  unit proof (see Chain from the ports). The slice as a whole is therefore
+  and in simulation, and the ingress queues have no unit proof (see Chain
+  from the ports). The miss tracker proof takes three inputs without a
+  proof of their own: the ingress sends a taken fill into P0 at once, the
+  coherence table notifies a waiting entry once, and the data array sends
+  each victim beat once (the last two are not needed by its properties).
+  It checks no data, since read and victim data are zero, and it runs at
+  the formal sizes (two entries of two targets, two line buffers, two
+  pending writes). The slice as a whole is therefore
   proved only to the depths below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
@@ -1180,9 +1282,12 @@ The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 1 with random data and a reset in mid-traffic. It passes (583 responses,
 4,010 acks and cleanups, longest wait of a woken waiter 33 cycles) with
 every twin and every assertion of the slice on. The unit test
-``formal_units`` runs the three unit harnesses for 20,000 cycles on seed 1
-with random inputs and a reset in mid-traffic, and passes (4,900 acks,
-8,587 responses, 5,908 replays) in the simulator of ``make test``. Neither
+``formal_units`` runs the four unit harnesses for 20,000 cycles on seed 1
+with random inputs and a reset in mid-traffic, and passes (4,891 acks,
+8,589 responses, 5,738 replays, 867 fill passes with targets and 362 fill
+passes of entries copied from a line buffer) in the simulator of ``make
+test``. The miss tracker harness draws its lines from four lines in two
+sets there, so that misses meet entries and line buffers of their line. Neither
 run measures how often the deeper cases occur.
 
 Cover points
