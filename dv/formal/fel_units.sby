@@ -8,6 +8,8 @@ wait_cover wait cover
 pipe_kind pipe deep
 ingress_kind ingress kind
 ingress_cover ingress cover
+mshr_kind mshr kind
+mshr_cover mshr long_cover
 
 [options]
 kind: mode prove
@@ -16,6 +18,8 @@ deep: mode prove
 deep: depth 6
 cover: mode cover
 cover: depth 12
+long_cover: mode cover
+long_cover: depth 24
 multiclock off
 timeout 600
 
@@ -23,6 +27,7 @@ timeout 600
 kind: smtbmc yices
 deep: smtbmc yices
 cover: btor btormc
+long_cover: btor btormc
 
 [script]
 coh: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_coh_formal
@@ -35,6 +40,10 @@ pipe: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/pipe.f --top fel_pipe_forma
 pipe: prep -top fel_pipe_formal
 ingress: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/units.f --top fel_ingress_formal
 ingress: prep -top fel_ingress_formal
+mshr: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/mshr.f --top fel_mshr_formal
+mshr: prep -top fel_mshr_formal
+mshr: memory_map
+mshr: opt_clean
 
 [files]
 rtl rtl

@@ -18,6 +18,9 @@ module tb_fel_formal_units;
   int unsigned   replays;
   int unsigned   two_flit_writes;
   int unsigned   cleanups;
+  mshr_free_t    mshr_free;
+  int unsigned   fills;
+  int unsigned   buffer_fills;
   string         counts;
 
   always #5 clk = ~clk;
@@ -46,6 +49,21 @@ module tb_fel_formal_units;
       .i_free (ingress_free)
   );
 
+  fel_mshr_formal u_mshr (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_free (mshr_free)
+  );
+
+  // One of four lines in the two sets, so that misses meet entries and line buffers of their line
+  function automatic fel_pkg::line_t small_line(logic [1:0] pick);
+    fel_pkg::line_t line;
+    line = '0;
+    line[fel_pkg::SLICE_W] = pick[0];
+    line[fel_pkg::SLICE_W+fel_pkg::SET_W] = pick[1];
+    return line;
+  endfunction
+
   // Random bits for a whole struct, 32 at a time
   function automatic logic [1023:0] noise();
     logic [1023:0] bits;
@@ -61,6 +79,9 @@ module tb_fel_formal_units;
     rsp_free = rsp_free_t'(noise());
     wait_free = wait_free_t'(noise());
     ingress_free = ingress_free_t'(noise());
+    mshr_free = mshr_free_t'(noise());
+    mshr_free.req_line = small_line(2'($urandom));
+    mshr_free.wb_alloc_line = small_line(2'($urandom));
   endtask
 
   always @(posedge clk) begin
@@ -69,6 +90,8 @@ module tb_fel_formal_units;
     if (rst_n && u_wait.replay_issue) replays++;
     if (rst_n && u_ingress.req_slotted && u_ingress.u_ingress.new_req.two) two_flit_writes++;
     if (rst_n && u_ingress.clnup_issued) cleanups++;
+    if (rst_n && u_mshr.fill_done_valid && u_mshr.p3_r.fill_req.target_valid != '0) fills++;
+    if (rst_n && u_mshr.fill_done_valid && u_mshr.from_lb_r[u_mshr.fill_done_idx]) buffer_fills++;
   end
 
   initial begin
@@ -84,15 +107,17 @@ module tb_fel_formal_units;
       rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
     end
     counts = $sformatf(
-        "%0d acks, %0d responses, %0d replays, %0d two-flit writes, %0d cleanups",
+        "%0d acks, %0d responses, %0d replays, %0d two-flit writes, %0d cleanups, %0d fills, %0d copied",
         answers,
         responses,
         replays,
         two_flit_writes,
-        cleanups
+        cleanups,
+        fills,
+        buffer_fills
     );
-    if (answers == 0 || responses == 0 || replays == 0 || two_flit_writes == 0 || cleanups == 0)
-    begin
+    if (answers == 0 || responses == 0 || replays == 0 || two_flit_writes == 0 || cleanups == 0
+        || fills == 0 || buffer_fills == 0) begin
       $display("TEST FAILED formal_units (%s)", counts);
     end else begin
       $display("TEST PASSED formal_units (%s)", counts);
