@@ -12,6 +12,7 @@ GROUPS = ("in2reg", "reg2reg", "reg2out", "in2out", "macro")
 GROUP_NAMES = {"in2reg": "input to register", "reg2reg": "register to register",
                "reg2out": "register to output", "in2out": "input to output",
                "macro": "into or out of a macro"}
+PORT_GROUPS = ("in2reg", "reg2out", "in2out")
 LIMITS = ("max_slew_violations", "max_capacitance_violations", "max_fanout_violations")
 HOLD_LOGS = ("4_1_cts.log", "5_1_grt.log")
 HOLD_INSERTED = re.compile(r"Inserted (\d+) hold buffers")
@@ -84,6 +85,16 @@ def read_groups(figures):
                     worst = number(figures, f"{prefix}_worst_ps")
                 groups[corner, kind, group] = (ends, worst, number(figures, f"{prefix}_tns_ps"),
                                                number(figures, f"{prefix}_failing", int))
+    for kind in ("setup", "hold"):
+        for group in PORT_GROUPS:
+            prefix = f"BCport_{kind}_{group}"
+            ends = number(figures, f"{prefix}_ends", int)
+            worst_text = figures.get(f"{prefix}_worst_ps")
+            if worst_text is None:
+                raise ReportError(f"the sign-off report has no {prefix}_worst_ps")
+            worst = None if worst_text == "none" else number(figures, f"{prefix}_worst_ps")
+            groups["BCport", kind, group] = (ends, worst, number(figures, f"{prefix}_tns_ps"),
+                                             number(figures, f"{prefix}_failing", int))
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             if groups[corner, kind, "reg2reg"][0] == 0 or groups[corner, kind, "macro"][0] == 0:
@@ -134,7 +145,7 @@ def main():
         limits = {name: number(figures, name, int) for name in LIMITS}
         tree = {name: number(figures, name) for name in (
             "clock_latency_min_ps", "clock_latency_mean_ps", "clock_latency_max_ps",
-            "clock_skew_setup_ps", "clock_skew_hold_ps")}
+            "clock_skew_setup_ps", "clock_skew_hold_ps", "clock_latency_early_mean_ps")}
         sinks = number(figures, "clock_sinks", int)
         hold_buffers = read_hold_buffers(args.logs)
         drc = read_drc_count(args.logs / "5_2_route.json")
@@ -157,6 +168,13 @@ def main():
                 ends, worst, total, failing = groups[corner, kind, group]
                 worst_text = "no path" if worst is None else f"{worst:.1f}"
                 print(f"  {corner} {kind:5} {group:8} {ends:8d}  {worst_text:>8}  {total:17.1f}  {failing:12d}")
+    print(f"Ports at BC with the port clock at the BC tree's mean latency "
+          f"({tree['clock_latency_early_mean_ps']:.1f} ps)")
+    for kind in ("setup", "hold"):
+        for group in PORT_GROUPS:
+            ends, worst, total, failing = groups["BCport", kind, group]
+            worst_text = "no path" if worst is None else f"{worst:.1f}"
+            print(f"  BC {kind:5} {group:8} {ends:8d}  {worst_text:>8}  {total:17.1f}  {failing:12d}")
     print(f"Clock tree              {sinks} sinks, latency {tree['clock_latency_min_ps']:.1f} to "
           f"{tree['clock_latency_max_ps']:.1f} ps (mean {tree['clock_latency_mean_ps']:.1f}) at the slow corner, "
           f"worst skew {tree['clock_skew_setup_ps']:.1f} ps setup, {tree['clock_skew_hold_ps']:.1f} ps hold")
@@ -170,6 +188,11 @@ def main():
     for (corner, kind), (worst, _) in slacks.items():
         if worst < 0:
             failures.append(f"negative {kind} slack at {corner}")
+    for kind in ("setup", "hold"):
+        for group in PORT_GROUPS:
+            worst = groups["BCport", kind, group][1]
+            if worst is not None and worst < 0:
+                failures.append(f"negative {kind} slack at BC on {group} with the port clock at the BC tree")
     for name, count in limits.items():
         if count:
             failures.append(f"{count} {name.replace('_', ' ')}")

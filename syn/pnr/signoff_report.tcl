@@ -174,6 +174,41 @@ figure $out clock_latency_max_ps [format %.1f [tcl::mathfunc::max {*}$latencies]
 figure $out clock_skew_setup_ps [format %.1f [worst_clock_skew -setup]]
 figure $out clock_skew_hold_ps [format %.1f [worst_clock_skew -hold]]
 
+# Ports at BC against the fast tree. The port clock keeps the slow corner's tree latency at both
+# corners, but at BC the neighbour's tree is as fast as ours. So we time the ports at BC once more
+# with the port clock at the mean BC latency of our own registers.
+set early_latencies {}
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_min_rise]
+  if { $arrival != "" } {
+    lappend early_latencies $arrival
+  }
+}
+set early_sum 0.0
+foreach latency $early_latencies {
+  set early_sum [expr { $early_sum + $latency }]
+}
+set early_mean [expr { $early_sum / [llength $early_latencies] }]
+figure $out clock_latency_early_mean_ps [format %.1f $early_mean]
+set port_clocks {}
+foreach port_clock [all_clocks] {
+  if { [get_property $port_clock is_virtual] } {
+    lappend port_clocks $port_clock
+  }
+}
+if { [llength $port_clocks] != 1 } {
+  error "expected one virtual clock of the ports, found [llength $port_clocks]"
+}
+set_clock_latency -source $early_mean [lindex $port_clocks 0]
+foreach {kind delay} {setup max hold min} {
+  group_figures $out BCport $kind in2reg \
+    [end_slacks BC $delay -from $data_inputs -to $register_cells]
+  group_figures $out BCport $kind reg2out \
+    [end_slacks BC $delay -from $register_cells -to $outputs]
+  group_figures $out BCport $kind in2out \
+    [end_slacks BC $delay -from $data_inputs -to $outputs]
+}
+
 # Slew, capacitance and fanout limits, the output ports' limits among them
 figure $out max_slew_violations [sta::max_slew_violation_count]
 figure $out max_capacitance_violations [sta::max_capacitance_violation_count]
