@@ -11,9 +11,11 @@ set output_min [expr {0.05 * $clock_period}]
 # the port delays count from a virtual clock that arrives this much after the source. Before the
 # clock tree exists our registers get the same figure as an ideal latency, so both ends line up.
 # After clock tree synthesis the registers see their real tree and the ports keep this estimate.
-# The value is the mean clock latency at the registers of the routed slice (make pnr, clock tree
-# report of the sign-off figures). It changes no budget, period or uncertainty.
-set tree_latency 590
+# The value is the mean clock latency at the slow corner over the register and macro clock pins of
+# the routed slice (make pnr, clock tree figures of the sign-off report). It changes no budget,
+# period or uncertainty. At BC the tree is about half as deep, so the sign-off report times the
+# ports at BC a second time with the port clock at the BC mean.
+set tree_latency 520
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 create_clock -name clk_port -period $clock_period
