@@ -636,13 +636,73 @@ hold:
 * the last operation has been taken by the ingress,
 * no flush operation is in the pipeline or the wait buffer,
 * no coherence entry with the flush mark is open,
-* the write-back buffer and the pending-write list are empty.
+* no pending-write entry carries the flush-wait bit.
 
 The invalidation and the write-back of an eviction are issued in P3, one
 cycle after the P2 pass that ends the operation, so the walker counts that
-pass a cycle late and sees both before its count reaches zero. Waiting for
-the whole write-back buffer also covers a dirty victim that a miss evicted
-just before the walk, whose B response may come after those of the flush.
+pass a cycle late and sees both before its count reaches zero.
+
+Each pending-write entry has a flush-wait bit, which says that the flush
+must see the B of that write before it is done. The bit is set in two ways:
+
+* In the cycle after START, in every entry then in use, whatever its line.
+  This covers a dirty victim that a miss evicted just before the walk, whose
+  B may come after those of the flush.
+* At allocation, for a line in range, while the walker tracks. The walker
+  tracks from START until the last operation has been taken and its count
+  is zero, which is the first two conditions above.
+
+The bit clears when the entry frees at its B. Waiting for the whole
+write-back buffer and pending-write list to be empty would not do. Under a
+steady stream of misses with dirty victims (one line every four cycles, 80
+cycles to memory) an entry lives about 90 cycles, so about 20 are in use at
+any time, and a flush of a range would not finish while L1s kept missing
+outside it.
+
+A dirty line in range reaches the write-back buffer during the flush in one
+of three ways. The walk evicts it, or a miss evicts it before the walk has
+passed its way, and both happen while the walker tracks, so the entry gets
+the bit. Or a miss evicts it after the walk has passed its way. That line
+was fetched again after the walk passed, because the walk would otherwise
+have evicted it, and the flush need not wait for it. The pipeline cannot
+tell this case from the second one, so while the walker tracks it marks
+these entries too. That costs at most one write-back lifetime at the end of
+the walk.
+
+A line written again after its write-back was issued takes a second entry,
+which waits for the B of the first before its AW. When the first entry has
+the bit, the second has it too if it was allocated while the walker tracks,
+because its line is the same and in range. If it was allocated later, the
+line was fetched again after the walk passed, so memory only has to hold
+the first write. Either way the flush never waits for a write that is
+itself waiting for a B the flush does not wait for.
+
+Line buffers carry no bit. A line buffer and its pending-write entry are
+allocated in the same P3, and the line buffer frees at its last W beat,
+which comes before the B that frees the entry. A miss tracker pin can keep
+a line buffer past the B, but only to copy the line back into the cache,
+and memory already holds it by then.
+
+The write-back buffer compares the line of a new entry with FLUSH_BASE and
+FLUSH_LIMIT as the allocation arrives from P3 (every line is in range for a
+whole-slice flush). The path runs from the P3 register through the two
+34-bit compares and the decode of the entry index to the bit, with nothing
+in front of it. The P1 compare of a flush operation cannot be reused for a
+miss, because the victim is picked in P1 behind the lock masks and again in
+P2, where the second choice replaces the first when the operation ahead
+took it, and a compare behind either pick
+would lengthen the longest paths of the pipeline. A flush operation's own
+eviction always compares in range, as its P1 compare said.
+
+After the walker stops tracking, no entry gets the bit, and each marked
+entry clears within the lifetime of one write, so misses that go on cannot
+keep the flush busy. For example, a range flush runs while eight L1s miss
+outside the range at the full rate. About 20 entries get the bit at START
+and clear within about 90 cycles. During the walk the entries of victims
+out of range get no bit, and those of dirty victims in range do. When the
+last operation has left, the flush waits only for the write-backs in range
+begun in the last 90 cycles or so, while the list stays full of unmarked
+entries.
 
 With no direct traffic the walk issues one operation a cycle, so a whole
 slice takes 4,096 cycles plus the drain of the last write-backs and

@@ -1251,11 +1251,29 @@ Flush
 A flush walks every set and way of the slice as maintenance operations. Each
 valid line in range is evicted: its copies are invalidated as the directory
 rules say, its reservations are cleared, and a dirty line is written back
-with its poison. STATUS.FLUSH_BUSY is set from the START write until the
-walk has finished, every invalidation the flush opened has completed, and
-the write-back buffer and the AXI writes are all done. At that point
-FLUSH_BUSY clears and ``IRQ_STATUS.FLUSH_DONE`` is set. A START written
-during the array clear after reset begins its walk when the clear is done.
+with its poison. A START written during the array clear after reset begins
+its walk when the clear is done.
+
+STATUS.FLUSH_BUSY is set from the START write until all of the following
+hold. FLUSH_BUSY then clears and ``IRQ_STATUS.FLUSH_DONE`` is set.
+
+* The walk has finished and every flush operation has left the slice.
+* Every invalidation the flush opened has completed.
+* Every write-back the flush waits for has received its B response.
+
+The flush waits for two kinds of write-back: those in the slice when START
+is written, whatever their line, and those of lines in range that begin
+after START and before the last flush operation has left, whether the walk
+or a miss evicted the line. No other write-back holds FLUSH_DONE back.
+
+At FLUSH_DONE, memory holds the last data written to every line in range
+except a line that the slice fetched again into a way after the walk had
+passed that way. Every invalidation of a line in range that the flush
+opened has completed, and the directory holds no entry in range except for
+such lines fetched again. A line fetched again may be dirty at FLUSH_DONE,
+and its write-back is not waited for. A line in range that was evicted
+dirty by a miss before the walk reached its way is included, whether the
+eviction came before or after START.
 
 Neither misses nor writes can hold a flush back indefinitely. The walk's
 operation for a set and way is in the slice from its first pass through the
@@ -1270,16 +1288,24 @@ that line that arrive after that wait began queue behind the operation, so
 later writes cannot keep the line locked. In short, each flush operation
 waits at most for one fill into its way, one transaction of the line there,
 and the table entries that its eviction needs. The bound is counted in
-events. It holds for any memory and network latency, as long as every AXI
-read returns and every flit is delivered in bounded time (see `Obligations
-of the L1 and the network`_). At the ports it means that a flush finishes
-while misses to its sets and writes to its lines go on. A miss to a set
-whose ways are all reserved or kept by waiting flush operations waits in
-the slice until one of them is free.
+events. A miss to a set whose ways are all reserved or kept by waiting
+flush operations waits in the slice until one of them is free.
+
+The drain after the walk is bounded in the same way. Once the last flush
+operation has left, no further write-back is added to those the flush waits
+for, so it waits at most for the B responses of the 28 writes the
+pending-write list can hold and for the invalidations it opened. Misses
+that go on, in range or out of it, and the write-backs of their victims add
+nothing to that wait. Both bounds hold for any memory and network latency,
+as long as every AXI read returns, every AXI write receives its B and every
+flit is delivered in bounded time (see `Obligations of the L1 and the
+network`_). At the ports it means that a flush finishes while misses to its
+sets and writes to its lines go on.
 
 For power-down, software stops L1 traffic to the range before it starts the
-flush. Memory then equals the reference image for every line in range and
-the directory holds no entry in range when FLUSH_DONE is set.
+flush. No line in range is then fetched again, so memory equals the
+reference image for every line in range and the directory holds no entry in
+range when FLUSH_DONE is set. Traffic outside the range may go on.
 
 Reset
 =====
