@@ -1,7 +1,9 @@
 // Flush walker. On a start from the registers we offer one flush operation per set and way on
 // the ingress maintenance port, one a cycle, and the pipeline evicts the line of each way that is
 // in range. We count the operations until they leave P2 and report done once the walk is over,
-// none is left, and the invalidations and write-backs they caused have drained.
+// none is left, and the invalidations they opened and the write-backs marked for the flush have
+// drained. The write-back buffer marks its entries in use at start, and new entries in range while
+// we track.
 module fel_flush
   import fel_pkg::*;
 (
@@ -22,7 +24,11 @@ module fel_flush
     // Progress
     input logic i_leave,
     input logic i_ctab_flush_open,
-    input logic i_wb_idle
+
+    // Write-back marking
+    output logic o_wb_mark,
+    output logic o_wb_track,
+    input  logic i_wb_wait
 );
 
   localparam int unsigned OUTSTANDING_W = $clog2(WAIT_N + 1);
@@ -36,6 +42,7 @@ module fel_flush
   way_t         way_r;
   logic         leave_r;
   outstanding_t outstanding_r;
+  logic         mark_r;
 
   logic         issue;
   logic         last_way;
@@ -61,7 +68,12 @@ module fel_flush
   // The pipeline opens the invalidation and the write-back one cycle after the pass that leaves,
   // so we count the leave a cycle late to see them before the count reaches zero.
   assign finished = busy_r && !walking_r && (outstanding_r == '0) && !i_ctab_flush_open
-                 && i_wb_idle;
+                 && !i_wb_wait;
+
+  // Entries in use at start are marked in the cycle after it, which also covers an allocation in
+  // the start cycle, before tracking begins.
+  assign o_wb_mark = mark_r;
+  assign o_wb_track = walking_r || (outstanding_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -72,8 +84,10 @@ module fel_flush
       way_r         <= '0;
       leave_r       <= 1'b0;
       outstanding_r <= '0;
+      mark_r        <= 1'b0;
     end else begin
       leave_r       <= i_leave;
+      mark_r        <= i_start;
       outstanding_r <= outstanding_r + outstanding_t'(issue) - outstanding_t'(leave_r);
       done_r        <= finished;
       if (i_start) begin
@@ -119,7 +133,7 @@ module fel_flush
   a_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> !busy_r && !walking_r && (outstanding_r == '0) && $past(
-      !i_ctab_flush_open && i_wb_idle
+      !i_ctab_flush_open && !i_wb_wait
   ))
   else $error("fel_flush: done with flush work still outstanding");
 
@@ -135,6 +149,19 @@ module fel_flush
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= outstanding_t'(WAIT_N))
   else $error("fel_flush: more flush operations in flight than wait-buffer slots");
+
+  // Marked write-backs only during a flush
+  a_wait_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_wait |-> busy_r)
+  else $error("fel_flush: write-back marked for the flush while no flush runs");
+
+  a_track_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_track |-> busy_r)
+  else $error("fel_flush: tracking write-backs while no flush runs");
+
+  a_mark_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_wb_mark && o_wb_track)
+  else $error("fel_flush: entries in use at start not marked");
 
   a_ops_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (outstanding_r != '0) |-> busy_r)

@@ -205,7 +205,9 @@ module fel_l2
   logic                          wb_b_done_valid;
   pwl_idx_t                      wb_b_done_idx;
   logic                          wb_free_pulse;
-  logic                          wb_idle;
+  logic                          wb_flush_wait;
+  logic                          flush_wb_mark;
+  logic                          flush_wb_track;
 
   logic                          data_cmd_valid;
   data_cmd_t                     data_cmd;
@@ -293,7 +295,9 @@ module fel_l2
       .o_maint_op       (maint_op),
       .i_leave          (flush_leave),
       .i_ctab_flush_open(ctab_flush_open),
-      .i_wb_idle        (wb_idle)
+      .o_wb_mark        (flush_wb_mark),
+      .o_wb_track       (flush_wb_track),
+      .i_wb_wait        (wb_flush_wait)
   );
 
   // Ingress
@@ -585,7 +589,12 @@ module fel_l2
       .o_b_done_valid  (wb_b_done_valid),
       .o_b_done_idx    (wb_b_done_idx),
       .o_free_pulse    (wb_free_pulse),
-      .o_idle          (wb_idle),
+      .i_flush_range   (flush_range),
+      .i_flush_base    (flush_base),
+      .i_flush_limit   (flush_limit),
+      .i_flush_mark    (flush_wb_mark),
+      .i_flush_track   (flush_wb_track),
+      .o_flush_wait    (wb_flush_wait),
       .o_axi_awvalid   (axi_awvalid),
       .i_axi_awready   (i_axi_awready),
       .o_axi_awid      (o_axi_awid),

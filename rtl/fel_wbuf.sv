@@ -3,7 +3,8 @@
 // A dirty victim takes a line buffer and a pending-write entry in P3, and its four beats arrive
 // from the data banks over the next cycles. A complete line goes out as one AXI burst (AWID =
 // pending-write entry), with W bursts in AW order. The line buffer frees after its last W beat, the
-// pending-write entry at its B, and a second write of one line waits for the B of the first.
+// pending-write entry at its B, and a second write of one line waits for the B of the first. A
+// pending-write entry carries a flush-wait bit, and a running flush is done only when none is set.
 module fel_wbuf
   import fel_pkg::*;
 (
@@ -40,7 +41,14 @@ module fel_wbuf
 
     // Wake-up
     output logic o_free_pulse,
-    output logic o_idle,
+
+    // Flush, range stable while a flush runs
+    input  logic  i_flush_range,
+    input  line_t i_flush_base,
+    input  line_t i_flush_limit,
+    input  logic  i_flush_mark,
+    input  logic  i_flush_track,
+    output logic  o_flush_wait,
 
     // AXI4 write address
     output logic                 o_axi_awvalid,
@@ -109,6 +117,9 @@ module fel_wbuf
   logic     [      PWL_N-1:0] pwl_dep_valid_nxt;
   pwl_idx_t                   pwl_dep_r         [PWL_N];
   pwl_idx_t                   pwl_dep_nxt       [PWL_N];
+  logic     [      PWL_N-1:0] pwl_wait_r;
+  logic     [      PWL_N-1:0] pwl_wait_nxt;
+  logic                       alloc_in_range;
   logic     [      PWL_N-1:0] pwl_match;
   logic     [      PWL_N-1:0] pwl_older;
   logic     [      PWL_N-1:0] aw_ready;
@@ -179,7 +190,6 @@ module fel_wbuf
   assign o_lb_complete = lb_complete;
   assign o_free_lb     = ~lb_valid_r;
   assign o_free_pwl    = ~pwl_valid_r;
-  assign o_idle        = !(|lb_valid_r) && !(|pwl_valid_r);
 
   // Older write of the allocating line. Its B, if it is in the B stage now, no longer counts.
   assign b_idx         = b_idx_r;
@@ -276,6 +286,10 @@ module fel_wbuf
     end
   end
 
+  // Flush range of a new entry
+  assign alloc_in_range = !i_flush_range ||
+      (i_alloc_line >= i_flush_base && i_alloc_line <= i_flush_limit);
+
   // Pending-write updates
   always_comb begin
     pwl_valid_nxt     = pwl_valid_r;
@@ -285,6 +299,11 @@ module fel_wbuf
     pwl_aw_sent_nxt   = pwl_aw_sent_r;
     pwl_dep_valid_nxt = pwl_dep_valid_r;
     pwl_dep_nxt       = pwl_dep_r;
+    pwl_wait_nxt      = pwl_wait_r;
+
+    if (i_flush_mark) begin
+      pwl_wait_nxt = pwl_wait_r | pwl_valid_r;
+    end
 
     if (aw_load) begin
       pwl_aw_sent_nxt[aw_pick_idx] = 1'b1;
@@ -292,6 +311,7 @@ module fel_wbuf
 
     if (b_valid_r) begin
       pwl_valid_nxt[b_idx] = 1'b0;
+      pwl_wait_nxt[b_idx]  = 1'b0;
       for (int unsigned p = 0; p < PWL_N; p++) begin
         if (pwl_dep_r[p] == b_idx) begin
           pwl_dep_valid_nxt[p] = 1'b0;
@@ -312,8 +332,11 @@ module fel_wbuf
       pwl_aw_sent_nxt[i_alloc_pwl]   = 1'b0;
       pwl_dep_valid_nxt[i_alloc_pwl] = |pwl_older;
       pwl_dep_nxt[i_alloc_pwl]       = older_idx;
+      pwl_wait_nxt[i_alloc_pwl]      = i_flush_track && alloc_in_range;
     end
   end
+
+  assign o_flush_wait = |pwl_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,6 +347,7 @@ module fel_wbuf
       pwl_newest_r    <= '0;
       pwl_aw_sent_r   <= '0;
       pwl_dep_valid_r <= '0;
+      pwl_wait_r      <= '0;
       for (int unsigned i = 0; i < WB_N; i++) begin
         lb_line_r[i]  <= '0;
         lb_beats_r[i] <= '0;
@@ -346,6 +370,7 @@ module fel_wbuf
       pwl_aw_sent_r   <= pwl_aw_sent_nxt;
       pwl_dep_valid_r <= pwl_dep_valid_nxt;
       pwl_dep_r       <= pwl_dep_nxt;
+      pwl_wait_r      <= pwl_wait_nxt;
     end
   end
 
@@ -462,7 +487,7 @@ module fel_wbuf
   end
 
   // Responses are always taken outside reset
-  assign bready = i_rst_n;
+  assign bready         = i_rst_n;
   assign o_axi_bready   = bready;
   assign o_b_done_valid = b_valid_r;
   assign o_b_done_idx   = b_idx;
@@ -564,6 +589,38 @@ module fel_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(order_count_r) <= WB_N && !(order_push && !order_pop && 32'(order_count_r) == WB_N))
   else $error("fel_wbuf: W order queue overflow");
+
+  // Flush-wait bits
+  a_wait_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pwl_wait_r & ~pwl_valid_r) == '0)
+  else $error("fel_wbuf: flush-wait bit on a free pending-write entry");
+
+  for (genvar p = 0; p < PWL_N; p++) begin : g_wait_checks
+    a_wait_until_b :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pwl_wait_r[p] && !(b_valid_r && b_idx == pwl_idx_t'(p)) |=> pwl_wait_r[p])
+    else $error("fel_wbuf: flush-wait bit cleared before the B of its write");
+
+    a_wait_marked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_mark && pwl_valid_r[p] && !(b_valid_r && b_idx == pwl_idx_t'(p)) |=> pwl_wait_r[p])
+    else $error("fel_wbuf: pending write in use at flush start left unmarked");
+
+    a_wait_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && i_alloc_pwl == pwl_idx_t'(p) |=> pwl_wait_r[p] == $past(
+        i_flush_track && alloc_in_range
+    ))
+    else $error("fel_wbuf: flush-wait bit of a new entry does not follow the range and tracking");
+
+    a_wait_rises :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        pwl_wait_r[p]
+    ) |-> $past(
+        (i_flush_mark && pwl_valid_r[p]) || (i_alloc_valid && i_alloc_pwl == pwl_idx_t'(p))
+    ))
+    else $error("fel_wbuf: flush-wait bit set outside flush start and allocation");
+  end
 
   a_pin_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_lb_pin & ~lb_valid_r) == '0)
