@@ -7,6 +7,13 @@ module tb_fel_axi;
   localparam int FILL_TO_P3 = 4;
   localparam int POOL_LINES = 48;
   localparam int DRAIN_LIMIT = 20000;
+  localparam int FLUSH_DRAIN_LIMIT = 20000;
+
+  typedef enum int {
+    FLUSH_IDLE     = 0,
+    FLUSH_TRACKING = 1,
+    FLUSH_DRAINING = 2
+  } flush_state_e;
 
   typedef enum int {
     LINE_ABSENT  = 0,
@@ -115,7 +122,12 @@ module tb_fel_axi;
   logic                         wb_b_done_valid;
   pwl_idx_t                     wb_b_done_idx;
   logic                         wb_free_pulse;
-  logic                         wb_idle;
+  logic                         flush_range;
+  line_t                        flush_base;
+  line_t                        flush_limit;
+  logic                         flush_mark;
+  logic                         flush_track;
+  logic                         flush_wait;
 
   // AXI
   logic                         axi_awvalid;
@@ -242,7 +254,12 @@ module tb_fel_axi;
       .o_b_done_valid  (wb_b_done_valid),
       .o_b_done_idx    (wb_b_done_idx),
       .o_free_pulse    (wb_free_pulse),
-      .o_idle          (wb_idle),
+      .i_flush_range   (flush_range),
+      .i_flush_base    (flush_base),
+      .i_flush_limit   (flush_limit),
+      .i_flush_mark    (flush_mark),
+      .i_flush_track   (flush_track),
+      .o_flush_wait    (flush_wait),
       .o_axi_awvalid   (axi_awvalid),
       .i_axi_awready   (axi_awready),
       .o_axi_awid      (axi_awid),
@@ -360,6 +377,31 @@ module tb_fel_axi;
   logic         [ WB_N-1:0] free_lb_before;
   logic         [PWL_N-1:0] free_pwl_before;
   mshr_idx_t                mshr_fill_done_idx_next;
+
+  // Flush-wait model: entries in use and marked, the B stage, and for every line with a marked
+  // write the contents memory may hold once the flush is done (the marked one and any later)
+  logic         [PWL_N-1:0] model_used;
+  logic         [PWL_N-1:0] model_wait;
+  bit                       model_b_valid;
+  pwl_idx_t                 model_b_idx;
+  line_t                    pwl_line                  [ PWL_N];
+  tb_line_t                 pwl_content               [ PWL_N];
+  longint                   pwl_order                 [ PWL_N];
+  tb_line_t                 flush_allowed             [line_t]  [$];
+  flush_state_e             flush_state;
+  bit                       flush_on;
+  int                       flush_start_pct;
+  int                       flush_track_min;
+  int                       flush_track_max;
+  longint                   flush_track_end;
+  longint                   flush_drain_start;
+  int                       flushes_done;
+  int                       cover_mark_in_use;
+  int                       cover_mark_b_race;
+  int                       cover_alloc_marked;
+  int                       cover_alloc_out_of_range;
+  int                       cover_range_edge;
+  int                       cover_done_in_use;
 
   function automatic void fail(string text);
     errors++;
@@ -679,6 +721,9 @@ module tb_fel_axi;
     wb_alloc_lb    <= wb_idx_t'(lb);
     wb_alloc_pwl   <= pwl_idx_t'(pwl);
     wb_alloc_line  <= line;
+    pwl_line[pwl]       = line;
+    pwl_content[pwl]    = content;
+    pwl_order[pwl]      = cycle;
     lb_taken_last[lb]   = 1'b1;
     pwl_taken_last[pwl] = 1'b1;
     lb_filling[lb]      = 1'b1;
@@ -892,6 +937,127 @@ module tb_fel_axi;
     victim_poison <= poison;
   endfunction
 
+  // Flush range by the rule, every line for a whole-slice flush
+  function automatic bit model_in_range(line_t line);
+    return !flush_range || (line >= flush_base && line <= flush_limit);
+  endfunction
+
+  // Entries in use at the mark: the newest write of each line is the one memory must hold
+  function automatic void allow_marked(logic [PWL_N-1:0] marked);
+    longint newest[line_t];
+    for (int p = 0; p < PWL_N; p++) begin
+      if (marked[p] && (!newest.exists(pwl_line[p]) || pwl_order[p] > newest[pwl_line[p]])) begin
+        newest[pwl_line[p]] = pwl_order[p];
+        flush_allowed[pwl_line[p]] = '{pwl_content[p]};
+      end
+    end
+  endfunction
+
+  // Previous cycle's flush-wait bits against the model, then the model's next state
+  function automatic void check_flush_model();
+    logic [PWL_N-1:0] next_used;
+    logic [PWL_N-1:0] next_wait;
+    if (u_wbuf.pwl_wait_r != model_wait) begin
+      fail($sformatf("flush-wait bits %h, expected %h", u_wbuf.pwl_wait_r, model_wait));
+    end
+    if (flush_wait != (|model_wait)) begin
+      fail($sformatf("flush wait %0d, expected %0d", flush_wait, |model_wait));
+    end
+    next_used = model_used;
+    next_wait = model_wait;
+    if (flush_mark) begin
+      next_wait = next_wait | model_used;
+      allow_marked(model_used);
+      if (model_used != '0) begin
+        cover_mark_in_use++;
+      end
+      if (model_b_valid && model_used[model_b_idx]) begin
+        cover_mark_b_race++;
+      end
+    end
+    if (model_b_valid) begin
+      next_used[model_b_idx] = 1'b0;
+      next_wait[model_b_idx] = 1'b0;
+    end
+    if (wb_alloc_valid) begin
+      bit marked;
+      marked = flush_track && model_in_range(wb_alloc_line);
+      next_used[wb_alloc_pwl] = 1'b1;
+      next_wait[wb_alloc_pwl] = marked;
+      if (marked) begin
+        flush_allowed[wb_alloc_line] = '{pwl_content[wb_alloc_pwl]};
+        cover_alloc_marked++;
+      end else begin
+        if (flush_allowed.exists(wb_alloc_line)) begin
+          flush_allowed[wb_alloc_line].push_back(pwl_content[wb_alloc_pwl]);
+        end
+        if (flush_track) begin
+          cover_alloc_out_of_range++;
+        end
+      end
+      if (flush_track && flush_range && (wb_alloc_line == flush_base || wb_alloc_line == flush_limit)) begin
+        cover_range_edge++;
+      end
+    end
+    model_used    = next_used;
+    model_wait    = next_wait;
+    model_b_valid = axi_bvalid && axi_bready;
+    model_b_idx   = pwl_idx_t'(axi_bid);
+  endfunction
+
+  // Done as the walker sees it: tracking over and no bit left. Every marked write is in memory.
+  function automatic void check_flush_done();
+    if (flush_state != FLUSH_DRAINING) begin
+      return;
+    end
+    if (!flush_track && !flush_wait) begin
+      foreach (flush_allowed[line]) begin
+        tb_line_t stored;
+        bit       found;
+        stored = u_mem.memory.exists(line) ? u_mem.memory[line] : initial_line(line);
+        found  = 1'b0;
+        for (int i = 0; i < flush_allowed[line].size(); i++) begin
+          found = found || stored == flush_allowed[line][i];
+        end
+        if (!found) begin
+          fail($sformatf("flush done with line %h not yet written back", line));
+        end
+      end
+      if (model_used != '0) begin
+        cover_done_in_use++;
+      end
+      flush_allowed.delete();
+      flush_state = FLUSH_IDLE;
+      flushes_done++;
+    end else if (cycle - flush_drain_start > longint'(FLUSH_DRAIN_LIMIT)) begin
+      fail("flush wait did not clear after tracking ended");
+      flush_allowed.delete();
+      flush_state = FLUSH_IDLE;
+    end
+  endfunction
+
+  // Walker stand-in: a mark pulse with tracking from the same cycle, a random range held until done
+  function automatic void drive_flush();
+    flush_mark <= 1'b0;
+    if (flush_state == FLUSH_IDLE && flush_on && $urandom_range(0, 999) < flush_start_pct) begin
+      line_t first;
+      line_t second;
+      first  = pool_line(pool_base + int'($urandom_range(0, pool_lines - 1)));
+      second = pool_line(pool_base + int'($urandom_range(0, pool_lines - 1)));
+      flush_range <= $urandom_range(0, 3) != 0;
+      flush_base  <= (first < second) ? first : second;
+      flush_limit <= (first < second) ? second : first;
+      flush_mark  <= 1'b1;
+      flush_track <= 1'b1;
+      flush_track_end = cycle + longint'($urandom_range(flush_track_min, flush_track_max));
+      flush_state     = FLUSH_TRACKING;
+    end else if (flush_state == FLUSH_TRACKING && cycle >= flush_track_end) begin
+      flush_track <= 1'b0;
+      flush_drain_start = cycle;
+      flush_state       = FLUSH_DRAINING;
+    end
+  endfunction
+
   function automatic void drive_fill_read();
     fill_rd_idx  <= '0;
     fill_rd_beat <= '0;
@@ -933,9 +1099,16 @@ module tb_fel_axi;
       victim_poison        <= '0;
       mshr_lookup_line     <= '0;
       mshr_lookup_set      <= '0;
+      flush_mark           <= 1'b0;
+      flush_track          <= 1'b0;
       free_report_at.delete();
       free_lb_before  = '1;
       free_pwl_before = '1;
+      model_used      = '0;
+      model_wait      = '0;
+      model_b_valid   = 1'b0;
+      flush_state     = FLUSH_IDLE;
+      flush_allowed.delete();
     end else begin
       // Previous cycle
       check_lookups();
@@ -943,6 +1116,8 @@ module tb_fel_axi;
       apply_commands();
       check_fill_data();
       check_fill_request();
+      check_flush_model();
+      check_flush_done();
       if (rerr) begin
         rerr_pulses++;
       end
@@ -975,6 +1150,7 @@ module tb_fel_axi;
       drive_victim_beats();
       drive_notify();
       drive_lookup();
+      drive_flush();
       fill_ready <= (cycle - last_fill_taken >= longint'(BEATS)) && ($urandom_range(
           0, 99
       ) < fill_ready_pct);
@@ -994,13 +1170,14 @@ module tb_fel_axi;
         return 1'b0;
       end
     end
-    return requests.size() == 0 && fill_reads.size() == 0 && victim_beats.size() == 0 && wb_idle
-        && u_mem.busy() == 0;
+    return requests.size() == 0 && fill_reads.size() == 0 && victim_beats.size() == 0
+        && wb_free_lb == '1 && wb_free_pwl == '1 && flush_state == FLUSH_IDLE && u_mem.busy() == 0;
   endfunction
 
   task automatic drain(string phase);
     int waited;
     generate_on = 1'b0;
+    flush_on    = 1'b0;
     waited      = 0;
     while (!drained() && waited < DRAIN_LIMIT) begin
       @(posedge clk);
@@ -1010,7 +1187,7 @@ module tb_fel_axi;
     if (!drained()) begin
       fail($sformatf("%s: traffic did not drain", phase));
     end
-    if (mshr_free != '1 || wb_free_lb != '1 || wb_free_pwl != '1 || !wb_idle) begin
+    if (mshr_free != '1 || wb_free_lb != '1 || wb_free_pwl != '1 || flush_wait) begin
       fail($sformatf("%s: free masks not full after the drain", phase));
     end
   endtask
@@ -1155,6 +1332,10 @@ module tb_fel_axi;
     fill_ready_pct   = 100;
     victim_required  = 1'b1;
     generate_on      = 1'b1;
+    flush_on         = 1'b1;
+    flush_start_pct  = 20;
+    flush_track_min  = 100;
+    flush_track_max  = 600;
     wait_cycles(1000);
     start_cycle = cycle;
     start_fills = fills_done;
@@ -1215,7 +1396,7 @@ module tb_fel_axi;
     rst_n = 1'b1;
     @(posedge clk);
     #1;
-    if (mshr_free != '1 || wb_free_lb != '1 || wb_free_pwl != '1 || !wb_idle || axi_arvalid || axi_awvalid
+    if (mshr_free != '1 || wb_free_lb != '1 || wb_free_pwl != '1 || flush_wait || axi_arvalid || axi_awvalid
         || axi_wvalid || fill_valid) begin
       fail("state left over after reset");
     end
@@ -1223,35 +1404,49 @@ module tb_fel_axi;
   endtask
 
   initial begin
-    errors            = 0;
-    cycle             = 0;
-    last_fill_taken   = -100;
-    engine_on         = 1'b0;
-    generate_on       = 1'b0;
-    lookup_plan_valid = 1'b0;
-    lb_taken_last     = '0;
-    pwl_taken_last    = '0;
-    lb_filling        = '0;
-    fills_done        = 0;
-    rerr_pulses       = 0;
-    berr_pulses       = 0;
-    cover_copy        = 0;
-    cover_wait_b      = 0;
-    cover_race_w      = 0;
-    cover_race_b      = 0;
-    cover_merge       = 0;
-    cover_notify_late = 0;
-    cover_rerr_fill   = 0;
-    pool_base         = 0;
-    pool_lines        = POOL_LINES;
-    alloc_pct         = 50;
-    victim_pct        = 60;
-    evict_pct         = 20;
-    merge_pct         = 40;
-    notify_pct        = 15;
-    ctab_pct          = 30;
-    fill_ready_pct    = 70;
-    victim_required   = 1'b0;
+    errors                   = 0;
+    cycle                    = 0;
+    last_fill_taken          = -100;
+    engine_on                = 1'b0;
+    generate_on              = 1'b0;
+    lookup_plan_valid        = 1'b0;
+    lb_taken_last            = '0;
+    pwl_taken_last           = '0;
+    lb_filling               = '0;
+    fills_done               = 0;
+    rerr_pulses              = 0;
+    berr_pulses              = 0;
+    cover_copy               = 0;
+    cover_wait_b             = 0;
+    cover_race_w             = 0;
+    cover_race_b             = 0;
+    cover_merge              = 0;
+    cover_notify_late        = 0;
+    cover_rerr_fill          = 0;
+    pool_base                = 0;
+    pool_lines               = POOL_LINES;
+    alloc_pct                = 50;
+    victim_pct               = 60;
+    evict_pct                = 20;
+    merge_pct                = 40;
+    notify_pct               = 15;
+    ctab_pct                 = 30;
+    fill_ready_pct           = 70;
+    victim_required          = 1'b0;
+    flush_range              = 1'b0;
+    flush_base               = '0;
+    flush_limit              = '0;
+    flush_on                 = 1'b0;
+    flush_start_pct          = 0;
+    flush_track_min          = 0;
+    flush_track_max          = 0;
+    flushes_done             = 0;
+    cover_mark_in_use        = 0;
+    cover_mark_b_race        = 0;
+    cover_alloc_marked       = 0;
+    cover_alloc_out_of_range = 0;
+    cover_range_edge         = 0;
+    cover_done_in_use        = 0;
     for (int e = 0; e < MSHR_N; e++) begin
       entries[e].valid = 1'b0;
     end
@@ -1265,12 +1460,17 @@ module tb_fel_axi;
 
     // Random traffic with backpressure and errors
     set_memory(70, 5, 120, 1, 80, 5, 5, 20);
+    flush_on        = 1'b1;
+    flush_start_pct = 4;
+    flush_track_min = 10;
+    flush_track_max = 800;
     run_random("random", 30000);
 
     // Ordered, slow and fast memory
     set_memory(100, 1, 4, 1, 4, 0, 0, 0);
     run_random("fast memory", 5000);
     set_memory(40, 150, 200, 100, 200, 10, 10, 50);
+    flush_on = 1'b1;
     run_random("slow memory", 10000);
 
     run_reset_in_traffic();
@@ -1284,6 +1484,14 @@ module tb_fel_axi;
     $display(
         "tb_fel_axi: late notifies %0d, poisoned fills %0d, interleaved beats %0d, B out of order %0d",
         cover_notify_late, cover_rerr_fill, u_mem.interleaved_beats, u_mem.out_of_order_b);
+    $display(
+        "tb_fel_axi: flushes %0d, marked at start %0d (B race %0d), allocations marked %0d, unmarked while tracking %0d, at a range edge %0d, done with entries in use %0d",
+        flushes_done, cover_mark_in_use, cover_mark_b_race, cover_alloc_marked,
+        cover_alloc_out_of_range, cover_range_edge, cover_done_in_use);
+    if (flushes_done == 0 || cover_mark_in_use == 0 || cover_mark_b_race == 0 || cover_alloc_marked == 0
+        || cover_alloc_out_of_range == 0 || cover_range_edge == 0 || cover_done_in_use == 0) begin
+      fail("a required flush case was not exercised");
+    end
     if (cover_copy == 0 || cover_wait_b == 0 || cover_race_w == 0 || cover_race_b == 0 || cover_merge == 0
         || cover_notify_late == 0 || cover_rerr_fill == 0 || u_mem.interleaved_beats == 0
         || u_mem.out_of_order_b == 0 || u_mem.b_error_total == 0) begin
