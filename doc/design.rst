@@ -89,7 +89,7 @@ Units
        engine. It also takes a line from the write-back buffer when the
        buffer still holds it.
    * - Write-back buffer
-     - Eight line buffers and the AXI write engine, plus the 24-entry
+     - Eight line buffers and the AXI write engine, plus the 28-entry
        pending-write list that holds each line address until its B
        response.
    * - Coherence table

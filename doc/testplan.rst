@@ -465,7 +465,7 @@ Tests
    * - test_flush_out_of_order_b
      - DRAM returns B out of order and a dirty eviction happens just before
        the walk.
-     - Done only after every B
+     - Done only after the B of every write the flush waits for
      - passes
    * - test_flush_under_traffic
      - Flush while L1s keep reading and writing the range.

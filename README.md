@@ -185,6 +185,11 @@ Targets and checks not met:
   183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
   model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
   proof of the wait buffer, test_flush_starve_set and test_flush_miss_ahead only.
+- A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
+  unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
+  stream keeps the pending-write list full. The walker's mark and tracking outputs have no unit testbench and no
+  drawn mutants, and no top-level test yet runs a flush under a steady miss stream. The synthesis estimate, coverage
+  and layout figures above were taken before the bit was added and were not run again.
 
 Weaknesses found by tests or reasoning and not fixed:
 
