@@ -104,7 +104,7 @@ specification's target only where the last column says so.
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 93 of 94, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 140 ps to spare by the synthesis estimate, 272,923 cells of which 61,871 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
