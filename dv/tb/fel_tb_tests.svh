@@ -64,6 +64,7 @@ task automatic run_test(string name);
     "test_flush_starve_set": test_flush_starve_set();
     "test_flush_request_race": test_flush_request_race();
     "test_flush_miss_ahead": test_flush_miss_ahead();
+    "test_flush_under_miss_stream": test_flush_under_miss_stream(plus_value("INTO_RANGE", 0));
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();

@@ -1055,3 +1055,297 @@ task automatic wait_flush_done(output int unsigned waited, input bit traffic = 0
                   env.dram.responses.size()
                   ));
 endtask
+
+// Range flush of tags 0 to 3 of every set while eight L1s keep writing new lines of the odd sets
+// (tags 16 to 47), one every MISS_STREAM_GAP cycles, so each write misses and evicts a dirty
+// line. The stream's state is kept in members because each forked process gets its own copy of a
+// task's locals.
+localparam int unsigned MISS_STREAM_L1S = 8;
+localparam int unsigned MISS_STREAM_SETS = SETS / 2;
+localparam int unsigned MISS_STREAM_FIRST_TAG = 16;
+localparam int unsigned MISS_STREAM_TAGS = 32;
+localparam int unsigned MISS_STREAM_GAP = 4;
+localparam int unsigned MISS_RANGE_TAGS = 4;
+localparam int unsigned MISS_DIRTY_TAGS = 2;
+localparam int unsigned MISS_DRAM_LATENCY = 80;
+
+// Bound on FLUSH_DONE after START. Behind a request port that never empties, every flush operation
+// may wait the 32 cycles of maintenance patience and then take an 8-cycle pass. Waiting
+// operations stay in the slice while the walk goes on, so only the last one adds its fill, its
+// invalidation (two hops of up to 8 cycles) and its write-back. A quarter is added on top.
+localparam longint MISS_OP_CYCLES = 32 + 8;
+localparam longint MISS_EVENT_CYCLES = 2 * (MISS_DRAM_LATENCY + BEATS) + 2 * 8;
+localparam longint MISS_FLUSH_BOUND = (SETS * WAYS * MISS_OP_CYCLES + MISS_EVENT_CYCLES) * 5 / 4;
+localparam longint MISS_FLUSH_WATCHDOG = MISS_FLUSH_BOUND + MISS_FLUSH_BOUND / 4;
+
+// The stream must still be running in the last MISS_WINDOW cycles before FLUSH_DONE
+localparam longint MISS_WINDOW = 400;
+localparam int unsigned MISS_WINDOW_MIN = MISS_WINDOW / MISS_STREAM_GAP / 4;
+
+bit miss_stream_stop;
+bit miss_stream_into_range;
+bit miss_flush_running;
+int unsigned miss_stream_sent;
+int unsigned miss_stream_next;
+tb_op miss_stream_ops[$];
+bit miss_stream_range_lines[line_key_t];
+int unsigned miss_pending_min;
+longint miss_pending_sum;
+longint miss_pending_cycles;
+longint miss_pending_idle;
+longint miss_aw_cycles[$];
+longint miss_walk_end;
+int unsigned miss_flush_passes;
+
+// Walker's set, read inside the slice
+function automatic int unsigned walker_set();
+`ifndef FEL_GATE_LEVEL
+  return 32'(dut.u_flush.set_r);
+`else
+  $fatal(1, "the flush walk is read inside the slice, which a gate-level run cannot");
+  return 0;
+`endif
+endfunction
+
+// Every fourth line of the range variant goes to tags 2 and 3 of a set the walker has passed
+function automatic line_key_t next_stream_line();
+  int unsigned passed = miss_flush_running ? walker_set() : 0;
+  line_key_t line;
+  if (miss_stream_into_range && miss_stream_sent % 4 == 3 && passed > 0) begin
+    line = pool_line(env.rng.below(passed),
+                     MISS_DIRTY_TAGS + env.rng.below(MISS_RANGE_TAGS - MISS_DIRTY_TAGS));
+    miss_stream_range_lines[line] = 1;
+  end else begin
+    int unsigned n = miss_stream_next++;
+    line = pool_line(2 * (n % MISS_STREAM_SETS) + 1,
+                     MISS_STREAM_FIRST_TAG + (n / MISS_STREAM_SETS) % MISS_STREAM_TAGS);
+  end
+  miss_stream_sent++;
+  return line;
+endfunction
+
+// A slot of the stream is lost when every stream L1 already has two writes queued, so the slice
+// sets the pace once it falls behind
+task automatic feed_miss_stream();
+  longint next_send = env.now;
+  int unsigned next_l1 = 0;
+  while (!miss_stream_stop && tb_log::errors == 0) begin
+    @(posedge clk);
+    if (env.now < next_send) continue;
+    next_send += MISS_STREAM_GAP;
+    for (int k = 0; k < MISS_STREAM_L1S; k++) begin
+      int unsigned l1 = (next_l1 + k) % MISS_STREAM_L1S;
+      if (env.l1s[l1].workload.size() < 2) begin
+        tb_op op = store_op(next_stream_line(), beat_t'(env.rng.below(BEATS)), '1, random_data());
+        env.l1s[l1].workload.push_back(op);
+        miss_stream_ops.push_back(op);
+        next_l1 = l1 + 1;
+        break;
+      end
+    end
+  end
+endtask
+
+// AXI writes with AW taken and no B yet while the flush runs, completed writes, and the first pass
+// of a flush operation of the last set (read inside the slice)
+task automatic watch_miss_writes();
+  int unsigned done_before = env.dram.writes_done;
+  while (!miss_stream_stop && tb_log::errors == 0) begin
+    int unsigned pending = 0;
+    set_t p2_set;
+    way_t p2_way;
+    @(posedge clk);
+    foreach (env.dram.write_id_busy[i]) pending += env.dram.write_id_busy[i];
+    for (int i = done_before; i < env.dram.writes_done; i++) miss_aw_cycles.push_back(env.now);
+    done_before = env.dram.writes_done;
+    if (!miss_flush_running) continue;
+    if (pending < miss_pending_min) miss_pending_min = pending;
+    miss_pending_sum += pending;
+    miss_pending_cycles++;
+    if (pending == 0) miss_pending_idle++;
+    if (p2_flush(p2_set, p2_way)) begin
+      miss_flush_passes++;
+      if (miss_walk_end < 0 && p2_set == SETS - 1) miss_walk_end = env.now;
+    end
+    if (env.trace && env.now % 5000 == 0)
+      $display("%0d walker at set %0d, %0d flush passes, %0d writes pending", env.now,
+               walker_set(), miss_flush_passes, pending);
+  end
+endtask
+
+function automatic int unsigned count_since(longint cycles[$], longint from);
+  int unsigned count = 0;
+  for (int i = cycles.size() - 1; i >= 0 && cycles[i] >= from; i--) count++;
+  return count;
+endfunction
+
+task automatic test_flush_under_miss_stream(bit into_range);
+`ifndef FEL_GATE_LEVEL
+  localparam int unsigned RANGE_L1 = MISS_STREAM_L1S;
+  addr_t base = line_addr(pool_line(0, 0));
+  addr_t limit = line_addr(pool_line(SETS - 1, MISS_RANGE_TAGS - 1));
+  line_list_t dirty_lines;
+  tb_op setup[$];
+  longint saved_limit;
+  longint started;
+  longint done_at;
+  longint ar_cycles[$];
+  bit [31:0] status;
+  bit [31:0] irq_status;
+  int unsigned resident = 0;
+  int unsigned copies = 0;
+  int unsigned accepted_late = 0;
+  int unsigned accepted_during = 0;
+  int unsigned waiting_at_done = 0;
+  int unsigned range_cached = 0;
+  int unsigned range_stream_cached = 0;
+  int unsigned stream_before;
+  cfg.sink_stall_percent = 0;
+  cfg.source_gap_percent = 0;
+  cfg.axi_ready_percent  = 100;
+  cfg.core_issue_percent = 100;
+  cfg.core_outstanding   = 8;
+  cfg.store_buffer_depth = 8;
+  cfg.dram_latency_min   = MISS_DRAM_LATENCY;
+  cfg.dram_latency_max   = MISS_DRAM_LATENCY;
+  cfg.dram_whole_bursts  = 1;
+  start(MISS_STREAM_L1S + 2, 4);
+  env.l1s[RANGE_L1].capacity = 40;
+  env.l1s[RANGE_L1+1].capacity = 40;
+  apb_write(REG_FLUSH_BASE_LO, base[31:0]);
+  apb_write(REG_FLUSH_BASE_HI, 32'(base[39:32]));
+  apb_write(REG_FLUSH_LIMIT_LO, limit[31:0]);
+  apb_write(REG_FLUSH_LIMIT_HI, 32'(limit[39:32]));
+  apb_write(REG_IRQ_ENABLE, 32'(1) << IRQ_FLUSH_DONE);
+
+  // Stream until every way of the odd sets holds one of its dirty lines
+  miss_stream_stop = 0;
+  miss_stream_into_range = 0;
+  miss_flush_running = 0;
+  miss_pending_min = AXI_WRITE_IDS;
+  miss_walk_end = -1;
+  fork
+    feed_miss_stream();
+    watch_miss_writes();
+  join_none
+  while (miss_stream_sent < WAYS * MISS_STREAM_SETS && tb_log::errors == 0) @(posedge clk);
+
+  // Tags 0 and 1 of every set written under the stream, a copy of every eighth one
+  for (int s = 0; s < SETS; s++)
+    for (int t = 0; t < MISS_DIRTY_TAGS; t++) dirty_lines.push_back(pool_line(s, t));
+  foreach (dirty_lines[i]) begin
+    setup.push_back(random_store(dirty_lines[i], 30));
+    env.l1s[RANGE_L1+i%2].workload.push_back(setup[i]);
+  end
+  foreach (setup[i]) wait_op(setup[i]);
+  setup.delete();
+  for (int i = 0; i < dirty_lines.size(); i += 8) begin
+    setup.push_back(load_op(dirty_lines[i], 0));
+    env.l1s[RANGE_L1+(i/8)%2].workload.push_back(setup[setup.size()-1]);
+  end
+  foreach (setup[i]) wait_op(setup[i]);
+  foreach (dirty_lines[i]) begin
+    way_t way;
+    if (backdoor_find(dirty_lines[i], way)) resident++;
+    copies += holder_count(dirty_lines[i]);
+  end
+
+  // Range flush, ended by the FLUSH_DONE interrupt
+  stream_before = miss_stream_sent;
+  apb_write(REG_FLUSH_CTRL, 3);
+  started = env.now;
+  saved_limit = cycle_limit;
+  if (started + MISS_FLUSH_WATCHDOG < cycle_limit) cycle_limit = started + MISS_FLUSH_WATCHDOG;
+  miss_flush_running = 1;
+  miss_stream_into_range = into_range;
+  apb_read(REG_STATUS, status);
+  tb_log::check(status[1], "STATUS.FLUSH_BUSY not set right after START");
+  while (o_irq !== 1'b1 && tb_log::errors == 0) begin
+    @(posedge clk);
+    if (env.now == started + MISS_FLUSH_BOUND)
+      $display(
+          "%0d FLUSH_DONE not seen %0d cycles after START (walker reached the last set after %0d), %0d stream writes sent (%0d lines of the range), AXI writes with AW and no B: min %0d, none in %0d of %0d cycles; waiting for the cycle watchdog",
+          env.now, MISS_FLUSH_BOUND, miss_walk_end < 0 ? -1 : miss_walk_end - started,
+          miss_stream_sent - stream_before, miss_stream_range_lines.size(), miss_pending_min,
+          miss_pending_idle, miss_pending_cycles);
+  end
+  done_at = env.now;
+  miss_flush_running = 0;
+  miss_stream_into_range = 0;
+
+  // At FLUSH_DONE: memory holds every line of the range written before START, and no line of the
+  // range is in the slice or an L1 but for those the stream fetched after the walker passed
+  foreach (dirty_lines[i]) begin
+    void'(env.ref_model.check_line("memory at FLUSH_DONE", dirty_lines[i],
+                                   env.dram.peek(dirty_lines[i]),
+                                   env.dram.peek_poison(dirty_lines[i]), env.now));
+    tb_log::check(holder_count(dirty_lines[i]) == 0, $sformatf(
+                  "line %h of the range still held by %0d L1s at FLUSH_DONE", dirty_lines[i],
+                  holder_count(dirty_lines[i])));
+  end
+  for (int s = 0; s < SETS; s++)
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t entry = backdoor_tag(set_t'(s), way_t'(w));
+      line_key_t line;
+      if (entry.valid !== 1'b1 || entry.tag >= MISS_RANGE_TAGS) continue;
+      line = make_line(entry.tag, set_t'(s), cfg.slice_id);
+      if (miss_stream_range_lines.exists(line)) range_stream_cached++;
+      else begin
+        range_cached++;
+        tb_log::error($sformatf("line %h of the range in set %0d way %0d at FLUSH_DONE", line, s,
+                                w));
+      end
+    end
+
+  // The stream was still running, with writes of it waiting at the L1s
+  foreach (miss_stream_ops[i]) begin
+    if (miss_stream_ops[i].accept_cycle < 0) waiting_at_done++;
+    if (miss_stream_ops[i].accept_cycle < started) continue;
+    if (miss_stream_ops[i].accept_cycle <= done_at) accepted_during++;
+    if (miss_stream_ops[i].accept_cycle > done_at - MISS_WINDOW &&
+        miss_stream_ops[i].accept_cycle <= done_at)
+      accepted_late++;
+  end
+  foreach (env.dram.bursts[b]) ar_cycles.push_back(env.dram.bursts[b].ar_cycle);
+
+  apb_read(REG_IRQ_STATUS, irq_status);
+  apb_read(REG_STATUS, status);
+  tb_log::check(irq_status[IRQ_FLUSH_DONE], "IRQ_STATUS.FLUSH_DONE not set with the interrupt high");
+  tb_log::check(!status[1], "STATUS.FLUSH_BUSY still set with IRQ_STATUS.FLUSH_DONE");
+  $display(
+      "MEASURED flush under a miss stream%s: FLUSH_DONE %0d cycles after START (bound %0d, walker reached the last set after %0d), %0d of %0d dirty range lines resident and %0d copies at START; %0d stream writes accepted during the flush and %0d in its last %0d cycles with %0d still to go, %0d AR and %0d completed AXI writes in those cycles; AXI writes with AW and no B during the flush: min %0d, mean %0.1f, none in %0d of %0d cycles; lines of the range in the slice at FLUSH_DONE: %0d fetched again after the walker passed (%0d written), %0d others",
+      into_range ? " that enters the range behind the walker" : "", done_at - started,
+      MISS_FLUSH_BOUND, miss_walk_end < 0 ? -1 : miss_walk_end - started, resident,
+      dirty_lines.size(), copies, accepted_during, accepted_late, MISS_WINDOW, waiting_at_done,
+      count_since(ar_cycles, done_at - MISS_WINDOW + 1),
+      count_since(miss_aw_cycles, done_at - MISS_WINDOW + 1), miss_pending_min,
+      real'(miss_pending_sum) / real'(miss_pending_cycles), miss_pending_idle,
+      miss_pending_cycles, range_stream_cached, miss_stream_range_lines.size(), range_cached);
+  tb_log::check(done_at - started <= MISS_FLUSH_BOUND, $sformatf(
+                "FLUSH_DONE %0d cycles after START, bound %0d", done_at - started,
+                MISS_FLUSH_BOUND));
+  tb_log::check(resident >= SETS, $sformatf(
+                "only %0d of %0d dirty range lines in the slice at START", resident,
+                dirty_lines.size()));
+  tb_log::check(accepted_late >= MISS_WINDOW_MIN, $sformatf(
+                "%0d stream writes accepted in the last %0d cycles before FLUSH_DONE, expected at least %0d",
+                accepted_late, MISS_WINDOW, MISS_WINDOW_MIN));
+  tb_log::check(waiting_at_done >= MISS_STREAM_L1S, $sformatf(
+                "only %0d stream writes not yet accepted at FLUSH_DONE, the stream had run dry",
+                waiting_at_done));
+  tb_log::check(count_since(ar_cycles, done_at - MISS_WINDOW + 1) >= MISS_WINDOW_MIN, $sformatf(
+                "%0d AXI reads in the last %0d cycles before FLUSH_DONE, expected at least %0d",
+                count_since(ar_cycles, done_at - MISS_WINDOW + 1), MISS_WINDOW, MISS_WINDOW_MIN));
+  if (into_range)
+    tb_log::check(miss_stream_range_lines.size() != 0,
+                  "the stream wrote no line of the range behind the walker");
+
+  // Drain and the usual end checks
+  cycle_limit = saved_limit;
+  miss_stream_stop = 1;
+  run_programs();
+  end_checks(0);
+`else
+  $fatal(1, "%s reads inside the slice, which a gate-level run cannot", "test_flush_under_miss_stream");
+`endif
+endtask
