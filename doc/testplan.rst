@@ -548,6 +548,41 @@ Tests
        fill of a reserved way fails it in the first round on those seeds.
      - The fill of a miss ahead of a flush operation is evicted if in range
      - passes
+   * - test_flush_under_miss_stream
+     - Eight L1s write new lines of the odd sets (tags 16 to 47), one
+       offered every four cycles, against memory that answers in 80 cycles,
+       so every write misses and evicts a dirty line. The slice takes about
+       0.16 of these lines a cycle, so the request port never empties. Once
+       every way of those sets is dirty, two more L1s write tags 0 and 1 of
+       every set and read every eighth of them, and a range flush of tags 0
+       to 3 starts with the stream still running. On seed 91 a quarter of
+       the stream goes to tags 2 and 3 of sets the walker has passed (its
+       set read inside the slice). FLUSH_DONE (the interrupt, then
+       IRQ_STATUS and STATUS) must come within 205,030 cycles of START. We
+       derive the bound from the interface document. A maintenance
+       operation behind waiting requests enters the pipeline after at most
+       32 cycles (Data errors and poison), and we allow it an 8-cycle pass
+       (the hit latency target), which gives 163,840 cycles for the 256
+       sets of 16 ways. The Flush section lets each operation wait for one
+       fill, one transaction of its line and the entries of its eviction,
+       but it also keeps waiting operations in the slice while the walk
+       goes on, so only the last operation adds its fill (84 cycles), an
+       invalidation (two 8-cycle hops) and a write-back (84 cycles). A
+       quarter is added on top. At FLUSH_DONE memory must equal the
+       reference model's image of tags 0 and 1, no L1 may hold them, and
+       the tag array may hold no line of the range but those the stream
+       wrote behind the walker, which the Flush under traffic case lets
+       stay. The stream must still be running, with at least 25 of its
+       writes accepted and 25 AXI reads issued in the last 400 cycles and
+       at least eight of its writes still waiting at the L1s. A run in
+       which FLUSH_DONE does not come is ended by the testbench's cycle
+       limit, which the test lowers to 256,287 cycles after START.
+     - FLUSH_DONE while misses to the flushed sets go on; memory image and
+       an empty range at FLUSH_DONE
+     - fails, listed in the known issues: on seeds 90 and 91 the walker
+       reaches the last set about 144,600 cycles after START, but at least
+       4 (seed 91) or 9 (seed 90) writes are outstanding at the AXI port in
+       every cycle of the first 205,030, and FLUSH_DONE never comes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one

@@ -192,5 +192,6 @@ Weaknesses found by tests or reasoning and not fixed:
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
   and break on a rename.
 - Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
-
-No test is listed as failing in dv/known_issues.txt.
+- Under a steady stream of misses with dirty victims, FLUSH_DONE never comes. The walk ends, but AXI writes stay
+  outstanding in every cycle after it and FLUSH_BUSY waits for all of them, so test_flush_under_miss_stream fails on
+  both its seeds and is listed in dv/known_issues.txt.
