@@ -652,12 +652,26 @@ must see the B of that write before it is done. The bit is set in two ways:
   tracks from START until the last operation has been taken and its count
   is zero, which is the first two conditions above.
 
-The bit clears when the entry frees at its B. Waiting for the whole
-write-back buffer and pending-write list to be empty would not do. Under a
-steady stream of misses with dirty victims (one line every four cycles, 80
-cycles to memory) an entry lives about 90 cycles, so about 20 are in use at
-any time, and a flush of a range would not finish while L1s kept missing
-outside it.
+The bit clears when the entry frees at its B, whatever the response, so a
+write-back that receives SLVERR or DECERR ends the wait too. Its line is not
+written again, and memory keeps older data for it at FLUSH_DONE, which
+software learns from IRQ_STATUS.AXI_BERR.
+
+Waiting for the whole write-back buffer and pending-write list to be empty
+would not do. Under a steady stream of misses with dirty victims (one line
+every four cycles, 80 cycles to memory) an entry lives about 94 cycles, so
+about 24 are in use at any time, and misses parked for a free entry keep
+the list close to its 28. A flush of a range would then not finish while
+L1s kept missing outside it.
+
+The START mark and a B can meet on one entry. The mark is applied first and
+the B's clear after it, so an entry that frees in the mark cycle ends up
+clear, and the mark only touches entries that are valid in the write-back
+buffer. An entry that the P2 decision keeps free for a woken waiter is not
+valid there and gets no bit. An allocation writes the bit, set or clear,
+and the done condition looks only at the bits of valid entries. An
+assertion checks that no free entry holds the bit, because one left set
+would keep FLUSH_BUSY high for ever in an idle slice.
 
 A dirty line in range reaches the write-back buffer during the flush in one
 of three ways. The walk evicts it, or a miss evicts it before the walk has
@@ -666,16 +680,33 @@ the bit. Or a miss evicts it after the walk has passed its way. That line
 was fetched again after the walk passed, because the walk would otherwise
 have evicted it, and the flush need not wait for it. The pipeline cannot
 tell this case from the second one, so while the walker tracks it marks
-these entries too. That costs at most one write-back lifetime at the end of
-the walk.
+these entries too, and the flush waits for the write-backs in range begun
+near the end of the walk.
+
+A request that waits in the slice while the walk passes its line (for
+example parked for a miss tracker entry behind misses to other lines) can
+fetch the line again after the walk, even when the L1s sent nothing to the
+range after START. That is why the interface document asks, for
+power-down, that every L1 has its answers before START.
 
 A line written again after its write-back was issued takes a second entry,
-which waits for the B of the first before its AW. When the first entry has
-the bit, the second has it too if it was allocated while the walker tracks,
-because its line is the same and in range. If it was allocated later, the
-line was fetched again after the walk passed, so memory only has to hold
-the first write. Either way the flush never waits for a write that is
-itself waiting for a B the flush does not wait for.
+which waits for the B of the first before its AW. When the second entry
+has the bit, so does the first. If the second was marked at START, the
+first was in use then and was marked with it. If the second was marked at
+allocation, its line is in range, and the first, which is older, was
+either in use at START or allocated while the walker tracked, with the same
+line. So the flush never waits for a write that is itself waiting for a B
+the flush does not wait for, which an assertion checks. The converse need not hold. A first entry
+marked at START for a line out of range can be followed by a second entry
+of that line without the bit, which the flush does not need.
+
+The write engine picks the next AW round-robin by pending-write index
+among the entries whose line buffer holds the whole line, whose AW has not
+gone, and which wait for no earlier write of their line. W bursts follow in
+AW order. An entry that waits for an earlier B is no candidate, so it holds
+no one back, and a candidate gets its AW after at most 27 others. A marked
+write therefore never waits behind unmarked ones beyond that. The order is
+not the allocation order.
 
 Line buffers carry no bit. A line buffer and its pending-write entry are
 allocated in the same P3, and the line buffer frees at its last W beat,
@@ -694,15 +725,24 @@ took it, and a compare behind either pick
 would lengthen the longest paths of the pipeline. A flush operation's own
 eviction always compares in range, as its P1 compare said.
 
-After the walker stops tracking, no entry gets the bit, and each marked
-entry clears within the lifetime of one write, so misses that go on cannot
-keep the flush busy. For example, a range flush runs while eight L1s miss
-outside the range at the full rate. About 20 entries get the bit at START
-and clear within about 90 cycles. During the walk the entries of victims
-out of range get no bit, and those of dirty victims in range do. When the
-last operation has left, the flush waits only for the write-backs in range
-begun in the last 90 cycles or so, while the list stays full of unmarked
-entries.
+After the walker stops tracking, no entry gets the bit, so the flush waits
+for at most the 28 entries then marked, and misses that go on cannot keep
+it busy. Writes of different lines drain in parallel, but the writes of one
+line drain in series. A chain of them forms when a line in range is
+evicted dirty, written again from the line buffer, and evicted again while
+the first write waits for its B. Every write of the chain except the
+outstanding one holds a line buffer, so a chain is at most nine writes
+long, and the drain can then take nine write lifetimes (about 850 cycles
+with 80-cycle memory) instead of one. We state the drain in the interface
+document in B responses for this reason.
+
+For example, a range flush runs while eight L1s miss outside the range at
+the full rate. About 24 entries get the bit at START and clear within a
+write lifetime or so. During the walk the entries of victims out of range
+get no bit, and those of dirty victims in range do. When the last
+operation has left, the flush waits only for the write-backs in range begun
+in the last write lifetime or so, while the list stays full of unmarked
+entries. test_flush_under_miss_stream runs this case.
 
 With no direct traffic the walk issues one operation a cycle, so a whole
 slice takes 4,096 cycles plus the drain of the last write-backs and

@@ -1273,7 +1273,25 @@ opened has completed, and the directory holds no entry in range except for
 such lines fetched again. A line fetched again may be dirty at FLUSH_DONE,
 and its write-back is not waited for. A line in range that was evicted
 dirty by a miss before the walk reached its way is included, whether the
-eviction came before or after START.
+eviction came before or after START. A write-back whose B carries SLVERR or
+DECERR also ends the wait for it, but its line is not written again, so
+memory may hold older data for that line (see `Data errors and poison`_).
+
+Whether a line was fetched again depends on events inside the slice. The
+reference model checks the following at FLUSH_DONE, which follows from the
+rules above and is stated at the ports only. Here a request to a line is
+open at START when it was accepted before the START write and the last
+flit of its answer had not been sent by then.
+
+* Every AW accepted before the START write has received its B.
+* Every line in range that had no request open at START and received no
+  request accepted at or after the START write matches the reference
+  image in memory, poison included, unless an AXI write of that line
+  received SLVERR or DECERR after START. The slice holds no registration
+  of it, and no L1 holds a valid copy of it.
+
+Lines in range that were requested during the flush, and lines of other
+slices, are not checked.
 
 Neither misses nor writes can hold a flush back indefinitely. The walk's
 operation for a set and way is in the slice from its first pass through the
@@ -1294,18 +1312,30 @@ flush operations waits in the slice until one of them is free.
 The drain after the walk is bounded in the same way. Once the last flush
 operation has left, no further write-back is added to those the flush waits
 for, so it waits at most for the B responses of the 28 writes the
-pending-write list can hold and for the invalidations it opened. Misses
-that go on, in range or out of it, and the write-backs of their victims add
-nothing to that wait. Both bounds hold for any memory and network latency,
+pending-write list can hold and for the invalidations it opened. Writes of
+one line go out one at a time, each AW after the B of the one before, so
+when several of those 28 are writes of one line their B responses come in
+series. A write the flush waits for never waits for the B of a write it
+does not wait for. Misses that go on, in range or out of it, and the
+write-backs of their victims add nothing to that wait. Both bounds hold for any memory and network latency,
 as long as every AXI read returns, every AXI write receives its B and every
 flit is delivered in bounded time (see `Obligations of the L1 and the
 network`_). At the ports it means that a flush finishes while misses to its
 sets and writes to its lines go on.
 
-For power-down, software stops L1 traffic to the range before it starts the
-flush. No line in range is then fetched again, so memory equals the
-reference image for every line in range and the directory holds no entry in
-range when FLUSH_DONE is set. Traffic outside the range may go on.
+For power-down, every L1 must have received the answer to every request it
+sent to the range (``DRSP_LINE``, ``DRSP_WACK``, ``DRSP_LL``, ``DRSP_SC``,
+``DRSP_ATOMIC`` or ``DRSP_ERROR``) before software writes START, for
+example through a fence in each core that used the range, and no L1 sends
+a request to the range until FLUSH_DONE. It is not enough for the L1s to
+stop sending. A request accepted earlier can still wait in the slice (for
+example for a miss tracker entry) while the walk passes its line, and then
+fetch the line again. With this precondition no request to the range is
+open at START and none is accepted during the flush, so at FLUSH_DONE
+memory equals the reference image for every line in range and the
+directory holds no entry in range. The exception is a line whose
+write-back received an error response, so power-down software also checks
+``IRQ_STATUS.AXI_BERR``. Traffic outside the range may go on.
 
 Reset
 =====
