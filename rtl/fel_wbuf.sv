@@ -336,7 +336,8 @@ module fel_wbuf
     end
   end
 
-  assign o_flush_wait = |pwl_wait_r;
+  // Done looks at entries in use only, so a bit left on a free entry cannot hold a flush for ever
+  assign o_flush_wait = |(pwl_wait_r & pwl_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -605,6 +606,18 @@ module fel_wbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flush_mark && pwl_valid_r[p] && !(b_valid_r && b_idx == pwl_idx_t'(p)) |=> pwl_wait_r[p])
     else $error("fel_wbuf: pending write in use at flush start left unmarked");
+
+    // A B in the start cycle wins over the mark
+    a_wait_mark_freeing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_mark && b_valid_r && b_idx == pwl_idx_t'(p) |=> !pwl_wait_r[p])
+    else $error("fel_wbuf: flush-wait bit set on an entry freed at flush start");
+
+    // A marked write never waits for the B of an unmarked one
+    a_wait_dep_marked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pwl_valid_r[p] && pwl_wait_r[p] && pwl_dep_valid_r[p] |-> pwl_wait_r[pwl_dep_r[p]])
+    else $error("fel_wbuf: marked write waits for an unmarked write of its line");
 
     a_wait_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
