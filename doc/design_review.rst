@@ -11,10 +11,13 @@ in the pipeline, the FULL_INVAL on a directory parity error, the scrub of
 corrected words and the encoding of maintenance operations (rows 18 to
 25). Rows 26 to 30 and row 40 come from measurements and tests of the
 built slice. Row 31 is the wait bound of flush operations, and rows 32 to
-39 come from the review of its design text.
+39 come from the review of its design text. Row 41 is the flush completion
+rule by flush-wait bits, and rows 42 to 46 come from the review of its
+text.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
-is that of the last ``make test`` run.
+is that of the last ``make test`` run, except in rows 41 to 46, which give
+the state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +379,77 @@ is that of the last ``make test`` run.
      - test_proto_error_backlog (passes, 800 of 800 counted) and the coherence
        unit proof (a_coh_answer_ends_once, proved by induction with no term
        for lost errors)
+   * - 41
+     - A range flush never finished under a steady stream of misses with
+       dirty victims. FLUSH_BUSY waited for an empty write-back buffer and
+       pending-write list, and the stream kept AXI writes outstanding in
+       every cycle after the walk.
+     - high
+     - Each pending-write entry has a flush-wait bit, set at START on every
+       entry in use and at allocation for a line in range while the walker
+       tracks, and cleared at its B. The flush is done when no entry in
+       use carries the bit.
+     - test_flush_under_miss_stream on seeds 90 and 91 (pass, FLUSH_DONE
+       535 and 541 cycles after the walker reached the last set); axi unit
+       test (passes, checks the bits against its own model)
+   * - 42
+     - For power-down, software only stopped sending to the range. A write
+       to a line in range that was accepted earlier but parked in the slice
+       (all miss tracker entries busy elsewhere) could fetch the line again
+       after the walk passed it, so memory was stale at FLUSH_DONE.
+     - high
+     - The interface document now asks that every L1 has received the
+       answer to every request it sent to the range before START (a fence,
+       for example) and sends none until FLUSH_DONE, and states what holds
+       at FLUSH_DONE in port terms. No RTL change.
+     - no test parks a request to the range across the walk;
+       test_flush_under_miss_stream seed 91 (passes) leaves lines fetched
+       again behind the walker in the slice, as allowed
+   * - 43
+     - Writes of one line in range can form a chain (evicted, written again
+       from the line buffer, evicted again), each waiting for the B of the
+       one before. The drain after the walk could then take several write
+       lifetimes, not the one the design text claimed.
+     - medium
+     - The interface document states the drain in B responses (at most the
+       28 of the pending-write list, in series within one line). The design
+       document gives the chain limit (nine writes, one outstanding and one
+       per line buffer) and the AW order (round-robin over entries ready to
+       issue, none of which waits for a B). No RTL change.
+     - no test builds a chain at the end of the walk; axi unit test
+       (passes, with the write-back buffer's assertion that a marked write
+       never waits for an unmarked one)
+   * - 44
+     - A START mark and a B on one entry in the same cycle, or an entry kept
+       free for a woken waiter, could leave the bit on a free entry. Only
+       an allocation rewrites the bit, so in an idle slice FLUSH_BUSY would
+       never clear.
+     - low
+     - The RTL already applied the B's clear after the mark and marked only
+       valid entries, and an allocation writes the bit. The done condition
+       now also masks the bits with valid, and assertions check that no
+       free entry holds the bit and that a B in the mark cycle leaves its
+       entry clear.
+     - axi unit test (passes, 21 B responses in a mark cycle, required by
+       the test); make lint and make elab (pass)
+   * - 45
+     - A write-back of the walk whose B carried SLVERR ended the wait, but
+       the line was not retried, while the text said memory held the last
+       data of every line in range.
+     - low
+     - The interface and design documents make the exception, and
+       power-down software checks IRQ_STATUS.AXI_BERR. No RTL change.
+     - no test returns an error B on a write-back the flush waits for
+   * - 46
+     - Wording: exemptions stated only in events inside the slice, the AW
+       order left open, "about 20 entries in use" (94 cycles at 0.25 lines a
+       cycle gives about 24), and a claim about a second write of one line
+       that is false when the first was marked at START out of range.
+     - low
+     - A port-level statement of what holds at FLUSH_DONE, the AW order as
+       built, the corrected figure, and the argument now runs from a marked
+       second write to its first.
+     - text only
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
