@@ -538,9 +538,10 @@ Tests
        and issued its read. At FLUSH_DONE a line of the range filled by a
        miss that was ahead, or filled before the operation came, must be
        gone from the slice and every L1, memory must equal the reference
-       model's image for it, for the lines of the range in the next two
-       sets and for the line it replaced, and the tag array must hold no
-       other line of the range. A miss line outside the range, or one
+       model's image for it and for the lines of the range in the next two
+       sets, and the tag array must hold no other line of the range. The
+       line the miss replaced lies outside the range, so its write-back is
+       not checked at FLUSH_DONE. A miss line outside the range, or one
        behind the operation, may stay. Both kinds of miss line must come
        directly ahead (P2 passes at most three cycles apart) at least once
        (1 to 2 times in the range and 2 to 5 outside on seeds 87 to 90). A
@@ -568,7 +569,10 @@ Tests
        but it also keeps waiting operations in the slice while the walk
        goes on, so only the last operation adds its fill (84 cycles), an
        invalidation (two 8-cycle hops) and a write-back (84 cycles). A
-       quarter is added on top. At FLUSH_DONE memory must equal the
+       quarter is added on top. The drain after the walk is bounded in B
+       responses, up to the 28 of the pending-write list, and even 28
+       write-backs in series (2,352 cycles) fit in that quarter. At
+       FLUSH_DONE memory must equal the
        reference model's image of tags 0 and 1, no L1 may hold them, and
        the tag array may hold no line of the range but those the stream
        wrote behind the walker, which the Flush under traffic case lets
@@ -579,10 +583,10 @@ Tests
        limit, which the test lowers to 256,287 cycles after START.
      - FLUSH_DONE while misses to the flushed sets go on; memory image and
        an empty range at FLUSH_DONE
-     - fails, listed in the known issues: on seeds 90 and 91 the walker
-       reaches the last set about 144,600 cycles after START, but at least
-       4 (seed 91) or 9 (seed 90) writes are outstanding at the AXI port in
-       every cycle of the first 205,030, and FLUSH_DONE never comes
+     - passes: FLUSH_DONE 145,081 (seed 90) and 145,220 (seed 91) cycles
+       after START, 535 and 541 cycles after the walker reached the last
+       set, with at least 9 and 4 AXI writes outstanding in every cycle of
+       the flush
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one

@@ -873,7 +873,6 @@ task automatic test_flush_miss_ahead();
     line_key_t miss_line = pool_line(set, in_range ? round % AHEAD_RANGE_TAGS : AHEAD_OUT_TAG);
     line_list_t residents;
     line_list_t range_lines;
-    line_key_t victim;
     tb_op miss;
     int unsigned reads_before;
     int delay;
@@ -942,8 +941,6 @@ task automatic test_flush_miss_ahead();
                               way));
       break;
     end
-    victim = residents[0];
-    foreach (residents[i]) if (!backdoor_find(residents[i], found)) victim = residents[i];
     gap = int'(ahead_op_p2[way] - ahead_miss_p2);
     ar = fill_ar(miss_line, ahead_fill_cycle);
     miss_ahead = gap > 0 && ar >= 0 && ar - ahead_miss_p2 <= AHEAD_AR_AFTER_P2;
@@ -970,13 +967,10 @@ task automatic test_flush_miss_ahead();
     lead = int'(ahead_miss_p2 - sent);
     op_lag = int'(ahead_op_p2[way] - ahead_walk_before) - WAYS - int'(way);
 
-    // At FLUSH_DONE: the replaced line and every line of the range in memory, and no line of the
-    // range left in the slice or an L1. A miss line of the range that was behind the flush
-    // operation of its way may stay, and so may one fetched again after the eviction.
-    if (!backdoor_find(victim, found))
-      void'(env.ref_model.check_line("replaced line in memory at FLUSH_DONE", victim,
-                                     env.dram.peek(victim), env.dram.peek_poison(victim),
-                                     env.now));
+    // At FLUSH_DONE: every line of the range in memory, and none left in the slice or an L1. A
+    // miss line of the range that was behind the flush operation of its way may stay, and so may
+    // one fetched again after the eviction. The line the miss replaced is outside the range, so
+    // the flush does not wait for its write-back.
     may_stay = !in_range || !(miss_ahead || ahead_fill_cycle < ahead_op_entry[way]) ||
         env.dram.line_reads[miss_line] > reads_before + 1;
     if (in_range && env.dram.line_reads[miss_line] > reads_before + 1) refetched++;
