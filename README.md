@@ -48,7 +48,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
-  however many misses reach its set.
+  however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
+  write-backs it waits for have their B: those in the slice at START and those of lines in range begun while the walk
+  runs. Misses that go on after the walk do not hold it.
 
 ## Layout
 
@@ -187,9 +189,13 @@ Targets and checks not met:
   proof of the wait buffer, test_flush_starve_set and test_flush_miss_ahead only.
 - A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
   unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
-  stream keeps the pending-write list full. The walker's mark and tracking outputs have no unit testbench and no
-  drawn mutants, and no top-level test yet runs a flush under a steady miss stream. The synthesis estimate, coverage
-  and layout figures above were taken before the bit was added and were not run again.
+  stream keeps the pending-write list full, and test_flush_under_miss_stream runs a range flush under a steady miss
+  stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. No
+  test parks a request to the range across the walk, builds a chain of write-backs of one line at the end of the walk,
+  or returns an error B on a write-back the flush waits for. After the last change to the bit, the flush tests of
+  dv/tests.txt, test_miss_throughput on its three seeds, test_shared_random on seed 12 and the axi, ingress and csr
+  unit tests were run, not the whole of make test. The synthesis estimate, coverage and layout figures above were taken
+  before the bit was added and were not run again.
 
 Weaknesses found by tests or reasoning and not fixed:
 
@@ -197,6 +203,5 @@ Weaknesses found by tests or reasoning and not fixed:
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
   and break on a rename.
 - Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
-- Under a steady stream of misses with dirty victims, FLUSH_DONE never comes. The walk ends, but AXI writes stay
-  outstanding in every cycle after it and FLUSH_BUSY waits for all of them, so test_flush_under_miss_stream fails on
-  both its seeds and is listed in dv/known_issues.txt.
+
+No test is listed as failing in dv/known_issues.txt.
