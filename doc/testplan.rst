@@ -465,7 +465,7 @@ Tests
    * - test_flush_out_of_order_b
      - DRAM returns B out of order and a dirty eviction happens just before
        the walk.
-     - Done only after every B
+     - Done only after the B of every write the flush waits for
      - passes
    * - test_flush_under_traffic
      - Flush while L1s keep reading and writing the range.
@@ -538,9 +538,10 @@ Tests
        and issued its read. At FLUSH_DONE a line of the range filled by a
        miss that was ahead, or filled before the operation came, must be
        gone from the slice and every L1, memory must equal the reference
-       model's image for it, for the lines of the range in the next two
-       sets and for the line it replaced, and the tag array must hold no
-       other line of the range. A miss line outside the range, or one
+       model's image for it and for the lines of the range in the next two
+       sets, and the tag array must hold no other line of the range. The
+       line the miss replaced lies outside the range, so its write-back is
+       not checked at FLUSH_DONE. A miss line outside the range, or one
        behind the operation, may stay. Both kinds of miss line must come
        directly ahead (P2 passes at most three cycles apart) at least once
        (1 to 2 times in the range and 2 to 5 outside on seeds 87 to 90). A
@@ -548,6 +549,44 @@ Tests
        fill of a reserved way fails it in the first round on those seeds.
      - The fill of a miss ahead of a flush operation is evicted if in range
      - passes
+   * - test_flush_under_miss_stream
+     - Eight L1s write new lines of the odd sets (tags 16 to 47), one
+       offered every four cycles, against memory that answers in 80 cycles,
+       so every write misses and evicts a dirty line. The slice takes about
+       0.16 of these lines a cycle, so the request port never empties. Once
+       every way of those sets is dirty, two more L1s write tags 0 and 1 of
+       every set and read every eighth of them, and a range flush of tags 0
+       to 3 starts with the stream still running. On seed 91 a quarter of
+       the stream goes to tags 2 and 3 of sets the walker has passed (its
+       set read inside the slice). FLUSH_DONE (the interrupt, then
+       IRQ_STATUS and STATUS) must come within 205,030 cycles of START. We
+       derive the bound from the interface document. A maintenance
+       operation behind waiting requests enters the pipeline after at most
+       32 cycles (Data errors and poison), and we allow it an 8-cycle pass
+       (the hit latency target), which gives 163,840 cycles for the 256
+       sets of 16 ways. The Flush section lets each operation wait for one
+       fill, one transaction of its line and the entries of its eviction,
+       but it also keeps waiting operations in the slice while the walk
+       goes on, so only the last operation adds its fill (84 cycles), an
+       invalidation (two 8-cycle hops) and a write-back (84 cycles). A
+       quarter is added on top. The drain after the walk is bounded in B
+       responses, up to the 28 of the pending-write list, and even 28
+       write-backs in series (2,352 cycles) fit in that quarter. At
+       FLUSH_DONE memory must equal the
+       reference model's image of tags 0 and 1, no L1 may hold them, and
+       the tag array may hold no line of the range but those the stream
+       wrote behind the walker, which the Flush under traffic case lets
+       stay. The stream must still be running, with at least 25 of its
+       writes accepted and 25 AXI reads issued in the last 400 cycles and
+       at least eight of its writes still waiting at the L1s. A run in
+       which FLUSH_DONE does not come is ended by the testbench's cycle
+       limit, which the test lowers to 256,287 cycles after START.
+     - FLUSH_DONE while misses to the flushed sets go on; memory image and
+       an empty range at FLUSH_DONE
+     - passes: FLUSH_DONE 145,081 (seed 90) and 145,220 (seed 91) cycles
+       after START, 535 and 541 cycles after the walker reached the last
+       set, with at least 9 and 4 AXI writes outstanding in every cycle of
+       the flush
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one

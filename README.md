@@ -48,7 +48,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
-  however many misses reach its set.
+  however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
+  write-backs it waits for have their B: those in the slice at START and those of lines in range begun while the walk
+  runs. Misses that go on after the walk do not hold it.
 
 ## Layout
 
@@ -104,7 +106,7 @@ specification's target only where the last column says so.
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 93 of 94, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 140 ps to spare by the synthesis estimate, 272,923 cells of which 61,871 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
@@ -186,6 +188,15 @@ Targets and checks not met:
   183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
   model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
   proof of the wait buffer, test_flush_starve_set and test_flush_miss_ahead only.
+- A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
+  unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
+  stream keeps the pending-write list full, and test_flush_under_miss_stream runs a range flush under a steady miss
+  stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. No
+  test parks a request to the range across the walk, builds a chain of write-backs of one line at the end of the walk,
+  or returns an error B on a write-back the flush waits for. After the last change to the bit, the flush tests of
+  dv/tests.txt, test_miss_throughput on its three seeds, test_shared_random on seed 12 and the axi, ingress and csr
+  unit tests were run, not the whole of make test. The synthesis estimate, coverage and layout figures above were taken
+  before the bit was added and were not run again.
 
 Weaknesses found by tests or reasoning and not fixed:
 
