@@ -39,7 +39,3 @@ export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl
 # Timing repair aims 20 ps past zero after the clock tree and global routing, because detailed
 # routing and extraction took up to about 10 ps more from the register paths of earlier layouts
 export SETUP_SLACK_MARGIN = 20
-
-# Hold repair aims 40 ps past zero, because the output paths at BC lost up to 38 ps of hold slack
-# between the global routing estimate and the extracted routed layout
-export HOLD_SLACK_MARGIN = 40
