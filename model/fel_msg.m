@@ -31,8 +31,10 @@ type
   -- Age of a copy against the writes performed and acknowledged at the slice
   Datum: enum { CURRENT, BEHIND, STALE };
 
-  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO };
-  RspKind: enum { RS_LINE, RS_WACK, RS_LL, RS_SC, RS_CAS, RS_AMO };
+  -- A write or atomic the slice has performed is RQ_DONE to its core, whatever its
+  -- kind, and every response to it is RS_DONE
+  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO, RQ_DONE };
+  RspKind: enum { RS_LINE, RS_DONE };
   CohKind: enum { CR_UPDATE, CR_INVAL, CR_BCAST, CR_FULL };
   TxnKind: enum { TX_NONE, TX_UPDATE, TX_INVAL, TX_BCAST, TX_FULL };
   LineState: enum { L1_I, L1_V, L1_P };
@@ -95,7 +97,6 @@ type
     expect: Count;
     to_send: array [L1] of Pointers;
     requester: L1;
-    reply: RspKind;
     evict: boolean;
     wrote: boolean;
     value_pending: boolean;
@@ -446,7 +447,7 @@ begin
     if slice[a].txn.wrote then
       WriteAcknowledged(a);
     end;
-    PushResponse(slice[a].txn.requester, slice[a].txn.reply, a);
+    PushResponse(slice[a].txn.requester, RS_DONE, a);
   end;
   if slice[a].txn.evict then
     slice[a].present := false;
@@ -467,7 +468,7 @@ end;
 
 -- A write, or an atomic that may write nothing (a CAS that does not match or a
 -- poisoned word). Either opens the same transaction on a line with copies.
-procedure Write(a: Addr; who: L1; reply: RspKind; writes: boolean);
+procedure Write(a: Addr; who: L1; atomic: boolean; writes: boolean);
 begin
   if writes then
     WritePerformed(a);
@@ -476,7 +477,7 @@ begin
     if writes then
       WriteAcknowledged(a);
     end;
-    PushResponse(who, reply, a);
+    PushResponse(who, RS_DONE, a);
     return;
   end;
 
@@ -493,9 +494,8 @@ begin
     ClearDirectory(a);
   end;
   slice[a].txn.requester := who;
-  slice[a].txn.reply := reply;
   slice[a].txn.wrote := writes;
-  slice[a].txn.value_pending := reply != RS_WACK;
+  slice[a].txn.value_pending := atomic;
 end;
 
 -- Evict a present line with the transaction its copies need
@@ -531,6 +531,18 @@ end;
 -- opens it cannot know the result.
 procedure Perform(a: Addr; who: L1; kind: ReqKind; writes: boolean);
 begin
+  -- Past this point the kind makes no difference, so it is checked against the
+  -- core's record here and then forgotten
+  if kind != RQ_RD then
+    if isundefined(core_op[who]) then
+      error "write or atomic performed with no request from its core";
+    end;
+    if core_op[who] != kind then
+      error "write or atomic performed with another kind than its core issued";
+    end;
+    core_op[who] := RQ_DONE;
+  end;
+
   if !slice[a].present then
     slice[a].present := true;
     ClearDirectory(a);
@@ -552,29 +564,29 @@ begin
     PushResponse(who, RS_LINE, a);
 
   case RQ_WR:
-    Write(a, who, RS_WACK, true);
+    Write(a, who, false, true);
 
   case RQ_LL:
     reservation[who] := a;
-    PushResponse(who, RS_LL, a);
+    PushResponse(who, RS_DONE, a);
 
   case RQ_SC:
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
         undefine reservation[who];
-        Write(a, who, RS_SC, writes);
+        Write(a, who, true, writes);
         return;
       end;
     end;
     undefine reservation[who];
-    PushResponse(who, RS_SC, a);
+    PushResponse(who, RS_DONE, a);
 
   case RQ_CAS:
-    Write(a, who, RS_CAS, writes);
+    Write(a, who, true, writes);
 
   case RQ_AMO:
     ClearReservations(a);
-    Write(a, who, RS_AMO, writes);
+    Write(a, who, true, writes);
   end;
 end;
 
@@ -780,24 +792,6 @@ begin
   return full_waiters = 0 & isundefined(full_holder.line);
 end;
 
-function ResponseFits(kind: RspKind; op: ReqKind): boolean;
-begin
-  switch kind
-  case RS_WACK:
-    return op = RQ_WR;
-  case RS_LL:
-    return op = RQ_LL;
-  case RS_SC:
-    return op = RQ_SC;
-  case RS_CAS:
-    return op = RQ_CAS;
-  case RS_AMO:
-    return op = RQ_AMO;
-  else
-    return false;
-  end;
-end;
-
 -- Initial state
 
 startstate
@@ -876,7 +870,7 @@ ruleset i: L1; a: Addr do
 
   ruleset kind: ReqKind do
     rule "core issues write or atomic"
-      kind != RQ_RD & (ATOMICS | kind = RQ_WR)
+      kind != RQ_RD & kind != RQ_DONE & (ATOMICS | kind = RQ_WR)
       & (CAS_ON | kind != RQ_CAS) & (AMO_ON | kind != RQ_AMO)
       & isundefined(core_op[i]) & dreq[i].count < DIRECT_DEPTH
       & issued < EPISODE_EVENTS
@@ -922,8 +916,8 @@ ruleset i: L1 do
       if isundefined(core_op[i]) then
         error "response with no request waiting for it";
       end;
-      if !ResponseFits(m.kind, core_op[i]) then
-        error "response of the wrong kind";
+      if core_op[i] != RQ_DONE then
+        error "response before its request was performed";
       end;
       undefine core_op[i];
       return;
