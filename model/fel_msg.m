@@ -1113,7 +1113,9 @@ ruleset a: Addr do
   end;
 
   -- The fault can strike an entry under an open transaction. Its answers still
-  -- retire their count in the table, and only directory writes are skipped.
+  -- retire their count in the table, and only directory writes are skipped. Nothing
+  -- reads a bad entry's sharers before the FULL_INVAL clears them, so they are
+  -- cleared at once to keep one state for every old content.
   rule "directory parity fault"
     slice[a].present & !slice[a].corrupt & faults_left > 0
     & (FAULT_UNDER_TXN | !Locked(a))
@@ -1121,6 +1123,7 @@ ruleset a: Addr do
   begin
     faults_left := faults_left - 1;
     slice[a].corrupt := true;
+    ClearDirectory(a);
   end;
 
   -- A flush of the way, or a miss to a line outside the model
