@@ -99,7 +99,6 @@ type
     requester: L1;
     evict: boolean;
     wrote: boolean;
-    value_pending: boolean;
   end;
 
   -- A pass waiting for the one FULL_INVAL slot: the oldest waiter of a line, or an
@@ -342,7 +341,6 @@ begin
   slice[a].txn.expect := expect;
   slice[a].txn.evict := false;
   slice[a].txn.wrote := false;
-  slice[a].txn.value_pending := false;
   for i: L1 do
     slice[a].txn.to_send[i] := 0;
   end;
@@ -430,7 +428,7 @@ end;
 
 procedure TryComplete(a: Addr);
 begin
-  if slice[a].txn.expect != 0 | slice[a].txn.value_pending then
+  if slice[a].txn.expect != 0 then
     return;
   end;
   for i: L1 do
@@ -468,7 +466,10 @@ end;
 
 -- A write, or an atomic that may write nothing (a CAS that does not match or a
 -- poisoned word). Either opens the same transaction on a line with copies.
-procedure Write(a: Addr; who: L1; atomic: boolean; writes: boolean);
+-- An atomic's transaction sends nothing before the data path returns the value.
+-- That return needs no step of its own, because every send can already wait
+-- behind any number of other steps.
+procedure Write(a: Addr; who: L1; writes: boolean);
 begin
   if writes then
     WritePerformed(a);
@@ -495,7 +496,6 @@ begin
   end;
   slice[a].txn.requester := who;
   slice[a].txn.wrote := writes;
-  slice[a].txn.value_pending := atomic;
 end;
 
 -- Evict a present line with the transaction its copies need
@@ -564,7 +564,7 @@ begin
     PushResponse(who, RS_LINE, a);
 
   case RQ_WR:
-    Write(a, who, false, true);
+    Write(a, who, true);
 
   case RQ_LL:
     reservation[who] := a;
@@ -574,7 +574,7 @@ begin
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
         undefine reservation[who];
-        Write(a, who, true, writes);
+        Write(a, who, writes);
         return;
       end;
     end;
@@ -582,11 +582,11 @@ begin
     PushResponse(who, RS_DONE, a);
 
   case RQ_CAS:
-    Write(a, who, true, writes);
+    Write(a, who, writes);
 
   case RQ_AMO:
     ClearReservations(a);
-    Write(a, who, true, writes);
+    Write(a, who, writes);
   end;
 end;
 
@@ -1152,21 +1152,12 @@ ruleset a: Addr do
     end;
   end;
 
-  rule "data path returns atomic value"
-    Locked(a) & slice[a].txn.value_pending
-  ==>
-  begin
-    slice[a].txn.value_pending := false;
-    TryComplete(a);
-  end;
-
 end;
 
 ruleset a: Addr; i: L1 do
 
   rule "slice sends coherence request"
     Locked(a) & slice[a].txn.to_send[i] > 0 & creq[i].count < COH_DEPTH
-    & !slice[a].txn.value_pending
   ==>
   begin
     switch slice[a].txn.kind
