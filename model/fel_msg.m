@@ -21,8 +21,12 @@ const
   FULL_QUEUE_DEPTH: 2 * ADDR_N;
 
 type
-  L1: scalarset(L1_N);
+  -- rumur's symmetry reduction sorts the scalarsets in this order and compares
+  -- the state in declaration order (with the fields kept in place, see model.mk).
+  -- Lines are sorted first, on slice fields that name no L1, so that the order it
+  -- picks does not depend on how the L1s are named.
   Addr: scalarset(ADDR_N);
+  L1: scalarset(L1_N);
   Epoch: 0..FAULT_N;
   Count: 0..COUNT_MAX;
   Pointers: 0..PTR_N;
@@ -95,10 +99,10 @@ type
   Transaction: record
     kind: TxnKind;
     expect: Count;
-    to_send: array [L1] of Pointers;
-    requester: L1;
     evict: boolean;
     wrote: boolean;
+    to_send: array [L1] of Pointers;
+    requester: L1;
   end;
 
   -- A pass waiting for the one FULL_INVAL slot: the oldest waiter of a line, or an
@@ -113,11 +117,11 @@ type
     corrupt: boolean;
     count: Count;
     broadcast: boolean;
-    pointer: array [L1] of Pointers;
-    txn: Transaction;
     waiters: 0..QUEUE_DEPTH;
-    queue: array [0..QUEUE_DEPTH-1] of Waiter;
     fill_victim: Addr;
+    txn: Transaction;
+    pointer: array [L1] of Pointers;
+    queue: array [0..QUEUE_DEPTH-1] of Waiter;
   end;
 
   L1Line: record
@@ -129,13 +133,13 @@ type
   end;
 
 var
+  slice: array [Addr] of SliceLine;
   dreq: array [L1] of DirectRequestQueue;
   drsp: array [L1] of DirectResponseQueue;
   creq: array [L1] of CoherenceQueue;
   cack: array [L1] of AckQueue;
   clnup: array [L1] of CleanupQueue;
 
-  slice: array [Addr] of SliceLine;
   reservation: array [L1] of Addr;
   epoch: Epoch;
   full_busy: boolean;

@@ -10,7 +10,7 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
-MODEL_RUMUR_FLAGS ?= --quiet --threads $(MODEL_THREADS)
+MODEL_RUMUR_FLAGS ?= --quiet --threads $(MODEL_THREADS) --pack-state off
 
 # Constant overrides per configuration (name=value, substituted into the model's const block)
 MSG_CONFIGS := 3_2_2 2_2_1_atomics 2_3_1_parity 3_3_3 4_2_2
@@ -24,6 +24,11 @@ MSG_SET_4_2_2 := L1_N=4 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1
 # where a request waiting at the door keeps the clock running
 MSG_DEADLOCK := stuck
 PIPE_DEADLOCK := stuttering
+
+# The message model's declaration order steers the symmetry reduction, so rumur
+# must keep its record fields in place
+MSG_FLAGS := --reorder-fields off
+PIPE_FLAGS :=
 
 PIPE_CONFIGS := tiny tiny_drain
 PIPE_SET_tiny := DRAIN_CHECK=false
@@ -42,7 +47,7 @@ $(MODEL_OUT)/$(1)_$(2).m: $(MODEL_SRC)/$(1).m $(MODEL_SRC)/model.mk
 	done
 
 $(MODEL_OUT)/$(1)_$(2).c: $(MODEL_OUT)/$(1)_$(2).m
-	$(RUMUR) $(MODEL_RUMUR_FLAGS) --deadlock-detection $(4) --output $$@ $$<
+	$(RUMUR) $(MODEL_RUMUR_FLAGS) $(5) --deadlock-detection $(4) --output $$@ $$<
 
 $(MODEL_OUT)/$(1)_$(2): $(MODEL_OUT)/$(1)_$(2).c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
@@ -69,7 +74,7 @@ model: model-$(1)-$(2)
 endef
 
 .PHONY: model
-$(foreach cfg,$(MSG_CONFIGS),$(eval $(call model_rules,fel_msg,$(cfg),$(MSG_SET_$(cfg)),$(MSG_DEADLOCK))))
-$(foreach cfg,$(PIPE_CONFIGS),$(eval $(call model_rules,fel_pipe,$(cfg),$(PIPE_SET_$(cfg)),$(PIPE_DEADLOCK))))
+$(foreach cfg,$(MSG_CONFIGS),$(eval $(call model_rules,fel_msg,$(cfg),$(MSG_SET_$(cfg)),$(MSG_DEADLOCK),$(MSG_FLAGS))))
+$(foreach cfg,$(PIPE_CONFIGS),$(eval $(call model_rules,fel_pipe,$(cfg),$(PIPE_SET_$(cfg)),$(PIPE_DEADLOCK),$(PIPE_FLAGS))))
 
 .DEFAULT_GOAL := $(model_saved_goal)
