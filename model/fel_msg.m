@@ -10,6 +10,7 @@ const
   COH_DEPTH: 2;
   ANSWER_DEPTH: 1;
   ATOMICS: false;
+  RESERVATIONS: true;
   EVICT_ON: true;
   DIRECT_DEPTH: ADDR_N + 1;
   QUEUE_DEPTH: 2 * L1_N;
@@ -571,10 +572,18 @@ begin
     Write(a, who, true);
 
   case RQ_LL:
-    reservation[who] := a;
+    if RESERVATIONS then
+      reservation[who] := a;
+    end;
     PushResponse(who, RS_DONE, a);
 
+  -- Without reservations an SC always succeeds. A failed SC does nothing that an
+  -- LL does not do as well.
   case RQ_SC:
+    if !RESERVATIONS then
+      Write(a, who, writes);
+      return;
+    end;
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
         undefine reservation[who];
