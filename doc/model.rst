@@ -11,7 +11,9 @@ wait buffer, and checks tags, locks, same-line order and lost wake-ups.
 
 ``make model`` builds and runs every configuration. Each model is copied into
 ``$(BUILD)/model`` with its constants replaced, translated to C by rumur, compiled
-with ``-O2 -mcx16`` and run on two threads (``MODEL_THREADS``). Every configuration
+with ``-O2 -mcx16`` and run on two threads (``MODEL_THREADS``). The verifiers keep
+their states unpacked (``--pack-state off``), which is faster, and the largest
+configuration (3/3/3) needs about 300 MB. Every configuration
 explores its whole state space, with no depth bound. A run is stopped after five
 minutes (``MODEL_TIMEOUT``, the specification's limit for a model) and then
 fails. The target also fails when rumur or the compiler fails, when a constant
@@ -71,11 +73,23 @@ they always open a transaction, because the pass that opens it cannot know the
 result. The model chooses freely whether the atomic writes. One that writes nothing
 (a CAS that does not match, or a poisoned word) sends UPDATEs that change no byte, or
 a BCAST_INVAL, and its response still waits for the count to reach zero. The
-transaction sends no flit until the data path has returned the atomic's value, which
-is a step of its own, so crossing cleanups can bring a BCAST_INVAL's count to zero
-first. Reservations are cleared as in the table: a write clears every reservation on
-the line, as do a CAS that writes and every AMO, while a poisoned SC clears only its
-own.
+transaction sends no flit until the data path has returned the atomic's value. We
+need no step for that return, because the model lets every send wait behind any
+number of other steps, so crossing cleanups can already bring a BCAST_INVAL's count
+to zero before the first flit leaves. Reservations are cleared as in the table: a
+write clears every reservation on the line, as do a CAS that writes and every AMO,
+while a poisoned SC clears only its own.
+
+Once the slice performs a write or atomic, its kind no longer matters. The slice
+checks the kind against the core's record at that point and then marks the core's
+request as performed, and the response carries no kind. A CAS and an AMO that both
+write then share their states until they complete.
+
+With ``RESERVATIONS`` off, LL sets no reservation and every SC succeeds (it still
+may write nothing). This covers every outcome that the reservation table allows,
+because a failed SC only returns a response, as an LL does. No property reads a
+reservation, so the checks stay the same, but the clearing rules above are then not
+exercised.
 
 Data is abstracted as an age per copy. A copy in an L1 or in a line response is
 current, behind (older than a write that is performed but not yet acknowledged) or
@@ -98,6 +112,8 @@ The properties are:
   count of an open transaction on its line still is.
 - Every write or atomic has exactly one request or response on its way, and every
   Pending line has exactly one read or line response on its way.
+- The slice performs a write or atomic with the kind that its core issued, and a
+  core receives a response only to a request that was performed.
 - An ack, cleanup or response that no state expects is an error, so every answer
   retires exactly one count.
 - A Valid copy is never stale, and a fill never returns data older than a write
@@ -115,10 +131,9 @@ Every protocol rule retires a message, a waiter, a pending send or a hold and cr
 only items of a lower rank (a request or waiter makes sends and responses, a send
 makes a coherence request, a coherence request or response makes an answer). The
 other rules can fire only once per item: a waiter enters the FULL_INVAL class or
-evicts its victim, an atomic's value arrives, a Pending line moves to a newer read,
-or a parity fault strikes (at most as often as the configuration allows). A drain
-therefore ends, and
-a state where it ends that is not quiescent is reported as a deadlock. A request stuck
+evicts its victim, a Pending line moves to a newer read, or a parity fault strikes
+(at most as often as the configuration allows). A drain therefore ends, and a state
+where it ends that is not quiescent is reported as a deadlock. A request stuck
 for ever fails in this way even though the cores could still issue work. We used to
 check the same property with a rumur liveness statement, but its fixed-point pass over
 the stored states took three quarters of the run time at 3/2/2 and did not fit at
@@ -148,9 +163,22 @@ break it and are written so that they do not:
 - The wait queues and the FULL_INVAL class keep their order by position and hold the
   ids as values, which rumur renames with the rest of the state.
 
+The heuristic reduction sorts one scalarset after the other, each by comparing
+the state in declaration order. It finds one representative per class only when
+the first sort does not depend on how the other scalarset is named. We therefore
+declare lines first and the slice as the first variable, with the directory count,
+mode, wait count, fill victim and transaction kind ahead of every field that names
+an L1, and rumur is told to keep fields in declaration order
+(``--reorder-fields off``). Lines are then sorted on what a renaming of L1s leaves
+alone, and L1s are sorted on a state whose lines are already in place. On a
+3/2/2 run without parity fault and with one-deep coherence request channels this
+stored 124,598 states, against 144,526 with L1s sorted first and 122,443 with
+rumur's exhaustive reduction, which tries every renaming and took twice as long.
+
 Every field that is not in use is undefined (an empty channel slot, a closed
 transaction, an Invalid L1 line, a released reservation, an empty hold), so equal
-states compare equal.
+states compare equal. A bad directory entry is cleared when the fault strikes,
+since nothing reads its sharers before the FULL_INVAL.
 
 As a check we ran 2/2/1 with one parity fault by hand, with and without the
 reduction. Both runs passed, with 88,828 and 337,866 states, which is close to the
@@ -214,27 +242,23 @@ What the models leave out
 
 The message model leaves out:
 
-- LL, SC, CAS and AMO at three or more L1s. The ``2_2_1_atomics`` configuration
-  runs them with plain writes at two L1s, two lines and threshold one, so both
-  UPDATE and BCAST_INVAL transactions carry atomics, with two-deep coherence request
-  channels and no parity fault. We cut it down from 3/2/2 in two steps, with runs
-  by hand. With plain writes, LL, SC, CAS and AMO at 3/2/2, one-deep coherence
-  request channels and no parity fault, the run had stored 3.1 million states
-  after 547 s on one thread, with 494,000 still queued. Leaving plain writes out
-  (an AMO that writes and whose value returns at once does all that a write does)
-  did not shrink it enough: 0.9 million states after 210 s on one thread, with
-  167,000 queued and the queue still growing. At two L1s, one parity fault on top
-  of the atomics still grew past 2 million states in 150 s on two threads. The
-  earlier 3/2/2 run with LL and SC alone (2,967,780 states) is not run any more,
-  because it has nearly twice the states of 3/2/2 with its parity fault, which
-  took up to 207 s on two threads.
+- The reservation table at three or more L1s. The ``3_2_2_atomics`` configuration
+  runs plain writes, LL, SC, CAS and AMO at three L1s, two lines and threshold two
+  with ``RESERVATIONS`` off, so every SC succeeds and no reservation is kept (see
+  above). With reservations and one-deep coherence request channels the same
+  configuration had 6,261,857 states and took 475 s on two threads, in a run by hand
+  before the step for an atomic's value was dropped and the symmetry order was
+  changed. Without reservations and with two-deep channels it has 552,323 states.
+  We put most of the difference down to the reservations, which outlive their
+  episode, so every quiescent state comes in a version for each way the three L1s
+  can hold one. The ``2_2_1_atomics`` configuration keeps the reservations at two
+  L1s, two lines and threshold one, so both UPDATE and BCAST_INVAL transactions
+  carry atomics there.
+- Atomics together with the parity fault at three L1s. With one fault,
+  ``3_2_2_atomics`` had 4,369,738 states and took 233 s on two threads in a run by
+  hand, too close to the limit. ``2_2_1_atomics`` runs with one parity fault.
 - The parity fault at 3/3/3 and 4/2/2, which also run with one-deep coherence request
   channels.
-- The eviction on its own (a flush, or a miss to a line outside the model) at 3/3/3
-  (``EVICT_ON``). Misses there still evict their victims with INVAL or
-  BCAST_INVAL, and 3/2/2 and 4/2/2 keep the eviction on its own. On two threads the
-  full 3/3/3 run had explored 2,050,000 of its 3,091,018 states when the time-out
-  stopped it at 300 s.
 - A second parity fault at 3/2/2. There the fault strikes once, at any time, also
   under an open transaction. With two faults the state space grew past five
   minutes. The ``2_3_1_parity`` configuration (two L1s, three lines, threshold one)
@@ -392,9 +416,10 @@ Results
 The table gives the configurations that ``make model`` runs, with the states, the
 rules fired and the wall time of each run on two threads. They were measured in
 one ``make model`` run on the shared 8-thread machine while others ran simulations
-and builds (load average between 10 and 20). Under heavier load the times grow. In
-earlier runs 3/2/2 took 207 s at a load average near 50, and 4/2/2 took 169 s at
-about 40. A time past five minutes fails the target.
+and builds (load average falling from 17 to 4 during the run). Under heavier load
+the times grow, and 3/3/3 is the one closest to the limit. In earlier runs 3/2/2
+took 207 s at a load average near 50, with 1,608,732 states before the changes
+above. A time past five minutes fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -409,43 +434,53 @@ about 40. A time past five minutes fails the target.
    * - fel_msg
      - 3_2_2
      - 3 L1s, 2 lines, threshold 2, one parity fault, two events per episode
-     - 1,608,732
-     - 6,446,806
-     - 97 s
+     - 1,154,066
+     - 4,721,005
+     - 66 s
      - pass
    * - fel_msg
      - 2_2_1_atomics
-     - 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO, no parity fault
-     - 428,088
-     - 1,273,674
-     - 15 s
+     - 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO with
+       reservations, one parity fault
+     - 1,405,739
+     - 4,661,338
+     - 46 s
+     - pass
+   * - fel_msg
+     - 3_2_2_atomics
+     - 3 L1s, 2 lines, threshold 2, writes, LL, SC, CAS and AMO without
+       reservations, no parity fault
+     - 552,323
+     - 2,164,531
+     - 29 s
      - pass
    * - fel_msg
      - 2_3_1_parity
      - 2 L1s, 3 lines, threshold 1, two parity faults on unlocked lines
-     - 2,115,668
-     - 6,635,066
-     - 113 s
+     - 966,732
+     - 3,210,338
+     - 45 s
      - pass
    * - fel_msg
      - 3_3_3
-     - 3 L1s, 3 lines, threshold 3, no parity fault, no eviction on its own,
-       one-deep coherence requests
-     - 2,029,118
-     - 7,306,711
-     - 183 s
+     - 3 L1s, 3 lines, threshold 3, no parity fault, one-deep coherence
+       requests
+     - 2,551,799
+     - 9,410,187
+     - 182 s
      - pass
    * - fel_msg
      - 4_2_2
-     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence requests
-     - 1,105,863
-     - 5,153,403
-     - 129 s
+     - 4 L1s, 2 lines, threshold 2, no parity fault, one-deep coherence
+       requests
+     - 836,482
+     - 3,896,658
+     - 67 s
      - pass
    * - fel_pipe
      - tiny
-     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests, no
-       drain check
+     - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests,
+       no drain check
      - 1,724,600
      - 5,985,703
      - 100 s
@@ -455,7 +490,7 @@ about 40. A time past five minutes fails the target.
      - as tiny with 2 live requests and the drain check
      - 731,455
      - 2,143,029
-     - 33 s
+     - 27 s
      - pass
 
 Every run explores the whole state space.
