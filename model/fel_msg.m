@@ -10,6 +10,7 @@ const
   COH_DEPTH: 2;
   ANSWER_DEPTH: 1;
   ATOMICS: false;
+  RESERVATIONS: true;
   EVICT_ON: true;
   DIRECT_DEPTH: ADDR_N + 1;
   QUEUE_DEPTH: 2 * L1_N;
@@ -21,8 +22,12 @@ const
   FULL_QUEUE_DEPTH: 2 * ADDR_N;
 
 type
-  L1: scalarset(L1_N);
+  -- rumur's symmetry reduction sorts the scalarsets in this order and compares
+  -- the state in declaration order (with the fields kept in place, see model.mk).
+  -- Lines are sorted first, on slice fields that name no L1, so that the order it
+  -- picks does not depend on how the L1s are named.
   Addr: scalarset(ADDR_N);
+  L1: scalarset(L1_N);
   Epoch: 0..FAULT_N;
   Count: 0..COUNT_MAX;
   Pointers: 0..PTR_N;
@@ -31,8 +36,10 @@ type
   -- Age of a copy against the writes performed and acknowledged at the slice
   Datum: enum { CURRENT, BEHIND, STALE };
 
-  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO };
-  RspKind: enum { RS_LINE, RS_WACK, RS_LL, RS_SC, RS_CAS, RS_AMO };
+  -- A write or atomic the slice has performed is RQ_DONE to its core, whatever its
+  -- kind, and every response to it is RS_DONE
+  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO, RQ_DONE };
+  RspKind: enum { RS_LINE, RS_DONE };
   CohKind: enum { CR_UPDATE, CR_INVAL, CR_BCAST, CR_FULL };
   TxnKind: enum { TX_NONE, TX_UPDATE, TX_INVAL, TX_BCAST, TX_FULL };
   LineState: enum { L1_I, L1_V, L1_P };
@@ -93,12 +100,10 @@ type
   Transaction: record
     kind: TxnKind;
     expect: Count;
-    to_send: array [L1] of Pointers;
-    requester: L1;
-    reply: RspKind;
     evict: boolean;
     wrote: boolean;
-    value_pending: boolean;
+    to_send: array [L1] of Pointers;
+    requester: L1;
   end;
 
   -- A pass waiting for the one FULL_INVAL slot: the oldest waiter of a line, or an
@@ -113,11 +118,11 @@ type
     corrupt: boolean;
     count: Count;
     broadcast: boolean;
-    pointer: array [L1] of Pointers;
-    txn: Transaction;
     waiters: 0..QUEUE_DEPTH;
-    queue: array [0..QUEUE_DEPTH-1] of Waiter;
     fill_victim: Addr;
+    txn: Transaction;
+    pointer: array [L1] of Pointers;
+    queue: array [0..QUEUE_DEPTH-1] of Waiter;
   end;
 
   L1Line: record
@@ -129,13 +134,13 @@ type
   end;
 
 var
+  slice: array [Addr] of SliceLine;
   dreq: array [L1] of DirectRequestQueue;
   drsp: array [L1] of DirectResponseQueue;
   creq: array [L1] of CoherenceQueue;
   cack: array [L1] of AckQueue;
   clnup: array [L1] of CleanupQueue;
 
-  slice: array [Addr] of SliceLine;
   reservation: array [L1] of Addr;
   epoch: Epoch;
   full_busy: boolean;
@@ -341,7 +346,6 @@ begin
   slice[a].txn.expect := expect;
   slice[a].txn.evict := false;
   slice[a].txn.wrote := false;
-  slice[a].txn.value_pending := false;
   for i: L1 do
     slice[a].txn.to_send[i] := 0;
   end;
@@ -429,7 +433,7 @@ end;
 
 procedure TryComplete(a: Addr);
 begin
-  if slice[a].txn.expect != 0 | slice[a].txn.value_pending then
+  if slice[a].txn.expect != 0 then
     return;
   end;
   for i: L1 do
@@ -446,7 +450,7 @@ begin
     if slice[a].txn.wrote then
       WriteAcknowledged(a);
     end;
-    PushResponse(slice[a].txn.requester, slice[a].txn.reply, a);
+    PushResponse(slice[a].txn.requester, RS_DONE, a);
   end;
   if slice[a].txn.evict then
     slice[a].present := false;
@@ -467,7 +471,10 @@ end;
 
 -- A write, or an atomic that may write nothing (a CAS that does not match or a
 -- poisoned word). Either opens the same transaction on a line with copies.
-procedure Write(a: Addr; who: L1; reply: RspKind; writes: boolean);
+-- An atomic's transaction sends nothing before the data path returns the value.
+-- That return needs no step of its own, because every send can already wait
+-- behind any number of other steps.
+procedure Write(a: Addr; who: L1; writes: boolean);
 begin
   if writes then
     WritePerformed(a);
@@ -476,7 +483,7 @@ begin
     if writes then
       WriteAcknowledged(a);
     end;
-    PushResponse(who, reply, a);
+    PushResponse(who, RS_DONE, a);
     return;
   end;
 
@@ -493,9 +500,7 @@ begin
     ClearDirectory(a);
   end;
   slice[a].txn.requester := who;
-  slice[a].txn.reply := reply;
   slice[a].txn.wrote := writes;
-  slice[a].txn.value_pending := reply != RS_WACK;
 end;
 
 -- Evict a present line with the transaction its copies need
@@ -531,6 +536,18 @@ end;
 -- opens it cannot know the result.
 procedure Perform(a: Addr; who: L1; kind: ReqKind; writes: boolean);
 begin
+  -- Past this point the kind makes no difference, so it is checked against the
+  -- core's record here and then forgotten
+  if kind != RQ_RD then
+    if isundefined(core_op[who]) then
+      error "write or atomic performed with no request from its core";
+    end;
+    if core_op[who] != kind then
+      error "write or atomic performed with another kind than its core issued";
+    end;
+    core_op[who] := RQ_DONE;
+  end;
+
   if !slice[a].present then
     slice[a].present := true;
     ClearDirectory(a);
@@ -552,29 +569,37 @@ begin
     PushResponse(who, RS_LINE, a);
 
   case RQ_WR:
-    Write(a, who, RS_WACK, true);
+    Write(a, who, true);
 
   case RQ_LL:
-    reservation[who] := a;
-    PushResponse(who, RS_LL, a);
+    if RESERVATIONS then
+      reservation[who] := a;
+    end;
+    PushResponse(who, RS_DONE, a);
 
+  -- Without reservations an SC always succeeds. A failed SC does nothing that an
+  -- LL does not do as well.
   case RQ_SC:
+    if !RESERVATIONS then
+      Write(a, who, writes);
+      return;
+    end;
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
         undefine reservation[who];
-        Write(a, who, RS_SC, writes);
+        Write(a, who, writes);
         return;
       end;
     end;
     undefine reservation[who];
-    PushResponse(who, RS_SC, a);
+    PushResponse(who, RS_DONE, a);
 
   case RQ_CAS:
-    Write(a, who, RS_CAS, writes);
+    Write(a, who, writes);
 
   case RQ_AMO:
     ClearReservations(a);
-    Write(a, who, RS_AMO, writes);
+    Write(a, who, writes);
   end;
 end;
 
@@ -780,24 +805,6 @@ begin
   return full_waiters = 0 & isundefined(full_holder.line);
 end;
 
-function ResponseFits(kind: RspKind; op: ReqKind): boolean;
-begin
-  switch kind
-  case RS_WACK:
-    return op = RQ_WR;
-  case RS_LL:
-    return op = RQ_LL;
-  case RS_SC:
-    return op = RQ_SC;
-  case RS_CAS:
-    return op = RQ_CAS;
-  case RS_AMO:
-    return op = RQ_AMO;
-  else
-    return false;
-  end;
-end;
-
 -- Initial state
 
 startstate
@@ -876,7 +883,7 @@ ruleset i: L1; a: Addr do
 
   ruleset kind: ReqKind do
     rule "core issues write or atomic"
-      kind != RQ_RD & (ATOMICS | kind = RQ_WR)
+      kind != RQ_RD & kind != RQ_DONE & (ATOMICS | kind = RQ_WR)
       & (CAS_ON | kind != RQ_CAS) & (AMO_ON | kind != RQ_AMO)
       & isundefined(core_op[i]) & dreq[i].count < DIRECT_DEPTH
       & issued < EPISODE_EVENTS
@@ -922,8 +929,8 @@ ruleset i: L1 do
       if isundefined(core_op[i]) then
         error "response with no request waiting for it";
       end;
-      if !ResponseFits(m.kind, core_op[i]) then
-        error "response of the wrong kind";
+      if core_op[i] != RQ_DONE then
+        error "response before its request was performed";
       end;
       undefine core_op[i];
       return;
@@ -1119,7 +1126,9 @@ ruleset a: Addr do
   end;
 
   -- The fault can strike an entry under an open transaction. Its answers still
-  -- retire their count in the table, and only directory writes are skipped.
+  -- retire their count in the table, and only directory writes are skipped. Nothing
+  -- reads a bad entry's sharers before the FULL_INVAL clears them, so they are
+  -- cleared at once to keep one state for every old content.
   rule "directory parity fault"
     slice[a].present & !slice[a].corrupt & faults_left > 0
     & (FAULT_UNDER_TXN | !Locked(a))
@@ -1127,6 +1136,7 @@ ruleset a: Addr do
   begin
     faults_left := faults_left - 1;
     slice[a].corrupt := true;
+    ClearDirectory(a);
   end;
 
   -- A flush of the way, or a miss to a line outside the model
@@ -1155,21 +1165,12 @@ ruleset a: Addr do
     end;
   end;
 
-  rule "data path returns atomic value"
-    Locked(a) & slice[a].txn.value_pending
-  ==>
-  begin
-    slice[a].txn.value_pending := false;
-    TryComplete(a);
-  end;
-
 end;
 
 ruleset a: Addr; i: L1 do
 
   rule "slice sends coherence request"
     Locked(a) & slice[a].txn.to_send[i] > 0 & creq[i].count < COH_DEPTH
-    & !slice[a].txn.value_pending
   ==>
   begin
     switch slice[a].txn.kind
