@@ -122,13 +122,14 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 
 | Configuration | States | Time | Result |
 |---|---|---|---|
-| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | 97 s | no error, no deadlock |
-| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO | 428,088 | 15 s | no error, no deadlock |
-| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | 113 s | no error, no deadlock |
-| Message model, 3/3/3 without evictions on their own | 2,029,118 | 183 s | no error, no deadlock |
-| Message model, 4/2/2 | 1,105,863 | 129 s | no error, no deadlock |
+| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,154,066 | 66 s | no error, no deadlock |
+| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO, one parity fault | 1,405,739 | 46 s | no error, no deadlock |
+| Message model, 3 L1s, 2 lines, threshold 2, writes, CAS, AMO and SC without reservations (every SC succeeds) | 552,323 | 29 s | no error, no deadlock |
+| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 45 s | no error, no deadlock |
+| Message model, 3/3/3 with evictions | 2,551,799 | 182 s | no error, no deadlock |
+| Message model, 4/2/2 | 836,482 | 67 s | no error, no deadlock |
 | Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
+| Pipeline model, two live requests, drain check | 731,455 | 27 s | no error, no deadlock, drains |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
@@ -182,21 +183,21 @@ Targets and checks not met:
   was undecided after ten minutes. With free timing the slice jobs reach no completed line response, no eviction with
   write-back, no BCAST_INVAL answered, no flush and no FULL_INVAL. The replay of a woken waiter within the
   specification's bound is asserted in simulation only, because credit backpressure leaves no provable bound.
-- The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
-  only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
-  only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
-  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
-  model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
-  proof of the wait buffer, test_flush_starve_set and test_flush_miss_ahead only.
+- The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
+  run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
+  them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
+  reservations, so their clearing rules are never checked. Atomics with a parity fault run only at two L1s (4,369,738
+  states in 233 s at three, too close to the limit), the parity fault is not run at 3/3/3 or 4/2/2, those two use
+  one-deep coherence channels, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
+  182 s, so under heavier load it can reach the limit and fail. The pipeline model does not include flush
+  operations, so the flush wait bound is checked by the RTL's assertions, the unit proof of the wait buffer,
+  test_flush_starve_set and test_flush_miss_ahead only.
 - A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
   unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
   stream keeps the pending-write list full, and test_flush_under_miss_stream runs a range flush under a steady miss
   stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. No
   test parks a request to the range across the walk, builds a chain of write-backs of one line at the end of the walk,
-  or returns an error B on a write-back the flush waits for. After the last change to the bit, the flush tests of
-  dv/tests.txt, test_miss_throughput on its three seeds, test_shared_random on seed 12 and the axi, ingress and csr
-  unit tests were run, not the whole of make test. The synthesis estimate, coverage and layout figures above were taken
-  before the bit was added and were not run again.
+  or returns an error B on a write-back the flush waits for.
 
 Weaknesses found by tests or reasoning and not fixed:
 
