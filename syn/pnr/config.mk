@@ -35,6 +35,8 @@ export PLACE_DENSITY = 0.55
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl
+export PRE_CTS_TCL = $(PNR_DIR)/port_hold_margin.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/port_hold_margin_end.tcl
 
 # Timing repair aims 20 ps past zero after the clock tree and global routing, because detailed
 # routing and extraction took up to about 10 ps more from the register paths of earlier layouts

@@ -1,0 +1,22 @@
+# Extra hold margin at the output ports while the clock tree and global routing repair timing
+#
+# The port clock is ideal, so an output's hold check at BC depends on the absolute latency of our
+# tree there, and not only on skew as between registers. The estimated clock wires of these steps
+# are slower than the extracted routed ones, and the routed outputs lost up to 41 ps of BC hold
+# against the estimate. The repair therefore sees 60 ps more hold uncertainty from our clock to the
+# port clock, and port_hold_margin_end.tcl takes it away before detailed routing, so sign-off times
+# the constraints as written.
+set port_clock ""
+foreach clock [all_clocks] {
+  if { [get_property $clock is_virtual] } {
+    set port_clock $clock
+  }
+}
+if { $port_clock == "" } {
+  error "no virtual clock of the ports"
+}
+foreach clock [all_clocks] {
+  if { ![get_property $clock is_virtual] } {
+    set_clock_uncertainty -hold -from $clock -to $port_clock 80
+  }
+}
