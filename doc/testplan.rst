@@ -92,7 +92,15 @@ Tests
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order, the open
-       FULL_INVAL flag and the FULL_INVAL mark on a freed entry.
+       FULL_INVAL flag and the FULL_INVAL mark on a freed entry. In its
+       protocol-error phase coh also sends acks, plain cleanups and flagged
+       cleanups to entries whose count the testbench's model has already
+       taken to zero. Each one that reaches an open entry is a protocol
+       error beyond the count (374 of 679 on seed 1), and the test fails if
+       none does. A fault on a copy of the RTL that sets the table's excess
+       of answers over the count to zero was run by the mutant script from a
+       scratch table: coh then counted 400 protocol errors where 774 were
+       expected and failed, while ctab also failed on it.
      - One count per answer
      - passes
    * - ingress (unit)
@@ -457,7 +465,7 @@ Tests
    * - test_flush_out_of_order_b
      - DRAM returns B out of order and a dirty eviction happens just before
        the walk.
-     - Done only after every B
+     - Done only after the B of every write the flush waits for
      - passes
    * - test_flush_under_traffic
      - Flush while L1s keep reading and writing the range.
@@ -515,6 +523,70 @@ Tests
        leave memory equal to the reference model's image.
      - Cleanup crossing an INVAL, all three invariants
      - passes
+   * - test_flush_miss_ahead
+     - 32 rounds, each a range flush of tags 0 to 3 of every set while
+       every way of the round's set holds a dirty line outside the range,
+       a third of them with a copy. As the walk comes to the set, an L1
+       misses on a line of that set, in the range in even rounds and
+       outside it in odd ones, reading in two rounds of four and writing in
+       the others. Three rounds in four aim the miss one to three cycles
+       ahead of the flush operation of the way it will fill, from the
+       victim way and latencies of the round before, and the fourth sends
+       it at a random point. The P2 passes of both, the operation's
+       wait-buffer slot and the fill (tag array) are read inside the slice.
+       A miss is ahead when its first P2 pass comes before the operation's
+       and issued its read. At FLUSH_DONE a line of the range filled by a
+       miss that was ahead, or filled before the operation came, must be
+       gone from the slice and every L1, memory must equal the reference
+       model's image for it and for the lines of the range in the next two
+       sets, and the tag array must hold no other line of the range. The
+       line the miss replaced lies outside the range, so its write-back is
+       not checked at FLUSH_DONE. A miss line outside the range, or one
+       behind the operation, may stay. Both kinds of miss line must come
+       directly ahead (P2 passes at most three cycles apart) at least once
+       (1 to 2 times in the range and 2 to 5 outside on seeds 87 to 90). A
+       copy of the RTL in which a flush operation no longer waits for the
+       fill of a reserved way fails it in the first round on those seeds.
+     - The fill of a miss ahead of a flush operation is evicted if in range
+     - passes
+   * - test_flush_under_miss_stream
+     - Eight L1s write new lines of the odd sets (tags 16 to 47), one
+       offered every four cycles, against memory that answers in 80 cycles,
+       so every write misses and evicts a dirty line. The slice takes about
+       0.16 of these lines a cycle, so the request port never empties. Once
+       every way of those sets is dirty, two more L1s write tags 0 and 1 of
+       every set and read every eighth of them, and a range flush of tags 0
+       to 3 starts with the stream still running. On seed 91 a quarter of
+       the stream goes to tags 2 and 3 of sets the walker has passed (its
+       set read inside the slice). FLUSH_DONE (the interrupt, then
+       IRQ_STATUS and STATUS) must come within 205,030 cycles of START. We
+       derive the bound from the interface document. A maintenance
+       operation behind waiting requests enters the pipeline after at most
+       32 cycles (Data errors and poison), and we allow it an 8-cycle pass
+       (the hit latency target), which gives 163,840 cycles for the 256
+       sets of 16 ways. The Flush section lets each operation wait for one
+       fill, one transaction of its line and the entries of its eviction,
+       but it also keeps waiting operations in the slice while the walk
+       goes on, so only the last operation adds its fill (84 cycles), an
+       invalidation (two 8-cycle hops) and a write-back (84 cycles). A
+       quarter is added on top. The drain after the walk is bounded in B
+       responses, up to the 28 of the pending-write list, and even 28
+       write-backs in series (2,352 cycles) fit in that quarter. At
+       FLUSH_DONE memory must equal the
+       reference model's image of tags 0 and 1, no L1 may hold them, and
+       the tag array may hold no line of the range but those the stream
+       wrote behind the walker, which the Flush under traffic case lets
+       stay. The stream must still be running, with at least 25 of its
+       writes accepted and 25 AXI reads issued in the last 400 cycles and
+       at least eight of its writes still waiting at the L1s. A run in
+       which FLUSH_DONE does not come is ended by the testbench's cycle
+       limit, which the test lowers to 256,287 cycles after START.
+     - FLUSH_DONE while misses to the flushed sets go on; memory image and
+       an empty range at FLUSH_DONE
+     - passes: FLUSH_DONE 145,081 (seed 90) and 145,220 (seed 91) cycles
+       after START, 535 and 541 cycles after the walker reached the last
+       set, with at least 9 and 4 AXI writes outstanding in every cycle of
+       the flush
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one
@@ -560,10 +632,10 @@ simulator with random inputs (the unit test ``formal``). Under the solver
 each property is an immediate assertion of one expression, and in
 simulation it is the concurrent assertion written beside it. The slice
 jobs are bounded. The accounting itself is proved unboundedly, by
-induction, on the four units that carry it, each in a harness of its own
-built the same way, and the facts these proofs take of their inputs are
-proved on the units that drive them (see Unit proofs and Chain of
-assumptions below).
+induction, on the units that carry it, each in a harness of its own built
+the same way. Most facts these proofs take of their inputs are proved on
+the units that drive them, and the rest are listed as not proved (see Unit
+proofs and Chain of assumptions below).
 
 The sizes come in as defines that the package reads, from the harness's
 own file list. The product build sets none of them.
@@ -749,23 +821,41 @@ Unit proofs
 -----------
 
 The slice as a whole is too large for induction, so the accounting is
-split along the four units that carry it, and each unit is proved on its
-own by k-induction (the ``smtbmc`` engine with Yices) at the formal
+split along the units that carry it (the coherence table with the sink,
+the response formatter, the ingress with its wait buffer, the pipeline,
+and the miss tracker with the write-back buffer), and each unit is proved
+on its own by k-induction (the ``smtbmc`` engine with Yices) at the formal
 sizes. Each unit harness in ``dv/formal/`` instantiates the unit, drives
 every input from a free input and folds the few inputs that the unit
 relies on into the form that the slice promises. The strengthening
 invariants that make the accounting provable step by step are written as
 assertions of their own, so the induction checks them too. The harnesses
-of the table, the formatter and the wait buffer run in simulation with
-random inputs as the unit test ``formal_units``, where every property is
-its concurrent twin. The pipeline's harness is formal-only, because the
-pipeline's own assertions refuse the illegal operations that random inputs
-make. The concurrent twins of its properties run in the slice harness
-instead. Two more harnesses prove what the four take of the units that
-drive their inputs: the ingress's issue into P0 and the register block's
-L1_PRESENT. Both are formal-only for the same reason, and the twins of
-the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
-``a_ops_classified`` and ``a_rsp_credit_chain`` of the slice harness.
+of the table, the formatter, the wait buffer, the ingress and the miss
+tracker (five harnesses) run in simulation with random inputs as the unit
+test ``formal_units``, where every property is its concurrent twin. The
+pipeline's harness is formal-only, because the pipeline's own assertions
+refuse the illegal operations that random inputs make. The concurrent
+twins of its properties run in the slice harness instead. Two more
+harnesses prove what the others take of the units that drive their
+inputs: the ingress's issue into P0 together with the flush walker, and
+the register block's L1_PRESENT. Both are formal-only for the same
+reason, and the twins of the issue properties are ``a_wait_alloc_legal``,
+``a_one_grant``, ``a_ops_classified`` and ``a_rsp_credit_chain`` of the
+slice harness.
+
+Two harnesses hold the ingress, and they prove different facts of it.
+``fel_ingress_formal`` follows every request and cleanup from its port to
+a wait slot or into P0 (``ingress_kind``): none is lost, duplicated,
+reordered or changed. ``fel_issue_formal`` adds the flush walker and
+proves the form and timing of what enters P0, the use of wait slots and
+the response credits (``issue_kind``). Both also assert the wait buffer's
+folds and the operation form, as ``a_ingress_alloc_legal`` and
+``a_ingress_op_formed`` in the first and the ``a_issue_`` properties in
+the second. The chain of assumptions cites ``issue_kind`` alone for these,
+because its harness runs the walker instead of folding its operation and
+its properties are the stronger ones (a park exactly when ordered, only a
+flush operation by set and way). The two ``a_ingress_`` properties stay
+as invariants of their own proof.
 
 .. list-table:: Unit harnesses
    :header-rows: 1
@@ -812,8 +902,9 @@ the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
        write-back buffer, the write passes, the kept ways and the array
        contents are arbitrary. Folded: operations come as the ingress sends them
        (requests, flushes and scrubs own a wait slot and fills and
-       cleanups none, a request without an error has a known opcode and
-       AMO code, and an atomic is aligned). The table's free entries and
+       cleanups none, only a flush operation goes by set and way, a
+       request without an error has a known opcode and AMO code, and an
+       atomic is aligned). The table's free entries and
        FULL_INVAL flag change only as the table allows (an entry is taken
        and the flag raised only by the pipeline's open of the cycle
        before).
@@ -831,6 +922,102 @@ the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
        setup cycle, then one access cycle with the same address,
        direction, data and strobes) to any address, of any data and
        strobes.
+   * - ``fel_ingress_formal``
+     - The whole ingress: request reassembly, request, cleanup and scrub
+       queues, arbitration and wait buffer
+     - Free: request flits, cleanups (any source and line, at any time),
+       the FULL_INVAL line, fills, flush and scrub requests, the array
+       clear's ready, credit returns, the P2 decision (leave or park, any
+       class, key and unused holds), every wake-up event and fill report.
+       Folded in the proof: the first four rows of the table below. The
+       simulation also folds the last three, because the ingress's own
+       assertions check those inputs.
+   * - ``fel_mshr_formal``
+     - Miss tracker and write-back buffer, with their line stores
+     - Free: the lines, targets and read flag of requests, each request's
+       choice to merge or allocate, the fill port's ready, AR, AW and W
+       ready, RRESP, RUSER and the interleaving of R beats, and victims of
+       any line. Read and victim data are zero. Folded, by the unit that
+       drives the input in the slice:
+
+       * Pipeline. Requests pass P1 to P3 one a cycle, and the tracker is
+         looked up with the line in P1. A request merges in P3 only if
+         that lookup, corrected as the pipeline corrects it for the
+         commands of P3 in its P1 and P2, found the entry mergeable, and
+         allocates only if it found no entry, taking an entry of the free
+         mask of its P2 less the one P3 allocates then. P3 sends at most
+         one command, and a fill reaches P3 three cycles after P0.
+       * Pipeline. A victim takes a free line buffer and pending-write
+         entry, picked from the P2 free masks.
+       * Ingress. The fill request taken at the handshake enters P0 in the
+         same cycle, as the tracker offers it.
+       * Coherence table. An entry that waits for its victim's
+         invalidation is notified once, after its allocation.
+       * Data array. Each beat of a victim arrives once, after its
+         buffer's allocation.
+       * Memory, which is environment. An accepted AR gets exactly four R
+         beats with RLAST on the fourth, and a B comes only for an AWID in
+         flight once every accepted AW has had its W burst.
+
+       The properties also hold with the notification and the victim
+       beats left free (trial runs of ``mshr_kind`` with those two folds
+       removed passed). The folds stay because the simulation run needs
+       them to keep the tracker's and the buffer's own assertions quiet.
+
+
+The ingress harness builds its expected requests and cleanups from the
+inputs, by the interface's rules, and never from the ingress. A request's
+header and error come from its first flit, and each flit brings one data
+part. A few more free bits serve the simulation only. One maps every line
+input onto four lines of the slice, and with it a table or miss release
+names the key of a parked waiter, so that lines meet and waiters wake. Two
+bits each thin out fills, cleanups, flushes and scrubs, which would
+otherwise keep requests out of P0. These bits only select, so every input
+sequence stays possible for the solver.
+
+.. list-table:: Folds of the ingress harness
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Fold
+     - Driven by
+     - Where it is checked
+   * - The second flit of a WR follows its first at once and carries the
+       first's ``src``, ``tid``, ``op`` and ``addr`` with ``last`` set.
+       Only a WR has two flits.
+     - L1s and the request network
+     - In the proof, see Chain of assumptions
+   * - The slice id does not change after reset.
+     - The slice's strap input
+     - In the proof, see Chain of assumptions
+   * - A flush operation is the walker's: kind flush, by set and way, a
+       line of tag zero in its set, all other fields zero.
+     - Flush walker
+     - In the proof, see Chain of assumptions
+   * - Every slotted operation has its P2 outcome two cycles after P0,
+       with its slot.
+     - Pipeline
+     - In the proof, see Chain of assumptions
+   * - Simulation only: a fill is held until it is taken.
+     - Miss tracker
+     - The miss tracker's a_fill_stable and the ingress's a_fill_held, in
+       simulation only
+   * - Simulation only: no more response credits come back than were
+       taken.
+     - Pipeline (P2 return) and formatter (slot free)
+     - In parts unbounded (a_pipe_credit_once, a_rsp_credits), as a whole
+       a_rsp_credit_chain on the slice, bounded
+   * - Simulation only: a P2 outcome has a known class, reports unused
+       only holds the slot has, and keys a flush operation to a line of
+       its own set.
+     - Pipeline
+     - The holds by a_hold_unused_owned on the slice, bounded, and the
+       class by the wait buffer's own assertion in simulation. The key's
+       set is not checked.
+
+The proof needs the P2 timing, because an outcome for a slot that is not
+in flight would bring a free slot into use with a stale operation. It does
+not need the three simulation-only folds, which the solver does not see.
 
 .. list-table:: Unit properties
    :header-rows: 1
@@ -936,6 +1123,20 @@ the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
      - A P2 outcome has a defined class, reports unused only holds its
        operation entered P0 with, and a set-and-way operation parks keyed
        to a line of its own set.
+   * - a_pipe_mshr_cmd_looked, a_pipe_mshr_look_carried
+     - P3 sends at most one command to the miss tracker. A merge goes to
+       the entry that the operation's P1 lookup, corrected for the
+       commands of P3 in its P1 and P2, found mergeable, and an allocation
+       is for the line looked up, which that lookup found in no entry,
+       into an entry of the free mask of its P2 less the one P3 allocated
+       then. P2 registers the same corrected lookup.
+   * - a_pipe_fill_carried, a_pipe_wb_alloc_picked
+     - A fill that enters P0 frees its entry in P3 three cycles later, and
+       nothing else does. A victim takes a line buffer and pending-write
+       entry of the free masks of its P2 less those P3 took then. These
+       four pipeline properties have no twin in the slice harness. The
+       tracker's own assertions on its commands check their effect in
+       every simulation.
    * - a_issue_alloc_legal, a_issue_one_into_p0, a_issue_p0_slot
      - The ingress gives a wait slot only when one is free, parks a new
        operation at once exactly when it is ordered behind an older slot,
@@ -955,6 +1156,69 @@ the ingress's properties are ``a_wait_alloc_legal``, ``a_one_grant``,
      - Invariants: as in the wait buffer proof, a slot is in flight exactly
        when one stage carries it and age is a strict order, and the
        request queue's tail is a count past its head.
+   * - a_ingress_req_once
+     - The requests completed at the request port (a single flit, or the
+       second flit of a WR) equal those given a wait slot plus those in
+       the request queue.
+   * - a_ingress_req_in_order, a_ingress_req_to_slot
+     - A request given a slot is the oldest one not yet given one, and in
+       every field it is the request the harness built from its own
+       flits. It parks at once or enters P0 with that slot, and a slot
+       was free.
+   * - a_ingress_clnup_once, a_ingress_clnup_in_order
+     - The cleanups taken at the ingress's cleanup port equal the cleanup
+       operations sent into P0 plus those queued, and each one sent
+       carries the source and line of the oldest one queued.
+   * - a_ingress_full_queued
+     - The ingress reports a queued cleanup of the FULL_INVAL line exactly
+       when its queue held one in the cycle before.
+   * - a_ingress_alloc_legal
+     - The ingress gives a wait slot only when one is free, parks at once
+       only an ordered operation behind its chain, and never sends a new
+       operation and a replay in one cycle.
+   * - a_ingress_op_formed
+     - Every operation into P0 has the form the pipeline proof takes.
+   * - a_ingress_first_flit, a_ingress_req_queue, a_ingress_clnup_queue,
+       a_ingress_slot_formed, a_ingress_carried_once, a_ingress_age_order
+     - Invariants: the ingress holds a first flit exactly when the harness
+       does, as the request built from it. Both queues hold the harness's
+       requests or cleanups in order, with pointers that agree with the
+       count. Every used wait slot holds a request, flush or scrub in the
+       pipeline's form. A slot is in flight exactly when P1, P2 or the
+       registered outcome carries it, and the age matrix is a strict order
+       of the used slots.
+   * - a_mshr_target_once, a_mshr_tracked_once
+     - The targets taken by allocations and merges equal those answered by
+       fill passes in P3 plus those held by valid entries, counted in all
+       and for one target value chosen freely at reset. No target is lost
+       or answered twice.
+   * - a_mshr_fill_targets, a_mshr_answer_live, a_mshr_fill_once
+     - A fill pass answers exactly the targets its entry holds, and only
+       for an allocated entry whose fill request was taken. The fill
+       request of an allocation is taken once.
+   * - a_mshr_merge_open, a_mshr_alloc_free
+     - A merge finds a free target slot in a valid entry whose fill request
+       has not been picked, and an allocation finds its entry idle. These
+       are the tracker's own rules for its commands, so they follow here
+       from the pipeline's timing.
+   * - a_mshr_line_in, a_mshr_copy_once, a_mshr_copy_held, a_mshr_lb_held
+     - A taken fill has its whole line, from exactly one copy of the line
+       buffer that the allocation found, or else from exactly four R beats.
+       That line buffer stays valid with the entry's line until the copy,
+       and is complete when it is copied.
+   * - a_mshr_ar_id_free
+     - No AR goes out for an ARID with R beats still owed.
+   * - a_mshr_fill_carried, a_mshr_fill_copy, a_mshr_settle,
+       a_mshr_line_source, a_mshr_read_beats, a_mshr_lines_unique,
+       a_mshr_lookup_held
+     - Invariants: a picked fill request is carried by exactly one of the
+       fill stage and P1 to P3 with its entry's line and targets, and the
+       entry is released exactly while its fill is in P2 or P3. A picked
+       entry is closed to merges and has its line in. The phase agrees
+       with where the line comes from, and the R beats owed, staged and
+       counted add up to one burst. No two valid entries, and no two
+       newest line buffers, share a line. What P2 holds of its lookup, and
+       what P3 commands, still agree with the entries.
    * - a_csr_l1_present_range
      - L1_PRESENT stays between 1 and the L1 count.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
@@ -977,13 +1241,20 @@ table gives, for each one, the unit that drives the input in the slice
 and the job that proves the guarantee. Where the guarantee is proved in a
 harness that folds inputs of its own, those folds are rows of the table
 too, so following the rows closes the chain. Two pairs of units lean on
-each other. The ingress proof takes the pipeline's P2 timing and the
+each other. The two ingress proofs take the pipeline's P2 timing and the
 pipeline proof takes the ingress's operation form, and the pipeline proof
 takes the table's free entries while the table proof takes the
-pipeline's opens. This is sound because each guarantee at a cycle
-depends on the other unit only at earlier cycles: an operation takes two
-cycles from P0 to P2, the wait buffer registers the P2 outcome before it
-acts on it, and an open changes the table only from the next cycle.
+pipeline's opens. We take this to be sound because each guarantee at a
+cycle depends on the other unit only at earlier cycles: an operation
+takes two cycles from P0 to P2, the wait buffer registers the P2 outcome
+before it acts on it, and an open changes the table only from the next
+cycle. The argument is read from the RTL, and the composition itself is
+not proved. The miss tracker proof takes the pipeline's commands, while
+the pipeline's harness leaves the tracker free, so that link runs one
+way only.
+
+Where a row is not proved, the slice jobs check it to their depths: 14
+steps in ``bmc``, 24 in ``line_bmc`` and 44 in ``story_bmc``.
 
 The response credits need a short argument, because no single unit holds
 them. Take the ingress's credits, plus one for each request or fill in P1
@@ -1078,7 +1349,8 @@ one (``a_issue_credit_held``).
      - Ingress
      - ``issue_kind`` (``a_issue_one_into_p0``, ``a_issue_p0_slot``)
    * - The P2 outcome of a slotted operation comes two cycles after P0
-       with its slot (``fel_wait_formal``, ``fel_issue_formal``)
+       with its slot (``fel_wait_formal``, ``fel_issue_formal``,
+       ``fel_ingress_formal``)
      - Pipeline
      - ``pipe_kind`` (``a_pipe_p2_timed``)
    * - A P2 outcome has a defined class, a set-and-way operation parks
@@ -1090,20 +1362,65 @@ one (``a_issue_credit_held``).
        enters with are its slot's own until the outcome
        (``a_wait_flight_line``), which ``fel_issue_formal`` takes.
    * - An operation has a wait slot exactly when it is not a fill or a
-       cleanup, and a request without an error has a known opcode and
-       AMO code and, if atomic, is aligned (``fel_pipe_formal``)
-     - Ingress
+       cleanup, goes by set and way only as a flush operation, and a
+       request without an error has a known opcode and AMO code and, if
+       atomic, is aligned (``fel_pipe_formal``)
+     - Ingress, with the flush walker
      - ``issue_kind`` (``a_issue_op_classified``, with the same form
        proved of the first flit of a write, the request queue and the
-       wait slots)
-   * - Ingress request queue, two-flit reassembly and cleanup queue
-     -
-     - Rows of their own proof to be added here
-   * - Miss tracker, delivery of a fill to its targets
-     -
-     - Rows of their own proof to be added here
+       wait slots), apart from the set-and-way flag, which is not proved
+   * - The second flit of a WR follows its first at once, carries the
+       first's ``src``, ``tid``, ``op`` and ``addr`` with ``last`` set,
+       and only a WR has two flits (``fel_ingress_formal``)
+     - Environment (L1s and the request network)
+     - Interface document, sections Direct request and Requests and their
+       order
+   * - The slice id does not change after reset (``fel_ingress_formal``)
+     - Environment (strap input)
+     - Interface document, section Ports (``i_slice_id``)
+   * - A flush operation is the walker's: kind flush, by set and way, the
+       tag-zero line of its set, every other field zero
+       (``fel_ingress_formal``)
+     - Flush walker
+     - Not proved. The walker sets these fields to constants and only the
+       set and way vary.
+   * - Requests pass P1 to P3 one a cycle with the tracker looked up in
+       P1, a merge or an allocation in P3 follows that lookup corrected
+       for the commands of P3 in its P1 and P2, an allocation takes an
+       entry of its P2 free mask less the one P3 allocates then, P3 sends
+       at most one command, and a fill reaches P3 three cycles after P0
+       (``fel_mshr_formal``)
+     - Pipeline, P1 to P3
+     - ``pipe_kind`` (``a_pipe_mshr_cmd_looked``,
+       ``a_pipe_mshr_look_carried``, ``a_pipe_fill_carried``)
+   * - A victim takes a free line buffer and pending-write entry
+       (``fel_mshr_formal``)
+     - Pipeline, P2 and P3
+     - ``pipe_kind`` (``a_pipe_wb_alloc_picked``)
+   * - A fill request taken at the handshake enters P0 in the same cycle,
+       as the tracker offers it (``fel_mshr_formal``)
+     - Ingress
+     - Not proved
+   * - An entry that waits for its victim's invalidation is notified
+       once, after its allocation (``fel_mshr_formal``)
+     - Coherence table
+     - Not proved, and no slice property checks it. The tracker's own
+       assertion (``a_notify_waiting``) checks it in every simulation.
+       The ``mshr_kind`` properties do not rest on it: a trial run with
+       the fold removed passed.
+   * - Each beat of a victim arrives once, after its buffer's allocation
+       (``fel_mshr_formal``)
+     - Data array
+     - Not proved, and no slice property checks it. The buffer's own
+       assertion (``a_beat_expected``) checks it in every simulation, and
+       a trial run of ``mshr_kind`` with the fold removed passed.
+   * - An accepted AR gets exactly four R beats with RLAST on the fourth,
+       and a B comes only for an AWID in flight once every accepted AW
+       has had its W burst (``fel_mshr_formal``)
+     - Environment (memory)
+     - Interface document, section AXI4 master
 
-Two folds are restrictions of a harness rather than promises of the
+Three folds are restrictions of a harness rather than promises of the
 slice, and are not proved. The wait buffer harness names only four lines
 in the two sets (two tags), where the slice jobs use eight, and leaves the
 request's fields other than its line at zero. The buffer compares lines
@@ -1111,16 +1428,25 @@ only for equality and by set and does not read the other fields, so we
 expect no change from more tags, but no job shows it. The coherence and
 formatter harnesses also drive zero into fields that the units only carry
 (the held response, pointers, tids, data), which the counting and
-retirement logic does not read (read from the RTL, not proved).
+retirement logic does not read (read from the RTL, not proved). The miss
+tracker harness drives zero read and victim data, so its proof says
+nothing of the data a fill delivers.
 
-Some links of the slice's exactly-once accounting lie outside these four
-units and are not assumptions of theirs. A cleanup goes from the sink's
-queue through the ingress cleanup queue into P0, a miss target waits in
-the miss tracker for its fill's response command, and the table's
-protocol error count goes to PROTO_ERR_COUNT. The first two are checked
-by ``a_answer_ends_once`` and ``a_response_expected`` on the slice to the
-depths above, and the third in simulation only (the csr unit test and
-test_proto_error_backlog).
+Some links of the slice's exactly-once accounting are no assumption of
+any unit proof, because the harnesses on both sides leave them free.
+
+* A cleanup is counted unboundedly up to the hand-over from the sink's
+  queue (``coh_kind``) and from the ingress's cleanup port into P0, with
+  its source and line (``ingress_kind``). No unit proof follows the source
+  and line through the sink's queue. ``a_answer_ends_once`` on the slice
+  does, to the depths above.
+* A miss target is answered exactly once by its entry's fill pass
+  (``mshr_kind``), but that the fill pass in P3 sends one response command
+  with exactly those targets is not proved on the pipeline.
+  ``a_response_expected`` checks it on the slice to the depths above.
+* The table's protocol error count goes to PROTO_ERR_COUNT, which is
+  checked in simulation only (the csr unit test and
+  test_proto_error_backlog).
 
 Progress bounds
 ---------------
@@ -1149,17 +1475,17 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 17 jobs at once, each a single process, and fails if
+``make formal`` starts all 21 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The eight
-slice jobs take one to five minutes each and the nine unit jobs a few
-seconds. The run times below were measured by running the targets of
-``make formal`` two at a time (``make formal-JOB``) on a shared machine
-whose load average was between 8 and 18 on its 8 cores. The process
-time of each slice job was within about a quarter of the wall time given
-here. The whole target with all 17 jobs at once was not run. Its
-wall time on free cores is bounded below by its longest job,
-``flush_cover`` at about 5.3 minutes. The cover jobs stop once every
-cover point is reached. A k-induction job passes only when both the base
+slice jobs take one to five minutes each and the thirteen unit jobs
+seconds to two minutes. The run times below were measured by running the
+targets of ``make formal`` two at a time (``make formal-JOB``) on a
+shared machine whose load average was between 8 and 18 on its 8 cores,
+the ingress and miss tracker jobs one at a time with a load average
+between 13 and 17. The whole target with all 21 jobs at once was not
+run.
+
+The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
 means exactly that.
 
@@ -1246,7 +1572,7 @@ means exactly that.
      - smtbmc yices
      - Every pipeline property proved
      - unbounded (induction, k = 6)
-     - 6 s
+     - 9 s
    * - ``issue_kind``
      - smtbmc yices
      - Every ingress issue property proved
@@ -1257,6 +1583,31 @@ means exactly that.
      - L1_PRESENT range proved
      - unbounded (induction, k = 3)
      - 1 s
+   * - ``ingress_kind``
+     - smtbmc yices
+     - Every ingress property proved
+     - unbounded (induction, k = 3)
+     - 106 s
+   * - ``ingress_cover``
+     - btormc
+     - A reassembled WR given a slot and one parked at once, a cleanup
+       sent into P0 with another queued, both queues full, a first flit
+       waiting behind a queued request, and a queued cleanup of the
+       FULL_INVAL line reported, all by step 6
+     - 12
+     - 6 s
+   * - ``mshr_kind``
+     - smtbmc yices
+     - Every miss tracker property proved
+     - unbounded (induction, k = 3)
+     - 9 s
+   * - ``mshr_cover``
+     - btormc
+     - A fill pass of an entry copied from a line buffer, of an entry that
+       waited for the B of its line's write, and of an entry with two
+       merged targets reached at steps 13, 15 and 20
+     - 24
+     - 18 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
@@ -1281,8 +1632,7 @@ cleanup allowed (one sent before the INVAL) was reached at step 27 in
 5 minutes. With both L1s and any tid in the environment, a search from
 step 22 timed out at step 22, and ``abc bmc3`` on an assertion that the
 point is never reached had finished frame 22 after 4.7 minutes when we
-stopped it. In the trace the line response ends
-at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
+stopped it. In the trace the line response ends at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
 step 25 and the entry retires at step 28, and no flit of the line
 response is poisoned. The same sequence, driven in the simulator on the
 slice without the data cut, retired the INVAL at step 27.
@@ -1315,25 +1665,35 @@ the job refuted it at step 29.
 
 What the proofs cover and what they do not:
 
-* The four units are proved for every input sequence that meets their
-  folds: no ack or cleanup is lost or counted twice between the sink's
-  ports and the coherence table, each answer takes exactly one count of
-  the entry it names or is a protocol error, and a transaction retires
-  only at zero and sends exactly one completion. The formatter sends
-  exactly one last flit for every target of every command and every
-  completion. The wait buffer neither loses nor duplicates an operation
-  between its slot and its leaving at P2, reports a flush operation's way
-  as kept exactly while the operation holds its slot, and gives a flush
-  operation no way token. The pipeline answers every
-  request that leaves P2 exactly once and ends every cleanup exactly once.
-* Most folds are proved on the units that drive them, by the ingress,
-  pipeline, coherence table and register block proofs (see Chain of
-  assumptions). Five are not: an open for a line with no open entry, the
-  open counts, the atomic value to the table, and the beats and atomic
-  values to the formatter. These are checked only to the depths of the
-  slice jobs and in simulation, and the ingress cleanup queue and the miss
-  tracker have no unit proof. The slice as a whole is therefore proved
-  only to the depths below.
+* The units are proved for every input sequence that meets their folds.
+  No ack or cleanup is lost or counted twice between the sink's ports and
+  the coherence table, each answer takes exactly one count of the entry it
+  names or is a protocol error, and a transaction retires only at zero and
+  sends exactly one completion. The ingress gives every request taken at
+  its port a wait slot exactly once, in order and as its own flits made
+  it, and sends every cleanup taken at its cleanup port into P0 exactly
+  once, in order and unchanged. The wait buffer neither loses nor
+  duplicates an operation between its slot and its leaving at P2, reports
+  a flush operation's way as kept exactly while the operation holds its
+  slot, and gives a flush operation no way token. The pipeline answers
+  every request that leaves P2 exactly once and ends every cleanup exactly
+  once. The miss tracker answers every target it takes exactly once, in
+  the fill pass of its entry, and an entry allocated on a line still in a
+  line buffer is filled from exactly one copy of that buffer, which stays
+  pinned until the copy. The formatter sends exactly one last flit for
+  every target of every command and every completion.
+* Most folds are proved on the units that drive them, by the ingress
+  issue, pipeline, coherence table and register block proofs (see Chain
+  of assumptions). Five that the accounting needs are not: an open for a
+  line with no open entry, the open counts, the atomic value to the
+  table, and the beats and atomic values to the formatter. These are
+  checked only to the depths of the slice jobs and in simulation. Two
+  folds of the miss tracker proof (the victim's notification and its
+  beats) are not proved either, but its properties do not rest on them.
+  Two links between units, the cleanup's source and line through the
+  sink's queue and the fill pass's response command, are checked only on
+  the slice. The slice as a whole is therefore proved only to the depths
+  below.
 * In the free environment, every property holds for 14 steps, which is
   about 9 cycles of traffic. That reaches error responses, protocol errors
   and the first AXI reads, but no fill.
@@ -1371,10 +1731,14 @@ The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 1 with random data and a reset in mid-traffic. It passes (615 responses,
 4,010 acks and cleanups, longest wait of a woken waiter 30 cycles) with
 every twin and every assertion of the slice on. The unit test
-``formal_units`` runs the three unit harnesses for 20,000 cycles on seed 1
-with random inputs and a reset in mid-traffic, and passes (4,900 acks,
-8,587 responses, 5,653 replays) in the simulator of ``make test``. Neither
-run measures how often the deeper cases occur.
+``formal_units`` runs the five simulated unit harnesses for 20,000 cycles
+on seed 1 with random inputs and a reset in mid-traffic, and passes (4,954
+acks, 8,482 responses, 5,754 replays, 109 two-flit WRs given a slot, 2,522
+cleanups into P0, 844 fill passes with targets and 361 fill passes of
+entries copied from a line buffer) in the simulator of ``make test``. The miss tracker harness draws its lines
+from four lines in two sets there, so that misses meet entries and line
+buffers of their line. Neither run measures how often the deeper cases
+occur.
 
 Cover points
 ============

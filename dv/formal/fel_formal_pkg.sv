@@ -45,6 +45,44 @@ package fel_formal_pkg;
     logic                    drsp_ready;
   } rsp_free_t;
 
+  // Whole ingress, with the pipeline, the formatter and the miss tracker as free choices
+  typedef struct packed {
+    logic        ready;
+    slice_t      slice;
+    logic        narrow;
+    logic [7:0]  thin;
+    logic        dreq_valid;
+    dreq_flit_t  dreq_flit;
+    logic        clnup_valid;
+    l1_id_t      clnup_src;
+    line_t       clnup_line;
+    line_t       full_line;
+    logic        fill_valid;
+    fill_req_t   fill;
+    logic        maint_valid;
+    set_t        maint_set;
+    way_t        maint_way;
+    logic        scrub_valid;
+    line_t       scrub_line;
+    logic        park;
+    wait_class_e wclass;
+    line_t       park_line;
+    hold_t       hold_unused;
+    logic        rsp_return;
+    logic        rsp_slot_free;
+    logic        ctab_free_valid;
+    line_t       ctab_free_line;
+    logic        ctab_free_full;
+    logic        mshr_free_valid;
+    line_t       mshr_free_line;
+    logic        wb_free;
+    logic        wpass_done_valid;
+    set_t        wpass_done_set;
+    logic        filled_valid;
+    set_t        filled_set;
+    way_t        filled_way;
+  } ingress_free_t;
+
   // Wait buffer inside the ingress, with the pipeline's outcome as a free choice
   typedef struct packed {
     logic        new_valid;
@@ -69,5 +107,40 @@ package fel_formal_pkg;
     set_t        filled_set;
     way_t        filled_way;
   } wait_free_t;
+
+  // Miss tracker and write-back buffer, with the pipeline's P1 to P3 as a free choice
+  typedef struct packed {
+    logic                req_valid;
+    line_t               req_line;
+    logic                req_read;
+    rsp_target_t         req_target;
+    logic                merge_go;
+    logic                alloc_go;
+    mshr_idx_t           alloc_pick;
+    way_t                alloc_way;
+    logic                alloc_wait_ctab;
+    logic                fill_ready;
+    logic                notify_valid;
+    mshr_idx_t           notify_idx;
+    mshr_idx_t           fill_rd_idx;
+    beat_t               fill_rd_beat;
+    logic                arready;
+    logic                r_valid;
+    mshr_idx_t           r_id;
+    logic [1:0]          r_resp;
+    poison_t             r_poison;
+    logic                wb_alloc_valid;
+    wb_idx_t             wb_alloc_lb;
+    pwl_idx_t            wb_alloc_pwl;
+    line_t               wb_alloc_line;
+    logic [BEATS-1:0]    wb_valid;
+    wb_idx_t [BEATS-1:0] wb_idx;
+    logic                awready;
+    logic                wready;
+    logic                b_valid;
+    pwl_idx_t            b_id;
+    logic [1:0]          b_resp;
+    rsp_target_t         tracked;
+  } mshr_free_t;
 
 endpackage

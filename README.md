@@ -48,7 +48,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
-  however many misses reach its set.
+  however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
+  write-backs it waits for have their B: those in the slice at START and those of lines in range begun while the walk
+  runs. Misses that go on after the walk do not hold it.
 
 ## Layout
 
@@ -104,7 +106,7 @@ specification's target only where the last column says so.
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 93 of 94, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 140 ps to spare by the synthesis estimate, 272,923 cells of which 61,871 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
@@ -120,13 +122,14 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 
 | Configuration | States | Time | Result |
 |---|---|---|---|
-| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,608,732 | 97 s | no error, no deadlock |
-| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO | 428,088 | 15 s | no error, no deadlock |
-| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 2,115,668 | 113 s | no error, no deadlock |
-| Message model, 3/3/3 without evictions on their own | 2,029,118 | 183 s | no error, no deadlock |
-| Message model, 4/2/2 | 1,105,863 | 129 s | no error, no deadlock |
+| Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,154,066 | 66 s | no error, no deadlock |
+| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO, one parity fault | 1,405,739 | 46 s | no error, no deadlock |
+| Message model, 3 L1s, 2 lines, threshold 2, writes, CAS, AMO and SC without reservations (every SC succeeds) | 552,323 | 29 s | no error, no deadlock |
+| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 45 s | no error, no deadlock |
+| Message model, 3/3/3 with evictions | 2,551,799 | 182 s | no error, no deadlock |
+| Message model, 4/2/2 | 836,482 | 67 s | no error, no deadlock |
 | Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
+| Pipeline model, two live requests, drain check | 731,455 | 27 s | no error, no deadlock, drains |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
@@ -136,8 +139,10 @@ the chain of unit assumptions):
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
 | Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
-| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands and P2 outcomes in the form the other unit proofs take |
-| Ingress issue into P0 (issue_kind) | proved by k-induction: wait slots, operations into P0 and response credits in the form the wait buffer, pipeline and formatter proofs take |
+| Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
+| Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0 and response credits in the form the wait buffer, pipeline and formatter proofs take |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take |
+| Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
 | Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
 | Free environment, bounded model check (bmc) | every property holds to depth 14 |
 | One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
@@ -184,21 +189,27 @@ Targets and checks not met:
   FULL_INVAL. The flush job (flush_cover) reaches a line response and an answered INVAL with free timing, on one line
   with L1 0 alone, and checks no assertion. The replay of a woken waiter within the
   specification's bound is asserted in simulation only, because credit backpressure leaves no provable bound.
-- The models are cut down to fit the specification's five-minute limit on two threads. Atomics (LL, SC, CAS, AMO) run
-  only at two L1s and without the parity fault, 3/3/3 runs without evictions on their own, the parity fault runs
-  only at 3/2/2 and 2/3/1, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
-  183 s and 3/2/2 up to 207 s on a busy machine, so under heavier load they can reach the limit and fail. The pipeline
-  model does not include flush operations, so the flush wait bound is checked by the RTL's assertions, the unit
-  proof of the wait buffer and test_flush_starve_set only.
+- The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
+  run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
+  them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
+  reservations, so their clearing rules are never checked. Atomics with a parity fault run only at two L1s (4,369,738
+  states in 233 s at three, too close to the limit), the parity fault is not run at 3/3/3 or 4/2/2, those two use
+  one-deep coherence channels, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
+  182 s, so under heavier load it can reach the limit and fail. The pipeline model does not include flush
+  operations, so the flush wait bound is checked by the RTL's assertions, the unit proof of the wait buffer,
+  test_flush_starve_set and test_flush_miss_ahead only.
+- A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
+  unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
+  stream keeps the pending-write list full, and test_flush_under_miss_stream runs a range flush under a steady miss
+  stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. No
+  test parks a request to the range across the walk, builds a chain of write-backs of one line at the end of the walk,
+  or returns an error B on a write-back the flush waits for.
 
 Weaknesses found by tests or reasoning and not fixed:
 
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
-  most one fill), so test_flush_starve_set reads wait-buffer and pipeline state to check it and breaks on a rename.
-- No test places a miss directly ahead of a flush operation over a line outside the flush range (the line filled
-  afterwards must be evicted if it is in range).
-- The coherence unit's testbench (the mutants' test for the table) does not notice a dropped "answer beyond the count"
-  error; the table's own unit testbench and the coherence unit proof do.
+  most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
+  and break on a rename.
 - Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
 
 No test is listed as failing in dv/known_issues.txt.
