@@ -1,5 +1,6 @@
 -f dv/formal/sizes.f
 rtl/fel_pkg.sv
+rtl/fel_sat_counter.sv
 rtl/fel_csr.sv
 dv/formal/fel_formal_reset_start.sv
 dv/formal/fel_csr_formal.sv
