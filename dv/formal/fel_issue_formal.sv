@@ -22,7 +22,7 @@ module fel_issue_formal
     input logic                   i_flush_start,
     input logic                   i_flush_leave,
     input logic                   i_ctab_flush_open,
-    input logic                   i_wb_idle,
+    input logic                   i_wb_wait,
     input logic                   i_scrub_valid,
     input line_t                  i_scrub_line,
     input logic                   i_p2_park,
@@ -77,7 +77,9 @@ module fel_issue_formal
       .o_maint_op       (maint_op),
       .i_leave          (i_flush_leave),
       .i_ctab_flush_open(i_ctab_flush_open),
-      .i_wb_idle        (i_wb_idle)
+      .o_wb_mark        (),
+      .o_wb_track       (),
+      .i_wb_wait        (i_wb_wait)
   );
 
   fel_ingress u_ingress (
