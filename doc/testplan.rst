@@ -1146,10 +1146,17 @@ not need the three simulation-only folds, which the solver does not see.
    * - a_issue_op_classified, a_issue_first_classified,
        a_issue_queue_classified, a_issue_slots_classified
      - An operation into P0 has a wait slot exactly when it is not a fill
-       or a cleanup, and a request without an error has a known opcode
-       and AMO code and is aligned if atomic. The same holds of the first
-       flit of a write, every request in the request queue and every wait
-       slot, whose kind is a request, flush or scrub.
+       or a cleanup, goes by set and way only as a flush operation, and a
+       request without an error has a known opcode and AMO code and is
+       aligned if atomic. The same holds of the first flit of a write,
+       every request in the request queue and every wait slot, whose kind
+       is a request, flush or scrub.
+   * - a_issue_flush_formed
+     - The walker's flush operation is the tag-zero line of its set, by
+       set and way, with every other field zero.
+   * - a_issue_fill_into_p0
+     - A fill taken at the ingress's fill port enters P0 in the same
+       cycle, as offered, and no other fill enters P0.
    * - a_issue_credit_held
      - The ingress takes a response credit only while it holds one.
    * - a_issue_carried_once, a_issue_age_order, a_issue_queue_shape
@@ -1368,7 +1375,7 @@ one (``a_issue_credit_held``).
      - Ingress, with the flush walker
      - ``issue_kind`` (``a_issue_op_classified``, with the same form
        proved of the first flit of a write, the request queue and the
-       wait slots), apart from the set-and-way flag, which is not proved
+       wait slots)
    * - The second flit of a WR follows its first at once, carries the
        first's ``src``, ``tid``, ``op`` and ``addr`` with ``last`` set,
        and only a WR has two flits (``fel_ingress_formal``)
@@ -1382,8 +1389,7 @@ one (``a_issue_credit_held``).
        tag-zero line of its set, every other field zero
        (``fel_ingress_formal``)
      - Flush walker
-     - Not proved. The walker sets these fields to constants and only the
-       set and way vary.
+     - ``issue_kind`` (``a_issue_flush_formed``)
    * - Requests pass P1 to P3 one a cycle with the tracker looked up in
        P1, a merge or an allocation in P3 follows that lookup corrected
        for the commands of P3 in its P1 and P2, an allocation takes an
@@ -1400,7 +1406,7 @@ one (``a_issue_credit_held``).
    * - A fill request taken at the handshake enters P0 in the same cycle,
        as the tracker offers it (``fel_mshr_formal``)
      - Ingress
-     - Not proved
+     - ``issue_kind`` (``a_issue_fill_into_p0``)
    * - An entry that waits for its victim's invalidation is notified
        once, after its allocation (``fel_mshr_formal``)
      - Coherence table
@@ -1623,7 +1629,12 @@ unfolded in ``fel_pipe_formal``, ``pipe_kind`` fails on
 opcode into ``ERR_OPCODE`` it fails on ``a_pipe_request_answered_once``,
 so the ingress's classification is really needed. With the APB data
 allowed to change between setup and access, ``csr_kind`` fails on
-``a_csr_l1_present_range``.
+``a_csr_l1_present_range``. On scratch copies of the RTL, a fill port
+that also signals ready while a cleanup is granted makes ``issue_kind``
+fail on ``a_issue_fill_into_p0``, a walker operation with a nonzero tag
+on ``a_issue_flush_formed``, and a scrub sent by set and way on
+``a_issue_op_classified``. Each failed in the induction step, since three
+steps from reset reach none of these.
 
 The flush job reaches its cover point only when the solver is asked at
 the step of the trace itself (``skip`` in the job). Asked at step 27, it

@@ -188,8 +188,9 @@ module fel_issue_formal
   // ---------------------------------------------------------------------
   // A request without an error has a known opcode and AMO code, and an atomic is aligned. This
   // holds for every request held on the way: the first flit of a write, the request queue and
-  // the wait slots of requests. The request queue of two entries has its tail a count past its
-  // head.
+  // the wait slots of requests, and only a flush operation goes by set and way. The walker's
+  // flush operation is its set's tag-zero line and way with every other field zero. The request
+  // queue of two entries has its tail a count past its head.
   function automatic logic classified(req_t req);
     logic known;
     logic aligned;
@@ -205,8 +206,17 @@ module fel_issue_formal
   logic              queue_right;
   logic [WAIT_N-1:0] slots_right;
   logic              op_right;
+  pipe_op_t          flush_expected;
+  logic              flush_right;
 
   always_comb begin
+    flush_expected           = '0;
+    flush_expected.kind      = OPK_FLUSH;
+    flush_expected.req.line  = make_line('0, line_set(maint_op.req.line), SLICE);
+    flush_expected.maint_way = maint_op.maint_way;
+    flush_expected.by_way    = 1'b1;
+    flush_right = !maint_valid || maint_op == flush_expected;
+
     first_right = !u_ingress.first_valid_r || classified(u_ingress.first_r);
     queue_shape = u_ingress.u_dreq_queue.count_r <= 2'(DREQ_DEPTH) &&
         u_ingress.u_dreq_queue.tail_r == u_ingress.u_dreq_queue.head_r +
@@ -219,10 +229,12 @@ module fel_issue_formal
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       slots_right[i] = !u_ingress.u_wait.used[i] ||
           (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} &&
-           (u_ingress.u_wait.kind_r[i] != OPK_REQ || classified(u_ingress.u_wait.req_r[i])));
+           (u_ingress.u_wait.kind_r[i] != OPK_REQ || classified(u_ingress.u_wait.req_r[i])) &&
+           (!u_ingress.u_wait.by_way_r[i] || u_ingress.u_wait.kind_r[i] == OPK_FLUSH));
     end
     op_right = !op_valid || (op.has_slot == !(op.kind inside {OPK_FILL, OPK_CLNUP}) &&
-                             (op.kind != OPK_REQ || classified(op.req)));
+                             (op.kind != OPK_REQ || classified(op.req)) &&
+                             (!op.by_way || op.kind == OPK_FLUSH));
   end
 
   // ---------------------------------------------------------------------
@@ -231,8 +243,10 @@ module fel_issue_formal
   // A new operation takes a slot only when one is free and parks at once exactly when it is
   // ordered behind an older slot. At most one operation enters P0 a cycle, and a slotted one is
   // the replay or the new operation with its own slot and line. Only the flush walk names a set
-  // and way, and a response credit is taken only while one is held.
+  // and way, a response credit is taken only while one is held, and a fill taken at its port
+  // enters P0 in the same cycle as offered.
   logic alloc_right;
+  logic fill_right;
   logic p0_right;
   logic credit_right;
   logic grants_right;
@@ -254,6 +268,8 @@ module fel_issue_formal
           op.holder == '0;
     end
     credit_right = !u_ingress.take_credit || u_ingress.credit_r != '0;
+    fill_right = (i_fill_valid && u_ingress.o_fill_ready) == (op_valid && op.kind == OPK_FILL) &&
+        (!(op_valid && op.kind == OPK_FILL) || (op.fill == i_fill && op.req.line == i_fill.line));
   end
 
   // ---------------------------------------------------------------------
@@ -269,10 +285,12 @@ module fel_issue_formal
       a_issue_queue_classified : assert (queue_right);
       a_issue_slots_classified : assert (slots_right == '1);
       a_issue_op_classified : assert (op_right);
+      a_issue_flush_formed : assert (flush_right);
       a_issue_alloc_legal : assert (alloc_right);
       a_issue_one_into_p0 : assert (grants_right);
       a_issue_p0_slot : assert (p0_right);
       a_issue_credit_held : assert (credit_right);
+      a_issue_fill_into_p0 : assert (fill_right);
     end
   end
 `endif
