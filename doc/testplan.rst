@@ -1260,8 +1260,11 @@ not proved. The miss tracker proof takes the pipeline's commands, while
 the pipeline's harness leaves the tracker free, so that link runs one
 way only.
 
-Where a row is not proved, the slice jobs check it to their depths: 14
-steps in ``bmc``, 24 in ``line_bmc`` and 44 in ``story_bmc``.
+Where a row is not proved but a property of the slice harness covers it,
+the slice jobs check it to their depths: 14 steps in ``bmc``, 24 in
+``line_bmc`` and 44 in ``story_bmc``. The last two
+were run before the write-back buffer's flush tracking and the split
+register counters came in (see Results).
 
 The response credits need a short argument, because no single unit holds
 them. Take the ingress's credits, plus one for each request or fill in P1
@@ -1483,13 +1486,23 @@ Results
 
 ``make formal`` starts all 21 jobs at once, each a single process, and fails if
 any of them fails, is undecided or times out (10 minutes each). The eight
-slice jobs take one to five minutes each and the thirteen unit jobs
-seconds to two minutes. The run times below were measured by running the
-targets of ``make formal`` two at a time (``make formal-JOB``) on a
-shared machine whose load average was between 8 and 18 on its 8 cores,
-the ingress and miss tracker jobs one at a time with a load average
-between 13 and 17. The whole target with all 21 jobs at once was not
-run.
+slice jobs take one to nine minutes each and the thirteen unit jobs
+seconds, apart from ``ingress_kind`` at about a minute. That is more jobs
+than the 8 cores of the machine we measured on, and on a smaller machine
+the targets should be run a few at a time. The run times below were
+measured by running the targets of ``make formal`` two at a time
+(``make formal-JOB``) on a shared machine whose load average was between
+7 and 10 on its 8 cores. The process time of each slice job was within
+about a quarter of the wall time given here. The whole target with all 21
+jobs at once was not run. Its wall time on free cores is bounded below by
+its longest job, ``flush_cover`` at about 8.6 minutes.
+
+The unit jobs, ``bmc`` and ``flush_cover`` were run on the present RTL.
+The other six slice jobs (``cover``, ``line_bmc``, ``line_cover``,
+``story_bmc``, ``story_cover`` and ``atomic_cover``) were last run before
+the write-back buffer's flush tracking and the split register counters
+came in, and their rows give that run. They were not repeated on the
+present RTL.
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
@@ -1508,7 +1521,7 @@ means exactly that.
      - abc bmc3
      - No counterexample to any property from reset
      - 14
-     - 154 s
+     - 108 s
    * - ``cover``
      - btormc
      - Every cover point of the free environment reached, the last at step 12
@@ -1543,12 +1556,12 @@ means exactly that.
      - btormc
      - A completed line response and an INVAL answered after a flush, in one trace, reached at step 28
      - 30 (checked from step 28)
-     - 317 s
+     - 514 s
    * - ``coh_kind``
      - smtbmc yices
      - Every coherence unit property proved
      - unbounded (induction, k = 3)
-     - 3 s
+     - 4 s
    * - ``coh_cover``
      - btormc
      - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
@@ -1583,7 +1596,7 @@ means exactly that.
      - smtbmc yices
      - Every ingress issue property proved
      - unbounded (induction, k = 3)
-     - 4 s
+     - 5 s
    * - ``csr_kind``
      - smtbmc yices
      - L1_PRESENT range proved
@@ -1593,7 +1606,7 @@ means exactly that.
      - smtbmc yices
      - Every ingress property proved
      - unbounded (induction, k = 3)
-     - 106 s
+     - 73 s
    * - ``ingress_cover``
      - btormc
      - A reassembled WR given a slot and one parked at once, a cleanup
@@ -1601,19 +1614,19 @@ means exactly that.
        waiting behind a queued request, and a queued cleanup of the
        FULL_INVAL line reported, all by step 6
      - 12
-     - 6 s
+     - 5 s
    * - ``mshr_kind``
      - smtbmc yices
      - Every miss tracker property proved
      - unbounded (induction, k = 3)
-     - 9 s
+     - 8 s
    * - ``mshr_cover``
      - btormc
      - A fill pass of an entry copied from a line buffer, of an entry that
        waited for the B of its line's write, and of an entry with two
        merged targets reached at steps 13, 15 and 20
      - 24
-     - 18 s
+     - 15 s
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
@@ -1643,7 +1656,10 @@ cleanup allowed (one sent before the INVAL) was reached at step 27 in
 5 minutes. With both L1s and any tid in the environment, a search from
 step 22 timed out at step 22, and ``abc bmc3`` on an assertion that the
 point is never reached had finished frame 22 after 4.7 minutes when we
-stopped it. In the trace the line response ends at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
+stopped it. On the present RTL the job took 514 s of its 600 s limit, up
+from 317 s before the write-back buffer's flush tracking came in, so a
+small change to the slice can push it past the time-out. In the trace of
+the earlier run the line response ends at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
 step 25 and the entry retires at step 28, and no flit of the line
 response is poisoned. The same sequence, driven in the simulator on the
 slice without the data cut, retired the INVAL at step 27.
@@ -1746,7 +1762,8 @@ every twin and every assertion of the slice on. The unit test
 on seed 1 with random inputs and a reset in mid-traffic, and passes (4,954
 acks, 8,482 responses, 5,754 replays, 109 two-flit WRs given a slot, 2,522
 cleanups into P0, 844 fill passes with targets and 361 fill passes of
-entries copied from a line buffer) in the simulator of ``make test``. The miss tracker harness draws its lines
+entries copied from a line buffer). Both ran in the simulator of ``make
+test``, in about a second each. The miss tracker harness draws its lines
 from four lines in two sets there, so that misses meet entries and line
 buffers of their line. Neither run measures how often the deeper cases
 occur.

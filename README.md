@@ -140,7 +140,7 @@ the chain of unit assumptions):
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
 | Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
 | Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
-| Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0 and response credits in the form the wait buffer, pipeline and formatter proofs take |
+| Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0, fills and response credits in the form the wait buffer, pipeline, miss tracker and formatter proofs take |
 | Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take |
 | Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
 | Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
@@ -178,17 +178,29 @@ Targets and checks not met:
   the slow one lacks. What this leaves out of the BC figures was not checked.
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
   directory check and its probes inside the slice, and the tests that need them stop with a fatal error.
-- Formal: the exactly-once accounting is proved without a bound on four units (coherence table with sink, response
-  formatter, wait buffer, pipeline), but not on the whole slice. Most of their input assumptions are proved on the
-  units that drive them (the test plan's chain of assumptions), but five are checked only by the bounded slice jobs
-  and in simulation: a table open for a line with no open entry, the open counts that come from the directory, and
-  the atomic values and response beats that the data array sends. The ingress request and cleanup queues (apart from
-  the form of the requests held) and the miss tracker's delivery of a fill to its targets have no unit proof. abc pdr
-  on the coherence unit was undecided after ten minutes. With free timing the free and one-line jobs reach no
-  completed line response, and no slice job reaches an eviction with write-back, a BCAST_INVAL answered or a
-  FULL_INVAL. The flush job (flush_cover) reaches a line response and an answered INVAL with free timing, on one line
-  with L1 0 alone, and checks no assertion. The replay of a woken waiter within the
-  specification's bound is asserted in simulation only, because credit backpressure leaves no provable bound.
+- Formal: the exactly-once accounting is proved without a bound unit by unit (coherence table with sink, ingress,
+  wait buffer, pipeline, miss tracker with write-back buffer, response formatter), but not on the whole slice. The
+  claim for the slice rests on the test plan's chain of assumptions, which names for every input assumption of these
+  proofs the unit and job that prove it. Five assumptions that the accounting needs are not proved and are checked
+  only by the bounded slice jobs (14, 24 and 44 steps) and in simulation: a table open for a line with no open entry,
+  the open counts that come from the directory, and the atomic values and response beats that the data array sends.
+  Two links between units are checked the same way only: a cleanup's source and line through the sink's queue, and
+  the response command that a fill pass sends for its targets. The miss tracker proof also takes the victim's
+  notification and beats without proof (its properties held without them in a trial run) and sees no data. Where two
+  unit proofs each take a fact of the other (ingress and pipeline, pipeline and coherence table), the composition is
+  argued from the RTL and not proved. line_bmc, story_bmc and the slice cover jobs other than flush_cover were last
+  run before the write-back buffer's flush tracking and the split register counters came in. abc pdr on the
+  coherence unit was undecided after ten minutes. With free timing the free and one-line jobs reach no completed line
+  response, and no slice job reaches an eviction with write-back, a BCAST_INVAL answered or a FULL_INVAL. The flush
+  job (flush_cover) reaches a line response and an answered INVAL with free timing, on one line with L1 0 alone, and
+  checks no assertion. It is fragile: the point is reached only when the solver is asked at step 28 itself, and asked
+  from step 27 it had not answered after 10 minutes, so a change to the slice can make it time out. The replay of a
+  woken waiter within the specification's bound is asserted in simulation only, because credit backpressure leaves no
+  provable bound.
+- `make formal` starts all 21 jobs at once, one process each, which is more jobs than cores on the 8-core machine the
+  figures come from. The jobs then compete, and the slice jobs slow down and can reach their 10-minute time-out
+  (flush_cover already takes 514 s when run two jobs at a time), so on such a machine the `formal-` targets should be
+  run a few at a time, for example with `make -j2`.
 - The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
   run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
   them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
