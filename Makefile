@@ -81,14 +81,15 @@ clean:
 FORMAL_JOB = rm -rf $(BUILD)/formal/$(2) && sby -d $(BUILD)/formal/$(2) -f dv/formal/$(1).sby $(2) \
   > $(BUILD)/formal/$(2).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(2).log; exit $$status
 
-# Slice jobs and unit induction jobs, every one at once, one core each
-FORMAL_TASKS = bmc cover line_bmc line_cover story_bmc story_cover atomic_cover flush_cover
+# Slice jobs and unit induction jobs, one core each
+FORMAL_TASKS = flush_cover story_cover line_bmc bmc cover line_cover atomic_cover story_bmc
 UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover pipe_kind \
   issue_kind csr_kind ingress_kind ingress_cover mshr_kind mshr_cover
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 
+# At most one job per core, the longest first, so that none of them runs slow against its time-out
 formal:
-	$(MAKE) -j$(words $(FORMAL_TASKS) $(UNIT_FORMAL_TASKS)) $(addprefix formal-,$(FORMAL_TASKS)) \
+	$(MAKE) -j$(JOBS) $(addprefix formal-,$(FORMAL_TASKS)) \
 	  $(addprefix formal-unit-,$(UNIT_FORMAL_TASKS))
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:

@@ -28,7 +28,9 @@ flush_cover: mode cover
 flush_cover: depth 30
 flush_cover: skip 28
 multiclock off
-timeout 600
+# The flush story's trace is reached in 5 to 9 minutes on one core
+~flush_cover: timeout 600
+flush_cover: timeout 1200
 
 [engines]
 bmc: abc bmc3
