@@ -1484,18 +1484,17 @@ cycles in Verilator, whose random stream differs (seed 1 in both).
 Results
 -------
 
-``make formal`` starts all 21 jobs at once, each a single process, and fails if
-any of them fails, is undecided or times out (10 minutes each). The eight
-slice jobs take one to nine minutes each and the thirteen unit jobs
-seconds, apart from ``ingress_kind`` at about a minute. That is more jobs
-than the 8 cores of the machine we measured on, and on a smaller machine
-the targets should be run a few at a time. The run times below were
+``make formal`` runs its 21 jobs one per core (make's job count, the
+number of cores by default), the longest first, each a single process,
+and fails if any of them fails, is undecided or times out (10 minutes
+each, 20 for ``flush_cover``). The eight slice jobs take one to nine
+minutes each and the thirteen unit jobs seconds, apart from
+``ingress_kind`` at about a minute. The run times below were
 measured by running the targets of ``make formal`` two at a time
 (``make formal-JOB``) on a shared machine whose load average was between
 7 and 10 on its 8 cores. The process time of each slice job was within
-about a quarter of the wall time given here. The whole target with all 21
-jobs at once was not run. Its wall time on free cores is bounded below by
-its longest job, ``flush_cover`` at about 8.6 minutes.
+about a quarter of the wall time given here. Its wall time on free cores
+is bounded below by its longest job, ``flush_cover`` at about 8.6 minutes.
 
 The unit jobs, ``bmc`` and ``flush_cover`` were run on the present RTL.
 The other six slice jobs (``cover``, ``line_bmc``, ``line_cover``,

@@ -197,10 +197,9 @@ Targets and checks not met:
   from step 27 it had not answered after 10 minutes, so a change to the slice can make it time out. The replay of a
   woken waiter within the specification's bound is asserted in simulation only, because credit backpressure leaves no
   provable bound.
-- `make formal` starts all 21 jobs at once, one process each, which is more jobs than cores on the 8-core machine the
-  figures come from. The jobs then compete, and the slice jobs slow down and can reach their 10-minute time-out
-  (flush_cover already takes 514 s when run two jobs at a time), so on such a machine the `formal-` targets should be
-  run a few at a time, for example with `make -j2`.
+- `make formal` runs its 21 jobs one per core (make's job count, the number of cores by default), the longest first.
+  flush_cover took 514 s when run two jobs at a time on a loaded machine, so it has a 20-minute time-out instead of
+  the others' 10 minutes.
 - The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
   run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
   them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
