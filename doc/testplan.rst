@@ -1493,7 +1493,7 @@ minutes each and the thirteen unit jobs seconds, apart from
 measured by running the targets of ``make formal`` two at a time
 (``make formal-JOB``) on a shared machine whose load average was between
 7 and 10 on its 8 cores. The process time of each slice job was within
-about a quarter of the wall time given here. Its wall time on free cores
+about a quarter of the wall time given here. The whole target's wall time on free cores
 is bounded below by its longest job, ``flush_cover`` at about 8.6 minutes.
 
 The unit jobs, ``bmc`` and ``flush_cover`` were run on the present RTL.
