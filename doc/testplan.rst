@@ -608,18 +608,20 @@ Tests
        every answer retires exactly one count, with its depth stated.
      - One response, one count
      - the accounting of the coherence table and sink, the formatter, the
-       wait buffer and the pipeline proved by induction, the slice bounded
-       (make formal); depths and gaps in the Formal section
+       wait buffer, the pipeline, the ingress and the miss tracker proved
+       by induction, the slice bounded (make formal); depths and gaps in
+       the Formal section
    * - gate-level top-level test
-     - The synthesized netlist runs test_shared_random briefly and, started
-       from X, leaves reset with every control output known.
+     - The synthesized netlist runs test_hit_latency and, started from X,
+       leaves reset with every control output known.
      - Reset rules
-     - planned
+     - passes (make pnr)
    * - timing at 533 MHz
-     - Synthesis and layout at the slow and fast corners.
+     - Synthesis and layout at the slow and fast corners, every path group
+       with no negative slack, the ports at BC also against the BC tree.
      - 533 MHz
-     - synthesis estimate meets it at the slow corner (make synth); layout
-       planned
+     - synthesis estimate meets it at the slow corner (make synth); the
+       routed layout meets setup and hold at WC and BC (make pnr)
 
 Formal
 ======

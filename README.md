@@ -107,13 +107,31 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 140 ps to spare by the synthesis estimate, latest path u_sink.clnup_r to u_ctab.error_count_r; 272,923 cells of which 61,871 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 140 ps to spare by the synthesis estimate, 272,923 cells of which 61,871 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets) and 0 router violations; 600 s of layout on 8 cores | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup -113.9 ps at WC (-2,744.7 ps in all), +395.4 ps at BC; hold +8.4 ps at WC, +2.3 ps at BC | no negative slack at 1,876 ps | not met |
-| Size after routing (make pnr) | 392,681 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 168,924 um2 of cells and macros, 58.7% of a 287,966 um2 core (540.9 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 178 s | equivalent | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 156 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.state_r to u_pipe.u_tagdir.p1_same_next_r; 275,793 cells of which 62,019 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 156 ps to spare by the synthesis estimate, 275,793 cells of which 62,019 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 760 s of layout on 7 cores | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +155.6 ps at WC and +449.5 ps at BC, hold +47.4 ps at WC and +7.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 62,087 sinks, latency 397.0 to 528.0 ps at WC (mean 502.7 ps, 289.1 ps at BC), worst skew between a launching and a capturing register 150.5 ps; the registers lie between 500 and 528 ps and the earliest sinks are data array macros | | |
+| Hold buffers inserted by the layout (make pnr) | 4,244 (3,074 after the clock tree, 1,170 after global routing) | | |
+| Size after routing (make pnr) | 311,829 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 161,927 um2 of cells and macros, 56.2% of a 288,227 um2 core (541.1 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 263 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
+
+Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
+virtual clock whose latency is the tree's mean at WC (the constraints say why), and at BC once more against the BC
+tree's mean, the last rows. A path that starts or ends at a macro counts in the macro group only.
+
+| Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
+|---|---|---|---|---|---|
+| WC setup | +155.6 ps | +184.0 ps | +687.0 ps | +198.9 ps | +195.9 ps |
+| WC hold | +133.5 ps | +47.4 ps | +388.8 ps | +508.3 ps | +116.9 ps |
+| BC setup | +515.5 ps | +996.3 ps | +1,212.8 ps | +449.5 ps | +523.6 ps |
+| BC hold | +307.6 ps | +7.0 ps | +19.1 ps | +353.8 ps | +25.7 ps |
+| BC setup, port clock at the BC tree | +746.4 ps | | +981.9 ps | +449.5 ps | |
+| BC hold, port clock at the BC tree | +76.7 ps | | +250.0 ps | +353.8 ps | |
+
+Every group has zero total negative slack and no failing end. The groups hold 21,913 input-to-register ends,
+68,641 register-to-register, 619 register-to-output, 11 input-to-output and 15,900 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -153,27 +171,21 @@ the chain of unit assumptions):
 
 Targets and checks not met:
 
-- The layout of the whole slice (`make pnr`) routes with no router violation, but it misses setup at WC (next item).
-  No DRC or LVS beyond the router's own check was run. The layout figures come from one run of make pnr in a working
-  tree on 8 cores, which fails only on the WC setup slack; make pnr has not been run from a clean clone. The first layouts stopped in detailed routing with about 4,000
-  M4 spacing faults and shorts at the pin edges of the tag and directory macros (fakeregfile_128x64), 3,614 with the
-  macro placer's packing and 4,188, 3,901 and 4,099 with a hand placement on three versions of the RTL. These macros
-  carry 211 signal pins on M4 at a 0.144 um pitch along one long edge, and their own M4 supply rails start 24 nm
-  behind the pins, closer than wide M4 may come. In the three columns whose pins lay under an M5 track the router
-  dropped a via onto every pin, and those columns held 3,802 of the 3,974 faults in the last report. The hand
-  placement of syn/pnr/macro_place.tcl now puts every pin edge 32 nm past an M5 track and blocks M5 in front of the
-  pins, and with that the layout routed with no fault.
-- After routing, with extracted parasitics, the slice misses setup at WC by 113.9 ps (-2,744.7 ps in all) and meets
-  hold at both corners (+8.4 ps at WC, +2.3 ps at BC). In the layout before this one (synthesis at the clock itself)
-  the worst path ran from the input i_apb_pwdata[0] to u_csr.ecc_scrub_drop_count_r[20] through 37 hold buffers
-  (992 ps). Their likely cause, read from that path and not checked further, is that the input's minimum delay
-  (94 ps) counts from the ideal clock while the capturing register sees about 600 ps of clock tree; hold repair
-  reported 14,440 ends short of hold before it ran. The input constraints were not changed. The worst path between
-  registers there missed by 45.1 ps (u_csr.axi_rerr_count_r[0] to u_csr.axi_rerr_count_r[26]), the carry chain of a
-  32-bit error counter's increment, which has not been restructured. The paths of the last layout were not broken
-  down by kind.
-- Clock tree synthesis inserted 64,382 hold buffers in the first layout attempt (about one cell in six). Why so
-  many ends need them at BC was not analysed.
+- No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
+  on a clean clone of commit efd3a6d on 7 cores. The commits after it change no file in rtl/, syn/ or tools/.
+- The port clock keeps the slow corner's tree latency (520 ps, read from the layout before the last one) at both
+  corners, which is pessimistic for output hold and optimistic for input hold at BC, where the tree is about half as
+  deep. The sign-off report therefore times the ports at BC a second time with the port clock at the BC tree's mean,
+  and both timings must pass. The value in the constraints is an estimate from an earlier layout: the last layout's
+  tree came out at a mean of 502.7 ps at WC.
+- Between the global routing estimate and the extracted routed layout the output paths lost up to 41 ps of hold at
+  BC, because the estimated clock wires are slower than the routed ones and an output's hold at BC depends on the
+  tree's absolute latency. The layout repairs hold with 60 ps more uncertainty from the slice clock to the port clock
+  from the clock tree to global routing, and removes it before detailed routing. The two layouts without it failed BC
+  hold at the outputs by 38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths
+  at BC (61,469 hold buffers after the clock tree) and that run was stopped.
+- The worst register-to-register hold slack at BC is +7.0 ps, and no hold margin was kept there beyond the repair's
+  own zero.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
@@ -221,6 +233,5 @@ Weaknesses found by tests or reasoning and not fixed:
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
   and break on a rename.
-- Six outputs have no slew limit in the constraints (the worst, o_drsp_flit[51], about 1,215 ps after global routing).
 
 No test is listed as failing in dv/known_issues.txt.
