@@ -122,6 +122,14 @@ the deadlock argument needs.
 ``o_dreq_ready`` can be low at any time, and the slice makes no promise about
 when it returns high other than the latency bound in `Performance`_.
 
+Every port belongs to ``i_clk`` (533 MHz, 1,876 ps), and ``i_slice_id`` is a
+static strap. The port budgets count from the clock edge at the neighbouring
+unit's flops, which sit at the end of the same tile clock tree as the slice's
+own registers. An input changes between 5% and 30% of the period after that
+edge. Between an output pin and the neighbour's flops the neighbour's logic
+takes between 5% and 30% of the period, and the output drives a load of
+about four buffer inputs within the library's transition limit.
+
 Direct request
 --------------
 
