@@ -82,7 +82,8 @@ L1s and two sets of two ways. `make mutants` runs every deliberate one-line faul
 test. `make test-open` runs the unit testbenches and a subset of the top-level tests in Verilator without coverage.
 `make model`, `make synth` and `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) run outside CI. The README in tools/ names the tools behind each target. The whole CI
-run took 15 minutes on a clean clone on 8 cores, with a layout running beside it.
+run took 25 minutes on a clean clone on 8 cores, with other simulations and proofs running beside it, of which
+`make formal` took about 10 minutes, bounded by flush_cover.
 
 ## Measured results
 
@@ -105,7 +106,7 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,401 of 1,401), branches 100.0% (816 of 816), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,417 of 1,417), branches 100.0% (810 of 810), 16 of 16 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 156 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.state_r to u_pipe.u_tagdir.p1_same_next_r; 275,793 cells of which 62,019 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 156 ps to spare by the synthesis estimate, 275,793 cells of which 62,019 registers | 533 MHz | met by the estimate |
@@ -167,6 +168,32 @@ the chain of unit assumptions):
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
 | Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a line response and an INVAL answered after a flush with free timing (flush_cover, step 28), and a retired FULL_INVAL (on the coherence unit only) |
 
+## Release 1.0
+
+Version 1.0 (git tag `v1.0`) is the slice of the feature list above, with every unit built and wired into the top and
+every use case of the specification passing its acceptance test. It was released when `make lint elab test coverage
+formal mutants` had passed on a clean clone with an empty HOME (`.ci/run`) and `make pnr` had passed on a clean clone
+at both corners. The commits after the layout's change no file in rtl/, syn/ or tools/, and those after the CI run
+change only this README, the test plan and the interface's paragraph on port timing.
+
+| Figure | Release 1.0 | Specification | Measured by |
+|---|---|---|---|
+| Hit, first beat after acceptance | 6 cycles | at most 8 | make test |
+| All-hit read stream from eight L1s, response beats busy | 100% | at least 90% | make test |
+| Misses in flight and lines per cycle, 80-cycle memory, dirty victims | 24, 0.250 | 24, 0.25 | make test |
+| Write ack after the last coherence ack | 4 cycles | at most 4 | make test |
+| Worst request of the contention test | 489 cycles | at most 4,000 | make test |
+| Lines and branches covered | 100.0% and 100.0%, 16 of 16 cover points | at least 90% | make coverage |
+| Deliberate one-line faults killed | 98 of 99, one waived | at most two waived | make mutants |
+| Exactly-once accounting | proved by k-induction unit by unit, slice bounded (see Known issues) | | make formal |
+| Protocol models | no error and no deadlock in every configuration | | make model |
+| Clock after routing, WC and BC | 533 MHz met, worst setup +155.6 ps, worst hold +7.0 ps | 533 MHz | make pnr |
+| Routed layout | 0 router violations, 0 unrouted nets, routed netlist equivalent to the RTL | | make pnr |
+
+The known issues below hold for this release. None of them is a data corruption or a hang: they are checks run
+short of the whole slice (formal chain, model sizes, DRC and LVS), gaps in the tests, and notes on how the figures
+were taken.
+
 ## Known issues
 
 Targets and checks not met:
@@ -200,8 +227,7 @@ Targets and checks not met:
   the response command that a fill pass sends for its targets. The miss tracker proof also takes the victim's
   notification and beats without proof (its properties held without them in a trial run) and sees no data. Where two
   unit proofs each take a fact of the other (ingress and pipeline, pipeline and coherence table), the composition is
-  argued from the RTL and not proved. line_bmc, story_bmc and the slice cover jobs other than flush_cover were last
-  run before the write-back buffer's flush tracking and the split register counters came in. abc pdr on the
+  argued from the RTL and not proved. abc pdr on the
   coherence unit was undecided after ten minutes. With free timing the free and one-line jobs reach no completed line
   response, and no slice job reaches an eviction with write-back, a BCAST_INVAL answered or a FULL_INVAL. The flush
   job (flush_cover) reaches a line response and an answered INVAL with free timing, on one line with L1 0 alone, and
@@ -210,8 +236,8 @@ Targets and checks not met:
   woken waiter within the specification's bound is asserted in simulation only, because credit backpressure leaves no
   provable bound.
 - `make formal` runs its 21 jobs one per core (make's job count, the number of cores by default), the longest first.
-  flush_cover took 514 s when run two jobs at a time on a loaded machine, so it has a 20-minute time-out instead of
-  the others' 10 minutes.
+  flush_cover took 567 s in the CI run of this release, so it has a 20-minute time-out instead of the others' 10
+  minutes.
 - The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
   run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
   them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
@@ -233,5 +259,7 @@ Weaknesses found by tests or reasoning and not fixed:
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
   and break on a rename.
+- test_flush_miss_ahead never met a line that a miss filled before the flush operation of its way came (0 on its
+  three seeds), so that case of the Flush section is not exercised.
 
 No test is listed as failing in dv/known_issues.txt.
