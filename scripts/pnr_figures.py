@@ -66,35 +66,29 @@ def read_drc_count(path):
     return value
 
 
+def read_group(figures, prefix):
+    """Ends, worst slack (None where the group has no path), total negative slack and failing ends."""
+    ends = number(figures, f"{prefix}_ends", int)
+    worst_text = figures.get(f"{prefix}_worst_ps")
+    if worst_text is None:
+        raise ReportError(f"the sign-off report has no {prefix}_worst_ps")
+    if worst_text == "none":
+        if ends:
+            raise ReportError(f"{prefix}: {ends} ends but no worst slack")
+        worst = None
+    else:
+        worst = number(figures, f"{prefix}_worst_ps")
+    return ends, worst, number(figures, f"{prefix}_tns_ps"), number(figures, f"{prefix}_failing", int)
+
+
 def read_groups(figures):
-    """Worst slack (None where the group has no path), total negative slack and failing ends."""
     groups = {}
-    for corner in CORNERS:
-        for kind in ("setup", "hold"):
-            for group in GROUPS:
-                prefix = f"{corner}_{kind}_{group}"
-                ends = number(figures, f"{prefix}_ends", int)
-                worst_text = figures.get(f"{prefix}_worst_ps")
-                if worst_text is None:
-                    raise ReportError(f"the sign-off report has no {prefix}_worst_ps")
-                if worst_text == "none":
-                    if ends:
-                        raise ReportError(f"{prefix}: {ends} ends but no worst slack")
-                    worst = None
-                else:
-                    worst = number(figures, f"{prefix}_worst_ps")
-                groups[corner, kind, group] = (ends, worst, number(figures, f"{prefix}_tns_ps"),
-                                               number(figures, f"{prefix}_failing", int))
     for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            for group in GROUPS:
+                groups[corner, kind, group] = read_group(figures, f"{corner}_{kind}_{group}")
         for group in PORT_GROUPS:
-            prefix = f"BCport_{kind}_{group}"
-            ends = number(figures, f"{prefix}_ends", int)
-            worst_text = figures.get(f"{prefix}_worst_ps")
-            if worst_text is None:
-                raise ReportError(f"the sign-off report has no {prefix}_worst_ps")
-            worst = None if worst_text == "none" else number(figures, f"{prefix}_worst_ps")
-            groups["BCport", kind, group] = (ends, worst, number(figures, f"{prefix}_tns_ps"),
-                                             number(figures, f"{prefix}_failing", int))
+            groups["BCport", kind, group] = read_group(figures, f"BCport_{kind}_{group}")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             if groups[corner, kind, "reg2reg"][0] == 0 or groups[corner, kind, "macro"][0] == 0:

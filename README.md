@@ -174,7 +174,8 @@ Version 1.0 (git tag `v1.0`) is the slice of the feature list above, with every 
 every use case of the specification passing its acceptance test. It was released when `make lint elab test coverage
 formal mutants` had passed on a clean clone with an empty HOME (`.ci/run`) and `make pnr` had passed on a clean clone
 at both corners. The commits after the layout's change no file in rtl/, syn/ or tools/, and those after the CI run
-change only this README, the test plan and the interface's paragraph on port timing.
+change only this README, the test plan, the interface's paragraph on port timing and the layout figures script,
+whose output on the release layout is the same.
 
 | Figure | Release 1.0 | Specification | Measured by |
 |---|---|---|---|
