@@ -19,6 +19,8 @@ class tb_axi_write;
   line_poison_t poison;
   longint due;
   bit [1:0] resp;
+  longint aw_cycle = -1;
+  longint b_cycle = -1;
 endclass
 
 // A read burst accepted on AR and the poison it will deliver, every word for an error response
@@ -42,12 +44,20 @@ class tb_dram;
   line_poison_t poison[line_key_t];
   bit [1:0] error_lines[line_key_t];
   bit [1:0] write_error_lines[line_key_t];
+
+  // Holds set by a test: reads of a held line are not answered until it is removed, a write's B
+  // comes the given number of cycles later than usual, and no AW or W is taken while writes are
+  // held
+  bit read_held[line_key_t];
+  longint write_delay[line_key_t];
+  bit writes_held;
   tb_fetch_t fetches[line_key_t][$];
   tb_burst_t bursts[$];
 
   tb_axi_read reads[$];
   tb_axi_write writes[$];
   tb_axi_write responses[$];
+  tb_axi_write write_log[$];
   bit read_id_busy[AXI_READ_IDS];
   bit write_id_busy[AXI_WRITE_IDS];
   int unsigned lines_writing[line_key_t];
@@ -203,6 +213,7 @@ class tb_dram;
     write.have_address = 1;
     write.id = s.awid;
     write.line = line;
+    write.aw_cycle = now;
     complete_write(write, now);
   endfunction
 
@@ -232,7 +243,7 @@ class tb_dram;
     mem[write.line] = write.data;
     poison[write.line] = write.poison;
     line_writes[write.line]++;
-    write.due = latency(now);
+    write.due = latency(now) + (write_delay.exists(write.line) ? write_delay[write.line] : 0);
     write.resp = write_error_lines.exists(write.line) ? write_error_lines[write.line] :
         rng.chance(cfg.bresp_error_percent) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     foreach (writes[i]) begin
@@ -242,6 +253,7 @@ class tb_dram;
       end
     end
     responses.push_back(write);
+    write_log.push_back(write);
     writes_done++;
   endfunction
 
@@ -269,6 +281,7 @@ class tb_dram;
     if (d.bvalid && s.bready === 1'b1) begin
       if (d.bresp != AXI_RESP_OKAY) write_errors_sent++;
       b_active = 0;
+      b_current.b_cycle = now;
       write_id_busy[b_current.id] = 0;
       if (lines_writing[b_current.line] <= 1) lines_writing.delete(b_current.line);
       else lines_writing[b_current.line]--;
@@ -288,7 +301,8 @@ class tb_dram;
   function tb_axi_read first_due(longint now);
     tb_axi_read first;
     foreach (reads[i])
-    if (reads[i].beat == 0 && reads[i].due <= now && (first == null || reads[i].due < first.due))
+    if (reads[i].beat == 0 && reads[i].due <= now && !read_held.exists(reads[i].line) &&
+        (first == null || reads[i].due < first.due))
       first = reads[i];
     return first;
   endfunction
@@ -303,7 +317,8 @@ class tb_dram;
       r_current = first_due(now);
       r_active  = r_current != null;
     end else if (!r_active) begin
-      foreach (reads[i]) if (reads[i].due <= now) ready_reads.push_back(reads[i]);
+      foreach (reads[i])
+        if (reads[i].due <= now && !read_held.exists(reads[i].line)) ready_reads.push_back(reads[i]);
       if (ready_reads.size() != 0) begin
         r_current = ready_reads[rng.below(ready_reads.size())];
         r_active  = 1;
@@ -336,7 +351,7 @@ class tb_dram;
     d.bresp = b_active ? b_current.resp : '0;
 
     d.arready = rng.chance(cfg.axi_ready_percent);
-    d.awready = rng.chance(cfg.axi_ready_percent);
-    d.wready = rng.chance(cfg.axi_ready_percent);
+    d.awready = !writes_held && rng.chance(cfg.axi_ready_percent);
+    d.wready = !writes_held && rng.chance(cfg.axi_ready_percent);
   endfunction
 endclass
