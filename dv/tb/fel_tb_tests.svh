@@ -6,6 +6,7 @@
 `include "fel_tb_tests_limits.svh"
 `include "fel_tb_tests_atomics.svh"
 `include "fel_tb_tests_memory.svh"
+`include "fel_tb_tests_flush.svh"
 `include "fel_tb_tests_errors.svh"
 `include "fel_tb_tests_models.svh"
 `include "fel_tb_tests_reach.svh"
@@ -65,6 +66,9 @@ task automatic run_test(string name);
     "test_flush_request_race": test_flush_request_race();
     "test_flush_miss_ahead": test_flush_miss_ahead();
     "test_flush_under_miss_stream": test_flush_under_miss_stream(plus_value("INTO_RANGE", 0));
+    "test_flush_parked_request": test_flush_parked_request(plus_value("PARKED_READ", 0));
+    "test_flush_writeback_chain": test_flush_writeback_chain();
+    "test_flush_error_b": test_flush_error_b();
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
