@@ -587,6 +587,58 @@ Tests
        after START, 535 and 541 cycles after the walker reached the last
        set, with at least 9 and 4 AXI writes outstanding in every cycle of
        the flush
+   * - test_flush_parked_request
+     - Range flush of tags 0 to 31 of every set, in two rounds. Each fills
+       the miss tracker with 24 reads outside the range that the memory
+       model holds back, and fills one set with dirty lines of the range (a
+       few with copies). In round 0 an L1 writes a further line of that set
+       (reads it on seed 93) and gets its answer before START, so the
+       power-down precondition holds. In round 1 the same request goes to a
+       line of the set that is not cached and is accepted before START, so
+       it waits for a tracker entry. The memory lets the reads go once every
+       dirty line of the set has been written back, which shows at the AXI
+       port that the walk has passed the set, and the parked line's AR must
+       come after that. Letting the reads go at START fails this check.
+       At FLUSH_DONE memory must equal the reference image for every line
+       of the range written before START (the parked line included in round
+       0 only) and no L1 may hold one, and afterwards a read of each must go
+       to memory. In round 1 the parked line may stay, but a write whose
+       bytes are not in memory must still be in the slice.
+     - What stays valid at FLUSH_DONE with the precondition kept and broken
+     - passes. In round 1 the parked request was answered about 1,360
+       cycles after START, and on seed 92 its write was not in memory at
+       FLUSH_DONE.
+   * - test_flush_writeback_chain
+     - Range flush of tags 0 to 3 of every set, one dirty line in each. With
+       the memory taking no AW or W, one line of the range is written and
+       evicted by 24 reads of its set four times, so each refetch is served
+       from the write-back buffer and four writes of the line wait in the
+       slice at START. Each B of that line is held back 1,500 cycles. Three
+       of the four must be evicted before the B of the one before, and at
+       least two of their B responses must come after the walk's last
+       write-back of another line. A copy of the RTL with mutant M101 (writes
+       in the slice at START not marked) fails it.
+     - FLUSH_DONE (the interrupt) after the chain's last B and at most 32
+       cycles later, writes of the line in series, at most 28 B responses
+       after the walk's last write-back, memory image
+     - passes: FLUSH_DONE 4 cycles after the chain's last B, about 6,150
+       cycles after START and 2,050 after the walk's last write-back
+   * - test_flush_error_b
+     - Range flush of tags 0 to 3 with a dirty line in every other set. The
+       memory answers SLVERR to the write of two lines of the range. One is
+       evicted just before START and its B is held back 1,500 cycles. The
+       other is written back by the walk and its B is held back 6,000
+       cycles, past the walk's last write-back, so the flush ends on an
+       error response. Only AXI_BERR is enabled in IRQ_ENABLE.
+     - FLUSH_DONE only after both B responses, AXI_BERR_COUNT 2, IRQ_STATUS
+       with AXI_BERR and FLUSH_DONE, ``o_irq`` within 8 cycles of the first
+       error B, ``o_irq`` following IRQ_STATUS and IRQ_ENABLE as bits are
+       cleared and enabled. Both failing lines are written once (no retry)
+       and leave the slice, and memory equals the reference image for every
+       other line of the range. A copy of the RTL in which IRQ_STATUS ignores
+       writes (mutant M28) fails it, and so does a run with the second line
+       answered OKAY.
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one

@@ -224,9 +224,10 @@ Targets and checks not met:
 - A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
   unit testbench, where a stand-in drives the walker's mark and tracking, including flushes that end while the miss
   stream keeps the pending-write list full, and test_flush_under_miss_stream runs a range flush under a steady miss
-  stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. No
-  test parks a request to the range across the walk, builds a chain of write-backs of one line at the end of the walk,
-  or returns an error B on a write-back the flush waits for.
+  stream on the whole slice. The walker's mark and tracking outputs have no unit testbench and no drawn mutants. Three
+  top-level tests cover them from the ports: test_flush_parked_request parks a request to the range behind a full miss
+  tracker while the walk passes its set, test_flush_writeback_chain keeps four write-backs of one line of the range in
+  series past the walk's last write-back, and test_flush_error_b answers SLVERR to two write-backs the flush waits for.
 
 Weaknesses found by tests or reasoning and not fixed:
 
