@@ -261,6 +261,10 @@ Weaknesses found by tests or reasoning and not fixed:
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
   and break on a rename.
+- The three port-level flush tests do not fail on the flush-wait mutants M101 and M102 on their own, whose faults only
+  the RTL's assertions catch there (the axi unit test kills both), and test_flush_parked_request reads the walk's
+  progress from the order of write-backs at the AXI port, taking the walk to go through the sets in ascending order,
+  which the interface document does not state.
 - test_flush_miss_ahead never met a line that a miss filled before the flush operation of its way came (0 on its
   three seeds), so that case of the Flush section is not exercised.
 
