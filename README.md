@@ -82,8 +82,8 @@ L1s and two sets of two ways. `make mutants` runs every deliberate one-line faul
 test. `make test-open` runs the unit testbenches and a subset of the top-level tests in Verilator without coverage.
 `make model`, `make synth` and `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) run outside CI. The README in tools/ names the tools behind each target. The whole CI
-run took 25 minutes on a clean clone on 8 cores, with other simulations and proofs running beside it, of which
-`make formal` took about 10 minutes, bounded by flush_cover.
+run took 20 minutes on a clean clone on 8 cores with a little other work beside it (test 2.3, coverage 9, formal 6
+and mutants 1 minute), and 25 minutes under heavier load.
 
 ## Measured results
 
