@@ -173,9 +173,10 @@ the chain of unit assumptions):
 Version 1.0 (git tag `v1.0`) is the slice of the feature list above, with every unit built and wired into the top and
 every use case of the specification passing its acceptance test. It was released when `make lint elab test coverage
 formal mutants` had passed on a clean clone with an empty HOME (`.ci/run`) and `make pnr` had passed on a clean clone
-at both corners. The commits after the layout's change no file in rtl/, syn/ or tools/, and those after the CI run
-change only this README, the test plan, the interface's paragraph on port timing and the layout figures script,
-whose output on the release layout is the same.
+at both corners. Up to the tag, the commits after the layout's change no file in rtl/, syn/ or tools/, and those
+after that CI run change only this README, the test plan, the interface's paragraph on port timing and the layout
+figures script, whose output on the release layout is the same. Three flush tests came after the tag, and a later CI
+run passed with them.
 
 | Figure | Release 1.0 | Specification | Measured by |
 |---|---|---|---|
@@ -191,7 +192,8 @@ whose output on the release layout is the same.
 | Clock after routing, WC and BC | 533 MHz met, worst setup +155.6 ps, worst hold +7.0 ps | 533 MHz | make pnr |
 | Routed layout | 0 router violations, 0 unrouted nets, routed netlist equivalent to the RTL | | make pnr |
 
-The known issues below hold for this release. None of them is a data corruption or a hang: they are checks run
+The known issues below are those of the release and of the slice as it stands now. None of them is a data
+corruption or a hang: they are checks run
 short of the whole slice (formal chain, model sizes, DRC and LVS), gaps in the tests, and notes on how the figures
 were taken.
 
