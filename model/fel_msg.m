@@ -142,6 +142,7 @@ var
   clnup: array [L1] of CleanupQueue;
 
   reservation: array [L1] of Addr;
+  linked: array [L1] of Addr;
   epoch: Epoch;
   full_busy: boolean;
   full_waiters: 0..FULL_QUEUE_DEPTH;
@@ -279,6 +280,48 @@ begin
       if reservation[i] = a then
         undefine reservation[i];
       end;
+    end;
+  end;
+end;
+
+-- Reservation ghost
+
+-- The line of the L1's last LL, kept until a write, an AMO or an eviction of that
+-- line or an SC of the same L1. It follows the specification's rules apart from the
+-- reservation table, and at these sizes the table never fills, so an SC must
+-- hold its reservation exactly when its line is linked.
+function Linked(i: L1; a: Addr): boolean;
+begin
+  if isundefined(linked[i]) then
+    return false;
+  end;
+  return linked[i] = a;
+end;
+
+procedure Unlink(a: Addr);
+begin
+  for i: L1 do
+    if Linked(i, a) then
+      undefine linked[i];
+    end;
+  end;
+end;
+
+procedure FollowLink(a: Addr; who: L1; kind: ReqKind; writes: boolean);
+begin
+  switch kind
+  case RQ_LL:
+    linked[who] := a;
+  case RQ_SC:
+    if Linked(who, a) & writes then
+      Unlink(a);
+    end;
+    undefine linked[who];
+  case RQ_WR, RQ_AMO:
+    Unlink(a);
+  case RQ_CAS:
+    if writes then
+      Unlink(a);
     end;
   end;
 end;
@@ -507,6 +550,9 @@ end;
 procedure Evict(a: Addr);
 begin
   ClearReservations(a);
+  if RESERVATIONS then
+    Unlink(a);
+  end;
   if slice[a].corrupt then
     StartFullInval(a, true);
   elsif slice[a].count = 0 then
@@ -535,6 +581,8 @@ end;
 -- atomic that writes nothing still opens its transaction, because the pass that
 -- opens it cannot know the result.
 procedure Perform(a: Addr; who: L1; kind: ReqKind; writes: boolean);
+var
+  standing: boolean;
 begin
   -- Past this point the kind makes no difference, so it is checked against the
   -- core's record here and then forgotten
@@ -551,6 +599,12 @@ begin
   if !slice[a].present then
     slice[a].present := true;
     ClearDirectory(a);
+  end;
+
+  standing := false;
+  if RESERVATIONS then
+    standing := Linked(who, a);
+    FollowLink(a, who, kind, writes);
   end;
 
   switch kind
@@ -584,12 +638,19 @@ begin
       Write(a, who, writes);
       return;
     end;
+    -- An SC that held its reservation and writes nothing found its word poisoned
     if !isundefined(reservation[who]) then
       if reservation[who] = a then
+        if !standing then
+          error "SC finds a reservation without a standing LL";
+        end;
         undefine reservation[who];
         Write(a, who, writes);
         return;
       end;
+    end;
+    if standing then
+      error "SC finds no reservation although its LL stands";
     end;
     undefine reservation[who];
     PushResponse(who, RS_DONE, a);
@@ -821,6 +882,7 @@ begin
     undefine clnup[i];
     clnup[i].count := 0;
     undefine reservation[i];
+    undefine linked[i];
     undefine core_op[i];
     for a: Addr do
       undefine l1[i][a];
