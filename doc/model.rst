@@ -87,9 +87,8 @@ write then share their states until they complete.
 
 With ``RESERVATIONS`` off, LL sets no reservation and every SC succeeds (it still
 may write nothing). This covers every outcome that the reservation table allows,
-because a failed SC only returns a response, as an LL does. No property reads a
-reservation, so the checks stay the same, but the clearing rules above are then not
-exercised.
+because a failed SC only returns a response, as an LL does. The clearing rules and
+the SC check below are then not exercised.
 
 Data is abstracted as an age per copy. A copy in an L1 or in a line response is
 current, behind (older than a write that is performed but not yet acknowledged) or
@@ -114,6 +113,8 @@ The properties are:
   Pending line has exactly one read or line response on its way.
 - The slice performs a write or atomic with the kind that its core issued, and a
   core receives a response only to a request that was performed.
+- With reservations on, an SC finds its reservation exactly when its LL still
+  stands (see below).
 - An ack, cleanup or response that no state expects is an error, so every answer
   retires exactly one count.
 - A Valid copy is never stale, and a fill never returns data older than a write
@@ -138,6 +139,46 @@ for ever fails in this way even though the cores could still issue work. We used
 check the same property with a rumur liveness statement, but its fixed-point pass over
 the stored states took three quarters of the run time at 3/2/2 and did not fit at
 the larger sizes.
+
+The SC check compares the reservation table with a ghost that never reads it. For
+each L1 the ghost holds the line of its last LL. The line is dropped when the slice
+performs a WR, an AMO (also one that writes nothing), a CAS that writes or an SC
+that writes on that line, when the line is evicted, and when the same L1 performs
+any SC.
+When the slice decides an SC, it must find a reservation on the SC's line if and
+only if the ghost still holds that line. Both directions are checked, because the
+specification lets an SC fail with a standing reservation in two cases only. A
+poisoned word makes it fail after the lookup, which the model's choice of whether
+an atomic writes stands for, and a full table cannot occur at one entry per L1.
+In a correct model the ghost equals the table in every state, so it adds no states.
+
+To see that the check can fail, we planted one bug at a time in a copy of the
+``2_2_1_atomics`` model under ``build/``. Each run stopped with an error within a
+second:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted bug
+     - Error
+     - States
+     - Trace
+   * - A performed write clears no reservation of other L1s
+     - SC finds a reservation without a standing LL
+     - 3,980
+     - L1 0 LL, then L1 1 WR of the line, then L1 0 SC
+   * - Every clear empties the whole table
+     - SC finds no reservation although its LL stands
+     - 5,010
+     - L1 0 LL of one line, L1 1 WR of the other, then L1 0 SC
+   * - An eviction leaves its line's reservations
+     - SC finds a reservation without a standing LL
+     - 5,494
+     - LL, eviction of the line, SC
+   * - An AMO clears reservations only when it writes
+     - SC finds a reservation without a standing LL
+     - 9,351
+     - L1 1 LL, then a poisoned AMO of L1 0 on the line, then L1 1 SC
 
 To bound the state space the cores issue work in episodes. Between two quiescent
 states at most two events (reads that miss, writes, atomics, drops and evictions on
@@ -176,9 +217,9 @@ stored 124,598 states, against 144,526 with L1s sorted first and 122,443 with
 rumur's exhaustive reduction, which tries every renaming and took twice as long.
 
 Every field that is not in use is undefined (an empty channel slot, a closed
-transaction, an Invalid L1 line, a released reservation, an empty hold), so equal
-states compare equal. A bad directory entry is cleared when the fault strikes,
-since nothing reads its sharers before the FULL_INVAL.
+transaction, an Invalid L1 line, a released reservation or its ghost, an empty
+hold), so equal states compare equal. A bad directory entry is cleared when the
+fault strikes, since nothing reads its sharers before the FULL_INVAL.
 
 As a check we ran 2/2/1 with one parity fault by hand, with and without the
 reduction. Both runs passed, with 88,828 and 337,866 states, which is close to the
@@ -251,9 +292,9 @@ The message model leaves out:
   changed. Without reservations and with two-deep channels it has 552,323 states.
   We put most of the difference down to the reservations, which outlive their
   episode, so every quiescent state comes in a version for each way the three L1s
-  can hold one. The ``2_2_1_atomics`` configuration keeps the reservations at two
-  L1s, two lines and threshold one, so both UPDATE and BCAST_INVAL transactions
-  carry atomics there.
+  can hold one. The ``2_2_1_atomics`` configuration keeps the reservations and the
+  SC check at two L1s, two lines and threshold one, so both UPDATE and BCAST_INVAL
+  transactions carry atomics there.
 - Atomics together with the parity fault at three L1s. With one fault,
   ``3_2_2_atomics`` had 4,369,738 states and took 233 s on two threads in a run by
   hand, too close to the limit. ``2_2_1_atomics`` runs with one parity fault.
