@@ -456,11 +456,13 @@ Results
 
 The table gives the configurations that ``make model`` runs, with the states, the
 rules fired and the wall time of each run on two threads. They were measured in
-one ``make model`` run on the shared 8-thread machine while others ran simulations
-and builds (load average falling from 17 to 4 during the run). Under heavier load
+one ``make model`` run on the shared 8-thread machine, with a load average below 2
+during the run. Under heavier load
 the times grow, and 3/3/3 is the one closest to the limit. In earlier runs 3/2/2
 took 207 s at a load average near 50, with 1,608,732 states before the changes
-above. A time past five minutes fails the target.
+above. A time past five minutes fails the target. The SC check left the states of
+``2_2_1_atomics`` unchanged, and run alone it took 49 s against 47 s without the
+check.
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +487,7 @@ above. A time past five minutes fails the target.
        reservations, one parity fault
      - 1,405,739
      - 4,661,338
-     - 46 s
+     - 55 s
      - pass
    * - fel_msg
      - 3_2_2_atomics
@@ -493,14 +495,14 @@ above. A time past five minutes fails the target.
        reservations, no parity fault
      - 552,323
      - 2,164,531
-     - 29 s
+     - 34 s
      - pass
    * - fel_msg
      - 2_3_1_parity
      - 2 L1s, 3 lines, threshold 1, two parity faults on unlocked lines
      - 966,732
      - 3,210,338
-     - 45 s
+     - 49 s
      - pass
    * - fel_msg
      - 3_3_3
@@ -516,7 +518,7 @@ above. A time past five minutes fails the target.
        requests
      - 836,482
      - 3,896,658
-     - 67 s
+     - 74 s
      - pass
    * - fel_pipe
      - tiny
@@ -524,14 +526,14 @@ above. A time past five minutes fails the target.
        no drain check
      - 1,724,600
      - 5,985,703
-     - 100 s
+     - 113 s
      - pass
    * - fel_pipe
      - tiny_drain
      - as tiny with 2 live requests and the drain check
      - 731,455
      - 2,143,029
-     - 27 s
+     - 33 s
      - pass
 
 Every run explores the whole state space.

@@ -142,13 +142,13 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Configuration | States | Time | Result |
 |---|---|---|---|
 | Message model, 3 L1s, 2 lines, threshold 2, one directory parity fault | 1,154,066 | 66 s | no error, no deadlock |
-| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC, CAS and AMO, one parity fault | 1,405,739 | 46 s | no error, no deadlock |
-| Message model, 3 L1s, 2 lines, threshold 2, writes, CAS, AMO and SC without reservations (every SC succeeds) | 552,323 | 29 s | no error, no deadlock |
-| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 45 s | no error, no deadlock |
+| Message model, 2 L1s, 2 lines, threshold 1, writes, LL, SC checked against its LL, CAS and AMO, one parity fault | 1,405,739 | 55 s | no error, no deadlock |
+| Message model, 3 L1s, 2 lines, threshold 2, writes, CAS, AMO and SC without reservations (every SC succeeds) | 552,323 | 34 s | no error, no deadlock |
+| Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 49 s | no error, no deadlock |
 | Message model, 3/3/3 with evictions | 2,551,799 | 182 s | no error, no deadlock |
-| Message model, 4/2/2 | 836,482 | 67 s | no error, no deadlock |
-| Pipeline model, three live requests | 1,724,600 | 100 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 731,455 | 27 s | no error, no deadlock, drains |
+| Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
+| Pipeline model, three live requests | 1,724,600 | 113 s | no error, no deadlock |
+| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
@@ -240,12 +240,12 @@ Targets and checks not met:
   flush_cover took 567 s in the CI run of this release, so it has a 20-minute time-out instead of the others' 10
   minutes.
 - The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
-  run, one configuration at a time, on a machine under other load). Reservations run only at two L1s: at 3/2/2 with
-  them the atomics model took 475 s, so 3/2/2 runs atomics with every SC succeeding, and no property reads the
-  reservations, so their clearing rules are never checked. Atomics with a parity fault run only at two L1s (4,369,738
-  states in 233 s at three, too close to the limit), the parity fault is not run at 3/3/3 or 4/2/2, those two use
-  one-deep coherence channels, and the pipeline model checks that it drains only with two live requests. 3/3/3 took
-  182 s, so under heavier load it can reach the limit and fail. The pipeline model does not include flush
+  run, one configuration at a time). Reservations, and with them the check that an SC finds its reservation exactly
+  when its LL still stands, run only at two L1s. At 3/2/2 with reservations the atomics model took 475 s, so 3/2/2
+  runs atomics with every SC succeeding and checks no clearing rule. Atomics with a parity fault run only at two L1s
+  (4,369,738 states in 233 s at three, too close to the limit), the parity fault is not run at 3/3/3 or 4/2/2, those
+  two use one-deep coherence channels, and the pipeline model checks that it drains only with two live requests.
+  3/3/3 took 182 s, so under heavier load it can reach the limit and fail. The pipeline model does not include flush
   operations, so the flush wait bound is checked by the RTL's assertions, the unit proof of the wait buffer,
   test_flush_starve_set and test_flush_miss_ahead only.
 - A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
