@@ -7,15 +7,21 @@ proc figure { out name value } {
   puts $out "$name $value"
 }
 
-# The real clock, the one with a source
+# The real clock, the one with a source, and the virtual clock of the ports
 set real_clocks {}
+set port_clocks {}
 foreach clock [all_clocks] {
-  if { ![get_property $clock is_virtual] } {
+  if { [get_property $clock is_virtual] } {
+    lappend port_clocks $clock
+  } else {
     lappend real_clocks $clock
   }
 }
 if { [llength $real_clocks] != 1 } {
   error "expected one clock with a source, found [llength $real_clocks]"
+}
+if { [llength $port_clocks] != 1 } {
+  error "expected one virtual clock of the ports, found [llength $port_clocks]"
 }
 set clock [lindex $real_clocks 0]
 figure $out period_ps [format %.0f [get_property $clock period]]
@@ -151,54 +157,33 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Clock tree: latency at the register and macro clock pins, spread over them, and the worst skew
-# between a launching and a capturing register
+# Clock tree: latency at the register and macro clock pins, late at WC and early at BC, and the
+# worst skew between a launching and a capturing register
 set latencies {}
+set early_latencies {}
 foreach pin [all_registers -clock_pins] {
   set arrival [get_property $pin arrival_max_rise]
   if { $arrival != "" } {
     lappend latencies $arrival
+    lappend early_latencies [get_property $pin arrival_min_rise]
   }
 }
 if { [llength $latencies] == 0 } {
   error "no clock arrival at any register"
 }
-set latency_sum 0.0
-foreach latency $latencies {
-  set latency_sum [expr { $latency_sum + $latency }]
-}
+set latency_mean [expr { [tcl::mathop::+ {*}$latencies] / [llength $latencies] }]
+set early_mean [expr { [tcl::mathop::+ {*}$early_latencies] / [llength $early_latencies] }]
 figure $out clock_sinks [llength $latencies]
 figure $out clock_latency_min_ps [format %.1f [tcl::mathfunc::min {*}$latencies]]
-figure $out clock_latency_mean_ps [format %.1f [expr { $latency_sum / [llength $latencies] }]]
+figure $out clock_latency_mean_ps [format %.1f $latency_mean]
 figure $out clock_latency_max_ps [format %.1f [tcl::mathfunc::max {*}$latencies]]
 figure $out clock_skew_setup_ps [format %.1f [worst_clock_skew -setup]]
 figure $out clock_skew_hold_ps [format %.1f [worst_clock_skew -hold]]
+figure $out clock_latency_early_mean_ps [format %.1f $early_mean]
 
 # Ports at BC against the fast tree. The port clock keeps the slow corner's tree latency at both
 # corners, but at BC the neighbour's tree is as fast as ours. So we time the ports at BC once more
 # with the port clock at the mean BC latency of our own registers.
-set early_latencies {}
-foreach pin [all_registers -clock_pins] {
-  set arrival [get_property $pin arrival_min_rise]
-  if { $arrival != "" } {
-    lappend early_latencies $arrival
-  }
-}
-set early_sum 0.0
-foreach latency $early_latencies {
-  set early_sum [expr { $early_sum + $latency }]
-}
-set early_mean [expr { $early_sum / [llength $early_latencies] }]
-figure $out clock_latency_early_mean_ps [format %.1f $early_mean]
-set port_clocks {}
-foreach port_clock [all_clocks] {
-  if { [get_property $port_clock is_virtual] } {
-    lappend port_clocks $port_clock
-  }
-}
-if { [llength $port_clocks] != 1 } {
-  error "expected one virtual clock of the ports, found [llength $port_clocks]"
-}
 set_clock_latency -source $early_mean [lindex $port_clocks 0]
 foreach {kind delay} {setup max hold min} {
   group_figures $out BCport $kind in2reg \
