@@ -21,46 +21,46 @@ Block diagram
 
 ::
 
-     direct request        ack, cleanup                       APB
-          |                     |                              |
-          v                     v                              v
-    +------------+       +-------------+                +-------------+
-    |  ingress   |<------| ack and     |                |  control    |--> o_irq
-    | wait buffer| clnup | cleanup     |                |  registers  |
-    | scrub queue|       | sink        |                +-------------+
-    +------------+       +-------------+
-       |      ^ fill           | count
-       v      |                v
-    +------------+  open  +-------------+      +-------------+
-    | P0..P3     |------->| coherence   |----->| coherence   |--> coherence
-    | tag, dir,  |        | table       |      | request     |    request
-    | PLRU,      |        +-------------+      | engine      |
-    | reservation|               | complete    +-------------+
-    | table      |               |
-    +------------+               |
-       |     |    |              v
-       |     |    |        +-------------+
-       |     |    |        | response    |--> direct response
-       |     |    |        | formatter   |
-       |     |    |        +-------------+
-       |     |    v              ^ beats, results
-       |     |  +----------------+------+
-       |     |  | data array D0..D3,    |
-       |     |  | SECDED, merge lanes,  |
-       |     |  | atomic ALU stage      |
-       |     |  +-----------------------+
-       |     |        | victim    ^ fill data
-       |     v        v           |
-       |  +-------------+    +-------------+
-       |  | write-back  |--->| miss        |----+
-       |  | buffer,     |    | tracker     |    |
-       |  | pending     |    +-------------+    |
-       |  | writes      |      AR  |  ^ R       |
-       |  +-------------+          v  |         |
-       |     AW, W | ^ B        AXI4 master     |
-       |           v |                          |
-       |        AXI4 master                     |
-       +-------------- miss --------------------+
+  DMA AR, AW, W      direct request        ack, cleanup                       APB
+     |  ^ R, B            |                     |                              |
+     v  |                 v                     v                              v
+  +----------+      +------------+       +-------------+                +-------------+
+  | DMA read |      |  ingress   |<------| ack and     |                |  control    |--> o_irq
+  | and write|----->| wait buffer| clnup | cleanup     |                |  registers  |
+  | sides,   | op   | scrub queue|       | sink        |                +-------------+
+  | buffers  |      +------------+       +-------------+
+  +----------+         |      ^ fill           | count
+    ^   |  ^           v      |                v
+    |   |  |        +------------+  open  +-------------+      +-------------+
+  beats rows|       | P0..P3     |------->| coherence   |----->| coherence   |--> coherence
+  from  to  |       | tag, dir,  |        | table       |      | request     |    request
+  the data  |       | PLRU,      |        +-------------+      | engine      |
+  array     |       | reservation|               | complete    +-------------+
+  write done (P3),  | table      |               |
+  B from the        +------------+               |
+  coherence table      |     |    |              v
+                       |     |    |        +-------------+
+                       |     |    |        | response    |--> direct response
+                       |     |    |        | formatter   |
+                       |     |    |        +-------------+
+                       |     |    v              ^ beats, results
+                       |     |  +----------------+------+
+                       |     |  | data array D0..D3,    |
+                       |     |  | SECDED, merge lanes,  |
+                       |     |  | atomic ALU stage      |
+                       |     |  +-----------------------+
+                       |     |        | victim    ^ fill data
+                       |     v        v           |
+                       |  +-------------+    +-------------+
+                       |  | write-back  |--->| miss        |----+
+                       |  | buffer,     |    | tracker     |    |
+                       |  | pending     |    +-------------+    |
+                       |  | writes      |      AR  |  ^ R       |
+                       |  +-------------+          v  |         |
+                       |     AW, W | ^ B        AXI4 master     |
+                       |           v |                          |
+                       |        AXI4 master                     |
+                       +-------------- miss --------------------+
 
 Units
 =====
@@ -72,8 +72,9 @@ Units
    * - Unit
      - Job
    * - Ingress
-     - Reassembles two-flit writes, arbitrates new requests, replays,
-       cleanups, fills and maintenance operations into P0, holds the
+     - Reassembles two-flit writes, arbitrates new requests, DMA
+       operations, replays, cleanups, fills and maintenance operations into
+       P0, holds the
        16-entry wait buffer and the credits for response slots and data
        slots, and reserves the write-wave slot of read-modify-write
        operations.
@@ -85,17 +86,18 @@ Units
      - Four banks, SECDED per 64-bit word, byte-masked writes and the
        scrub of corrected words.
    * - Miss tracker
-     - 24 entries with up to four reader targets each, and the AXI read
-       engine. It also takes a line from the write-back buffer when the
+     - 24 entries with up to four targets each (readers and DMA reads), and
+       the AXI read engine. An entry installing a whole-line DMA
+       write issues no read. It also takes a line from the write-back buffer when the
        buffer still holds it.
    * - Write-back buffer
      - Eight line buffers and the AXI write engine, plus the 28-entry
-       pending-write list that holds each line address until its B
-       response.
+       pending-write list that holds each line address and flush-wait bit
+       until its B response.
    * - Coherence table
      - 16 entries, one per open transaction, each with the line, type,
-       expected count, pointer snapshot, UPDATE payload and the response
-       or miss tracker entry waiting on it.
+       expected count, pointer snapshot, UPDATE payload and the response,
+       DMA B or miss tracker entry waiting on it.
    * - Coherence request engine
      - Walks the open entries round-robin and sends their UPDATE, INVAL,
        BCAST_INVAL and FULL_INVAL flits, one flit a cycle.
@@ -115,6 +117,15 @@ Units
    * - Flush walker
      - Offers one flush operation per set and way to the ingress and tells
        the registers when the flush has drained.
+   * - DMA read side
+     - ``fel_dma_rd``: the AR and R channels, the burst check
+       (``fel_dma_check``), the beat address step (``fel_dma_beat``), the
+       32-line read buffer (``fel_dma_rbuf``) and the per-ARID return order.
+   * - DMA write side
+     - ``fel_dma_wr``: the AW, W and B channels, the burst check and beat
+       address step it shares with the read side, the 8-line write buffer
+       with its byte masks (``fel_dma_wbuf``), the per-AWID order and the B
+       queue.
 
 Pipeline
 ========
@@ -176,6 +187,9 @@ the pipeline never has to stall.
   its slot.
 * Cleanups and fills never park, need no wait slot, and cleanups need no
   data or response slot.
+* A DMA operation takes a wait-buffer slot at P0 like a new request, within
+  its kind's cap, and no response slot. It holds its read buffer line, or
+  its write buffer line and B entry, from before P0 (see DMA port).
 * Completions from the coherence table use their own queue, 16 deep, and
   take the next flit slot ahead of the response slots, those completed by an
   ack first.
@@ -369,7 +383,11 @@ accepted, and the line address stays in the pending-write list (AWID is its
 index) until the B response. A miss to a line in the list waits for its B
 before it reads, so memory never sees a read overtake a write of the same
 line. A miss to a line still in a line buffer takes the data from there
-once the buffered line is complete.
+once the buffered line is complete. Two line buffers can hold one line when
+the line was evicted, brought back (by a miss served from the buffer or by
+a whole-line DMA write) and evicted again. The newer buffer then serves a
+miss, because only it holds the latest data, and its AW waits for the B of
+the older one.
 
 Miss throughput
 ---------------
@@ -520,7 +538,10 @@ covers writes to every set, which keeps the rule a single gate on each port
 and costs at most nine cycles of write issue each time a flush operation
 waits on the window. A flush operation is woken only by events of its own
 way or line or by a freed table entry (see below), so that happens a few
-times per operation at most.
+times per operation at most. The stop covers partial DMA_WRs too, new or
+replayed, since they are read-modify-writes, and a new DMA offer is stopped
+while a flush operation waits on the new-operation position as well. Full
+DMA_WRs and DMA_RDs are not write passes and are not stopped.
 
 In P1 a flush operation reads its own way instead of comparing tags. P1 also
 registers whether the way is locked, whether the coherence table locks it
@@ -662,7 +683,8 @@ would not do. Under a steady stream of misses with dirty victims (one line
 every four cycles, 80 cycles to memory) an entry lives about 94 cycles, so
 about 24 are in use at any time, and misses parked for a free entry keep
 the list close to its 28. A flush of a range would then not finish while
-L1s kept missing outside it.
+L1s kept missing outside it. A DMA write-miss stream with dirty victims at
+0.2 lines per cycle keeps about 19 entries in use and would do the same.
 
 The START mark and a B can meet on one entry. The mark is applied first and
 the B's clear after it, so an entry that frees in the mark cycle ends up
@@ -681,13 +703,16 @@ was fetched again after the walk passed, because the walk would otherwise
 have evicted it, and the flush need not wait for it. The pipeline cannot
 tell this case from the second one, so while the walker tracks it marks
 these entries too, and the flush waits for the write-backs in range begun
-near the end of the walk.
+near the end of the walk. A miss here is any miss pass, a DMA operation's
+included, and a whole-line DMA write that installs its line after the walk
+has passed its way brings the line back just as a fetch does.
 
-A request that waits in the slice while the walk passes its line (for
-example parked for a miss tracker entry behind misses to other lines) can
-fetch the line again after the walk, even when the L1s sent nothing to the
-range after START. That is why the interface document asks, for
-power-down, that every L1 has its answers before START.
+A request or DMA operation that waits in the slice while the walk passes
+its line (for example parked for a miss tracker entry behind misses to
+other lines) can fetch the line again after the walk, even when nothing was
+sent to the range after START. That is why the interface document asks,
+for power-down, that every L1 has its answers and every DMA burst to the
+range its last R beat or B before START.
 
 A line written again after its write-back was issued takes a second entry,
 which waits for the B of the first before its AW. When the second entry
@@ -840,6 +865,582 @@ reservations would let two failing SCs kill each other. An SC that holds
 its reservation clears its own entry at P3 whatever happens, and the rest of
 the line only once its word is known not to be poisoned.
 
+DMA port
+========
+
+The AXI4 DMA slave is built as two units, ``fel_dma_rd`` and ``fel_dma_wr``,
+which sit side by side in the top. Each turns an accepted burst into one
+pipeline operation on its line, DMA_RD or DMA_WR, and owns the buffers the AXI
+side needs. An operation is offered to the ingress only once its read buffer
+line, or its write buffer line with the B entry that goes with it, is held,
+so nothing in the pipeline ever waits on ``i_dma_rready`` or
+``i_dma_bready``. What the port does at its pins is specified in the
+interface document (Felling-L2 slice interface, DMA slave port).
+
+Both units check a burst in its AR or AW handshake cycle and register the
+result with the burst. The check needs the address, length, size and burst
+type only (Felling-L2 slice interface, Refused bursts), and both units take
+it from one small unit, ``fel_dma_check``. A refused burst takes a buffer
+line like an accepted one, so it keeps its place in the per-ID order, but it
+never reaches the ingress. Each unit reports a refusal to the registers in
+the cycle after its handshake, with its address, ID, kind and direction, and
+the registers count both in DMA_ERR_COUNT and capture the first.
+
+Read side
+---------
+
+``fel_dma_rd`` takes an AR when one of its 32 read buffer lines is free and
+records the burst in that line's slot. ARREADY comes from the registered slot
+flags, so a line freed by the handshake of its last R beat takes a new AR from
+the next cycle on. Slots that wait for the pipeline are
+offered to the ingress oldest first, one offer register at a time, as a
+DMA_RD of the burst's line that names the slot.
+
+The read buffer has four banks of 32 rows of flip-flops, one bank per beat.
+A row holds a beat and its two poison bits. The data unit writes bank ``k``
+in the cycle the beat leaves data bank ``k``, which is D0 + 1 + ``k`` for a
+hit and for a fill alike. Every line operation walks the data banks in beat
+order, one bank a cycle, so two operations never write the same buffer bank
+in one cycle. This is why the buffer is banked by beat. With one write port
+for the whole buffer, two hits a cycle or two apart would clash. A bank
+write takes a mask of rows rather than one row index, and a fill writes its
+beat into the rows of every DMA read it serves at once. With flip-flops the
+mask costs no more than the row decode it replaces, and it lets a miss
+serve up to four DMA reads. Each slot keeps a bit per bank that is set when
+the beat is written.
+
+The R engine starts a burst when its slot is complete and is the oldest
+unsent one of its ARID. Of the slots that may start, the oldest goes first.
+An accepted slot is complete when all four bank bits are set. A refused
+slot sets all four in its AR handshake, because no beat will ever be
+written for it, and it must still leave in its turn. Without this, a
+refused AR would never start, every later read of its ARID would wait
+behind it, and the read buffer would run out of free lines. The engine steps through the burst's beat addresses by
+the AXI rules with ``fel_dma_beat``, which takes the beat's offset, the
+size, the burst type and the low four bits of the length (the WRAP window
+is ``N*S``) and gives the beat's active lanes and the next beat's offset. It
+reads the bank of each beat a cycle ahead into a two-entry
+output queue, and so sends the beats of consecutive bursts back to back at
+one a cycle while RREADY is high. RRESP is SLVERR when an active lane of the
+beat lies in a poisoned word of its row. A refused burst reads no bank and
+sends its error with RDATA zero on every beat. A slot frees at the handshake of its last beat. We do not
+interleave bursts, because a burst never starts before its whole line is in.
+
+Write side
+----------
+
+``fel_dma_wr`` takes an AW when one of its 8 write buffer lines is free,
+records the burst in that line's slot and clears the slot's 64-bit byte
+mask. W beats fill the slots in AW order, so WREADY is high only while a
+slot has taken its AW and still expects beats. A W beat that comes before
+its AW waits on the port, which AXI4 allows. The address step that the R
+engine uses (``fel_dma_beat``) gives the line beat and the active lanes of
+each W beat. The beat is written into the slot's row of bank ``a[5:4]`` with the wrapper's segment
+mask set to the active lanes that have their strobe, and those lanes are set
+in the slot's mask. A later beat to the same bytes simply writes over them.
+The beats of a refused burst are taken and dropped. After the last beat, as
+counted by AWLEN, the slot is complete, and it is marked full when all 64 mask bits are
+set.
+
+The write buffer has four banks of 8 rows of 16 byte segments behind
+``fel_ram_1r1w``, one per beat, and the masks are flops. The data unit reads
+a row and its 16 mask bits two cycles before it writes the data bank of the
+same beat (see Data path below).
+
+A complete slot is offered to the ingress when every older slot of its AWID
+has completed, oldest first among such slots, as a DMA_WR of its line that
+names the slot and says whether it is full. A refused slot completes at that
+point without the ingress. So an AWID has at most one write between the
+ingress and its completion, and its completions come in AW order. The wait
+happens here, before the write holds a wait slot or any other pipeline
+resource. The offer register is loaded only while it is empty, so offers
+are at least two cycles apart, and the ingress's grant stays off the path
+that chooses the next slot. That is ample beside the three-cycle spacing of
+partial writes.
+
+A write completes in the P3 of the pass that performs it when the line has
+no copies, in the P3 of its fill pass for a whole-line write that missed,
+or when its coherence transaction retires. A refused slot completes when
+the offer logic reaches it, at most one a cycle. The B queue is a FIFO of 8
+slot indices in completion order. It takes up to three completions a cycle,
+pushed in the order coherence retirement, P3 report, refused slot. The three
+always belong to different AWIDs, because an AWID has at most one write
+between the offer and its completion, so the order among them is free and we
+simply fix one. The queue never overflows, since every slot has at most one
+entry, and it keeps AWID order because each AWID completes in order. The
+head drives the B channel with the slot's ID and response.
+
+A slot frees at its B handshake, but not before the data unit has read it
+for the last time. That read is bank 3 of a merged write in P3 + 5, while
+the B can be taken in P3 + 1. The pipeline reports every performed DMA
+write in P3, and the unit keeps the slot until the B handshake and until
+five cycles after the report have passed, whichever is later. The slot's
+free flag is registered, so AWREADY for it rises in P3 + 6 at the earliest,
+the cycle after the last read. The unit registers a row's mask bits in the
+read cycle, beside the wrapper's registered read of the row, so the new
+AW's clearing of the mask never reaches a read. For example, a partial
+write with P3 in cycle 10 and its B taken in cycle 11 has its bank 3 read
+in cycle 15, and the next AW for the slot can be taken in cycle 16.
+
+With one AWID a write enters P0 at best five cycles after the previous one
+(its P3 report, the registered completion, the offer register, then P0), so
+line writes that hit reach 0.2 lines per cycle against the specified 0.15.
+With four AWIDs the W channel is the limit, and eight slots cover the
+roughly 15 cycles a slot lives from AW to B.
+
+Entering the pipeline
+---------------------
+
+The ingress takes the two DMA offers beside the direct request queue, as
+sources of new operations. When both offers are candidates they alternate
+by grant, so after a DMA_RD has entered P0 a waiting DMA_WR goes next, and
+the other way round. An offer that is not a candidate leaves the position to
+the other. Parked DMA operations replay from the wait buffer in age order
+together with direct waiters, and one that holds a freed miss tracker entry
+goes ahead of cleanups like any such replay. Maintenance operations treat a
+waiting DMA offer like a waiting request.
+
+DMA operations must not stretch the hit latency of a direct read, which has
+two cycles of slack. A read that reaches the head of the direct queue in
+cycle ``h`` must enter P0 by ``h + 2`` for its first flit to leave within 8
+cycles of its acceptance. Three things can take P0 from it: a fill, which
+goes first but comes at most once in four cycles, a cycle reserved for a
+write wave, and a DMA operation. So every DMA operation, new or replayed,
+keeps three rules:
+
+* It enters P0 ahead of a ready direct request only in the first cycle that
+  request waits at the head.
+* It does not enter P0 ahead of a ready direct request when one of the next
+  two cycles is reserved for a write wave.
+* A partial DMA_WR enters P0 at least three cycles after the previous one,
+  so DMA write waves reserve at most one cycle in any three.
+
+A direct read at the head then loses at most two of its first three
+cycles, a DMA operation and a fill, or a fill and a cycle reserved by a DMA
+write, and enters P0 by ``h + 2``. For example, take an L1 read accepted in
+cycle 0 beside a DMA read-miss stream. A fill takes cycle 1, so neither the
+new DMA_RD on offer nor the parked DMA_RD that the fill woke may go ahead of
+the read, and the read enters P0 in cycle 2. Without the rules the new
+DMA_RD would take cycle 2 and the replay cycle 3, and the read's first flit
+would leave in cycle 9. There are no turns between the direct side and the
+DMA side. The rules look only at how long the direct head has waited and at
+the reserved cycles, and a fill, a cleanup or a direct replay uses up no
+DMA turn.
+
+While a flush operation waits out the write passes of its set, partial
+DMA_WRs are stopped like every other read-modify-write (see Flush).
+
+The rules cost the DMA side nothing while no direct request waits, and
+under a steady direct stream it gets about every other position. A DMA
+offer that has waited ``MAINT_PATIENCE`` (32) cycles is granted ahead of
+the direct head like an urgent maintenance operation, still keeping the
+spacing of partial writes, so direct traffic cannot starve the port. The
+hit latency figure beside DMA assumes that no other direct operation is
+ahead of the read, and such a wait does not arise then.
+
+A DMA operation takes a wait-buffer slot at P0 and is chained by its line
+like a direct request, so a DMA operation and a direct request to one line
+are performed in the order they entered. DMA operations may hold at most
+``DMA_WAIT_MAX`` (8) of the 16 slots, DMA reads at most ``DMA_RD_WAIT_MAX``
+(6) of them and DMA writes at most ``DMA_WR_WAIT_MAX`` (6), counted over
+every slot in flight or parked. The wait buffer marks the slots that hold
+each kind, and an offer is not a candidate while its kind or the total is at
+its cap. Each kind's cap leaves two slots of the total to the other kind, so
+partial writes parked on misses never keep DMA reads out of P0, and reads
+parked on a full miss tracker never keep writes out.
+
+Parked DMA operations still count, because a parked operation keeps its
+slot and the slots it may hold must be bounded. The caps are sized so that
+the cases that park for long stay well below them. A DMA read of a line
+being fetched merges into the miss and does not park (see Miss tracker), so
+a line read as several bursts costs no slot for the round trip. A partial
+write that misses parks until its fill, one per AWID at most, and with four
+such writes parked, four slots remain for reads and the other AWIDs' writes.
+Two reads parked on a FULL_INVAL leave four for others. What can still fill
+a kind's share is six operations of that kind waiting on line locks or
+tables at once, and those drain as the memory or the L1s answer. The ingress
+checks at elaboration that ``DMA_WAIT_MAX`` is below the wait buffer size
+and that each kind's cap is at most ``DMA_WAIT_MAX``, and the reduced builds
+of the proofs set all three caps to 1.
+
+A DMA operation needs no response credit, because it sends nothing to the
+response formatter. A partial DMA_WR is a read-modify-write for the ingress.
+It reserves the write-wave slot four cycles later and holds later operations
+to its line like a WR. A full DMA_WR and a DMA_RD are ordinary data-array
+operations, held behind a write wave of their line like any other.
+
+Pipeline
+--------
+
+DMA_RD behaves like an RD that registers no sharer. DMA_WR behaves like a WR
+whose transaction is always an invalidation.
+
+.. list-table:: DMA_RD in P2
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Outcome
+   * - Open transaction, or present while the miss tracker still holds it
+     - Parks in the line class.
+   * - Present
+     - ``DOP_READ`` of the way with the read buffer slot as destination.
+       The PLRU is touched. Directory and reservations are left alone.
+   * - Being fetched, and the entry accepts a target
+     - Merged into the entry as a DMA target.
+   * - Being fetched, otherwise
+     - Parks in the line class and replays as a hit after the fill.
+   * - Not present, with every resource of a miss
+     - Miss pass as for an RD, with the DMA target in the allocation and no
+       reader target.
+   * - Not present, a resource missing
+     - Parks in the class of that resource.
+
+.. list-table:: DMA_WR in P2
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Outcome
+   * - Open transaction, or being fetched
+     - Parks in the line class.
+   * - Present with copies and no free coherence entry
+     - Parks in the coherence table class.
+   * - Present
+     - Tag written dirty and the line's reservations cleared, as for a WR. A full write sends ``DOP_FILL`` with the write
+       buffer slot as its source, so it writes the four banks in D0 to D3
+       without reading them. A partial write sends ``DOP_RMW`` with the slot
+       as the source of its bytes. With count 0 the write completes in P3.
+       Otherwise it opens ``TX_INVAL`` with the pointers in mode 0 or
+       ``TX_BCAST_INVAL`` in mode 1, writes the entry empty and leaves its B
+       in the entry. P3 reports the write as performed in both cases.
+   * - Not present, partial, with every resource of a miss
+     - Miss pass as for a WR. It parks in the line class and replays as a
+       hit after the fill.
+   * - Not present, full, with every resource of a miss
+     - Miss pass whose allocation names the write buffer slot as its install
+       source. The operation leaves the wait buffer. Its B follows the fill.
+   * - Not present, a resource missing
+     - Parks in the class of that resource.
+
+The parity override of P2 applies to both kinds as to a request, so a DMA
+operation that finds bad parity on its own line opens the FULL_INVAL and
+parks. A DMA_RD does not need the entry, but keeping one rule for every kind
+is simpler than an exception, and the next request would find the error
+anyway.
+
+A DMA write invalidates instead of updating for two reasons. Its B promises
+that no L1 holds an older copy, and its payload of up to four beats does not
+fit the UPDATE payload of a coherence entry, which holds two. The
+invalidation is the one an eviction opens, except that the line stays in the
+slice (``ctab_victim`` clear, no miss tracker to notify). The interface
+already allows an INVAL that arrives late at an L1 that has re-read the
+line, because writes in mode 1 leave their line in the slice too.
+
+Miss tracker
+------------
+
+Each of an entry's four target places holds either a reader or a DMA read
+(a flag and a read buffer slot), and the entry also has an install source
+(a valid bit and a write buffer slot). An entry accepts a reader or a DMA
+read while it holds fewer than four targets, so the lookup's one mergeable
+answer serves both kinds. A DMA engine that reads a line as two or four
+bursts then has every piece served by the one fill, instead of parking the
+later pieces for a memory round trip. As for readers, an allocation
+directly ahead is corrected for in P1 and P2. Today an allocation without a
+reader target counts as a write's and takes no merge, which must change. An
+allocation takes merges when it has a reader target, a DMA target or an
+install source.
+
+An entry with an install source issues no AR. It is complete at allocation,
+even when its line still sits in a write-back line buffer or waits for a B,
+because its fill overwrites every byte and the write-back buffer already
+keeps two writes of one line apart. Its fill request goes out once the
+victim's invalidation, if any, has completed and the usual settle cycles
+have passed, so readers that merged in the meantime are in it. The fill
+request carries the reader targets, a row mask of the DMA targets' slots
+and the install source.
+
+The fill pass is unchanged apart from three points. An install source writes
+the tag dirty and makes the data unit take the line from the write buffer.
+DMA targets make the data unit copy each beat into the rows of their read
+buffer slots.
+And P3 reports an install as a performed DMA write whose B is ready. The
+directory registers the reader targets only, and a fill whose only target is
+a DMA read returns its response credit in P2. Fills keep their four-cycle
+spacing whatever their source.
+
+Data path
+---------
+
+For an operation with a read buffer destination, bank ``k``'s beat and its
+poison bits go to bank ``k`` of the read buffer in D0 + 1 + ``k``, beside
+the response port. A hit sends the decoded beat, and a fill sends the beat
+from its response register. A fill from the write buffer has its beat in the
+bank's encoder register in D0 + ``k`` and keeps it one more cycle for the
+response port and the read buffer. A DMA read reports ECC events and queues a scrub
+exactly as an RD does.
+
+The write buffer is read two cycles before each data bank is written. One
+cycle is the wrapper's registered read and the other is a register in front
+of the encoder or the merge stage. For a whole-line write (``DOP_FILL`` from
+the write buffer) bank 0 is read while the operation is in P1, bank 1 in P2,
+and banks 2 and 3 in D0 and D1. The pipeline announces the first two from
+its P1 and P2 registers. A full DMA_WR is read there before P2 has decided,
+and when it then misses the reads are simply not used. Each bank has its own
+register, unlike the single register of a miss tracker fill, so whole-line
+writes can follow each other every cycle. They write fresh check bits with no
+poison. For a merged write (``DOP_RMW`` from the write buffer) bank ``k`` is
+read in D0 + 2 + ``k``, and the row and its mask reach the lane's merge
+stage in D0 + 3 + ``k`` in place of the request's bytes. The merge and its
+poison rule are unchanged, and bank ``k`` is written in D0 + 4 + ``k``.
+
+Two reads never meet in a write buffer bank. Each read of bank ``k`` belongs
+to the write of data bank ``k`` two cycles later, and that bank is written by
+at most one operation a cycle. An unused read of a full DMA_WR that misses
+falls in the cycle that belongs to its own D0 write, which no other
+operation can use, since the only other candidate is a read-modify-write
+issued four cycles earlier, and the write-wave slot keeps the DMA_WR out of
+P0 then.
+
+A whole-line write is not a write pass. It writes the banks in D0 to D3 like
+a fill, and any operation that enters P0 later reads them after it, so it
+needs no way lock beyond the one every tag write in P3 gives for that cycle,
+which clears as it leaves P3. A miss or a flush operation right behind it
+can take the way as a victim and reads the written banks. A partial write
+is a write pass like a WR: the data unit publishes its way from P3 until
+its write wave has landed in D0 + 7, and victim choice treats the way as
+locked until then.
+
+Coherence table
+---------------
+
+An entry opened by a DMA write holds the write buffer slot in ``dma_b`` and
+no held response. The entry counts plain cleanups exactly as any
+invalidation does. When it retires, the slot goes to ``fel_dma_wr`` in place
+of a completion to the formatter. The B queue always has room, so such an
+entry retires without waiting for the formatter's completion queue.
+
+Deadlock freedom of DMA operations
+----------------------------------
+
+A DMA operation enters the ingress holding its read buffer line, or its
+write buffer line and B entry, so its progress never depends on RREADY or
+BREADY. Its one wait outside the pipeline, behind an earlier write of its
+AWID, happens in ``fel_dma_wr`` before it holds a wait slot or any other
+pipeline resource, and that earlier write completes through a P3, a fill or
+L1 answers. Inside the pipeline a DMA operation waits only as a request
+does, for a line lock, a table entry, a way or the FULL_INVAL slot. The
+invalidation a DMA write opens depends only on L1 cleanups, which never wait,
+and a write that installs without a read depends only on its victim's
+invalidation. DMA operations hold at most eight of the 16 wait slots, and no
+direct request waits for the DMA buffers, so the arguments of the Deadlock
+freedom section still hold for direct requests.
+
+Models
+------
+
+The message model has a DMA agent. It reads lines without registering a
+copy, and it writes lines with an invalidation of every copy, its writes of
+one ID performed and answered in ID order under the interconnect rule of
+the interface (no write of an ID to another slice while an earlier one waits
+for its B). The mode-0 INVAL of a DMA write whose line stays in the slice is
+part of it, and so is a late INVAL that reaches an L1 which has read the
+line again. The model is checked at 3/2/2 for the data seen by reads, for
+deadlock and for message passing (data line, then flag line, one ID), once
+with both lines in the slice and once with the flag line homed in a second
+slice. Both pass. The document Protocol and pipeline models gives what the
+agent leaves out and the figures. The pipeline model keeps its request kinds. DMA_RD and DMA_WR pass P0
+to P3 as an RD and a WR do, and what is their own (the DMA targets, the
+install, the caps and the rules at P0) is checked by the unit tests of the
+ingress and the miss tracker and by the slice tests.
+
+Unit interfaces
+---------------
+
+.. list-table:: ``fel_dma_rd``
+   :header-rows: 1
+   :widths: 28 12 8 52
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - 1
+     - in
+     - Slice clock and reset.
+   * - ``i_slice_id``
+     - 6
+     - in
+     - Slice strap, for the DECERR check.
+   * - ``i_ready``
+     - 1
+     - in
+     - Array clear done. ARREADY and RVALID stay low until then.
+   * - ``i_dma_ar*``, ``o_dma_arready``
+     - see interface
+     - in, out
+     - AR channel: valid, ID, address, length, size and burst. The other AR
+       inputs end at the top.
+   * - ``o_dma_r*``, ``i_dma_rready``
+     - see interface
+     - out, in
+     - R channel: valid, ID, data, response and last.
+   * - ``o_op_valid``, ``i_op_ready``
+     - 1
+     - out, in
+     - DMA_RD offer to the ingress, taken when both are high.
+   * - ``o_op_line``
+     - 34
+     - out
+     - Line of the offered read.
+   * - ``o_op_slot``
+     - 5
+     - out
+     - Read buffer slot of the offered read.
+   * - ``i_rbuf_we``
+     - 4
+     - in
+     - Bank ``k`` written this cycle, from the data unit in D0 + 1 + ``k``.
+   * - ``i_rbuf_rows``
+     - 4 x 32
+     - in
+     - Rows written in each bank, one for a hit and one or more for a
+       fill.
+   * - ``i_rbuf_data``
+     - 4 x 128
+     - in
+     - Beat written in each bank.
+   * - ``i_rbuf_poison``
+     - 4 x 2
+     - in
+     - Poison bit per 64-bit word of that beat.
+   * - ``o_err_valid``
+     - 1
+     - out
+     - A burst was refused in the previous cycle's AR handshake. Registered.
+   * - ``o_err_addr``, ``o_err_id``, ``o_err_slverr``
+     - 40, 4, 1
+     - out
+     - Its AxADDR, ARID, and 1 for SLVERR or 0 for DECERR.
+   * - ``o_idle``
+     - 1
+     - out
+     - No slot in use, for the unit testbench.
+
+.. list-table:: ``fel_dma_wr``
+   :header-rows: 1
+   :widths: 28 12 8 52
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``, ``i_slice_id``, ``i_ready``
+     - 1, 1, 6, 1
+     - in
+     - As for ``fel_dma_rd``. AWREADY, WREADY and BVALID stay low until
+       ``i_ready``.
+   * - ``i_dma_aw*``, ``o_dma_awready``
+     - see interface
+     - in, out
+     - AW channel: valid, ID, address, length, size and burst. The other AW
+       inputs end at the top.
+   * - ``i_dma_w*``, ``o_dma_wready``
+     - see interface
+     - in, out
+     - W channel: valid, data and strobes. WLAST is not used.
+   * - ``o_dma_b*``, ``i_dma_bready``
+     - see interface
+     - out, in
+     - B channel: valid, ID and response.
+   * - ``o_op_valid``, ``i_op_ready``
+     - 1
+     - out, in
+     - DMA_WR offer to the ingress.
+   * - ``o_op_line``, ``o_op_slot``, ``o_op_full``
+     - 34, 3, 1
+     - out
+     - Line, write buffer slot, and every byte of the line enabled.
+   * - ``i_wbuf_re``
+     - 4
+     - in
+     - Read bank ``k`` this cycle, two cycles before the data unit writes
+       data bank ``k``.
+   * - ``i_wbuf_slot``
+     - 4 x 3
+     - in
+     - Slot read in each bank.
+   * - ``o_wbuf_data``
+     - 4 x 128
+     - out
+     - Row read in each bank, in the cycle after its read.
+   * - ``o_wbuf_be``
+     - 4 x 16
+     - out
+     - Mask bits of that row, in the same cycle.
+   * - ``i_done``
+     - ``dma_wr_done_t`` (5)
+     - in
+     - A DMA write performed in P3, its slot, and whether its B is ready now.
+   * - ``i_ctab_b_valid``, ``i_ctab_b_slot``
+     - 1, 3
+     - in
+     - A coherence entry holding a DMA B retired this cycle.
+   * - ``o_err_valid``, ``o_err_addr``, ``o_err_id``, ``o_err_slverr``
+     - 1, 40, 4, 1
+     - out
+     - A refused burst, as for ``fel_dma_rd``: high in the cycle after its
+       AW handshake.
+   * - ``o_idle``
+     - 1
+     - out
+     - No slot in use, for the unit testbench.
+
+The existing units gain the connections below. Types are those of the
+packages.
+
+.. list-table:: New connections between existing units
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - DMA read and write offers (valid, ready, line, slot, full)
+     - DMA units, ingress
+     - The two new sources of new operations.
+   * - ``dma_op_t`` in ``req_t``
+     - ingress, wait buffer, pipeline, data unit
+     - Slot and full flag of a DMA operation.
+   * - Slots holding DMA reads and writes (two ``WAIT_N`` masks)
+     - wait buffer, ingress
+     - For the caps.
+   * - DMA merge target (``dma_target_t``), DMA target and install source
+       in the allocation
+     - pipeline (P3), miss tracker
+     - As for reader targets.
+   * - DMA target rows (``rbuf_mask_t``) and install source in
+       ``fill_req_t``
+     - miss tracker, ingress, pipeline
+     - Carried by the fill pass.
+   * - ``to_rbuf`` and ``from_wbuf`` in ``data_cmd_t``
+     - pipeline, data unit
+     - Destination and source of a DMA operation's beats.
+   * - Write buffer reads announced in P1 and P2 (valid, slot)
+     - pipeline, data unit
+     - Banks 0 and 1 of a whole-line write from the write buffer.
+   * - ``dma_b`` in ``ctab_open_t``
+     - pipeline, coherence table
+     - The B held by a DMA write's invalidation.
+   * - ``dma_wr_done_t`` from P3
+     - pipeline, ``fel_dma_wr``
+     - Performed DMA writes.
+   * - Refusals of both units
+     - DMA units, registers
+     - DMA_ERR_COUNT, the capture and ``IRQ_STATUS.DMA_ERR``.
+
 Error handling
 ==============
 
@@ -926,6 +1527,12 @@ layout flow and to a behavioral model in simulation.
    * - PLRU
      - 256 x 15 bits
      - Flip-flops
+   * - DMA read buffer
+     - 4 banks of 32 x 130 bits (beat and two poison bits), row-mask write
+     - Flip-flops
+   * - DMA write buffer
+     - 4 banks of 8 x 128 bits, byte write mask, and 8 x 64 mask bits
+     - Flip-flops
 
 Reset and array clear
 =====================
@@ -950,6 +1557,9 @@ slice is for a line lock or a table entry that frees through one of these
 answers or through a memory response, and none of them waits for a direct
 request. No cycle of waits can form.
 
+DMA operations add no wait on a direct request and none on the DMA
+port's own R and B channels (see Deadlock freedom of DMA operations).
+
 The wait buffer can fill up, but then only new direct requests are refused.
 Replays, cleanups and fills keep moving, and a woken waiter holds the entry
 freed for it, so every waiter is eventually served. The hold pass-on rule
@@ -962,5 +1572,5 @@ What is built
 Every unit above is built and wired into the top, with multicast update,
 broadcast invalidation, misses and write-backs, flush, the scrub of corrected
 words, the FULL_INVAL on a directory parity error, and the atomics with their
-reservation table. The known-issues list in the README says what is still
-missing or failing.
+reservation table. The DMA port is specified above and not built yet. The
+known-issues list in the README says what is still missing or failing.

@@ -13,11 +13,16 @@ corrected words and the encoding of maintenance operations (rows 18 to
 built slice. Row 31 is the wait bound of flush operations, and rows 32 to
 39 come from the review of its design text. Row 41 is the flush completion
 rule by flush-wait bits, and rows 42 to 46 come from the review of its
-text.
+text. Rows 47 to 50 come from the review of the DMA port's plan, and rows
+51 to 55 from a review of the DMA port's text in the interface and design
+documents by a reviewer who had only the requirements and those two
+documents.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
-the state of the runs they name.
+the state of the runs they name. The DMA port is not built, so the tests
+of rows 47 to 55 are planned and have not run unless the row says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +455,116 @@ the state of the runs they name.
        built, the corrected figure, and the argument now runs from a marked
        second write to its first.
      - text only
+   * - 47
+     - Data line in slice 3 and flag line in slice 4, both written with
+       AWID 0 and both outstanding. Slice 4 has no copies and returns its B
+       at once while slice 3 is still invalidating L1 17's copy of the
+       data. Core 17 reads the new flag, then the old data from its copy.
+     - high
+     - A B means the write is visible everywhere. The interface obliges the
+       interconnect not to send a write to another slice while an earlier
+       write of the same ID waits for its B.
+     - message model with a DMA agent at 3/2/2 with the flag line homed in
+       a second slice (passes, and fails with a B sent before the last
+       cleanup or without the interconnect rule);
+       test_dma_message_passing_two_homes (planned)
+   * - 48
+     - Two DMA reads (ARID 2 and 5) of one missing line both became
+       targets, and the fill had to write beat ``k`` into two slots of a
+       read buffer with one write port in the same cycle. Two hits a cycle
+       or two apart clashed the same way.
+     - medium
+     - The read buffer has four beat banks, and bank ``k`` is written when
+       data bank ``k`` is read. The fix first allowed one DMA target per
+       miss, and row 53 replaced that limit with row-mask writes.
+     - test_dma_two_reads_one_miss (planned)
+   * - 49
+     - Four partial DMA writes to missing lines held all four DMA wait slots
+       for a memory round trip, so no DMA read could enter P0 and R idled.
+     - medium
+     - Separate caps for DMA reads and writes, resized by row 53 so that
+       each kind's cap leaves two slots of the DMA total to the other kind.
+     - test_dma_parked_caps (planned), with partial writes parked on
+       misses beside read hits of other IDs
+   * - 50
+     - A 64-bit master's WRAP of 8 beats, a whole line critical word first,
+       was refused with SLVERR though it stays in the line.
+     - medium
+     - WRAP of 2, 4, 8 or 16 beats is accepted when length times size is at
+       most 64 bytes.
+     - test_dma_wrap8_critical_word (planned), WRAP 8 x 8 bytes at line
+       offset 0x28
+   * - 51
+     - A refused read never started. The R engine waited for all four beats
+       of its slot, and a refused AR never reaches the ingress. ARID 2 sent
+       AR1 to another slice's line (DECERR), then AR2, a hit. AR2 waited
+       behind AR1 for ever, and after 32 such reads ARREADY stayed low.
+     - high
+     - A refused read sets all four bank bits of its slot at its AR
+       handshake and then starts in its ARID's turn, sending its error on
+       every beat.
+     - test_dma_refused_read_order (planned), refused and accepted reads
+       mixed on one ARID and 32 refused reads in a row
+   * - 52
+     - The 8-cycle hit latency broke beside a DMA read-miss stream. An L1
+       read accepted in cycle 0 lost cycle 1 to a fill, cycle 2 to a new
+       DMA_RD and cycle 3 to a parked DMA_RD that the fill had woken, and
+       its first flit left in cycle 9. Cycles reserved for the write waves
+       of partial DMA writes did the same.
+     - medium
+     - Every DMA operation, new or replayed, enters P0 ahead of a ready
+       direct request only in that request's first cycle at the head, and
+       not when one of the next two cycles is reserved for a write wave.
+       Partial DMA writes enter P0 at least three cycles apart. The read
+       then loses at most two of its first three cycles.
+     - test_dma_hit_latency_beside_stream (planned), with the read-miss
+       stream and with partial writes; ingress unit test checking the
+       three rules (planned)
+   * - 53
+     - Parked DMA operations used up their kind's cap. A 64-bit master read
+       each missing line as two 32-byte bursts, the second of each line
+       parked because a miss took one DMA target, and with two parked no
+       other DMA read entered for about 90 cycles (0.02 lines per cycle
+       against 0.2). Four partial write misses on four AWIDs held back the
+       write hits of the other AWIDs the same way.
+     - medium
+     - A miss takes up to four targets, readers and DMA reads alike, and
+       the read buffer's banks take a row mask so one fill serves them all.
+       The caps are 8 DMA slots in total and 6 per kind, so four parked
+       write misses leave four slots for reads and other writes.
+     - test_dma_parked_caps (planned), half-line read bursts to missing
+       lines at 0.2 lines per cycle and partial write misses beside write
+       hits of other AWIDs
+   * - 54
+     - A flush never finished beside a DMA write-miss stream with dirty
+       victims, which keeps about 19 writes pending at all times, because
+       FLUSH_DONE waited for an empty write-back buffer and pending-write
+       list.
+     - medium
+     - Covered by row 41. A DMA miss's victim takes a pending-write entry
+       like any other, and its flush-wait bit follows the same rule.
+     - test_flush_under_miss_stream (passes for direct misses, see row
+       41); the same flush beside a DMA write-miss stream (planned)
+   * - 55
+     - Ambiguities in the DMA text: whether DMA turns count grants or
+       cycles, AWREADY against the last read of a write slot, the B queue's
+       pushes per cycle, whether the flush stop covers partial DMA writes,
+       the order of a read whose last R beat left before a write, when a
+       DMA write is accepted, which of two line buffers of one line serves
+       a miss, the way lock of a whole-line write, whether the models
+       include DMA, and the contention test with DMA.
+     - low
+     - The text now says each: the P0 rules of row 52 and reads and writes
+       alternating by grant, slot reuse from P3 + 6 with the mask
+       registered at the read, up to three B pushes a cycle in a fixed
+       order, the stop covering partial DMA writes, the converse order,
+       acceptance at the last W beat, the newer line buffer, no lock beyond
+       P3 for a whole-line write, the models as in the design's Models
+       section, and the contention test with a DMA master in the
+       performance table.
+     - test_dma_contention_latency (planned); message model with DMA
+       (passes); unit tests of the DMA write side and the write-back
+       buffer (planned)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

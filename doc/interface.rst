@@ -50,7 +50,7 @@ the slice field.
 Ports
 =====
 
-The five network channels, the AXI4 master and the APB4 slave use the usual
+The five network channels, the AXI4 master, the DMA slave and the APB4 slave use the usual
 valid/ready rule. A transfer happens in a cycle in which valid and ready are
 both high. Once the sender raises valid it keeps valid high and the payload
 stable until the transfer. The receiver may make ready depend on valid.
@@ -100,6 +100,10 @@ stable until the transfer. The receiver may make ready depend on valid.
      - out, in
      - see `AXI4 master`_
      - AXI4 master to the memory controller.
+   * - ``i_dma_*``, ``o_dma_*``
+     - in, out
+     - see `DMA slave port`_
+     - AXI4 slave for DMA reads and writes of this slice's lines.
    * - ``i_apb_*``, ``o_apb_*``
      - in, out
      - see `APB4 slave`_
@@ -399,11 +403,11 @@ Coherence acknowledgment and cleanup
      - [3:0]
      - ``idx`` of the FULL_INVAL when ``answer`` = 1, zero otherwise.
 
-Obligations of the L1 and the network
-=====================================
+Obligations of the L1, the network and the DMA interconnect
+===========================================================
 
-The protocol is correct only if every L1 and the network keep the rules
-below. The L1 models of the testbench follow them, and an integrator's L1
+The protocol is correct only if every L1, the network and the DMA
+interconnect keep the rules below. The L1 models of the testbench follow them, and an integrator's L1
 must too.
 
 L1 line states
@@ -479,6 +483,22 @@ The network must keep these rules.
 * Every flit is delivered within a bounded time, and the network never drops
   or duplicates a flit.
 
+The DMA interconnect must keep these rules, besides those of AXI4.
+
+* It splits bursts at line boundaries and sends each piece to the home
+  slice of its line. A piece that reaches the wrong slice or leaves its line
+  is refused (see `Refused bursts`_).
+* It does not send a write with an ID to a slice while an earlier write with
+  that ID, sent to another slice, still waits for its B. The slice orders the
+  writes of one ID only among themselves. Without this rule a DMA engine
+  that writes data to line X (slice 3) and then a flag to line Y (slice 4),
+  both with AWID 0, could see the flag's B at once while slice 3 is still
+  invalidating L1 17's copy of X. L1 17 could then read the new flag and
+  the old data from its copy.
+* It accepts every R beat and B response within a bounded time, whatever
+  the slice's other ports are doing, and it delivers the W beats of every
+  AW the slice has taken.
+
 Requests and their order
 ========================
 
@@ -488,7 +508,8 @@ that matches, AMO) changes the line's value there. The reference model can
 treat every request as atomic at its perform point.
 
 Requests to one line are performed in the order in which their last flits
-were accepted at ``o_dreq_ready``. Requests to different lines are performed
+were accepted at ``o_dreq_ready``. DMA operations take their place in that
+order as the `DMA slave port`_ section says. Requests to different lines are performed
 in any order. A write that finds registered copies opens a transaction for
 its line, and the line stays locked until the transaction completes. No
 other request to the line is performed while it is locked, so a read
@@ -669,7 +690,8 @@ Correctness rests on three invariants, which the reference model checks.
   L1 copies, plus the reads served since the line's last FULL_INVAL whose
   fill has not yet reached its L1, plus the plain cleanups in flight.
 * No read issued after a write's acknowledgment returns older data.
-* Every request gets exactly one response, and every ack or cleanup retires
+* Every request gets exactly one response, every accepted or refused AR its
+  AxLEN + 1 R beats, every AW one B, and every ack or cleanup retires
   exactly one count or is reported as a protocol error. The exceptions are
   plain cleanups dropped under a FULL_INVAL of their line or for bad parity,
   which retire none.
@@ -1048,6 +1070,261 @@ The slice guarantees this order on the memory side.
 Memory contents are the backing store of the slice. With no flush, memory can
 hold stale data for any line the slice holds dirty.
 
+DMA slave port
+==============
+
+The DMA port is an AXI4 slave on ``i_clk`` through which the chip's DMA
+engines read and write the lines of this slice coherently with the L1s. The
+chip's DMA interconnect splits every burst at line boundaries and sends each
+piece to the line's home slice, so the port takes bursts that stay inside one
+64-byte line. The slice turns each accepted burst into one operation on the
+whole line: a DMA read takes the line as a hit or through the miss path but
+registers no sharer, and a DMA write changes the enabled bytes and removes
+every L1 copy before its B is sent.
+
+.. list-table:: DMA signals (``DMA_ID_W`` = 4)
+   :header-rows: 1
+   :widths: 34 8 10 48
+
+   * - Signals
+     - Dir
+     - Width
+     - Use
+   * - ``i_dma_awvalid``, ``o_dma_awready``, ``i_dma_wvalid``,
+       ``o_dma_wready``, ``o_dma_bvalid``, ``i_dma_bready``,
+       ``i_dma_arvalid``, ``o_dma_arready``, ``o_dma_rvalid``,
+       ``i_dma_rready``
+     - in/out
+     - 1
+     - Handshakes of the five channels.
+   * - ``i_dma_awid``, ``i_dma_arid``, ``o_dma_bid``, ``o_dma_rid``
+     - in, in, out, out
+     - 4
+     - Transaction ID.
+   * - ``i_dma_awaddr``, ``i_dma_araddr``
+     - in
+     - 40
+     - Byte address of the first beat.
+   * - ``i_dma_awlen``, ``i_dma_arlen``
+     - in
+     - 8
+     - Beats less one.
+   * - ``i_dma_awsize``, ``i_dma_arsize``
+     - in
+     - 3
+     - Bytes per beat, 1 to 16 (0 to 4).
+   * - ``i_dma_awburst``, ``i_dma_arburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP.
+   * - ``i_dma_awlock``, ``i_dma_arlock``
+     - in
+     - 1
+     - Exclusive access, served as a normal one.
+   * - ``i_dma_awcache``, ``i_dma_arcache``, ``i_dma_awqos``,
+       ``i_dma_arqos``, ``i_dma_awregion``, ``i_dma_arregion``
+     - in
+     - 4
+     - Ignored.
+   * - ``i_dma_awprot``, ``i_dma_arprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``i_dma_wdata``, ``o_dma_rdata``
+     - in, out
+     - 128
+     - Data. Byte ``i`` of the bus is byte lane ``i``.
+   * - ``i_dma_wstrb``
+     - in
+     - 16
+     - Write strobes.
+   * - ``i_dma_wlast``, ``o_dma_rlast``
+     - in, out
+     - 1
+     - Last beat of a burst. The slice counts W beats by AWLEN and does not
+       check WLAST.
+   * - ``o_dma_bresp``, ``o_dma_rresp``
+     - out
+     - 2
+     - OKAY, SLVERR or DECERR. EXOKAY is never returned.
+
+Accepted bursts
+---------------
+
+A burst of ``N`` = AxLEN + 1 beats of ``S`` = 2^AxSIZE bytes at address
+``A`` is accepted when AxSIZE is 4 or less and its bytes stay inside the line
+of ``A``:
+
+* INCR of any length whose last byte, at ``floor(A/S)*S + N*S - 1``, lies in
+  the line of ``A``. For example, 64 single-byte beats from the start of a
+  line, or two 16-byte beats from offset 0x20.
+* FIXED of any length. AXI4 limits FIXED bursts to 16 beats, and the port
+  does not check that limit.
+* WRAP of 2, 4, 8 or 16 beats with ``A`` aligned to ``S`` and ``N*S`` at
+  most 64 bytes. A 64-bit master's WRAP of 8 beats, which fetches a whole
+  line critical word first, is accepted.
+
+Beat ``i`` of an INCR burst lies at ``floor(A/S)*S + i*S`` for ``i`` > 0
+and beat 0 at ``A``. Every beat of a FIXED burst lies at ``A``. Beat ``i`` of
+a WRAP burst lies at ``B + ((A - B + i*S) mod N*S)`` with
+``B = floor(A/(N*S))*N*S``. A beat at address ``a`` carries the bytes from
+``a`` to the end of its ``S``-aligned container, in the byte lanes of their
+address (lane ``a mod 16`` first). These are the beat's active lanes.
+
+A W beat writes each active lane whose strobe is set. Strobes of other
+lanes are ignored. When two beats of one burst write the same byte (a FIXED
+burst, for example) the later beat wins. An R beat drives the 16 bytes of
+line beat ``a[5:4]``, so the active lanes hold the requested bytes and the
+other lanes hold the rest of that line beat.
+
+Refused bursts
+--------------
+
+A burst that is not accepted is answered with an error and has no effect on
+the slice. When more than one cause applies, the first in the table is
+reported.
+
+.. list-table:: Refused bursts
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Cause
+     - Response
+     - Example
+   * - ``A[11:6]`` differs from ``i_slice_id``
+     - DECERR
+     - A line of another slice
+   * - AxSIZE above 4
+     - SLVERR
+     - 32-byte beats
+   * - AxBURST = 3 (reserved)
+     - SLVERR
+     -
+   * - INCR whose last byte lies past the line of ``A``
+     - SLVERR
+     - Four 16-byte beats from offset 0x10
+   * - WRAP of a length other than 2, 4, 8 or 16 beats, or with ``A`` not
+       aligned to ``S``, or with ``N*S`` above 64 bytes
+     - SLVERR
+     - WRAP of 16 beats of 8 bytes
+
+A refused read returns ``N`` R beats with that RRESP, RDATA zero and RLAST on
+the last. A refused write takes its ``N`` W beats, drops them and returns one
+B with that BRESP. Refused bursts keep their place in the per-ID order below.
+Each one increments DMA_ERR_COUNT and sets ``IRQ_STATUS.DMA_ERR``, and the
+first one since reset or the last DMA_ERR_CLEAR is captured in
+DMA_ERR_ADDR_LO and DMA_ERR_ADDR_HI. A read and a write refused in the same
+cycle are both counted, and the read is captured.
+
+Handshakes and order
+--------------------
+
+The slice takes an AR or AW when it has a free read buffer line or write
+buffer line for it (32 and 8 lines), whether or not the burst is accepted.
+It takes the W beats of a write only after the write's AW, in AW order. A
+master may offer W before or with its AW, as AXI4 allows, and those beats
+then wait until the AW has been taken, so AW must never wait for WREADY. An
+exclusive access (AxLOCK = 1) is performed like a normal one and answered
+OKAY.
+
+Reads return their beats in AR order per ARID, and reads of different ARIDs
+may pass each other. The beats of one burst are sent back to back, and
+bursts are not interleaved. Writes of one AWID are performed one after the
+other in AW order, and their B responses return in that order. Writes of
+different AWIDs, and reads against writes, have no order.
+
+A DMA read takes the whole line at one point between its AR handshake and
+its first R beat, so a burst never mixes the values of two writes. An R beat
+carries RRESP SLVERR when one of its active lanes lies in a 64-bit word that
+is uncorrectable (see `Data errors and poison`_). That word's data bits are
+meaningless, and the word is logged like any read. A read of a line whose
+memory fetch returned an error therefore returns SLVERR on every beat.
+
+A DMA write changes its bytes at one point between the handshake of its last
+W beat and its B. That point comes only after every earlier write of its
+AWID to this slice has completed, which is the moment from which a write's B
+may be sent. The B (OKAY) leaves only when every L1 copy of the line that
+existed at the write's point has been invalidated. From the B on, every DMA
+read accepted later and every L1 read performed later returns the written
+bytes, unless a later write has changed them. In the same way, a DMA read
+accepted after a ``DRSP_WACK``, ``DRSP_SC`` or ``DRSP_ATOMIC`` has left the
+slice sees that write. A write is always answered OKAY unless it was
+refused, also when it merged into a poisoned word.
+
+A DMA operation and a direct request to one line are performed in the order
+in which they reach the slice's pipeline. At the ports this means that an
+operation whose last response left before the other was accepted is
+performed first, and otherwise the order is free. A DMA read is accepted at
+its AR handshake and a DMA write at the handshake of its last W beat. The
+reference model treats a DMA read or write as atomic on the whole line at its
+perform point.
+
+.. list-table:: Where DMA operations meet
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - DMA write to a line with registered copies
+     - In mode 0, an INVAL to every pointer, whatever the threshold. In mode
+       1, a BCAST_INVAL. The entry is emptied and the line stays locked until
+       the last plain cleanup, after which the B leaves. DMA writes never
+       send UPDATE. Requests to the line wait for the lock as for any write.
+   * - DMA write to a line with no copies
+     - Performed and acknowledged without a coherence message.
+   * - DMA read of a line with copies
+     - Served from the slice. Copies and directory are left alone.
+   * - DMA operation during an UPDATE, invalidation or FULL_INVAL of the line
+     - Waits for the transaction to complete, then is performed in arrival
+       order.
+   * - DMA read of a line being fetched
+     - Joins the miss and is served at the fill when the miss has fewer than
+       four readers and no older request to the line waits. Otherwise it
+       waits and is performed after the fill as a hit. A DMA read counts as
+       one of the four readers of a miss, so the pieces of a line read as
+       two or four bursts are all served by one fill.
+   * - DMA write to a line being fetched
+     - Waits for the fill, then is performed as a hit.
+   * - DMA write enabling every byte of a line not in the slice
+     - Installs the line dirty without reading memory, once the victim's
+       copies (if any) have been invalidated. Its B leaves after the
+       install. Up to four RDs and DMA reads that arrive meanwhile join it
+       and are served the written line.
+   * - Other DMA write to a line not in the slice
+     - The line is fetched, then the write is performed as a hit.
+   * - DMA write against an LL and SC
+     - Clears every reservation on the line, so the next SC fails. A DMA
+       read leaves reservations alone.
+   * - Two DMA writes to one line
+     - Same AWID: performed in AW order. Different AWIDs: either order,
+       unless one's B left before the other was accepted.
+   * - DMA read against a DMA write
+     - Either order, unless the write's B left before the read was
+       accepted, or the read's last R beat left before the write was
+       accepted.
+   * - Flush under DMA traffic
+     - As for direct requests. A line written by DMA after the walk has
+       passed its way stays valid and dirty at the end of the flush.
+   * - DMA operation that finds bad directory parity on its line
+     - Starts the line's FULL_INVAL, waits for it and is then performed, as
+       a direct request does. A DMA read registers no copy and carries no
+       epoch, so a FULL_INVAL never concerns its data.
+   * - DMA read of a word with a corrected error
+     - Counted and logged, and the line is queued for a scrub, as for an RD.
+   * - DMA write into an uncorrectable word
+     - The word stays poisoned unless all eight of its bytes are written. A
+       write of the whole line leaves no poisoned word.
+   * - Read or write buffer full
+     - ``o_dma_arready`` or ``o_dma_awready`` stays low until a line frees. A
+       read buffer line frees at the handshake of its last R beat, a write
+       buffer line at its B handshake or up to five cycles after it. Direct
+       requests are not affected.
+
+The direct-request port never waits for the DMA port. Every buffer that a
+DMA operation needs on its way out is held before the operation enters the
+pipeline, so ``i_dma_rready`` and ``i_dma_bready`` held low stall only the
+DMA port itself.
+
 APB4 slave
 ==========
 
@@ -1088,7 +1365,7 @@ Registers
 Fields not listed read 0 and ignore writes. Counters saturate at
 0xFFFFFFFF and are cleared only by reset, except the ECC counters
 (ECC_CORR_COUNT, ECC_UNCORR_COUNT and ECC_SCRUB_DROP_COUNT), which ECC_CLEAR
-also clears. A line address (the flush range and DIR_PARITY_ADDR) is 34
+also clears, and DMA_ERR_COUNT, which DMA_ERR_CLEAR also clears. A line address (the flush range and DIR_PARITY_ADDR) is 34
 bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
 [5:0] read 0) and a high register holding ``addr[39:32]`` in bits [7:0].
 
@@ -1134,8 +1411,8 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - W1C
      - 0
      - [0] PROTO_ERR, [1] ECC_CORR, [2] ECC_UNCORR, [3] AXI_RERR,
-       [4] AXI_BERR, [5] FLUSH_DONE, [6] DIR_PARITY. A bit is set by each
-       event of its kind and cleared by writing 1.
+       [4] AXI_BERR, [5] FLUSH_DONE, [6] DIR_PARITY, [7] DMA_ERR. A bit is
+       set by each event of its kind and cleared by writing 1.
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -1243,8 +1520,33 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - RO
      - 0
      - Scrubs dropped at a full scrub queue.
+   * - 0x084
+     - DMA_ERR_COUNT
+     - RO
+     - 0
+     - DMA bursts refused with DECERR or SLVERR, one per burst.
+   * - 0x088
+     - DMA_ERR_ADDR_LO
+     - RO
+     - 0
+     - ``addr[31:0]`` of the first refused burst since reset or the last
+       DMA_ERR_CLEAR (AxADDR as received).
+   * - 0x08C
+     - DMA_ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] ``addr[39:32]`` of that burst, [8] WRITE (1 for an AW),
+       [9] SLVERR (0 for DECERR), [19:16] its AxID, [31] VALID, set while a
+       burst is captured.
+   * - 0x090
+     - DMA_ERR_CLEAR
+     - WO
+     - 0
+     - Writing 1 to [0] clears DMA_ERR_COUNT, DMA_ERR_ADDR_LO and
+       DMA_ERR_ADDR_HI and re-arms the capture. A refusal in the cycle of
+       the clear is counted and captured after it. Reads 0.
 
-Writing ECC_CLEAR with [0] = 0 has no effect. A read of a WO register
+Writing ECC_CLEAR or DMA_ERR_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.
 
 Interrupt
@@ -1272,11 +1574,13 @@ hold. FLUSH_BUSY then clears and ``IRQ_STATUS.FLUSH_DONE`` is set.
 The flush waits for two kinds of write-back: those in the slice when START
 is written, whatever their line, and those of lines in range that begin
 after START and before the last flush operation has left, whether the walk
-or a miss evicted the line. No other write-back holds FLUSH_DONE back.
+or a miss evicted the line. A miss of a DMA operation counts like that of
+an L1 request. No other write-back holds FLUSH_DONE back.
 
 At FLUSH_DONE, memory holds the last data written to every line in range
 except a line that the slice fetched again into a way after the walk had
-passed that way. Every invalidation of a line in range that the flush
+passed that way. A whole-line DMA write that installs its line without
+reading memory counts as a fetch here. Every invalidation of a line in range that the flush
 opened has completed, and the directory holds no entry in range except for
 such lines fetched again. A line fetched again may be dirty at FLUSH_DONE,
 and its write-back is not waited for. A line in range that was evicted
@@ -1289,9 +1593,12 @@ Whether a line was fetched again depends on events inside the slice. The
 reference model checks the following at FLUSH_DONE, which follows from the
 rules above and is stated at the ports only. Here a request to a line is
 open at START when it was accepted before the START write and the last
-flit of its answer had not been sent by then.
+flit of its answer had not been sent by then. A DMA burst is a request to
+its line here. It is accepted as `Handshakes and order`_ says, and its last
+R beat or its B is the last flit of its answer.
 
-* Every AW accepted before the START write has received its B.
+* Every AW of the AXI4 master accepted before the START write has received
+  its B.
 * Every line in range that had no request open at START and received no
   request accepted at or after the START write matches the reference
   image in memory, poison included, unless an AXI write of that line
@@ -1325,21 +1632,24 @@ one line go out one at a time, each AW after the B of the one before, so
 when several of those 28 are writes of one line their B responses come in
 series. A write the flush waits for never waits for the B of a write it
 does not wait for. Misses that go on, in range or out of it, and the
-write-backs of their victims add nothing to that wait. Both bounds hold for any memory and network latency,
-as long as every AXI read returns, every AXI write receives its B and every
-flit is delivered in bounded time (see `Obligations of the L1 and the
-network`_). At the ports it means that a flush finishes while misses to its
-sets and writes to its lines go on.
+write-backs of their victims add nothing to that wait. Both bounds hold
+for any memory and network latency, as long as every AXI read returns,
+every AXI write receives its B and every flit is delivered in bounded time
+(see `Obligations of the L1, the network and the DMA interconnect`_). At
+the ports it means that a flush finishes while misses to its sets and
+writes to its lines go on, from L1s and from the DMA port alike.
 
 For power-down, every L1 must have received the answer to every request it
 sent to the range (``DRSP_LINE``, ``DRSP_WACK``, ``DRSP_LL``, ``DRSP_SC``,
 ``DRSP_ATOMIC`` or ``DRSP_ERROR``) before software writes START, for
 example through a fence in each core that used the range, and no L1 sends
-a request to the range until FLUSH_DONE. It is not enough for the L1s to
-stop sending. A request accepted earlier can still wait in the slice (for
-example for a miss tracker entry) while the walk passes its line, and then
-fetch the line again. With this precondition no request to the range is
-open at START and none is accepted during the flush, so at FLUSH_DONE
+a request to the range until FLUSH_DONE. In the same way, every DMA burst
+to the range must have received its last R beat or its B before START, and
+no DMA burst to the range is sent until FLUSH_DONE. It is not enough to
+stop sending. A request or DMA operation accepted earlier can still wait in
+the slice (for example for a miss tracker entry) while the walk passes its
+line, and then fetch the line again. With this precondition no request to
+the range is open at START and none is accepted during the flush, so at FLUSH_DONE
 memory equals the reference image for every line in range and the
 directory holds no entry in range. The exception is a line whose
 write-back received an error response, so power-down software also checks
@@ -1356,7 +1666,10 @@ when the clear is done.
 
 In every cycle in which ``i_rst_n`` is low, and during the array clear,
 ``o_dreq_ready``, ``o_cack_ready`` and ``o_clnup_ready`` are low, and
-``o_drsp_valid``, ``o_creq_valid`` and every AXI valid are low. This holds
+``o_drsp_valid``, ``o_creq_valid`` and every AXI valid are low. So are
+``o_dma_awready``, ``o_dma_wready``, ``o_dma_arready``, ``o_dma_bvalid`` and
+``o_dma_rvalid``, and the DMA port takes no transfer until the clear is
+done. This holds
 from the first cycle of reset, before any register has been reset, so no
 port accepts a transfer while the logic behind it is in reset.
 ``o_axi_rready``, ``o_axi_bready`` and ``o_apb_pready`` are low in every
@@ -1367,7 +1680,8 @@ cycle after reset, during the array clear included.
 Data in the slice is lost by a reset, dirty lines included. A slice reset is
 only meaningful together with a reset of every L1 (every line Invalid,
 nothing outstanding, recorded epochs cleared), of the five networks (no flit
-in flight), and of the memory side's outstanding AXI transactions. Memory
+in flight), of the memory side's outstanding AXI transactions, and of the
+DMA interconnect's outstanding transactions to the slice. Memory
 contents may stay.
 
 Performance
@@ -1406,3 +1720,34 @@ tests named in the test plan and are not claimed here as met.
    * - Latency bound
      - No request over 4,000 cycles in the contention test, with network
        hops up to 64 cycles and DRAM latency up to 200 cycles.
+   * - DMA read bandwidth, hits
+     - Line reads (INCR of four 16-byte beats from a line's start) with one
+       ARID, every line present, ``i_dma_rready`` high: at least 90% of the
+       cycles carry an R beat in steady state.
+   * - DMA read throughput, misses
+     - The same reads with every line missing: at least 0.2 lines per
+       cycle, with the memory of the miss throughput figure.
+   * - DMA write throughput, hits
+     - Line writes (INCR of four 16-byte beats, every strobe set) to present
+       lines without copies, ``i_dma_bready`` high, AW and W offered
+       independently: at least 0.15 lines per cycle with one AWID, and at
+       least 90% of the cycles carrying a W beat with four AWIDs.
+   * - DMA write throughput, misses
+     - The same writes with four AWIDs to lines not in the slice: at least
+       0.2 lines per cycle, with no AXI read issued for them.
+   * - Latency bound beside DMA
+     - The contention test (12 L1s with 200 random operations each, half
+       of them writes, on 22 hot lines, 4 in one set and 18 in another,
+       threshold 2, with the hop and DRAM latencies of the latency bound)
+       is run again with a DMA master added. It uses ARIDs 0
+       and 1 and AWIDs 0 and 1, with at most two bursts outstanding per ID,
+       and sends line reads, line writes with every strobe set and partial
+       writes (one 16-byte beat, every strobe set) in equal parts, to lines
+       chosen at random among the hot lines, for as long as the L1 programs
+       run. ``i_dma_rready`` and ``i_dma_bready`` are high. No L1 request
+       takes over 4,000 cycles, and no DMA burst takes over 4,000 cycles
+       from its AR or AW handshake to its last R beat or its B.
+   * - Direct traffic beside DMA
+     - With any of the DMA streams above running, or partial DMA writes of
+       any AWIDs, the hit latency figure holds for a direct read that has
+       no other direct operation ahead of it.

@@ -1,7 +1,5 @@
-=========
-Test plan
-=========
-
+==Test plan
+==
 The slice is verified against one transaction-level reference model written
 from the interface document (Felling-L2 slice interface). The top-level
 testbench contains behavioral models of the write-through L1s and their
@@ -131,6 +129,34 @@ Tests
        judged against the table as its P1 lookup saw it, so one whose
        FULL_INVAL closes before it reaches P3 is still expected dropped.
      - Directory rules, one FULL_INVAL at a time
+     - passes
+   * - dma_rd (unit)
+     - DMA read side against the testbench's model of the port's read
+       rules, with a stand-in slice that takes the offers and writes bank
+       ``k`` in D0 + 1 + ``k`` for hits and for fills of up to four reads.
+       Every accepted kind (INCR, FIXED, WRAP of 2, 4, 8 and 16, every size,
+       misaligned starts, long INCR and FIXED) and every refused kind, 40
+       refused reads in a row on one ARID, a full buffer, backpressure on
+       AR, R and the offer, exclusive reads, resets in mid-burst and an AR in
+       the first cycle after reset. Every beat's data and RRESP, RLAST, the
+       offer order, ARREADY against the free lines and each refusal report
+       are checked. It runs on seeds 1 and 3.
+     - Per-ARID order, whole line before the first beat
+     - passes
+   * - dma_wr (unit)
+     - DMA write side against a model of the port written from the
+       interface document, beside a stand-in of the slice that takes the
+       offers with backpressure, parks some, reads the write buffer in the
+       design's read cycles, reports in P3 and retires coherence Bs later.
+       Random bursts of every kind the interface names (INCR, FIXED, WRAP
+       of 2 to 16 beats, narrow, misaligned, sparse strobes, whole lines),
+       every refused kind, exclusives, W before AW, backpressure on every
+       channel, one AWID and all sixteen, and reset in mid-burst with an
+       access in the first cycle after it. Every bank read must return the
+       model's merged bytes and mask, AWREADY and WREADY must follow the
+       model exactly, and offers and Bs must keep AWID order, with the
+       oldest eligible write offered first. It runs on seeds 1 and 5.
+     - AWID order, slot reuse from P3 + 6
      - passes
    * - test_reset_clear
      - Ports not ready and valids low during reset and the array clear,
@@ -1822,8 +1848,7 @@ buffers of their line. Neither run measures how often the deeper cases
 occur.
 
 Cover points
-============
-
+=====
 Each cover point is collected in the top-level tests and must be hit at
 least once for coverage to pass.
 
@@ -1887,8 +1912,7 @@ least once for coverage to pass.
      - passes
 
 Open simulator and coverage
-===========================
-
+====================
 Every testbench also builds in Verilator 5.052, which is the project's line
 and branch coverage tool. ``scripts/verilator_sim.py`` takes the same
 command line as the simulator of ``make test`` (file lists, top, seed and
@@ -1973,8 +1997,7 @@ returned early. RTL functions therefore set a result and return it once at
 the end, and ``make coverage`` fails on a ``return`` anywhere else.
 
 Model counterexamples
-=====================
-
+==============
 Each counterexample of the protocol and pipeline models (see the model
 document) has a directed top-level test, and the unit tests still cover
 the pipeline cases.
