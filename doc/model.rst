@@ -187,6 +187,84 @@ evictions of misses, runs with no limit, as do the parity faults up to their num
 Quiescence starts
 the next episode with the L1 copies, directory and reservations carried over.
 
+DMA agent
+---------
+
+With ``DMA_ON`` the message model gains a DMA agent beside the L1s. It issues
+reads and writes of whole lines with one AWID and follows the DMA slave port of
+the interface document as far as the protocol sees it. The constant is off in
+every configuration that ran before. With the agent in the model, ``3_2_2``
+still stores 1,154,066 states, and the other earlier configurations were not
+run again.
+
+A DMA read is accepted and reaches the slice in one step. It is then performed
+like a read that registers no sharer: it waits behind the line's waiters, its
+open transaction or a FULL_INVAL like any request, and may miss and evict a
+victim. Its data leaves with the line's age at that point, and the agent takes
+it in a later step. A DMA write is performed like a write of the whole line. It
+empties the directory entry and opens an invalidation of every copy, an INVAL
+to each L1 with a pointer in mode 0 (once per L1, as for an eviction) or a
+BCAST_INVAL in mode 1, and the line stays in the slice. Its B is sent when the
+last cleanup has been counted, or at once when the line has no copies. The next
+write of the AWID enters a slice only after every earlier write of the ID in
+that slice has completed. The agent takes B responses in order.
+
+The data property covers DMA operations. A DMA read counts the writes
+acknowledged (L1 writes) or completed (DMA writes) after its AR, and the data it
+returns must not be older than any write completed before the AR. A DMA write's
+B counts as the acknowledgment of its write, so a Valid L1 copy older than a
+written line whose B has left fails the Valid-copy check.
+
+Message passing is checked within an episode. The first DMA write of an episode
+names the data line and a later write of the other line the flag. A copy, held
+or in flight, is fresh when its read was performed after the episode's DMA write
+of its line. An L1 has seen the new flag when it takes a fresh fill of the flag
+or its core reads a fresh Valid copy of it. From then on it must not hold a
+Valid copy of the data line that is not fresh, and a read of the data line that
+its core issues or joins must be served by a fresh fill. L1 copies carried over
+from earlier episodes give the old data.
+
+With ``HOME_PER_LINE`` each line is homed in a slice of its own, so at two
+lines the flag lives in a second slice. The second slice is the same line
+machinery as the first, and the interconnect keeps its obligation: a write is
+not sent to another slice while an earlier write of its ID waits for its B. A
+miss then finds no victim among the modelled lines, and the eviction on its own
+stands for every miss to a line outside the model. The FULL_INVAL slot and the
+epoch stay shared between the two slices. That is exact with one parity fault
+per run, and the two-home configuration runs without one.
+
+To show that the checks can fail, we planted four bugs in scratch copies of the
+model (never in the model itself) and ran them with the settings of the DMA
+configurations and one parity fault. Each failed within 12,000 states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted bug
+     - Homes
+     - Failing check
+   * - The B and its acknowledgment leave when the invalidation is opened
+     - two
+     - Valid copy never older than an acknowledged write (147 states)
+   * - The B leaves when the invalidation is opened, and the last cleanup is
+       still counted as the acknowledgment
+     - one and two
+     - Message passing, an L1 holds old data after the new flag (8,796 and
+       11,580 states)
+   * - A DMA write leaves the copies and the directory alone
+     - one and two
+     - Valid copy never older than an acknowledged write (151 and 147
+       states)
+   * - The interconnect sends the flag's write before the data's B
+     - two
+     - Message passing (6,204 states)
+
+For the second bug at two homes, L1 A reads the data line in one episode and
+the flag line's read is issued in the next. The DMA agent writes the data line,
+whose INVAL to A is still on its way when the B leaves, then the flag, which
+has no copies and completes at once. A's read of the flag is performed and
+returns the new flag while A still holds the old data.
+
 Symmetry
 --------
 
@@ -317,6 +395,19 @@ The message model leaves out:
   acknowledged write, so a read that waited through an acknowledgment is not checked.
 - A victim without copies and a good entry, which a miss evicts at once. Such an
   eviction is covered by the eviction on its own.
+- In the DMA configurations, the parity fault, a second event of the L1s per
+  episode beside the agent's two, and two-deep coherence request channels. With
+  one parity fault ``3_2_2_dma`` was still running after 300 s on two threads
+  with 3.66 million states, and with two L1 events per episode it had 2.04
+  million states after 152 s with the queue still growing, so we stopped it. Message passing needs only one L1 event (the read
+  of the flag), because the old data comes from an earlier episode, but a read
+  of the data line that misses after the new flag, and an L1 write racing a
+  DMA operation in the same episode as another L1 event, are not reached.
+- The DMA port's own parts: bursts, byte strobes and partial writes, the read
+  and write buffers, the B queue, refused bursts, more than one AWID, per-ARID
+  order and more than one DMA read at a time. A DMA read that joins a miss and
+  a whole-line write that installs its line without a read are not told apart
+  from other misses, because the model has no miss tracker and no memory.
 
 The pipeline model leaves out the data banks and the read-modify-write timing
 (rule 6), cleanups as pipeline operations, atomics, the response credits and more
@@ -520,6 +611,21 @@ check.
      - 3,896,658
      - 74 s
      - pass
+   * - fel_msg
+     - 3_2_2_dma
+     - 3 L1s, 2 lines, threshold 2, DMA agent with two events and one L1 event
+       per episode, no parity fault, one-deep coherence requests
+     - 479,116
+     - 2,102,382
+     - 41 s
+     - pass
+   * - fel_msg
+     - 3_2_2_dma_two_homes
+     - as 3_2_2_dma with each line homed in a slice of its own
+     - 453,242
+     - 1,995,607
+     - 35 s
+     - pass
    * - fel_pipe
      - tiny
      - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests,
@@ -536,4 +642,5 @@ check.
      - 33 s
      - pass
 
-Every run explores the whole state space.
+Every run explores the whole state space. The two DMA configurations were
+measured in a later run of their own targets, at a load average near 5.

@@ -20,6 +20,10 @@ const
   AMO_ON: false;
   EPISODE_EVENTS: 2;
   FULL_QUEUE_DEPTH: 2 * ADDR_N;
+  DMA_ON: false;
+  DMA_EVENTS: 2;
+  DMA_WRITES: 2;
+  HOME_PER_LINE: false;
 
 type
   -- rumur's symmetry reduction sorts the scalarsets in this order and compares
@@ -38,11 +42,17 @@ type
 
   -- A write or atomic the slice has performed is RQ_DONE to its core, whatever its
   -- kind, and every response to it is RS_DONE
-  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO, RQ_DONE };
+  ReqKind: enum { RQ_RD, RQ_WR, RQ_LL, RQ_SC, RQ_CAS, RQ_AMO, RQ_DONE,
+                  RQ_DMA_RD, RQ_DMA_WR };
   RspKind: enum { RS_LINE, RS_DONE };
   CohKind: enum { CR_UPDATE, CR_INVAL, CR_BCAST, CR_FULL };
   TxnKind: enum { TX_NONE, TX_UPDATE, TX_INVAL, TX_BCAST, TX_FULL };
   LineState: enum { L1_I, L1_V, L1_P };
+
+  -- A DMA write is held by the port or the interconnect, then in the slice, then
+  -- completed with its B on the way
+  DmaWriteStage: enum { DW_PORT, DW_SLICE, DW_DONE };
+  DmaReadStage: enum { DR_NONE, DR_SLICE, DR_R };
 
   DirectRequest: record
     kind: ReqKind;
@@ -54,6 +64,7 @@ type
     addr: Addr;
     datum: Datum;
     epoch: Epoch;
+    fresh: boolean;
   end;
 
   CoherenceRequest: record
@@ -104,6 +115,7 @@ type
     wrote: boolean;
     to_send: array [L1] of Pointers;
     requester: L1;
+    dma: boolean;
   end;
 
   -- A pass waiting for the one FULL_INVAL slot: the oldest waiter of a line, or an
@@ -131,6 +143,20 @@ type
     mark: boolean;
     full_epoch: Epoch;
     acks: AckCount;
+    fresh: boolean;
+    need: boolean;
+  end;
+
+  DmaWrite: record
+    line: Addr;
+    stage: DmaWriteStage;
+  end;
+
+  DmaRead: record
+    stage: DmaReadStage;
+    line: Addr;
+    datum: Datum;
+    acks: AckCount;
   end;
 
 var
@@ -153,6 +179,20 @@ var
   l1: array [L1] of array [Addr] of L1Line;
   core_op: array [L1] of ReqKind;
   issued: 0..EPISODE_EVENTS;
+
+  -- DMA agent with one AWID, in AW order, and one read
+  dma_writes: 0..DMA_WRITES;
+  dma_wr: array [0..DMA_WRITES-1] of DmaWrite;
+  dma_rd: DmaRead;
+  dma_issued: 0..DMA_EVENTS;
+
+  -- Message passing within an episode: the first DMA write names the data line
+  -- and a later write to the other line the flag. A copy is fresh when its read
+  -- was performed after the episode's DMA write of its line.
+  mp_data: Addr;
+  mp_flag: Addr;
+  mp_written: array [Addr] of boolean;
+  mp_saw_flag: array [L1] of boolean;
 
 -- Channel helpers
 
@@ -187,6 +227,9 @@ begin
   if kind = RS_LINE then
     drsp[i].slot[drsp[i].count].datum := CURRENT;
     drsp[i].slot[drsp[i].count].epoch := epoch;
+    if DMA_ON then
+      drsp[i].slot[drsp[i].count].fresh := mp_written[a];
+    end;
   end;
   drsp[i].count := drsp[i].count + 1;
 end;
@@ -273,6 +316,22 @@ begin
   return d = CURRENT ? CURRENT : STALE;
 end;
 
+function IsFlag(a: Addr): boolean;
+begin
+  return !isundefined(mp_flag) & mp_flag = a;
+end;
+
+function IsData(a: Addr): boolean;
+begin
+  return !isundefined(mp_flag) & mp_data = a;
+end;
+
+-- With HOME_PER_LINE every line is homed in a slice of its own
+function SameHome(a: Addr; b: Addr): boolean;
+begin
+  return !HOME_PER_LINE | a = b;
+end;
+
 procedure ClearReservations(a: Addr);
 begin
   for i: L1 do
@@ -342,6 +401,9 @@ begin
       end;
     end;
   end;
+  if dma_rd.stage = DR_R & dma_rd.line = a & dma_rd.datum = CURRENT then
+    dma_rd.datum := BEHIND;
+  end;
 
   ClearReservations(a);
 end;
@@ -362,6 +424,16 @@ begin
           drsp[i].slot[k].datum := Older(drsp[i].slot[k].datum);
         end;
       end;
+    end;
+  end;
+
+  -- A DMA read counts the writes completed since its AR was accepted
+  if dma_rd.stage != DR_NONE & dma_rd.line = a then
+    if dma_rd.stage = DR_R then
+      dma_rd.datum := Older(dma_rd.datum);
+    end;
+    if dma_rd.acks < ACK_SAT then
+      dma_rd.acks := dma_rd.acks + 1;
     end;
   end;
 end;
@@ -389,6 +461,7 @@ begin
   slice[a].txn.expect := expect;
   slice[a].txn.evict := false;
   slice[a].txn.wrote := false;
+  slice[a].txn.dma := false;
   for i: L1 do
     slice[a].txn.to_send[i] := 0;
   end;
@@ -474,6 +547,21 @@ begin
   slice[a].corrupt := false;
 end;
 
+-- The one DMA write in a slice completes, and its B may leave
+procedure DmaComplete(a: Addr);
+begin
+  for k := 0 to DMA_WRITES - 1 do
+    if k < dma_writes then
+      if dma_wr[k].stage = DW_SLICE then
+        assert dma_wr[k].line = a "DMA write completes on another line";
+        dma_wr[k].stage := DW_DONE;
+        return;
+      end;
+    end;
+  end;
+  error "DMA write completes with none in the slice";
+end;
+
 procedure TryComplete(a: Addr);
 begin
   if slice[a].txn.expect != 0 then
@@ -494,6 +582,10 @@ begin
       WriteAcknowledged(a);
     end;
     PushResponse(slice[a].txn.requester, RS_DONE, a);
+  end;
+  if slice[a].txn.dma then
+    WriteAcknowledged(a);
+    DmaComplete(a);
   end;
   if slice[a].txn.evict then
     slice[a].present := false;
@@ -664,6 +756,53 @@ begin
   end;
 end;
 
+-- A DMA read registers no sharer. Its data leaves with the line's value now.
+procedure DmaReadPerform(a: Addr);
+begin
+  assert dma_rd.stage != DR_R & dma_rd.line = a "DMA read performed twice";
+  if !slice[a].present then
+    slice[a].present := true;
+    ClearDirectory(a);
+  end;
+  dma_rd.stage := DR_R;
+  dma_rd.datum := CURRENT;
+end;
+
+-- A DMA write replaces the line and invalidates every copy, INVAL to each
+-- pointer in mode 0 and BCAST_INVAL in mode 1. The entry is emptied at once and
+-- the B waits for the last cleanup. The line stays in the slice.
+procedure DmaWritePerform(a: Addr);
+begin
+  if !slice[a].present then
+    slice[a].present := true;
+    ClearDirectory(a);
+  end;
+  WritePerformed(a);
+  mp_written[a] := true;
+
+  if slice[a].count = 0 then
+    WriteAcknowledged(a);
+    DmaComplete(a);
+    return;
+  end;
+
+  if !slice[a].broadcast then
+    OpenTransaction(a, TX_INVAL, slice[a].count);
+    for i: L1 do
+      if slice[a].pointer[i] > 0 then
+        slice[a].txn.to_send[i] := 1;
+      end;
+    end;
+  else
+    OpenTransaction(a, TX_BCAST, slice[a].count);
+    for i: L1 do
+      slice[a].txn.to_send[i] := 1;
+    end;
+  end;
+  ClearDirectory(a);
+  slice[a].txn.dma := true;
+end;
+
 procedure Dequeue(a: Addr);
 begin
   for k := 0 to QUEUE_DEPTH - 1 do
@@ -815,10 +954,13 @@ begin
     n := slice[a].waiters;
     for k := 0 to QUEUE_DEPTH - 1 do
       if k < n then
-        i := slice[a].queue[k].who;
-        if slice[a].queue[k].kind = RQ_RD then
+        switch slice[a].queue[k].kind
+        case RQ_DMA_RD, RQ_DMA_WR:
+        case RQ_RD:
+          i := slice[a].queue[k].who;
           reads[i][a] := reads[i][a] + 1;
         else
+          i := slice[a].queue[k].who;
           writes[i] := writes[i] + 1;
         end;
       end;
@@ -863,7 +1005,51 @@ begin
       return false;
     end;
   end;
+  if dma_writes != 0 | dma_rd.stage != DR_NONE then
+    return false;
+  end;
   return full_waiters = 0 & isundefined(full_holder.line);
+end;
+
+-- Each DMA operation in the slice is in exactly one place: a waiter of its line,
+-- or for a write the transaction that holds its B
+function DmaPlaced(): boolean;
+var
+  read_waiters: 0..QUEUE_DEPTH * ADDR_N;
+  write_places: 0..(QUEUE_DEPTH + 1) * ADDR_N;
+  in_slice: 0..DMA_WRITES;
+begin
+  read_waiters := 0;
+  write_places := 0;
+  for a: Addr do
+    for k := 0 to QUEUE_DEPTH - 1 do
+      if k < slice[a].waiters then
+        if slice[a].queue[k].kind = RQ_DMA_RD then
+          if dma_rd.stage != DR_SLICE | dma_rd.line != a then
+            return false;
+          end;
+          read_waiters := read_waiters + 1;
+        elsif slice[a].queue[k].kind = RQ_DMA_WR then
+          write_places := write_places + 1;
+        end;
+      end;
+    end;
+    if slice[a].txn.kind != TX_NONE then
+      if slice[a].txn.dma then
+        write_places := write_places + 1;
+      end;
+    end;
+  end;
+  in_slice := 0;
+  for k := 0 to DMA_WRITES - 1 do
+    if k < dma_writes then
+      if dma_wr[k].stage = DW_SLICE then
+        in_slice := in_slice + 1;
+      end;
+    end;
+  end;
+  return read_waiters = (dma_rd.stage = DR_SLICE ? 1 : 0)
+         & write_places = in_slice & in_slice <= 1;
 end;
 
 -- Initial state
@@ -900,6 +1086,19 @@ begin
   end;
 
   issued := 0;
+  dma_writes := 0;
+  undefine dma_wr;
+  undefine dma_rd;
+  dma_rd.stage := DR_NONE;
+  dma_issued := 0;
+  undefine mp_data;
+  undefine mp_flag;
+  for a: Addr do
+    mp_written[a] := false;
+  end;
+  for i: L1 do
+    mp_saw_flag[i] := false;
+  end;
   epoch := 0;
   full_busy := false;
   full_waiters := 0;
@@ -922,14 +1121,31 @@ ruleset i: L1; a: Addr do
     l1[i][a].state := L1_P;
     l1[i][a].mark := false;
     l1[i][a].acks := 0;
+    if DMA_ON then
+      l1[i][a].need := mp_saw_flag[i] & IsData(a);
+    end;
   end;
 
-  -- A read issued while the line is pending and unmarked waits for the same fill
+  -- A read issued while the line is pending and unmarked waits for the same fill.
+  -- After the new flag it must bring the new data.
   rule "core read joins pending fill"
-    l1[i][a].state = L1_P & !l1[i][a].mark & l1[i][a].acks != 0
+    l1[i][a].state = L1_P & !l1[i][a].mark
+    & (l1[i][a].acks != 0
+       | (DMA_ON & mp_saw_flag[i] & IsData(a) & !l1[i][a].need))
   ==>
   begin
     l1[i][a].acks := 0;
+    if DMA_ON & mp_saw_flag[i] & IsData(a) then
+      l1[i][a].need := true;
+    end;
+  end;
+
+  rule "core reads new flag from its copy"
+    DMA_ON & IsFlag(a) & l1[i][a].state = L1_V & !mp_saw_flag[i]
+    & l1[i][a].fresh
+  ==>
+  begin
+    mp_saw_flag[i] := true;
   end;
 
   rule "L1 drops valid line"
@@ -959,20 +1175,49 @@ ruleset i: L1; a: Addr do
 
 end;
 
+function EpisodeStarted(): boolean;
+begin
+  return issued != 0 | (DMA_ON & dma_issued != 0);
+end;
+
+function EpisodeOpen(): boolean;
+begin
+  return issued != EPISODE_EVENTS | (DMA_ON & dma_issued != DMA_EVENTS);
+end;
+
 rule "cores may issue again once the system is quiet"
-  issued != 0 & Quiescent()
+  EpisodeStarted() & Quiescent()
 ==>
 begin
   issued := 0;
+  if DMA_ON then
+    dma_issued := 0;
+    undefine mp_data;
+    undefine mp_flag;
+    for a: Addr do
+      mp_written[a] := false;
+      for i: L1 do
+        if l1[i][a].state = L1_V then
+          l1[i][a].fresh := false;
+        end;
+      end;
+    end;
+    for i: L1 do
+      mp_saw_flag[i] := false;
+    end;
+  end;
 end;
 
 -- Once the cores stop, the state must drain to quiescence, or deadlock detection
 -- reports where it got stuck
 rule "cores stop issuing until the system is quiet"
-  issued != 0 & issued != EPISODE_EVENTS & !Quiescent()
+  EpisodeStarted() & EpisodeOpen() & !Quiescent()
 ==>
 begin
   issued := EPISODE_EVENTS;
+  if DMA_ON then
+    dma_issued := DMA_EVENTS;
+  end;
 end;
 
 ruleset i: L1 do
@@ -1005,6 +1250,14 @@ ruleset i: L1 do
       if Age(m.datum) > line.acks then
         error "read returned data older than an acknowledged write";
       end;
+      if DMA_ON then
+        if line.need & !m.fresh then
+          error "L1 saw the new flag and then read old data";
+        end;
+        if IsFlag(m.addr) & m.fresh then
+          mp_saw_flag[i] := true;
+        end;
+      end;
 
       if !isundefined(line.full_epoch) & m.epoch < line.full_epoch then
         undefine line;
@@ -1017,6 +1270,9 @@ ruleset i: L1 do
         undefine line;
         line.state := L1_V;
         line.datum := m.datum;
+        if DMA_ON then
+          line.fresh := m.fresh;
+        end;
       end;
     end;
   end;
@@ -1084,7 +1340,7 @@ end;
 -- A miss that needs its victim evicted with a transaction first
 function VictimNeedsTxn(a: Addr; v: Addr): boolean;
 begin
-  return v != a & !slice[a].present & slice[v].present & !Locked(v)
+  return v != a & SameHome(a, v) & !slice[a].present & slice[v].present & !Locked(v)
          & (slice[v].corrupt | slice[v].count != 0);
 end;
 
@@ -1107,6 +1363,15 @@ begin
     error "wait queue overflow";
   end;
   slice[a].queue[slice[a].waiters].who := who;
+  slice[a].queue[slice[a].waiters].kind := kind;
+  slice[a].waiters := slice[a].waiters + 1;
+end;
+
+procedure EnqueueDma(a: Addr; kind: ReqKind);
+begin
+  if slice[a].waiters = QUEUE_DEPTH then
+    error "wait queue overflow";
+  end;
   slice[a].queue[slice[a].waiters].kind := kind;
   slice[a].waiters := slice[a].waiters + 1;
 end;
@@ -1160,7 +1425,13 @@ ruleset a: Addr; writes: boolean do
     w := slice[a].queue[0];
     Dequeue(a);
     FullRelease(a, false);
-    Perform(a, w.who, w.kind, writes);
+    if w.kind = RQ_DMA_RD then
+      DmaReadPerform(a);
+    elsif w.kind = RQ_DMA_WR then
+      DmaWritePerform(a);
+    else
+      Perform(a, w.who, w.kind, writes);
+    end;
   end;
 
 end;
@@ -1328,6 +1599,155 @@ ruleset i: L1 do
 
 end;
 
+-- DMA agent
+
+function DmaFirstHeld(): 0..DMA_WRITES;
+begin
+  for k := 0 to DMA_WRITES - 1 do
+    if k < dma_writes then
+      if dma_wr[k].stage = DW_PORT then
+        return k;
+      end;
+    end;
+  end;
+  return DMA_WRITES;
+end;
+
+-- A write enters its slice once every earlier write of its ID there has
+-- completed. The interconnect sends no write to another slice while an earlier
+-- one waits for its B.
+function DmaMayEnter(k: 0..DMA_WRITES): boolean;
+begin
+  if k = DMA_WRITES then
+    return false;
+  end;
+  for j := 0 to DMA_WRITES - 1 do
+    if j < k then
+      if dma_wr[j].stage != DW_DONE
+         | !SameHome(dma_wr[j].line, dma_wr[k].line) then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+procedure DmaEnter(k: 0..DMA_WRITES);
+var
+  a: Addr;
+begin
+  a := dma_wr[k].line;
+  dma_wr[k].stage := DW_SLICE;
+  if slice[a].waiters = 0 & LineFree(a) then
+    DmaWritePerform(a);
+  else
+    EnqueueDma(a, RQ_DMA_WR);
+  end;
+end;
+
+ruleset a: Addr do
+
+  -- A write that may enter its slice at once does so. Holding it in the port
+  -- first would only add states that a later issue gives as well.
+  rule "DMA issues write"
+    DMA_ON & dma_writes < DMA_WRITES & dma_issued < DMA_EVENTS
+  ==>
+  begin
+    dma_issued := dma_issued + 1;
+    dma_wr[dma_writes].line := a;
+    dma_wr[dma_writes].stage := DW_PORT;
+    dma_writes := dma_writes + 1;
+    if DmaMayEnter(dma_writes - 1) then
+      DmaEnter(dma_writes - 1);
+    end;
+    if isundefined(mp_data) then
+      mp_data := a;
+    elsif isundefined(mp_flag) & mp_data != a then
+      mp_flag := a;
+    end;
+  end;
+
+  rule "DMA issues read"
+    DMA_ON & dma_rd.stage = DR_NONE & dma_issued < DMA_EVENTS
+  ==>
+  begin
+    dma_issued := dma_issued + 1;
+    dma_rd.line := a;
+    dma_rd.acks := 0;
+    if slice[a].waiters = 0 & LineFree(a) then
+      DmaReadPerform(a);
+    else
+      dma_rd.stage := DR_SLICE;
+      EnqueueDma(a, RQ_DMA_RD);
+    end;
+  end;
+
+  ruleset v: Addr do
+    rule "DMA issues read that misses and evicts a victim"
+      DMA_ON & dma_rd.stage = DR_NONE & dma_issued < DMA_EVENTS
+      & slice[a].waiters = 0 & VictimNeedsTxn(a, v)
+    ==>
+    begin
+      dma_issued := dma_issued + 1;
+      dma_rd.line := a;
+      dma_rd.acks := 0;
+      dma_rd.stage := DR_SLICE;
+      EnqueueDma(a, RQ_DMA_RD);
+      MissEvicts(a, v);
+    end;
+  end;
+
+end;
+
+rule "DMA write enters the slice"
+  DMA_ON & DmaMayEnter(DmaFirstHeld())
+==>
+begin
+  DmaEnter(DmaFirstHeld());
+end;
+
+ruleset v: Addr do
+  rule "DMA write enters the slice, misses and evicts a victim"
+    DMA_ON & DmaMayEnter(DmaFirstHeld())
+    & slice[dma_wr[DmaFirstHeld()].line].waiters = 0
+    & VictimNeedsTxn(dma_wr[DmaFirstHeld()].line, v)
+  ==>
+  var
+    k: 0..DMA_WRITES;
+    a: Addr;
+  begin
+    k := DmaFirstHeld();
+    a := dma_wr[k].line;
+    dma_wr[k].stage := DW_SLICE;
+    EnqueueDma(a, RQ_DMA_WR);
+    MissEvicts(a, v);
+  end;
+end;
+
+rule "DMA takes B"
+  DMA_ON & dma_writes > 0 & dma_wr[0].stage = DW_DONE
+==>
+begin
+  for k := 0 to DMA_WRITES - 1 do
+    if k + 1 < dma_writes then
+      dma_wr[k] := dma_wr[k + 1];
+    end;
+  end;
+  dma_writes := dma_writes - 1;
+  undefine dma_wr[dma_writes];
+end;
+
+rule "DMA takes R"
+  DMA_ON & dma_rd.stage = DR_R
+==>
+begin
+  if Age(dma_rd.datum) > dma_rd.acks then
+    error "DMA read returned data older than a write completed before its AR";
+  end;
+  undefine dma_rd;
+  dma_rd.stage := DR_NONE;
+end;
+
 -- Properties
 
 invariant "directory count equals registrations"
@@ -1340,6 +1760,14 @@ invariant "valid copy is never older than an acknowledged write"
 
 invariant "every write, atomic and pending read has exactly one message on its way"
   RequestsMatch();
+
+invariant "every DMA operation in the slice is in exactly one place"
+  !DMA_ON | DmaPlaced();
+
+invariant "an L1 that saw the new flag holds no old copy of the data"
+  forall i: L1 do forall a: Addr do
+    !mp_saw_flag[i] | !IsData(a) | l1[i][a].state != L1_V | l1[i][a].fresh
+  end end;
 
 invariant "one full invalidation at a time"
   (exists a: Addr do slice[a].txn.kind = TX_FULL end) = full_busy;

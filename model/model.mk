@@ -13,13 +13,15 @@ MODEL_TIMEOUT ?= 300
 MODEL_RUMUR_FLAGS ?= --quiet --threads $(MODEL_THREADS) --pack-state off
 
 # Constant overrides per configuration (name=value, substituted into the model's const block)
-MSG_CONFIGS := 3_2_2 2_2_1_atomics 3_2_2_atomics 2_3_1_parity 3_3_3 4_2_2
+MSG_CONFIGS := 3_2_2 2_2_1_atomics 3_2_2_atomics 2_3_1_parity 3_3_3 4_2_2 3_2_2_dma 3_2_2_dma_two_homes
 MSG_SET_3_2_2 := L1_N=3 ADDR_N=2 THRESHOLD=2 FAULT_N=1
 MSG_SET_2_2_1_atomics := L1_N=2 ADDR_N=2 THRESHOLD=1 ATOMICS=true CAS_ON=true AMO_ON=true FAULT_N=1
 MSG_SET_3_2_2_atomics := L1_N=3 ADDR_N=2 THRESHOLD=2 ATOMICS=true RESERVATIONS=false CAS_ON=true AMO_ON=true FAULT_N=0
 MSG_SET_2_3_1_parity := L1_N=2 ADDR_N=3 THRESHOLD=1 FAULT_N=2 FAULT_UNDER_TXN=false
 MSG_SET_3_3_3 := L1_N=3 ADDR_N=3 THRESHOLD=3 FAULT_N=0 COH_DEPTH=1
 MSG_SET_4_2_2 := L1_N=4 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1
+MSG_SET_3_2_2_dma := L1_N=3 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1 EPISODE_EVENTS=1 DMA_ON=true
+MSG_SET_3_2_2_dma_two_homes := L1_N=3 ADDR_N=2 THRESHOLD=2 FAULT_N=0 COH_DEPTH=1 EPISODE_EVENTS=1 DMA_ON=true HOME_PER_LINE=true
 
 # A state whose only moves lead back to itself is a deadlock in the pipeline model,
 # where a request waiting at the door keeps the clock running
