@@ -83,6 +83,7 @@ package fel_pipe_pkg;
     mshr_idx_t   mshr_idx;
     mshr_alloc_t mshr_alloc;
     rsp_target_t mshr_merge_target;
+    dma_target_t mshr_merge_dma;
     logic        wb_alloc_valid;
     wb_idx_t     wb_lb;
     pwl_idx_t    wb_pwl;
@@ -99,6 +100,7 @@ package fel_pipe_pkg;
     logic        rsv_clear_line_valid;
     l1_id_t      rsv_src;
     line_t       rsv_clear_line;
+    dma_wr_done_t dma_wr_done;
   } p3_state_t;
 
   // Lowest free entry, and whether a second one is free

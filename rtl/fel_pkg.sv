@@ -40,6 +40,21 @@
 `ifndef FEL_RSV_TIMEOUT
 `define FEL_RSV_TIMEOUT 16384
 `endif
+`ifndef FEL_DMA_RBUF_N
+`define FEL_DMA_RBUF_N 32
+`endif
+`ifndef FEL_DMA_WBUF_N
+`define FEL_DMA_WBUF_N 8
+`endif
+`ifndef FEL_DMA_WAIT_MAX
+`define FEL_DMA_WAIT_MAX 8
+`endif
+`ifndef FEL_DMA_RD_WAIT_MAX
+`define FEL_DMA_RD_WAIT_MAX 6
+`endif
+`ifndef FEL_DMA_WR_WAIT_MAX
+`define FEL_DMA_WR_WAIT_MAX 6
+`endif
 
 package fel_pkg;
 
@@ -104,6 +119,19 @@ package fel_pkg;
   parameter int unsigned APB_ADDR_W = 12;
   parameter int unsigned APB_DATA_W = 32;
 
+  // AXI4 DMA slave: read and write buffer lines, and the wait-buffer slots DMA may hold
+  parameter int unsigned DMA_ID_W = 4;
+  parameter int unsigned DMA_RBUF_N = `FEL_DMA_RBUF_N;
+  parameter int unsigned DMA_WBUF_N = `FEL_DMA_WBUF_N;
+  parameter int unsigned DMA_WAIT_MAX = `FEL_DMA_WAIT_MAX;
+  parameter int unsigned DMA_RD_WAIT_MAX = `FEL_DMA_RD_WAIT_MAX;
+  parameter int unsigned DMA_WR_WAIT_MAX = `FEL_DMA_WR_WAIT_MAX;
+  parameter int unsigned DMA_RBUF_IDX_W = (DMA_RBUF_N > 1) ? $clog2(DMA_RBUF_N) : 1;
+  parameter int unsigned DMA_WBUF_IDX_W = (DMA_WBUF_N > 1) ? $clog2(DMA_WBUF_N) : 1;
+  parameter int unsigned DMA_SLOT_W = (DMA_RBUF_IDX_W > DMA_WBUF_IDX_W) ? DMA_RBUF_IDX_W
+                                                                         : DMA_WBUF_IDX_W;
+  parameter int unsigned LINE_BYTES = BEATS * BE_W;
+
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -126,6 +154,9 @@ package fel_pkg;
   typedef logic [WAIT_IDX_W-1:0] wait_idx_t;
   typedef logic [RSP_IDX_W-1:0] rsp_idx_t;
   typedef logic [2:0] threshold_t;
+  typedef logic [DMA_RBUF_IDX_W-1:0] rbuf_idx_t;
+  typedef logic [DMA_WBUF_IDX_W-1:0] wbuf_idx_t;
+  typedef logic [DMA_RBUF_N-1:0] rbuf_mask_t;
 
   // Line address fields
   function automatic set_t line_set(line_t line);
@@ -287,8 +318,36 @@ package fel_pkg;
     OPK_CLNUP = 3'd1,
     OPK_FILL  = 3'd2,
     OPK_FLUSH = 3'd3,
-    OPK_SCRUB = 3'd4
+    OPK_SCRUB = 3'd4,
+    OPK_DMA_RD = 3'd5,
+    OPK_DMA_WR = 3'd6
   } op_kind_e;
+
+  // What a DMA operation carries through the ingress, the wait buffer and the pipeline: its read
+  // buffer slot (DMA_RD) or write buffer slot (DMA_WR), and whether a write enables every byte
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0] slot;
+    logic                  full;
+  } dma_op_t;
+
+  // A DMA read waiting on a miss, named by the read buffer slot that its fill writes
+  typedef struct packed {
+    logic      valid;
+    rbuf_idx_t slot;
+  } dma_target_t;
+
+  // A write buffer slot: the source of a no-read fill, or the B held by a coherence transaction
+  typedef struct packed {
+    logic      valid;
+    wbuf_idx_t slot;
+  } dma_wslot_t;
+
+  // A DMA write performed in P3, and whether its B is ready then or waits for its transaction
+  typedef struct packed {
+    logic      valid;
+    wbuf_idx_t slot;
+    logic      b_now;
+  } dma_wr_done_t;
 
   // One data flit of a write, SC, CAS or AMO
   typedef struct packed {
@@ -309,6 +368,7 @@ package fel_pkg;
     drsp_err_e err;
     logic      two;
     req_part_t [1:0] part;
+    dma_op_t   dma;
   } req_t;
 
   typedef struct packed {
@@ -342,6 +402,8 @@ package fel_pkg;
     way_t      way;
     logic [MSHR_TARGETS-1:0] target_valid;
     rsp_target_t [MSHR_TARGETS-1:0] target;
+    rbuf_mask_t  dma_rows;
+    dma_wslot_t  install;
   } fill_req_t;
 
   // A new miss, sent to the miss tracker in P3
@@ -351,6 +413,8 @@ package fel_pkg;
     logic        target_valid;
     rsp_target_t target;
     logic        wait_ctab;
+    dma_target_t dma_target;
+    dma_wslot_t  install;
   } mshr_alloc_t;
 
   // One operation in the pipeline
@@ -409,6 +473,7 @@ package fel_pkg;
     mshr_idx_t           mshr;
     logic                flush;
     logic                value_pending;
+    dma_wslot_t          dma_b;
   } ctab_open_t;
 
   // ---------------------------------------------------------------------
@@ -437,6 +502,8 @@ package fel_pkg;
     logic      to_ctab;
     ctab_idx_t ctab_idx;
     req_t      req;
+    rbuf_mask_t  to_rbuf;
+    dma_wslot_t  from_wbuf;
   } data_cmd_t;
 
   // Answer and UPDATE payload of an LL, SC, CAS or AMO, from the data array to its response
