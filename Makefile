@@ -13,11 +13,11 @@ include tools/tools.mk
 include tools/pnr.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-open coverage elab model synth mutants formal clean
+.PHONY: all lint lint-verilator lint-slang lint-units test test-open coverage elab model synth mutants formal clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(MACRO_LIST) -f $(RTL_LIST)
@@ -28,6 +28,19 @@ SLANG_WAIVERS := -Wno-unused-def -Wno-unused-but-set-variable -Wno-unused-packag
 
 lint-slang:
 	slang --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS) -f $(MACRO_LIST) -f $(RTL_LIST)
+
+# Units built ahead of their place in the top, each linted alone with the RTL files of its unit
+# test's list. Alone, the package's typedefs and functions for the rest of the slice go unused.
+UNIT_SLANG_WAIVERS := $(SLANG_WAIVERS) -Wno-unused-package-typedef -Wno-unused-package-subroutine
+UNIT_LINT := fel_dma_rd:dv/unit/dma/dma_rd.f fel_dma_wr:dv/unit/dma/dma_wr.f
+
+lint-units:
+	@set -e; for unit in $(UNIT_LINT); do \
+	  top=$${unit%%:*}; rtl=$$(grep '^rtl/' $${unit#*:}); \
+	  echo "lint-units: $$top"; \
+	  verilator --lint-only -Wall --top-module $$top lint/waivers.vlt $$rtl; \
+	  slang --top $$top -Weverything -Werror $(UNIT_SLANG_WAIVERS) $$rtl; \
+	done
 
 test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) \
