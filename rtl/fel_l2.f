@@ -29,4 +29,10 @@ rtl/fel_sink.sv
 rtl/fel_rsp.sv
 rtl/fel_csr.sv
 rtl/fel_flush.sv
+rtl/fel_dma_check.sv
+rtl/fel_dma_beat.sv
+rtl/fel_dma_rbuf.sv
+rtl/fel_dma_wbuf.sv
+rtl/fel_dma_rd.sv
+rtl/fel_dma_wr.sv
 rtl/fel_l2.sv

@@ -77,6 +77,55 @@ module fel_l2
     input  logic                   i_axi_rlast,
     input  logic  [AXI_USER_W-1:0] i_axi_ruser,
 
+    // AXI4 DMA slave, write address
+    input  logic                 i_dma_awvalid,
+    output logic                 o_dma_awready,
+    input  logic  [DMA_ID_W-1:0] i_dma_awid,
+    input  addr_t                i_dma_awaddr,
+    input  logic  [         7:0] i_dma_awlen,
+    input  logic  [         2:0] i_dma_awsize,
+    input  logic  [         1:0] i_dma_awburst,
+    input  logic                 i_dma_awlock,
+    input  logic  [         3:0] i_dma_awcache,
+    input  logic  [         2:0] i_dma_awprot,
+    input  logic  [         3:0] i_dma_awqos,
+    input  logic  [         3:0] i_dma_awregion,
+
+    // AXI4 DMA slave, write data
+    input  logic  i_dma_wvalid,
+    output logic  o_dma_wready,
+    input  data_t i_dma_wdata,
+    input  be_t   i_dma_wstrb,
+    input  logic  i_dma_wlast,
+
+    // AXI4 DMA slave, write response
+    output logic                o_dma_bvalid,
+    input  logic                i_dma_bready,
+    output logic [DMA_ID_W-1:0] o_dma_bid,
+    output logic [         1:0] o_dma_bresp,
+
+    // AXI4 DMA slave, read address
+    input  logic                 i_dma_arvalid,
+    output logic                 o_dma_arready,
+    input  logic  [DMA_ID_W-1:0] i_dma_arid,
+    input  addr_t                i_dma_araddr,
+    input  logic  [         7:0] i_dma_arlen,
+    input  logic  [         2:0] i_dma_arsize,
+    input  logic  [         1:0] i_dma_arburst,
+    input  logic                 i_dma_arlock,
+    input  logic  [         3:0] i_dma_arcache,
+    input  logic  [         2:0] i_dma_arprot,
+    input  logic  [         3:0] i_dma_arqos,
+    input  logic  [         3:0] i_dma_arregion,
+
+    // AXI4 DMA slave, read data
+    output logic                 o_dma_rvalid,
+    input  logic                 i_dma_rready,
+    output logic  [DMA_ID_W-1:0] o_dma_rid,
+    output data_t                o_dma_rdata,
+    output logic  [         1:0] o_dma_rresp,
+    output logic                 o_dma_rlast,
+
     // APB4 slave
     input  logic                  i_apb_psel,
     input  logic                  i_apb_penable,
@@ -257,6 +306,51 @@ module fel_l2
   logic                          ctab_flush_open;
 
 
+  // DMA port
+  logic                              dma_rd_op_valid;
+  logic                              dma_rd_op_ready;
+  line_t                             dma_rd_op_line;
+  rbuf_idx_t                         dma_rd_op_slot;
+  logic                              dma_wr_op_valid;
+  logic                              dma_wr_op_ready;
+  line_t                             dma_wr_op_line;
+  wbuf_idx_t                         dma_wr_op_slot;
+  logic                              dma_wr_op_full;
+  logic       [BEATS-1:0]            rbuf_we;
+  rbuf_mask_t [BEATS-1:0]            rbuf_rows;
+  data_t      [BEATS-1:0]            rbuf_data;
+  poison_t    [BEATS-1:0]            rbuf_poison;
+  logic       [BEATS-1:0]            wbuf_re;
+  wbuf_idx_t  [BEATS-1:0]            wbuf_slot;
+  data_t      [BEATS-1:0]            wbuf_data;
+  be_t        [BEATS-1:0]            wbuf_be;
+  dma_wr_done_t                      dma_wr_done;
+  logic                              ctab_dma_b_valid;
+  wbuf_idx_t                         ctab_dma_b_slot;
+  logic                              dma_rd_err_valid;
+  addr_t                             dma_rd_err_addr;
+  logic       [DMA_ID_W-1:0]         dma_rd_err_id;
+  logic                              dma_rd_err_slverr;
+  logic                              dma_wr_err_valid;
+  addr_t                             dma_wr_err_addr;
+  logic       [DMA_ID_W-1:0]         dma_wr_err_id;
+  logic                              dma_wr_err_slverr;
+  logic                              dma_rd_idle;
+  logic                              dma_wr_idle;
+
+  // Pipeline side of the DMA port, not yet connected
+  assign dma_rd_op_ready = 1'b0;
+  assign dma_wr_op_ready = 1'b0;
+  assign rbuf_we = '0;
+  assign rbuf_rows = '0;
+  assign rbuf_data = '0;
+  assign rbuf_poison = '0;
+  assign wbuf_re = '0;
+  assign wbuf_slot = '0;
+  assign dma_wr_done = '0;
+  assign ctab_dma_b_valid = 1'b0;
+  assign ctab_dma_b_slot = '0;
+
   // Handshake outputs, held low in every reset cycle so that no port takes a transfer in reset
   logic                          dreq_ready;
   logic                          cack_ready;
@@ -269,6 +363,11 @@ module fel_l2
   logic                          axi_arvalid;
   logic                          axi_rready;
   logic                          axi_bready;
+  logic                          dma_awready;
+  logic                          dma_wready;
+  logic                          dma_bvalid;
+  logic                          dma_arready;
+  logic                          dma_rvalid;
 
   assign o_dreq_ready  = dreq_ready & i_rst_n;
   assign o_cack_ready  = cack_ready & i_rst_n;
@@ -281,6 +380,11 @@ module fel_l2
   assign o_axi_arvalid = axi_arvalid & i_rst_n;
   assign o_axi_rready  = axi_rready & i_rst_n;
   assign o_axi_bready  = axi_bready & i_rst_n;
+  assign o_dma_awready = dma_awready & i_rst_n;
+  assign o_dma_wready  = dma_wready & i_rst_n;
+  assign o_dma_bvalid  = dma_bvalid & i_rst_n;
+  assign o_dma_arready = dma_arready & i_rst_n;
+  assign o_dma_rvalid  = dma_rvalid & i_rst_n;
 
   // Flush walker
   fel_flush u_flush (
@@ -776,6 +880,80 @@ module fel_l2
       .i_dir_parity_line (dir_parity_line),
       .i_epoch           (epoch),
       .o_irq             (o_irq)
+  );
+
+  // DMA read side
+  fel_dma_rd u_dma_rd (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slice_id   (i_slice_id),
+      .i_ready      (pipe_ready),
+      .i_dma_arvalid(i_dma_arvalid),
+      .o_dma_arready(dma_arready),
+      .i_dma_arid   (i_dma_arid),
+      .i_dma_araddr (i_dma_araddr),
+      .i_dma_arlen  (i_dma_arlen),
+      .i_dma_arsize (i_dma_arsize),
+      .i_dma_arburst(i_dma_arburst),
+      .o_dma_rvalid (dma_rvalid),
+      .i_dma_rready (i_dma_rready),
+      .o_dma_rid    (o_dma_rid),
+      .o_dma_rdata  (o_dma_rdata),
+      .o_dma_rresp  (o_dma_rresp),
+      .o_dma_rlast  (o_dma_rlast),
+      .o_op_valid   (dma_rd_op_valid),
+      .i_op_ready   (dma_rd_op_ready),
+      .o_op_line    (dma_rd_op_line),
+      .o_op_slot    (dma_rd_op_slot),
+      .i_rbuf_we    (rbuf_we),
+      .i_rbuf_rows  (rbuf_rows),
+      .i_rbuf_data  (rbuf_data),
+      .i_rbuf_poison(rbuf_poison),
+      .o_err_valid  (dma_rd_err_valid),
+      .o_err_addr   (dma_rd_err_addr),
+      .o_err_id     (dma_rd_err_id),
+      .o_err_slverr (dma_rd_err_slverr),
+      .o_idle       (dma_rd_idle)
+  );
+
+  // DMA write side
+  fel_dma_wr u_dma_wr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_slice_id    (i_slice_id),
+      .i_ready       (pipe_ready),
+      .i_dma_awvalid (i_dma_awvalid),
+      .o_dma_awready (dma_awready),
+      .i_dma_awid    (i_dma_awid),
+      .i_dma_awaddr  (i_dma_awaddr),
+      .i_dma_awlen   (i_dma_awlen),
+      .i_dma_awsize  (i_dma_awsize),
+      .i_dma_awburst (i_dma_awburst),
+      .i_dma_wvalid  (i_dma_wvalid),
+      .o_dma_wready  (dma_wready),
+      .i_dma_wdata   (i_dma_wdata),
+      .i_dma_wstrb   (i_dma_wstrb),
+      .o_dma_bvalid  (dma_bvalid),
+      .i_dma_bready  (i_dma_bready),
+      .o_dma_bid     (o_dma_bid),
+      .o_dma_bresp   (o_dma_bresp),
+      .o_op_valid    (dma_wr_op_valid),
+      .i_op_ready    (dma_wr_op_ready),
+      .o_op_line     (dma_wr_op_line),
+      .o_op_slot     (dma_wr_op_slot),
+      .o_op_full     (dma_wr_op_full),
+      .i_wbuf_re     (wbuf_re),
+      .i_wbuf_slot   (wbuf_slot),
+      .o_wbuf_data   (wbuf_data),
+      .o_wbuf_be     (wbuf_be),
+      .i_done        (dma_wr_done),
+      .i_ctab_b_valid(ctab_dma_b_valid),
+      .i_ctab_b_slot (ctab_dma_b_slot),
+      .o_err_valid   (dma_wr_err_valid),
+      .o_err_addr    (dma_wr_err_addr),
+      .o_err_id      (dma_wr_err_id),
+      .o_err_slverr  (dma_wr_err_slverr),
+      .o_idle        (dma_wr_idle)
   );
 
 endmodule
