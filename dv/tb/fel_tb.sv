@@ -42,6 +42,17 @@ module fel_tb;
   logic [3:0] o_axi_arcache;
   logic [2:0] o_axi_arprot;
   logic o_axi_rready;
+  logic o_dma_awready;
+  logic o_dma_wready;
+  logic o_dma_bvalid;
+  logic [DMA_ID_W-1:0] o_dma_bid;
+  logic [1:0] o_dma_bresp;
+  logic o_dma_arready;
+  logic o_dma_rvalid;
+  logic [DMA_ID_W-1:0] o_dma_rid;
+  data_t o_dma_rdata;
+  logic [1:0] o_dma_rresp;
+  logic o_dma_rlast;
   logic o_apb_pready;
   logic [APB_DATA_W-1:0] o_apb_prdata;
   logic o_apb_pslverr;
@@ -117,6 +128,45 @@ module fel_tb;
       .i_axi_rresp(drive_q.rresp),
       .i_axi_rlast(drive_q.rlast),
       .i_axi_ruser(drive_q.ruser),
+      .i_dma_awvalid(drive_q.dma_aw.valid),
+      .o_dma_awready(o_dma_awready),
+      .i_dma_awid(drive_q.dma_aw.id),
+      .i_dma_awaddr(drive_q.dma_aw.addr),
+      .i_dma_awlen(drive_q.dma_aw.len),
+      .i_dma_awsize(drive_q.dma_aw.size),
+      .i_dma_awburst(drive_q.dma_aw.burst),
+      .i_dma_awlock(drive_q.dma_aw.lock),
+      .i_dma_awcache(drive_q.dma_aw.cache),
+      .i_dma_awprot(drive_q.dma_aw.prot),
+      .i_dma_awqos(drive_q.dma_aw.qos),
+      .i_dma_awregion(drive_q.dma_aw.region),
+      .i_dma_wvalid(drive_q.dma_wvalid),
+      .o_dma_wready(o_dma_wready),
+      .i_dma_wdata(drive_q.dma_wdata),
+      .i_dma_wstrb(drive_q.dma_wstrb),
+      .i_dma_wlast(drive_q.dma_wlast),
+      .o_dma_bvalid(o_dma_bvalid),
+      .i_dma_bready(drive_q.dma_bready),
+      .o_dma_bid(o_dma_bid),
+      .o_dma_bresp(o_dma_bresp),
+      .i_dma_arvalid(drive_q.dma_ar.valid),
+      .o_dma_arready(o_dma_arready),
+      .i_dma_arid(drive_q.dma_ar.id),
+      .i_dma_araddr(drive_q.dma_ar.addr),
+      .i_dma_arlen(drive_q.dma_ar.len),
+      .i_dma_arsize(drive_q.dma_ar.size),
+      .i_dma_arburst(drive_q.dma_ar.burst),
+      .i_dma_arlock(drive_q.dma_ar.lock),
+      .i_dma_arcache(drive_q.dma_ar.cache),
+      .i_dma_arprot(drive_q.dma_ar.prot),
+      .i_dma_arqos(drive_q.dma_ar.qos),
+      .i_dma_arregion(drive_q.dma_ar.region),
+      .o_dma_rvalid(o_dma_rvalid),
+      .i_dma_rready(drive_q.dma_rready),
+      .o_dma_rid(o_dma_rid),
+      .o_dma_rdata(o_dma_rdata),
+      .o_dma_rresp(o_dma_rresp),
+      .o_dma_rlast(o_dma_rlast),
       .i_apb_psel(apb_psel),
       .i_apb_penable(apb_penable),
       .i_apb_pwrite(apb_pwrite),
@@ -255,6 +305,61 @@ module fel_tb;
       .i_valid(drive_q.bvalid),
       .i_ready(o_axi_bready),
       .i_payload({drive_q.bid, drive_q.bresp})
+  );
+
+  fel_handshake_checker #(
+      .NAME ("DMA AW"),
+      .WIDTH($bits(tb_dma_addr_t) - 1)
+  ) dma_aw_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.dma_aw.valid),
+      .i_ready(o_dma_awready),
+      .i_payload(drive_q.dma_aw[$bits(tb_dma_addr_t)-2:0])
+  );
+
+  fel_handshake_checker #(
+      .NAME ("DMA W"),
+      .WIDTH(FLIT_W + BE_W + 1)
+  ) dma_w_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.dma_wvalid),
+      .i_ready(o_dma_wready),
+      .i_payload({drive_q.dma_wdata, drive_q.dma_wstrb, drive_q.dma_wlast})
+  );
+
+  fel_handshake_checker #(
+      .NAME ("DMA AR"),
+      .WIDTH($bits(tb_dma_addr_t) - 1)
+  ) dma_ar_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(drive_q.dma_ar.valid),
+      .i_ready(o_dma_arready),
+      .i_payload(drive_q.dma_ar[$bits(tb_dma_addr_t)-2:0])
+  );
+
+  fel_handshake_checker #(
+      .NAME ("DMA R"),
+      .WIDTH(DMA_ID_W + FLIT_W + 2 + 1)
+  ) dma_r_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_dma_rvalid),
+      .i_ready(drive_q.dma_rready),
+      .i_payload({o_dma_rid, o_dma_rdata, o_dma_rresp, o_dma_rlast})
+  );
+
+  fel_handshake_checker #(
+      .NAME ("DMA B"),
+      .WIDTH(DMA_ID_W + 2)
+  ) dma_b_checker (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(o_dma_bvalid),
+      .i_ready(drive_q.dma_bready),
+      .i_payload({o_dma_bid, o_dma_bresp})
   );
 
   fel_apb_checker apb_checker (
@@ -406,7 +511,9 @@ module fel_tb;
   always @(posedge clk) begin
     if (rst_n && !finished && $isunknown({o_dreq_ready, o_cack_ready, o_clnup_ready, o_drsp_valid,
                                          o_creq_valid, o_irq, o_axi_awvalid, o_axi_wvalid,
-                                         o_axi_bready, o_axi_arvalid, o_axi_rready, o_apb_pready}))
+                                         o_axi_bready, o_axi_arvalid, o_axi_rready, o_apb_pready,
+                                         o_dma_awready, o_dma_wready, o_dma_bvalid,
+                                         o_dma_arready, o_dma_rvalid}))
       tb_log::error("a control output is unknown after reset");
   end
 `endif
@@ -447,6 +554,17 @@ module fel_tb;
       sample.rready = o_axi_rready;
       sample.pready = o_apb_pready;
       sample.irq = o_irq;
+      sample.dma_awready = o_dma_awready;
+      sample.dma_wready = o_dma_wready;
+      sample.dma_bvalid = o_dma_bvalid;
+      sample.dma_bid = o_dma_bid;
+      sample.dma_bresp = o_dma_bresp;
+      sample.dma_arready = o_dma_arready;
+      sample.dma_rvalid = o_dma_rvalid;
+      sample.dma_rid = o_dma_rid;
+      sample.dma_rdata = o_dma_rdata;
+      sample.dma_rresp = o_dma_rresp;
+      sample.dma_rlast = o_dma_rlast;
       drive_q <= env.step(sample, !rst_n);
       if (tb_log::errors != 0) finish_test();
       if (env.now >= cycle_limit) begin

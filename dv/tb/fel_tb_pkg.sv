@@ -39,6 +39,10 @@ package fel_tb_pkg;
   localparam bit [11:0] REG_EPOCH = 12'h070;
   localparam bit [11:0] REG_ECC_UNCORR_OVERFLOW = 12'h07C;
   localparam bit [11:0] REG_ECC_SCRUB_DROP_COUNT = 12'h080;
+  localparam bit [11:0] REG_DMA_ERR_COUNT = 12'h084;
+  localparam bit [11:0] REG_DMA_ERR_ADDR_LO = 12'h088;
+  localparam bit [11:0] REG_DMA_ERR_ADDR_HI = 12'h08C;
+  localparam bit [11:0] REG_DMA_ERR_CLEAR = 12'h090;
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
   localparam int unsigned THRESHOLD_RESET = 4;
@@ -51,6 +55,7 @@ package fel_tb_pkg;
   localparam int unsigned IRQ_AXI_BERR = 4;
   localparam int unsigned IRQ_FLUSH_DONE = 5;
   localparam int unsigned IRQ_DIR_PARITY = 6;
+  localparam int unsigned IRQ_DMA_ERR = 7;
 
   // AXI constants
   localparam bit [7:0] AXI_LEN_LINE = 8'd3;
@@ -58,7 +63,13 @@ package fel_tb_pkg;
   localparam bit [1:0] AXI_BURST_INCR = 2'd1;
   localparam bit [3:0] AXI_CACHE_VALUE = 4'b0011;
   localparam bit [1:0] AXI_RESP_OKAY = 2'd0;
+  localparam bit [1:0] AXI_RESP_EXOKAY = 2'd1;
   localparam bit [1:0] AXI_RESP_SLVERR = 2'd2;
+  localparam bit [1:0] AXI_RESP_DECERR = 2'd3;
+  localparam bit [1:0] AXI_BURST_FIXED = 2'd0;
+  localparam bit [1:0] AXI_BURST_WRAP = 2'd2;
+  localparam bit [1:0] AXI_BURST_RESERVED = 2'd3;
+  localparam int unsigned DMA_IDS = 1 << DMA_ID_W;
 
   typedef bit [511:0] line_data_t;
   typedef bit [WORDS_PER_LINE-1:0] line_poison_t;
@@ -123,7 +134,33 @@ package fel_tb_pkg;
     logic rready;
     logic pready;
     logic irq;
+    logic dma_awready;
+    logic dma_wready;
+    logic dma_bvalid;
+    logic [DMA_ID_W-1:0] dma_bid;
+    logic [1:0] dma_bresp;
+    logic dma_arready;
+    logic dma_rvalid;
+    logic [DMA_ID_W-1:0] dma_rid;
+    data_t dma_rdata;
+    logic [1:0] dma_rresp;
+    logic dma_rlast;
   } dut_out_t;
+
+  // One DMA address channel as driven by the master
+  typedef struct packed {
+    logic valid;
+    logic [DMA_ID_W-1:0] id;
+    addr_t addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+    logic [3:0] region;
+  } tb_dma_addr_t;
 
   // Testbench drive of the slice inputs
   typedef struct packed {
@@ -147,6 +184,14 @@ package fel_tb_pkg;
     logic [1:0] rresp;
     logic rlast;
     logic [AXI_USER_W-1:0] ruser;
+    tb_dma_addr_t dma_aw;
+    logic dma_wvalid;
+    data_t dma_wdata;
+    be_t dma_wstrb;
+    logic dma_wlast;
+    logic dma_bready;
+    tb_dma_addr_t dma_ar;
+    logic dma_rready;
   } tb_drive_t;
 
   // Memory contents before any write: a fixed function of the address
@@ -185,7 +230,9 @@ package fel_tb_pkg;
   `include "tb_cfg.svh"
   `include "tb_op.svh"
   `include "tb_dram.svh"
+  `include "tb_dma_burst.svh"
   `include "tb_ref_model.svh"
+  `include "tb_dma.svh"
   `include "tb_l1.svh"
   `include "tb_env.svh"
 

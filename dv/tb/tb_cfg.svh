@@ -25,6 +25,13 @@ class tb_cfg;
   int unsigned core_outstanding = 4;
   int unsigned store_buffer_depth = 4;
 
+  // DMA master: percent of cycles with RREADY or BREADY high, percent of cycles in which a free
+  // channel starts nothing, and percent of writes whose W beats are offered before their AW
+  int unsigned dma_rready_percent = 80;
+  int unsigned dma_bready_percent = 80;
+  int unsigned dma_gap_percent = 20;
+  int unsigned dma_w_early_percent = 30;
+
   // Checks
   int unsigned watchdog_cycles = 20000;
 endclass

@@ -38,11 +38,22 @@ class tb_creq_record;
   data_t data;
 endclass
 
+// A cleanup or ack as accepted at the slice
+class tb_answer_record;
+  longint cycle;
+  bit cleanup;
+  l1_id_t src;
+  line_key_t line;
+  bit answer;
+  int unsigned idx;
+endclass
+
 class tb_env;
   tb_cfg cfg;
   tb_rng rng;
   tb_dram dram;
   tb_ref_model ref_model;
+  tb_dma dma;
   tb_l1 l1s[$];
   int l1_index[int];
 
@@ -76,6 +87,7 @@ class tb_env;
   longint drsp_valid_since;
   bit drsp_tracking;
   tb_creq_record creq_log[$];
+  tb_answer_record answer_log[$];
   tb_coherence_tx line_tx[line_key_t];
   tb_coherence_tx idx_tx[int];
   bit update_open[longint unsigned];
@@ -126,6 +138,7 @@ class tb_env;
     rng = new(seed);
     dram = new(cfg, rng);
     ref_model = new(dram);
+    dma = new(cfg, rng, ref_model);
     latency_max = 0;
     trace = $test$plusargs("TRACE");
   endfunction
@@ -152,6 +165,7 @@ class tb_env;
     foreach (creq_net[i]) creq_net[i].clear();
     dram.reset();
     ref_model.reset();
+    dma.reset();
     requests.delete();
     line_tx.delete();
     idx_tx.delete();
@@ -177,7 +191,7 @@ class tb_env;
     foreach (drsp_net[i]) if (drsp_net[i].size() != 0) return 0;
     foreach (creq_net[i]) if (creq_net[i].size() != 0) return 0;
     return !dreq_busy && !drive.cack_valid && !drive.clnup_valid && dram.idle() &&
-        requests.size() == 0 && !drive.rvalid && !drive.bvalid;
+        requests.size() == 0 && !drive.rvalid && !drive.bvalid && dma.idle();
   endfunction
 
   function string outstanding_summary();
@@ -207,11 +221,12 @@ class tb_env;
     text = {
       text,
       $sformatf(
-          " slice owes %0d responses, DRAM %0d reads %0d writes %0d B",
+          " slice owes %0d responses, DRAM %0d reads %0d writes %0d B; %s",
           requests.size(),
           dram.reads.size(),
           dram.writes.size(),
-          dram.responses.size()
+          dram.responses.size(),
+          dma.summary()
       )
     };
     return text;
@@ -775,7 +790,19 @@ class tb_env;
     return tx.beat == flit.beat && tx.be == flit.be && tx.data == flit.data;
   endfunction
 
+  function void log_answer(bit cleanup, l1_id_t src, line_key_t line, bit answer, int unsigned idx);
+    tb_answer_record record = new();
+    record.cycle = now;
+    record.cleanup = cleanup;
+    record.src = src;
+    record.line = line;
+    record.answer = answer;
+    record.idx = idx;
+    answer_log.push_back(record);
+  endfunction
+
   function void cack_accepted(cack_flit_t flit);
+    log_answer(0, flit.src, '0, 0, flit.idx);
     acks_in++;
     if (trace) $display("%0d cack src %0d idx %0d", now, flit.src, flit.idx);
     if (idx_tx.exists(flit.idx)) begin
@@ -786,6 +813,7 @@ class tb_env;
 
   function void clnup_accepted(clnup_flit_t flit);
     line_key_t line = flit.line;
+    log_answer(1, flit.src, flit.line, flit.answer, flit.idx);
     cleanups_in++;
     if (trace)
       $display(
@@ -827,6 +855,13 @@ class tb_env;
                     s.cack_ready,
                     s.clnup_ready
                     ));
+    if (s.dma_awready !== 1'b0 || s.dma_wready !== 1'b0 || s.dma_arready !== 1'b0)
+      tb_log::error($sformatf(
+                    "DMA port ready in reset (AWREADY %b WREADY %b ARREADY %b)",
+                    s.dma_awready,
+                    s.dma_wready,
+                    s.dma_arready
+                    ));
     if (s.rready !== 1'b0 || s.bready !== 1'b0 || s.pready !== 1'b0)
       tb_log::error($sformatf(
                     "RREADY %b, BREADY %b or PREADY %b high in reset", s.rready, s.bready, s.pready
@@ -846,6 +881,9 @@ class tb_env;
                     s.wvalid,
                     s.arvalid
                     ));
+    if (s.dma_rvalid === 1'b1 || s.dma_bvalid === 1'b1)
+      tb_log::error($sformatf(
+                    "DMA RVALID %b or BVALID %b %s", s.dma_rvalid, s.dma_bvalid, phase));
   endfunction
 
   function void check_known(dut_out_t s);
@@ -861,17 +899,27 @@ class tb_env;
               s.wvalid,
               s.arvalid,
               s.rready,
-              s.bready
+              s.bready,
+              s.dma_awready,
+              s.dma_wready,
+              s.dma_bvalid,
+              s.dma_arready,
+              s.dma_rvalid
             }
         )) begin
       unknown_reported = 1;
       tb_log::error($sformatf(
-                    "slice handshake outputs unknown after reset: dreq_ready %b drsp_valid %b creq_valid %b cack_ready %b clnup_ready %b",
+                    "slice handshake outputs unknown after reset: dreq_ready %b drsp_valid %b creq_valid %b cack_ready %b clnup_ready %b DMA awready %b wready %b bvalid %b arready %b rvalid %b",
                     s.dreq_ready,
                     s.drsp_valid,
                     s.creq_valid,
                     s.cack_ready,
-                    s.clnup_ready
+                    s.clnup_ready,
+                    s.dma_awready,
+                    s.dma_wready,
+                    s.dma_bvalid,
+                    s.dma_arready,
+                    s.dma_rvalid
                     ));
     end
   endfunction
@@ -903,6 +951,13 @@ class tb_env;
         clear_done = 1;
       end else begin
         check_quiet(s, "during the array clear");
+        if (s.dma_awready === 1'b1 || s.dma_wready === 1'b1 || s.dma_arready === 1'b1)
+          tb_log::error($sformatf(
+                        "DMA port ready during the array clear (AWREADY %b WREADY %b ARREADY %b)",
+                        s.dma_awready,
+                        s.dma_wready,
+                        s.dma_arready
+                        ));
         if (now - reset_release_cycle == SETS + 64)
           tb_log::error($sformatf("ports not ready %0d cycles after reset", SETS + 64));
       end
@@ -984,6 +1039,7 @@ class tb_env;
         (drive.wready && s.wvalid === 1'b1))
       last_progress = now;
     dram.sample(s, drive, now);
+    if (dma.sample(s, now)) last_progress = now;
 
     // Deliveries, then the cores
     foreach (l1s[i]) begin
@@ -1051,6 +1107,7 @@ class tb_env;
     next.drsp_ready = !rng.chance(cfg.sink_stall_percent) && !cfg.drsp_hold;
     next.creq_ready = !rng.chance(cfg.sink_stall_percent);
     dram.drive(next, now);
+    dma.drive(next);
     drive = next;
     return next;
   endfunction

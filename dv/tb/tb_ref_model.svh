@@ -6,6 +6,11 @@ class tb_write_record;
   int unsigned l1_index;
   line_key_t line;
 
+  // DMA writes: the AWID and the bytes of the line written
+  bit dma;
+  int unsigned dma_id;
+  bit [LINE_BYTES-1:0] dma_mask;
+
   // Cycle from which a byte of this write can no longer be read, by byte index in the line
   longint superseded[int];
 endclass
@@ -49,6 +54,16 @@ class tb_ref_model;
   int unsigned sc_checked;
   int unsigned poison_required_checks;
   int unsigned poison_clear_checks;
+  int unsigned dma_reads_checked;
+
+  // DMA error registers: refusals since the last clear, the first one captured, and the status bit
+  int unsigned dma_err_count;
+  bit dma_err_valid;
+  addr_t dma_err_addr;
+  bit dma_err_write;
+  bit dma_err_slverr;
+  int unsigned dma_err_id;
+  bit dma_err_irq;
 
   function new(tb_dram dram);
     this.dram = dram;
@@ -67,6 +82,8 @@ class tb_ref_model;
     atomics.delete();
     reserved_line.delete();
     reserved_since.delete();
+    dma_err_clear();
+    dma_err_irq = 0;
   endfunction
 
   function void touch(line_key_t line);
@@ -196,9 +213,9 @@ class tb_ref_model;
         text = {
           text,
           $sformatf(
-              ", %h (L1 %0d issued %0d acked %0d)",
+              ", %h (%s issued %0d acked %0d)",
               entries[i].value,
-              w.l1_index,
+              w.dma ? $sformatf("DMA ID %0d", w.dma_id) : $sformatf("L1 %0d", w.l1_index),
               w.issue_cycle,
               w.acked ? w.ack_cycle : -1
           )
@@ -563,5 +580,130 @@ class tb_ref_model;
       if (!poison[w] && !check_bytes(what, line, 8 * w, 8, value >> (64 * w), now, now)) return 0;
     end
     return 1;
+  endfunction
+  // DMA writes are recorded at their last W beat with the bytes they change and acknowledged at
+  // their B. A write is performed after every earlier write of its AWID, so from its B on the
+  // bytes it rewrote can no longer be read from those.
+  function int unsigned dma_write_accepted(tb_dma_burst burst, longint cycle);
+    tb_write_record record = new();
+    int unsigned id = writes.size();
+    bit [LINE_BYTES-1:0] mask;
+    line_data_t data;
+    burst.write_effect(mask, data);
+    record.issue_cycle = cycle;
+    record.line = burst.line();
+    record.dma = 1;
+    record.dma_id = burst.id;
+    record.dma_mask = mask;
+    writes.push_back(record);
+    touch(record.line);
+    for (int k = 0; k < BEATS; k++)
+      add_bytes(id, record.line, beat_t'(k), mask[16*k+:16], data[128*k+:128]);
+    return id;
+  endfunction
+
+  function void dma_write_acked(int unsigned id, int unsigned earlier[$], longint cycle);
+    tb_write_record record = writes[id];
+    ack_write(id, cycle);
+    foreach (earlier[e]) begin
+      tb_write_record older = writes[earlier[e]];
+      if (older.line != record.line) continue;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (record.dma_mask[b] && (!older.superseded.exists(b) || older.superseded[b] > cycle))
+          older.superseded[b] = cycle;
+      end
+    end
+  endfunction
+
+  // A DMA read takes the line at one point between its AR and its first R beat. Every lane of a
+  // beat carries its line beat, and RRESP is SLVERR exactly when an active lane lies in an
+  // uncorrectable word, whose data bits are then meaningless.
+  function void check_dma_read(tb_dma_burst burst);
+    line_key_t line = burst.line();
+    longint issue = burst.addr_cycle;
+    longint done = burst.first_r_valid;
+    touch(line);
+    dma_reads_checked++;
+    for (int i = 0; i < burst.beats(); i++) begin
+      addr_t address = burst.beat_addr(i);
+      int unsigned beat = address[5:4];
+      be_t lanes = burst.active_lanes(i);
+      bit required = 0;
+      bit allowed = 0;
+      bit maybe[WORDS_PER_BEAT];
+      string what = $sformatf("%s beat %0d (address %h)", burst.describe(), i, address);
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        int unsigned word = WORDS_PER_BEAT * beat + w;
+        maybe[w] = poison_allowed(line, word, issue, done);
+        if (lanes[8*w+:8] != 0) begin
+          if (poison_required(line, word, issue, done)) required = 1;
+          if (maybe[w]) allowed = 1;
+        end
+      end
+      if (required) poison_required_checks++;
+      else if (!allowed) poison_clear_checks++;
+      case (burst.rresp[i])
+        AXI_RESP_OKAY:
+        tb_log::check(!required, $sformatf(
+                      "%s: RRESP OKAY, expected SLVERR for an active word that must be poisoned",
+                      what));
+        AXI_RESP_SLVERR:
+        tb_log::check(allowed, $sformatf(
+                      "%s: RRESP SLVERR, expected OKAY with no active word that may be poisoned",
+                      what));
+        default:
+        tb_log::error($sformatf("%s: RRESP %0d on an accepted read, expected OKAY or SLVERR", what,
+                                burst.rresp[i]));
+      endcase
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        if (maybe[w]) continue;
+        if (!check_bytes(
+                what,
+                line,
+                16 * beat + 8 * w,
+                8,
+                512'(burst.rdata[i] >> (64 * w)),
+                issue,
+                done
+            ))
+          return;
+      end
+    end
+  endfunction
+
+  // DMA error registers
+  function void dma_refused(tb_dma_burst burst);
+    if (dma_err_count != 32'hFFFF_FFFF) dma_err_count++;
+    dma_err_irq = 1;
+    if (dma_err_valid) return;
+    dma_err_valid = 1;
+    dma_err_addr = burst.addr;
+    dma_err_write = burst.write;
+    dma_err_slverr = burst.refusal == AXI_RESP_SLVERR;
+    dma_err_id = burst.id;
+  endfunction
+
+  function void dma_err_clear();
+    dma_err_count = 0;
+    dma_err_valid = 0;
+    dma_err_addr = '0;
+    dma_err_write = 0;
+    dma_err_slverr = 0;
+    dma_err_id = 0;
+  endfunction
+
+  function bit [31:0] dma_err_addr_lo();
+    return dma_err_addr[31:0];
+  endfunction
+
+  function bit [31:0] dma_err_addr_hi();
+    bit [31:0] value = '0;
+    if (!dma_err_valid) return value;
+    value[7:0] = dma_err_addr[39:32];
+    value[8] = dma_err_write;
+    value[9] = dma_err_slverr;
+    value[19:16] = 4'(dma_err_id);
+    value[31] = 1;
+    return value;
   endfunction
 endclass
