@@ -99,7 +99,6 @@ module fel_csr
   localparam int unsigned ECC_ADDR_W = ADDR_W - ECC_ADDR_LSB;
   localparam int unsigned ECC_ADDR_LO_W = APB_DATA_W - ECC_ADDR_LSB;
   localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + (1 << CTAB_ERR_W));
-  localparam int unsigned INC_W = (PROTO_INC_W > ECC_EVENT_W) ? PROTO_INC_W : ECC_EVENT_W;
 
   localparam threshold_t THRESHOLD_RESET = THRESHOLD_W'(THRESHOLD_MAX);
   localparam logic [CNT_W-1:0] L1_PRESENT_RESET = CNT_W'(L1_COUNT);
@@ -143,12 +142,12 @@ module fel_csr
     return merged;
   endfunction
 
-  function automatic logic [INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
+  function automatic logic [PROTO_INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
                                                    logic [CTAB_ERR_W-1:0] count);
-    logic [INC_W-1:0] total;
-    total = INC_W'(count);
+    logic [PROTO_INC_W-1:0] total;
+    total = PROTO_INC_W'(count);
     for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
-      total = total + INC_W'(bits[k]);
+      total = total + PROTO_INC_W'(bits[k]);
     end
     return total;
   endfunction
@@ -552,13 +551,13 @@ module fel_csr
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // Error counters
-  logic [INC_W-1:0] proto_increment;
+  logic [PROTO_INC_W-1:0] proto_increment;
 
   assign proto_increment = proto_total(proto_err_r, proto_err_count_event_r);
 
   fel_sat_counter #(
       .WIDTH(APB_DATA_W),
-      .INC_W(INC_W)
+      .INC_W(PROTO_INC_W)
   ) u_proto_err_count (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
