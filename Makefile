@@ -137,7 +137,7 @@ pnr-layout:
 
 pnr-figures:
 	python3 scripts/pnr_figures.py --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) \
-	  > $(BUILD)/pnr/figures.txt 2>&1; status=$$?; cat $(BUILD)/pnr/figures.txt; exit $$status
+	  --sdc syn/fel_l2.sdc > $(BUILD)/pnr/figures.txt 2>&1; status=$$?; cat $(BUILD)/pnr/figures.txt; exit $$status
 
 pnr-equivalence:
 	rm -rf $(BUILD)/pnr/equivalence/in/ref.v* $(BUILD)/pnr/equivalence/in/routed.v

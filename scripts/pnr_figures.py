@@ -19,6 +19,8 @@ HOLD_INSERTED = re.compile(r"Inserted (\d+) hold buffers")
 HOLD_NONE = re.compile(r"No hold violations found")
 FIGURE_LINE = re.compile(r"^([A-Za-z0-9_]+) (\S+)$")
 DRC_KEY = "detailedroute__route__drc_errors"
+SDC_TREE_LATENCY = re.compile(r"^set tree_latency ([0-9.]+)\s*$", re.MULTILINE)
+LATENCY_DRIFT_MAX_PS = 50.0
 
 
 class ReportError(Exception):
@@ -64,6 +66,16 @@ def read_drc_count(path):
     if not isinstance(value, int) or value < 0:
         raise ReportError(f"{path}: {DRC_KEY} is '{value}'")
     return value
+
+
+def read_tree_latency(path):
+    """The port clock's latency that the constraints assume, in ps."""
+    if not path.is_file():
+        raise ReportError(f"missing constraints {path}")
+    found = SDC_TREE_LATENCY.findall(path.read_text())
+    if len(found) != 1:
+        raise ReportError(f"{path} sets tree_latency {len(found)} times, not once")
+    return float(found[0])
 
 
 def read_group(figures, prefix):
@@ -114,6 +126,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path, help="the flow's reports folder")
     parser.add_argument("--logs", required=True, type=Path, help="the flow's logs folder")
+    parser.add_argument("--sdc", required=True, type=Path, help="the constraints the layout used")
     args = parser.parse_args()
 
     try:
@@ -143,6 +156,7 @@ def main():
         sinks = number(figures, "clock_sinks", int)
         hold_buffers = read_hold_buffers(args.logs)
         drc = read_drc_count(args.logs / "5_2_route.json")
+        assumed_latency = read_tree_latency(args.sdc)
     except ReportError as error:
         print(f"pnr figures: {error}", file=sys.stderr)
         return 1
@@ -172,6 +186,9 @@ def main():
     print(f"Clock tree              {sinks} sinks, latency {tree['clock_latency_min_ps']:.1f} to "
           f"{tree['clock_latency_max_ps']:.1f} ps (mean {tree['clock_latency_mean_ps']:.1f}) at the slow corner, "
           f"worst skew {tree['clock_skew_setup_ps']:.1f} ps setup, {tree['clock_skew_hold_ps']:.1f} ps hold")
+    drift = tree["clock_latency_mean_ps"] - assumed_latency
+    print(f"Port clock latency      {assumed_latency:.1f} ps in the constraints, {drift:+.1f} ps to the tree's mean "
+          f"(at most {LATENCY_DRIFT_MAX_PS:.0f} ps either way)")
     print(f"Hold buffers inserted   {hold_buffers}")
     for name, count in limits.items():
         print(f"{name.replace('_', ' ').capitalize():24}{count}")
@@ -190,6 +207,8 @@ def main():
     for name, count in limits.items():
         if count:
             failures.append(f"{count} {name.replace('_', ' ')}")
+    if abs(drift) > LATENCY_DRIFT_MAX_PS:
+        failures.append(f"the constraints' tree latency is {abs(drift):.1f} ps off the tree's mean")
     if drc:
         failures.append(f"{drc} router DRC violations")
     if unrouted:
