@@ -170,13 +170,22 @@ the chain of unit assumptions):
 
 ## Release 1.0
 
-Version 1.0 (git tag `v1.0`) is the slice of the feature list above, with every unit built and wired into the top and
-every use case of the specification passing its acceptance test. It was released when `make lint elab test coverage
-formal mutants` had passed on a clean clone with an empty HOME (`.ci/run`) and `make pnr` had passed on a clean clone
-at both corners. Up to the tag, the commits after the layout's change no file in rtl/, syn/ or tools/, and those
-after that CI run change only this README, the test plan, the interface's paragraph on port timing and the layout
-figures script, whose output on the release layout is the same. Three flush tests came after the tag, and a later CI
-run passed with them.
+Version 1.0 is commit `f7c0613` ("Read every path group of the sign-off report through one function") on main, with
+every unit built and wired into the top and every use case of the specification passing its acceptance test. The
+annotated tag `v1.0` points at it, so `git push --follow-tags` carries it with the branch, but a clone made without
+tags finds the release by this hash. It was released when `make lint elab test coverage formal mutants` had passed
+on a clean clone with an empty HOME (`.ci/run`) and `make pnr` had passed on a clean clone at both corners. Up to the
+release commit, the commits after the layout's change no file in rtl/, syn/ or tools/, and those after that CI run
+change only this README, the test plan, the interface's paragraph on port timing and the layout figures script,
+whose output on the release layout is the same.
+
+The commits from `3854e9c` to `3cb6b30` that follow the release change only tests, documents and the layout's
+report script: the memory model and three port-level flush tests (test_flush_parked_request,
+test_flush_writeback_chain, test_flush_error_b), the message model's SC check with its figures, this README and the
+test plan, and the sign-off report script, whose output on the release layout is the same (`git diff --stat
+f7c0613 3cb6b30` lists them). A later CI run passed with the flush tests. After them, the protocol error counter's
+increment was narrowed to that counter's own width, which changes no count, and the layout figures check the
+constraints' port clock latency against the tree.
 
 | Figure | Release 1.0 | Specification | Measured by |
 |---|---|---|---|
