@@ -879,8 +879,9 @@ interface document (Felling-L2 slice interface, DMA slave port).
 
 Both units check a burst in its AR or AW handshake cycle and register the
 result with the burst. The check needs the address, length, size and burst
-type only (Felling-L2 slice interface, Refused bursts), and both units take
-it from one small unit, ``fel_dma_check``. A refused burst takes a buffer
+type only (Felling-L2 slice interface, Refused bursts), and each unit has
+its own instance of one small unit, ``fel_dma_check``, because an AR and an
+AW can arrive in the same cycle. A refused burst takes a buffer
 line like an accepted one, so it keeps its place in the per-ID order, but it
 never reaches the ingress. Each unit reports a refusal to the registers in
 the cycle after its handshake, with its address, ID, kind and direction, and
@@ -956,7 +957,9 @@ happens here, before the write holds a wait slot or any other pipeline
 resource. The offer register is loaded only while it is empty, so offers
 are at least two cycles apart, and the ingress's grant stays off the path
 that chooses the next slot. That is ample beside the three-cycle spacing of
-partial writes.
+partial writes. A refused slot does not use the offer register and does not
+wait for it to empty, so a write held at the ingress by its cap or by a
+flush delays no refused B of another AWID.
 
 A write completes in the P3 of the pass that performs it when the line has
 no copies, in the P3 of its fill pass for a whole-line write that missed,
@@ -986,7 +989,7 @@ With one AWID a write enters P0 at best five cycles after the previous one
 (its P3 report, the registered completion, the offer register, then P0), so
 line writes that hit reach 0.2 lines per cycle against the specified 0.15.
 With four AWIDs the W channel is the limit, and eight slots cover the
-roughly 15 cycles a slot lives from AW to B.
+roughly 15 cycles a slot lives from its AW to its reuse.
 
 Entering the pipeline
 ---------------------
@@ -1014,6 +1017,10 @@ keeps three rules:
   two cycles is reserved for a write wave.
 * A partial DMA_WR enters P0 at least three cycles after the previous one,
   so DMA write waves reserve at most one cycle in any three.
+* A partial DMA_WR that enters in cycle ``t`` reserves ``t + 4``, and it
+  enters only when none of ``t + 2``, ``t + 3``, ``t + 5`` and ``t + 6`` is
+  reserved by a write wave of any source. Its reserved cycle is then never
+  next to another one.
 
 A direct read at the head then loses at most two of its first three
 cycles, a DMA operation and a fill, or a fill and a cycle reserved by a DMA
@@ -1025,7 +1032,11 @@ DMA_RD would take cycle 2 and the replay cycle 3, and the read's first flit
 would leave in cycle 9. There are no turns between the direct side and the
 DMA side. The rules look only at how long the direct head has waited and at
 the reserved cycles, and a fill, a cleanup or a direct replay uses up no
-DMA turn.
+DMA turn. The last rule matters when another read-modify-write, a scrub or
+an L1 WR, entered just before the read arrived. Take a scrub in cycle -2
+(reserving cycle 2) and a partial DMA_WR in cycle -1 (reserving cycle 3),
+then an L1 read accepted in cycle 0 and a fill in cycle 1. The read would
+lose cycles 1 to 3 and enter P0 in cycle 4, so the DMA_WR must wait.
 
 While a flush operation waits out the write passes of its set, partial
 DMA_WRs are stopped like every other read-modify-write (see Flush).
@@ -1034,9 +1045,14 @@ The rules cost the DMA side nothing while no direct request waits, and
 under a steady direct stream it gets about every other position. A DMA
 offer that has waited ``MAINT_PATIENCE`` (32) cycles is granted ahead of
 the direct head like an urgent maintenance operation, still keeping the
-spacing of partial writes, so direct traffic cannot starve the port. The
-hit latency figure beside DMA assumes that no other direct operation is
-ahead of the read, and such a wait does not arise then.
+spacing and reservation rules of partial writes, so direct traffic cannot
+starve the port. The wait is counted only in cycles in which the offer is a
+candidate and a ready direct request holds the head, and it restarts
+whenever the head is empty. An offer held back by its cap, by the spacing of
+partial writes or by fills therefore never becomes urgent when a read
+arrives at an empty head. The hit latency figure beside DMA assumes that no
+other direct operation is ahead of the read, and an urgent offer cannot
+arise then.
 
 A DMA operation takes a wait-buffer slot at P0 and is chained by its line
 like a direct request, so a DMA operation and a direct request to one line
@@ -1060,8 +1076,11 @@ Two reads parked on a FULL_INVAL leave four for others. What can still fill
 a kind's share is six operations of that kind waiting on line locks or
 tables at once, and those drain as the memory or the L1s answer. The ingress
 checks at elaboration that ``DMA_WAIT_MAX`` is below the wait buffer size
-and that each kind's cap is at most ``DMA_WAIT_MAX``, and the reduced builds
-of the proofs set all three caps to 1.
+and that each kind's cap is at most ``DMA_WAIT_MAX`` - 2. The reduced builds
+of the proofs set all three caps to 1 and skip the second check, so there
+the two kinds can keep each other out, which the proofs do not rely on. An
+operation granted into P0 counts against the caps from the next cycle, when
+its slot is marked.
 
 A DMA operation needs no response credit, because it sends nothing to the
 response formatter. A partial DMA_WR is a read-modify-write for the ingress.
@@ -1087,7 +1106,9 @@ whose transaction is always an invalidation.
      - ``DOP_READ`` of the way with the read buffer slot as destination.
        The PLRU is touched. Directory and reservations are left alone.
    * - Being fetched, and the entry accepts a target
-     - Merged into the entry as a DMA target.
+     - Merged into the entry as a DMA target. No older request to the line
+       can be waiting, because requests to one line are chained in the wait
+       buffer and only the head of a chain reaches P2.
    * - Being fetched, otherwise
      - Parks in the line class and replays as a hit after the fill.
    * - Not present, with every resource of a miss
@@ -1102,7 +1123,8 @@ whose transaction is always an invalidation.
 
    * - Line
      - Outcome
-   * - Open transaction, or being fetched
+   * - Open transaction, being fetched, or present while the miss tracker
+       still holds it
      - Parks in the line class.
    * - Present with copies and no free coherence entry
      - Parks in the coherence table class.
@@ -1166,9 +1188,10 @@ the tag dirty and makes the data unit take the line from the write buffer.
 DMA targets make the data unit copy each beat into the rows of their read
 buffer slots.
 And P3 reports an install as a performed DMA write whose B is ready. The
-directory registers the reader targets only, and a fill whose only target is
-a DMA read returns its response credit in P2. Fills keep their four-cycle
-spacing whatever their source.
+directory registers the reader targets only. A fill with no reader target
+(only DMA targets, or an install with no target at all) sends no response
+and returns its response credit in P2. Fills keep their four-cycle spacing
+whatever their source.
 
 Data path
 ---------
@@ -1177,8 +1200,11 @@ For an operation with a read buffer destination, bank ``k``'s beat and its
 poison bits go to bank ``k`` of the read buffer in D0 + 1 + ``k``, beside
 the response port. A hit sends the decoded beat, and a fill sends the beat
 from its response register. A fill from the write buffer has its beat in the
-bank's encoder register in D0 + ``k`` and keeps it one more cycle for the
-response port and the read buffer. A DMA read reports ECC events and queues a scrub
+bank's encoder register in D0 + ``k``, and a copy register per bank takes it
+from there for the response port and the read buffer in D0 + 1 + ``k``. The
+encoder register itself must not hold the beat a second cycle, because a
+whole-line write that entered P0 one cycle after the fill loads it in
+D0 + 1 + ``k``. A DMA read reports ECC events and queues a scrub
 exactly as an RD does.
 
 The write buffer is read two cycles before each data bank is written. One
@@ -1219,7 +1245,9 @@ An entry opened by a DMA write holds the write buffer slot in ``dma_b`` and
 no held response. The entry counts plain cleanups exactly as any
 invalidation does. When it retires, the slot goes to ``fel_dma_wr`` in place
 of a completion to the formatter. The B queue always has room, so such an
-entry retires without waiting for the formatter's completion queue.
+entry retires without waiting for the formatter's completion queue. The
+table retires at most one entry a cycle, so ``fel_dma_wr`` takes at most one
+such B a cycle.
 
 Deadlock freedom of DMA operations
 ----------------------------------

@@ -1543,8 +1543,10 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - WO
      - 0
      - Writing 1 to [0] clears DMA_ERR_COUNT, DMA_ERR_ADDR_LO and
-       DMA_ERR_ADDR_HI and re-arms the capture. A refusal in the cycle of
-       the clear is counted and captured after it. Reads 0.
+       DMA_ERR_ADDR_HI and re-arms the capture. A refusal reaches the
+       registers in the cycle after its AR or AW handshake, and one that
+       reaches them in the cycle of the clear is counted and captured after
+       it. Reads 0.
 
 Writing ECC_CLEAR or DMA_ERR_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.
