@@ -10,6 +10,7 @@
 `include "fel_tb_tests_errors.svh"
 `include "fel_tb_tests_models.svh"
 `include "fel_tb_tests_reach.svh"
+`include "fel_tb_tests_dma.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -93,6 +94,15 @@ task automatic run_test(string name);
     "test_park_at_release": test_park_at_release();
     "test_ll_miss_no_resource": test_ll_miss_no_resource();
     "test_proto_error_backlog": test_proto_error_backlog();
+    "test_dma_refused": test_dma_refused();
+    "test_dma_bursts": test_dma_bursts();
+    "test_dma_wrap_critical": test_dma_wrap_critical();
+    "test_dma_read_merge": test_dma_read_merge();
+    "test_dma_parked_writes": test_dma_parked_writes();
+    "test_dma_write_invalidates": test_dma_write_invalidates(threshold);
+    "test_dma_message_passing": test_dma_message_passing(plus_value("TWO_IDS", 0));
+    "test_dma_random":
+    test_dma_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -98,6 +98,20 @@ class tb_dma;
     );
   endfunction
 
+  // An accepted write of the line has all its W beats in and no B yet
+  function bit write_pending(line_key_t line);
+    foreach (writes_out[id]) if (pending_in(writes_out[id], line)) return 1;
+    return 0;
+  endfunction
+
+  function bit pending_in(tb_dma_burst bursts[$], line_key_t line);
+    foreach (bursts[i])
+    if (bursts[i].refusal == AXI_RESP_OKAY && bursts[i].line() == line &&
+          bursts[i].w_sent == bursts[i].beats())
+      return 1;
+    return 0;
+  endfunction
+
   // Queue a burst; its refusal code comes from the burst rules
   function void submit(tb_dma_burst burst);
     burst.refusal = burst.check(cfg.slice_id);

@@ -519,6 +519,9 @@ class tb_env;
   // Unanswered requests that could have opened a transaction on the line
   function void find_candidates(tb_coherence_tx tx, creq_flit_t flit);
     supersede(tx.line);
+
+    // An invalidation may be a DMA write's, which no direct request can answer for
+    if (tx.kind != CREQ_UPDATE && dma.write_pending(tx.line)) return;
     foreach (requests[key]) begin
       tb_req_info info = requests[key];
       bit fits = 0;
