@@ -674,7 +674,16 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
     log_start = env.creq_log.size();
     store = store_op(line, 1, 16'h00F0, random_data());
     env.l1s[2].workload.push_back(store);
-    while (store.accept_cycle < 0 && tb_log::errors == 0) wait_cycles(1);
+
+    // The DMA write goes in once the store's own coherence message has left, so it is performed
+    // second and waits for that transaction
+    for (int waited = 0; waited < 2000 && tb_log::errors == 0; waited++) begin
+      bit sent = 0;
+      for (int r = log_start; r < env.creq_log.size(); r++)
+      if (env.creq_log[r].line == line) sent = 1;
+      if (sent) break;
+      wait_cycles(1);
+    end
     write = dma_line_write(line, 2);
     dma_run(write);
     wait_op(store);
@@ -697,6 +706,13 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
         last_answer = answer.cycle;
     end
     if (update_cycle >= 0 && update_cycle < first_inval) cover_dma("DMA write behind an UPDATE");
+    if (threshold >= 2)
+      tb_log::check(update_cycle >= 0 && update_cycle < first_inval, $sformatf(
+                    "store to a line of two sharers at threshold %0d: UPDATE at cycle %0d, the DMA write's invalidation at %0d",
+                    threshold,
+                    update_cycle,
+                    first_inval
+                    ));
     tb_log::check(first_inval >= 0, "DMA write to a line with two copies sent no invalidation");
     tb_log::check(write.b_valid_cycle > last_answer, $sformatf(
                   "B of %s offered at cycle %0d, before the last answer it waited for at %0d",

@@ -16,7 +16,8 @@ class tb_dma;
   tb_dma_burst writes_out[int][$];
   tb_dma_burst r_burst;
 
-  // Accepted writes of each AWID, oldest first, for the model's per-ID order
+  // The last accepted writes of each AWID, oldest first, for the model's per-ID order
+  localparam int unsigned ID_HISTORY = 16;
   int unsigned id_writes[int][$];
 
   // Every burst, for the tests
@@ -45,6 +46,10 @@ class tb_dma;
   int unsigned refused_done;
   int unsigned r_beats;
   int unsigned w_beats;
+  int unsigned w_before_aw;
+
+  // Reads taken in the cycle that ended, for the environment's cover points
+  tb_dma_burst ar_taken[$];
 
   function new(tb_cfg cfg, tb_rng rng, tb_ref_model ref_model);
     this.cfg = cfg;
@@ -149,6 +154,7 @@ class tb_dma;
   function bit sample (dut_out_t s, longint now);
     bit moved = 0;
     this.now = now;
+    ar_taken.delete();
     check_held(s);
 
     // AR before AW, so that a read and a write refused together are logged read first
@@ -156,6 +162,7 @@ class tb_dma;
       tb_dma_burst burst = ar_queue.pop_front();
       burst.addr_cycle = now;
       reads_out[burst.id].push_back(burst);
+      ar_taken.push_back(burst);
       if (burst.refusal != AXI_RESP_OKAY) ref_model.dma_refused(burst);
       ar.valid = 0;
       moved = 1;
@@ -220,6 +227,7 @@ class tb_dma;
     if (burst.refusal == AXI_RESP_OKAY) begin
       burst.write_id = ref_model.dma_write_accepted(burst, now);
       id_writes[burst.id].push_back(burst.write_id);
+      if (id_writes[burst.id].size() > ID_HISTORY) void'(id_writes[burst.id].pop_front());
     end
   endfunction
 
@@ -271,7 +279,7 @@ class tb_dma;
                     ));
     end else begin
       reads_done++;
-      ref_model.check_dma_read(burst);
+      ref_model.dma_read_done(burst);
     end
   endfunction
 
@@ -302,9 +310,10 @@ class tb_dma;
     writes_done++;
     if (burst.write_id >= 0) begin
       int unsigned earlier[$];
-      while (id_writes[id].size() != 0 && id_writes[id][0] != burst.write_id)
-      earlier.push_back(id_writes[id].pop_front());
-      void'(id_writes[id].pop_front());
+      foreach (id_writes[id][i]) begin
+        if (id_writes[id][i] == burst.write_id) break;
+        earlier.push_back(id_writes[id][i]);
+      end
       ref_model.dma_write_acked(burst.write_id, earlier, now);
     end
   endfunction
@@ -318,6 +327,7 @@ class tb_dma;
     if (!w_valid && w_queue.size() != 0 && !rng.chance(cfg.dma_gap_percent)) begin
       tb_dma_burst burst = w_queue[0];
       if (burst.w_early || burst.addr_cycle >= 0) begin
+        if (burst.w_sent == 0 && burst.addr_cycle < 0) w_before_aw++;
         w_valid = 1;
         w_data  = burst.wdata[burst.w_sent];
         w_strb  = burst.wstrb[burst.w_sent];

@@ -278,6 +278,8 @@ class tb_env;
     if (dram.peak_reads >= MSHR_N) cover_count["miss tracker full"] = dram.peak_reads;
     if (peak_open_writes >= CTAB_N)
       cover_count["coherence table full of writes"] = peak_open_writes;
+    if (dma.w_before_aw != 0) cover_count["DMA W offered before its AW"] = dma.w_before_aw;
+    if (dma.refused_done != 0) cover_count["DMA burst refused"] = dma.refused_done;
     if (creq_messages[CREQ_BCAST_INVAL] != 0)
       cover_count["threshold crossed on a read (write broadcast)"] = creq_messages[CREQ_BCAST_INVAL];
     foreach (cover_count[name]) $display("COVER %s: %0d", name, cover_count[name]);
@@ -743,6 +745,7 @@ class tb_env;
       end
       CREQ_BCAST_INVAL: begin
         tb_coherence_tx tx = new();
+        if (dma.write_pending(line)) cover_hit("BCAST_INVAL with a DMA write of the line pending");
         tx.kind = flit.op;
         tx.line = line;
         tx.messages = 1;
@@ -752,6 +755,9 @@ class tb_env;
       CREQ_FULL_INVAL: full_inval_taken(flit);
       default: ;
     endcase
+
+    if (flit.op == CREQ_INVAL && dma.write_pending(line))
+      cover_hit("INVAL with a DMA write of the line pending");
 
     // Delivery
     if (flit.bcast) begin
@@ -1043,6 +1049,16 @@ class tb_env;
       last_progress = now;
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
+    foreach (dma.ar_taken[i]) begin
+      tb_dma_burst burst = dma.ar_taken[i];
+      if (burst.refusal != AXI_RESP_OKAY) continue;
+      foreach (dram.reads[k]) begin
+        if (dram.reads[k].line == burst.line()) begin
+          cover_hit("DMA read while its line is being fetched");
+          break;
+        end
+      end
+    end
 
     // Deliveries, then the cores
     foreach (l1s[i]) begin

@@ -44,6 +44,7 @@ class tb_ref_model;
   // Loads wait for their check until every older atomic has answered
   tb_op unchecked[$];
   tb_op atomics[$];
+  tb_dma_burst unchecked_dma[$];
 
   // Reservation of each L1 by id: its line and when its LL was answered
   line_key_t reserved_line[int];
@@ -80,6 +81,7 @@ class tb_ref_model;
     writes.delete();
     unchecked.delete();
     atomics.delete();
+    unchecked_dma.delete();
     reserved_line.delete();
     reserved_since.delete();
     dma_err_clear();
@@ -570,6 +572,14 @@ class tb_ref_model;
         i++;
       end
     end
+    for (int i = 0; i < unchecked_dma.size();) begin
+      if (all || unchecked_dma[i].first_r_valid < oldest_atomic) begin
+        check_dma_read(unchecked_dma[i]);
+        unchecked_dma.delete(i);
+      end else begin
+        i++;
+      end
+    end
   endfunction
 
   // Quiescent value check of a whole line, poisoned words left out
@@ -613,6 +623,12 @@ class tb_ref_model;
           older.superseded[b] = cycle;
       end
     end
+  endfunction
+
+  // Like a load, a DMA read may see an atomic's value before the atomic has answered, so it is
+  // checked once every older atomic has
+  function void dma_read_done(tb_dma_burst burst);
+    unchecked_dma.push_back(burst);
   endfunction
 
   // A DMA read takes the line at one point between its AR and its first R beat. Every lane of a
