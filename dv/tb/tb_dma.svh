@@ -48,8 +48,9 @@ class tb_dma;
   int unsigned w_beats;
   int unsigned w_before_aw;
 
-  // Reads taken in the cycle that ended, for the environment's cover points
+  // Reads taken and accepted writes answered in the cycle that ended, for the environment
   tb_dma_burst ar_taken[$];
+  tb_dma_burst b_answered[$];
 
   function new(tb_cfg cfg, tb_rng rng, tb_ref_model ref_model);
     this.cfg = cfg;
@@ -155,6 +156,7 @@ class tb_dma;
     bit moved = 0;
     this.now = now;
     ar_taken.delete();
+    b_answered.delete();
     check_held(s);
 
     // AR before AW, so that a read and a write refused together are logged read first
@@ -308,6 +310,7 @@ class tb_dma;
       return;
     end
     writes_done++;
+    b_answered.push_back(burst);
     if (burst.write_id >= 0) begin
       int unsigned earlier[$];
       foreach (id_writes[id][i]) begin

@@ -855,6 +855,26 @@ class tb_env;
     end
   endfunction
 
+  // From a DMA write's B on, every L1 read sees its bytes, so every copy still held then must
+  // carry values that a read issued at the B may return
+  function void check_copies_at_b(tb_dma_burst burst);
+    line_key_t line = burst.line();
+    foreach (l1s[i]) begin
+      if (!l1s[i].holds(line)) continue;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        bit [7:0] value = l1s[i].lines[line].data[8*b+:8];
+        if (l1s[i].lines[line].poison[b/8]) continue;
+        if (!ref_model.byte_allowed(line, b, value, now, now)) begin
+          tb_log::error($sformatf(
+                        "L1 %0d holds line %h with byte %0d = %h at the B of %s; allowed among: %s",
+                        l1s[i].id, line, b, value, burst.describe(),
+                        ref_model.byte_choices(line, b)));
+          break;
+        end
+      end
+    end
+  endfunction
+
   function void check_reset_outputs(dut_out_t s);
     check_quiet(s, "in reset");
     if (s.dreq_ready !== 1'b0 || s.cack_ready !== 1'b0 || s.clnup_ready !== 1'b0)
@@ -1049,6 +1069,7 @@ class tb_env;
       last_progress = now;
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
+    foreach (dma.b_answered[i]) check_copies_at_b(dma.b_answered[i]);
     foreach (dma.ar_taken[i]) begin
       tb_dma_burst burst = dma.ar_taken[i];
       if (burst.refusal != AXI_RESP_OKAY) continue;
