@@ -860,3 +860,122 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
   check_dma_err_registers("after random traffic");
   end_checks();
 endtask
+
+// A DMA read leaves copies, directory and reservations alone; a DMA write clears reservations
+task automatic test_dma_copies_and_reservations();
+  line_key_t line = pool_line(110, 1);
+  int unsigned log_start;
+  int unsigned invals[$];
+  int unsigned bcasts;
+  int unsigned updates;
+  int unsigned others;
+  int unsigned holders[$];
+  tb_op ll;
+  tb_op sc;
+  start(4, 4);
+  run_op(0, load_op(line, 0));
+  run_op(1, load_op(line, 1));
+  wait_quiet();
+
+  // Reads of every shape beside two copies send nothing to the L1s
+  log_start = env.creq_log.size();
+  for (int i = 0; i < 8; i++) dma_run(random_dma_burst(line, 0, i));
+  wait_quiet();
+  messages_since(log_start, line, invals, bcasts, updates, others);
+  tb_log::check(invals.size() == 0 && bcasts == 0 && updates == 0 && others == 0, $sformatf(
+                "DMA reads of a line with copies sent %0d INVAL, %0d BCAST_INVAL, %0d UPDATE, %0d other",
+                invals.size(),
+                bcasts,
+                updates,
+                others
+                ));
+  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line),
+                "a copy was lost to DMA reads of its line");
+
+  // The directory still names exactly the two copies: a store updates those two
+  log_start = env.creq_log.size();
+  run_op(2, store_op(line, 2, 16'h00FF, random_data()));
+  wait_quiet();
+  foreach (env.creq_log[r])
+    if (r >= log_start && env.creq_log[r].line == line && env.creq_log[r].op == CREQ_UPDATE)
+      holders.push_back(env.creq_log[r].dst);
+  holders.sort();
+  tb_log::check(same_ids(holders, '{env.l1s[0].id, env.l1s[1].id}), $sformatf(
+                "store after DMA reads sent UPDATE to %p, copies held by L1s %0d and %0d",
+                holders,
+                env.l1s[0].id,
+                env.l1s[1].id
+                ));
+
+  // LL, DMA read, SC: the reservation holds
+  ll = atomic_op(OP_LL, line, 8, 1, AMO_SWAP, 0);
+  run_op(3, ll);
+  dma_read_back(line, 4);
+  sc = atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h5C5C_0001);
+  run_op(3, sc);
+  tb_log::check(sc.value[0] == 0,
+                "SC failed after an LL and a DMA read of its line, expected success");
+
+  // LL, DMA write of other bytes of the line, SC: the reservation is gone
+  ll = atomic_op(OP_LL, line, 8, 1, AMO_SWAP, 0);
+  run_op(3, ll);
+  begin
+    tb_dma_burst write = dma_burst(1, line_addr(line) | 'h30, 1, 4, AXI_BURST_INCR, 5);
+    dma_run(write);
+  end
+  sc = atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h5C5C_0002);
+  run_op(3, sc);
+  tb_log::check(sc.value[0] == 1,
+                "SC succeeded after a DMA write to its line between it and its LL");
+  end_checks();
+endtask
+
+// A write of every byte of a line that is not in the slice installs it without a memory read,
+// whatever its shape; a partial write of a missing line fetches it first
+task automatic test_dma_full_write_install();
+  line_list_t lines = pool_of_sets(112, 2, 4);
+  tb_dma_burst writes[$];
+  start(2, 4);
+  writes.push_back(dma_line_write(lines[0], 1));
+  writes.push_back(dma_burst(1, line_addr(lines[1]) | 'h20, BEATS, 4, AXI_BURST_WRAP, 2));
+  writes.push_back(dma_burst(1, line_addr(lines[2]), 64, 0, AXI_BURST_INCR, 3));
+  writes.push_back(dma_burst(1, line_addr(lines[3]), 8, 3, AXI_BURST_INCR, 4));
+  writes.push_back(dma_burst(1, line_addr(lines[4]) | 'h08, 8, 3, AXI_BURST_WRAP, 5));
+  foreach (writes[i]) dma_run(writes[i]);
+  wait_quiet();
+  for (int i = 0; i < 5; i++) begin
+    tb_log::check(reads_of(lines[i]) == 0, $sformatf(
+                  "%s, which enables every byte of a missing line, made %0d memory reads",
+                  writes[i].describe(),
+                  reads_of(
+                      lines[i]
+                  )
+                  ));
+    dma_read_back(lines[i], 6);
+  end
+
+  // Partial writes of a missing line, one with a strobe missing from a full line
+  writes.delete();
+  writes.push_back(dma_line_write(lines[5], 7));
+  writes[0].wstrb[2] = 16'hFFFE;
+  writes.push_back(dma_burst(1, line_addr(lines[6]) | 'h10, 1, 4, AXI_BURST_INCR, 8));
+  foreach (writes[i]) dma_run(writes[i]);
+  wait_quiet();
+  for (int i = 0; i < 2; i++) begin
+    tb_log::check(reads_of(lines[5+i]) == 1, $sformatf(
+                  "%s, a partial write of a missing line, made %0d memory reads, expected 1",
+                  writes[i].describe(),
+                  reads_of(
+                      lines[5+i]
+                  )
+                  ));
+    dma_read_back(lines[5+i], 6);
+  end
+
+  // Copies held by L1s of a line written whole and then evicted and read again
+  run_op(0, load_op(lines[0], 3));
+  run_op(1, load_op(lines[0], 4));
+  dma_run(dma_line_write(lines[0], 1));
+  run_op(0, load_op(lines[0], 3));
+  end_checks();
+endtask
