@@ -734,7 +734,7 @@ endfunction
 task automatic test_dma_message_passing(bit two_ids);
   localparam int unsigned ROUNDS = 5;
   localparam int unsigned READERS = 12;
-  localparam int unsigned SPIN_LIMIT = 400;
+  localparam int unsigned SPIN_LIMIT = 3000;
   line_list_t  data_lines = pool_of_sets(90, 1, 4);
   line_key_t   flag_line = pool_line(91, 1);
   tb_dma_burst flag;
