@@ -103,6 +103,7 @@ task automatic run_test(string name);
     "test_dma_message_passing": test_dma_message_passing(plus_value("TWO_IDS", 0));
     "test_dma_copies_and_reservations": test_dma_copies_and_reservations();
     "test_dma_full_write_install": test_dma_full_write_install();
+    "test_dma_read_atomic": test_dma_read_atomic();
     "test_dma_random":
     test_dma_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
     default: tb_log::error($sformatf("unknown test %s", name));

@@ -979,3 +979,72 @@ task automatic test_dma_full_write_install();
   run_op(0, load_op(lines[0], 3));
   end_checks();
 endtask
+
+// A DMA read takes its line at one point, so a burst never mixes two writes. Whole-line writes of
+// four AWIDs carry their serial in every word, and reads of four ARIDs, whole or wrapped from a
+// random word, must find one serial in all eight words.
+task automatic test_dma_read_atomic();
+  localparam int unsigned ROUNDS = 60;
+  line_list_t lines = pool_of_sets(116, 1, 2);
+  tb_dma_burst reads[$];
+  tb_dma_burst writes[$];
+  int unsigned mixed = 0;
+  start(2, 4);
+  foreach (lines[i]) begin
+    tb_dma_burst write = dma_line_write(lines[i], 0);
+    for (int b = 0; b < BEATS; b++)
+    write.wdata[b] = {32'(write.serial), 32'(b), 32'(write.serial), 32'(b)};
+    dma_run(write);
+  end
+  for (int round = 0; round < ROUNDS && tb_log::errors == 0; round++) begin
+    for (int k = 0; k < 4; k++) begin
+      line_key_t   line = lines[env.rng.below(lines.size())];
+      tb_dma_burst write = dma_line_write(line, k);
+      tb_dma_burst read;
+      for (int b = 0; b < BEATS; b++)
+      write.wdata[b] = {32'(write.serial), 32'(2 * b + 1), 32'(write.serial), 32'(2 * b)};
+      if (env.rng.chance(50)) read = dma_line_read(line, 4 + k);
+      else
+        read = dma_burst(
+            0,
+            line_addr(
+                line
+            ) | addr_t'(8 * env.rng.below(
+                WORDS_PER_LINE
+            )),
+            8,
+            3,
+            AXI_BURST_WRAP,
+            4 + k
+        );
+      writes.push_back(write);
+      env.dma.submit(write);
+      reads.push_back(read);
+      env.dma.submit(read);
+    end
+    wait_cycles(env.rng.below(30));
+  end
+  dma_wait_all(writes);
+  dma_wait_all(reads);
+  wait_quiet();
+  foreach (reads[i]) begin
+    bit [31:0] serial;
+    bit [31:0] words  [WORDS_PER_LINE];
+    for (int j = 0; j < reads[i].beats(); j++) begin
+      addr_t a = reads[i].beat_addr(j);
+      for (int w = 0; w < WORDS_PER_BEAT; w++) words[2*a[5:4]+w] = reads[i].rdata[j][64*w+32+:32];
+    end
+    serial = words[0];
+    foreach (words[w]) begin
+      if (words[w] != serial) begin
+        mixed++;
+        tb_log::error($sformatf("%s mixes two writes: word serials %p", reads[i].describe(), words
+                      ));
+        break;
+      end
+    end
+  end
+  $display("whole-line reads: %0d checked against %0d concurrent writes, %0d mixed", reads.size(),
+           writes.size(), mixed);
+  end_checks();
+endtask
