@@ -1,5 +1,7 @@
-==Test plan
-==
+=========
+Test plan
+=========
+
 The slice is verified against one transaction-level reference model written
 from the interface document (Felling-L2 slice interface). The top-level
 testbench contains behavioral models of the write-through L1s and their
@@ -1848,7 +1850,8 @@ buffers of their line. Neither run measures how often the deeper cases
 occur.
 
 Cover points
-=====
+============
+
 Each cover point is collected in the top-level tests and must be hit at
 least once for coverage to pass.
 
@@ -1912,7 +1915,8 @@ least once for coverage to pass.
      - passes
 
 Open simulator and coverage
-====================
+===========================
+
 Every testbench also builds in Verilator 5.052, which is the project's line
 and branch coverage tool. ``scripts/verilator_sim.py`` takes the same
 command line as the simulator of ``make test`` (file lists, top, seed and
@@ -1997,7 +2001,8 @@ returned early. RTL functions therefore set a result and return it once at
 the end, and ``make coverage`` fails on a ``return`` anywhere else.
 
 Model counterexamples
-==============
+=====================
+
 Each counterexample of the protocol and pipeline models (see the model
 document) has a directed top-level test, and the unit tests still cover
 the pipeline cases.
