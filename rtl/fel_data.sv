@@ -5,7 +5,9 @@
 // are decoded straight off the RAM and leave on bank port k in D0+1+k. An RMW merges its request
 // in a per-bank lane and writes bank k back in D0+RMW_WAVE_GAP+k, a slot the ingress keeps free.
 // Decode errors are counted for the ECC log a cycle after the bank, and a plain read that
-// corrected a word asks for a scrub of its line after its last bank.
+// corrected a word asks for a scrub of its line after its last bank. DMA operations copy their
+// beats into the read buffer beside the response port, or take them from the write buffer two
+// cycles before the bank write.
 module fel_data
   import fel_pkg::*;
   import fel_secded_pkg::*;
@@ -27,11 +29,27 @@ module fel_data
     input  data_t     i_fill_rd_data,
     input  poison_t   i_fill_rd_poison,
 
+    // Whole-line writes from the DMA write buffer, announced from P1 and P2
+    input dma_wslot_t i_wbuf_rd_p1,
+    input dma_wslot_t i_wbuf_rd_p2,
+
+    // DMA write buffer reads, row and mask in the next cycle
+    output logic      [BEATS-1:0] o_wbuf_re,
+    output wbuf_idx_t [BEATS-1:0] o_wbuf_slot,
+    input  data_t     [BEATS-1:0] i_wbuf_data,
+    input  be_t       [BEATS-1:0] i_wbuf_be,
+
     // Beats to the response formatter, one port per bank
     output logic     [BEATS-1:0] o_beat_valid,
     output rsp_idx_t [BEATS-1:0] o_beat_slot,
     output data_t    [BEATS-1:0] o_beat_data,
     output poison_t  [BEATS-1:0] o_beat_poison,
+
+    // Beats to the DMA read buffer, one port per bank
+    output logic       [BEATS-1:0] o_rbuf_we,
+    output rbuf_mask_t [BEATS-1:0] o_rbuf_rows,
+    output data_t      [BEATS-1:0] o_rbuf_data,
+    output poison_t    [BEATS-1:0] o_rbuf_poison,
 
     // Victim beats to the write-back buffer, one port per bank
     output logic    [BEATS-1:0] o_wb_valid,
@@ -80,18 +98,20 @@ module fel_data
 
   // Command fields that travel with an operation through the banks
   typedef struct packed {
-    data_op_e  op;
-    line_t     line;
-    set_t      set;
-    way_t      way;
-    logic      to_rsp;
-    rsp_idx_t  rsp_slot;
-    logic      to_wb;
-    wb_idx_t   wb;
-    mshr_idx_t mshr;
-    logic      atomic;
-    logic      to_ctab;
-    ctab_idx_t ctab_idx;
+    data_op_e   op;
+    line_t      line;
+    set_t       set;
+    way_t       way;
+    logic       to_rsp;
+    rsp_idx_t   rsp_slot;
+    logic       to_wb;
+    wb_idx_t    wb;
+    mshr_idx_t  mshr;
+    logic       atomic;
+    logic       to_ctab;
+    ctab_idx_t  ctab_idx;
+    logic       to_rbuf;
+    dma_wslot_t from_wbuf;
   } stage_t;
 
   // Atomic word of an operation, from the lane of its beat on
@@ -168,7 +188,9 @@ module fel_data
           mshr: i_cmd.mshr,
           atomic: i_cmd.atomic,
           to_ctab: i_cmd.to_ctab,
-          ctab_idx: i_cmd.ctab_idx
+          ctab_idx: i_cmd.ctab_idx,
+          to_rbuf: i_cmd.to_rbuf != '0,
+          from_wbuf: i_cmd.from_wbuf
       };
   assign stage_valid[LAST_STAGE:1] = stage_valid_r;
   assign stage[LAST_STAGE:1] = stage_r;
@@ -199,6 +221,21 @@ module fel_data
     end
   end
 
+  // Read buffer rows, needed until the last beat leaves in D0+BEATS
+  rbuf_mask_t [BEATS:0] stage_rows;
+  rbuf_mask_t [BEATS:1] stage_rows_r;
+
+  assign stage_rows[0] = i_cmd.to_rbuf;
+  assign stage_rows[BEATS:1] = stage_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 1; s <= BEATS; s++) begin
+      if (stage_valid[s-1] && stage[s-1].to_rbuf) begin
+        stage_rows_r[s] <= stage_rows[s-1];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Fill data
   // ---------------------------------------------------------------------
@@ -209,6 +246,9 @@ module fel_data
   // start fills at least BEATS cycles apart; a fill ahead would otherwise need a second beat in the
   // same cycle.
   logic    [BEATS-1:0] fill_now;
+  logic    [BEATS-1:0] fill_mshr_now;
+  logic    [BEATS-1:0] fill_wbuf_now;
+  logic    [BEATS-1:0] fill_wbuf_dest_now;
   logic                fill_rd;
   data_t               fill_wr_data_r;
   poison_t             fill_wr_poison_r;
@@ -221,7 +261,10 @@ module fel_data
     o_fill_rd_beat = '0;
     for (int unsigned k = 0; k < BEATS; k++) begin
       fill_now[k] = stage_valid[k] && stage[k].op == DOP_FILL;
-      if (k < BEATS - 1 && fill_now[k]) begin
+      fill_wbuf_now[k] = fill_now[k] && stage[k].from_wbuf.valid;
+      fill_mshr_now[k] = fill_now[k] && !stage[k].from_wbuf.valid;
+      fill_wbuf_dest_now[k] = fill_wbuf_now[k] && (stage[k].to_rsp || stage[k].to_rbuf);
+      if (k < BEATS - 1 && fill_mshr_now[k]) begin
         fill_rd        = 1'b1;
         o_fill_rd_idx  = stage[k].mshr;
         o_fill_rd_beat = beat_t'(k + 1);
@@ -236,10 +279,67 @@ module fel_data
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Write buffer reads
+  // ---------------------------------------------------------------------
+  // Each read lands in the wrapper's output register a cycle later. A whole-line write reads bank
+  // k two cycles before D0+k and registers the row in its bank's own register, so such writes can
+  // follow each other every cycle. A merged write reads bank k in D0+2+k and its merge stage takes
+  // the wrapper's output in place of the request's bytes. Two reads never meet in a bank, because
+  // both kinds belong to the write of the data bank two cycles later.
+  logic      [BEATS-1:0] wbuf_fill_rd;
+  wbuf_idx_t [BEATS-1:0] wbuf_fill_slot;
+  logic      [BEATS-1:0] wbuf_rmw_rd;
+  logic      [BEATS-1:0] wbuf_fill_rd_r;
+  data_t     [BEATS-1:0] wbuf_wr_data_r;
+
+  always_comb begin
+    wbuf_fill_rd[0]   = i_wbuf_rd_p1.valid;
+    wbuf_fill_slot[0] = i_wbuf_rd_p1.slot;
+    wbuf_fill_rd[1]   = i_wbuf_rd_p2.valid;
+    wbuf_fill_slot[1] = i_wbuf_rd_p2.slot;
+    for (int unsigned k = 2; k < BEATS; k++) begin
+      wbuf_fill_rd[k]   = fill_wbuf_now[k-2];
+      wbuf_fill_slot[k] = stage[k-2].from_wbuf.slot;
+    end
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      wbuf_rmw_rd[k] = stage_valid[k+2] && stage[k+2].op == DOP_RMW && stage[k+2].from_wbuf.valid;
+      o_wbuf_re[k]   = wbuf_fill_rd[k] | wbuf_rmw_rd[k];
+      o_wbuf_slot[k] = wbuf_rmw_rd[k] ? stage[k+2].from_wbuf.slot : wbuf_fill_slot[k];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (|fill_now) begin
+    if (!i_rst_n) begin
+      wbuf_fill_rd_r <= '0;
+    end else begin
+      wbuf_fill_rd_r <= wbuf_fill_rd;
+    end
+  end
+
+  // A full DMA_WR that misses has read banks 0 and 1 already, and the rows are simply not written
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      if (wbuf_fill_rd_r[k]) begin
+        wbuf_wr_data_r[k] <= i_wbuf_data[k];
+      end
+    end
+  end
+
+  // The beat register holds a fill's beat for the response port and the read buffer in D0+1+k.
+  // Fills with a destination are BEATS cycles apart whatever their source, so one register serves
+  // both sources. Whole-line writes that hit have no destination and may come every cycle.
+  always_ff @(posedge i_clk) begin
+    if (|fill_mshr_now) begin
       fill_beat_data_r   <= fill_wr_data_r;
       fill_beat_poison_r <= fill_wr_poison_r;
+    end else begin
+      for (int unsigned k = 0; k < BEATS; k++) begin
+        if (fill_wbuf_dest_now[k]) begin
+          fill_beat_data_r   <= wbuf_wr_data_r[k];
+          fill_beat_poison_r <= '0;
+        end
+      end
     end
   end
 
@@ -297,8 +397,19 @@ module fel_data
     assign we = fill_now[k] | merge_valid;
     assign addr = merge_valid ? {stage[RMW_WAVE_GAP+k].set, stage[RMW_WAVE_GAP+k].way}
                               : {stage[k].set, stage[k].way};
-    assign write_data = merge_valid ? merge_data : fill_wr_data_r;
-    assign write_poison = merge_valid ? merge_poison : fill_wr_poison_r;
+    // A line from the write buffer gets fresh check bits with no poison
+    always_comb begin
+      if (merge_valid) begin
+        write_data   = merge_data;
+        write_poison = merge_poison;
+      end else if (stage[k].from_wbuf.valid) begin
+        write_data   = wbuf_wr_data_r[k];
+        write_poison = '0;
+      end else begin
+        write_data   = fill_wr_data_r;
+        write_poison = fill_wr_poison_r;
+      end
+    end
 
     for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_word
       fel_secded_enc u_enc (
@@ -330,18 +441,23 @@ module fel_data
     );
 
     // Beat out in D0+1+k
-    assign out_read[k] = stage_valid[k+1] && op_reads(stage[k+1].op);
-    assign out_fill[k] = stage_valid[k+1] && stage[k+1].op == DOP_FILL;
+    assign out_read[k]      = stage_valid[k+1] && op_reads(stage[k+1].op);
+    assign out_fill[k]      = stage_valid[k+1] && stage[k+1].op == DOP_FILL;
 
     assign o_beat_valid[k]  = (out_read[k] | out_fill[k]) && stage[k+1].to_rsp;
     assign o_beat_slot[k]   = stage[k+1].rsp_slot;
     assign o_beat_data[k]   = out_fill[k] ? fill_beat_data_r : decoded_data[k];
     assign o_beat_poison[k] = out_fill[k] ? fill_beat_poison_r : decoded_uncorr[k];
 
-    assign o_wb_valid[k]  = out_read[k] && stage[k+1].to_wb;
-    assign o_wb_idx[k]    = stage[k+1].wb;
-    assign o_wb_data[k]   = decoded_data[k];
-    assign o_wb_poison[k] = decoded_uncorr[k];
+    assign o_rbuf_we[k]     = (out_read[k] | out_fill[k]) && stage[k+1].to_rbuf;
+    assign o_rbuf_rows[k]   = stage_rows[k+1];
+    assign o_rbuf_data[k]   = o_beat_data[k];
+    assign o_rbuf_poison[k] = o_beat_poison[k];
+
+    assign o_wb_valid[k]    = out_read[k] && stage[k+1].to_wb;
+    assign o_wb_idx[k]      = stage[k+1].wb;
+    assign o_wb_data[k]     = decoded_data[k];
+    assign o_wb_poison[k]   = decoded_uncorr[k];
 
     // Decoded beat into the lane
     always_ff @(posedge i_clk) begin
@@ -426,6 +542,9 @@ module fel_data
         .i_rst_n     (i_rst_n),
         .i_valid     (lane_valid_r && op_writes_back(stage[k+2].op)),
         .i_op        (stage[k+2].op),
+        .i_from_wbuf (stage[k+2].from_wbuf.valid),
+        .i_wbuf_data (i_wbuf_data[k]),
+        .i_wbuf_be   (i_wbuf_be[k]),
         .i_two       (lane_req.two),
         .i_part      (write_part),
         .i_old_data  (lane_data_r),
@@ -651,16 +770,41 @@ module fel_data
       stage[RMW_WAVE_GAP].op
   )) |-> !i_cmd_valid);
 
-  // One fill on the miss tracker read port
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_now));
+  // One fill on the miss tracker read port, and one on the beat register
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_mshr_now));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_fill_next_valid && |fill_now[BEATS-2:0]));
+    !(i_fill_next_valid && |fill_mshr_now[BEATS-2:0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {fill_mshr_now, fill_wbuf_dest_now}
+  ));
 
   // The fill announced from P2 is the one that enters D0
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_next_valid |=> fill_now[0] && stage[0].mshr == $past(i_fill_next_mshr));
+    i_fill_next_valid |=> fill_mshr_now[0] && stage[0].mshr == $past(i_fill_next_mshr));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_now[0] |-> $past(i_fill_next_valid));
+    fill_mshr_now[0] |-> $past(i_fill_next_valid));
+
+  // A whole-line write in D0 was announced in P1 and P2
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wbuf_rd_p1.valid |=> i_wbuf_rd_p2 == $past(i_wbuf_rd_p1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_wbuf_now[0] |-> $past(i_wbuf_rd_p2) == stage[0].from_wbuf);
+
+  // One read per write buffer bank
+  for (genvar k = 0; k < BEATS; k++) begin : g_wbuf_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wbuf_fill_rd[k] && wbuf_rmw_rd[k]));
+  end
+
+  // DMA sources and destinations
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cmd_valid && i_cmd.from_wbuf.valid) |-> (i_cmd.op inside {DOP_FILL, DOP_RMW})
+  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cmd_valid && i_cmd.to_rbuf != '0) |-> (i_cmd.op inside {DOP_READ, DOP_FILL})
+  );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_cmd_valid && i_cmd.op == DOP_RMW && i_cmd.from_wbuf.valid) |-> !i_cmd.atomic
+  );
 
   // The slot reservation allows at most one pass per bank lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
