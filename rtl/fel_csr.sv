@@ -52,6 +52,16 @@ module fel_csr
     input line_t                    i_dir_parity_line,
     input epoch_t                   i_epoch,
 
+    // Refused DMA bursts, from the read and the write side
+    input logic                 i_dma_rd_err_valid,
+    input addr_t                i_dma_rd_err_addr,
+    input logic  [DMA_ID_W-1:0] i_dma_rd_err_id,
+    input logic                 i_dma_rd_err_slverr,
+    input logic                 i_dma_wr_err_valid,
+    input addr_t                i_dma_wr_err_addr,
+    input logic  [DMA_ID_W-1:0] i_dma_wr_err_id,
+    input logic                 i_dma_wr_err_slverr,
+
     output logic o_irq
 );
 
@@ -86,6 +96,10 @@ module fel_csr
   localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_ADDR_HI = 12'h078;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_OVERFLOW = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECC_SCRUB_DROP_COUNT = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_COUNT = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_LO = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_HI = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_CLEAR = 12'h090;
 
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
 
@@ -111,7 +125,8 @@ module fel_csr
   localparam int unsigned IRQ_AXI_BERR = 4;
   localparam int unsigned IRQ_FLUSH_DONE = 5;
   localparam int unsigned IRQ_DIR_PARITY = 6;
-  localparam int unsigned IRQ_N = 7;
+  localparam int unsigned IRQ_DMA_ERR = 7;
+  localparam int unsigned IRQ_N = 8;
 
   // Writable registers, one select bit each
   localparam int unsigned WR_THRESHOLD = 0;
@@ -124,12 +139,20 @@ module fel_csr
   localparam int unsigned WR_FLUSH_LIMIT_LO = 7;
   localparam int unsigned WR_FLUSH_LIMIT_HI = 8;
   localparam int unsigned WR_ECC_CLEAR = 9;
-  localparam int unsigned WR_N = 10;
+  localparam int unsigned WR_DMA_ERR_CLEAR = 10;
+  localparam int unsigned WR_N = 11;
 
   localparam int unsigned FLUSH_CTRL_START = 0;
   localparam int unsigned FLUSH_CTRL_RANGE = 1;
   localparam int unsigned STATUS_READY = 0;
   localparam int unsigned STATUS_FLUSH_BUSY = 1;
+
+  // DMA_ERR_ADDR_HI fields
+  localparam int unsigned DMA_ERR_WRITE = 8;
+  localparam int unsigned DMA_ERR_SLVERR = 9;
+  localparam int unsigned DMA_ERR_ID_LSB = 16;
+  localparam int unsigned DMA_ERR_VALID = 31;
+  localparam int unsigned DMA_ERR_ADDR_HI_W = ADDR_W - APB_DATA_W;
 
   typedef logic [APB_DATA_W-1:0] word_t;
   typedef logic [STRB_W-1:0] strb_t;
@@ -143,7 +166,7 @@ module fel_csr
   endfunction
 
   function automatic logic [PROTO_INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
-                                                   logic [CTAB_ERR_W-1:0] count);
+                                                         logic [CTAB_ERR_W-1:0] count);
     logic [PROTO_INC_W-1:0] total;
     total = PROTO_INC_W'(count);
     for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
@@ -175,6 +198,12 @@ module fel_csr
   word_t                        axi_berr_count;
   word_t                        dir_parity_count;
   line_t                        dir_parity_line_r;
+  word_t                        dma_err_count;
+  logic                         dma_err_valid_r;
+  addr_t                        dma_err_addr_r;
+  logic       [   DMA_ID_W-1:0] dma_err_id_r;
+  logic                         dma_err_write_r;
+  logic                         dma_err_slverr_r;
 
   // Registered events
   logic       [PROTO_SRC_N-1:0] proto_err_r;
@@ -193,6 +222,12 @@ module fel_csr
   logic                         flush_done_r;
   logic                         dir_parity_r;
   line_t                        dir_parity_event_line_r;
+  logic                         dma_rd_err_r;
+  logic                         dma_wr_err_r;
+  addr_t                        dma_err_event_addr_r;
+  logic       [   DMA_ID_W-1:0] dma_err_event_id_r;
+  logic                         dma_err_event_write_r;
+  logic                         dma_err_event_slverr_r;
 
   // APB access state
   logic                         setup;
@@ -224,6 +259,7 @@ module fel_csr
   // verilator lint_on UNUSEDSIGNAL
   logic                         flush_busy;
   logic                         ecc_clear;
+  logic                         dma_err_clear;
 
   assign setup = i_apb_psel & ~i_apb_penable;
   assign access = i_apb_psel & i_apb_penable;
@@ -368,6 +404,25 @@ module fel_csr
         read_only  = 1'b1;
         read_value = ecc_scrub_drop_count;
       end
+      ADDR_DMA_ERR_COUNT: begin
+        read_only  = 1'b1;
+        read_value = dma_err_count;
+      end
+      ADDR_DMA_ERR_ADDR_LO: begin
+        read_only  = 1'b1;
+        read_value = dma_err_addr_r[APB_DATA_W-1:0];
+      end
+      ADDR_DMA_ERR_ADDR_HI: begin
+        read_only = 1'b1;
+        read_value[DMA_ERR_ADDR_HI_W-1:0] = dma_err_addr_r[ADDR_W-1:APB_DATA_W];
+        read_value[DMA_ERR_WRITE] = dma_err_write_r;
+        read_value[DMA_ERR_SLVERR] = dma_err_slverr_r;
+        read_value[DMA_ERR_ID_LSB+:DMA_ID_W] = dma_err_id_r;
+        read_value[DMA_ERR_VALID] = dma_err_valid_r;
+      end
+      ADDR_DMA_ERR_CLEAR: begin
+        write_sel_nxt[WR_DMA_ERR_CLEAR] = 1'b1;
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -493,6 +548,8 @@ module fel_csr
       axi_berr_r <= 1'b0;
       flush_done_r <= 1'b0;
       dir_parity_r <= 1'b0;
+      dma_rd_err_r <= 1'b0;
+      dma_wr_err_r <= 1'b0;
     end else begin
       proto_err_r <= i_proto_err;
       proto_err_count_event_r <= i_proto_err_count;
@@ -503,6 +560,8 @@ module fel_csr
       axi_berr_r <= i_axi_berr;
       flush_done_r <= i_flush_done;
       dir_parity_r <= i_dir_parity;
+      dma_rd_err_r <= i_dma_rd_err_valid;
+      dma_wr_err_r <= i_dma_wr_err_valid;
     end
   end
 
@@ -517,6 +576,18 @@ module fel_csr
     end
     if (i_dir_parity) begin
       dir_parity_event_line_r <= i_dir_parity_line;
+    end
+    // A read and a write refused in one cycle are both counted, and the read is captured
+    if (i_dma_rd_err_valid) begin
+      dma_err_event_addr_r   <= i_dma_rd_err_addr;
+      dma_err_event_id_r     <= i_dma_rd_err_id;
+      dma_err_event_write_r  <= 1'b0;
+      dma_err_event_slverr_r <= i_dma_rd_err_slverr;
+    end else if (i_dma_wr_err_valid) begin
+      dma_err_event_addr_r   <= i_dma_wr_err_addr;
+      dma_err_event_id_r     <= i_dma_wr_err_id;
+      dma_err_event_write_r  <= 1'b1;
+      dma_err_event_slverr_r <= i_dma_wr_err_slverr;
     end
   end
 
@@ -536,6 +607,7 @@ module fel_csr
     irq_event[IRQ_AXI_BERR] = axi_berr_r;
     irq_event[IRQ_FLUSH_DONE] = flush_done_r;
     irq_event[IRQ_DIR_PARITY] = dir_parity_r;
+    irq_event[IRQ_DMA_ERR] = dma_rd_err_r | dma_wr_err_r;
   end
 
   assign irq_clear = write_en[WR_IRQ_STATUS] ? IRQ_N'(merge_strobe('0, wdata, wstrb)) : '0;
@@ -686,6 +758,47 @@ module fel_csr
       .o_count    (ecc_scrub_drop_count)
   );
 
+  // Refused DMA bursts. A refusal in the cycle of a clear is counted and captured after it.
+  logic       dma_err_armed;
+  logic [1:0] dma_err_increment;
+
+  assign dma_err_increment = {1'b0, dma_rd_err_r} + {1'b0, dma_wr_err_r};
+  assign dma_err_clear = write_en[WR_DMA_ERR_CLEAR] & wstrb[0] & wdata[0];
+  assign dma_err_armed = dma_err_clear | ~dma_err_valid_r;
+
+  fel_sat_counter #(
+      .WIDTH(APB_DATA_W),
+      .INC_W(2)
+  ) u_dma_err_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (dma_err_clear),
+      .i_increment(dma_err_increment),
+      .o_count    (dma_err_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_err_valid_r  <= 1'b0;
+      dma_err_addr_r   <= '0;
+      dma_err_id_r     <= '0;
+      dma_err_write_r  <= 1'b0;
+      dma_err_slverr_r <= 1'b0;
+    end else if ((dma_rd_err_r || dma_wr_err_r) && dma_err_armed) begin
+      dma_err_valid_r  <= 1'b1;
+      dma_err_addr_r   <= dma_err_event_addr_r;
+      dma_err_id_r     <= dma_err_event_id_r;
+      dma_err_write_r  <= dma_err_event_write_r;
+      dma_err_slverr_r <= dma_err_event_slverr_r;
+    end else if (dma_err_clear) begin
+      dma_err_valid_r  <= 1'b0;
+      dma_err_addr_r   <= '0;
+      dma_err_id_r     <= '0;
+      dma_err_write_r  <= 1'b0;
+      dma_err_slverr_r <= 1'b0;
+    end
+  end
+
 `ifndef SYNTHESIS
   // APB protocol
   property p_penable_needs_psel;
@@ -771,6 +884,16 @@ module fel_csr
   a_write_one_hot :
   assert property (p_write_one_hot)
   else $error("more than one register selected for a write");
+
+  // An empty capture reads zero
+  property p_dma_err_empty;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !dma_err_valid_r |-> dma_err_addr_r == '0 && dma_err_id_r == '0 && !dma_err_write_r
+        && !dma_err_slverr_r;
+  endproperty
+  a_dma_err_empty :
+  assert property (p_dma_err_empty)
+  else $error("DMA error capture holds a burst without VALID");
 
   // The overflow flag needs a held first error
   property p_overflow_held;

@@ -36,8 +36,12 @@ module tb_fel_csr;
   localparam bit [11:0] REG_DIR_PARITY_ADDR_HI = 12'h078;
   localparam bit [11:0] REG_ECC_UNCORR_OVERFLOW = 12'h07C;
   localparam bit [11:0] REG_ECC_SCRUB_DROP_COUNT = 12'h080;
+  localparam bit [11:0] REG_DMA_ERR_COUNT = 12'h084;
+  localparam bit [11:0] REG_DMA_ERR_ADDR_LO = 12'h088;
+  localparam bit [11:0] REG_DMA_ERR_ADDR_HI = 12'h08C;
+  localparam bit [11:0] REG_DMA_ERR_CLEAR = 12'h090;
 
-  localparam int unsigned REG_COUNT = 30;
+  localparam int unsigned REG_COUNT = 34;
   localparam bit [11:0] REG_LIST[REG_COUNT] = '{
       REG_ID,
       REG_SLICE,
@@ -68,7 +72,11 @@ module tb_fel_csr;
       REG_DIR_PARITY_ADDR_LO,
       REG_DIR_PARITY_ADDR_HI,
       REG_ECC_UNCORR_OVERFLOW,
-      REG_ECC_SCRUB_DROP_COUNT
+      REG_ECC_SCRUB_DROP_COUNT,
+      REG_DMA_ERR_COUNT,
+      REG_DMA_ERR_ADDR_LO,
+      REG_DMA_ERR_ADDR_HI,
+      REG_DMA_ERR_CLEAR
   };
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
@@ -111,46 +119,62 @@ module tb_fel_csr;
   logic                         dir_parity;
   line_t                        dir_parity_line;
   epoch_t                       epoch;
+  logic                         dma_rd_err_valid;
+  addr_t                        dma_rd_err_addr;
+  logic       [   DMA_ID_W-1:0] dma_rd_err_id;
+  logic                         dma_rd_err_slverr;
+  logic                         dma_wr_err_valid;
+  addr_t                        dma_wr_err_addr;
+  logic       [   DMA_ID_W-1:0] dma_wr_err_id;
+  logic                         dma_wr_err_slverr;
   logic                         irq;
 
   fel_csr u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_slice_id        (slice_id),
-      .i_ready           (ready),
-      .i_apb_psel        (psel),
-      .i_apb_penable     (penable),
-      .i_apb_pwrite      (pwrite),
-      .i_apb_paddr       (paddr),
-      .i_apb_pwdata      (pwdata),
-      .i_apb_pstrb       (pstrb),
-      .i_apb_pprot       (pprot),
-      .o_apb_pready      (pready),
-      .o_apb_prdata      (prdata),
-      .o_apb_pslverr     (pslverr),
-      .o_threshold       (threshold),
-      .o_l1_present      (l1_present),
-      .o_flush_start     (flush_start),
-      .o_flush_range     (flush_range),
-      .o_flush_base      (flush_base),
-      .o_flush_limit     (flush_limit),
-      .i_flush_busy      (flush_busy),
-      .i_flush_done      (flush_done),
-      .i_proto_err       (proto_err),
-      .i_proto_err_count (proto_err_count),
-      .i_ecc_corr_count  (ecc_corr_count),
-      .i_ecc_corr_addr   (ecc_corr_addr),
-      .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_count(ecc_uncorr_count),
-      .i_ecc_uncorr_addr (ecc_uncorr_addr),
-      .i_ecc_uncorr_synd (ecc_uncorr_synd),
-      .i_scrub_drop      (scrub_drop),
-      .i_axi_rerr        (axi_rerr),
-      .i_axi_berr        (axi_berr),
-      .i_dir_parity      (dir_parity),
-      .i_dir_parity_line (dir_parity_line),
-      .i_epoch           (epoch),
-      .o_irq             (irq)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_slice_id         (slice_id),
+      .i_ready            (ready),
+      .i_apb_psel         (psel),
+      .i_apb_penable      (penable),
+      .i_apb_pwrite       (pwrite),
+      .i_apb_paddr        (paddr),
+      .i_apb_pwdata       (pwdata),
+      .i_apb_pstrb        (pstrb),
+      .i_apb_pprot        (pprot),
+      .o_apb_pready       (pready),
+      .o_apb_prdata       (prdata),
+      .o_apb_pslverr      (pslverr),
+      .o_threshold        (threshold),
+      .o_l1_present       (l1_present),
+      .o_flush_start      (flush_start),
+      .o_flush_range      (flush_range),
+      .o_flush_base       (flush_base),
+      .o_flush_limit      (flush_limit),
+      .i_flush_busy       (flush_busy),
+      .i_flush_done       (flush_done),
+      .i_proto_err        (proto_err),
+      .i_proto_err_count  (proto_err_count),
+      .i_ecc_corr_count   (ecc_corr_count),
+      .i_ecc_corr_addr    (ecc_corr_addr),
+      .i_ecc_corr_synd    (ecc_corr_synd),
+      .i_ecc_uncorr_count (ecc_uncorr_count),
+      .i_ecc_uncorr_addr  (ecc_uncorr_addr),
+      .i_ecc_uncorr_synd  (ecc_uncorr_synd),
+      .i_scrub_drop       (scrub_drop),
+      .i_axi_rerr         (axi_rerr),
+      .i_axi_berr         (axi_berr),
+      .i_dir_parity       (dir_parity),
+      .i_dir_parity_line  (dir_parity_line),
+      .i_epoch            (epoch),
+      .i_dma_rd_err_valid (dma_rd_err_valid),
+      .i_dma_rd_err_addr  (dma_rd_err_addr),
+      .i_dma_rd_err_id    (dma_rd_err_id),
+      .i_dma_rd_err_slverr(dma_rd_err_slverr),
+      .i_dma_wr_err_valid (dma_wr_err_valid),
+      .i_dma_wr_err_addr  (dma_wr_err_addr),
+      .i_dma_wr_err_id    (dma_wr_err_id),
+      .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_irq              (irq)
   );
 
   initial begin
@@ -161,8 +185,8 @@ module tb_fel_csr;
   // Reference model of the register map
   bit [ 2:0] m_threshold;
   bit [ 9:0] m_l1_present;
-  bit [ 6:0] m_irq_status;
-  bit [ 6:0] m_irq_enable;
+  bit [ 7:0] m_irq_status;
+  bit [ 7:0] m_irq_enable;
   bit [31:0] m_proto_count;
   bit        m_range;
   bit [33:0] m_base;
@@ -180,7 +204,14 @@ module tb_fel_csr;
   bit [31:0] m_berr_count;
   bit [31:0] m_parity_count;
   bit [33:0] m_parity_line;
+  bit [31:0] m_dma_count;
+  bit        m_dma_valid;
+  bit [39:0] m_dma_addr;
+  bit [ 3:0] m_dma_id;
+  bit        m_dma_write;
+  bit        m_dma_slverr;
   int        m_flush_starts;
+  int        dma_both_captured;
 
   int        errors;
   int        checks;
@@ -208,6 +239,16 @@ module tb_fel_csr;
     m_berr_count = '0;
     m_parity_count = '0;
     m_parity_line = '0;
+    dma_err_clear();
+  endfunction
+
+  function automatic void dma_err_clear();
+    m_dma_count = '0;
+    m_dma_valid = 1'b0;
+    m_dma_addr = '0;
+    m_dma_id = '0;
+    m_dma_write = 1'b0;
+    m_dma_slverr = 1'b0;
   endfunction
 
   function automatic bit [31:0] sat(bit [31:0] value, int unsigned inc);
@@ -263,6 +304,11 @@ module tb_fel_csr;
       REG_DIR_PARITY_ADDR_HI: return 32'(m_parity_line[33:26]);
       REG_ECC_UNCORR_OVERFLOW: return 32'(m_uncorr_overflow);
       REG_ECC_SCRUB_DROP_COUNT: return m_scrub_drop_count;
+      REG_DMA_ERR_COUNT: return m_dma_count;
+      REG_DMA_ERR_ADDR_LO: return m_dma_addr[31:0];
+      REG_DMA_ERR_ADDR_HI:
+      return {m_dma_valid, 11'd0, m_dma_id, 6'd0, m_dma_slverr, m_dma_write, m_dma_addr[39:32]};
+      REG_DMA_ERR_CLEAR: return '0;
       default: return '0;
     endcase
   endfunction
@@ -282,8 +328,8 @@ module tb_fel_csr;
         if (merged[9:0] == 0 || merged[9:0] > 512) return 1'b1;
         m_l1_present = merged[9:0];
       end
-      REG_IRQ_STATUS: m_irq_status &= ~7'(strobe('0, data, strb));
-      REG_IRQ_ENABLE: m_irq_enable = 7'(strobe(32'(m_irq_enable), data, strb));
+      REG_IRQ_STATUS: m_irq_status &= ~8'(strobe('0, data, strb));
+      REG_IRQ_ENABLE: m_irq_enable = 8'(strobe(32'(m_irq_enable), data, strb));
       REG_FLUSH_CTRL: begin
         merged  = strobe({30'd0, m_range, 1'b0}, data, strb);
         m_range = merged[1];
@@ -307,6 +353,9 @@ module tb_fel_csr;
           m_uncorr_overflow = 1'b0;
           m_scrub_drop_count = '0;
         end
+      end
+      REG_DMA_ERR_CLEAR: begin
+        if (strb[0] && data[0]) dma_err_clear();
       end
       default: return 1'b1;
     endcase
@@ -419,6 +468,8 @@ module tb_fel_csr;
     dir_parity = 1'b0;
     dir_parity_line = '0;
     flush_done = 1'b0;
+    dma_rd_err_valid = 1'b0;
+    dma_wr_err_valid = 1'b0;
   endtask
 
   // One random cycle of events, applied to the model; the DUT shows it within two cycles
@@ -442,6 +493,9 @@ module tb_fel_csr;
     dir_parity_line = 34'({$urandom, $urandom});
     flush_done = ($urandom_range(99) < percent);
     epoch = 8'($urandom);
+    dma_rd_err_valid = ($urandom_range(99) < percent);
+    dma_wr_err_valid = ($urandom_range(99) < percent);
+    random_dma_fields();
 
     m_proto_count = sat(m_proto_count, $countones(proto_err) + int'(proto_err_count));
     if (|proto_err || proto_err_count != '0) m_irq_status[0] = 1'b1;
@@ -460,10 +514,40 @@ module tb_fel_csr;
       m_parity_line   = dir_parity_line;
       m_irq_status[6] = 1'b1;
     end
+    model_dma_events();
     @(negedge clk);
     idle_inputs();
     @(negedge clk);
   endtask
+
+  task automatic random_dma_fields();
+    dma_rd_err_addr   = 40'({$urandom, $urandom});
+    dma_rd_err_id     = 4'($urandom);
+    dma_rd_err_slverr = 1'($urandom);
+    dma_wr_err_addr   = 40'({$urandom, $urandom});
+    dma_wr_err_id     = 4'($urandom);
+    dma_wr_err_slverr = 1'($urandom);
+  endtask
+
+  // Refusals of the driven cycle: both count, the read is captured before the write
+  function automatic void model_dma_events();
+    if (dma_rd_err_valid && dma_wr_err_valid && !m_dma_valid) dma_both_captured++;
+    m_dma_count = sat(m_dma_count, int'(dma_rd_err_valid) + int'(dma_wr_err_valid));
+    if (dma_rd_err_valid || dma_wr_err_valid) m_irq_status[7] = 1'b1;
+    if (!m_dma_valid && dma_rd_err_valid) begin
+      m_dma_valid  = 1'b1;
+      m_dma_addr   = dma_rd_err_addr;
+      m_dma_id     = dma_rd_err_id;
+      m_dma_write  = 1'b0;
+      m_dma_slverr = dma_rd_err_slverr;
+    end else if (!m_dma_valid && dma_wr_err_valid) begin
+      m_dma_valid  = 1'b1;
+      m_dma_addr   = dma_wr_err_addr;
+      m_dma_id     = dma_wr_err_id;
+      m_dma_write  = 1'b1;
+      m_dma_slverr = dma_wr_err_slverr;
+    end
+  endfunction
 
   // Several words of one kind in a cycle: 1 to 3 mostly, sometimes all eight
   function automatic int unsigned random_count();
@@ -541,7 +625,7 @@ module tb_fel_csr;
     // Unmapped reads and writes
     check_read(12'h034);
     check_read(12'h03C);
-    check_read(12'h084);
+    check_read(12'h094);
     check_read(12'hFFC);
     check_write(12'h038, 32'hFFFF_FFFF, 4'hF);
     check_write(12'h800, 32'h1, 4'hF);
@@ -553,6 +637,9 @@ module tb_fel_csr;
     check_write(REG_DIR_PARITY_ADDR_LO, 32'h40, 4'hF);
     check_write(REG_DIR_PARITY_ADDR_HI, 32'h1, 4'hF);
     check_write(REG_ECC_CORR_ADDR_LO, 32'h100, 4'hF);
+    check_write(REG_DMA_ERR_COUNT, 32'h0, 4'hF);
+    check_write(REG_DMA_ERR_ADDR_LO, 32'h0, 4'hF);
+    check_write(REG_DMA_ERR_ADDR_HI, 32'h0, 4'hF);
     // Out-of-range configuration keeps the old value
     check_write(REG_THRESHOLD, 32'h0, 4'hF);
     check_write(REG_THRESHOLD, 32'h5, 4'hF);
@@ -570,15 +657,16 @@ module tb_fel_csr;
     check_write(REG_THRESHOLD, 32'h0000_0000, 4'h2);
     check_write(REG_FLUSH_BASE_LO, 32'hDEAD_BEEF, 4'h5);
     check_write(REG_FLUSH_LIMIT_HI, 32'h0000_00A5, 4'h0);
-    // Write-only ECC_CLEAR reads 0 without error
+    // Write-only ECC_CLEAR and DMA_ERR_CLEAR read 0 without error
     check_read(REG_ECC_CLEAR);
+    check_read(REG_DMA_ERR_CLEAR);
     read_all();
   endtask
 
   task automatic test_irq();
     // Every event source sets its bit, W1C clears it
-    m_irq_enable = 7'h7F;
-    check_write(REG_IRQ_ENABLE, 32'h7F, 4'h1);
+    m_irq_enable = 8'hFF;
+    check_write(REG_IRQ_ENABLE, 32'hFF, 4'h1);
     repeat (20) random_events(30);
     read_all();
     check_write(REG_IRQ_STATUS, 32'h15, 4'hF);
@@ -595,7 +683,7 @@ module tb_fel_csr;
   // An event that lands with the clearing write is never lost
   task automatic test_irq_collision();
     for (int phase = 0; phase < 2; phase++) begin
-      check_write(REG_IRQ_STATUS, 32'h7F, 4'hF);
+      check_write(REG_IRQ_STATUS, 32'hFF, 4'hF);
       m_irq_status = '0;
       @(negedge clk);
       psel = 1'b1;
@@ -734,6 +822,90 @@ module tb_fel_csr;
     end
   endtask
 
+  // One cycle of refusals, then the two cycles the registers need to show them
+  task automatic dma_refuse(bit rd, bit wr);
+    @(negedge clk);
+    idle_inputs();
+    dma_rd_err_valid = rd;
+    dma_wr_err_valid = wr;
+    random_dma_fields();
+    model_dma_events();
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+  endtask
+
+  task automatic test_dma_err();
+    check_write(REG_IRQ_STATUS, 32'hFF, 4'hF);
+    check_write(REG_IRQ_ENABLE, 32'h80, 4'hF);
+    check_write(REG_DMA_ERR_CLEAR, 32'h1, 4'hF);
+    read_all();
+
+    // The first refusal is captured and the later ones are only counted
+    dma_refuse(1'b0, 1'b1);
+    read_all();
+    dma_refuse(1'b1, 1'b0);
+    dma_refuse(1'b1, 1'b1);
+    read_all();
+    if (!irq) fail("DMA_ERR does not raise the interrupt");
+    check_write(REG_IRQ_STATUS, 32'h80, 4'hF);
+    check_outputs();
+
+    // Clear with [0] = 0 or without its strobe changes nothing
+    check_write(REG_DMA_ERR_CLEAR, 32'hFFFF_FFFE, 4'hF);
+    check_write(REG_DMA_ERR_CLEAR, 32'h1, 4'h2);
+    read_all();
+
+    // Both units in one cycle after a clear: two counted, the read captured
+    for (int n = 0; n < 4; n++) begin
+      check_write(REG_DMA_ERR_CLEAR, 32'h1, 4'h1);
+      dma_refuse(1'b1, 1'b1);
+      read_all();
+    end
+
+    // A write refused alone after a clear is captured as a write
+    check_write(REG_DMA_ERR_CLEAR, 32'h1, 4'hF);
+    dma_refuse(1'b0, 1'b1);
+    read_all();
+    check_write(REG_DMA_ERR_CLEAR, 32'h1, 4'hF);
+    read_all();
+
+    // A refusal in the cycle of the clear is counted and captured after it, in both phases of
+    // the write
+    for (int phase = 0; phase < 2; phase++) begin
+      dma_refuse(1'b1, 1'b0);
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = REG_DMA_ERR_CLEAR;
+      pwdata = 32'h1;
+      pstrb = 4'hF;
+      random_dma_fields();
+      dma_wr_err_valid = (phase == 0);
+      dma_rd_err_valid = (phase == 0);
+      if (phase == 0) begin
+        void'(model_write(REG_DMA_ERR_CLEAR, 32'h1, 4'hF));
+        model_dma_events();
+      end
+      @(negedge clk);
+      dma_wr_err_valid = (phase == 1);
+      dma_rd_err_valid = (phase == 1);
+      penable = 1'b1;
+      if (phase == 1) begin
+        void'(model_write(REG_DMA_ERR_CLEAR, 32'h1, 4'hF));
+        model_dma_events();
+      end
+      @(negedge clk);
+      idle_inputs();
+      psel = 1'b0;
+      penable = 1'b0;
+      repeat (2) @(negedge clk);
+      read_all();
+    end
+    check_write(REG_IRQ_ENABLE, 32'h0, 4'hF);
+  endtask
+
   // Counter preset through the halves of a split counter
 `define PRESET_COUNT(counter, value) \
     u_dut.counter.low_r = 16'((value)); \
@@ -751,6 +923,8 @@ module tb_fel_csr;
     `PRESET_COUNT(u_axi_berr_count, 32'h7FFF_FFFF)
     `PRESET_COUNT(u_dir_parity_count, 32'h00FF_FFFE)
     `PRESET_COUNT(u_ecc_scrub_drop_count, 32'hABCD_FFFF)
+    `PRESET_COUNT(u_dma_err_count, 32'h0002_FFFE)
+    m_dma_count = 32'h0002_FFFE;
     m_proto_count = 32'h0000_FFFD;
     m_corr_count = 32'h1234_FFFE;
     m_uncorr_count = 32'hFFFE_FFFF;
@@ -774,6 +948,8 @@ module tb_fel_csr;
     `PRESET_COUNT(u_axi_berr_count, COUNT_MAX)
     `PRESET_COUNT(u_dir_parity_count, COUNT_MAX - 32'd3)
     `PRESET_COUNT(u_ecc_scrub_drop_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_dma_err_count, COUNT_MAX - 32'd1)
+    m_dma_count = COUNT_MAX - 32'd1;
     m_scrub_drop_count = COUNT_MAX - 32'd1;
     m_proto_count = COUNT_MAX - 32'd2;
     m_corr_count = COUNT_MAX - 32'd1;
@@ -781,6 +957,7 @@ module tb_fel_csr;
     m_rerr_count = COUNT_MAX - 32'd1;
     m_berr_count = COUNT_MAX;
     m_parity_count = COUNT_MAX - 32'd3;
+    // Both refusals in every cycle, so the first one steps over the top
     repeat (6) random_events(100);
     read_all();
   endtask
@@ -841,6 +1018,8 @@ module tb_fel_csr;
     ecc_corr_synd = '0;
     ecc_uncorr_addr = '0;
     ecc_uncorr_synd = '0;
+    dma_both_captured = 0;
+    random_dma_fields();
     idle_inputs();
 
     do_reset(1'b1);
@@ -852,6 +1031,7 @@ module tb_fel_csr;
     test_flush();
     test_ecc_log();
     test_ecc_collision();
+    test_dma_err();
     test_half_carry();
     test_saturation();
 
@@ -869,6 +1049,7 @@ module tb_fel_csr;
 
     repeat (4) @(negedge clk);
     if (checks < 1000) fail($sformatf("only %0d checks ran", checks));
+    if (dma_both_captured < 4) fail("too few cycles with both DMA refusals into an empty capture");
     if (errors == 0) begin
       $display("TEST PASSED csr (%0d checks)", checks);
     end else begin
