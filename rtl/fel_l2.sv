@@ -325,6 +325,8 @@ module fel_l2
   data_t      [BEATS-1:0]            wbuf_data;
   be_t        [BEATS-1:0]            wbuf_be;
   dma_wr_done_t                      dma_wr_done;
+  dma_wslot_t                        wbuf_rd_p1;
+  dma_wslot_t                        wbuf_rd_p2;
   logic                              ctab_dma_b_valid;
   wbuf_idx_t                         ctab_dma_b_slot;
   logic                              dma_rd_err_valid;
@@ -341,12 +343,8 @@ module fel_l2
   // Pipeline side of the DMA port, not yet connected
   assign dma_rd_op_ready = 1'b0;
   assign dma_wr_op_ready = 1'b0;
-  assign rbuf_we = '0;
-  assign rbuf_rows = '0;
-  assign rbuf_data = '0;
-  assign rbuf_poison = '0;
-  assign wbuf_re = '0;
-  assign wbuf_slot = '0;
+  assign wbuf_rd_p1 = '0;
+  assign wbuf_rd_p2 = '0;
   assign dma_wr_done = '0;
   assign ctab_dma_b_valid = 1'b0;
   assign ctab_dma_b_slot = '0;
@@ -578,10 +576,20 @@ module fel_l2
       .o_fill_rd_beat    (fill_rd_beat),
       .i_fill_rd_data    (fill_rd_data),
       .i_fill_rd_poison  (fill_rd_poison),
+      .i_wbuf_rd_p1      (wbuf_rd_p1),
+      .i_wbuf_rd_p2      (wbuf_rd_p2),
+      .o_wbuf_re         (wbuf_re),
+      .o_wbuf_slot       (wbuf_slot),
+      .i_wbuf_data       (wbuf_data),
+      .i_wbuf_be         (wbuf_be),
       .o_beat_valid      (beat_valid),
       .o_beat_slot       (beat_slot),
       .o_beat_data       (beat_data),
       .o_beat_poison     (beat_poison),
+      .o_rbuf_we         (rbuf_we),
+      .o_rbuf_rows       (rbuf_rows),
+      .o_rbuf_data       (rbuf_data),
+      .o_rbuf_poison     (rbuf_poison),
       .o_wb_valid        (victim_valid),
       .o_wb_idx          (victim_idx),
       .o_wb_data         (victim_data),
@@ -843,43 +851,51 @@ module fel_l2
 
   // Control registers
   fel_csr u_csr (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_slice_id        (i_slice_id),
-      .i_ready           (pipe_ready),
-      .i_apb_psel        (i_apb_psel),
-      .i_apb_penable     (i_apb_penable),
-      .i_apb_pwrite      (i_apb_pwrite),
-      .i_apb_paddr       (i_apb_paddr),
-      .i_apb_pwdata      (i_apb_pwdata),
-      .i_apb_pstrb       (i_apb_pstrb),
-      .i_apb_pprot       (i_apb_pprot),
-      .o_apb_pready      (apb_pready),
-      .o_apb_prdata      (o_apb_prdata),
-      .o_apb_pslverr     (o_apb_pslverr),
-      .o_threshold       (threshold),
-      .o_l1_present      (l1_present),
-      .o_flush_start     (flush_start),
-      .o_flush_range     (flush_range),
-      .o_flush_base      (flush_base),
-      .o_flush_limit     (flush_limit),
-      .i_flush_busy      (flush_busy),
-      .i_flush_done      (flush_done),
-      .i_proto_err       (proto_err),
-      .i_proto_err_count (ctab_proto_err_count),
-      .i_ecc_corr_count  (ecc_corr_count),
-      .i_ecc_corr_addr   (ecc_corr_addr),
-      .i_ecc_corr_synd   (ecc_corr_synd),
-      .i_ecc_uncorr_count(ecc_uncorr_count),
-      .i_ecc_uncorr_addr (ecc_uncorr_addr),
-      .i_ecc_uncorr_synd (ecc_uncorr_synd),
-      .i_scrub_drop      (scrub_drop),
-      .i_axi_rerr        (axi_rerr),
-      .i_axi_berr        (axi_berr),
-      .i_dir_parity      (dir_parity_err),
-      .i_dir_parity_line (dir_parity_line),
-      .i_epoch           (epoch),
-      .o_irq             (o_irq)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_slice_id         (i_slice_id),
+      .i_ready            (pipe_ready),
+      .i_apb_psel         (i_apb_psel),
+      .i_apb_penable      (i_apb_penable),
+      .i_apb_pwrite       (i_apb_pwrite),
+      .i_apb_paddr        (i_apb_paddr),
+      .i_apb_pwdata       (i_apb_pwdata),
+      .i_apb_pstrb        (i_apb_pstrb),
+      .i_apb_pprot        (i_apb_pprot),
+      .o_apb_pready       (apb_pready),
+      .o_apb_prdata       (o_apb_prdata),
+      .o_apb_pslverr      (o_apb_pslverr),
+      .o_threshold        (threshold),
+      .o_l1_present       (l1_present),
+      .o_flush_start      (flush_start),
+      .o_flush_range      (flush_range),
+      .o_flush_base       (flush_base),
+      .o_flush_limit      (flush_limit),
+      .i_flush_busy       (flush_busy),
+      .i_flush_done       (flush_done),
+      .i_proto_err        (proto_err),
+      .i_proto_err_count  (ctab_proto_err_count),
+      .i_ecc_corr_count   (ecc_corr_count),
+      .i_ecc_corr_addr    (ecc_corr_addr),
+      .i_ecc_corr_synd    (ecc_corr_synd),
+      .i_ecc_uncorr_count (ecc_uncorr_count),
+      .i_ecc_uncorr_addr  (ecc_uncorr_addr),
+      .i_ecc_uncorr_synd  (ecc_uncorr_synd),
+      .i_scrub_drop       (scrub_drop),
+      .i_axi_rerr         (axi_rerr),
+      .i_axi_berr         (axi_berr),
+      .i_dir_parity       (dir_parity_err),
+      .i_dir_parity_line  (dir_parity_line),
+      .i_epoch            (epoch),
+      .i_dma_rd_err_valid (dma_rd_err_valid),
+      .i_dma_rd_err_addr  (dma_rd_err_addr),
+      .i_dma_rd_err_id    (dma_rd_err_id),
+      .i_dma_rd_err_slverr(dma_rd_err_slverr),
+      .i_dma_wr_err_valid (dma_wr_err_valid),
+      .i_dma_wr_err_addr  (dma_wr_err_addr),
+      .i_dma_wr_err_id    (dma_wr_err_id),
+      .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_irq              (o_irq)
   );
 
   // DMA read side
