@@ -1,4 +1,4 @@
-// Unit proof harness of the register block's L1_PRESENT range
+// Unit proof harness of the register block's L1_PRESENT range and DMA error capture
 //
 // The APB port runs legal transfers from free inputs (a setup cycle, then one access cycle with
 // the same address, direction, data and strobes, since the block has no wait states). Every
@@ -129,6 +129,13 @@ module fel_csr_formal
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_csr_l1_present_range : assert (l1_present != '0 && l1_present <= CNT_W'(L1_COUNT));
+      // A counted refusal is always captured, and a clear empties both
+      a_csr_dma_err_held : assert ((u_csr.dma_err_count != '0) == u_csr.dma_err_valid_r);
+      // The split counter's own invariants, which the induction needs
+      a_csr_dma_count_next :
+      assert (u_csr.u_dma_err_count.high_next_r == u_csr.u_dma_err_count.high_r + 1'b1);
+      a_csr_dma_count_full :
+      assert (u_csr.u_dma_err_count.high_full_r == (&u_csr.u_dma_err_count.high_r));
     end
   end
 `endif
