@@ -1177,8 +1177,10 @@ For an operation with a read buffer destination, bank ``k``'s beat and its
 poison bits go to bank ``k`` of the read buffer in D0 + 1 + ``k``, beside
 the response port. A hit sends the decoded beat, and a fill sends the beat
 from its response register. A fill from the write buffer has its beat in the
-bank's encoder register in D0 + ``k`` and keeps it one more cycle for the
-response port and the read buffer. A DMA read reports ECC events and queues a scrub
+bank's encoder register in D0 + ``k``, and the same response register takes
+it from there for D0 + 1 + ``k``. One register serves both sources because
+fills keep their four-cycle spacing and a whole-line DMA_WR that hits has no
+destination. A DMA read reports ECC events and queues a scrub
 exactly as an RD does.
 
 The write buffer is read two cycles before each data bank is written. One
@@ -1186,8 +1188,9 @@ cycle is the wrapper's registered read and the other is a register in front
 of the encoder or the merge stage. For a whole-line write (``DOP_FILL`` from
 the write buffer) bank 0 is read while the operation is in P1, bank 1 in P2,
 and banks 2 and 3 in D0 and D1. The pipeline announces the first two from
-its P1 and P2 registers. A full DMA_WR is read there before P2 has decided,
-and when it then misses the reads are simply not used. Each bank has its own
+its P1 and P2 registers. Such a fill reads nothing from the miss tracker, so
+P2 does not announce it as a miss tracker fill. A full DMA_WR is read there
+before P2 has decided, and when it then misses the reads are simply not used. Each bank has its own
 register, unlike the single register of a miss tracker fill, so whole-line
 writes can follow each other every cycle. They write fresh check bits with no
 poison. For a merged write (``DOP_RMW`` from the write buffer) bank ``k`` is
