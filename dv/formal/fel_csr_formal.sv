@@ -1,4 +1,4 @@
-// Unit proof harness of the register block's L1_PRESENT range
+// Unit proof harness of the register block's L1_PRESENT range and DMA error capture
 //
 // The APB port runs legal transfers from free inputs (a setup cycle, then one access cycle with
 // the same address, direction, data and strobes, since the block has no wait states). Every
@@ -29,7 +29,15 @@ module fel_csr_formal
     input logic                     i_axi_berr,
     input logic                     i_dir_parity,
     input line_t                    i_dir_parity_line,
-    input epoch_t                   i_epoch
+    input epoch_t                   i_epoch,
+    input logic                     i_dma_rd_err_valid,
+    input addr_t                    i_dma_rd_err_addr,
+    input logic   [   DMA_ID_W-1:0] i_dma_rd_err_id,
+    input logic                     i_dma_rd_err_slverr,
+    input logic                     i_dma_wr_err_valid,
+    input addr_t                    i_dma_wr_err_addr,
+    input logic   [   DMA_ID_W-1:0] i_dma_wr_err_id,
+    input logic                     i_dma_wr_err_slverr
 );
 
   // Reset in the first cycle
@@ -70,49 +78,64 @@ module fel_csr_formal
   logic [CNT_W-1:0] l1_present;
 
   fel_csr u_csr (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_slice_id        (slice_t'(0)),
-      .i_ready           (i_ready),
-      .i_apb_psel        (psel_r),
-      .i_apb_penable     (access_r),
-      .i_apb_pwrite      (write_r),
-      .i_apb_paddr       (addr_r),
-      .i_apb_pwdata      (wdata_r),
-      .i_apb_pstrb       (strb_r),
-      .i_apb_pprot       (3'b000),
-      .o_apb_pready      (),
-      .o_apb_prdata      (),
-      .o_apb_pslverr     (),
-      .o_threshold       (),
-      .o_l1_present      (l1_present),
-      .o_flush_start     (),
-      .o_flush_range     (),
-      .o_flush_base      (),
-      .o_flush_limit     (),
-      .i_flush_busy      (i_flush_busy),
-      .i_flush_done      (i_flush_done),
-      .i_proto_err       (i_proto_err),
-      .i_proto_err_count (i_proto_err_count),
-      .i_ecc_corr_count  (i_ecc_corr_count),
-      .i_ecc_corr_addr   (i_ecc_corr_addr),
-      .i_ecc_corr_synd   (i_ecc_corr_synd),
-      .i_ecc_uncorr_count(i_ecc_uncorr_count),
-      .i_ecc_uncorr_addr (i_ecc_uncorr_addr),
-      .i_ecc_uncorr_synd (i_ecc_uncorr_synd),
-      .i_scrub_drop      (i_scrub_drop),
-      .i_axi_rerr        (i_axi_rerr),
-      .i_axi_berr        (i_axi_berr),
-      .i_dir_parity      (i_dir_parity),
-      .i_dir_parity_line (i_dir_parity_line),
-      .i_epoch           (i_epoch),
-      .o_irq             ()
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_slice_id         (slice_t'(0)),
+      .i_ready            (i_ready),
+      .i_apb_psel         (psel_r),
+      .i_apb_penable      (access_r),
+      .i_apb_pwrite       (write_r),
+      .i_apb_paddr        (addr_r),
+      .i_apb_pwdata       (wdata_r),
+      .i_apb_pstrb        (strb_r),
+      .i_apb_pprot        (3'b000),
+      .o_apb_pready       (),
+      .o_apb_prdata       (),
+      .o_apb_pslverr      (),
+      .o_threshold        (),
+      .o_l1_present       (l1_present),
+      .o_flush_start      (),
+      .o_flush_range      (),
+      .o_flush_base       (),
+      .o_flush_limit      (),
+      .i_flush_busy       (i_flush_busy),
+      .i_flush_done       (i_flush_done),
+      .i_proto_err        (i_proto_err),
+      .i_proto_err_count  (i_proto_err_count),
+      .i_ecc_corr_count   (i_ecc_corr_count),
+      .i_ecc_corr_addr    (i_ecc_corr_addr),
+      .i_ecc_corr_synd    (i_ecc_corr_synd),
+      .i_ecc_uncorr_count (i_ecc_uncorr_count),
+      .i_ecc_uncorr_addr  (i_ecc_uncorr_addr),
+      .i_ecc_uncorr_synd  (i_ecc_uncorr_synd),
+      .i_scrub_drop       (i_scrub_drop),
+      .i_axi_rerr         (i_axi_rerr),
+      .i_axi_berr         (i_axi_berr),
+      .i_dir_parity       (i_dir_parity),
+      .i_dir_parity_line  (i_dir_parity_line),
+      .i_epoch            (i_epoch),
+      .i_dma_rd_err_valid (i_dma_rd_err_valid),
+      .i_dma_rd_err_addr  (i_dma_rd_err_addr),
+      .i_dma_rd_err_id    (i_dma_rd_err_id),
+      .i_dma_rd_err_slverr(i_dma_rd_err_slverr),
+      .i_dma_wr_err_valid (i_dma_wr_err_valid),
+      .i_dma_wr_err_addr  (i_dma_wr_err_addr),
+      .i_dma_wr_err_id    (i_dma_wr_err_id),
+      .i_dma_wr_err_slverr(i_dma_wr_err_slverr),
+      .o_irq              ()
   );
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_csr_l1_present_range : assert (l1_present != '0 && l1_present <= CNT_W'(L1_COUNT));
+      // A counted refusal is always captured, and a clear empties both
+      a_csr_dma_err_held : assert ((u_csr.dma_err_count != '0) == u_csr.dma_err_valid_r);
+      // The split counter's own invariants, which the induction needs
+      a_csr_dma_count_next :
+      assert (u_csr.u_dma_err_count.high_next_r == u_csr.u_dma_err_count.high_r + 1'b1);
+      a_csr_dma_count_full :
+      assert (u_csr.u_dma_err_count.high_full_r == (&u_csr.u_dma_err_count.high_r));
     end
   end
 `endif
