@@ -11,6 +11,8 @@
 `include "fel_tb_tests_models.svh"
 `include "fel_tb_tests_reach.svh"
 `include "fel_tb_tests_dma.svh"
+`include "fel_tb_tests_dma_perf.svh"
+`include "fel_tb_tests_dma_errors.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -106,6 +108,19 @@ task automatic run_test(string name);
     "test_dma_read_atomic": test_dma_read_atomic();
     "test_dma_random":
     test_dma_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
+    "test_dma_read_hit_bandwidth": test_dma_read_hit_bandwidth();
+    "test_dma_read_miss_throughput": test_dma_read_miss_throughput();
+    "test_dma_write_hit_throughput": test_dma_write_hit_throughput(plus_value("IDS", 1));
+    "test_dma_write_miss_throughput": test_dma_write_miss_throughput();
+    "test_dma_hit_latency_beside_stream":
+    test_dma_hit_latency_beside_stream(plus_value("STREAM", STREAM_READ_MISS));
+    "test_dma_contention_latency": test_dma_contention_latency();
+    "test_dma_poison_read": test_dma_poison_read();
+    "test_dma_poison_merge": test_dma_poison_merge();
+    "test_dma_dir_parity": test_dma_dir_parity();
+    "test_dma_flush_under_traffic": test_dma_flush_under_traffic();
+    "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
+    "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

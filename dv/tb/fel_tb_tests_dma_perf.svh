@@ -1,0 +1,395 @@
+// DMA bandwidth and throughput, and direct latency beside DMA streams
+
+localparam int unsigned DMA_STREAM_BURSTS = 256;
+localparam int unsigned DMA_STREAM_DRAM = 80;
+localparam int unsigned DMA_BURST_LIMIT = 4000;
+
+// Stream kinds beside the direct reads of the latency test
+localparam int unsigned STREAM_READ_MISS = 0;
+localparam int unsigned STREAM_READ_HIT = 1;
+localparam int unsigned STREAM_WRITE_HIT = 2;
+localparam int unsigned STREAM_WRITE_MISS = 3;
+localparam int unsigned STREAM_PARTIAL = 4;
+localparam int unsigned STREAM_MIXED = 5;
+
+// Shared with forked processes as members, because the open simulator gives each forked process
+// its own copy of a task's locals
+bit dma_feed_stop;
+int unsigned dma_feed_sent;
+int unsigned dma_feed_next;
+tb_dma_burst dma_feed_log[$];
+
+// The memory of the miss throughput figure: whole bursts 80 cycles after AR, B 80 cycles after
+// the last W, AXI ready always high
+function automatic void dma_stream_setup();
+  cfg.sink_stall_percent = 0;
+  cfg.source_gap_percent = 0;
+  cfg.axi_ready_percent = 100;
+  cfg.dram_latency_min = DMA_STREAM_DRAM;
+  cfg.dram_latency_max = DMA_STREAM_DRAM;
+  cfg.dram_whole_bursts = 1;
+  cfg.l1_drop_permille = 0;
+  cfg.dma_gap_percent = 0;
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  cfg.dma_w_early_percent = 100;
+endfunction
+
+// Events per cycle over the middle half of a list of event cycles, and the span it covers
+function automatic real dma_steady_rate(longint cycles[$], output longint span,
+                                    output int unsigned events);
+  int unsigned first;
+  int unsigned last;
+  cycles.sort();
+  first  = cycles.size() / 4;
+  last   = 3 * cycles.size() / 4;
+  events = last - first;
+  span   = (cycles.size() < 8) ? 0 : cycles[last] - cycles[first];
+  return span > 0 ? real'(events) / real'(span) : 0.0;
+endfunction
+
+function automatic line_list_t dma_fresh_lines(int unsigned count, int unsigned first_tag);
+  line_list_t lines;
+  for (int i = 0; i < count; i++) lines.push_back(pool_line(i % SETS, first_tag + i / SETS));
+  return lines;
+endfunction
+
+// Whole-line bursts over a list of lines, IDs taken in turn
+task automatic dma_line_stream(bit write, line_list_t lines, int unsigned count, int unsigned ids,
+                               output tb_dma_burst bursts[$]);
+  bursts.delete();
+  for (int i = 0; i < count; i++) begin
+    line_key_t line = lines[i%lines.size()];
+    bursts.push_back(write ? dma_line_write(line, i % ids) : dma_line_read(line, i % ids));
+    env.dma.submit(bursts[i]);
+  end
+  dma_wait_all(bursts, 4 * DMA_WAIT_DEFAULT);
+endtask
+
+// Line reads with one ARID of lines all present: R beats busy in steady state
+task automatic test_dma_read_hit_bandwidth();
+  line_list_t lines = pool_of_sets(8, 64, 1);
+  tb_dma_burst reads[$];
+  longint starts[$];
+  longint span;
+  int unsigned events;
+  int unsigned reads_before;
+  int unsigned percent;
+  dma_stream_setup();
+  start(2, 4);
+  warm_lines(lines);
+  reads_before = env.dram.reads_accepted;
+  dma_line_stream(0, lines, DMA_STREAM_BURSTS, 1, reads);
+  foreach (reads[i]) if (reads[i].done) starts.push_back(reads[i].first_r_cycle);
+  void'(dma_steady_rate(starts, span, events));
+  percent = span > 0 ? 100 * BEATS * events / span : 0;
+  $display(
+      "MEASURED DMA read hits, one ARID: %0d R beats in %0d cycles over the middle half, %0d%% busy (target 90%%)",
+      BEATS * events, span, percent);
+  tb_log::check(starts.size() == DMA_STREAM_BURSTS, $sformatf(
+                "%0d of %0d DMA reads answered", starts.size(), DMA_STREAM_BURSTS));
+  tb_log::check(env.dram.reads_accepted == reads_before, $sformatf(
+                "%0d memory reads during DMA reads of present lines, expected none",
+                env.dram.reads_accepted - reads_before));
+  tb_log::check(percent >= 90, $sformatf(
+                "DMA read hits kept R busy %0d%% of the cycles, target at least 90%%", percent));
+  end_checks(0);
+endtask
+
+// The same reads of lines all missing: lines per cycle in steady state
+task automatic test_dma_read_miss_throughput();
+  line_list_t lines = dma_fresh_lines(DMA_STREAM_BURSTS, 1);
+  tb_dma_burst reads[$];
+  longint finished[$];
+  longint span;
+  int unsigned events;
+  int unsigned reads_before;
+  int unsigned refetched = 0;
+  real rate;
+  dma_stream_setup();
+  start(2, 4);
+  reads_before = env.dram.reads_accepted;
+  env.clear_figures();
+  dma_line_stream(0, lines, DMA_STREAM_BURSTS, 1, reads);
+  foreach (reads[i]) if (reads[i].done) finished.push_back(reads[i].done_cycle);
+  foreach (lines[i]) if (reads_of(lines[i]) != 1) refetched++;
+  rate = dma_steady_rate(finished, span, events);
+  $display(
+      "MEASURED DMA read misses, one ARID, %0d-cycle memory: %0d lines in %0d cycles over the middle half, %0.3f lines per cycle (target 0.2), peak %0d misses in flight",
+      DMA_STREAM_DRAM, events, span, rate, env.dram.peak_reads);
+  tb_log::check(finished.size() == DMA_STREAM_BURSTS, $sformatf(
+                "%0d of %0d DMA reads answered", finished.size(), DMA_STREAM_BURSTS));
+  tb_log::check(env.dram.reads_accepted - reads_before == DMA_STREAM_BURSTS && refetched == 0,
+                $sformatf(
+                "%0d memory reads for %0d missing lines (%0d lines not read exactly once)",
+                env.dram.reads_accepted - reads_before, DMA_STREAM_BURSTS, refetched));
+  tb_log::check(rate >= 0.2, $sformatf(
+                "DMA read misses at %0.3f lines per cycle, target at least 0.2", rate));
+  end_checks(0);
+endtask
+
+// Line writes of present lines without copies: B rate with one AWID, W beats busy with four
+task automatic test_dma_write_hit_throughput(int unsigned ids);
+  line_list_t lines = pool_of_sets(8, 64, 1);
+  tb_dma_burst writes[$];
+  longint stamps[$];
+  longint span;
+  int unsigned events;
+  int unsigned reads_before;
+  int unsigned messages_before;
+  int unsigned percent;
+  real rate;
+  dma_stream_setup();
+  start(2, 4);
+  warm_lines(lines);
+  reads_before = env.dram.reads_accepted;
+  messages_before = env.creq_log.size();
+  dma_line_stream(1, lines, DMA_STREAM_BURSTS, ids, writes);
+  foreach (writes[i])
+    if (writes[i].done) stamps.push_back(ids == 1 ? writes[i].done_cycle : writes[i].last_w_cycle);
+  rate = dma_steady_rate(stamps, span, events);
+  percent = span > 0 ? 100 * BEATS * events / span : 0;
+  if (ids == 1)
+    $display(
+        "MEASURED DMA write hits, one AWID: %0d B responses in %0d cycles over the middle half, %0.3f lines per cycle (target 0.15)",
+        events, span, rate);
+  else
+    $display(
+        "MEASURED DMA write hits, %0d AWIDs: %0d W beats in %0d cycles over the middle half, %0d%% busy (target 90%%)",
+        ids, BEATS * events, span, percent);
+  tb_log::check(stamps.size() == DMA_STREAM_BURSTS, $sformatf(
+                "%0d of %0d DMA writes answered", stamps.size(), DMA_STREAM_BURSTS));
+  tb_log::check(env.dram.reads_accepted == reads_before, $sformatf(
+                "%0d memory reads during DMA writes of present lines, expected none",
+                env.dram.reads_accepted - reads_before));
+  tb_log::check(env.creq_log.size() == messages_before, $sformatf(
+                "%0d coherence messages for DMA writes of lines without copies, expected none",
+                env.creq_log.size() - messages_before));
+  if (ids == 1)
+    tb_log::check(rate >= 0.15, $sformatf(
+                  "DMA write hits with one AWID at %0.3f lines per cycle, target at least 0.15",
+                  rate));
+  else
+    tb_log::check(percent >= 90, $sformatf(
+                  "DMA write hits with %0d AWIDs kept W busy %0d%% of the cycles, target at least 90%%",
+                  ids, percent));
+  end_checks(0);
+endtask
+
+// Line writes with four AWIDs of lines not in the slice: installed without a memory read
+task automatic test_dma_write_miss_throughput();
+  line_list_t lines = dma_fresh_lines(DMA_STREAM_BURSTS, 1);
+  tb_dma_burst writes[$];
+  longint finished[$];
+  longint span;
+  int unsigned events;
+  int unsigned reads_before;
+  real rate;
+  dma_stream_setup();
+  start(2, 4);
+  reads_before = env.dram.reads_accepted;
+  dma_line_stream(1, lines, DMA_STREAM_BURSTS, 4, writes);
+  foreach (writes[i]) if (writes[i].done) finished.push_back(writes[i].done_cycle);
+  rate = dma_steady_rate(finished, span, events);
+  $display(
+      "MEASURED DMA write misses, four AWIDs: %0d lines in %0d cycles over the middle half, %0.3f lines per cycle (target 0.2), %0d memory reads",
+      events, span, rate, env.dram.reads_accepted - reads_before);
+  tb_log::check(finished.size() == DMA_STREAM_BURSTS, $sformatf(
+                "%0d of %0d DMA writes answered", finished.size(), DMA_STREAM_BURSTS));
+  tb_log::check(env.dram.reads_accepted == reads_before, $sformatf(
+                "%0d memory reads for whole-line DMA writes of missing lines, expected none",
+                env.dram.reads_accepted - reads_before));
+  tb_log::check(rate >= 0.2, $sformatf(
+                "DMA write misses at %0.3f lines per cycle, target at least 0.2", rate));
+  end_checks(0);
+endtask
+
+// Bursts of a stream kind while the flag is clear, a few queued ahead at all times
+function automatic tb_dma_burst stream_burst(int unsigned kind, line_list_t present);
+  int unsigned pick = kind == STREAM_MIXED ? env.rng.below(4) : kind;
+  tb_dma_burst burst;
+  case (pick)
+    STREAM_READ_MISS: burst = dma_line_read(pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS), 0);
+    STREAM_READ_HIT: burst = dma_line_read(present[env.rng.below(present.size())], 1);
+    STREAM_WRITE_HIT:
+    burst = dma_line_write(present[env.rng.below(present.size())], dma_feed_sent % 4);
+    STREAM_WRITE_MISS:
+    burst = dma_line_write(pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS),
+                           dma_feed_sent % 4);
+    default: begin
+      line_key_t line = env.rng.chance(50) ? present[env.rng.below(present.size())] :
+          pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS);
+      burst = dma_burst(1, line_addr(line) | addr_t'(16 * env.rng.below(BEATS)), 1, 4,
+                        AXI_BURST_INCR, env.rng.below(DMA_IDS));
+      random_strobes(burst);
+    end
+  endcase
+  if (pick inside {STREAM_READ_MISS, STREAM_WRITE_MISS, STREAM_PARTIAL}) dma_feed_next++;
+  dma_feed_sent++;
+  return burst;
+endfunction
+
+task automatic feed_dma_stream(int unsigned kind, line_list_t present);
+  while (!dma_feed_stop && tb_log::errors == 0) begin
+    if (env.dma.ar_queue.size() + env.dma.aw_queue.size() < 4) begin
+      tb_dma_burst burst = stream_burst(kind, present);
+      dma_feed_log.push_back(burst);
+      env.dma.submit(burst);
+    end else begin
+      wait_cycles(1);
+    end
+  end
+endtask
+
+// Direct read hits, one at a time, while a DMA stream of one kind runs: first beat within 8
+// cycles of acceptance
+task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
+  localparam int unsigned READS = 48;
+  line_list_t probe_lines = pool_of_sets(20, 48, 1);
+  line_list_t present = pool_of_sets(21, 32, 2);
+  string names[6] = '{"read misses", "read hits", "line write hits with four AWIDs",
+                      "line write misses with four AWIDs", "partial writes of any AWIDs",
+                      "mixed reads and writes"};
+  int unsigned overlapped = 0;
+  int unsigned probe_reads[$];
+  int unsigned refetched = 0;
+  dma_stream_setup();
+  start(8, 4);
+  foreach (env.l1s[i]) env.l1s[i].capacity = 16;
+  warm_lines(probe_lines);
+  warm_lines(present);
+  foreach (probe_lines[i]) probe_reads.push_back(reads_of(probe_lines[i]));
+  dma_feed_log.delete();
+  dma_feed_stop = 0;
+  dma_feed_sent = 0;
+  dma_feed_next = 0;
+  fork
+    feed_dma_stream(kind, present);
+  join_none
+  wait_cycles(400);
+  env.clear_figures();
+  for (int i = 0; i < READS && tb_log::errors == 0; i++) begin
+    tb_op read = load_op(probe_lines[i], i % WORDS_PER_LINE);
+    int unsigned beats_before = env.dma.r_beats + env.dma.w_beats;
+    run_op(i % 8, read);
+    if (env.dma.r_beats + env.dma.w_beats != beats_before) overlapped++;
+    wait_cycles(env.rng.below(12));
+  end
+  dma_feed_stop = 1;
+  wait fork;
+  dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
+  foreach (probe_lines[i]) if (reads_of(probe_lines[i]) != probe_reads[i]) refetched++;
+  $display(
+      "MEASURED hit latency beside DMA %s: first beat at most %0d cycles after acceptance over %0d reads, %0d of them with DMA beats moving, %0d bursts sent (limit 8)",
+      names[kind], env.first_beat_max, env.first_beat_count, overlapped, dma_feed_sent);
+  tb_log::check(env.first_beat_count == READS, $sformatf(
+                "%0d line responses seen for %0d direct reads", env.first_beat_count, READS));
+  tb_log::check(refetched == 0, $sformatf(
+                "%0d of the directly read lines were fetched again, so not every direct read hit",
+                refetched));
+  tb_log::check(overlapped >= 3 * READS / 4, $sformatf(
+                "DMA beats moved during %0d of %0d direct reads, expected at least %0d",
+                overlapped, READS, 3 * READS / 4));
+  tb_log::check(env.first_beat_max <= 8, $sformatf(
+                "direct read hit returned its first beat %0d cycles after acceptance beside DMA %s, limit 8",
+                env.first_beat_max, names[kind]));
+  end_checks(0);
+endtask
+
+// Bursts of one ID queued or outstanding at the port
+function automatic int unsigned dma_id_load(bit write, int unsigned id);
+  int unsigned count = 0;
+  if (write) begin
+    foreach (env.dma.aw_queue[i]) if (env.dma.aw_queue[i].id == id) count++;
+    if (env.dma.writes_out.exists(id)) count += env.dma.writes_out[id].size();
+  end else begin
+    foreach (env.dma.ar_queue[i]) if (env.dma.ar_queue[i].id == id) count++;
+    if (env.dma.reads_out.exists(id)) count += env.dma.reads_out[id].size();
+  end
+  return count;
+endfunction
+
+function automatic bit l1s_busy();
+  foreach (env.l1s[i]) if (!env.l1s[i].idle()) return 1;
+  return 0;
+endfunction
+
+// Line reads, line writes and one-beat writes in equal parts, IDs 0 and 1 of each direction with
+// at most two bursts each, while the L1 programs run
+task automatic feed_contention_dma(line_list_t pool);
+  while (l1s_busy() && tb_log::errors == 0) begin
+    int unsigned pick = env.rng.below(3);
+    bit write = pick != 0;
+    int unsigned id = env.rng.below(2);
+    line_key_t line = pool[env.rng.below(pool.size())];
+    tb_dma_burst burst;
+    if (dma_id_load(write, id) >= 2) id = 1 - id;
+    if (dma_id_load(write, id) >= 2) begin
+      wait_cycles(1);
+      continue;
+    end
+    case (pick)
+      0: burst = dma_line_read(line, id);
+      1: burst = dma_line_write(line, id);
+      default:
+      burst = dma_burst(1, line_addr(line) | addr_t'(16 * env.rng.below(BEATS)), 1, 4,
+                        AXI_BURST_INCR, id);
+    endcase
+    dma_feed_log.push_back(burst);
+    env.dma.submit(burst);
+  end
+endtask
+
+// The contention test with a DMA master beside the twelve L1s
+task automatic test_dma_contention_latency();
+  line_list_t pool;
+  longint worst_read = 0;
+  longint worst_write = 0;
+  int unsigned reads = 0;
+  int unsigned writes = 0;
+  cfg.hop_min = 1;
+  cfg.hop_max = 64;
+  cfg.dram_latency_min = 150;
+  cfg.dram_latency_max = 200;
+  cfg.store_buffer_depth = 8;
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  for (int t = 1; t <= 4; t++) pool.push_back(pool_line(150, t));
+  for (int t = 1; t <= 18; t++) pool.push_back(pool_line(151, t));
+  cfg.l1_drop_permille = 2;
+  start(12, 2);
+  for (int i = 0; i < 12; i++) random_program(i, 200, pool, 50, 30);
+  dma_feed_log.delete();
+  fork
+    feed_contention_dma(pool);
+  join_none
+  run_programs();
+  wait fork;
+  dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
+  foreach (dma_feed_log[i]) begin
+    tb_dma_burst burst = dma_feed_log[i];
+    longint taken = burst.done_cycle - burst.addr_cycle;
+    if (!burst.done) continue;
+    if (burst.write) begin
+      writes++;
+      if (taken > worst_write) worst_write = taken;
+    end else begin
+      reads++;
+      if (taken > worst_read) worst_read = taken;
+    end
+  end
+  env.print_histogram();
+  $display(
+      "MEASURED contention with DMA: longest L1 request %0d cycles, longest DMA read %0d and write %0d cycles over %0d reads and %0d writes (limit 4000)",
+      env.latency_max, worst_read, worst_write, reads, writes);
+  tb_log::check(reads + writes == dma_feed_log.size() && reads != 0 && writes != 0, $sformatf(
+                "%0d DMA reads and %0d writes answered of %0d bursts", reads, writes,
+                dma_feed_log.size()));
+  tb_log::check(env.latency_max <= DMA_BURST_LIMIT, $sformatf(
+                "an L1 request took %0d cycles beside DMA, limit 4000", env.latency_max));
+  tb_log::check(worst_read <= DMA_BURST_LIMIT && worst_write <= DMA_BURST_LIMIT, $sformatf(
+                "a DMA read took %0d and a write %0d cycles from its address handshake, limit 4000",
+                worst_read, worst_write));
+  check_dma_err_registers("after the contention run");
+  end_checks();
+endtask
