@@ -1,12 +1,13 @@
 // Ingress wait buffer
 //
-// Every new request or maintenance operation owns a slot from P0 until it leaves at P2, and a slot
-// that parks waits with a class and key until a freed line lock, table entry, way or FULL_INVAL
-// slot wakes it. An age matrix orders the slots and a predecessor matrix chains the slots of one
-// line, so only the oldest slot of a line ever replays. A maintenance operation that names a set
-// and way is chained by both, apart from every line, until it parks on the line it found in its
-// way. A parking slot is also checked against every event since it entered P0, which closes the
-// race where its wake-up came while it was still in flight.
+// Every new request, DMA operation or maintenance operation owns a slot from P0 until its P2
+// outcome says it leaves, which we act on in its P3. A slot that parks waits with a class and key
+// until a freed line lock, table entry, way or FULL_INVAL slot wakes it. An age matrix orders the
+// slots and a predecessor matrix chains the slots of one line, so only the oldest slot of a line
+// ever replays. A maintenance operation that names a set and way is chained by both, apart from
+// every line, until it parks on the line it found in its way. A parking slot is also checked
+// against every event since it entered P0, which closes the race where its wake-up came while it
+// was still in flight.
 module fel_ingress_wait
   import fel_pkg::*;
   import fel_pipe_pkg::*;
@@ -58,6 +59,10 @@ module fel_ingress_wait
     output hold_t                 o_hold,
     output set_t                  o_hold_set,
     output set_way_t [WAIT_N-1:0] o_kept,
+
+    // Slots holding DMA reads and writes, for the ingress's caps
+    output logic [WAIT_N-1:0] o_dma_rd_slots,
+    output logic [WAIT_N-1:0] o_dma_wr_slots,
 
     output logic o_busy
 );
@@ -171,11 +176,19 @@ module fel_ingress_wait
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic event_frees_way(wake_event_t seen, line_t key);
     // verilator lint_on UNUSEDSIGNAL
-    return (seen.ctab_way_valid && seen.ctab_way_set == line_set(key)) ||
-        (seen.mshr_valid && line_set(seen.mshr_line) == line_set(key)) ||
-        (seen.wpass_valid && seen.wpass_set == line_set(key)) ||
-        (seen.keep_valid && seen.out_set == line_set(key)) ||
-        (seen.drop.way && seen.out_set == line_set(key));
+    return (seen.ctab_way_valid && seen.ctab_way_set == line_set(
+        key
+    )) || (seen.mshr_valid && line_set(
+        seen.mshr_line
+    ) == line_set(
+        key
+    )) || (seen.wpass_valid && seen.wpass_set == line_set(
+        key
+    )) || (seen.keep_valid && seen.out_set == line_set(
+        key
+    )) || (seen.drop.way && seen.out_set == line_set(
+        key
+    ));
   endfunction
 
   // Would this event have ended a wait of this class and key. A set-and-way operation waits for a
@@ -246,6 +259,14 @@ module fel_ingress_wait
   end
 
   assign o_busy = (used != '0);
+
+  // DMA slots
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      o_dma_rd_slots[i] = used[i] && kind_r[i] == OPK_DMA_RD;
+      o_dma_wr_slots[i] = used[i] && kind_r[i] == OPK_DMA_WR;
+    end
+  end
 
   // Ways kept for set-and-way operations, from the cycle after allocation until the slot is free
   always_comb begin
@@ -366,8 +387,8 @@ module fel_ingress_wait
   // therefore wakes its waiter, and counts as a way event for parkers, one cycle after the free,
   // which still raises the hold before that P2. This keeps the table's retirement pick out of
   // the way wake-up and the hold set.
-  logic                       ctab_way_valid_r;
-  set_t                       ctab_way_set_r;
+  logic ctab_way_valid_r;
+  set_t ctab_way_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,24 +493,24 @@ module fel_ingress_wait
 
   // This cycle's events for the history
   always_comb begin
-    event_now.ctab_valid  = i_ctab_free_valid;
-    event_now.ctab_line   = i_ctab_free_line;
+    event_now.ctab_valid     = i_ctab_free_valid;
+    event_now.ctab_line      = i_ctab_free_line;
     event_now.ctab_way_valid = ctab_way_valid_r;
-    event_now.ctab_way_set = ctab_way_set_r;
-    event_now.full_valid  = i_ctab_free_full;
-    event_now.mshr_valid  = i_mshr_free_valid;
-    event_now.mshr_line   = i_mshr_free_line;
-    event_now.wb_valid    = i_wb_free;
-    event_now.wpass_valid = i_wpass_done_valid;
-    event_now.wpass_set   = i_wpass_done_set;
-    event_now.keep_valid  = keep_end;
-    event_now.fill        = i_filled;
-    event_now.drop.ctab   = table_drop[T_CTAB];
-    event_now.drop.mshr   = table_drop[T_MSHR];
-    event_now.drop.wb     = table_drop[T_WB];
-    event_now.drop.full   = table_drop[T_FULL];
-    event_now.drop.way    = way_drop;
-    event_now.out_set     = out_set;
+    event_now.ctab_way_set   = ctab_way_set_r;
+    event_now.full_valid     = i_ctab_free_full;
+    event_now.mshr_valid     = i_mshr_free_valid;
+    event_now.mshr_line      = i_mshr_free_line;
+    event_now.wb_valid       = i_wb_free;
+    event_now.wpass_valid    = i_wpass_done_valid;
+    event_now.wpass_set      = i_wpass_done_set;
+    event_now.keep_valid     = keep_end;
+    event_now.fill           = i_filled;
+    event_now.drop.ctab      = table_drop[T_CTAB];
+    event_now.drop.mshr      = table_drop[T_MSHR];
+    event_now.drop.wb        = table_drop[T_WB];
+    event_now.drop.full      = table_drop[T_FULL];
+    event_now.drop.way       = way_drop;
+    event_now.out_set        = out_set;
   end
 
   // Park check against every event since the operation entered P0
@@ -612,9 +633,9 @@ module fel_ingress_wait
   // The pipeline protects a way in the set of the oldest way holder. The holders and their sets
   // are those of the next state, but for the slot being allocated: it is free now, so it holds no
   // token, and leaving it out keeps the ingress's pick out of this path.
-  slot_mask_t       way_holder;
-  slot_mask_t       way_oldest;
-  set_t [WAIT_N-1:0] holder_set;
+  slot_mask_t              way_holder;
+  slot_mask_t              way_oldest;
+  set_t       [WAIT_N-1:0] holder_set;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -753,8 +774,11 @@ module fel_ingress_wait
 
   // The coherence table's way event is its free of the cycle before
   a_ctab_way_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctab_way_valid_r == ($past(i_rst_n) && $past(i_ctab_free_valid)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctab_way_valid_r == ($past(
+      i_rst_n
+  ) && $past(
+      i_ctab_free_valid
+  )))
   else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
 
   a_way_holder_next :
