@@ -1,11 +1,12 @@
-// Request, cleanup, fill and maintenance arbitration into the pipeline
+// Request, cleanup, fill, DMA and maintenance arbitration into the pipeline
 //
 // Direct request flits are reassembled and classified into a short queue, and cleanups from the
 // sink wait in their own queue. Each cycle one operation enters P0, chosen from fills, cleanups,
-// woken waiters of the wait buffer, new requests and maintenance (flush walk and queued scrubs),
-// and only when it holds the response credit, data-array slot and wait slot it may need. A new
-// request to a line that already has a slot in the wait buffer parks there at once, without a
-// pipeline pass.
+// woken waiters of the wait buffer, new requests, DMA offers and maintenance (flush walk and
+// queued scrubs), and only when it holds the response credit, data-array slot and wait slot it
+// may need. A new operation to a line that already has a slot in the wait buffer parks there at
+// once, without a pipeline pass. DMA operations keep out of the way of a direct read at the head
+// of the queue, so its hit latency holds beside a DMA stream.
 module fel_ingress
   import fel_pkg::*;
 (
@@ -46,6 +47,19 @@ module fel_ingress
     input  logic  i_scrub_valid,
     input  line_t i_scrub_line,
     output logic  o_scrub_drop,
+
+    // DMA read offers
+    input  logic      i_dma_rd_valid,
+    output logic      o_dma_rd_ready,
+    input  line_t     i_dma_rd_line,
+    input  rbuf_idx_t i_dma_rd_slot,
+
+    // DMA write offers
+    input  logic      i_dma_wr_valid,
+    output logic      o_dma_wr_ready,
+    input  line_t     i_dma_wr_line,
+    input  wbuf_idx_t i_dma_wr_slot,
+    input  logic      i_dma_wr_full,
 
     // Pipeline P0
     output logic     o_op_valid,
@@ -97,15 +111,44 @@ module fel_ingress
   localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
   localparam int unsigned REQ_W = $bits(req_t);
   localparam int unsigned CLNUP_W = $bits(l1_id_t) + $bits(line_t);
+  localparam int unsigned DMA_COUNT_W = $clog2(WAIT_N + 1);
 
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RSP_SLOTS);
   localparam logic [BURST_W-1:0] BURST_LIMIT = BURST_W'(CLNUP_BURST);
   localparam logic [PATIENCE_W-1:0] PATIENCE_LIMIT = PATIENCE_W'(MAINT_PATIENCE);
 
+  // Elaboration checks
+  if (DMA_WAIT_MAX >= WAIT_N) begin : g_bad_dma_wait
+    $error("fel_ingress: DMA_WAIT_MAX %0d leaves no wait slot to direct requests", DMA_WAIT_MAX);
+  end
+  if (DMA_RD_WAIT_MAX > DMA_WAIT_MAX || DMA_WR_WAIT_MAX > DMA_WAIT_MAX) begin : g_bad_dma_kind
+    $error("fel_ingress: a DMA kind's cap is above DMA_WAIT_MAX");
+  end
+  if (DMA_RD_WAIT_MAX == 0 || DMA_WR_WAIT_MAX == 0) begin : g_bad_dma_zero
+    $error("fel_ingress: a DMA kind's cap is zero");
+  end
+
   // Ops that write the data array in a second wave
-  function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err);
-    return (kind == OPK_SCRUB)
+  function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err, logic full);
+    return (kind == OPK_SCRUB) || (kind == OPK_DMA_WR && !full)
         || (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+  endfunction
+
+  function automatic logic is_dma(op_kind_e kind);
+    return kind inside {OPK_DMA_RD, OPK_DMA_WR};
+  endfunction
+
+  function automatic logic is_partial_write(op_kind_e kind, logic full);
+    return kind == OPK_DMA_WR && !full;
+  endfunction
+
+  function automatic logic [DMA_COUNT_W-1:0] count_ones(logic [WAIT_N-1:0] mask);
+    logic [DMA_COUNT_W-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      count = count + DMA_COUNT_W'(mask[i]);
+    end
+    return count;
   endfunction
 
   // Ops whose reservation clear comes from the data array
@@ -336,26 +379,28 @@ module fel_ingress
   assign credit_ok = (credit_r != '0);
 
   // Wait buffer
-  line_t     new_line;
-  logic      new_follow;
-  logic      slot_free;
-  wait_idx_t free_slot;
-  logic      alloc_valid;
-  logic      alloc_park;
-  logic      new_ordered;
-  op_kind_e  new_kind;
-  req_t      new_req;
-  way_t      new_maint_way;
-  logic      new_by_way;
-  logic      replay_valid;
-  wait_idx_t replay_slot;
-  op_kind_e  replay_kind;
-  req_t      replay_req;
-  way_t      replay_maint_way;
-  logic      replay_by_way;
-  hold_t     replay_holder;
-  logic      replay_issue;
-  logic      wait_busy;
+  line_t                  new_line;
+  logic                   new_follow;
+  logic                   slot_free;
+  wait_idx_t              free_slot;
+  logic                   alloc_valid;
+  logic                   alloc_park;
+  logic                   new_ordered;
+  op_kind_e               new_kind;
+  req_t                   new_req;
+  way_t                   new_maint_way;
+  logic                   new_by_way;
+  logic                   replay_valid;
+  wait_idx_t              replay_slot;
+  op_kind_e               replay_kind;
+  req_t                   replay_req;
+  way_t                   replay_maint_way;
+  logic                   replay_by_way;
+  hold_t                  replay_holder;
+  logic                   replay_issue;
+  logic                   wait_busy;
+  logic      [WAIT_N-1:0] dma_rd_slots;
+  logic      [WAIT_N-1:0] dma_wr_slots;
 
   fel_ingress_wait u_wait (
       .i_clk             (i_clk),
@@ -395,6 +440,8 @@ module fel_ingress
       .o_hold            (o_hold),
       .o_hold_set        (o_hold_set),
       .o_kept            (o_kept),
+      .o_dma_rd_slots    (dma_rd_slots),
+      .o_dma_wr_slots    (dma_wr_slots),
       .o_busy            (wait_busy)
   );
 
@@ -442,25 +489,132 @@ module fel_ingress
     end
   end
 
-  // New request or maintenance operation; maintenance takes the port when no request waits or
-  // after MAINT_PATIENCE cycles of waiting.
+  // Issue history read by the DMA rules. A write wave reserves the cycle RMW_WAVE_GAP after its
+  // RMW entered P0, so the next two cycles are reserved by RMWs of two and three cycles ago.
+  logic reserved_soon;
+  logic [1:0] partial_r;
+  logic partial_recent;
+
+  assign reserved_soon  = issued_rmw_r[RMW_WAVE_GAP-3] || issued_rmw_r[RMW_WAVE_GAP-2];
+  assign partial_recent = |partial_r;
+
+  // DMA caps. The counts are those of the slots a cycle ago, and an allocation of that cycle is
+  // added, so a free lifts a cap a cycle late. Everything here is registered, to keep the caps
+  // off the grant path.
+  logic rd_at_cap_r;
+  logic rd_near_cap_r;
+  logic wr_at_cap_r;
+  logic wr_near_cap_r;
+  logic dma_at_cap_r;
+  logic dma_near_cap_r;
+  logic rd_taken_r;
+  logic wr_taken_r;
+  logic rd_capped;
+  logic wr_capped;
+  logic dma_capped;
+  logic [DMA_COUNT_W-1:0] rd_count;
+  logic [DMA_COUNT_W-1:0] wr_count;
+  logic [DMA_COUNT_W-1:0] dma_count;
+
+  assign rd_count   = count_ones(dma_rd_slots);
+  assign wr_count   = count_ones(dma_wr_slots);
+  assign dma_count  = count_ones(dma_rd_slots | dma_wr_slots);
+  assign rd_capped  = rd_at_cap_r || (rd_near_cap_r && rd_taken_r);
+  assign wr_capped  = wr_at_cap_r || (wr_near_cap_r && wr_taken_r);
+  assign dma_capped = dma_at_cap_r || (dma_near_cap_r && (rd_taken_r || wr_taken_r));
+
+  // DMA offers as operations
+  req_t dma_rd_req;
+  req_t dma_wr_req;
+
+  always_comb begin
+    dma_rd_req          = '0;
+    dma_rd_req.line     = i_dma_rd_line;
+    dma_rd_req.dma.slot = DMA_SLOT_W'(i_dma_rd_slot);
+    dma_wr_req          = '0;
+    dma_wr_req.line     = i_dma_wr_line;
+    dma_wr_req.dma.slot = DMA_SLOT_W'(i_dma_wr_slot);
+    dma_wr_req.dma.full = i_dma_wr_full;
+  end
+
+  // An offer is a candidate below its caps, and a partial write also needs two quiet cycles
+  // behind the last one. The two candidates take turns.
+  logic dma_turn_wr_r;
+  logic dma_rd_cand;
+  logic dma_wr_cand;
+  logic dma_cand;
+  logic dma_pick_wr;
+
+  assign dma_rd_cand = i_dma_rd_valid && !rd_capped && !dma_capped;
+  assign dma_wr_cand = i_dma_wr_valid && !wr_capped && !dma_capped
+                    && (i_dma_wr_full || !partial_recent);
+  assign dma_cand = dma_rd_cand || dma_wr_cand;
+  assign dma_pick_wr = dma_wr_cand && (!dma_rd_cand || dma_turn_wr_r);
+
+  // A DMA operation may go ahead of a direct request at the head that could enter P0 only in the
+  // head's first cycle there, and only if neither of the next two cycles is reserved. A head
+  // without a credit or a free slot cannot enter, so it holds nothing back.
+  logic head_first_r;
+  logic dreq_ready_head;
+  logic dma_pass;
+
+  assign dreq_ready_head = dreq_valid && slot_free && credit_ok;
+  assign dma_pass        = !dreq_ready_head || (head_first_r && !reserved_soon);
+
+  // New operation: maintenance takes the port when no request or DMA offer waits, a DMA offer
+  // when the rules above let it pass the direct head. Maintenance and DMA offers that have waited
+  // MAINT_PATIENCE cycles become urgent and go first, maintenance ahead of DMA.
   logic [PATIENCE_W-1:0] patience_r;
+  logic [PATIENCE_W-1:0] dma_patience_r;
   logic                  maint_urgent;
+  logic                  dma_urgent;
   logic                  new_is_maint;
+  logic                  new_is_dma;
+  logic                  new_urgent;
   logic                  new_valid;
   logic                  maint_grant;
+  logic                  dma_grant;
 
-  assign maint_urgent  = (patience_r == PATIENCE_LIMIT);
-  assign new_is_maint  = maint_valid && (maint_urgent || !dreq_valid);
-  assign new_valid     = new_is_maint || dreq_valid;
-  assign new_kind      = new_is_maint ? maint_kind : OPK_REQ;
-  assign new_req       = new_is_maint ? maint_req : dreq_head;
-  assign new_maint_way = new_is_maint ? maint_way : '0;
-  assign new_by_way    = new_is_maint && maint_by_way;
-  assign new_line      = new_req.line;
+  assign maint_urgent = (patience_r == PATIENCE_LIMIT);
+  assign dma_urgent   = (dma_patience_r == PATIENCE_LIMIT);
+  assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand));
+  assign new_is_dma   = !new_is_maint && dma_cand && (dma_urgent || dma_pass);
+  assign new_urgent   = (new_is_maint && maint_urgent) || (new_is_dma && dma_urgent);
+  assign new_valid    = new_is_maint || new_is_dma || dreq_valid;
+
+  always_comb begin
+    new_kind      = OPK_REQ;
+    new_req       = dreq_head;
+    new_maint_way = '0;
+    new_by_way    = 1'b0;
+    if (new_is_maint) begin
+      new_kind      = maint_kind;
+      new_req       = maint_req;
+      new_maint_way = maint_way;
+      new_by_way    = maint_by_way;
+    end else if (new_is_dma) begin
+      new_kind = dma_pick_wr ? OPK_DMA_WR : OPK_DMA_RD;
+      new_req  = dma_pick_wr ? dma_wr_req : dma_rd_req;
+    end
+  end
+
+  assign new_line    = new_req.line;
 
   // Error answers change no state, so they skip the per-line order
-  assign new_ordered   = new_is_maint || (dreq_head.err == ERR_NONE);
+  assign new_ordered = new_is_maint || new_is_dma || (dreq_head.err == ERR_NONE);
+
+  // A woken DMA operation keeps the same rules, and after MAINT_PATIENCE cycles of being held
+  // back by them it goes anyway, so that a direct stream cannot keep it in the buffer.
+  logic [PATIENCE_W-1:0] replay_patience_r;
+  logic                  replay_is_dma;
+  logic                  replay_dma_held;
+  logic                  replay_urgent;
+
+  assign replay_is_dma = is_dma(replay_kind);
+  assign replay_urgent = (replay_patience_r == PATIENCE_LIMIT);
+  assign replay_dma_held = replay_is_dma && ((!dma_pass && !replay_urgent) || (is_partial_write(
+      replay_kind, replay_req.dma.full
+  ) && partial_recent));
 
   // Candidate checks
   logic fill_held;
@@ -502,8 +656,12 @@ module fel_ingress
   // operation past its patience. The write passes always drain, so the wait is bounded.
   assign replay_way_wait = replay_valid && replay_by_way && replay_held;
   assign new_way_wait = new_is_maint && maint_urgent && new_by_way && new_held;
-  assign replay_fenced = new_way_wait && is_rmw(replay_kind, replay_req.op, replay_req.err);
-  assign new_fenced = replay_way_wait && is_rmw(new_kind, new_req.op, new_req.err);
+  assign replay_fenced = new_way_wait && is_rmw(
+      replay_kind, replay_req.op, replay_req.err, replay_req.dma.full
+  );
+  assign new_fenced = replay_way_wait && is_rmw(
+      new_kind, new_req.op, new_req.err, new_req.dma.full
+  );
 
   // Fills start at least BEATS cycles apart, because the miss tracker has one fill read port and
   // a fill reads one beat a cycle through its bank wave.
@@ -521,7 +679,7 @@ module fel_ingress
                 && !(|fill_gap_r);
   assign clnup_ok = run && clnup_valid && !clnup_held;
   assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held
-                  && !replay_fenced;
+                  && !replay_fenced && !replay_dma_held;
   assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
   assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
                   && !slot_reserved && !new_held && !new_fenced;
@@ -558,7 +716,7 @@ module fel_ingress
       grant_replay = 1'b1;
     end else if (clnup_ok && !clnup_yield) begin
       grant_clnup = 1'b1;
-    end else if (new_ok && new_is_maint && maint_urgent) begin
+    end else if (new_ok && new_urgent) begin
       grant_new = 1'b1;
     end else if (replay_ok) begin
       grant_replay = 1'b1;
@@ -567,15 +725,18 @@ module fel_ingress
     end
   end
 
-  assign o_fill_ready  = grant_fill;
-  assign clnup_pop     = grant_clnup;
-  assign replay_issue  = grant_replay;
-  assign alloc_valid   = grant_new || new_park;
-  assign alloc_park    = new_park;
-  assign dreq_pop      = alloc_valid && !new_is_maint;
-  assign maint_grant   = alloc_valid && new_is_maint;
-  assign o_maint_ready = maint_grant && !maint_is_scrub;
-  assign scrub_pop     = maint_grant && maint_is_scrub;
+  assign o_fill_ready   = grant_fill;
+  assign clnup_pop      = grant_clnup;
+  assign replay_issue   = grant_replay;
+  assign alloc_valid    = grant_new || new_park;
+  assign alloc_park     = new_park;
+  assign dreq_pop       = alloc_valid && !new_is_maint && !new_is_dma;
+  assign maint_grant    = alloc_valid && new_is_maint;
+  assign dma_grant      = alloc_valid && new_is_dma;
+  assign o_dma_rd_ready = dma_grant && !dma_pick_wr;
+  assign o_dma_wr_ready = dma_grant && dma_pick_wr;
+  assign o_maint_ready  = maint_grant && !maint_is_scrub;
+  assign scrub_pop      = maint_grant && maint_is_scrub;
 
   // Operation into P0
   always_comb begin
@@ -618,6 +779,8 @@ module fel_ingress
   // Fairness counters
   logic [BURST_W-1:0]    burst_nxt;
   logic [PATIENCE_W-1:0] patience_nxt;
+  logic [PATIENCE_W-1:0] dma_patience_nxt;
+  logic [PATIENCE_W-1:0] replay_patience_nxt;
 
   always_comb begin
     burst_nxt = burst_r;
@@ -632,6 +795,20 @@ module fel_ingress
       patience_nxt = '0;
     end else if (!maint_urgent) begin
       patience_nxt = patience_r + 1'b1;
+    end
+
+    dma_patience_nxt = dma_patience_r;
+    if (!dma_cand || dma_grant) begin
+      dma_patience_nxt = '0;
+    end else if (!dma_urgent) begin
+      dma_patience_nxt = dma_patience_r + 1'b1;
+    end
+
+    replay_patience_nxt = replay_patience_r;
+    if (!replay_valid || !replay_is_dma || grant_replay) begin
+      replay_patience_nxt = '0;
+    end else if (!replay_urgent) begin
+      replay_patience_nxt = replay_patience_r + 1'b1;
     end
   end
 
@@ -654,7 +831,8 @@ module fel_ingress
       end
       issued_r <= {issued_r[HISTORY_N-2:0], o_op_valid};
       issued_rmw_r <= {
-        issued_rmw_r[WAY_HISTORY_N-2:0], o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err)
+        issued_rmw_r[WAY_HISTORY_N-2:0],
+        o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full)
       };
       issued_line_r[0] <= o_op.req.line;
       for (int unsigned k = 1; k < WAY_HISTORY_N; k++) begin
@@ -679,6 +857,41 @@ module fel_ingress
     late_line_r[0] <= o_op.req.line;
     for (int unsigned k = 1; k < LATE_HISTORY_N; k++) begin
       late_line_r[k] <= late_line_r[k-1];
+    end
+  end
+
+  // DMA rule and cap state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_patience_r    <= '0;
+      replay_patience_r <= '0;
+      dma_turn_wr_r     <= 1'b0;
+      head_first_r      <= 1'b1;
+      partial_r         <= '0;
+      rd_at_cap_r       <= 1'b0;
+      rd_near_cap_r     <= 1'b0;
+      wr_at_cap_r       <= 1'b0;
+      wr_near_cap_r     <= 1'b0;
+      dma_at_cap_r      <= 1'b0;
+      dma_near_cap_r    <= 1'b0;
+      rd_taken_r        <= 1'b0;
+      wr_taken_r        <= 1'b0;
+    end else begin
+      dma_patience_r    <= dma_patience_nxt;
+      replay_patience_r <= replay_patience_nxt;
+      if (dma_grant) begin
+        dma_turn_wr_r <= !dma_pick_wr;
+      end
+      head_first_r <= !dreq_valid || dreq_pop;
+      partial_r <= {partial_r[0], o_op_valid && is_partial_write(o_op.kind, o_op.req.dma.full)};
+      rd_at_cap_r <= rd_count >= DMA_COUNT_W'(DMA_RD_WAIT_MAX);
+      rd_near_cap_r <= rd_count >= DMA_COUNT_W'(DMA_RD_WAIT_MAX - 1);
+      wr_at_cap_r <= wr_count >= DMA_COUNT_W'(DMA_WR_WAIT_MAX);
+      wr_near_cap_r <= wr_count >= DMA_COUNT_W'(DMA_WR_WAIT_MAX - 1);
+      dma_at_cap_r <= dma_count >= DMA_COUNT_W'(DMA_WAIT_MAX);
+      dma_near_cap_r <= dma_count >= DMA_COUNT_W'(DMA_WAIT_MAX - 1);
+      rd_taken_r <= o_dma_rd_ready;
+      wr_taken_r <= o_dma_wr_ready;
     end
   end
 
@@ -721,7 +934,7 @@ module fel_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (grant_new && replay_way_wait) || (grant_replay && new_way_wait)
     |-> !is_rmw(
-      o_op.kind, o_op.req.op, o_op.req.err
+      o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
   ))
   else $error("fel_ingress: RMW issued while a way operation waits out its set's write passes");
 
@@ -760,6 +973,53 @@ module fel_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
   else $error("fel_ingress: second flit of a write from another request");
+
+  a_dma_rd_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_rd_ready |-> i_dma_rd_valid)
+  else $error("fel_ingress: DMA read taken without an offer");
+
+  a_dma_wr_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_wr_ready |-> i_dma_wr_valid)
+  else $error("fel_ingress: DMA write taken without an offer");
+
+  a_dma_rd_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_rd_valid && !o_dma_rd_ready |=> i_dma_rd_valid && $stable(
+      i_dma_rd_line
+  ) && $stable(
+      i_dma_rd_slot
+  ))
+  else $error("fel_ingress: DMA read offer dropped or changed before it was taken");
+
+  a_dma_wr_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_wr_valid && !o_dma_wr_ready |=> i_dma_wr_valid && $stable(
+      i_dma_wr_line
+  ) && $stable(
+      i_dma_wr_slot
+  ) && $stable(
+      i_dma_wr_full
+  ))
+  else $error("fel_ingress: DMA write offer dropped or changed before it was taken");
+
+  a_dma_caps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_count <= DMA_COUNT_W'(DMA_RD_WAIT_MAX) && wr_count <= DMA_COUNT_W'(DMA_WR_WAIT_MAX)
+    && dma_count <= DMA_COUNT_W'(DMA_WAIT_MAX))
+  else $error("fel_ingress: DMA operations hold more wait slots than their caps");
+
+  a_dma_partial_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_partial_write(
+      o_op.kind, o_op.req.dma.full
+  ) |-> !partial_recent)
+  else $error("fel_ingress: partial DMA writes less than three cycles apart");
+
+  a_dma_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_dma(
+      o_op.kind
+  ) && dreq_ready_head |-> (head_first_r && !reserved_soon) || (grant_new && dma_urgent) ||
+      (grant_replay && replay_urgent))
+  else $error("fel_ingress: DMA operation entered P0 ahead of a waiting direct request");
 
   a_maint_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)

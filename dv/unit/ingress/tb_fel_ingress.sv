@@ -108,6 +108,15 @@ module tb_fel_ingress;
   set_way_t   [WAIT_N-1:0] kept;
   set_way_t    filled;
   logic        idle;
+  logic        dma_rd_valid;
+  logic        dma_rd_ready;
+  line_t       dma_rd_line;
+  rbuf_idx_t   dma_rd_slot;
+  logic        dma_wr_valid;
+  logic        dma_wr_ready;
+  line_t       dma_wr_line;
+  wbuf_idx_t   dma_wr_slot;
+  logic        dma_wr_full;
 
   fel_ingress dut (
       .i_clk             (clk),
@@ -132,6 +141,15 @@ module tb_fel_ingress;
       .i_scrub_valid     (scrub_valid),
       .i_scrub_line      (scrub_line),
       .o_scrub_drop      (scrub_drop),
+      .i_dma_rd_valid    (dma_rd_valid),
+      .o_dma_rd_ready    (dma_rd_ready),
+      .i_dma_rd_line     (dma_rd_line),
+      .i_dma_rd_slot     (dma_rd_slot),
+      .i_dma_wr_valid    (dma_wr_valid),
+      .o_dma_wr_ready    (dma_wr_ready),
+      .i_dma_wr_line     (dma_wr_line),
+      .i_dma_wr_slot     (dma_wr_slot),
+      .i_dma_wr_full     (dma_wr_full),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -1670,6 +1688,13 @@ module tb_fel_ingress;
     wpass_done_valid <= 1'b0;
     wpass_done_set   <= '0;
     filled           <= '0;
+    dma_rd_valid     <= 1'b0;
+    dma_rd_line      <= '0;
+    dma_rd_slot      <= '0;
+    dma_wr_valid     <= 1'b0;
+    dma_wr_line      <= '0;
+    dma_wr_slot      <= '0;
+    dma_wr_full      <= 1'b0;
   endtask
 
   // Reset, then the array clear with i_ready low
