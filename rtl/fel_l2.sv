@@ -301,6 +301,12 @@ module fel_l2
   );
 
   // Ingress
+  // The DMA units are not yet in the top, so their offers are held low
+  // verilator lint_off UNUSEDSIGNAL
+  logic dma_rd_ready;
+  logic dma_wr_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
   fel_ingress u_ingress (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -324,6 +330,15 @@ module fel_l2
       .i_scrub_valid     (scrub_valid),
       .i_scrub_line      (scrub_line),
       .o_scrub_drop      (scrub_drop),
+      .i_dma_rd_valid    (1'b0),
+      .o_dma_rd_ready    (dma_rd_ready),
+      .i_dma_rd_line     ('0),
+      .i_dma_rd_slot     ('0),
+      .i_dma_wr_valid    (1'b0),
+      .o_dma_wr_ready    (dma_wr_ready),
+      .i_dma_wr_line     ('0),
+      .i_dma_wr_slot     ('0),
+      .i_dma_wr_full     (1'b0),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
