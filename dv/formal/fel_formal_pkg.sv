@@ -81,6 +81,13 @@ package fel_formal_pkg;
     logic        filled_valid;
     set_t        filled_set;
     way_t        filled_way;
+    logic        dma_rd_valid;
+    line_t       dma_rd_line;
+    rbuf_idx_t   dma_rd_slot;
+    logic        dma_wr_valid;
+    line_t       dma_wr_line;
+    wbuf_idx_t   dma_wr_slot;
+    logic        dma_wr_full;
   } ingress_free_t;
 
   // Wait buffer inside the ingress, with the pipeline's outcome as a free choice

@@ -11,3 +11,6 @@
 +define+FEL_RSP_SLOTS=2
 +define+FEL_TID_W=2
 +define+FEL_RSV_TIMEOUT=16
++define+FEL_DMA_WAIT_MAX=1
++define+FEL_DMA_RD_WAIT_MAX=1
++define+FEL_DMA_WR_WAIT_MAX=1
