@@ -2,8 +2,8 @@
 //
 // Every input of the ingress is free. The harness reassembles the accepted request flits and
 // queues the accepted cleanups on its own, by the interface's rules, and checks that every
-// request reaches the wait buffer and every cleanup reaches P0 exactly once, in order and
-// unchanged. The proof takes request flits as the network delivers them, a fixed slice id, flush
+// request and every DMA offer reaches the wait buffer and every cleanup reaches P0 exactly once,
+// in order and unchanged. DMA offers are held until taken, as the DMA units hold them. The proof takes request flits as the network delivers them, a fixed slice id, flush
 // operations as the walker builds them, and the pipeline as a two-cycle delay from P0 to the P2
 // outcome of every slotted operation. Simulation also folds the fill, credit and P2 decision
 // inputs, which the ingress's own assertions check.
@@ -298,6 +298,51 @@ module fel_ingress_formal
   assign filled.set   = i_free.filled_set;
   assign filled.way   = i_free.filled_way;
 
+  // DMA offers, held until taken
+  logic      dma_rd_valid;
+  logic      dma_rd_ready;
+  line_t     dma_rd_line;
+  rbuf_idx_t dma_rd_slot;
+  logic      dma_rd_held_r;
+  line_t     dma_rd_line_r;
+  rbuf_idx_t dma_rd_slot_r;
+  logic      dma_wr_valid;
+  logic      dma_wr_ready;
+  line_t     dma_wr_line;
+  wbuf_idx_t dma_wr_slot;
+  logic      dma_wr_full;
+  logic      dma_wr_held_r;
+  line_t     dma_wr_line_r;
+  wbuf_idx_t dma_wr_slot_r;
+  logic      dma_wr_full_r;
+
+  assign dma_rd_valid = dma_rd_held_r || i_free.dma_rd_valid;
+  assign dma_rd_line = dma_rd_held_r ? dma_rd_line_r : narrowed(
+      i_free.narrow, i_free.dma_rd_line, slice_r
+  );
+  assign dma_rd_slot = dma_rd_held_r ? dma_rd_slot_r : i_free.dma_rd_slot;
+  assign dma_wr_valid = dma_wr_held_r || i_free.dma_wr_valid;
+  assign dma_wr_line = dma_wr_held_r ? dma_wr_line_r : narrowed(
+      i_free.narrow, i_free.dma_wr_line, slice_r
+  );
+  assign dma_wr_slot = dma_wr_held_r ? dma_wr_slot_r : i_free.dma_wr_slot;
+  assign dma_wr_full = dma_wr_held_r ? dma_wr_full_r : i_free.dma_wr_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_rd_held_r <= 1'b0;
+      dma_wr_held_r <= 1'b0;
+    end else begin
+      dma_rd_held_r <= dma_rd_valid && !dma_rd_ready;
+      dma_wr_held_r <= dma_wr_valid && !dma_wr_ready;
+    end
+    dma_rd_line_r <= dma_rd_line;
+    dma_rd_slot_r <= dma_rd_slot;
+    dma_wr_line_r <= dma_wr_line;
+    dma_wr_slot_r <= dma_wr_slot;
+    dma_wr_full_r <= dma_wr_full;
+  end
+
   // ---------------------------------------------------------------------
   // Ingress
   // ---------------------------------------------------------------------
@@ -330,6 +375,15 @@ module fel_ingress_formal
       .i_scrub_valid     (scrub_valid),
       .i_scrub_line      (narrowed(i_free.narrow, i_free.scrub_line, slice_r)),
       .o_scrub_drop      (),
+      .i_dma_rd_valid    (dma_rd_valid),
+      .o_dma_rd_ready    (dma_rd_ready),
+      .i_dma_rd_line     (dma_rd_line),
+      .i_dma_rd_slot     (dma_rd_slot),
+      .i_dma_wr_valid    (dma_wr_valid),
+      .o_dma_wr_ready    (dma_wr_ready),
+      .i_dma_wr_line     (dma_wr_line),
+      .i_dma_wr_slot     (dma_wr_slot),
+      .i_dma_wr_full     (dma_wr_full),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid_r),
@@ -421,6 +475,53 @@ module fel_ingress_formal
       req_queue_right = req_queue_right && (req_count_r <= REQ_COUNT_W'(k) ||
           (req_t'(u_ingress.u_dreq_queue.store_r[u_ingress.u_dreq_queue.head_r + 1'(k)]) ==
            req_queue_r[k] && request_formed(OPK_REQ, req_queue_r[k])));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DMA offers from the units to a wait slot
+  // ---------------------------------------------------------------------
+  // Every taken offer is given a slot in the same cycle, as the operation the offer names, and
+  // parks at once or enters P0 with that slot. Nothing else is given a slot as a DMA operation.
+  logic     dma_rd_take;
+  logic     dma_wr_take;
+  logic     dma_rd_slotted;
+  logic     dma_wr_slotted;
+  req_t     dma_expected;
+  logic     dma_once;
+  logic     dma_to_slot;
+  account_t dma_in_r;
+  account_t dma_slotted_r;
+
+  assign dma_rd_take    = dma_rd_valid && dma_rd_ready;
+  assign dma_wr_take    = dma_wr_valid && dma_wr_ready;
+  assign dma_rd_slotted = u_ingress.alloc_valid && u_ingress.new_kind == OPK_DMA_RD;
+  assign dma_wr_slotted = u_ingress.alloc_valid && u_ingress.new_kind == OPK_DMA_WR;
+
+  always_comb begin
+    dma_expected = '0;
+    if (dma_wr_take) begin
+      dma_expected.line     = dma_wr_line;
+      dma_expected.dma.slot = DMA_SLOT_W'(dma_wr_slot);
+      dma_expected.dma.full = dma_wr_full;
+    end else begin
+      dma_expected.line     = dma_rd_line;
+      dma_expected.dma.slot = DMA_SLOT_W'(dma_rd_slot);
+    end
+    dma_once = dma_rd_take == dma_rd_slotted && dma_wr_take == dma_wr_slotted;
+    dma_to_slot = !(dma_rd_take || dma_wr_take) || (u_ingress.new_req == dma_expected &&
+        u_ingress.slot_free && (u_ingress.alloc_park || (op_valid && op.has_slot &&
+        op.slot == u_ingress.free_slot && op.req == dma_expected &&
+        op.kind == (dma_wr_take ? OPK_DMA_WR : OPK_DMA_RD))));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_in_r      <= '0;
+      dma_slotted_r <= '0;
+    end else begin
+      dma_in_r      <= dma_in_r + account_t'(dma_rd_take) + account_t'(dma_wr_take);
+      dma_slotted_r <= dma_slotted_r + account_t'(dma_rd_slotted) + account_t'(dma_wr_slotted);
     end
   end
 
@@ -542,7 +643,7 @@ module fel_ingress_formal
         end
       end
       slot_formed[i] = !u_ingress.u_wait.used[i] ||
-          (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} &&
+          (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB, OPK_DMA_RD, OPK_DMA_WR} &&
            request_formed(u_ingress.u_wait.kind_r[i], u_ingress.u_wait.req_r[i]));
     end
   end
@@ -569,6 +670,9 @@ module fel_ingress_formal
       a_ingress_slot_formed : assert (slot_formed == '1);
       a_ingress_carried_once : assert (carried_once == '1);
       a_ingress_age_order : assert (order_right == '1);
+      a_ingress_dma_once : assert (dma_once);
+      a_ingress_dma_to_slot : assert (dma_to_slot);
+      a_ingress_dma_count : assert (dma_in_r == dma_slotted_r);
     end
   end
 
@@ -583,6 +687,10 @@ module fel_ingress_formal
       c_ingress_first_flit_behind : cover (pending_r && u_ingress.u_dreq_queue.o_valid);
       c_ingress_clnup_queue_full : cover (u_ingress.u_clnup_queue.o_full);
       c_ingress_full_queued : cover (full_queued);
+      c_ingress_dma_rd_slotted : cover (dma_rd_take && !u_ingress.alloc_park);
+      c_ingress_dma_wr_parked : cover (dma_wr_take && u_ingress.alloc_park);
+      c_ingress_dma_both_offered : cover (dma_rd_take && dma_wr_valid);
+      c_ingress_dma_capped : cover (dma_wr_valid && u_ingress.dma_at_cap_r);
     end
   end
 `else
@@ -643,6 +751,18 @@ module fel_ingress_formal
   a_ingress_age_order :
   assert property (@(posedge i_clk) disable iff (!checking) order_right == '1)
   else $error("age matrix is not a strict order of the used slots");
+
+  a_ingress_dma_once :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_once)
+  else $error("DMA offer taken without a slot, or a DMA slot given without an offer");
+
+  a_ingress_dma_to_slot :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_to_slot)
+  else $error("DMA offer neither parked nor sent into P0 with its slot, or changed");
+
+  a_ingress_dma_count :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_in_r == dma_slotted_r)
+  else $error("DMA offers taken and DMA slots given differ");
 `endif
 
 endmodule

@@ -39,7 +39,14 @@ module fel_issue_formal
     input logic                   i_wb_free,
     input logic                   i_wpass_done_valid,
     input set_t                   i_wpass_done_set,
-    input fel_pipe_pkg::set_way_t i_filled
+    input fel_pipe_pkg::set_way_t i_filled,
+    input logic                   i_dma_rd_valid,
+    input line_t                  i_dma_rd_line,
+    input rbuf_idx_t              i_dma_rd_slot,
+    input logic                   i_dma_wr_valid,
+    input line_t                  i_dma_wr_line,
+    input wbuf_idx_t              i_dma_wr_slot,
+    input logic                   i_dma_wr_full
 );
 
   localparam slice_t SLICE = slice_t'(0);
@@ -105,6 +112,15 @@ module fel_issue_formal
       .i_scrub_valid     (i_scrub_valid),
       .i_scrub_line      (i_scrub_line),
       .o_scrub_drop      (),
+      .i_dma_rd_valid    (i_dma_rd_valid),
+      .o_dma_rd_ready    (),
+      .i_dma_rd_line     (i_dma_rd_line),
+      .i_dma_rd_slot     (i_dma_rd_slot),
+      .i_dma_wr_valid    (i_dma_wr_valid),
+      .o_dma_wr_ready    (),
+      .i_dma_wr_line     (i_dma_wr_line),
+      .i_dma_wr_slot     (i_dma_wr_slot),
+      .i_dma_wr_full     (i_dma_wr_full),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -201,20 +217,20 @@ module fel_issue_formal
     return req.err != ERR_NONE || (known && aligned);
   endfunction
 
-  logic              first_right;
-  logic              queue_shape;
-  logic              queue_right;
-  logic [WAIT_N-1:0] slots_right;
-  logic              op_right;
-  pipe_op_t          flush_expected;
-  logic              flush_right;
+  logic                  first_right;
+  logic                  queue_shape;
+  logic                  queue_right;
+  logic     [WAIT_N-1:0] slots_right;
+  logic                  op_right;
+  pipe_op_t              flush_expected;
+  logic                  flush_right;
 
   always_comb begin
-    flush_expected           = '0;
-    flush_expected.kind      = OPK_FLUSH;
-    flush_expected.req.line  = make_line('0, line_set(maint_op.req.line), SLICE);
+    flush_expected = '0;
+    flush_expected.kind = OPK_FLUSH;
+    flush_expected.req.line = make_line('0, line_set(maint_op.req.line), SLICE);
     flush_expected.maint_way = maint_op.maint_way;
-    flush_expected.by_way    = 1'b1;
+    flush_expected.by_way = 1'b1;
     flush_right = !maint_valid || maint_op == flush_expected;
 
     first_right = !u_ingress.first_valid_r || classified(u_ingress.first_r);
@@ -228,13 +244,13 @@ module fel_issue_formal
     end
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       slots_right[i] = !u_ingress.u_wait.used[i] ||
-          (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB} &&
+          (u_ingress.u_wait.kind_r[i] inside {OPK_REQ, OPK_FLUSH, OPK_SCRUB, OPK_DMA_RD, OPK_DMA_WR} &&
            (u_ingress.u_wait.kind_r[i] != OPK_REQ || classified(u_ingress.u_wait.req_r[i])) &&
-           (!u_ingress.u_wait.by_way_r[i] || u_ingress.u_wait.kind_r[i] == OPK_FLUSH));
+          (!u_ingress.u_wait.by_way_r[i] || u_ingress.u_wait.kind_r[i] == OPK_FLUSH));
     end
     op_right = !op_valid || (op.has_slot == !(op.kind inside {OPK_FILL, OPK_CLNUP}) &&
                              (op.kind != OPK_REQ || classified(op.req)) &&
-                             (!op.by_way || op.kind == OPK_FLUSH));
+        (!op.by_way || op.kind == OPK_FLUSH));
   end
 
   // ---------------------------------------------------------------------
@@ -273,6 +289,40 @@ module fel_issue_formal
   end
 
   // ---------------------------------------------------------------------
+  // DMA operations
+  // ---------------------------------------------------------------------
+  // DMA operations hold no more wait slots than their caps, and partial DMA writes enter P0 at
+  // least three cycles apart, new or replayed.
+  logic [1:0] partial_seen_r;
+  logic       partial_now;
+  logic       dma_caps_right;
+  logic       dma_spacing_right;
+
+  assign partial_now = op_valid && op.kind == OPK_DMA_WR && !op.req.dma.full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      partial_seen_r <= '0;
+    end else begin
+      partial_seen_r <= {partial_seen_r[0], partial_now};
+    end
+  end
+
+  always_comb begin
+    int unsigned reads;
+    int unsigned writes;
+    reads  = 0;
+    writes = 0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (u_ingress.u_wait.used[i] && u_ingress.u_wait.kind_r[i] == OPK_DMA_RD) reads++;
+      if (u_ingress.u_wait.used[i] && u_ingress.u_wait.kind_r[i] == OPK_DMA_WR) writes++;
+    end
+    dma_caps_right = reads <= DMA_RD_WAIT_MAX && writes <= DMA_WR_WAIT_MAX &&
+        reads + writes <= DMA_WAIT_MAX;
+    dma_spacing_right = !partial_now || partial_seen_r == '0;
+  end
+
+  // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
 `ifdef FORMAL
@@ -291,6 +341,8 @@ module fel_issue_formal
       a_issue_p0_slot : assert (p0_right);
       a_issue_credit_held : assert (credit_right);
       a_issue_fill_into_p0 : assert (fill_right);
+      a_issue_dma_caps : assert (dma_caps_right);
+      a_issue_dma_spacing : assert (dma_spacing_right);
     end
   end
 `endif

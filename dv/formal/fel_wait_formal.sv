@@ -160,6 +160,8 @@ module fel_wait_formal
       .o_hold            (),
       .o_hold_set        (),
       .o_kept            (kept),
+      .o_dma_rd_slots    (),
+      .o_dma_wr_slots    (),
       .o_busy            (busy)
   );
 
