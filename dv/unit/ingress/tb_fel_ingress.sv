@@ -1,4 +1,5 @@
-// Ingress unit testbench with a behavioural pipeline and a reference model of the wait buffer
+// Ingress unit testbench with a behavioural pipeline, a reference model of the wait buffer and
+// DMA offers checked against the issue rules of the DMA port
 module tb_fel_ingress;
   import fel_pkg::*;
   import fel_pipe_pkg::*;
@@ -18,6 +19,8 @@ module tb_fel_ingress;
   localparam longint QUEUE_LIMIT = 2000;
   localparam int CLEAR_CYCLES = 20;
   localparam int SCRUB_DEPTH = 4;
+  localparam int MAINT_PATIENCE = 32;
+  localparam longint OFFER_LIMIT = 3000;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
   // Model states of a request
@@ -32,21 +35,21 @@ module tb_fel_ingress;
 
   // Events of one cycle as the reference model sees them
   typedef struct {
-    bit    ctab_valid;
-    line_t ctab_line;
-    bit    ctab_way_valid;
-    set_t  ctab_way_set;
-    bit    full_valid;
-    bit    mshr_valid;
-    line_t mshr_line;
-    bit    wb_valid;
-    bit    wpass_valid;
-    set_t  wpass_set;
+    bit       ctab_valid;
+    line_t    ctab_line;
+    bit       ctab_way_valid;
+    set_t     ctab_way_set;
+    bit       full_valid;
+    bit       mshr_valid;
+    line_t    mshr_line;
+    bit       wb_valid;
+    bit       wpass_valid;
+    set_t     wpass_set;
     bit       keep_valid;
     set_t     keep_set;
     set_way_t fill;
     hold_t    drop;
-    set_t  drop_set;
+    set_t     drop_set;
   } tb_event_t;
 
   // Scheduled resource releases
@@ -68,55 +71,55 @@ module tb_fel_ingress;
   // -------------------------------------------------------------------------
   // Clock, reset and DUT
   // -------------------------------------------------------------------------
-  logic        clk;
-  logic        rst_n;
-  logic        ready;
-  logic        dreq_valid;
-  logic        dreq_ready;
-  dreq_flit_t  dreq_flit;
-  logic        clnup_valid;
-  logic        clnup_ready;
-  l1_id_t      clnup_src;
-  line_t       clnup_line;
-  line_t       full_line;
-  logic        full_queued;
-  logic        fill_valid;
-  logic        fill_ready;
-  fill_req_t   fill;
-  logic        maint_valid;
-  logic        maint_ready;
-  pipe_op_t    maint_op;
-  logic        scrub_valid;
-  line_t       scrub_line;
-  logic        scrub_drop;
-  logic        op_valid;
-  pipe_op_t    op;
-  logic        p2_valid;
-  p2_outcome_t p2;
-  logic        rsp_return;
-  logic        rsp_slot_free;
-  logic        ctab_free_valid;
-  line_t       ctab_free_line;
-  logic        ctab_free_full;
-  logic        mshr_free_valid;
-  line_t       mshr_free_line;
-  logic        wb_free;
-  logic        wpass_done_valid;
-  set_t        wpass_done_set;
-  hold_t       hold;
-  set_t        hold_set;
-  set_way_t   [WAIT_N-1:0] kept;
-  set_way_t    filled;
-  logic        idle;
-  logic        dma_rd_valid;
-  logic        dma_rd_ready;
-  line_t       dma_rd_line;
-  rbuf_idx_t   dma_rd_slot;
-  logic        dma_wr_valid;
-  logic        dma_wr_ready;
-  line_t       dma_wr_line;
-  wbuf_idx_t   dma_wr_slot;
-  logic        dma_wr_full;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     ready;
+  logic                     dreq_valid;
+  logic                     dreq_ready;
+  dreq_flit_t               dreq_flit;
+  logic                     clnup_valid;
+  logic                     clnup_ready;
+  l1_id_t                   clnup_src;
+  line_t                    clnup_line;
+  line_t                    full_line;
+  logic                     full_queued;
+  logic                     fill_valid;
+  logic                     fill_ready;
+  fill_req_t                fill;
+  logic                     maint_valid;
+  logic                     maint_ready;
+  pipe_op_t                 maint_op;
+  logic                     scrub_valid;
+  line_t                    scrub_line;
+  logic                     scrub_drop;
+  logic                     op_valid;
+  pipe_op_t                 op;
+  logic                     p2_valid;
+  p2_outcome_t              p2;
+  logic                     rsp_return;
+  logic                     rsp_slot_free;
+  logic                     ctab_free_valid;
+  line_t                    ctab_free_line;
+  logic                     ctab_free_full;
+  logic                     mshr_free_valid;
+  line_t                    mshr_free_line;
+  logic                     wb_free;
+  logic                     wpass_done_valid;
+  set_t                     wpass_done_set;
+  hold_t                    hold;
+  set_t                     hold_set;
+  set_way_t    [WAIT_N-1:0] kept;
+  set_way_t                 filled;
+  logic                     idle;
+  logic                     dma_rd_valid;
+  logic                     dma_rd_ready;
+  line_t                    dma_rd_line;
+  rbuf_idx_t                dma_rd_slot;
+  logic                     dma_wr_valid;
+  logic                     dma_wr_ready;
+  line_t                    dma_wr_line;
+  wbuf_idx_t                dma_wr_slot;
+  logic                     dma_wr_full;
 
   fel_ingress dut (
       .i_clk             (clk),
@@ -235,6 +238,22 @@ module tb_fel_ingress;
   int cov_scrub_merge;
   int cov_scrub_drop;
   int cov_scrub_beside_flush;
+  int cov_dma_rd_taken;
+  int cov_dma_wr_taken;
+  int cov_dma_partial;
+  int cov_dma_park;
+  int cov_dma_replay;
+  int cov_dma_pass_first;
+  int cov_dma_held_reserved;
+  int cov_dma_urgent;
+  int cov_dma_replay_urgent;
+  int cov_dma_alternate;
+  int cov_dma_rd_cap;
+  int cov_dma_wr_cap;
+  int cov_dma_total_cap;
+  int cov_dma_fenced;
+  int cov_dma_spacing_block;
+  int cov_maint_behind_dma;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -256,30 +275,45 @@ module tb_fel_ingress;
   // Requests
   // -------------------------------------------------------------------------
   int          uid_next;
-  req_t        exp_req        [ UID_N];
-  bit          is_maint       [ UID_N];
-  bit          ordered        [ UID_N];
-  bit          by_way_of      [ UID_N];
-  way_t        way_of         [ UID_N];
-  longint      accept_cycle   [ UID_N];
-  mstate_e     st             [ UID_N];
-  bit          follow         [ UID_N];
-  wait_class_e wcls           [ UID_N];
-  line_t       key            [ UID_N];
-  hold_t       tok            [ UID_N];
-  int          age            [ UID_N];
-  longint      ready_since    [ UID_N];
-  int          slot_of        [ UID_N];
-  int          uid_of_tag     [int];
+  int          req_line_base;
+  bit          reads_only;
+  int          req_line_n;
+  int          dma_line_base;
+  int          dma_line_n;
+  req_t        exp_req          [     UID_N];
+  bit          is_maint         [     UID_N];
+  bit          ordered          [     UID_N];
+  bit          by_way_of        [     UID_N];
+  way_t        way_of           [     UID_N];
+  longint      accept_cycle     [     UID_N];
+  mstate_e     st               [     UID_N];
+  bit          follow           [     UID_N];
+  wait_class_e wcls             [     UID_N];
+  line_t       key              [     UID_N];
+  hold_t       tok              [     UID_N];
+  int          age              [     UID_N];
+  longint      ready_since      [     UID_N];
+  int          slot_of          [     UID_N];
+  int          uid_of_tag       [int];
   int          age_next;
-  int          slot_owner     [WAIT_N];
-  int          buffer         [     $];
-  int          accepted       [     $];
+  int          slot_owner       [    WAIT_N];
+  int          buffer           [         $];
+  int          accepted         [         $];
   set_t        hold_set_model;
-  tb_event_t   history        [     3];
+  tb_event_t   history          [         3];
   // A way freed by the coherence table counts one cycle after the free
   bit          ctab_way_valid_q;
   set_t        ctab_way_set_q;
+
+  // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
+  // wait for the ingress, head first
+  bit          is_dma_op        [     UID_N];
+  bit          dma_write_of     [     UID_N];
+  longint      offer_since      [     UID_N];
+  int          dma_rd_owner     [DMA_RBUF_N];
+  int          dma_wr_owner     [DMA_WBUF_N];
+  int          dma_rd_q         [         $];
+  int          dma_wr_q         [         $];
 
   function automatic int tag_of(l1_id_t src, tid_t tid);
     return int'(src) * 256 + int'(tid);
@@ -314,7 +348,7 @@ module tb_fel_ingress;
     uid       = uid_next++;
     kind      = rnd(100);
     variant   = rnd(100);
-    addr      = {pool_line(rnd(LINE_N)), 6'(rnd(64))};
+    addr      = {pool_line(req_line_base + rnd(req_line_n)), 6'(rnd(64))};
     flit      = '0;
     flit.src  = l1_id_t'(uid % SRC_N);
     flit.tid  = tid_t'((uid / SRC_N) % 256);
@@ -323,6 +357,10 @@ module tb_fel_ingress;
     flit.be   = be_t'({rnd(65536)});
     flit.data = {rnd(32'hffff_ffff), rnd(32'hffff_ffff), rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
     two       = 1'b0;
+    if (reads_only) begin
+      kind    = 0;
+      variant = 99;
+    end
     if (kind < 40) begin
       flit.op = DREQ_RD;
     end else if (kind < 75) begin
@@ -385,6 +423,7 @@ module tb_fel_ingress;
 
     exp_req[uid]                         = req;
     is_maint[uid]                        = 1'b0;
+    is_dma_op[uid]                       = 1'b0;
     ordered[uid]                         = (req.err == ERR_NONE);
     by_way_of[uid]                       = 1'b0;
     way_of[uid]                          = '0;
@@ -415,6 +454,7 @@ module tb_fel_ingress;
     maint_uid_q.push_back(uid);
     exp_req[uid]                                     = maint.req;
     is_maint[uid]                                    = 1'b1;
+    is_dma_op[uid]                                   = 1'b0;
     ordered[uid]                                     = 1'b1;
     by_way_of[uid]                                   = maint.by_way;
     way_of[uid]                                      = maint.maint_way;
@@ -441,8 +481,64 @@ module tb_fel_ingress;
     item.line         = pool_line(rnd(LINE_N));
     item.way          = way_t'(rnd(WAYS));
     item.target_valid = MSHR_TARGETS'(rnd(16));
+    item.dma_rows     = {rnd(32'hffff_ffff)};
+    item.install      = '{valid: rnd(2) != 0, slot: wbuf_idx_t'(rnd(DMA_WBUF_N))};
     fill_q.push_back(item);
   endtask
+
+  // A DMA read or write on a free buffer slot of its unit. Its line comes from its own part of the
+  // pool, which the DMA-only tests keep apart from the direct requests.
+  task automatic make_dma(bit write, int full_percent, int line_index = -1);
+    int   uid;
+    int   slot;
+    int   free_n;
+    req_t req;
+    free_n = 0;
+    for (int k = 0; k < (write ? DMA_WBUF_N : DMA_RBUF_N); k++) begin
+      if ((write ? dma_wr_owner[k] : dma_rd_owner[k]) < 0) free_n++;
+    end
+    if (free_n == 0) return;
+    slot   = -1;
+    free_n = rnd(free_n);
+    for (int k = 0; k < (write ? DMA_WBUF_N : DMA_RBUF_N); k++) begin
+      if ((write ? dma_wr_owner[k] : dma_rd_owner[k]) < 0) begin
+        if (free_n == 0 && slot < 0) slot = k;
+        free_n--;
+      end
+    end
+    uid = uid_next++;
+    req = '0;
+    req.line = pool_line((line_index >= 0) ? line_index : dma_line_base + rnd(dma_line_n));
+    req.dma.slot = DMA_SLOT_W'(slot);
+    req.dma.full = write && chance(full_percent);
+    exp_req[uid] = req;
+    is_maint[uid] = 1'b0;
+    is_dma_op[uid] = 1'b1;
+    dma_write_of[uid] = write;
+    ordered[uid] = 1'b1;
+    by_way_of[uid] = 1'b0;
+    way_of[uid] = '0;
+    st[uid] = M_SENT;
+    offer_since[uid] = -1;
+    if (write) begin
+      dma_wr_owner[slot] = uid;
+      dma_wr_q.push_back(uid);
+    end else begin
+      dma_rd_owner[slot] = uid;
+      dma_rd_q.push_back(uid);
+    end
+  endtask
+
+  // The uid of a slotted operation in P0, from its own identity rather than its wait slot, but for
+  // scrubs, which carry only a line
+  function automatic int uid_of_op(pipe_op_t item);
+    int tag;
+    if (item.kind == OPK_SCRUB) return slot_owner[item.slot];
+    if (item.kind == OPK_DMA_RD) return dma_rd_owner[rbuf_idx_t'(item.req.dma.slot)];
+    if (item.kind == OPK_DMA_WR) return dma_wr_owner[wbuf_idx_t'(item.req.dma.slot)];
+    tag = tag_of(item.req.src, item.req.tid);
+    return uid_of_tag.exists(tag) ? uid_of_tag[tag] : -1;
+  endfunction
 
   task automatic make_cleanup();
     clnup_src_q.push_back(l1_id_t'(rnd(L1_COUNT)));
@@ -529,6 +625,22 @@ module tb_fel_ingress;
     return free - ((held && !holder) ? 1 : 0) > 0;
   endfunction
 
+  // How P2 decides: at random, every operation leaves, DMA operations park under a lock held
+  // until hold_until while direct ones leave, or only DMA operations decide at random
+  typedef enum int {
+    P2_RANDOM,
+    P2_LEAVE,
+    P2_HOLD_DMA,
+    P2_DMA_RANDOM
+  } p2_mode_e;
+
+  p2_mode_e p2_mode;
+  longint   hold_until;
+
+  function automatic bit dma_kind(op_kind_e kind);
+    return kind == OPK_DMA_RD || kind == OPK_DMA_WR;
+  endfunction
+
   // P2 decision of the behavioural pipeline for a slotted operation
   task automatic decide_p2(stage_t stage);
     pipe_op_t    item;
@@ -554,6 +666,15 @@ module tb_fel_ingress;
 
     if (item.kind == OPK_REQ && item.req.err != ERR_NONE) begin
       park = 1'b0;
+    end else if (p2_mode == P2_LEAVE || (p2_mode != P2_RANDOM && !dma_kind(item.kind))) begin
+      park = 1'b0;
+    end else if (p2_mode == P2_HOLD_DMA && !stage.locked) begin
+      park   = 1'b1;
+      wclass = WAIT_LINE;
+      pool_ctab--;
+      lock_line(item.req.line);
+      schedule(ctab_release, item.req.line, set);
+      ctab_release[$].due = hold_until;
     end else if (stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
@@ -786,7 +907,7 @@ module tb_fel_ingress;
   endfunction
 
   function automatic bit rmw_op(pipe_op_t item);
-    return item.kind == OPK_SCRUB
+    return item.kind == OPK_SCRUB || (item.kind == OPK_DMA_WR && !item.req.dma.full)
         || (item.kind == OPK_REQ && item.req.err == ERR_NONE
             && item.req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
   endfunction
@@ -802,6 +923,108 @@ module tb_fel_ingress;
       if (rmw_hist[k] && !by_way && k <= RMW_WAVE_GAP && line_hist[k] == line) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // What the DMA rules read at the start of a cycle: whether a direct request waits at the head
+  // with a credit and a free slot, whether this is its first cycle there, whether one of the next
+  // two cycles is reserved for a write wave, and the partial DMA writes of the last two cycles
+  int prev_head_uid;
+  longint head_since;
+  bit head_clean;
+  bit latency_check;
+  int max_head_latency;
+  int cov_head_latency_two;
+  longint max_offer_wait;
+  longint partial_cycles[$];
+  bit m_head_ready;
+  bit m_head_first;
+  bit m_reserved_soon;
+  bit m_partial_recent;
+  bit m_offer_patient;
+  bit m_replay_patient;
+  int m_rd_count;
+  int m_wr_count;
+  int m_rd_count_last;
+  int m_wr_count_last;
+  bit partial_hist[2];
+  longint last_dma_take;
+  longint maint_since;
+  int last_dma_kind;
+  int max_rd_count;
+  int max_wr_count;
+  int max_dma_count;
+
+  function automatic void dma_view();
+    bit free_slot;
+    free_slot = 1'b0;
+    for (int k = 0; k < WAIT_N; k++) if (slot_owner[k] < 0) free_slot = 1'b1;
+    m_head_ready  = accepted.size() > 0 && free_slot && credits_out < RSP_SLOTS;
+    m_head_first  = accepted.size() > 0 && accepted[0] != prev_head_uid;
+    prev_head_uid = (accepted.size() > 0) ? accepted[0] : -1;
+    if (m_head_first) begin
+      head_since = cycle;
+      head_clean = 1'b1;
+    end
+    head_clean = head_clean && m_head_ready;
+    m_reserved_soon = rmw_hist[RMW_WAVE_GAP-2] || rmw_hist[RMW_WAVE_GAP-3];
+    m_partial_recent = partial_hist[0] || partial_hist[1];
+    m_offer_patient = dma_offer_patient();
+    m_replay_patient = dma_replay_patient();
+    m_rd_count_last = m_rd_count;
+    m_wr_count_last = m_wr_count;
+    m_rd_count = 0;
+    m_wr_count = 0;
+    foreach (buffer[k]) begin
+      if (is_dma_op[buffer[k]] && !dma_write_of[buffer[k]]) m_rd_count++;
+      if (is_dma_op[buffer[k]] && dma_write_of[buffer[k]]) m_wr_count++;
+    end
+  endfunction
+
+  // May a DMA operation enter P0 ahead of the direct head by the rules alone
+  function automatic bit dma_rules_pass();
+    return !m_head_ready || (m_head_first && !m_reserved_soon);
+  endfunction
+
+  // Has some DMA offer waited out MAINT_PATIENCE cycles since the last DMA offer was taken
+  function automatic bit dma_offer_patient();
+    bit waited;
+    waited = 1'b0;
+    if (dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] >= 0
+        && cycle - offer_since[dma_rd_q[0]] >= MAINT_PATIENCE) begin
+      waited = 1'b1;
+    end
+    if (dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] >= 0
+        && cycle - offer_since[dma_wr_q[0]] >= MAINT_PATIENCE) begin
+      waited = 1'b1;
+    end
+    return waited && cycle - last_dma_take >= MAINT_PATIENCE;
+  endfunction
+
+  // Has some woken DMA operation waited MAINT_PATIENCE cycles
+  function automatic bit dma_replay_patient();
+    foreach (buffer[k]) begin
+      if (is_dma_op[buffer[k]] && st[buffer[k]] == M_READY
+          && cycle - ready_since[buffer[k]] >= MAINT_PATIENCE) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An offer that is a candidate whatever the cap counts lag: its kind and the total are two or
+  // more below their caps in this cycle and the last, and a partial write is not too close
+  function automatic bit clear_candidate(bit write);
+    int kind_now;
+    int kind_last;
+    int cap;
+    kind_now  = write ? m_wr_count : m_rd_count;
+    kind_last = write ? m_wr_count_last : m_rd_count_last;
+    cap       = write ? DMA_WR_WAIT_MAX : DMA_RD_WAIT_MAX;
+    if (write ? dma_wr_valid !== 1'b1 : dma_rd_valid !== 1'b1) return 1'b0;
+    if (write && !dma_wr_full && m_partial_recent) return 1'b0;
+    return kind_now + 2 <= cap && kind_last + 2 <= cap
+        && m_rd_count + m_wr_count + 2 <= DMA_WAIT_MAX
+        && m_rd_count_last + m_wr_count_last + 2 <= DMA_WAIT_MAX;
   endfunction
 
   // One cycle of the reference model, on the values the DUT saw in this cycle
@@ -841,9 +1064,16 @@ module tb_fel_ingress;
       expect_way  = expect_kept ? way_of[slot_owner[k]] : '0;
       if (kept[k].valid !== expect_kept ||
           (expect_kept && (kept[k].set !== expect_set || kept[k].way !== expect_way))) begin
-        fail($sformatf("kept way of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d", k,
-                       kept[k].valid, kept[k].set, kept[k].way, expect_kept, expect_set,
-                       expect_way));
+        fail($sformatf(
+             "kept way of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d",
+             k,
+             kept[k].valid,
+             kept[k].set,
+             kept[k].way,
+             expect_kept,
+             expect_set,
+             expect_way
+             ));
       end
       if (expect_kept) cov_kept++;
     end
@@ -911,7 +1141,7 @@ module tb_fel_ingress;
 
     // Ways: coherence free a cycle late, miss free, write pass, pass-on, end of a keep
     way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
-    way_set = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
+    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
     for (int w = 0; w < 5; w++) begin
       way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
       if (!way_valid[w]) continue;
@@ -951,8 +1181,11 @@ module tb_fel_ingress;
     foreach (buffer[k]) begin
       int uid;
       uid = buffer[k];
-      if (parked_head(uid) && wcls[uid] == WAIT_WAY && by_way_of[uid] && filled.valid &&
-          filled.set == line_set(key[uid]) && filled.way == way_of[uid]) begin
+      if (parked_head(
+              uid
+          ) && wcls[uid] == WAIT_WAY && by_way_of[uid] && filled.valid && filled.set == line_set(
+              key[uid]
+          ) && filled.way == way_of[uid]) begin
         wake.push_back(uid);
         cov_way_op_wake++;
       end
@@ -985,8 +1218,8 @@ module tb_fel_ingress;
     if (out_park) begin
       woken = event_hit(now, out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
       for (int d = 0; d < 3; d++) begin
-        woken = woken || event_hit(history[d], out.wclass, out.line, by_way_of[out_uid],
-                                   way_of[out_uid]);
+        woken = woken ||
+            event_hit(history[d], out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
       end
       if (woken) cov_window_wake++;
     end
@@ -995,12 +1228,11 @@ module tb_fel_ingress;
     issue_uid = -1;
     slot_reserved = rmw_hist[RMW_WAVE_GAP-1];
     if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
-      int tag;
-      tag = tag_of(op.req.src, op.req.tid);
-      if (op.kind != OPK_SCRUB && !uid_of_tag.exists(tag)) begin
+      if (uid_of_op(op) < 0) begin
         fail("replay of an unknown request");
       end else begin
-        issue_uid = (op.kind == OPK_SCRUB) ? slot_owner[op.slot] : uid_of_tag[tag];
+        issue_uid = uid_of_op(op);
+        if (is_dma_op[issue_uid]) cov_dma_replay++;
         if (st[issue_uid] != M_READY) begin
           fail($sformatf(
                "replay of request %0d, which the model holds in state %s",
@@ -1039,8 +1271,12 @@ module tb_fel_ingress;
               exp_req[best].line, by_way_of[best]
           ) && !late_held(
               exp_req[best].line
-          )) begin
+          ) && (!is_dma_op[best] || (dma_rules_pass(
+                ) && !(dma_write_of[best] && !exp_req[best].dma.full && m_partial_recent)))) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
+      end
+      if (best >= 0 && is_dma_op[best] && m_head_ready && m_head_first && m_reserved_soon) begin
+        cov_dma_held_reserved++;
       end
 
       // A woken set-and-way operation behind the write passes of its set lets no RMW past it, so
@@ -1052,6 +1288,7 @@ module tb_fel_ingress;
             )) begin
           fail($sformatf("RMW issued past the set-and-way operation %0d waiting on its set", best));
         end
+        if (dma_wr_valid && !dma_wr_full) cov_dma_fenced++;
         if (way_wait_uid != best) way_wait_cycles = 0;
         way_wait_uid = best;
         way_wait_cycles++;
@@ -1100,6 +1337,26 @@ module tb_fel_ingress;
           scrub_taken                = 1'b1;
           cov_scrub_issue++;
           if (maint_valid) cov_scrub_beside_flush++;
+        end
+      end else if (dma_kind(dut.u_wait.i_alloc_kind)) begin
+        bit write;
+        write = dut.u_wait.i_alloc_kind == OPK_DMA_WR;
+        if (write ? dma_wr_q.size() == 0 : dma_rd_q.size() == 0) begin
+          fail("DMA operation given a slot with no offer");
+          expected_uid = -1;
+        end else if (write ? !(dma_wr_valid && dma_wr_ready) : !(dma_rd_valid && dma_rd_ready))
+        begin
+          fail("DMA operation given a slot without its offer being taken");
+          expected_uid = -1;
+        end else begin
+          expected_uid = write ? dma_wr_q[0] : dma_rd_q[0];
+          if (st[expected_uid] != M_SENT) begin
+            fail($sformatf("DMA operation %0d given a slot twice", expected_uid));
+          end
+          accept_cycle[expected_uid] = cycle;
+          if (write) cov_dma_wr_taken++;
+          else cov_dma_rd_taken++;
+          if (alloc_park) cov_dma_park++;
         end
       end else if (dut.u_wait.i_alloc_kind == OPK_REQ) begin
         if (accepted.size() == 0) begin
@@ -1168,8 +1425,9 @@ module tb_fel_ingress;
         key[out_uid]  = out.line;
         // Keyed from the next allocation on, which is this cycle's if there is one
         if (by_way_of[out_uid]) begin
-          if (line_keyed(out_uid) && (out.wclass != WAIT_LINE || out.line != keyed_line[out_uid][$]))
-          begin
+          if (line_keyed(
+                  out_uid
+              ) && (out.wclass != WAIT_LINE || out.line != keyed_line[out_uid][$])) begin
             keyed_to[out_uid][$] = age_next + ((alloc_uid >= 0) ? 1 : 0);
           end
           if (out.wclass == WAIT_LINE && !line_keyed(out_uid)) begin
@@ -1187,6 +1445,10 @@ module tb_fel_ingress;
         end
         st[out_uid] = M_DONE;
         slot_owner[slot_of[out_uid]] = -1;
+        if (is_dma_op[out_uid]) begin
+          if (dma_write_of[out_uid]) dma_wr_owner[wbuf_idx_t'(exp_req[out_uid].dma.slot)] = -1;
+          else dma_rd_owner[rbuf_idx_t'(exp_req[out_uid].dma.slot)] = -1;
+        end
         remove_from_buffer(out_uid);
       end
     end
@@ -1326,6 +1588,140 @@ module tb_fel_ingress;
     end
   endtask
 
+  // DMA offers and operations against the rules of the DMA port
+  task automatic check_dma();
+    bit rd_take;
+    bit wr_take;
+    bit rd_clear;
+    bit wr_clear;
+    bit maint_alloc;
+    int rd_now;
+    int wr_now;
+
+    rd_take  = dma_rd_valid && dma_rd_ready;
+    wr_take  = dma_wr_valid && dma_wr_ready;
+    rd_clear = clear_candidate(1'b0);
+    wr_clear = clear_candidate(1'b1);
+
+    // A taken offer is given a slot in the same cycle as its own kind, and nothing else is
+    if (dma_rd_ready && !dma_rd_valid) fail("DMA read ready without an offer");
+    if (dma_wr_ready && !dma_wr_valid) fail("DMA write ready without an offer");
+    if (rd_take && wr_take) fail("both DMA offers taken in one cycle");
+    if (rd_take != (dut.u_wait.i_alloc_valid && dut.u_wait.i_alloc_kind == OPK_DMA_RD)) begin
+      fail("DMA read offer taken and DMA read slot given disagree");
+    end
+    if (wr_take != (dut.u_wait.i_alloc_valid && dut.u_wait.i_alloc_kind == OPK_DMA_WR)) begin
+      fail("DMA write offer taken and DMA write slot given disagree");
+    end
+
+    // Hit latency of a direct read at the head: it enters P0 within two cycles of reaching the
+    // head, while it had a credit and a free slot and no DMA operation had waited out its
+    // patience, and no other direct operation went ahead of it. The latency test checks this, with
+    // direct reads alone.
+    if (m_offer_patient || m_replay_patient) head_clean = 1'b0;
+    if (op_valid && op.kind == OPK_REQ
+        && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
+      head_clean = 1'b0;
+    end
+    if (dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
+        && dut.u_wait.i_alloc_kind == OPK_REQ && head_clean && latency_check) begin
+      if (cycle - head_since > max_head_latency) max_head_latency = int'(cycle - head_since);
+      if (cycle - head_since == 2) cov_head_latency_two++;
+      if (cycle - head_since > 2) begin
+        fail($sformatf(
+             "direct read entered P0 %0d cycles after reaching the head beside DMA",
+             cycle - head_since
+             ));
+      end
+    end
+
+    // The rules at P0
+    if (op_valid && dma_kind(op.kind)) begin
+      bit is_new;
+      is_new = dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park &&
+          dma_kind(dut.u_wait.i_alloc_kind);
+      if (op.kind == OPK_DMA_WR && !op.req.dma.full) begin
+        cov_dma_partial++;
+        partial_cycles.push_back(cycle);
+        if (m_partial_recent) fail("partial DMA write within three cycles of the previous one");
+      end
+      if (!dma_rules_pass()) begin
+        if (is_new && m_offer_patient) begin
+          cov_dma_urgent++;
+        end else if (!is_new && m_replay_patient) begin
+          cov_dma_replay_urgent++;
+        end else begin
+          fail($sformatf(
+               "DMA %s entered P0 ahead of the direct head (first %0b, reserved %0b)",
+               is_new ? "offer" : "replay",
+               m_head_first,
+               m_reserved_soon
+               ));
+        end
+      end else if (m_head_ready) begin
+        cov_dma_pass_first++;
+      end
+    end
+    if (dma_wr_valid && !dma_wr_full && m_partial_recent && !wr_take) cov_dma_spacing_block++;
+
+    // Both offers candidates: they take turns
+    if ((rd_take || wr_take) && rd_clear && wr_clear) begin
+      if (wr_take != (last_dma_kind == 0)) begin
+        fail($sformatf("DMA %s taken out of turn", wr_take ? "write" : "read"));
+      end else begin
+        cov_dma_alternate++;
+      end
+    end
+    if (rd_take || wr_take) begin
+      int uid;
+      uid = wr_take ? dma_wr_q[0] : dma_rd_q[0];
+      if (offer_since[uid] >= 0 && cycle - offer_since[uid] > max_offer_wait) begin
+        max_offer_wait = cycle - offer_since[uid];
+      end
+      last_dma_kind = wr_take ? 1 : 0;
+      last_dma_take = cycle;
+    end
+
+    // Maintenance waits for a DMA offer as for a request, until its patience runs out
+    maint_alloc = dut.u_wait.i_alloc_valid && dut.u_wait.i_alloc_kind inside {OPK_FLUSH, OPK_SCRUB};
+    if (maint_alloc && (rd_clear || wr_clear)
+        && !(maint_since >= 0 && cycle - maint_since >= MAINT_PATIENCE)) begin
+      fail("maintenance operation taken ahead of a waiting DMA offer");
+    end
+    if ((rd_take || wr_take) && (maint_valid || scrub_model.size() > 0)) cov_maint_behind_dma++;
+
+    // Caps, over every slot in flight or parked after this cycle
+    rd_now = 0;
+    wr_now = 0;
+    foreach (buffer[k]) begin
+      if (is_dma_op[buffer[k]] && !dma_write_of[buffer[k]]) rd_now++;
+      if (is_dma_op[buffer[k]] && dma_write_of[buffer[k]]) wr_now++;
+    end
+    if (rd_now > DMA_RD_WAIT_MAX) fail($sformatf("%0d DMA reads hold wait slots", rd_now));
+    if (wr_now > DMA_WR_WAIT_MAX) fail($sformatf("%0d DMA writes hold wait slots", wr_now));
+    if (rd_now + wr_now > DMA_WAIT_MAX) begin
+      fail($sformatf("%0d DMA operations hold wait slots", rd_now + wr_now));
+    end
+    if (rd_now == DMA_RD_WAIT_MAX) cov_dma_rd_cap++;
+    if (wr_now == DMA_WR_WAIT_MAX) cov_dma_wr_cap++;
+    if (rd_now + wr_now == DMA_WAIT_MAX) cov_dma_total_cap++;
+    if (rd_now > max_rd_count) max_rd_count = rd_now;
+    if (wr_now > max_wr_count) max_wr_count = wr_now;
+    if (rd_now + wr_now > max_dma_count) max_dma_count = rd_now + wr_now;
+
+    // Offers are taken in the end
+    if (dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] >= 0
+        && cycle - offer_since[dma_rd_q[0]] > OFFER_LIMIT) begin
+      fail($sformatf("DMA read %0d offered for %0d cycles", dma_rd_q[0], OFFER_LIMIT));
+      offer_since[dma_rd_q[0]] = cycle;
+    end
+    if (dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] >= 0
+        && cycle - offer_since[dma_wr_q[0]] > OFFER_LIMIT) begin
+      fail($sformatf("DMA write %0d offered for %0d cycles", dma_wr_q[0], OFFER_LIMIT));
+      offer_since[dma_wr_q[0]] = cycle;
+    end
+  endtask
+
   // Watchdogs: woken waiters replay, requests finish, queues drain
   task automatic check_progress();
     foreach (buffer[k]) begin
@@ -1369,7 +1765,8 @@ module tb_fel_ingress;
       if (op_valid !== 1'b0) fail("operation issued during reset");
     end else begin
       // The search flag reports the queue of the cycle before
-      if (full_queued !== full_expected) fail("search for the FULL_INVAL line disagrees with the queue");
+      if (full_queued !== full_expected)
+        fail("search for the FULL_INVAL line disagrees with the queue");
       full_expected = 1'b0;
       foreach (clnup_sent_line_q[i]) if (clnup_sent_line_q[i] == full_line) full_expected = 1'b1;
       cov_full_queued += int'(full_expected);
@@ -1383,7 +1780,16 @@ module tb_fel_ingress;
       end
 
       scrub_taken = 1'b0;
+      if (dma_rd_valid && dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] < 0) begin
+        offer_since[dma_rd_q[0]] = cycle;
+      end
+      if (dma_wr_valid && dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] < 0) begin
+        offer_since[dma_wr_q[0]] = cycle;
+      end
+      if ((maint_valid || scrub_model.size() > 0) && maint_since < 0) maint_since = cycle;
+      dma_view();
       model_step();
+      check_dma();
       check_scrub_queue();
       check_issue();
       check_progress();
@@ -1406,6 +1812,12 @@ module tb_fel_ingress;
         clnup_sent_cycle_q.push_back(cycle);
       end
       if (fill_valid && fill_ready) void'(fill_q.pop_front());
+      if (dma_rd_valid && dma_rd_ready) void'(dma_rd_q.pop_front());
+      if (dma_wr_valid && dma_wr_ready) void'(dma_wr_q.pop_front());
+      if (!(maint_valid || scrub_model.size() > 0) || dut.u_wait.i_alloc_valid
+          && dut.u_wait.i_alloc_kind inside {OPK_FLUSH, OPK_SCRUB}) begin
+        maint_since = -1;
+      end
       if (maint_valid && maint_ready) begin
         int uid;
         uid = maint_uid_q.pop_front();
@@ -1420,8 +1832,10 @@ module tb_fel_ingress;
         rmw_hist[k]  = rmw_hist[k-1];
         line_hist[k] = line_hist[k-1];
       end
-      rmw_hist[0]  = op_valid && rmw_op(op);
+      rmw_hist[0] = op_valid && rmw_op(op);
       line_hist[0] = op.req.line;
+      partial_hist[1] = partial_hist[0];
+      partial_hist[0] = op_valid && op.kind == OPK_DMA_WR && !op.req.dma.full;
       for (int k = LATE_HOLD - 1; k > 0; k--) begin
         late_hist[k]      = late_hist[k-1];
         late_line_hist[k] = late_line_hist[k-1];
@@ -1451,6 +1865,10 @@ module tb_fel_ingress;
   int rate_fill;
   int rate_maint;
   int rate_scrub;
+  int rate_dma_rd;
+  int rate_dma_wr;
+  int full_write_percent;
+  int offer_percent;
 
   task automatic drive();
     int index;
@@ -1490,8 +1908,7 @@ module tb_fel_ingress;
     // P2 decision
     if (stage_p2.valid) begin
       if (stage_p2.op.has_slot) begin
-        p2_uid = (stage_p2.op.kind == OPK_SCRUB) ? slot_owner[stage_p2.op.slot] :
-            uid_of_tag[tag_of(stage_p2.op.req.src, stage_p2.op.req.tid)];
+        p2_uid = uid_of_op(stage_p2.op);
         decide_p2(stage_p2);
       end else if (stage_p2.op.kind == OPK_FILL) begin
         slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
@@ -1559,6 +1976,8 @@ module tb_fel_ingress;
       if (clnup_src_q.size() < 4 && chance(rate_cleanup)) make_cleanup();
       if (fill_q.size() < 2 && chance(rate_fill)) make_fill();
       if (maint_q.size() < 1 && chance(rate_maint)) make_maint();
+      if (dma_rd_q.size() < 2 && chance(rate_dma_rd)) make_dma(1'b0, 0);
+      if (dma_wr_q.size() < 2 && chance(rate_dma_wr)) make_dma(1'b1, full_write_percent);
     end
 
     // Port drivers keep valid and data until the handshake
@@ -1581,6 +2000,21 @@ module tb_fel_ingress;
       fill       <= fill_q[0];
     end else begin
       fill_valid <= 1'b0;
+    end
+    if (dma_rd_q.size() > 0 && (dma_rd_valid || chance(offer_percent))) begin
+      dma_rd_valid <= 1'b1;
+      dma_rd_line  <= exp_req[dma_rd_q[0]].line;
+      dma_rd_slot  <= rbuf_idx_t'(exp_req[dma_rd_q[0]].dma.slot);
+    end else begin
+      dma_rd_valid <= 1'b0;
+    end
+    if (dma_wr_q.size() > 0 && (dma_wr_valid || chance(offer_percent))) begin
+      dma_wr_valid <= 1'b1;
+      dma_wr_line  <= exp_req[dma_wr_q[0]].line;
+      dma_wr_slot  <= wbuf_idx_t'(exp_req[dma_wr_q[0]].dma.slot);
+      dma_wr_full  <= exp_req[dma_wr_q[0]].dma.full;
+    end else begin
+      dma_wr_valid <= 1'b0;
     end
     if (maint_q.size() > 0 && (maint_valid || chance(80))) begin
       maint_valid <= 1'b1;
@@ -1634,6 +2068,18 @@ module tb_fel_ingress;
     slot_free_due.delete();
     lock_count.delete();
     for (int i = 0; i < WAIT_N; i++) slot_owner[i] = -1;
+    for (int i = 0; i < DMA_RBUF_N; i++) dma_rd_owner[i] = -1;
+    for (int i = 0; i < DMA_WBUF_N; i++) dma_wr_owner[i] = -1;
+    dma_rd_q.delete();
+    dma_wr_q.delete();
+    prev_head_uid = -1;
+    m_rd_count = 0;
+    m_wr_count = 0;
+    partial_hist[0] = 1'b0;
+    partial_hist[1] = 1'b0;
+    last_dma_take = 0;
+    last_dma_kind = 1;
+    maint_since = -1;
     for (int i = 0; i < SET_N; i++) pool_way[i] = size_ways;
     for (int k = 0; k < WAY_HOLD; k++) begin
       rmw_hist[k]  = 1'b0;
@@ -1647,22 +2093,22 @@ module tb_fel_ingress;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     ctab_way_valid_q = 1'b0;
-    pool_ctab      = size_ctab;
-    pool_mshr      = size_mshr;
-    pool_wb        = size_wb;
-    pool_full      = 1;
-    credits_out    = 0;
-    hold_set_model = '0;
-    out_valid      = 1'b0;
-    out            = '0;
-    out_uid        = -1;
-    stage_p1       = '{valid: 1'b0, op: '0, locked: 1'b0};
-    stage_p2       = '{valid: 1'b0, op: '0, locked: 1'b0};
-    apply_ctab     = 1'b0;
-    apply_full     = 1'b0;
-    apply_mshr     = 1'b0;
-    apply_wb       = 1'b0;
-    apply_wpass    = 1'b0;
+    pool_ctab        = size_ctab;
+    pool_mshr        = size_mshr;
+    pool_wb          = size_wb;
+    pool_full        = 1;
+    credits_out      = 0;
+    hold_set_model   = '0;
+    out_valid        = 1'b0;
+    out              = '0;
+    out_uid          = -1;
+    stage_p1         = '{valid: 1'b0, op: '0, locked: 1'b0};
+    stage_p2         = '{valid: 1'b0, op: '0, locked: 1'b0};
+    apply_ctab       = 1'b0;
+    apply_full       = 1'b0;
+    apply_mshr       = 1'b0;
+    apply_wb         = 1'b0;
+    apply_wpass      = 1'b0;
     dreq_valid       <= 1'b0;
     dreq_flit        <= '0;
     clnup_valid      <= 1'b0;
@@ -1714,7 +2160,8 @@ module tb_fel_ingress;
   function automatic bit drained();
     return buffer.size() == 0 && accepted.size() == 0 && flit_q.size() == 0
         && clnup_src_q.size() == 0 && clnup_sent_src_q.size() == 0 && fill_q.size() == 0
-        && maint_q.size() == 0 && scrub_model.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
+        && maint_q.size() == 0 && scrub_model.size() == 0
+        && dma_rd_q.size() == 0 && dma_wr_q.size() == 0 && ctab_release.size() == 0 && mshr_release.size() == 0
         && wb_release.size() == 0 && wpass_release.size() == 0 && fill_release.size() == 0
         && slot_free_due.size() == 0
         && !stage_p1.valid && !stage_p2.valid;
@@ -1740,6 +2187,162 @@ module tb_fel_ingress;
     if (hold !== '0) fail($sformatf("%s: hold %b left after the drain", phase, hold));
   endtask
 
+  // Wait until every DMA offer has been taken and performed
+  task automatic settle(string phase, int limit);
+    int waited;
+    waited = 0;
+    while (!drained() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!drained()) fail($sformatf("%s: did not settle", phase));
+  endtask
+
+  // Both offers wait at once with nothing else going on: they take turns and enter P0 back to
+  // back, since full writes are not read-modify-writes
+  task automatic directed_alternation();
+    int     alternated;
+    longint first;
+    p2_mode       = P2_LEAVE;
+    offer_percent = 100;
+    alternated    = cov_dma_alternate;
+    for (int k = 0; k < DMA_WBUF_N; k++) begin
+      make_dma(1'b0, 0);
+      make_dma(1'b1, 100);
+    end
+    first = cycle;
+    settle("alternation", 400);
+    if (cov_dma_alternate - alternated < 2 * DMA_WBUF_N - 2) begin
+      fail($sformatf(
+           "alternation: %0d alternating takes of %0d offers",
+           cov_dma_alternate - alternated,
+           2 * DMA_WBUF_N
+           ));
+    end
+    if (last_dma_take - first > 2 * DMA_WBUF_N + 6) begin
+      fail($sformatf(
+           "alternation: %0d DMA offers took %0d cycles", 2 * DMA_WBUF_N, last_dma_take - first));
+    end
+    drain("alternation");
+  endtask
+
+  // Partial writes to different lines enter P0 exactly three cycles apart
+  task automatic directed_spacing();
+    p2_mode       = P2_LEAVE;
+    offer_percent = 100;
+    partial_cycles.delete();
+    for (int k = 0; k < DMA_WBUF_N; k++) make_dma(1'b1, 0, k % LINE_N);
+    settle("spacing", 400);
+    if (partial_cycles.size() != DMA_WBUF_N) begin
+      fail($sformatf(
+           "spacing: %0d partial writes entered P0, %0d offered", partial_cycles.size(), DMA_WBUF_N
+           ));
+    end
+    for (int k = 1; k < partial_cycles.size(); k++) begin
+      if (partial_cycles[k] - partial_cycles[k-1] != 3) begin
+        fail($sformatf(
+             "spacing: partial writes %0d cycles apart", partial_cycles[k] - partial_cycles[k-1]));
+      end
+    end
+    drain("spacing");
+  endtask
+
+  // DMA operations parked under held locks fill their caps and no more, and direct requests
+  // still find slots
+  task automatic directed_caps(bit writes_first);
+    int rd_held;
+    int wr_held;
+    int uid;
+    p2_mode       = P2_HOLD_DMA;
+    hold_until    = cycle + 300;
+    offer_percent = 100;
+    fire_percent  = 100;
+    req_line_base = 0;
+    req_line_n    = LINE_N / 2;
+    dma_line_base = LINE_N / 2;
+    dma_line_n    = LINE_N / 2;
+    for (int k = 0; k < 10; k++) make_dma(writes_first, 100);
+    repeat (60) @(posedge clk);
+    for (int k = 0; k < 10; k++) make_dma(!writes_first, 100);
+    repeat (60) @(posedge clk);
+    rd_held = 0;
+    wr_held = 0;
+    foreach (buffer[k]) begin
+      if (is_dma_op[buffer[k]] && !dma_write_of[buffer[k]]) rd_held++;
+      if (is_dma_op[buffer[k]] && dma_write_of[buffer[k]]) wr_held++;
+    end
+    if ((writes_first ? wr_held : rd_held) != (writes_first ? DMA_WR_WAIT_MAX : DMA_RD_WAIT_MAX)
+        || rd_held + wr_held != DMA_WAIT_MAX) begin
+      fail($sformatf("caps: %0d DMA reads and %0d writes hold slots", rd_held, wr_held));
+    end
+
+    // A direct request beside the full DMA share
+    uid = uid_next;
+    make_request();
+    repeat (40) @(posedge clk);
+    if (st[uid] != M_DONE) fail("caps: direct request not performed beside the full DMA share");
+
+    p2_mode = P2_LEAVE;
+    settle("caps", 2000);
+    drain("caps");
+    fire_percent  = 70;
+    req_line_base = 0;
+    req_line_n    = LINE_N;
+    dma_line_base = 0;
+    dma_line_n    = LINE_N;
+  endtask
+
+  // Direct reads beside a DMA stream reach P0 within two cycles of reaching the head
+  task automatic directed_latency(int requests);
+    p2_mode       = P2_DMA_RANDOM;
+    reads_only    = 1'b1;
+    latency_check = 1'b1;
+    req_line_base = 0;
+    req_line_n    = LINE_N / 2;
+    dma_line_base = LINE_N / 2;
+    dma_line_n    = LINE_N / 2;
+    rate_request  = 35;
+    rate_cleanup  = 0;
+    rate_fill     = 12;
+    rate_maint    = 0;
+    rate_scrub    = 0;
+    rate_dma_rd   = 60;
+    rate_dma_wr   = 60;
+    offer_percent = 100;
+    run_traffic(requests);
+    drain("latency");
+    reads_only    = 1'b0;
+    latency_check = 1'b0;
+    req_line_base = 0;
+    req_line_n    = LINE_N;
+    dma_line_base = 0;
+    dma_line_n    = LINE_N;
+  endtask
+
+  // Cleanups take every first cycle of a direct head, so only patience lets DMA offers in
+  task automatic directed_patience(int requests);
+    int urgent;
+    p2_mode        = P2_LEAVE;
+    reads_only     = 1'b1;
+    rate_request   = 95;
+    rate_cleanup   = 95;
+    rate_fill      = 0;
+    rate_maint     = 0;
+    rate_scrub     = 0;
+    rate_dma_rd    = 20;
+    rate_dma_wr    = 20;
+    offer_percent  = 100;
+    urgent         = cov_dma_urgent;
+    max_offer_wait = 0;
+    run_traffic(requests);
+    drain("patience");
+    reads_only = 1'b0;
+    if (cov_dma_urgent == urgent) fail("patience: no DMA offer was taken for its patience");
+    if (max_offer_wait > 2 * (MAINT_PATIENCE + 16)) begin
+      fail($sformatf("patience: a DMA offer waited %0d cycles", max_offer_wait));
+    end
+  endtask
+
   task automatic run_traffic(int requests);
     int target;
     target  = uid_next + requests;
@@ -1759,23 +2362,42 @@ module tb_fel_ingress;
       line_pool[0] = make_line('0, line_set(line_pool[0]), SLICE);
     end
     for (int i = 0; i < UID_N; i++) st[i] = M_NONE;
-    errors         = 0;
-    cycle          = 0;
-    uid_next       = 0;
-    age_next       = 0;
-    ready_last     = 1'b0;
-    rst_n          = 1'b0;
-    ready          = 1'b0;
-    size_ctab      = CTAB_POOL;
-    size_mshr      = MSHR_POOL;
-    size_wb        = WB_POOL;
-    size_ways      = WAYS_PER_SET;
-    need_ctab      = 55;
-    need_miss      = 80;
-    release_spread = 40;
-    align_releases = 1'b0;
-    fire_percent   = 70;
-    full_percent   = 4;
+    errors             = 0;
+    cycle              = 0;
+    uid_next           = 0;
+    age_next           = 0;
+    ready_last         = 1'b0;
+    rst_n              = 1'b0;
+    ready              = 1'b0;
+    size_ctab          = CTAB_POOL;
+    size_mshr          = MSHR_POOL;
+    size_wb            = WB_POOL;
+    size_ways          = WAYS_PER_SET;
+    need_ctab          = 55;
+    need_miss          = 80;
+    release_spread     = 40;
+    align_releases     = 1'b0;
+    fire_percent       = 70;
+    full_percent       = 4;
+    req_line_base      = 0;
+    req_line_n         = LINE_N;
+    dma_line_base      = 0;
+    dma_line_n         = LINE_N;
+    reads_only         = 1'b0;
+    latency_check      = 1'b0;
+    head_clean         = 1'b0;
+    head_since         = 0;
+    p2_mode            = P2_RANDOM;
+    hold_until         = 0;
+    rate_dma_rd        = 10;
+    rate_dma_wr        = 10;
+    full_write_percent = 50;
+    offer_percent      = 80;
+    max_rd_count       = 0;
+    max_wr_count       = 0;
+    max_dma_count      = 0;
+    max_head_latency   = 0;
+    max_offer_wait     = 0;
     clear_state();
 
     // Heavy contention on few lines
@@ -1848,6 +2470,27 @@ module tb_fel_ingress;
     run_traffic(1500);
     drain("after reset");
 
+    // DMA port: random offers under heavy DMA load, then each rule on its own
+    rate_request = 40;
+    rate_cleanup = 10;
+    rate_fill    = 6;
+    rate_maint   = 3;
+    rate_scrub   = 4;
+    rate_dma_rd  = 45;
+    rate_dma_wr  = 45;
+    run_traffic(4000);
+    drain("DMA load");
+    rate_dma_rd = 10;
+    rate_dma_wr = 10;
+    directed_alternation();
+    directed_spacing();
+    directed_caps(1'b0);
+    directed_caps(1'b1);
+    directed_latency(3000);
+    directed_patience(1500);
+    p2_mode       = P2_RANDOM;
+    offer_percent = 80;
+
     $display("coverage: window wakes %0d, pass-ons %0d, promotions %0d", cov_window_wake,
              cov_pass_on, cov_promote);
     $display("coverage: second wakes %0d, same-set releases %0d/%0d, direct parks %0d, holders %0d",
@@ -1862,13 +2505,30 @@ module tb_fel_ingress;
              cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
     $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
              cov_key_apart, cov_set_block);
-    $display("coverage: slot-cycles with a kept way %0d, set-and-way operations woken by a fill %0d",
-             cov_kept, cov_way_op_wake);
+    $display(
+        "coverage: slot-cycles with a kept way %0d, set-and-way operations woken by a fill %0d",
+        cov_kept, cov_way_op_wake);
     $display("coverage: set-and-way operations keyed by a line %0d, requests queued behind one %0d",
              cov_line_keyed, cov_line_follow);
     $display(
         "MEASURED ingress: longest wait of a woken set-and-way operation on its set %0d cycles (limit %0d)",
         cov_way_wait_longest, WAY_HOLD);
+    $display(
+        "coverage: DMA reads %0d, writes %0d, partial writes %0d, parked at once %0d, replays %0d",
+        cov_dma_rd_taken, cov_dma_wr_taken, cov_dma_partial, cov_dma_park, cov_dma_replay);
+    $display("coverage: DMA passes in a head's first cycle %0d, held for a reserved cycle %0d",
+             cov_dma_pass_first, cov_dma_held_reserved);
+    $display("coverage: DMA urgent offers %0d, urgent replays %0d, alternations %0d",
+             cov_dma_urgent, cov_dma_replay_urgent, cov_dma_alternate);
+    $display("coverage: DMA caps reached read %0d, write %0d, total %0d; spacing blocks %0d",
+             cov_dma_rd_cap, cov_dma_wr_cap, cov_dma_total_cap, cov_dma_spacing_block);
+    $display(
+        "coverage: partial DMA writes offered past a waiting flush %0d, DMA beside maintenance %0d",
+        cov_dma_fenced, cov_maint_behind_dma);
+    $display("MEASURED ingress: most DMA reads %0d, writes %0d, DMA operations %0d in wait slots",
+             max_rd_count, max_wr_count, max_dma_count);
+    $display("MEASURED ingress: direct read head to P0 beside DMA at most %0d cycles (%0d at two)",
+             max_head_latency, cov_head_latency_two);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
@@ -1899,6 +2559,23 @@ module tb_fel_ingress;
     if (cov_scrub_beside_flush == 0) fail("no scrub issued while a flush operation waited");
     if (cov_key_apart == 0) fail("no set-and-way operation met a request with the same line field");
     if (cov_set_block == 0) fail("no set-and-way replay was held by a write wave of its set");
+    if (cov_dma_rd_taken == 0 || cov_dma_wr_taken == 0 || cov_dma_partial == 0) begin
+      fail("DMA reads, writes or partial writes never taken");
+    end
+    if (cov_dma_park == 0) fail("no DMA offer parked at once behind its line");
+    if (cov_dma_replay == 0) fail("no DMA operation replayed");
+    if (cov_dma_pass_first == 0) fail("no DMA operation passed a direct head in its first cycle");
+    if (cov_dma_held_reserved == 0) fail("no DMA replay was held for a reserved cycle");
+    if (cov_dma_urgent == 0) fail("no DMA offer was taken for its patience");
+    if (cov_dma_alternate == 0) fail("the DMA offers never took turns");
+    if (cov_dma_rd_cap == 0 || cov_dma_wr_cap == 0 || cov_dma_total_cap == 0) begin
+      fail("a DMA cap was never reached");
+    end
+    if (cov_dma_spacing_block == 0) fail("no partial DMA write waited for the spacing");
+    if (cov_dma_fenced == 0)
+      fail("no partial DMA write was offered while a flush operation waited");
+    if (cov_maint_behind_dma == 0) fail("no DMA offer was taken while maintenance waited");
+    if (cov_head_latency_two == 0) fail("no direct read at the head lost two cycles beside DMA");
     if (cov_way_wait_longest < RMW_WAVE_GAP + 2) begin
       fail("no set-and-way replay waited past the same-line window for its set");
     end
