@@ -1015,6 +1015,12 @@ keeps three rules:
 * A partial DMA_WR enters P0 at least three cycles after the previous one,
   so DMA write waves reserve at most one cycle in any three.
 
+A direct request at the head is ready when it holds a response credit and a
+wait slot is free. A head without either cannot enter P0, so it holds no
+DMA operation back. The ingress takes the head's first cycle, the reserved
+cycles and the last partial writes from registers, which keeps the rules
+off the grant path.
+
 A direct read at the head then loses at most two of its first three
 cycles, a DMA operation and a fill, or a fill and a cycle reserved by a DMA
 write, and enters P0 by ``h + 2``. For example, take an L1 read accepted in
@@ -1034,7 +1040,9 @@ The rules cost the DMA side nothing while no direct request waits, and
 under a steady direct stream it gets about every other position. A DMA
 offer that has waited ``MAINT_PATIENCE`` (32) cycles is granted ahead of
 the direct head like an urgent maintenance operation, still keeping the
-spacing of partial writes, so direct traffic cannot starve the port. The
+spacing of partial writes, so direct traffic cannot starve the port. A
+woken DMA operation that the rules have held back for as long goes ahead
+of the direct head in the same way. The
 hit latency figure beside DMA assumes that no other direct operation is
 ahead of the read, and such a wait does not arise then.
 
@@ -1045,7 +1053,9 @@ are performed in the order they entered. DMA operations may hold at most
 (6) of them and DMA writes at most ``DMA_WR_WAIT_MAX`` (6), counted over
 every slot in flight or parked. The wait buffer marks the slots that hold
 each kind, and an offer is not a candidate while its kind or the total is at
-its cap. Each kind's cap leaves two slots of the total to the other kind, so
+its cap. The ingress compares the counts of the masks registered a cycle
+earlier, plus an offer it took then, so a freed slot lifts a cap one cycle
+late. Each kind's cap leaves two slots of the total to the other kind, so
 partial writes parked on misses never keep DMA reads out of P0, and reads
 parked on a full miss tracker never keep writes out.
 
