@@ -112,7 +112,20 @@ Tests
        longest wait). It runs on seeds 1 and 3, because seed 1 alone never
        brings the fill of a flush operation's own way while that operation
        is in the pipeline (a deliberate fault of that wake-up survived it).
-     - Arrival order per line
+       DMA read and write offers run in every random phase and in a heavy
+       DMA phase, chained by line with direct requests. Every DMA operation
+       entering P0, new or woken, is checked against the three P0 rules
+       from the testbench's own view of the direct head and the reserved
+       cycles, and may break them only after MAINT_PATIENCE cycles of
+       waiting. The offers must take turns, the caps must hold over every
+       slot and be reached, maintenance must wait for a DMA offer, and
+       every taken offer gets exactly one slot in the same cycle. Directed
+       phases check back-to-back alternation, partial writes exactly three
+       cycles apart, each cap filled under held locks with a direct request
+       still served, a direct read at the head entering P0 within two
+       cycles beside a DMA stream, and DMA offers let in by patience alone
+       under a cleanup storm.
+     - Arrival order per line, DMA rules at P0
      - passes
    * - pipe (unit)
      - Directed pipeline cases. For directory parity: a cleanup dropped, a
@@ -924,11 +937,13 @@ reason, and the twins of the issue properties are ``a_wait_alloc_legal``,
 slice harness.
 
 Two harnesses hold the ingress, and they prove different facts of it.
-``fel_ingress_formal`` follows every request and cleanup from its port to
-a wait slot or into P0 (``ingress_kind``): none is lost, duplicated,
-reordered or changed. ``fel_issue_formal`` adds the flush walker and
+``fel_ingress_formal`` follows every request, DMA offer and cleanup from
+its port to a wait slot or into P0 (``ingress_kind``): none is lost,
+duplicated, reordered or changed. Its DMA offers are held until taken, as
+the DMA units hold them. ``fel_issue_formal`` adds the flush walker and
 proves the form and timing of what enters P0, the use of wait slots and
-the response credits (``issue_kind``). Both also assert the wait buffer's
+the response credits (``issue_kind``), and also the DMA caps and the
+spacing of partial DMA writes. Both also assert the wait buffer's
 folds and the operation form, as ``a_ingress_alloc_legal`` and
 ``a_ingress_op_formed`` in the first and the ``a_issue_`` properties in
 the second. The chain of assumptions cites ``issue_kind`` alone for these,
@@ -1006,6 +1021,7 @@ as invariants of their own proof.
      - The whole ingress: request reassembly, request, cleanup and scrub
        queues, arbitration and wait buffer
      - Free: request flits, cleanups (any source and line, at any time),
+       DMA read and write offers, held until taken,
        the FULL_INVAL line, fills, flush and scrub requests, the array
        clear's ready, credit returns, the P2 decision (leave or park, any
        class, key and unused holds), every wake-up event and fill report.
