@@ -78,6 +78,7 @@ module fel_pipe
     output logic        o_mshr_merge_valid,
     output mshr_idx_t   o_mshr_merge_idx,
     output rsp_target_t o_mshr_merge_target,
+    output dma_target_t o_mshr_merge_dma,
     output logic        o_mshr_fill_done_valid,
     output mshr_idx_t   o_mshr_fill_done_idx,
 
@@ -90,18 +91,23 @@ module fel_pipe
     output line_t                o_wb_alloc_line,
 
     // Data array
-    output logic                    o_data_cmd_valid,
-    output data_cmd_t               o_data_cmd,
-    output logic                    o_data_fill_next_valid,
-    output mshr_idx_t               o_data_fill_next_mshr,
-    input  logic      [WPASS_N-1:0] i_wpass_valid,
-    input  set_t      [WPASS_N-1:0] i_wpass_set,
-    input  way_t      [WPASS_N-1:0] i_wpass_way,
+    output logic                     o_data_cmd_valid,
+    output data_cmd_t                o_data_cmd,
+    output logic                     o_data_fill_next_valid,
+    output mshr_idx_t                o_data_fill_next_mshr,
+    output dma_wslot_t               o_data_wbuf_p1,
+    output dma_wslot_t               o_data_wbuf_p2,
+    input  logic       [WPASS_N-1:0] i_wpass_valid,
+    input  set_t       [WPASS_N-1:0] i_wpass_set,
+    input  way_t       [WPASS_N-1:0] i_wpass_way,
 
     // Response formatter
     output logic     o_rsp_cmd_valid,
     output rsp_cmd_t o_rsp_cmd,
     input  rsp_idx_t i_rsp_alloc_slot,
+
+    // DMA writes performed in P3
+    output dma_wr_done_t o_dma_wr_done,
 
     // Events
     output logic  o_proto_err,
@@ -198,7 +204,7 @@ module fel_pipe
     if (p3_valid_r && p3_r.mshr_alloc_valid && p3_r.mshr_alloc.line == p1_line_r) begin
       lookup_mshr_hit       = 1'b1;
       lookup_mshr_idx       = p3_r.mshr_idx;
-      lookup_mshr_mergeable = MSHR_TARGETS > 1 && p3_r.mshr_alloc.target_valid;
+      lookup_mshr_mergeable = alloc_mergeable(p3_r.mshr_alloc);
     end
   end
 
@@ -430,6 +436,7 @@ module fel_pipe
   assign o_mshr_merge_valid     = p3_valid_r && p3_r.mshr_merge_valid;
   assign o_mshr_merge_idx       = p3_r.mshr_idx;
   assign o_mshr_merge_target    = p3_r.mshr_merge_target;
+  assign o_mshr_merge_dma       = p3_r.mshr_merge_dma;
   assign o_mshr_fill_done_valid = p3_valid_r && p3_r.fill_done_valid;
   assign o_mshr_fill_done_idx   = p3_r.mshr_idx;
 
@@ -459,6 +466,20 @@ module fel_pipe
   // the fill's first beat from the miss tracker one cycle ahead of its bank write.
   assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL;
   assign o_data_fill_next_mshr  = p2_r.op.fill.idx;
+
+  // Banks 0 and 1 of a whole-line write from the write buffer are read while it is in P1 and P2.
+  // A full DMA_WR is announced before P2 has decided, and a miss then leaves the reads unused.
+  always_comb begin
+    o_data_wbuf_p1       = wbuf_line_read(p1_op_r);
+    o_data_wbuf_p1.valid = p1_valid_r && o_data_wbuf_p1.valid;
+    o_data_wbuf_p2       = wbuf_line_read(p2_r.op);
+    o_data_wbuf_p2.valid = p2_valid_r && o_data_wbuf_p2.valid;
+  end
+
+  always_comb begin
+    o_dma_wr_done       = p3_r.dma_wr_done;
+    o_dma_wr_done.valid = p3_valid_r && p3_r.dma_wr_done.valid;
+  end
 
   assign o_proto_err       = p3_valid_r && p3_r.proto_err;
   assign o_dir_parity_err  = p3_valid_r && p3_r.parity_err;
@@ -505,6 +526,55 @@ module fel_pipe
       (o_rsp_cmd_valid != $past(
       o_rsp_return
   )));
+
+  // DMA operations take no response credit, and a DMA read registers no sharer
+  a_dma_no_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.kind inside {OPK_DMA_RD, OPK_DMA_WR}) |-> !p3_r.rsp_valid &&
+      !(p3_r.ctab_open_valid && p3_r.ctab_open.rsp.valid));
+  a_dma_rd_no_sharer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p3_valid_r && p3_r.kind == OPK_DMA_RD && p3_r.dir_we) |-> p3_r.dir.count == '0);
+
+  // A DMA write's own transaction is an invalidation that holds its B, and the write is reported
+  // as performed with the B waiting
+  a_dma_wr_inval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctab_open_valid && p3_r.kind == OPK_DMA_WR && !p3_r.ctab_victim &&
+      p3_r.ctab_open.type_ != TX_FULL_INVAL) |->
+      (p3_r.ctab_open.type_ inside {TX_INVAL, TX_BCAST_INVAL} && p3_r.ctab_open.dma_b.valid &&
+       p3_r.dir_we && p3_r.dir == '0 && o_dma_wr_done.valid && !o_dma_wr_done.b_now &&
+       o_dma_wr_done.slot == p3_r.ctab_open.dma_b.slot));
+
+  // Only a DMA write or a fill from the write buffer reports a performed DMA write
+  a_dma_done_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dma_wr_done.valid |-> (p3_r.kind == OPK_DMA_WR && p3_r.data_valid &&
+      p3_r.data_cmd.from_wbuf.valid) || (p3_r.kind == OPK_FILL && p3_r.data_cmd.from_wbuf.valid &&
+      o_dma_wr_done.b_now && p3_r.tag.dirty));
+
+  // Every whole-line write from the write buffer in P3 was announced from P1 and P2
+  dma_wslot_t sva_wbuf_seen;
+  dma_wslot_t sva_wbuf_p2_r;
+  dma_wslot_t sva_wbuf_p3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_wbuf_p2_r <= '0;
+      sva_wbuf_p3_r <= '0;
+    end else begin
+      sva_wbuf_p2_r <= o_data_wbuf_p1;
+      sva_wbuf_p3_r <= sva_wbuf_seen;
+    end
+  end
+
+  assign sva_wbuf_seen = sva_wbuf_p2_r.valid && o_data_wbuf_p2.valid &&
+      sva_wbuf_p2_r.slot == o_data_wbuf_p2.slot ? sva_wbuf_p2_r : '0;
+
+  a_wbuf_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_data_cmd_valid && o_data_cmd.op == DOP_FILL && o_data_cmd.from_wbuf.valid) |->
+      (sva_wbuf_p3_r == o_data_cmd.from_wbuf));
 
   // Mode 0 keeps at most PTR_N pointers
   a_ptr_count :

@@ -64,6 +64,11 @@ module fel_pipe_decide
   logic                     is_write;
   drsp_op_e                 write_rsp_op;
   logic                     is_scrub;
+  logic                     is_dma_rd;
+  logic                     is_dma_wr;
+  logic                     dma_full;
+  rbuf_mask_t               dma_rows;
+  dma_wslot_t               dma_wslot;
 
   logic                     ahead_touch;
   logic                     hit_touched;
@@ -131,6 +136,8 @@ module fel_pipe_decide
   assign is_fill = i_op.valid && op.kind == OPK_FILL;
   assign is_flush = i_op.valid && op.kind == OPK_FLUSH;
   assign is_scrub = i_op.valid && op.kind == OPK_SCRUB;
+  assign is_dma_rd = i_op.valid && op.kind == OPK_DMA_RD;
+  assign is_dma_wr = i_op.valid && op.kind == OPK_DMA_WR;
 
   assign is_err = is_req && req.err != ERR_NONE;
   assign is_rd = is_req && !is_err && req.op == DREQ_RD;
@@ -159,6 +166,11 @@ module fel_pipe_decide
   assign is_atomic_write = is_req && !is_err &&
       (req.op == DREQ_CAS || req.op == DREQ_AMO || (req.op == DREQ_SC && (rsv_live || ctab_hit || mshr_hit)));
   assign is_write = is_wr || is_atomic_write;
+
+  // DMA read buffer row and write buffer slot
+  assign dma_full = is_dma_wr && req.dma.full;
+  assign dma_rows = is_dma_rd ? rbuf_mask_t'(1) << rbuf_idx_t'(req.dma.slot) : '0;
+  assign dma_wslot = '{valid: is_dma_wr, slot: wbuf_idx_t'(req.dma.slot)};
 
   always_comb begin
     case (req.op)
@@ -211,7 +223,7 @@ module fel_pipe_decide
     if (ahead_same && i_ahead.mshr_alloc_valid) begin
       mshr_hit       = 1'b1;
       mshr_idx       = i_ahead.mshr_idx;
-      mshr_mergeable = MSHR_TARGETS > 1 && i_ahead.mshr_alloc.target_valid;
+      mshr_mergeable = alloc_mergeable(i_ahead.mshr_alloc);
     end
   end
 
@@ -249,7 +261,8 @@ module fel_pipe_decide
   assign full_ok = !full_busy && (!i_hold.full || op.holder.full);
 
   // Bad parity on the request's own line, with no lock on the line
-  assign parity_own = is_req && !is_err && hit && line_view.parity_err && !ctab_hit && !mshr_hit;
+  assign parity_own = ((is_req && !is_err) || is_dma_rd || is_dma_wr) && hit &&
+      line_view.parity_err && !ctab_hit && !mshr_hit;
 
   // Victim: the second choice when the operation ahead touched the first
   assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
@@ -386,12 +399,12 @@ module fel_pipe_decide
       o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
     end
 
-    // Read
-    if (is_rd) begin
+    // Read, and a DMA read, which registers no sharer and sends its line to the read buffer
+    if (is_rd || is_dma_rd) begin
       if (ctab_hit || (hit && mshr_hit)) begin
         park = 1'b1;
       end else if (hit) begin
-        o_p3.dir_we               = 1'b1;
+        o_p3.dir_we               = is_rd;
         o_p3.way                  = line_view.way;
         o_p3.dir                  = dir_register(line_dir, req.src, i_threshold);
         o_p3.plru_we              = 1'b1;
@@ -399,15 +412,18 @@ module fel_pipe_decide
         o_p3.data_valid           = 1'b1;
         o_p3.data_cmd.op          = DOP_READ;
         o_p3.data_cmd.way         = line_view.way;
-        o_p3.data_cmd.to_rsp      = 1'b1;
-        o_p3.rsp_valid            = 1'b1;
+        o_p3.data_cmd.to_rsp      = is_rd;
+        o_p3.data_cmd.to_rbuf     = dma_rows;
+        o_p3.rsp_valid            = is_rd;
         o_p3.rsp_cmd.op           = DRSP_LINE;
         o_p3.rsp_cmd.target_valid = MSHR_TARGETS'(1);
       end else if (mshr_hit) begin
         if (mshr_mergeable) begin
-          o_p3.mshr_merge_valid  = 1'b1;
-          o_p3.mshr_idx          = mshr_idx;
-          o_p3.mshr_merge_target = '{dst: req.src, tid: req.tid};
+          o_p3.mshr_merge_valid     = 1'b1;
+          o_p3.mshr_idx             = mshr_idx;
+          o_p3.mshr_merge_target    = is_rd ? '{dst: req.src, tid: req.tid} : '0;
+          o_p3.mshr_merge_dma.valid = is_dma_rd;
+          o_p3.mshr_merge_dma.slot  = rbuf_idx_t'(req.dma.slot);
         end else begin
           park = 1'b1;
         end
@@ -449,8 +465,10 @@ module fel_pipe_decide
       o_p3.rsv_clear_own_valid  = 1'b1;
     end
 
-    // Write, and a live SC, CAS or AMO
-    if (is_write) begin
+    // Write, a live SC, CAS or AMO, and a DMA write. A DMA write takes its bytes from the write
+    // buffer and always invalidates, because its payload does not fit an UPDATE. A whole-line
+    // DMA write overwrites the banks without reading them and takes no way lock.
+    if (is_write || is_dma_wr) begin
       if (ctab_hit || mshr_hit) begin
         park = 1'b1;
       end else if (hit) begin
@@ -459,19 +477,23 @@ module fel_pipe_decide
           wclass = WAIT_CTAB;
         end else begin
           o_p3.tag_we               = 1'b1;
-          o_p3.lock                 = 1'b1;
+          o_p3.lock                 = !dma_full;
           o_p3.way                  = line_view.way;
           o_p3.tag                  = line_view.tag;
           o_p3.tag.dirty            = 1'b1;
           o_p3.data_valid           = 1'b1;
-          o_p3.data_cmd.op          = DOP_RMW;
+          o_p3.data_cmd.op          = dma_full ? DOP_FILL : DOP_RMW;
           o_p3.data_cmd.way         = line_view.way;
           o_p3.data_cmd.atomic      = is_atomic_write;
-          o_p3.rsv_clear_line_valid = is_wr || req.op == DREQ_AMO;
+          o_p3.data_cmd.from_wbuf   = dma_wslot;
+          o_p3.rsv_clear_line_valid = is_wr || is_dma_wr || req.op == DREQ_AMO;
           o_p3.rsv_clear_line       = i_op.line;
           o_p3.rsv_clear_own_valid  = is_sc;
+          o_p3.dma_wr_done.valid    = is_dma_wr;
+          o_p3.dma_wr_done.slot     = dma_wslot.slot;
+          o_p3.dma_wr_done.b_now    = line_dir.count == '0;
           if (line_dir.count == '0) begin
-            o_p3.rsp_valid             = 1'b1;
+            o_p3.rsp_valid             = is_write;
             o_p3.rsp_cmd.op            = write_rsp_op;
             o_p3.rsp_cmd.target_valid  = MSHR_TARGETS'(1);
             o_p3.rsp_cmd.value_pending = is_atomic_write;
@@ -484,10 +506,11 @@ module fel_pipe_decide
             o_p3.ctab_open.count     = line_dir.count;
             o_p3.ctab_open.two       = req.two;
             o_p3.ctab_open.part      = req.part;
-            o_p3.ctab_open.rsp.valid = 1'b1;
+            o_p3.ctab_open.rsp.valid = is_write;
             o_p3.ctab_open.rsp.dst   = req.src;
             o_p3.ctab_open.rsp.tid   = req.tid;
             o_p3.ctab_open.rsp.op    = write_rsp_op;
+            o_p3.ctab_open.dma_b     = dma_wslot;
             // An atomic sends one UPDATE flit with its word, filled in by the data array
             if (is_atomic_write) begin
               o_p3.ctab_open.two           = 1'b0;
@@ -498,9 +521,10 @@ module fel_pipe_decide
               o_p3.data_cmd.ctab_idx       = ctab_idx_t'(ctab_pick.idx);
             end
             if (!line_dir.mode) begin
-              o_p3.ctab_open.type_ = TX_UPDATE;
+              o_p3.ctab_open.type_ = is_dma_wr ? TX_INVAL : TX_UPDATE;
               o_p3.ctab_open.ptr   = line_dir.ptr;
               o_p3.ctab_open.ptr_n = 3'(line_dir.count);
+              o_p3.dir_we          = is_dma_wr;
             end else begin
               o_p3.ctab_open.type_ = TX_BCAST_INVAL;
               o_p3.dir_we          = 1'b1;
@@ -508,7 +532,8 @@ module fel_pipe_decide
           end
         end
       end else if (miss_go) begin
-        park = 1'b1;
+        // A whole-line DMA write that misses installs its line through the fill and leaves
+        park = !dma_full;
       end else begin
         park   = 1'b1;
         wclass = miss_class;
@@ -516,7 +541,8 @@ module fel_pipe_decide
     end
 
     // Miss with every resource: evict the victim and start the fetch
-    if ((is_rd || is_write || is_ll) && !ctab_hit && !mshr_hit && !hit && miss_go) begin
+    if ((is_rd || is_write || is_ll || is_dma_rd || is_dma_wr) && !ctab_hit && !mshr_hit && !hit &&
+        miss_go) begin
       used.mshr = 1'b1;
       used.way = 1'b1;
       o_p3.tag_we = 1'b1;
@@ -529,6 +555,8 @@ module fel_pipe_decide
       o_p3.mshr_alloc.way = victim.way;
       o_p3.mshr_alloc.target_valid = is_rd;
       o_p3.mshr_alloc.target = '{dst: req.src, tid: req.tid};
+      o_p3.mshr_alloc.dma_target = '{valid: is_dma_rd, slot: rbuf_idx_t'(req.dma.slot)};
+      o_p3.mshr_alloc.install = '{valid: dma_full, slot: dma_wslot.slot};
       o_p3.mshr_alloc.wait_ctab = victim_shared || victim_parity;
       used.wb = victim_dirty;
       used.ctab = victim_shared || victim_parity;
@@ -610,12 +638,15 @@ module fel_pipe_decide
       end
     end
 
-    // Fill: install the line and answer every reader at once
+    // Fill: install the line, answer every reader at once and copy the line to the read buffer
+    // rows of the DMA reads. A line installed from the write buffer is dirty, and its DMA write
+    // is performed here with its B ready.
     if (is_fill) begin
       o_p3.tag_we               = 1'b1;
       o_p3.dir_we               = 1'b1;
       o_p3.way                  = op.fill.way;
       o_p3.tag.valid            = 1'b1;
+      o_p3.tag.dirty            = op.fill.install.valid;
       o_p3.tag.tag              = line_tag(op.fill.line);
       o_p3.dir                  = i_op.fill_dir;
       o_p3.plru_we              = 1'b1;
@@ -628,6 +659,11 @@ module fel_pipe_decide
       o_p3.data_cmd.to_rsp      = i_op.fill_any;
       o_p3.data_cmd.mshr        = op.fill.idx;
       o_p3.data_cmd.req         = '0;
+      o_p3.data_cmd.to_rbuf     = op.fill.dma_rows;
+      o_p3.data_cmd.from_wbuf   = op.fill.install;
+      o_p3.dma_wr_done.valid    = op.fill.install.valid;
+      o_p3.dma_wr_done.slot     = op.fill.install.slot;
+      o_p3.dma_wr_done.b_now    = 1'b1;
       o_p3.rsp_valid            = i_op.fill_any;
       o_p3.rsp_cmd.op           = DRSP_LINE;
       o_p3.rsp_cmd.target_valid = op.fill.target_valid;

@@ -119,6 +119,28 @@ package fel_pipe_pkg;
     return pick;
   endfunction
 
+  // An allocation takes merges when it has a reader target, a DMA target or an install source
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic alloc_mergeable(mshr_alloc_t alloc);
+    if (alloc.target_valid || alloc.dma_target.valid) begin
+      return MSHR_TARGETS > 1;
+    end
+    return alloc.install.valid;
+  endfunction
+
+  // Whole-line write from the write buffer: a full DMA_WR, or a fill with an install source
+  function automatic dma_wslot_t wbuf_line_read(pipe_op_t op);
+    dma_wslot_t read;
+    if (op.kind == OPK_FILL) begin
+      read = op.fill.install;
+    end else begin
+      read.valid = op.kind == OPK_DMA_WR && op.req.dma.full;
+      read.slot  = wbuf_idx_t'(op.req.dma.slot);
+    end
+    return read;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // One more registration
   function automatic dir_entry_t dir_register(dir_entry_t entry, l1_id_t src,
                                               threshold_t threshold);
