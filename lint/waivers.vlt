@@ -13,3 +13,9 @@ lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'rsv_valid'*"
 // have no reader until the DMA port is built
 lint_off -rule UNUSEDSIGNAL -file "*fel_data.sv" -match "*'i_cmd'[35:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*fel_mshr.sv" -match "*'i_alloc'[9:0]*"
+// The pipeline's DMA outputs (merge target, write buffer reads, performed writes) have no reader
+// until the DMA port is built
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'mshr_merge_dma'*"
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'data_wbuf_p1'*"
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'data_wbuf_p2'*"
+lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'dma_wr_done'*"

@@ -177,6 +177,7 @@ module fel_l2
   logic                          mshr_merge_valid;
   mshr_idx_t                     mshr_merge_idx;
   rsp_target_t                   mshr_merge_target;
+  dma_target_t                   mshr_merge_dma;
   logic                          mshr_fill_done_valid;
   mshr_idx_t                     mshr_fill_done_idx;
   mshr_idx_t                     fill_rd_idx;
@@ -213,6 +214,9 @@ module fel_l2
   data_cmd_t                     data_cmd;
   logic                          data_fill_next_valid;
   mshr_idx_t                     data_fill_next_mshr;
+  dma_wslot_t                    data_wbuf_p1;
+  dma_wslot_t                    data_wbuf_p2;
+  dma_wr_done_t                  dma_wr_done;
   logic        [      BEATS-1:0] beat_valid;
   rsp_idx_t    [      BEATS-1:0] beat_slot;
   data_t       [      BEATS-1:0] beat_data;
@@ -439,6 +443,7 @@ module fel_l2
       .o_mshr_merge_valid     (mshr_merge_valid),
       .o_mshr_merge_idx       (mshr_merge_idx),
       .o_mshr_merge_target    (mshr_merge_target),
+      .o_mshr_merge_dma       (mshr_merge_dma),
       .o_mshr_fill_done_valid (mshr_fill_done_valid),
       .o_mshr_fill_done_idx   (mshr_fill_done_idx),
       .i_wb_free_lb           (wb_free_lb),
@@ -451,6 +456,8 @@ module fel_l2
       .o_data_cmd             (data_cmd),
       .o_data_fill_next_valid (data_fill_next_valid),
       .o_data_fill_next_mshr  (data_fill_next_mshr),
+      .o_data_wbuf_p1         (data_wbuf_p1),
+      .o_data_wbuf_p2         (data_wbuf_p2),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
@@ -459,7 +466,8 @@ module fel_l2
       .i_rsp_alloc_slot       (rsp_alloc_slot),
       .o_proto_err            (proto_err[1]),
       .o_dir_parity_err       (dir_parity_err),
-      .o_dir_parity_line      (dir_parity_line)
+      .o_dir_parity_line      (dir_parity_line),
+      .o_dma_wr_done          (dma_wr_done)
   );
 
   // Data array
