@@ -46,6 +46,7 @@ module tb_fel_pipe;
   logic                      mshr_merge_valid;
   mshr_idx_t                 mshr_merge_idx;
   rsp_target_t               mshr_merge_target;
+  dma_target_t               mshr_merge_dma;
   logic                      mshr_fill_done_valid;
   mshr_idx_t                 mshr_fill_done_idx;
   logic        [   WB_N-1:0] wb_free_lb;
@@ -65,6 +66,9 @@ module tb_fel_pipe;
   logic                      dir_parity_err;
   line_t                     dir_parity_line;
   logic                      ctab_full_open;
+  dma_wslot_t                data_wbuf_p1;
+  dma_wslot_t                data_wbuf_p2;
+  dma_wr_done_t              dma_wr_done;
 
   int                        errors;
 
@@ -114,6 +118,7 @@ module tb_fel_pipe;
       .o_mshr_merge_valid     (mshr_merge_valid),
       .o_mshr_merge_idx       (mshr_merge_idx),
       .o_mshr_merge_target    (mshr_merge_target),
+      .o_mshr_merge_dma       (mshr_merge_dma),
       .o_mshr_fill_done_valid (mshr_fill_done_valid),
       .o_mshr_fill_done_idx   (mshr_fill_done_idx),
       .i_wb_free_lb           (wb_free_lb),
@@ -124,6 +129,10 @@ module tb_fel_pipe;
       .o_wb_alloc_line        (wb_alloc_line),
       .o_data_cmd_valid       (data_cmd_valid),
       .o_data_cmd             (data_cmd),
+      .o_data_fill_next_valid (),
+      .o_data_fill_next_mshr  (),
+      .o_data_wbuf_p1         (data_wbuf_p1),
+      .o_data_wbuf_p2         (data_wbuf_p2),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
@@ -132,7 +141,8 @@ module tb_fel_pipe;
       .i_rsp_alloc_slot       (rsp_idx_t'(3)),
       .o_proto_err            (proto_err),
       .o_dir_parity_err       (dir_parity_err),
-      .o_dir_parity_line      (dir_parity_line)
+      .o_dir_parity_line      (dir_parity_line),
+      .o_dma_wr_done          (dma_wr_done)
   );
 
   initial begin
@@ -147,7 +157,10 @@ module tb_fel_pipe;
   line_t                   m_line    [MSHR_N];
   way_t                    m_way     [MSHR_N];
   int                      m_targets [MSHR_N];
+  int                      m_readers [MSHR_N];
   rsp_target_t             m_target  [MSHR_N] [MSHR_TARGETS];
+  rbuf_mask_t              m_rows    [MSHR_N];
+  dma_wslot_t              m_install [MSHR_N];
   logic                    mshr_full;
 
   logic                    c_valid   [CTAB_N];
@@ -207,11 +220,21 @@ module tb_fel_pipe;
         m_valid[mshr_alloc_idx]     <= 1'b1;
         m_line[mshr_alloc_idx]      <= mshr_alloc.line;
         m_way[mshr_alloc_idx]       <= mshr_alloc.way;
-        m_targets[mshr_alloc_idx]   <= mshr_alloc.target_valid ? 1 : 0;
+        m_targets[mshr_alloc_idx]   <= int'(mshr_alloc.target_valid) +
+            int'(mshr_alloc.dma_target.valid);
+        m_readers[mshr_alloc_idx]   <= mshr_alloc.target_valid ? 1 : 0;
         m_target[mshr_alloc_idx][0] <= mshr_alloc.target;
+        m_rows[mshr_alloc_idx]      <= mshr_alloc.dma_target.valid ?
+            rbuf_mask_t'(1) << mshr_alloc.dma_target.slot : '0;
+        m_install[mshr_alloc_idx]   <= mshr_alloc.install;
       end
       if (mshr_merge_valid) begin
-        m_target[mshr_merge_idx][m_targets[mshr_merge_idx]] <= mshr_merge_target;
+        if (mshr_merge_dma.valid) begin
+          m_rows[mshr_merge_idx][mshr_merge_dma.slot] <= 1'b1;
+        end else begin
+          m_target[mshr_merge_idx][m_readers[mshr_merge_idx]] <= mshr_merge_target;
+          m_readers[mshr_merge_idx] <= m_readers[mshr_merge_idx] + 1;
+        end
         m_targets[mshr_merge_idx] <= m_targets[mshr_merge_idx] + 1;
       end
       if (mshr_fill_done_valid) begin
@@ -263,6 +286,17 @@ module tb_fel_pipe;
     bit          proto_err;
     bit          parity_err;
     line_t       parity_line;
+    dma_target_t mshr_merge_dma;
+    dma_wr_done_t dma_wr_done;
+    dma_wslot_t  wbuf_p1;
+    dma_wslot_t  wbuf_p2;
+    bit          tag_we;
+    tag_entry_t  tag;
+    bit          lock;
+    bit          dir_we;
+    dir_entry_t  dir;
+    bit          plru_we;
+    bit          ctab_victim;
   } result_t;
 
   result_t res     [MAX_OPS];
@@ -279,6 +313,22 @@ module tb_fel_pipe;
   end
 
   always @(negedge i_clk) begin
+    if (id_p1 >= 0) begin
+      res[id_p1].wbuf_p1 = data_wbuf_p1;
+    end else if (i_rst_n && data_wbuf_p1.valid) begin
+      $error("write buffer read announced without an operation in P1");
+      errors++;
+    end
+    if (id_p2 >= 0) begin
+      res[id_p2].wbuf_p2 = data_wbuf_p2;
+    end else if (i_rst_n && data_wbuf_p2.valid) begin
+      $error("write buffer read announced without an operation in P2");
+      errors++;
+    end
+    if (id_p3 < 0 && i_rst_n && dma_wr_done.valid) begin
+      $error("DMA write reported without an operation in P3");
+      errors++;
+    end
     if (id_p2 >= 0) begin
       res[id_p2].p2_valid   = p2_valid;
       res[id_p2].p2         = p2;
@@ -310,6 +360,16 @@ module tb_fel_pipe;
       res[id_p3].proto_err         = proto_err;
       res[id_p3].parity_err        = dir_parity_err;
       res[id_p3].parity_line       = dir_parity_line;
+      res[id_p3].mshr_merge_dma    = mshr_merge_dma;
+      res[id_p3].dma_wr_done       = dma_wr_done;
+      // Array writes are not ports of the unit, so we read them from the P3 register
+      res[id_p3].tag_we            = u_dut.p3_r.tag_we;
+      res[id_p3].tag               = u_dut.p3_r.tag;
+      res[id_p3].lock              = u_dut.p3_r.lock;
+      res[id_p3].dir_we            = u_dut.p3_r.dir_we;
+      res[id_p3].dir               = u_dut.p3_r.dir;
+      res[id_p3].plru_we           = u_dut.p3_r.plru_we;
+      res[id_p3].ctab_victim       = u_dut.p3_r.ctab_victim;
     end
   end
 
@@ -346,6 +406,45 @@ module tb_fel_pipe;
     return o;
   endfunction
 
+  function automatic pipe_op_t dma_rd(line_t line, int rbuf_slot, int slot);
+    pipe_op_t o;
+    o              = '0;
+    o.kind         = OPK_DMA_RD;
+    o.req.line     = line;
+    o.req.dma.slot = DMA_SLOT_W'(rbuf_slot);
+    o.has_slot     = 1'b1;
+    o.slot         = wait_idx_t'(slot);
+    return o;
+  endfunction
+
+  function automatic pipe_op_t dma_wr(line_t line, int wbuf_slot, bit full, int slot);
+    pipe_op_t o;
+    o              = '0;
+    o.kind         = OPK_DMA_WR;
+    o.req.line     = line;
+    o.req.dma.slot = DMA_SLOT_W'(wbuf_slot);
+    o.req.dma.full = full;
+    o.has_slot     = 1'b1;
+    o.slot         = wait_idx_t'(slot);
+    return o;
+  endfunction
+
+  function automatic rbuf_mask_t row(int rbuf_slot);
+    return rbuf_mask_t'(1) << rbuf_slot;
+  endfunction
+
+  function automatic dma_target_t dma_target(int rbuf_slot);
+    return '{valid: 1'b1, slot: rbuf_idx_t'(rbuf_slot)};
+  endfunction
+
+  function automatic dma_wslot_t wslot(int wbuf_slot);
+    return '{valid: 1'b1, slot: wbuf_idx_t'(wbuf_slot)};
+  endfunction
+
+  function automatic dma_wr_done_t wr_done(int wbuf_slot, bit b_now);
+    return '{valid: 1'b1, slot: wbuf_idx_t'(wbuf_slot), b_now: b_now};
+  endfunction
+
   function automatic pipe_op_t scrub(line_t line, int slot);
     pipe_op_t o;
     o          = '0;
@@ -376,6 +475,15 @@ module tb_fel_pipe;
       o.fill.target_valid[t] = 1'b1;
       o.fill.target[t]       = m_target[idx][t];
     end
+    return o;
+  endfunction
+
+  // Fill with everything the tracker holds: readers, DMA rows and install source
+  function automatic pipe_op_t fill_all(int idx);
+    pipe_op_t o;
+    o              = fill_of(idx, m_readers[idx]);
+    o.fill.dma_rows = m_rows[idx];
+    o.fill.install  = m_install[idx];
     return o;
   endfunction
 
@@ -945,6 +1053,286 @@ module tb_fel_pipe;
       one(scrub(ls, 74), r);
       check(r.data_valid && r.data.op == DOP_SCRUB && r.data.way == way,
             "scrub after the transaction");
+    end
+
+    // DMA reads: miss with a DMA target, merges of a second DMA read and a reader, the fill to
+    // both read buffer rows, then a hit that registers no sharer
+    begin
+      line_t     la;
+      line_t     lb;
+      mshr_idx_t idx;
+      way_t      wa;
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+      la = mk_line(1500, 20);
+      one(dma_rd(la, 7, 1), r);
+      check(r.p2_valid && !r.p2.park && !r.rsp_return && !r.rsp_valid && !r.data_valid,
+            "DMA read miss leaves and takes no response credit");
+      check(r.mshr_alloc_valid && r.mshr_alloc.line == la && !r.mshr_alloc.target_valid &&
+              r.mshr_alloc.dma_target == dma_target(7) &&
+              !r.mshr_alloc.install.valid && !r.mshr_alloc.wait_ctab,
+            "DMA read miss allocates with its DMA target and no reader");
+      check(r.tag_we && !r.tag.valid && r.lock && !r.dma_wr_done.valid, "DMA read miss pass");
+      idx = r.mshr_alloc_idx;
+      // The reader comes once the DMA merge has reached the table, because a merge directly
+      // ahead makes the entry look full
+      issue_gaps('{dma_rd(la, 9, 2), rd(la, 4, 3)}, '{0, 2}, ids);
+      check(res[ids[0]].mshr_merge_valid && res[ids[0]].mshr_merge_idx == idx &&
+              res[ids[0]].mshr_merge_dma == dma_target(9) &&
+              !res[ids[0]].p2.park && !res[ids[0]].rsp_return,
+            "second DMA read merges as a DMA target");
+      check(res[ids[1]].mshr_merge_valid && res[ids[1]].mshr_merge_idx == idx &&
+              !res[ids[1]].mshr_merge_dma.valid && res[ids[1]].mshr_merge_target.dst == 4,
+            "reader merges beside DMA targets");
+      one(fill_all(int'(idx)), r);
+      check(r.fill_done_valid && r.data_valid && r.data.op == DOP_FILL &&
+              r.data.to_rbuf == (row(7) | row(9)) && r.data.to_rsp && !r.data.from_wbuf.valid,
+            "fill copies the line to both read buffer rows");
+      check(r.rsp_valid && r.rsp.target_valid == 4'b0001 && r.rsp.target[0].dst == 4,
+            "fill answers the reader only");
+      check(r.dir_we && r.dir.count == 1 && !r.dir.mode && r.dir.ptr[0] == 4,
+            "fill registers the reader only");
+      check(r.tag_we && r.tag.valid && !r.tag.dirty && !r.dma_wr_done.valid &&
+              !r.wbuf_p1.valid && !r.wbuf_p2.valid, "fetched line is clean and reads no write buffer");
+      wa = r.data.way;
+      one(dma_rd(la, 12, 4), r);
+      check(r.data_valid && r.data.op == DOP_READ && r.data.way == wa && r.data.line == la &&
+              r.data.to_rbuf == row(12) && !r.data.to_rsp && !r.data.from_wbuf.valid,
+            "DMA read hit reads the way into its row");
+      check(!r.rsp_valid && !r.rsp_return && !r.dir_we && !r.tag_we && r.plru_we && !r.p2.park &&
+              !r.mshr_alloc_valid && !r.ctab_open_valid, "DMA read hit registers no sharer");
+      one(wr(la, 5, 5), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.ctab_open.count == 1 &&
+              r.ctab_open.ptr[0] == 4, "DMA reads left the directory alone");
+
+      // Behind the open update the DMA read parks on the line
+      one(dma_rd(la, 13, 6), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && r.p2.line == la && !r.data_valid,
+            "DMA read waits for an open transaction");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Present while the miss tracker still holds it
+      m_valid[0]   = 1'b1;
+      m_line[0]    = la;
+      m_way[0]     = wa;
+      m_targets[0] = 1;
+      one(dma_rd(la, 13, 6), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.data_valid && !r.mshr_merge_valid,
+            "DMA read of a present line still held by the tracker waits");
+      m_valid[0] = 1'b0;
+
+      // A fill whose only target is a DMA read answers nobody and returns its credit in P2
+      lb = mk_line(1501, 21);
+      one(dma_rd(lb, 0, 7), r);
+      idx = r.mshr_alloc_idx;
+      one(fill_all(int'(idx)), r);
+      check(r.fill_done_valid && r.data.to_rbuf == row(0) && !r.data.to_rsp && !r.rsp_valid &&
+              r.rsp_return && r.dir_we && r.dir == '0, "fill of a lone DMA read");
+
+      // Being fetched: a full entry makes the DMA read park
+      one(dma_rd(mk_line(1502, 21), 1, 8), r);
+      idx = r.mshr_alloc_idx;
+      m_targets[idx] = MSHR_TARGETS;
+      one(dma_rd(mk_line(1502, 21), 2, 9), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.mshr_merge_valid,
+            "DMA read waits when the fetched entry is full");
+      m_valid[idx] = 1'b0;
+
+      // A resource missing
+      mshr_full = 1'b1;
+      one(dma_rd(mk_line(1503, 21), 3, 10), r);
+      check(r.p2.park && r.p2.wclass == WAIT_MSHR && !r.mshr_alloc_valid,
+            "DMA read miss without a tracker entry");
+      mshr_full = 1'b0;
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+      // An allocation with a DMA target takes a merge right behind it
+      issue('{dma_rd(mk_line(1504, 22), 4, 11), rd(mk_line(1504, 22), 6, 12)}, ids);
+      check(res[ids[0]].mshr_alloc_valid && res[ids[1]].mshr_merge_valid &&
+              res[ids[1]].mshr_merge_idx == res[ids[0]].mshr_alloc_idx,
+            "reader merges into the DMA read's allocation directly ahead");
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+    end
+
+    // DMA writes
+    begin
+      line_t     lc;
+      line_t     ld;
+      line_t     le;
+      mshr_idx_t idx;
+      way_t      wc;
+      threshold = 3'd2;
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Full write to a line with two copies in mode 0: INVAL to the pointers, entry emptied, the
+      // B held in the coherence entry, the banks written from the write buffer
+      lc = mk_line(1600, 23);
+      bring_in(lc, 1, 20, wc);
+      one(rd(lc, 2, 21), r);
+      one(dma_wr(lc, 3, 1'b1, 1), r);
+      check(r.p2_valid && !r.p2.park && !r.rsp_valid && !r.rsp_return, "full DMA write hit");
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_INVAL && r.ctab_open.line == lc &&
+              r.ctab_open.way == wc && r.ctab_open.count == 2 && r.ctab_open.ptr_n == 2 &&
+              r.ctab_open.ptr[0] == 1 && r.ctab_open.ptr[1] == 2 && !r.ctab_victim &&
+              !r.ctab_open.notify_mshr && !r.ctab_open.rsp.valid &&
+              r.ctab_open.dma_b == wslot(3),
+            "DMA write invalidates the pointers and holds its B");
+      check(r.dir_we && r.dir == '0, "DMA write empties the directory entry");
+      check(r.dma_wr_done == wr_done(3, 1'b0),
+            "DMA write performed, B waits for the invalidation");
+      check(r.data_valid && r.data.op == DOP_FILL && r.data.way == wc &&
+              r.data.from_wbuf == wslot(3) && r.data.to_rbuf == '0 &&
+              !r.data.to_rsp, "full DMA write fills the banks from its write buffer slot");
+      check(r.tag_we && r.tag.valid && r.tag.dirty && r.tag.tag == line_tag(lc) && !r.lock &&
+              !r.plru_we, "full DMA write writes the tag dirty and takes no way lock");
+      check(r.wbuf_p1 == wslot(3) &&
+              r.wbuf_p2 == wslot(3),
+            "full DMA write announces its write buffer reads in P1 and P2");
+
+      // The open invalidation makes the next DMA write park, and counts the cleanups
+      one(dma_wr(lc, 4, 1'b0, 2), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.data_valid && !r.dma_wr_done.valid,
+            "DMA write waits for an open transaction");
+      check(!r.wbuf_p1.valid && !r.wbuf_p2.valid, "partial DMA write announces nothing");
+      one(clnup(lc, 2), r);
+      check(r.ctab_dec_valid && !r.proto_err, "cleanup counted by the DMA write's invalidation");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Partial write to the line, now without copies: merged from the write buffer, B at once
+      one(dma_wr(lc, 4, 1'b0, 2), r);
+      check(r.data_valid && r.data.op == DOP_RMW && r.data.way == wc &&
+              r.data.from_wbuf == wslot(4) && !r.data.atomic,
+            "partial DMA write merges the slot's bytes");
+      check(!r.ctab_open_valid && !r.rsp_valid && !r.p2.park &&
+              r.dma_wr_done == wr_done(4, 1'b1),
+            "DMA write without copies completes in P3");
+      check(r.tag_we && r.tag.dirty && r.lock && !r.dir_we, "partial DMA write locks its way");
+
+      // Mode 1: broadcast invalidation
+      threshold = 3'd1;
+      ld = mk_line(1601, 24);
+      bring_in(ld, 5, 22, way);
+      one(rd(ld, 6, 23), r);
+      one(dma_wr(ld, 5, 1'b0, 3), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_BCAST_INVAL && r.ctab_open.count == 2 &&
+              !r.ctab_open.rsp.valid && r.ctab_open.dma_b == wslot(5) &&
+              r.dir_we && r.dir == '0 &&
+              r.dma_wr_done == wr_done(5, 1'b0),
+            "DMA write in mode 1 broadcasts and holds its B");
+      threshold = 3'd2;
+
+      // Copies and no free coherence entry
+      for (int k = 0; k < CTAB_N; k++) begin
+        c_valid[k] = 1'b1;
+        c_line[k]  = mk_line(3500 + k, 97);
+        c_type[k]  = TX_UPDATE;
+      end
+      le = mk_line(1602, 25);
+      bring_in(le, 7, 24, way);
+      one(dma_wr(le, 6, 1'b1, 4), r);
+      check(r.p2.park && r.p2.wclass == WAIT_CTAB && !r.data_valid && !r.tag_we &&
+              !r.dma_wr_done.valid, "DMA write to a shared line waits for a coherence entry");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Partial write miss: a miss pass as for a WR, parked on its line, and a reader right behind
+      // does not merge into an allocation without a target
+      issue('{dma_wr(mk_line(1603, 26), 7, 1'b0, 5), rd(mk_line(1603, 26), 8, 25)}, ids);
+      check(res[ids[0]].mshr_alloc_valid && !res[ids[0]].mshr_alloc.target_valid &&
+              !res[ids[0]].mshr_alloc.dma_target.valid && !res[ids[0]].mshr_alloc.install.valid &&
+              res[ids[0]].p2.park && res[ids[0]].p2.wclass == WAIT_LINE &&
+              !res[ids[0]].dma_wr_done.valid, "partial DMA write miss allocates and waits");
+      check(res[ids[1]].p2.park && !res[ids[1]].mshr_merge_valid,
+            "reader behind a write's allocation waits");
+      one(dma_wr(mk_line(1603, 26), 7, 1'b1, 5), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE && !r.mshr_alloc_valid && !r.dma_wr_done.valid,
+            "DMA write to a line being fetched waits");
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+      // Full write miss: allocation with the install source, the write leaves, a reader right
+      // behind merges into it, and so does a DMA read once that merge has reached the table
+      issue_gaps('{dma_wr(mk_line(1604, 27), 2, 1'b1, 6), rd(mk_line(1604, 27), 9, 26),
+                   dma_rd(mk_line(1604, 27), 17, 7)}, '{0, 0, 2}, ids);
+      r = res[ids[0]];
+      check(r.mshr_alloc_valid && !r.mshr_alloc.target_valid && !r.mshr_alloc.dma_target.valid &&
+              r.mshr_alloc.install == wslot(2) && !r.p2.park &&
+              !r.dma_wr_done.valid && !r.rsp_return, "full DMA write miss installs and leaves");
+      check(r.wbuf_p1.valid && r.wbuf_p2.valid, "full DMA write announces before the decision");
+      idx = r.mshr_alloc_idx;
+      check(res[ids[1]].mshr_merge_valid && res[ids[1]].mshr_merge_idx == idx,
+            "reader right behind merges into the install");
+      check(res[ids[2]].mshr_merge_valid && res[ids[2]].mshr_merge_idx == idx &&
+              res[ids[2]].mshr_merge_dma == dma_target(17),
+            "later DMA read merges into the install");
+      one(fill_all(int'(idx)), r);
+      check(r.fill_done_valid && r.data.op == DOP_FILL &&
+              r.data.from_wbuf == wslot(2) &&
+              r.data.to_rbuf == row(17) && r.data.to_rsp, "install fill takes the line from the slot");
+      check(r.tag_we && r.tag.valid && r.tag.dirty && r.dir.count == 1 && r.dir.ptr[0] == 9 &&
+              r.rsp_valid && r.rsp.target_valid == 4'b0001 && r.rsp.target[0].dst == 9,
+            "install fill writes the tag dirty and answers its reader");
+      check(r.dma_wr_done == wr_done(2, 1'b1),
+            "install fill reports the write with its B ready");
+      check(r.wbuf_p1 == wslot(2) &&
+              r.wbuf_p2 == wslot(2),
+            "install fill announces its write buffer reads");
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+      // An install with no target at all takes a merge directly behind it and two behind
+      issue('{dma_wr(mk_line(1605, 27), 1, 1'b1, 8), dma_rd(mk_line(1605, 27), 18, 9)}, ids);
+      check(res[ids[1]].mshr_merge_valid &&
+              res[ids[1]].mshr_merge_idx == res[ids[0]].mshr_alloc_idx,
+            "DMA read merges into the install directly ahead");
+      issue_gaps('{dma_wr(mk_line(1608, 27), 0, 1'b1, 12), dma_rd(mk_line(1608, 27), 19, 13)},
+                 '{0, 1}, ids);
+      check(res[ids[1]].mshr_merge_valid &&
+              res[ids[1]].mshr_merge_idx == res[ids[0]].mshr_alloc_idx &&
+              res[ids[1]].mshr_merge_dma == dma_target(19),
+            "DMA read merges into the install two ahead");
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+      // A resource missing
+      mshr_full = 1'b1;
+      one(dma_wr(mk_line(1606, 27), 0, 1'b1, 10), r);
+      check(r.p2.park && r.p2.wclass == WAIT_MSHR && !r.mshr_alloc_valid && !r.dma_wr_done.valid,
+            "full DMA write miss without a tracker entry");
+      mshr_full = 1'b0;
+
+      // A flush right behind a full write of its way evicts the written, dirty line
+      bring_in(mk_line(1607, 28), 1, 27, way);
+      one(clnup(mk_line(1607, 28), 1), r);
+      issue('{dma_wr(mk_line(1607, 28), 3, 1'b1, 11), flush_of(28, int'(way))}, ids);
+      check(res[ids[0]].dma_wr_done.valid && res[ids[0]].dma_wr_done.b_now,
+            "full DMA write without copies");
+      check(!res[ids[1]].p2.park && res[ids[1]].wb_alloc_valid &&
+              res[ids[1]].wb_alloc_line == mk_line(1607, 28) && res[ids[1]].tag_we &&
+              !res[ids[1]].tag.valid, "flush behind a full DMA write evicts the dirty line");
+      for (int k = 0; k < WB_N; k++) lb_used[k] = 1'b0;
+      for (int k = 0; k < PWL_N; k++) pwl_used[k] = 1'b0;
+    end
+
+    // Parity override: a DMA read and a DMA write on their own bad entry open the FULL_INVAL
+    begin
+      line_t lf;
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      lf = mk_line(1700, 29);
+      bring_in(lf, 1, 30, way);
+      flip_dir_bit(29, int'(way));
+      one(dma_rd(lf, 5, 1), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lf &&
+              r.parity_err && r.parity_line == lf && r.dir_we && r.dir == '0 && !r.data_valid &&
+              r.p2.park && r.p2.wclass == WAIT_LINE, "DMA read on a bad entry opens the FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(dma_rd(lf, 5, 1), r);
+      check(r.data_valid && r.data.to_rbuf == row(5) && !r.parity_err, "DMA read after repair");
+      flip_dir_bit(29, int'(way));
+      one(dma_wr(lf, 6, 1'b1, 2), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && !r.ctab_open.dma_b.valid &&
+              r.parity_err && !r.data_valid && !r.dma_wr_done.valid && r.p2.park &&
+              r.p2.wclass == WAIT_LINE, "DMA write on a bad entry opens the FULL_INVAL");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      one(dma_wr(lf, 6, 1'b1, 2), r);
+      check(r.dma_wr_done == wr_done(6, 1'b1) && !r.parity_err,
+            "DMA write after repair");
     end
 
     if (errors == 0) begin
