@@ -463,8 +463,10 @@ module fel_pipe
   end
 
   // A fill in P2 always sends its data command from P3 in the next cycle. The data array reads
-  // the fill's first beat from the miss tracker one cycle ahead of its bank write.
-  assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL;
+  // the fill's first beat from the miss tracker one cycle ahead of its bank write, unless the
+  // line comes from the write buffer.
+  assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL &&
+      !p2_r.op.fill.install.valid;
   assign o_data_fill_next_mshr  = p2_r.op.fill.idx;
 
   // Banks 0 and 1 of a whole-line write from the write buffer are read while it is in P1 and P2.
