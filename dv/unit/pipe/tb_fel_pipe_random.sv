@@ -52,6 +52,7 @@ module tb_fel_pipe_random;
   logic                      mshr_merge_valid;
   mshr_idx_t                 mshr_merge_idx;
   rsp_target_t               mshr_merge_target;
+  dma_target_t               mshr_merge_dma;
   logic                      mshr_fill_done_valid;
   mshr_idx_t                 mshr_fill_done_idx;
   logic        [   WB_N-1:0] wb_free_lb;
@@ -73,6 +74,9 @@ module tb_fel_pipe_random;
   logic                      dir_parity_err;
   line_t                     dir_parity_line;
   logic                      ctab_full_open;
+  dma_wslot_t                data_wbuf_p1;
+  dma_wslot_t                data_wbuf_p2;
+  dma_wr_done_t              dma_wr_done;
 
   fel_pipe u_dut (
       .i_clk                  (i_clk),
@@ -120,6 +124,7 @@ module tb_fel_pipe_random;
       .o_mshr_merge_valid     (mshr_merge_valid),
       .o_mshr_merge_idx       (mshr_merge_idx),
       .o_mshr_merge_target    (mshr_merge_target),
+      .o_mshr_merge_dma       (mshr_merge_dma),
       .o_mshr_fill_done_valid (mshr_fill_done_valid),
       .o_mshr_fill_done_idx   (mshr_fill_done_idx),
       .i_wb_free_lb           (wb_free_lb),
@@ -132,6 +137,8 @@ module tb_fel_pipe_random;
       .o_data_cmd             (data_cmd),
       .o_data_fill_next_valid (data_fill_next_valid),
       .o_data_fill_next_mshr  (data_fill_next_mshr),
+      .o_data_wbuf_p1         (data_wbuf_p1),
+      .o_data_wbuf_p2         (data_wbuf_p2),
       .i_wpass_valid          (wpass_valid),
       .i_wpass_set            (wpass_set),
       .i_wpass_way            (wpass_way),
@@ -140,7 +147,8 @@ module tb_fel_pipe_random;
       .i_rsp_alloc_slot       ('0),
       .o_proto_err            (proto_err),
       .o_dir_parity_err       (dir_parity_err),
-      .o_dir_parity_line      (dir_parity_line)
+      .o_dir_parity_line      (dir_parity_line),
+      .o_dma_wr_done          (dma_wr_done)
   );
 
   initial begin
@@ -210,6 +218,8 @@ module tb_fel_pipe_random;
   int          e_li         [MSHR_N];
   int          e_way        [MSHR_N];
   rsp_target_t e_target     [MSHR_N] [$];
+  rbuf_mask_t  e_rows       [MSHR_N];
+  dma_wslot_t  e_install    [MSHR_N];
   int          e_ctab       [MSHR_N];
   int          e_ready_at   [MSHR_N];
   bit          e_closed     [MSHR_N];
@@ -257,7 +267,8 @@ module tb_fel_pipe_random;
       if (e_valid[k] && line_of(e_li[k]) == mshr_lookup_line) begin
         mshr_lookup_hit       = 1'b1;
         mshr_lookup_idx       = mshr_idx_t'(k);
-        mshr_lookup_mergeable = !e_closed[k] && e_target[k].size() < MSHR_TARGETS;
+        mshr_lookup_mergeable = !e_closed[k] &&
+            e_target[k].size() + $countones(e_rows[k]) < MSHR_TARGETS;
       end
       if (e_valid[k] && line_set(line_of(e_li[k])) == mshr_lookup_set) begin
         mshr_way_lock[e_way[k]] = 1'b1;
@@ -383,6 +394,9 @@ module tb_fel_pipe_random;
   line_t       s_parity_line;
   logic        s_tag_we;
   logic        s_tag_valid;
+  logic        s_tag_dirty;
+  dma_target_t s_mshr_merge_dma;
+  dma_wr_done_t s_dma_wr_done;
 
   pipe_op_t    replay_op           [      $];
   int          replay_at           [      $];
@@ -403,6 +417,21 @@ module tb_fel_pipe_random;
   int          stat_flush_full;
   int          stat_kept;
   int          stat_kept_skip;
+  int          stat_announce;
+  int          stat_dma_rd_hit;
+  int          stat_dma_rd_merge;
+  int          stat_dma_rd_miss;
+  int          stat_dma_wr_full;
+  int          stat_dma_wr_part;
+  int          stat_dma_wr_inval;
+  int          stat_dma_wr_bcast;
+  int          stat_dma_wr_install;
+  int          stat_dma_wr_part_miss;
+  int          stat_install_fill;
+  int          stat_dma_fill;
+  int          stat_dma_full_own;
+  bit          rbuf_busy           [DMA_RBUF_N];
+  bit          wbuf_busy           [DMA_WBUF_N];
 
   always @(posedge i_clk) begin
     id_p3 <= id_p2;
@@ -411,13 +440,15 @@ module tb_fel_pipe_random;
   end
 
   // The data array reads a fill's first beat on the word from P2, so each fill command in P3
-  // was announced in the cycle before with its miss tracker entry
+  // was announced in the cycle before with its miss tracker entry. A fill from the write buffer
+  // reads no miss tracker entry, and a whole-line DMA write is no fill pass.
   logic      fill_next_valid_q;
   mshr_idx_t fill_next_mshr_q;
 
   always @(negedge i_clk) begin
     if (i_rst_n) begin
-      if ((data_cmd_valid && data_cmd.op == DOP_FILL) != fill_next_valid_q) begin
+      if ((data_cmd_valid && data_cmd.op == DOP_FILL && !data_cmd.from_wbuf.valid) !=
+          fill_next_valid_q) begin
         fail("fill command without its announcement, or an announcement without its fill");
       end else if (fill_next_valid_q && data_cmd.mshr != fill_next_mshr_q) begin
         fail("fill command for another miss tracker entry than announced");
@@ -425,6 +456,33 @@ module tb_fel_pipe_random;
     end
     fill_next_valid_q = i_rst_n && data_fill_next_valid;
     fill_next_mshr_q  = data_fill_next_mshr;
+  end
+
+  // A whole-line write from the write buffer, a full DMA_WR or a fill with an install source,
+  // announces its bank 0 and 1 reads from P1 and P2
+  function automatic dma_wslot_t wbuf_expected(int id);
+    dma_wslot_t read;
+    read = '0;
+    if (id < 0) return read;
+    if (ops[id].kind == OPK_DMA_WR && ops[id].req.dma.full) begin
+      read = '{valid: 1'b1, slot: wbuf_idx_t'(ops[id].req.dma.slot)};
+    end else if (ops[id].kind == OPK_FILL) begin
+      read = ops[id].fill.install;
+    end
+    return read;
+  endfunction
+
+  // The slot matters only with the valid bit
+  function automatic bit same_read(dma_wslot_t seen, dma_wslot_t expected);
+    return seen.valid == expected.valid && (!seen.valid || seen.slot == expected.slot);
+  endfunction
+
+  always @(negedge i_clk) begin
+    if (i_rst_n) begin
+      if (!same_read(data_wbuf_p1, wbuf_expected(id_p1))) fail("write buffer read announced in P1");
+      if (!same_read(data_wbuf_p2, wbuf_expected(id_p2))) fail("write buffer read announced in P2");
+      if (data_wbuf_p1.valid) stat_announce++;
+    end
   end
 
   always @(negedge i_clk) begin
@@ -462,9 +520,12 @@ module tb_fel_pipe_random;
     s_parity_line       = dir_parity_line;
     s_tag_we            = u_dut.p3_valid_r && u_dut.p3_r.tag_we;
     s_tag_valid         = u_dut.p3_r.tag.valid;
+    s_tag_dirty         = u_dut.p3_r.tag.dirty;
+    s_mshr_merge_dma    = mshr_merge_dma;
+    s_dma_wr_done       = dma_wr_done;
     if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
                         mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
-                        data_cmd_valid || rsp_cmd_valid || proto_err)) begin
+                        data_cmd_valid || rsp_cmd_valid || proto_err || dma_wr_done.valid)) begin
       fail("command without an operation in P3");
     end
   end
@@ -533,6 +594,9 @@ module tb_fel_pipe_random;
     e_way[s_mshr_alloc_idx]    = v;
     e_target[s_mshr_alloc_idx] = {};
     if (s_mshr_alloc.target_valid) e_target[s_mshr_alloc_idx].push_back(s_mshr_alloc.target);
+    e_rows[s_mshr_alloc_idx] = '0;
+    if (s_mshr_alloc.dma_target.valid) e_rows[s_mshr_alloc_idx][s_mshr_alloc.dma_target.slot] = 1'b1;
+    e_install[s_mshr_alloc_idx] = s_mshr_alloc.install;
     e_ctab[s_mshr_alloc_idx]     = s_ctab_open_valid ? int'(s_ctab_open_idx) : -1;
     e_ready_at[s_mshr_alloc_idx] = cycle + 20 + $urandom_range(0, pressure ? 600 : 60);
     e_closed[s_mshr_alloc_idx]   = 1'b0;
@@ -704,6 +768,7 @@ module tb_fel_pipe_random;
     int       s;
     int       src;
     bit       parked;
+    bit       is_dma;
     o = ops[id];
     li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
     s = (o.kind == OPK_FLUSH) ? set_index(o.req.line) : li / TAG_N;
@@ -714,22 +779,31 @@ module tb_fel_pipe_random;
     end
     if (!o.has_slot && r_p2_valid[id]) fail("outcome for an operation without a slot");
     check_holds(o, id, s);
+    is_dma = o.kind == OPK_DMA_RD || o.kind == OPK_DMA_WR;
+    if (is_dma && (r_rsp_return[id] || s_rsp_valid || (s_ctab_open_valid && s_ctab_open.rsp.valid)))
+      fail("DMA operation used a response credit");
+    if (s_dma_wr_done.valid && !(o.kind == OPK_DMA_WR && s_data_valid) &&
+        !(o.kind == OPK_FILL && e_install[o.fill.idx].valid)) begin
+      fail("performed DMA write reported by another operation");
+    end
 
     if (s_parity_err && !(s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL) &&
         o.kind != OPK_CLNUP) begin
       fail("parity error reported without a FULL_INVAL");
     end
-    if (o.kind == OPK_REQ && o.req.err == ERR_NONE && m_present[li] && m_bad[li] &&
+    if (((o.kind == OPK_REQ && o.req.err == ERR_NONE) || is_dma) && m_present[li] && m_bad[li] &&
         (s_rsp_valid || s_data_valid)) begin
       fail("request performed on an entry with bad parity");
     end
 
     if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
       if (!s_rsp_valid || s_rsp.op != DRSP_ERROR || s_rsp.err != o.req.err || parked) fail("error");
-    end else if (o.kind == OPK_REQ && s_ctab_open_valid && s_ctab_open.type_ == TX_FULL_INVAL &&
-                 !s_mshr_alloc_valid) begin
+    end else if ((o.kind == OPK_REQ || is_dma) && s_ctab_open_valid &&
+                 s_ctab_open.type_ == TX_FULL_INVAL && !s_mshr_alloc_valid) begin
       // Bad parity on its own line: the FULL_INVAL opens and the request waits under its lock
       stat_full_own++;
+      if (is_dma) stat_dma_full_own++;
+      if (s_dma_wr_done.valid || s_ctab_open.dma_b.valid) fail("DMA write performed on a bad entry");
       if (!m_present[li] || !m_bad[li] || line_locked(li)) fail("FULL_INVAL without a bad entry");
       if (s_ctab_open.line != line_of(li) || int'(s_ctab_open.way) != m_way[li] ||
           s_ctab_open.rsp.valid || s_ctab_open.notify_mshr || !s_parity_err ||
@@ -816,6 +890,110 @@ module tb_fel_pipe_random;
       end else begin
         fail("write did nothing");
       end
+    end else if (o.kind == OPK_DMA_RD) begin
+      rbuf_idx_t slot;
+      slot = rbuf_idx_t'(o.req.dma.slot);
+      if (s_data_valid && s_data.op == DOP_READ) begin
+        stat_dma_rd_hit++;
+        if (!m_present[li] || line_locked(li)) fail("DMA read of an absent or locked line");
+        if (int'(s_data.way) != m_way[li] || s_data.to_rsp || s_data.to_rbuf != rbuf_mask_t'(1) << slot ||
+            s_data.from_wbuf.valid || parked) begin
+          fail("DMA read hit command");
+        end
+        rbuf_busy[slot] = 1'b0;
+      end else if (s_mshr_merge_valid) begin
+        stat_dma_rd_merge++;
+        if (!e_valid[s_mshr_merge_idx] || e_li[s_mshr_merge_idx] != li || e_sent[s_mshr_merge_idx] ||
+            (e_closed[s_mshr_merge_idx] && cycle - e_closed_at[s_mshr_merge_idx] > 2) ||
+            e_target[s_mshr_merge_idx].size() + $countones(e_rows[s_mshr_merge_idx]) >=
+            MSHR_TARGETS) begin
+          fail("DMA merge into a wrong or closed entry");
+        end else if (!s_mshr_merge_dma.valid || s_mshr_merge_dma.slot != slot || parked) begin
+          fail("DMA merge target");
+        end else begin
+          e_rows[s_mshr_merge_idx][slot] = 1'b1;
+        end
+      end else if (s_mshr_alloc_valid) begin
+        stat_dma_rd_miss++;
+        if (s_mshr_alloc.target_valid || !s_mshr_alloc.dma_target.valid ||
+            s_mshr_alloc.dma_target.slot != slot || s_mshr_alloc.install.valid || parked) begin
+          fail("DMA read miss allocation");
+        end
+        check_alloc(o, li, s);
+      end else if (parked) begin
+        check_park(o, li, s);
+      end else begin
+        fail("DMA read did nothing");
+      end
+    end else if (o.kind == OPK_DMA_WR) begin
+      dma_wslot_t wslot;
+      wslot = '{valid: 1'b1, slot: wbuf_idx_t'(o.req.dma.slot)};
+      if (s_data_valid && s_data.op == (o.req.dma.full ? DOP_FILL : DOP_RMW)) begin
+        if (o.req.dma.full) stat_dma_wr_full++;
+        else stat_dma_wr_part++;
+        if (!m_present[li] || line_locked(li) || int'(s_data.way) != m_way[li] || parked) begin
+          fail("DMA write hit");
+        end
+        if (s_data.from_wbuf != wslot || s_data.to_rsp || s_data.to_rbuf != '0 || s_data.atomic ||
+            !s_tag_we || !s_tag_valid || !s_tag_dirty) begin
+          fail("DMA write command");
+        end
+        if (s_dma_wr_done != dma_wr_done_t'{valid: 1'b1, slot: wslot.slot, b_now: m_count[li] == 0}) begin
+          fail("DMA write report");
+        end
+        if (m_count[li] == 0) begin
+          if (s_ctab_open_valid) fail("DMA write without copies opened a transaction");
+        end else begin
+          if (!s_ctab_open_valid || int'(s_ctab_open.count) != m_count[li] ||
+              s_ctab_open.line != line_of(li) || s_ctab_open.notify_mshr ||
+              s_ctab_open.dma_b != wslot) begin
+            fail("DMA write invalidation");
+          end
+          if (m_mode[li]) begin
+            stat_dma_wr_bcast++;
+            if (s_ctab_open.type_ != TX_BCAST_INVAL) fail("DMA write broadcast type");
+          end else begin
+            stat_dma_wr_inval++;
+            if (s_ctab_open.type_ != TX_INVAL || int'(s_ctab_open.ptr_n) != m_count[li]) begin
+              fail("DMA write invalidation type");
+            end
+            for (int j = 0; j < m_ptr[li].size(); j++) begin
+              if (int'(s_ctab_open.ptr[j]) != m_ptr[li][j]) fail("DMA write pointers");
+            end
+          end
+          model_empty(li);
+          open_ctab(li, m_way[li]);
+        end
+        m_dirty[li] = 1'b1;
+        if (!o.req.dma.full) begin
+          wp_set.push_back(s);
+          wp_way.push_back(m_way[li]);
+          wp_until.push_back(cycle + RMW_WAVE_GAP + 4);
+        end
+        wbuf_busy[wslot.slot] = 1'b0;
+      end else if (s_mshr_alloc_valid) begin
+        if (s_mshr_alloc.target_valid || s_mshr_alloc.dma_target.valid || s_dma_wr_done.valid) begin
+          fail("DMA write miss allocation");
+        end
+        if (o.req.dma.full) begin
+          stat_dma_wr_install++;
+          if (s_mshr_alloc.install != wslot || parked) fail("full DMA write miss must install");
+          check_alloc(o, li, s);
+        end else begin
+          stat_dma_wr_part_miss++;
+          if (s_mshr_alloc.install.valid || !parked || r_p2[id].wclass != WAIT_LINE) begin
+            fail("partial DMA write miss must wait for its line");
+          end
+          check_alloc(o, li, s);
+          replay_op.push_back(o);
+          replay_at.push_back(cycle + $urandom_range(3, 40));
+        end
+      end else if (parked) begin
+        if (s_dma_wr_done.valid) fail("parked DMA write reported");
+        check_park(o, li, s);
+      end else begin
+        fail("DMA write did nothing");
+      end
     end else if (o.kind == OPK_CLNUP) begin
       int inval;
       bit expect_err;
@@ -867,12 +1045,24 @@ module tb_fel_pipe_random;
       e = int'(o.fill.idx);
       if (!s_fill_done_valid || s_fill_done_idx != o.fill.idx) fail("fill done");
       if (!s_data_valid || s_data.op != DOP_FILL || int'(s_data.way) != e_way[e]) fail("fill data");
+      if (s_data.to_rbuf != e_rows[e] || s_data.from_wbuf != e_install[e]) fail("fill DMA rows");
+      if (s_tag_dirty != e_install[e].valid) fail("fill dirty bit");
+      if (s_dma_wr_done.valid != e_install[e].valid ||
+          (e_install[e].valid && (s_dma_wr_done.slot != e_install[e].slot || !s_dma_wr_done.b_now))) begin
+        fail("install reported as a performed write");
+      end
+      if (e_rows[e] != '0) stat_dma_fill++;
+      if (e_install[e].valid) begin
+        stat_install_fill++;
+        wbuf_busy[e_install[e].slot] = 1'b0;
+      end
+      for (int k = 0; k < DMA_RBUF_N; k++) if (e_rows[e][k]) rbuf_busy[k] = 1'b0;
       if (s_rsp_valid != (e_target[e].size() != 0)) fail("fill response");
       if (owner[s][e_way[e]] >= 0) fail("fill into an occupied way");
       m_present[li]      = 1'b1;
       m_bad[li]          = 1'b0;
       m_way[li]          = e_way[e];
-      m_dirty[li]        = 1'b0;
+      m_dirty[li]        = e_install[e].valid;
       owner[s][e_way[e]] = li;
       model_empty(li);
       for (int t = 0; t < e_target[e].size(); t++) begin
@@ -1004,6 +1194,30 @@ module tb_fel_pipe_random;
       o.req.part[0].be = 16'hFFFF;
       o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
       if (kind >= 97) o.req.err = ERR_ALIGN;
+      // A quarter of the requests become DMA operations, each with a buffer slot that no other
+      // operation in flight holds
+      if (kind < 97 && $urandom_range(0, 3) == 0) begin
+        int slot;
+        slot = -1;
+        if ($urandom_range(0, 1) == 0) begin
+          for (int k = 0, j = $urandom_range(0, DMA_RBUF_N - 1); k < DMA_RBUF_N; k++) begin
+            if (slot < 0 && !rbuf_busy[(j+k)%DMA_RBUF_N]) slot = (j + k) % DMA_RBUF_N;
+          end
+          o.kind = OPK_DMA_RD;
+        end else begin
+          for (int k = 0, j = $urandom_range(0, DMA_WBUF_N - 1); k < DMA_WBUF_N; k++) begin
+            if (slot < 0 && !wbuf_busy[(j+k)%DMA_WBUF_N]) slot = (j + k) % DMA_WBUF_N;
+          end
+          o.kind = OPK_DMA_WR;
+          o.req.dma.full = $urandom_range(0, 1);
+        end
+        o.req.op       = DREQ_RD;
+        o.req.src      = '0;
+        o.req.tid      = '0;
+        o.req.part     = '0;
+        o.req.dma.slot = DMA_SLOT_W'(slot);
+        if (slot < 0) o.kind = OPK_REQ;
+      end
     end
     return o;
   endfunction
@@ -1083,7 +1297,13 @@ module tb_fel_pipe_random;
       set_release[s] = -100;
       for (int w = 0; w < WAYS; w++) owner[s][w] = -1;
     end
-    for (int k = 0; k < MSHR_N; k++) e_valid[k] = 1'b0;
+    for (int k = 0; k < MSHR_N; k++) begin
+      e_valid[k]   = 1'b0;
+      e_rows[k]    = '0;
+      e_install[k] = '0;
+    end
+    for (int k = 0; k < DMA_RBUF_N; k++) rbuf_busy[k] = 1'b0;
+    for (int k = 0; k < DMA_WBUF_N; k++) wbuf_busy[k] = 1'b0;
     for (int k = 0; k < CTAB_N; k++) begin
       c_valid[k]     = 1'b0;
       c_closed_li[k] = -1;
@@ -1152,6 +1372,8 @@ module tb_fel_pipe_random;
               o.fill.target_valid[t] = 1'b1;
               o.fill.target[t]       = e_target[k][t];
             end
+            o.fill.dma_rows = e_rows[k];
+            o.fill.install  = e_install[k];
             if (!line_held(o)) begin
               e_sent[k] = 1'b1;
               have = 1'b1;
@@ -1195,7 +1417,10 @@ module tb_fel_pipe_random;
         op_thr[next_id] = int'(threshold);
         r_p2_valid[next_id] = 1'b0;
         next_id = (next_id + 1) % MAX_OPS;
-        if (o.kind == OPK_REQ && o.req.op == DREQ_WR && o.req.err == ERR_NONE) begin
+        if (o.kind == OPK_DMA_RD) rbuf_busy[o.req.dma.slot] = 1'b1;
+        if (o.kind == OPK_DMA_WR) wbuf_busy[o.req.dma.slot[DMA_WBUF_IDX_W-1:0]] = 1'b1;
+        if ((o.kind == OPK_REQ && o.req.op == DREQ_WR && o.req.err == ERR_NONE) ||
+            (o.kind == OPK_DMA_WR && !o.req.dma.full)) begin
           line_hold[index_of(o.req.line)] = cycle + RMW_WAVE_GAP + 2;
           set_hold[set_index(o.req.line)] = cycle + RMW_WAVE_GAP + BEATS + 4;
         end
@@ -1216,9 +1441,20 @@ module tb_fel_pipe_random;
              stat_full_victim, stat_full_wait, stat_parity_clnup);
     $display("flush evictions %0d, of them with bad parity %0d", stat_flush, stat_flush_full);
     $display("ways kept %0d, misses beside an unlocked kept way %0d", stat_kept, stat_kept_skip);
+    $display("DMA reads: hits %0d merges %0d misses %0d, fills with DMA rows %0d", stat_dma_rd_hit,
+             stat_dma_rd_merge, stat_dma_rd_miss, stat_dma_fill);
+    $display("DMA writes: full hits %0d partial hits %0d INVAL %0d BCAST_INVAL %0d", stat_dma_wr_full,
+             stat_dma_wr_part, stat_dma_wr_inval, stat_dma_wr_bcast);
+    $display("DMA writes: installs %0d install fills %0d partial misses %0d, FULL_INVAL %0d",
+             stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
+    $display("write buffer reads announced %0d", stat_announce);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
-        stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5) begin
+        stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
+        stat_dma_rd_merge < 20 || stat_dma_rd_miss < 50 || stat_dma_fill < 50 ||
+        stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
+        stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
+        stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
