@@ -3,7 +3,8 @@
 // Every input of the pipeline is a free input of this harness, so its tables, the ingress's
 // operations and the array contents are arbitrary. The proof covers what the other unit proofs
 // take of the pipeline: each slotted operation's P2 outcome, each response credit used once,
-// each cleanup ended once in P3, and the form of its response commands and table opens. The
+// each cleanup ended once in P3, each DMA read served once and each DMA write performed or
+// installed once, and the form of its response commands and table opens. The
 // concurrent twins of these properties are in the slice harness, because the pipeline's own
 // assertions refuse the illegal operations that free inputs make.
 module fel_pipe_formal
@@ -164,6 +165,7 @@ module fel_pipe_formal
       .o_mshr_merge_valid     (),
       .o_mshr_merge_idx       (),
       .o_mshr_merge_target    (),
+      .o_mshr_merge_dma       (),
       .o_mshr_fill_done_valid (),
       .o_mshr_fill_done_idx   (),
       .o_wb_alloc_valid       (),
@@ -172,11 +174,16 @@ module fel_pipe_formal
       .o_wb_alloc_line        (),
       .o_data_cmd_valid       (),
       .o_data_cmd             (),
+      .o_data_fill_next_valid (),
+      .o_data_fill_next_mshr  (),
+      .o_data_wbuf_p1         (),
+      .o_data_wbuf_p2         (),
       .o_rsp_cmd_valid        (cmd_valid),
       .o_rsp_cmd              (cmd),
       .o_proto_err            (proto_err),
       .o_dir_parity_err       (),
-      .o_dir_parity_line      ()
+      .o_dir_parity_line      (),
+      .o_dma_wr_done          ()
   );
 
   // ---------------------------------------------------------------------
@@ -327,6 +334,8 @@ module fel_pipe_formal
   logic                   mshr_cmd_right;
   logic                   wb_alloc_right;
   logic                   fill_done_right;
+  logic                   alloc_takes_merge;
+  logic                   look_carried;
 
   always_comb begin
     look_hit = i_mshr_lookup_hit;
@@ -341,11 +350,16 @@ module fel_pipe_formal
     if (u_pipe.o_mshr_alloc_valid && u_pipe.o_mshr_alloc.line == u_pipe.o_mshr_lookup_line) begin
       look_hit = 1'b1;
       look_idx = u_pipe.o_mshr_alloc_idx;
-      look_mergeable = MSHR_TARGETS > 1 && u_pipe.o_mshr_alloc.target_valid;
+      look_mergeable = alloc_takes_merge;
     end
   end
 
   assign ahead_same = line3_r == line2_r;
+
+  // An allocation takes merges when it has a reader or DMA target and room for another, or an
+  // install source and no target
+  assign alloc_takes_merge = (u_pipe.o_mshr_alloc.target_valid ||
+      u_pipe.o_mshr_alloc.dma_target.valid) ? MSHR_TARGETS > 1 : u_pipe.o_mshr_alloc.install.valid;
 
   always_comb begin
     look2_hit = look2_hit_r && !(ahead_same && u_pipe.o_mshr_fill_done_valid);
@@ -354,7 +368,7 @@ module fel_pipe_formal
     if (ahead_same && u_pipe.o_mshr_alloc_valid) begin
       look2_hit = 1'b1;
       look2_idx = u_pipe.o_mshr_alloc_idx;
-      look2_mergeable = MSHR_TARGETS > 1 && u_pipe.o_mshr_alloc.target_valid;
+      look2_mergeable = alloc_takes_merge;
     end
     mshr_pick = i_mshr_free;
     lb_pick   = i_wb_free_lb;
@@ -410,6 +424,74 @@ module fel_pipe_formal
       a_pipe_mshr_cmd_looked : assert (mshr_cmd_right);
       a_pipe_wb_alloc_picked : assert (wb_alloc_right);
       a_pipe_fill_carried : assert (fill_done_right);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DMA operations
+  // ---------------------------------------------------------------------
+  // A DMA read that leaves at P2 is served in P3 by exactly one of a read of its line into its
+  // read buffer row, a merge into a fetched line, or a miss that names it as a DMA target; a
+  // parked one by none. A DMA write that leaves is performed in P3 or installs its line through a
+  // miss; a parked one neither. A fill reports its install source as a performed write, and
+  // carries the DMA rows and the install source to the data array.
+  logic                        dma_rd_left_r;
+  logic                        dma_rd_parked_r;
+  logic                        dma_wr_left_r;
+  logic                        dma_wr_parked_r;
+  logic       [DMA_SLOT_W-1:0] dma_slot_r;
+  rbuf_mask_t [           2:0] fill_rows_r;
+  dma_wslot_t [           2:0] fill_install_r;
+  logic       [           2:0] dma_rd_serves;
+  logic       [           1:0] dma_wr_ends;
+  logic                        dma_rd_p2;
+  logic                        dma_wr_p2;
+  logic                        fill_dma_right;
+
+  assign dma_rd_p2 = u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_DMA_RD;
+  assign dma_wr_p2 = u_pipe.p2_valid_r && u_pipe.p2_r.op.kind == OPK_DMA_WR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_rd_left_r   <= 1'b0;
+      dma_rd_parked_r <= 1'b0;
+      dma_wr_left_r   <= 1'b0;
+      dma_wr_parked_r <= 1'b0;
+    end else begin
+      dma_rd_left_r   <= dma_rd_p2 && !(p2_valid && p2.park);
+      dma_rd_parked_r <= dma_rd_p2 && p2_valid && p2.park;
+      dma_wr_left_r   <= dma_wr_p2 && !(p2_valid && p2.park);
+      dma_wr_parked_r <= dma_wr_p2 && p2_valid && p2.park;
+    end
+    dma_slot_r <= u_pipe.p2_r.op.req.dma.slot;
+    fill_rows_r <= {fill_rows_r[1:0], i_op.fill.dma_rows};
+    fill_install_r <= {fill_install_r[1:0], i_op.fill.install};
+  end
+
+  assign dma_rd_serves = 3'(u_pipe.o_data_cmd_valid && u_pipe.o_data_cmd.op == DOP_READ &&
+      u_pipe.o_data_cmd.to_rbuf == rbuf_mask_t'(1) << rbuf_idx_t'(dma_slot_r)) +
+      3'(u_pipe.o_mshr_merge_valid && u_pipe.o_mshr_merge_dma.valid &&
+         u_pipe.o_mshr_merge_dma.slot == rbuf_idx_t'(dma_slot_r)) +
+      3'(u_pipe.o_mshr_alloc_valid && u_pipe.o_mshr_alloc.dma_target.valid &&
+         u_pipe.o_mshr_alloc.dma_target.slot == rbuf_idx_t'(dma_slot_r));
+  assign dma_wr_ends = 2'(u_pipe.o_dma_wr_done.valid &&
+      u_pipe.o_dma_wr_done.slot == wbuf_idx_t'(dma_slot_r)) +
+      2'(u_pipe.o_mshr_alloc_valid && u_pipe.o_mshr_alloc.install.valid &&
+         u_pipe.o_mshr_alloc.install.slot == wbuf_idx_t'(dma_slot_r));
+  assign fill_dma_right = !fill_r[2] ||
+      (u_pipe.o_data_cmd.to_rbuf == fill_rows_r[2] &&
+       u_pipe.o_data_cmd.from_wbuf == fill_install_r[2] &&
+       u_pipe.o_dma_wr_done.valid == fill_install_r[2].valid &&
+       (!fill_install_r[2].valid || (u_pipe.o_dma_wr_done.slot == fill_install_r[2].slot &&
+                                     u_pipe.o_dma_wr_done.b_now)));
+
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_pipe_dma_rd_served_once : assert (!dma_rd_left_r || dma_rd_serves == 3'd1);
+      a_pipe_dma_rd_parked_unserved : assert (!dma_rd_parked_r || dma_rd_serves == 3'd0);
+      a_pipe_dma_wr_ended_once : assert (!dma_wr_left_r || dma_wr_ends == 2'd1);
+      a_pipe_dma_wr_parked_unended : assert (!dma_wr_parked_r || dma_wr_ends == 2'd0);
+      a_pipe_fill_dma_carried : assert (fill_dma_right);
     end
   end
 
