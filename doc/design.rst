@@ -1178,8 +1178,9 @@ poison bits go to bank ``k`` of the read buffer in D0 + 1 + ``k``, beside
 the response port. A hit sends the decoded beat, and a fill sends the beat
 from its response register. A fill from the write buffer has its beat in the
 bank's encoder register in D0 + ``k`` and keeps it one more cycle for the
-response port and the read buffer. A DMA read reports ECC events and queues a scrub
-exactly as an RD does.
+response port and the read buffer. Its miss tracker entry holds no data, so
+the pipeline does not announce a line store read for it in P2. A DMA read
+reports ECC events and queues a scrub exactly as an RD does.
 
 The write buffer is read two cycles before each data bank is written. One
 cycle is the wrapper's registered read and the other is a register in front
@@ -1187,9 +1188,9 @@ of the encoder or the merge stage. For a whole-line write (``DOP_FILL`` from
 the write buffer) bank 0 is read while the operation is in P1, bank 1 in P2,
 and banks 2 and 3 in D0 and D1. The pipeline announces the first two from
 its P1 and P2 registers. A full DMA_WR is read there before P2 has decided,
-and when it then misses the reads are simply not used. Each bank has its own
-register, unlike the single register of a miss tracker fill, so whole-line
-writes can follow each other every cycle. They write fresh check bits with no
+and when it then misses or parks the reads are simply not used. Each bank
+has its own register, unlike the single register of a miss tracker fill, so
+whole-line writes can follow each other every cycle. They write fresh check bits with no
 poison. For a merged write (``DOP_RMW`` from the write buffer) bank ``k`` is
 read in D0 + 2 + ``k``, and the row and its mask reach the lane's merge
 stage in D0 + 3 + ``k`` in place of the request's bytes. The merge and its
@@ -1198,19 +1199,21 @@ poison rule are unchanged, and bank ``k`` is written in D0 + 4 + ``k``.
 Two reads never meet in a write buffer bank. Each read of bank ``k`` belongs
 to the write of data bank ``k`` two cycles later, and that bank is written by
 at most one operation a cycle. An unused read of a full DMA_WR that misses
-falls in the cycle that belongs to its own D0 write, which no other
+or parks falls in the cycle that belongs to its own D0 write, which no other
 operation can use, since the only other candidate is a read-modify-write
 issued four cycles earlier, and the write-wave slot keeps the DMA_WR out of
 P0 then.
 
 A whole-line write is not a write pass. It writes the banks in D0 to D3 like
 a fill, and any operation that enters P0 later reads them after it, so it
-needs no way lock beyond the one every tag write in P3 gives for that cycle,
-which clears as it leaves P3. A miss or a flush operation right behind it
-can take the way as a victim and reads the written banks. A partial write
-is a write pass like a WR: the data unit publishes its way from P3 until
-its write wave has landed in D0 + 7, and victim choice treats the way as
-locked until then.
+needs no way lock, and P3 sets none for it. A miss or a flush operation right
+behind it can take the way as a victim and reads the written banks. A lock
+would even be harmful, because the ingress does not hold a flush operation
+behind a whole-line write, and a flush that found its way locked in P2 would
+wait in the way class for a fill that never comes. A partial write is a
+write pass like a WR: the data unit publishes its way from P3 until its
+write wave has landed in D0 + 7, and victim choice treats the way as locked
+until then.
 
 Coherence table
 ---------------
