@@ -467,7 +467,9 @@ module fel_pipe_decide
 
     // Write, a live SC, CAS or AMO, and a DMA write. A DMA write takes its bytes from the write
     // buffer and always invalidates, because its payload does not fit an UPDATE. A whole-line
-    // DMA write overwrites the banks without reading them and takes no way lock.
+    // DMA write overwrites the banks without reading them and locks its way in P3 only when it
+    // opens an invalidation, so that a flush right behind it is not held for a fill that never
+    // comes, while the operations behind still see the open transaction on the way.
     if (is_write || is_dma_wr) begin
       if (ctab_hit || mshr_hit) begin
         park = 1'b1;
@@ -477,7 +479,7 @@ module fel_pipe_decide
           wclass = WAIT_CTAB;
         end else begin
           o_p3.tag_we               = 1'b1;
-          o_p3.lock                 = !dma_full;
+          o_p3.lock                 = !dma_full || line_dir.count != '0;
           o_p3.way                  = line_view.way;
           o_p3.tag                  = line_view.tag;
           o_p3.tag.dirty            = 1'b1;

@@ -1183,8 +1183,8 @@ module tb_fel_pipe;
       check(r.data_valid && r.data.op == DOP_FILL && r.data.way == wc &&
               r.data.from_wbuf == wslot(3) && r.data.to_rbuf == '0 &&
               !r.data.to_rsp, "full DMA write fills the banks from its write buffer slot");
-      check(r.tag_we && r.tag.valid && r.tag.dirty && r.tag.tag == line_tag(lc) && !r.lock &&
-              !r.plru_we, "full DMA write writes the tag dirty and takes no way lock");
+      check(r.tag_we && r.tag.valid && r.tag.dirty && r.tag.tag == line_tag(lc) && r.lock &&
+              !r.plru_we, "full DMA write writes the tag dirty and locks the way of its transaction");
       check(r.wbuf_p1 == wslot(3) &&
               r.wbuf_p2 == wslot(3),
             "full DMA write announces its write buffer reads in P1 and P2");
@@ -1297,12 +1297,18 @@ module tb_fel_pipe;
             "full DMA write miss without a tracker entry");
       mshr_full = 1'b0;
 
-      // A flush right behind a full write of its way evicts the written, dirty line
+      // A flush right behind a full write of its way waits on the line while the write's
+      // invalidation is open, and otherwise evicts the written, dirty line
       bring_in(mk_line(1607, 28), 1, 27, way);
-      one(clnup(mk_line(1607, 28), 1), r);
       issue('{dma_wr(mk_line(1607, 28), 3, 1'b1, 11), flush_of(28, int'(way))}, ids);
-      check(res[ids[0]].dma_wr_done.valid && res[ids[0]].dma_wr_done.b_now,
-            "full DMA write without copies");
+      check(res[ids[0]].ctab_open_valid && res[ids[0]].lock, "full DMA write with a copy");
+      check(res[ids[1]].p2.park && res[ids[1]].p2.wclass == WAIT_LINE &&
+              res[ids[1]].p2.line == mk_line(1607, 28) && !res[ids[1]].tag_we &&
+              !res[ids[1]].wb_alloc_valid, "flush behind the invalidation waits on the line");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      issue('{dma_wr(mk_line(1607, 28), 3, 1'b1, 11), flush_of(28, int'(way))}, ids);
+      check(res[ids[0]].dma_wr_done.valid && res[ids[0]].dma_wr_done.b_now && !res[ids[0]].lock,
+            "full DMA write without copies takes no way lock");
       check(!res[ids[1]].p2.park && res[ids[1]].wb_alloc_valid &&
               res[ids[1]].wb_alloc_line == mk_line(1607, 28) && res[ids[1]].tag_we &&
               !res[ids[1]].tag.valid, "flush behind a full DMA write evicts the dirty line");
