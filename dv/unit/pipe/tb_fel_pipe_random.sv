@@ -430,6 +430,10 @@ module tb_fel_pipe_random;
   int          stat_install_fill;
   int          stat_dma_fill;
   int          stat_dma_full_own;
+  int          stat_flush_behind;
+  int          flush_next_s;
+  int          flush_next_w;
+  int          flush_next_at;
   bit          rbuf_busy           [DMA_RBUF_N];
   bit          wbuf_busy           [DMA_WBUF_N];
 
@@ -1141,6 +1145,8 @@ module tb_fel_pipe_random;
     o    = '0;
     li   = $urandom_range(0, LINE_N - 1);
     kind = $urandom_range(0, 99);
+    // Now and then a flush of its way follows a whole-line DMA write, which takes no way lock
+    if (flush_next_w >= 0) kind = 0;
     o.req.line = line_of(li);
     o.req.src  = l1_id_t'($urandom_range(0, SRC_N - 1));
     o.req.tid  = tid_t'($urandom);
@@ -1152,6 +1158,12 @@ module tb_fel_pipe_random;
       w = $urandom_range(0, WAYS - 1);
       for (int k = 0; k < WAYS; k++) begin
         if (owner[s][k] >= 0 && m_bad[owner[s][k]] && $urandom_range(0, 1) == 0) w = k;
+      end
+      if (flush_next_w >= 0) begin
+        s = flush_next_s;
+        w = flush_next_w;
+        if (cycle == flush_next_at + 1) stat_flush_behind++;
+        flush_next_w = -1;
       end
       o.kind      = OPK_FLUSH;
       o.has_slot  = 1'b1;
@@ -1303,6 +1315,7 @@ module tb_fel_pipe_random;
       e_install[k] = '0;
     end
     for (int k = 0; k < DMA_RBUF_N; k++) rbuf_busy[k] = 1'b0;
+    flush_next_w = -1;
     for (int k = 0; k < DMA_WBUF_N; k++) wbuf_busy[k] = 1'b0;
     for (int k = 0; k < CTAB_N; k++) begin
       c_valid[k]     = 1'b0;
@@ -1418,6 +1431,12 @@ module tb_fel_pipe_random;
         r_p2_valid[next_id] = 1'b0;
         next_id = (next_id + 1) % MAX_OPS;
         if (o.kind == OPK_DMA_RD) rbuf_busy[o.req.dma.slot] = 1'b1;
+        if (o.kind == OPK_DMA_WR && o.req.dma.full && m_present[index_of(o.req.line)] &&
+            $urandom_range(0, 1) == 0) begin
+          flush_next_s  = index_of(o.req.line) / TAG_N;
+          flush_next_w  = m_way[index_of(o.req.line)];
+          flush_next_at = cycle;
+        end
         if (o.kind == OPK_DMA_WR) wbuf_busy[o.req.dma.slot[DMA_WBUF_IDX_W-1:0]] = 1'b1;
         if ((o.kind == OPK_REQ && o.req.op == DREQ_WR && o.req.err == ERR_NONE) ||
             (o.kind == OPK_DMA_WR && !o.req.dma.full)) begin
@@ -1447,14 +1466,16 @@ module tb_fel_pipe_random;
              stat_dma_wr_part, stat_dma_wr_inval, stat_dma_wr_bcast);
     $display("DMA writes: installs %0d install fills %0d partial misses %0d, FULL_INVAL %0d",
              stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
-    $display("write buffer reads announced %0d", stat_announce);
+    $display("write buffer reads announced %0d, flushes right behind a whole-line write %0d",
+             stat_announce, stat_flush_behind);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
         stat_dma_rd_merge < 20 || stat_dma_rd_miss < 50 || stat_dma_fill < 50 ||
         stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
-        stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100) begin
+        stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
+        stat_flush_behind < 10) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
