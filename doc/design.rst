@@ -1205,13 +1205,15 @@ issued four cycles earlier, and the write-wave slot keeps the DMA_WR out of
 P0 then.
 
 A whole-line write is not a write pass. It writes the banks in D0 to D3 like
-a fill, and any operation that enters P0 later reads them after it, so it
-needs no way lock, and P3 sets none for it. A miss or a flush operation right
-behind it can take the way as a victim and reads the written banks. A lock
-would even be harmful, because the ingress does not hold a flush operation
-behind a whole-line write, and a flush that found its way locked in P2 would
-wait in the way class for a fill that never comes. A partial write is a
-write pass like a WR: the data unit publishes its way from P3 until its
+a fill, and any operation that enters P0 later reads them after it, so its
+data needs no way lock. A miss or a flush operation right behind it can take
+the way as a victim and reads the written banks. P3 therefore locks the way
+only when the write opens an invalidation, like any other pass that opens a
+transaction on its line, so that a miss or a flush right behind sees the
+transaction. Without one it sets no lock, because the ingress does not hold
+a flush operation behind a whole-line write, and a flush that found its way
+locked with no transaction on the line would wait in the way class for a
+fill that never comes. A partial write is a write pass like a WR: the data unit publishes its way from P3 until its
 write wave has landed in D0 + 7, and victim choice treats the way as locked
 until then.
 
