@@ -467,10 +467,10 @@ module fel_pipe
   // line comes from the write buffer.
   assign o_data_fill_next_valid = p2_valid_r && p2_r.op.kind == OPK_FILL &&
       !p2_r.op.fill.install.valid;
-  assign o_data_fill_next_mshr  = p2_r.op.fill.idx;
+  assign o_data_fill_next_mshr = p2_r.op.fill.idx;
 
   // Banks 0 and 1 of a whole-line write from the write buffer are read while it is in P1 and P2.
-  // A full DMA_WR is announced before P2 has decided, and a miss then leaves the reads unused.
+  // A full DMA_WR is announced before P2 has decided, and a miss or a park leaves the reads unused.
   always_comb begin
     o_data_wbuf_p1       = wbuf_line_read(p1_op_r);
     o_data_wbuf_p1.valid = p1_valid_r && o_data_wbuf_p1.valid;

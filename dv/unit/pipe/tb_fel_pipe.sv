@@ -1093,7 +1093,8 @@ module tb_fel_pipe;
       check(r.dir_we && r.dir.count == 1 && !r.dir.mode && r.dir.ptr[0] == 4,
             "fill registers the reader only");
       check(r.tag_we && r.tag.valid && !r.tag.dirty && !r.dma_wr_done.valid &&
-              !r.wbuf_p1.valid && !r.wbuf_p2.valid, "fetched line is clean and reads no write buffer");
+              !r.wbuf_p1.valid && !r.wbuf_p2.valid,
+            "fetched line is clean and reads no write buffer");
       wa = r.data.way;
       one(dma_rd(la, 12, 4), r);
       check(r.data_valid && r.data.op == DOP_READ && r.data.way == wa && r.data.line == la &&
@@ -1184,7 +1185,7 @@ module tb_fel_pipe;
               r.data.from_wbuf == wslot(3) && r.data.to_rbuf == '0 &&
               !r.data.to_rsp, "full DMA write fills the banks from its write buffer slot");
       check(r.tag_we && r.tag.valid && r.tag.dirty && r.tag.tag == line_tag(lc) && r.lock &&
-              !r.plru_we, "full DMA write writes the tag dirty and locks the way of its transaction");
+              !r.plru_we, "full DMA write writes the tag dirty and locks its way for the INVAL");
       check(r.wbuf_p1 == wslot(3) &&
               r.wbuf_p2 == wslot(3),
             "full DMA write announces its write buffer reads in P1 and P2");
@@ -1266,7 +1267,8 @@ module tb_fel_pipe;
       one(fill_all(int'(idx)), r);
       check(r.fill_done_valid && r.data.op == DOP_FILL &&
               r.data.from_wbuf == wslot(2) &&
-              r.data.to_rbuf == row(17) && r.data.to_rsp, "install fill takes the line from the slot");
+              r.data.to_rbuf == row(17) && r.data.to_rsp,
+            "install fill takes the line from the slot");
       check(r.tag_we && r.tag.valid && r.tag.dirty && r.dir.count == 1 && r.dir.ptr[0] == 9 &&
               r.rsp_valid && r.rsp.target_valid == 4'b0001 && r.rsp.target[0].dst == 9,
             "install fill writes the tag dirty and answers its reader");
@@ -1326,7 +1328,8 @@ module tb_fel_pipe;
       one(dma_rd(lf, 5, 1), r);
       check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.ctab_open.line == lf &&
               r.parity_err && r.parity_line == lf && r.dir_we && r.dir == '0 && !r.data_valid &&
-              r.p2.park && r.p2.wclass == WAIT_LINE, "DMA read on a bad entry opens the FULL_INVAL");
+              r.p2.park && r.p2.wclass == WAIT_LINE,
+            "DMA read on a bad entry opens the FULL_INVAL");
       for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
       one(dma_rd(lf, 5, 1), r);
       check(r.data_valid && r.data.to_rbuf == row(5) && !r.parity_err, "DMA read after repair");

@@ -599,7 +599,9 @@ module tb_fel_pipe_random;
     e_target[s_mshr_alloc_idx] = {};
     if (s_mshr_alloc.target_valid) e_target[s_mshr_alloc_idx].push_back(s_mshr_alloc.target);
     e_rows[s_mshr_alloc_idx] = '0;
-    if (s_mshr_alloc.dma_target.valid) e_rows[s_mshr_alloc_idx][s_mshr_alloc.dma_target.slot] = 1'b1;
+    if (s_mshr_alloc.dma_target.valid) begin
+      e_rows[s_mshr_alloc_idx][s_mshr_alloc.dma_target.slot] = 1'b1;
+    end
     e_install[s_mshr_alloc_idx] = s_mshr_alloc.install;
     e_ctab[s_mshr_alloc_idx]     = s_ctab_open_valid ? int'(s_ctab_open_idx) : -1;
     e_ready_at[s_mshr_alloc_idx] = cycle + 20 + $urandom_range(0, pressure ? 600 : 60);
@@ -807,7 +809,7 @@ module tb_fel_pipe_random;
       // Bad parity on its own line: the FULL_INVAL opens and the request waits under its lock
       stat_full_own++;
       if (is_dma) stat_dma_full_own++;
-      if (s_dma_wr_done.valid || s_ctab_open.dma_b.valid) fail("DMA write performed on a bad entry");
+      if (s_dma_wr_done.valid || s_ctab_open.dma_b.valid) fail("DMA write on a bad entry");
       if (!m_present[li] || !m_bad[li] || line_locked(li)) fail("FULL_INVAL without a bad entry");
       if (s_ctab_open.line != line_of(li) || int'(s_ctab_open.way) != m_way[li] ||
           s_ctab_open.rsp.valid || s_ctab_open.notify_mshr || !s_parity_err ||
@@ -900,14 +902,15 @@ module tb_fel_pipe_random;
       if (s_data_valid && s_data.op == DOP_READ) begin
         stat_dma_rd_hit++;
         if (!m_present[li] || line_locked(li)) fail("DMA read of an absent or locked line");
-        if (int'(s_data.way) != m_way[li] || s_data.to_rsp || s_data.to_rbuf != rbuf_mask_t'(1) << slot ||
-            s_data.from_wbuf.valid || parked) begin
+        if (int'(s_data.way) != m_way[li] || s_data.to_rsp ||
+            s_data.to_rbuf != rbuf_mask_t'(1) << slot || s_data.from_wbuf.valid || parked) begin
           fail("DMA read hit command");
         end
         rbuf_busy[slot] = 1'b0;
       end else if (s_mshr_merge_valid) begin
         stat_dma_rd_merge++;
-        if (!e_valid[s_mshr_merge_idx] || e_li[s_mshr_merge_idx] != li || e_sent[s_mshr_merge_idx] ||
+        if (!e_valid[s_mshr_merge_idx] || e_li[s_mshr_merge_idx] != li ||
+            e_sent[s_mshr_merge_idx] ||
             (e_closed[s_mshr_merge_idx] && cycle - e_closed_at[s_mshr_merge_idx] > 2) ||
             e_target[s_mshr_merge_idx].size() + $countones(e_rows[s_mshr_merge_idx]) >=
             MSHR_TARGETS) begin
@@ -942,7 +945,8 @@ module tb_fel_pipe_random;
             !s_tag_we || !s_tag_valid || !s_tag_dirty) begin
           fail("DMA write command");
         end
-        if (s_dma_wr_done != dma_wr_done_t'{valid: 1'b1, slot: wslot.slot, b_now: m_count[li] == 0}) begin
+        if (s_dma_wr_done !=
+            dma_wr_done_t'{valid: 1'b1, slot: wslot.slot, b_now: m_count[li] == 0}) begin
           fail("DMA write report");
         end
         if (m_count[li] == 0) begin
@@ -1052,7 +1056,8 @@ module tb_fel_pipe_random;
       if (s_data.to_rbuf != e_rows[e] || s_data.from_wbuf != e_install[e]) fail("fill DMA rows");
       if (s_tag_dirty != e_install[e].valid) fail("fill dirty bit");
       if (s_dma_wr_done.valid != e_install[e].valid ||
-          (e_install[e].valid && (s_dma_wr_done.slot != e_install[e].slot || !s_dma_wr_done.b_now))) begin
+          (e_install[e].valid &&
+           (s_dma_wr_done.slot != e_install[e].slot || !s_dma_wr_done.b_now))) begin
         fail("install reported as a performed write");
       end
       if (e_rows[e] != '0) stat_dma_fill++;
@@ -1462,8 +1467,8 @@ module tb_fel_pipe_random;
     $display("ways kept %0d, misses beside an unlocked kept way %0d", stat_kept, stat_kept_skip);
     $display("DMA reads: hits %0d merges %0d misses %0d, fills with DMA rows %0d", stat_dma_rd_hit,
              stat_dma_rd_merge, stat_dma_rd_miss, stat_dma_fill);
-    $display("DMA writes: full hits %0d partial hits %0d INVAL %0d BCAST_INVAL %0d", stat_dma_wr_full,
-             stat_dma_wr_part, stat_dma_wr_inval, stat_dma_wr_bcast);
+    $display("DMA writes: full hits %0d partial hits %0d INVAL %0d BCAST_INVAL %0d",
+             stat_dma_wr_full, stat_dma_wr_part, stat_dma_wr_inval, stat_dma_wr_bcast);
     $display("DMA writes: installs %0d install fills %0d partial misses %0d, FULL_INVAL %0d",
              stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
     $display("write buffer reads announced %0d, flushes right behind a whole-line write %0d",
