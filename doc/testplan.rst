@@ -119,16 +119,28 @@ Tests
        request opening the FULL_INVAL and waiting, the second error waiting
        in the FULL_INVAL class (open slot, held slot, the operation directly
        ahead on another line), the coherence table class, the line lock
-       checked before parity, a flush and a miss over a bad victim.
-     - Directory rules
+       checked before parity, a flush and a miss over a bad victim. For DMA
+       operations: every row of the DMA_RD and DMA_WR tables, merges into
+       an allocation with a DMA target or an install source one and two
+       cycles ahead, fills with DMA rows, with a lone DMA target and with
+       an install source, the P3 reports of performed writes, the write
+       buffer announcements of P1 and P2, the parity override for both
+       kinds, and a flush right behind a whole-line write with and without
+       an invalidation.
+     - Directory rules, DMA tables
      - passes
    * - pipe_random (unit)
      - Random pipeline traffic with flush operations against a directory
        model. Directory bits are flipped every 250 cycles, and every
        FULL_INVAL opened, wait and parity report is checked. A cleanup is
        judged against the table as its P1 lookup saw it, so one whose
-       FULL_INVAL closes before it reaches P3 is still expected dropped.
-     - Directory rules, one FULL_INVAL at a time
+       FULL_INVAL closes before it reaches P3 is still expected dropped. A
+       quarter of the requests are DMA reads and writes with their own
+       buffer slots, checked against the same model with DMA targets and
+       install sources in the tracker, and half of the whole-line writes to
+       a present line are followed by a flush of its way. The run must
+       reach every DMA outcome and ten flushes right behind such a write.
+     - Directory rules, one FULL_INVAL at a time, DMA tables
      - passes
    * - dma_rd (unit)
      - DMA read side against the testbench's model of the port's read
