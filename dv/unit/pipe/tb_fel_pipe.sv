@@ -297,6 +297,9 @@ module tb_fel_pipe;
     dir_entry_t  dir;
     bit          plru_we;
     bit          ctab_victim;
+    bit          rsv_clear_line_valid;
+    line_t       rsv_clear_line;
+    bit          rsv_other;
   } result_t;
 
   result_t res     [MAX_OPS];
@@ -370,6 +373,9 @@ module tb_fel_pipe;
       res[id_p3].dir               = u_dut.p3_r.dir;
       res[id_p3].plru_we           = u_dut.p3_r.plru_we;
       res[id_p3].ctab_victim       = u_dut.p3_r.ctab_victim;
+      res[id_p3].rsv_clear_line_valid = u_dut.o_rsv_clear_line_valid;
+      res[id_p3].rsv_clear_line    = u_dut.o_rsv_clear_line;
+      res[id_p3].rsv_other         = u_dut.o_rsv_set_valid || u_dut.o_rsv_clear_own_valid;
     end
   end
 
@@ -1102,6 +1108,7 @@ module tb_fel_pipe;
             "DMA read hit reads the way into its row");
       check(!r.rsp_valid && !r.rsp_return && !r.dir_we && !r.tag_we && r.plru_we && !r.p2.park &&
               !r.mshr_alloc_valid && !r.ctab_open_valid, "DMA read hit registers no sharer");
+      check(!r.rsv_clear_line_valid && !r.rsv_other, "DMA read hit leaves the reservations alone");
       one(wr(la, 5, 5), r);
       check(r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.ctab_open.count == 1 &&
               r.ctab_open.ptr[0] == 4, "DMA reads left the directory alone");
@@ -1179,6 +1186,8 @@ module tb_fel_pipe;
               r.ctab_open.dma_b == wslot(3),
             "DMA write invalidates the pointers and holds its B");
       check(r.dir_we && r.dir == '0, "DMA write empties the directory entry");
+      check(r.rsv_clear_line_valid && r.rsv_clear_line == lc && !r.rsv_other,
+            "DMA write clears the line's reservations");
       check(r.dma_wr_done == wr_done(3, 1'b0),
             "DMA write performed, B waits for the invalidation");
       check(r.data_valid && r.data.op == DOP_FILL && r.data.way == wc &&
@@ -1208,6 +1217,8 @@ module tb_fel_pipe;
               r.dma_wr_done == wr_done(4, 1'b1),
             "DMA write without copies completes in P3");
       check(r.tag_we && r.tag.dirty && r.lock && !r.dir_we, "partial DMA write locks its way");
+      check(r.rsv_clear_line_valid && r.rsv_clear_line == lc && !r.rsv_other,
+            "partial DMA write clears the line's reservations");
 
       // Mode 1: broadcast invalidation
       threshold = 3'd1;
