@@ -24,6 +24,7 @@ package fel_formal_pkg;
     count_t      open_count;
     logic        open_rsp;
     logic        open_pending;
+    dma_wslot_t  open_dma_b;
     count_t      l1_present;
     logic        value_valid;
     ctab_idx_t   value_idx;
@@ -126,6 +127,10 @@ package fel_formal_pkg;
     mshr_idx_t           alloc_pick;
     way_t                alloc_way;
     logic                alloc_wait_ctab;
+    logic                req_dma;
+    rbuf_idx_t           req_dma_slot;
+    logic                req_install;
+    wbuf_idx_t           req_install_slot;
     logic                fill_ready;
     logic                notify_valid;
     mshr_idx_t           notify_idx;
@@ -148,6 +153,7 @@ package fel_formal_pkg;
     pwl_idx_t            b_id;
     logic [1:0]          b_resp;
     rsp_target_t         tracked;
+    rbuf_idx_t           tracked_dma;
   } mshr_free_t;
 
 endpackage
