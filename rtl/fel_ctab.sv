@@ -4,7 +4,9 @@
 // four decrements a cycle (acks, full-answers, sink and pipeline cleanups) are
 // summed per entry. An entry whose count reaches zero closes and then retires:
 // its held response goes to the formatter, the miss tracker is notified and the
-// entry frees, one entry a cycle with entries closed by an ack first. Lookups
+// entry frees, one entry a cycle with entries closed by an ack first. An entry
+// opened by a DMA write holds its B instead of a response and hands the write
+// buffer slot to the DMA write side, which always has room for it. Lookups
 // read registered state only, so nothing that arrives this cycle changes them.
 // An atomic opens its entry before its word is read, and the data array fills in
 // the answer and the UPDATE payload later. Until then the entry sends nothing and
@@ -67,6 +69,8 @@ module fel_ctab
     input  logic      i_cpl_ready,
     output logic      o_mshr_notify_valid,
     output mshr_idx_t o_mshr_notify_idx,
+    output logic      o_dma_b_valid,
+    output wbuf_idx_t o_dma_b_slot,
 
     // Entry freed
     output logic  o_free_valid,
@@ -255,17 +259,17 @@ module fel_ctab
   end
 
   // Retirement, one closed entry a cycle, a completion held until the formatter takes it
-  entry_mask_t candidates;
-  entry_mask_t candidates_ack;
-  entry_mask_t grant;
-  ctab_idx_t   grant_idx;
-  logic        retire_valid;
-  logic        retire;
-  entry_mask_t retire_mask;
-  logic [CTAB_N-1:1] above_nxt;
+  entry_mask_t              candidates;
+  entry_mask_t              candidates_ack;
+  entry_mask_t              grant;
+  ctab_idx_t                grant_idx;
+  logic                     retire_valid;
+  logic                     retire;
+  entry_mask_t              retire_mask;
+  logic        [CTAB_N-1:1] above_nxt;
 
-  entry_mask_t pending;
-  entry_mask_t full_entry;
+  entry_mask_t              pending;
+  entry_mask_t              full_entry;
 
   // A plain cleanup queued before the FULL_INVAL opened can still be behind its sender's flagged
   // answer. The FULL_INVAL waits for it, so the pipeline finds the entry and drops the cleanup.
@@ -293,6 +297,8 @@ module fel_ctab
   assign retire_mask = retire ? grant : '0;
   assign o_mshr_notify_valid = retire && entry_r[grant_idx].notify_mshr;
   assign o_mshr_notify_idx = entry_r[grant_idx].mshr;
+  assign o_dma_b_valid = retire && entry_r[grant_idx].dma_b.valid;
+  assign o_dma_b_slot = entry_r[grant_idx].dma_b.slot;
   assign o_free_valid = retire;
   assign o_free_line = entry_r[grant_idx].line;
   assign o_free_full = retire && (entry_r[grant_idx].type_ == TX_FULL_INVAL);
@@ -416,6 +422,13 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_valid |-> (open_count != '0))
   else $error("fel_ctab: opened with a count of zero");
 
+  a_dma_b_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_open_valid && i_open.dma_b.valid |->
+      ((i_open.type_ == TX_INVAL) || (i_open.type_ == TX_BCAST_INVAL)) && !i_open.rsp.valid &&
+      !i_open.notify_mshr && !i_open.value_pending)
+  else $error("fel_ctab: DMA B opened beside a response, a notify or on a non-invalidation");
+
   a_one_full_inval :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_open_valid && (i_open.type_ == TX_FULL_INVAL) |-> !full_open)
@@ -480,6 +493,10 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_value_valid |-> valid_r[i_value.ctab_idx] && entry_r[i_value.ctab_idx].value_pending)
   else $error("fel_ctab: atomic value for an entry that does not wait for one");
+
+  a_dma_b_not_formatter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_b_valid |-> !o_cpl_valid)
+  else $error("fel_ctab: DMA B retired through the formatter");
 
   a_full_waits_for_cleanups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_full |-> !i_full_queued)

@@ -3,8 +3,8 @@
 // The acks, cleanups, pipeline decrements, queue pops and completion ready are free. Opens and
 // atomic values are built from free inputs and folded into what the table asserts about them
 // (a free entry, a line not already open, one FULL_INVAL, a count above zero, no response held
-// by a FULL_INVAL), and these fold conditions are what the slice asserts of the pipeline's P3
-// and the data array.
+// by a FULL_INVAL, a DMA B only alone on an invalidation), and these fold conditions are what the
+// slice asserts of the pipeline's P3 and the data array.
 module fel_coh_formal
   import fel_pkg::*;
   import fel_formal_pkg::*;
@@ -58,6 +58,8 @@ module fel_coh_formal
   logic                            free_valid;
   line_t                           free_line;
   logic                            free_full;
+  logic                            dma_b_valid;
+  wbuf_idx_t                       dma_b_slot;
   logic           [CTAB_ERR_W-1:0] ctab_proto_err_count;
   logic                            full_open;
   count_t                          l1_present;
@@ -130,6 +132,8 @@ module fel_coh_formal
       .i_cpl_ready        (i_free.cpl_ready),
       .o_mshr_notify_valid(),
       .o_mshr_notify_idx  (),
+      .o_dma_b_valid      (dma_b_valid),
+      .o_dma_b_slot       (dma_b_slot),
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
       .o_free_full        (free_full),
@@ -163,9 +167,11 @@ module fel_coh_formal
     open = '0;
     open.type_ = i_free.open_type;
     open.line = i_free.open_line;
-    open.rsp.valid = i_free.open_rsp && i_free.open_type != TX_FULL_INVAL;
+    open.dma_b.valid = i_free.open_dma_b.valid && i_free.open_type inside {TX_INVAL, TX_BCAST_INVAL};
+    open.dma_b.slot = i_free.open_dma_b.slot;
+    open.rsp.valid = i_free.open_rsp && i_free.open_type != TX_FULL_INVAL && !open.dma_b.valid;
     open.rsp.op = DRSP_WACK;
-    open.value_pending = i_free.open_pending;
+    open.value_pending = i_free.open_pending && !open.dma_b.valid;
     case (i_free.open_type)
       TX_UPDATE, TX_INVAL: begin
         open.count = count_t'(i_free.open_count[1:0]) + count_t'(1);
@@ -302,6 +308,53 @@ module fel_coh_formal
   end
 
   // ---------------------------------------------------------------------
+  // DMA B: one for every transaction that holds one, with the slot it was opened with
+  // ---------------------------------------------------------------------
+  account_t               opened_b_r;
+  account_t               sent_b_r;
+  account_t               held_b;
+  logic      [CTAB_N-1:0] b_opened_r;
+  wbuf_idx_t [CTAB_N-1:0] b_slot_r;
+  logic                   b_right;
+
+  always_comb begin
+    held_b  = '0;
+    b_right = !dma_b_valid || (free_valid && !cpl_valid);
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      held_b = held_b + account_t'(u_ctab.valid_r[k] && u_ctab.entry_r[k].dma_b.valid);
+      if (u_ctab.valid_r[k]) begin
+        b_right = b_right && u_ctab.entry_r[k].dma_b.valid == b_opened_r[k] &&
+            u_ctab.entry_r[k].dma_b.slot == b_slot_r[k] && !(u_ctab.entry_r[k].dma_b.valid &&
+            (u_ctab.entry_r[k].rsp.valid || u_ctab.entry_r[k].value_pending));
+      end
+      if (u_ctab.retire_mask[k]) begin
+        b_right = b_right && dma_b_valid == b_opened_r[k] && (!dma_b_valid || dma_b_slot == b_slot_r[k]);
+      end
+      // A closed DMA B entry that is picked retires whatever the formatter does
+      if (u_ctab.grant[k] && u_ctab.retire_valid && u_ctab.entry_r[k].dma_b.valid) begin
+        b_right = b_right && u_ctab.retire_mask[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_b_r <= '0;
+      sent_b_r   <= '0;
+      b_opened_r <= '0;
+    end else begin
+      opened_b_r <= opened_b_r + account_t'(open_valid && open.dma_b.valid);
+      sent_b_r   <= sent_b_r + account_t'(dma_b_valid);
+      if (open_valid) begin
+        b_opened_r[i_free.open_idx] <= open.dma_b.valid;
+      end
+    end
+    if (open_valid) begin
+      b_slot_r[i_free.open_idx] <= open.dma_b.slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Shape of the table and the sink queue
   // ---------------------------------------------------------------------
   logic [CTAB_N-1:0] zero_iff_closed;
@@ -396,6 +449,8 @@ module fel_coh_formal
       a_coh_cpl_retires : assert (!(cpl_valid && i_free.cpl_ready) || free_valid);
       a_coh_taken_by_open : assert (taken_by_open);
       a_coh_full_by_open : assert (full_by_open);
+      a_coh_one_b : assert (opened_b_r == sent_b_r + held_b);
+      a_coh_b_path : assert (b_right);
     end
   end
 
@@ -415,6 +470,9 @@ module fel_coh_formal
       c_coh_two_decrements : cover (u_ctab.dec[0] >= 2);
       c_coh_excess : cover (u_ctab.excess != '0);
       c_coh_held_completion : cover (u_ctab.hold_r);
+      c_coh_b_formatter_busy : cover (dma_b_valid && !i_free.cpl_ready);
+      c_coh_b_two_decrements :
+      cover (u_ctab.close[0] && u_ctab.dec[0] >= 2 && u_ctab.entry_r[0].dma_b.valid);
     end
   end
 `else
@@ -475,6 +533,14 @@ module fel_coh_formal
   a_coh_full_by_open :
   assert property (@(posedge i_clk) disable iff (!checking) full_by_open)
   else $error("FULL_INVAL flag raised without an open");
+
+  a_coh_one_b :
+  assert property (@(posedge i_clk) disable iff (!checking) opened_b_r == sent_b_r + held_b)
+  else $error("DMA B lost or sent twice");
+
+  a_coh_b_path :
+  assert property (@(posedge i_clk) disable iff (!checking) b_right)
+  else $error("DMA B sent with another slot, through the formatter, or held back");
 
   for (genvar k = 0; k < CTAB_N; k++) begin : g_count
     a_coh_count_step :

@@ -105,6 +105,8 @@ module tb_fel_coh;
   logic                         cpl_ready;
   logic                         notify_valid;
   mshr_idx_t                    notify_idx;
+  logic                         dma_b_valid;
+  wbuf_idx_t                    dma_b_slot;
   logic                         free_valid;
   line_t                        free_line;
   logic                         free_full;
@@ -168,6 +170,8 @@ module tb_fel_coh;
       .i_cpl_ready        (cpl_ready),
       .o_mshr_notify_valid(notify_valid),
       .o_mshr_notify_idx  (notify_idx),
+      .o_dma_b_valid      (dma_b_valid),
+      .o_dma_b_slot       (dma_b_slot),
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
       .o_free_full        (free_full),
@@ -288,6 +292,9 @@ module tb_fel_coh;
   int          sink_counted_total;
   int          pipe_counted_total;
   int          completed_total;
+  int          dma_b_total;
+  int          dma_b_crossed;
+  int          dma_b_unready;
 
   // Port state carried between cycles
   bit          creq_prev_valid;
@@ -510,6 +517,10 @@ module tb_fel_coh;
         if (chance(20) && txn.open.ptr_n > 1) txn.open.ptr[txn.open.ptr_n-1] = txn.open.ptr[0];
         txn.count = int'(txn.open.ptr_n);
         txn.open.notify_mshr = chance(60);
+        if (!txn.open.notify_mshr && chance(50)) begin
+          txn.open.dma_b.valid = 1'b1;
+          txn.open.dma_b.slot  = wbuf_idx_t'($urandom);
+        end
         for (int p = 0; p < txn.count; p++) begin
           txn.answer_src.push_back(txn.open.ptr[p]);
         end
@@ -519,6 +530,10 @@ module tb_fel_coh;
         txn.open.rsp.valid = chance(50);
         txn.open.rsp.op = DRSP_WACK;
         txn.open.notify_mshr = !txn.open.rsp.valid && chance(70);
+        if (!txn.open.rsp.valid && !txn.open.notify_mshr) begin
+          txn.open.dma_b.valid = 1'b1;
+          txn.open.dma_b.slot  = wbuf_idx_t'($urandom);
+        end
         for (int p = 0; p < txn.count; p++) begin
           txn.answer_src.push_back(present_l1());
         end
@@ -804,6 +819,9 @@ module tb_fel_coh;
       end
     end
 
+    if (dma_b_valid && !free_valid) fail("DMA B with no entry retiring");
+    if (dma_b_valid && cpl_valid) fail("DMA B beside a completion to the formatter");
+
     freed_txn = null;
     if (free_valid) begin
       freed_txn = txn_by_line(free_line);
@@ -820,6 +838,27 @@ module tb_fel_coh;
         end
         if (freed_txn.open.notify_mshr && !freed_txn.notify_done) begin
           fail($sformatf("txn %0d freed before its notify", freed_txn.id));
+        end
+        if (dma_b_valid !== freed_txn.open.dma_b.valid ||
+            (dma_b_valid && dma_b_slot !== freed_txn.open.dma_b.slot)) begin
+          fail($sformatf(
+               "txn %0d freed with DMA B %0d slot %0d, expected %0d slot %0d",
+               freed_txn.id,
+               dma_b_valid,
+               dma_b_slot,
+               freed_txn.open.dma_b.valid,
+               freed_txn.open.dma_b.slot
+               ));
+        end
+        if (freed_txn.open.dma_b.valid) begin
+          dma_b_total++;
+          if (!cpl_ready) dma_b_unready++;
+          foreach (freed_txn.mode[p]) begin
+            if (freed_txn.mode[p] == CROSS) begin
+              dma_b_crossed++;
+              break;
+            end
+          end
         end
         if ((freed_txn.open.type_ == TX_UPDATE || freed_txn.open.type_ == TX_FULL_INVAL) &&
             freed_txn.received != freed_txn.expected.size()) begin
@@ -1355,6 +1394,9 @@ module tb_fel_coh;
     sink_counted_total = 0;
     pipe_counted_total = 0;
     completed_total = 0;
+    dma_b_total = 0;
+    dma_b_crossed = 0;
+    dma_b_unready = 0;
     error_idx = CTAB_N - 1;
     force_ptr_n = 0;
     reset_cycles = 0;
@@ -1453,6 +1495,12 @@ module tb_fel_coh;
     $display("coverage: %0d answers sent beyond the count, %0d reached an open entry", beyond_sent,
              beyond_counted);
     if (beyond_counted == 0) fail("no answer beyond the count reached an open entry");
+    $display(
+        "coverage: %0d DMA B retirements, %0d with crossing cleanups, %0d with the formatter not ready",
+        dma_b_total, dma_b_crossed, dma_b_unready);
+    if (dma_b_total == 0 || dma_b_crossed == 0 || dma_b_unready == 0) begin
+      fail("no DMA B retired, none under crossing cleanups, or none with the formatter not ready");
+    end
     if (completed_total < 1000) fail($sformatf("only %0d transactions", completed_total));
     if (errors == 0) begin
       $display("TEST PASSED coh (%0d checks, %0d transactions)", checks, completed_total);

@@ -41,6 +41,8 @@ module tb_fel_ctab;
   logic                        cpl_ready;
   logic                        notify_valid;
   mshr_idx_t                   notify_idx;
+  logic                        dma_b_valid;
+  wbuf_idx_t                   dma_b_slot;
   logic                        free_valid;
   line_t                       free_line;
   logic                        free_full;
@@ -89,6 +91,8 @@ module tb_fel_ctab;
       .i_cpl_ready        (cpl_ready),
       .o_mshr_notify_valid(notify_valid),
       .o_mshr_notify_idx  (notify_idx),
+      .o_dma_b_valid      (dma_b_valid),
+      .o_dma_b_slot       (dma_b_slot),
       .o_free_valid       (free_valid),
       .o_free_line        (free_line),
       .o_free_full        (free_full),
@@ -106,30 +110,35 @@ module tb_fel_ctab;
   end
 
   // Count model
-  bit        m_valid            [CTAB_N];
-  bit        m_done             [CTAB_N];
-  bit        m_by_ack           [CTAB_N];
-  bit        m_cpl_taken        [CTAB_N];
-  int        m_count            [CTAB_N];
-  tx_type_e  m_type             [CTAB_N];
-  line_t     m_line             [CTAB_N];
-  held_rsp_t m_rsp              [CTAB_N];
-  bit        m_notify           [CTAB_N];
-  int        m_expected_errors;
-  int        m_seen_errors;
-  int        m_errors_last;
-  int        m_serial;
-  int        errors;
-  int        checks;
-  int        closes;
-  int        multi_dec_cycles;
-  int        four_source_cycles;
-  int        multi_error_cycles;
-  int        m_full_drain;
-  int        full_waits;
-  bit        prev_cpl_hold;
-  int        prev_cpl_entry;
-  bit        active;
+  bit         m_valid            [CTAB_N];
+  bit         m_done             [CTAB_N];
+  bit         m_by_ack           [CTAB_N];
+  bit         m_cpl_taken        [CTAB_N];
+  int         m_count            [CTAB_N];
+  tx_type_e   m_type             [CTAB_N];
+  line_t      m_line             [CTAB_N];
+  held_rsp_t  m_rsp              [CTAB_N];
+  bit         m_notify           [CTAB_N];
+  dma_wslot_t m_dma_b            [CTAB_N];
+  bit         m_multi_dec        [CTAB_N];
+  int         m_expected_errors;
+  int         m_seen_errors;
+  int         m_errors_last;
+  int         m_serial;
+  int         errors;
+  int         checks;
+  int         closes;
+  int         multi_dec_cycles;
+  int         four_source_cycles;
+  int         multi_error_cycles;
+  int         m_full_drain;
+  int         full_waits;
+  int         dma_b_retired;
+  int         dma_b_unready;
+  int         dma_b_multi_dec;
+  bit         prev_cpl_hold;
+  int         prev_cpl_entry;
+  bit         active;
 
   function automatic void fail(string what);
     errors++;
@@ -228,8 +237,24 @@ module tb_fel_ctab;
         fail($sformatf("entry %0d freed without its completion", k));
       end else if (m_notify[k] != notify_valid) begin
         fail($sformatf("entry %0d freed with notify %0d", k, notify_valid));
+      end else if (dma_b_valid !== m_dma_b[k].valid ||
+                   (m_dma_b[k].valid && dma_b_slot !== m_dma_b[k].slot)) begin
+        fail($sformatf(
+             "entry %0d freed with DMA B %0d slot %0d, expected %0d slot %0d",
+             k,
+             dma_b_valid,
+             dma_b_slot,
+             m_dma_b[k].valid,
+             m_dma_b[k].slot
+             ));
+      end else if (m_dma_b[k].valid) begin
+        dma_b_retired++;
+        if (!cpl_ready) dma_b_unready++;
+        if (m_multi_dec[k]) dma_b_multi_dec++;
       end
     end
+    if (dma_b_valid && !free_valid) fail("DMA B sent with no entry retiring");
+    if (dma_b_valid && cpl_valid) fail("DMA B and a completion in one cycle");
     if (k >= 0 && m_done[k] && !m_by_ack[k] && waiting_ack > 0 && !prev_cpl_hold) begin
       fail($sformatf("entry %0d retired ahead of an ack-closed entry", k));
     end
@@ -275,6 +300,7 @@ module tb_fel_ctab;
     if (sources == 4) four_source_cycles++;
     for (int e = 0; e < CTAB_N; e++) begin
       if (sum[e] > 1) multi_dec_cycles++;
+      if (sum[e] > 1 && m_count[e] > 0) m_multi_dec[e] = 1'b1;
       if (sum[e] > m_count[e]) begin
         errors_now += sum[e] - m_count[e];
         sum[e] = m_count[e];
@@ -306,6 +332,8 @@ module tb_fel_ctab;
       m_line[open_idx] = open_entry.line;
       m_rsp[open_idx] = open_entry.rsp;
       m_notify[open_idx] = open_entry.notify_mshr;
+      m_dma_b[open_idx] = open_entry.dma_b;
+      m_multi_dec[open_idx] = 1'b0;
       m_count[open_idx] = (open_entry.type_ == TX_FULL_INVAL) ? PRESENT : int'(open_entry.count);
       if (open_entry.type_ == TX_FULL_INVAL) m_full_drain = $urandom_range(12);
     end
@@ -344,8 +372,15 @@ module tb_fel_ctab;
       item.rsp.tid = tid_t'($urandom);
       item.notify_mshr = chance(40);
       item.mshr = mshr_idx_t'($urandom);
+      // A DMA write's invalidation holds its B and nothing else
+      if ((item.type_ == TX_INVAL || item.type_ == TX_BCAST_INVAL) && chance(30)) begin
+        item.rsp = '0;
+        item.notify_mshr = 1'b0;
+        item.dma_b.valid = 1'b1;
+        item.dma_b.slot = wbuf_idx_t'($urandom);
+      end
       open_valid = 1'b1;
-      open_idx = ctab_idx_t'(free_list[$urandom_range(free_list.size()-1)]);
+      open_idx   = ctab_idx_t'(free_list[$urandom_range(free_list.size()-1)]);
       open_entry = item;
     end
 
@@ -399,6 +434,9 @@ module tb_fel_ctab;
     prev_cpl_entry = -1;
     m_full_drain = 0;
     full_waits = 0;
+    dma_b_retired = 0;
+    dma_b_unready = 0;
+    dma_b_multi_dec = 0;
     full_queued = 1'b0;
     active = 1'b0;
     l1_present = CNT_W'(PRESENT);
@@ -431,6 +469,13 @@ module tb_fel_ctab;
            ));
     end
     if (full_waits == 0) fail("no closed FULL_INVAL ever waited for queued cleanups");
+    $display(
+        "ctab: %0d DMA B retirements, %0d with the formatter not ready, %0d closed by two decrements in a cycle",
+        dma_b_retired, dma_b_unready, dma_b_multi_dec);
+    if (dma_b_retired == 0 || dma_b_unready == 0 || dma_b_multi_dec == 0) begin
+      fail(
+          "no DMA B retired, none with the formatter not ready, or none under crossing decrements");
+    end
     if (four_source_cycles == 0 || multi_dec_cycles == 0 || multi_error_cycles == 0) begin
       fail("four sources, two decrements of one entry or two errors never met in one cycle");
     end
