@@ -2,10 +2,11 @@
 //
 // Each of the MSHR_N entries follows one missing line from its allocation in P3 to its fill pass. A
 // line still held in a write-back line buffer is copied from there, a line whose write awaits its B
-// waits for it, and any other line is read with one AXI burst (ARID = entry). Once the line is in
-// and the victim's invalidation is done, the entry stops taking reader targets and offers a fill
-// request to the ingress. The entry is handed back for allocation when its fill is in P1, and keeps
-// its line and way locks until the fill pass reaches P3.
+// waits for it, and any other line is read with one AXI burst (ARID = entry). An entry installing a
+// whole-line DMA write has its line at allocation and reads nothing. Once the line is in and the
+// victim's invalidation is done, the entry stops taking targets (readers and DMA reads) and offers
+// a fill request to the ingress. The entry is handed back for allocation when its fill is in P1,
+// and keeps its line and way locks until the fill pass reaches P3.
 module fel_mshr
   import fel_pkg::*;
 (
@@ -28,6 +29,7 @@ module fel_mshr
     input logic        i_merge_valid,
     input mshr_idx_t   i_merge_idx,
     input rsp_target_t i_merge_target,
+    input dma_target_t i_merge_dma,
     input logic        i_fill_done_valid,
     input mshr_idx_t   i_fill_done_idx,
 
@@ -123,8 +125,14 @@ module fel_mshr
   way_t                           way_nxt            [MSHR_N];
   logic        [MSHR_TARGETS-1:0] target_valid_r     [MSHR_N];
   logic        [MSHR_TARGETS-1:0] target_valid_nxt   [MSHR_N];
+  logic        [MSHR_TARGETS-1:0] target_dma_r       [MSHR_N];
+  logic        [MSHR_TARGETS-1:0] target_dma_nxt     [MSHR_N];
   rsp_target_t [MSHR_TARGETS-1:0] target_r           [MSHR_N];
   rsp_target_t [MSHR_TARGETS-1:0] target_nxt         [MSHR_N];
+  rbuf_idx_t   [MSHR_TARGETS-1:0] dma_slot_r         [MSHR_N];
+  rbuf_idx_t   [MSHR_TARGETS-1:0] dma_slot_nxt       [MSHR_N];
+  dma_wslot_t                     install_r          [MSHR_N];
+  dma_wslot_t                     install_nxt        [MSHR_N];
   wb_idx_t                        lb_r               [MSHR_N];
   wb_idx_t                        lb_nxt             [MSHR_N];
   pwl_idx_t                       pwl_r              [MSHR_N];
@@ -185,6 +193,10 @@ module fel_mshr
   // Fill request stage
   logic                           fill_valid_r;
   fill_req_t                      fill_r;
+  dma_target_t [MSHR_TARGETS-1:0] fill_dma_r;
+  dma_target_t [MSHR_TARGETS-1:0] fill_dma_pick;
+  rbuf_mask_t                     fill_rows;
+  logic        [MSHR_TARGETS-1:0] reader_nxt         [MSHR_N];
   logic                           fill_load;
   logic                           fill_pick_valid;
   mshr_idx_t                      fill_pick_idx;
@@ -209,6 +221,7 @@ module fel_mshr
   wb_idx_t                        copy_pick_lb;
   fill_req_t                      fill_pick;
   logic        [MSHR_TARGETS-1:0] merge_target_valid;
+  logic                           alloc_has_target;
   logic                           fill_rd_err;
   logic                           r_err_before;
   poison_t                        store_rd_poison;
@@ -246,7 +259,9 @@ module fel_mshr
   assign alloc_notify_now = i_ctab_notify_valid && i_ctab_notify_idx == i_alloc_idx;
 
   always_comb begin
-    if (i_wb_lookup_lb_hit) begin
+    if (i_alloc.install.valid) begin
+      alloc_phase = PH_DONE;
+    end else if (i_wb_lookup_lb_hit) begin
       alloc_phase = PH_WAIT_LB;
     end else if (i_wb_lookup_pwl_hit && !alloc_b_now) begin
       alloc_phase = PH_WAIT_B;
@@ -256,7 +271,7 @@ module fel_mshr
   end
 
   // The pin covers the allocation cycle too, because the buffer may send its last W beat in that
-  // cycle.
+  // cycle. An install never reads the buffer, so it pins nothing.
   always_comb begin
     pin = '0;
     for (int unsigned e = 0; e < MSHR_N; e++) begin
@@ -264,7 +279,7 @@ module fel_mshr
         pin[lb_r[e]] = 1'b1;
       end
     end
-    if (i_alloc_valid && i_wb_lookup_lb_hit) begin
+    if (i_alloc_valid && i_wb_lookup_lb_hit && !i_alloc.install.valid) begin
       pin[i_wb_lookup_lb_idx] = 1'b1;
     end
   end
@@ -377,6 +392,8 @@ module fel_mshr
   assign r_final = r_valid_r && r_beat == LAST_BEAT;
   assign r_error = r_resp_r != AXI_RESP_OKAY;
 
+  assign alloc_has_target = i_alloc.target_valid || i_alloc.dma_target.valid;
+
   // Entry updates
   always_comb begin
     valid_nxt        = valid_r;
@@ -384,7 +401,10 @@ module fel_mshr
     line_nxt         = line_r;
     way_nxt          = way_r;
     target_valid_nxt = target_valid_r;
+    target_dma_nxt   = target_dma_r;
     target_nxt       = target_r;
+    dma_slot_nxt     = dma_slot_r;
+    install_nxt      = install_r;
     lb_nxt           = lb_r;
     pwl_nxt          = pwl_r;
     beat_nxt         = beat_r;
@@ -456,7 +476,9 @@ module fel_mshr
       for (int unsigned i = 0; i < MSHR_TARGETS; i++) begin
         if (slot_below && !merge_target_valid[i]) begin
           target_valid_nxt[i_merge_idx][i] = 1'b1;
+          target_dma_nxt[i_merge_idx][i]   = i_merge_dma.valid;
           target_nxt[i_merge_idx][i]       = i_merge_target;
+          dma_slot_nxt[i_merge_idx][i]     = i_merge_dma.slot;
         end
         slot_below = merge_target_valid[i];
       end
@@ -470,9 +492,13 @@ module fel_mshr
       phase_nxt[i_alloc_idx]        = ar_bypass ? PH_READ : alloc_phase;
       line_nxt[i_alloc_idx]         = i_alloc.line;
       way_nxt[i_alloc_idx]          = i_alloc.way;
-      target_valid_nxt[i_alloc_idx] = MSHR_TARGETS'(i_alloc.target_valid);
+      target_valid_nxt[i_alloc_idx] = MSHR_TARGETS'(alloc_has_target);
+      target_dma_nxt[i_alloc_idx]   = MSHR_TARGETS'(i_alloc.dma_target.valid);
       target_nxt[i_alloc_idx]       = '0;
       target_nxt[i_alloc_idx][0]    = i_alloc.target;
+      dma_slot_nxt[i_alloc_idx]     = '0;
+      dma_slot_nxt[i_alloc_idx][0]  = i_alloc.dma_target.slot;
+      install_nxt[i_alloc_idx]      = i_alloc.install;
       lb_nxt[i_alloc_idx]           = i_wb_lookup_lb_idx;
       pwl_nxt[i_alloc_idx]          = i_wb_lookup_pwl_idx;
       beat_nxt[i_alloc_idx]         = '0;
@@ -497,7 +523,10 @@ module fel_mshr
         line_r[e]         <= '0;
         way_r[e]          <= '0;
         target_valid_r[e] <= '0;
+        target_dma_r[e]   <= '0;
         target_r[e]       <= '0;
+        dma_slot_r[e]     <= '0;
+        install_r[e]      <= '0;
         lb_r[e]           <= '0;
         pwl_r[e]          <= '0;
         beat_r[e]         <= '0;
@@ -513,7 +542,10 @@ module fel_mshr
       line_r         <= line_nxt;
       way_r          <= way_nxt;
       target_valid_r <= target_valid_nxt;
+      target_dma_r   <= target_dma_nxt;
       target_r       <= target_nxt;
+      dma_slot_r     <= dma_slot_nxt;
+      install_r      <= install_nxt;
       lb_r           <= lb_nxt;
       pwl_r          <= pwl_nxt;
       beat_r         <= beat_nxt;
@@ -575,7 +607,7 @@ module fel_mshr
   end
 
   // Responses are always taken outside reset
-  assign rready = i_rst_n;
+  assign rready       = i_rst_n;
   assign o_axi_rready = rready;
   assign o_rerr       = rerr_r;
 
@@ -619,16 +651,25 @@ module fel_mshr
   // entry then.
   assign o_fill_rd_poison = store_rd_poison | {WORDS_PER_BEAT{fill_rd_err}};
 
-  // Fill request stage, with a merge landing in the pick cycle
+  // Fill request stage, with a merge landing in the pick cycle. The DMA places are registered as
+  // slots and turned into the row mask behind the register, which keeps the decode off the pick.
   always_comb begin
-    fill_pick = '0;
+    fill_pick     = '0;
+    fill_dma_pick = '0;
     for (int unsigned e = 0; e < MSHR_N; e++) begin
+      reader_nxt[e] = target_valid_nxt[e] & ~target_dma_nxt[e];
       if (fill_grant[e]) begin
         fill_pick.idx          = fill_pick.idx | mshr_idx_t'(e);
         fill_pick.line         = fill_pick.line | line_r[e];
         fill_pick.way          = fill_pick.way | way_r[e];
-        fill_pick.target_valid = fill_pick.target_valid | target_valid_nxt[e];
+        fill_pick.target_valid = fill_pick.target_valid | reader_nxt[e];
         fill_pick.target       = fill_pick.target | target_nxt[e];
+        fill_pick.install      = fill_pick.install | install_r[e];
+        for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+          fill_dma_pick[t].valid = fill_dma_pick[t].valid
+                                 | (target_valid_nxt[e][t] & target_dma_nxt[e][t]);
+          fill_dma_pick[t].slot = fill_dma_pick[t].slot | dma_slot_nxt[e][t];
+        end
       end
     end
   end
@@ -637,16 +678,31 @@ module fel_mshr
     if (!i_rst_n) begin
       fill_valid_r <= 1'b0;
       fill_r       <= '0;
+      fill_dma_r   <= '0;
     end else if (fill_load) begin
       fill_valid_r <= 1'b1;
       fill_r       <= fill_pick;
+      fill_dma_r   <= fill_dma_pick;
     end else if (i_fill_ready) begin
       fill_valid_r <= 1'b0;
     end
   end
 
+  always_comb begin
+    fill_rows = '0;
+    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+      if (fill_dma_r[t].valid) begin
+        fill_rows[fill_dma_r[t].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_fill          = fill_r;
+    o_fill.dma_rows = fill_rows;
+  end
+
   assign o_fill_valid = fill_valid_r;
-  assign o_fill       = fill_r;
 
   // The ingress takes a fill into P0, so the fill is in P1 one cycle after the handshake. A waiter
   // woken by the report reaches P1 no earlier than the fill's P3, where the pipeline sees the new
@@ -670,11 +726,24 @@ module fel_mshr
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
-  logic [MSHR_N-1:0] sva_ar_sent_r;
-  logic [MSHR_N-1:0] sva_ar_done_r;
-  logic [MSHR_N-1:0] sva_fill_taken_r;
-  logic [ BEATS-4:0] sva_fill_done_hist_r[MSHR_N];
-  logic [MSHR_N-1:0] sva_fill_reading;
+  logic        [MSHR_N-1:0] sva_ar_sent_r;
+  logic        [MSHR_N-1:0] sva_ar_done_r;
+  logic        [MSHR_N-1:0] sva_fill_taken_r;
+  logic        [ BEATS-4:0] sva_fill_done_hist_r[MSHR_N];
+  logic        [MSHR_N-1:0] sva_fill_reading;
+  logic                     sva_merge_slot_held;
+  int                       sva_fill_dma_count;
+
+  always_comb begin
+    sva_merge_slot_held = 1'b0;
+    sva_fill_dma_count  = 0;
+    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+      sva_merge_slot_held = sva_merge_slot_held
+                         || (target_valid_r[i_merge_idx][t] && target_dma_r[i_merge_idx][t]
+                             && dma_slot_r[i_merge_idx][t] == i_merge_dma.slot);
+      sva_fill_dma_count = sva_fill_dma_count + int'(fill_dma_r[t].valid);
+    end
+  end
 
   // The data array reads the fill's beats from the cycle before its P3 (D0) to D0 + BEATS - 2, so
   // a write to the entry from D0 to D0 + BEATS - 3 would reach a read
@@ -762,6 +831,17 @@ module fel_mshr
                       && !(i_alloc_valid && i_alloc_idx == i_merge_idx))
   else $error("fel_mshr: merge into an entry that no longer accepts targets");
 
+  a_alloc_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> $onehot0(
+      {i_alloc.target_valid, i_alloc.dma_target.valid, i_alloc.install.valid}
+  ))
+  else $error("fel_mshr: allocation with more than one of a reader, a DMA read and an install");
+
+  a_merge_dma_new_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_merge_valid && i_merge_dma.valid |-> !sva_merge_slot_held)
+  else $error("fel_mshr: DMA read merged with a read buffer slot its entry already holds");
+
   a_fill_done_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_done_valid |-> valid_r[i_fill_done_idx] && sva_fill_taken_r[i_fill_done_idx])
@@ -795,6 +875,20 @@ module fel_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(copy_valid_r && sva_fill_reading[copy_idx_r]) && !(r_valid_r && sva_fill_reading[r_idx]))
   else $error("fel_mshr: line written while its fill is still being read");
+
+  for (genvar e = 0; e < MSHR_N; e++) begin : g_install_checks
+    a_install_no_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[e] && install_r[e].valid |-> phase_r[e] == PH_DONE
+                                          && !(ar_valid_r && ar_idx_r == mshr_idx_t'(e)))
+    else $error("fel_mshr: install entry %0d reading its line", e);
+  end
+
+  a_fill_rows_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> $countones(
+      o_fill.dma_rows
+  ) == sva_fill_dma_count)
+  else $error("fel_mshr: two DMA targets of one fill share a read buffer slot");
 
   a_single_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

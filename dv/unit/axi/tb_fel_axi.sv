@@ -29,7 +29,11 @@ module tb_fel_axi;
     bit          notified;
     longint      notify_cycle;
     rsp_target_t targets[MSHR_TARGETS];
+    bit          target_dma[MSHR_TARGETS];
+    rbuf_idx_t   dma_slot[MSHR_TARGETS];
     int          target_count;
+    dma_wslot_t  install;
+    bit          install_buffered;
     tb_line_t    expected;
     int          ar_before;
     int          error_before;
@@ -84,6 +88,7 @@ module tb_fel_axi;
   logic                         mshr_merge_valid;
   mshr_idx_t                    mshr_merge_idx;
   rsp_target_t                  mshr_merge_target;
+  dma_target_t                  mshr_merge_dma;
   logic                         mshr_fill_done_valid;
   mshr_idx_t                    mshr_fill_done_idx;
   logic                         fill_valid;
@@ -184,6 +189,7 @@ module tb_fel_axi;
       .i_merge_valid      (mshr_merge_valid),
       .i_merge_idx        (mshr_merge_idx),
       .i_merge_target     (mshr_merge_target),
+      .i_merge_dma        (mshr_merge_dma),
       .i_fill_done_valid  (mshr_fill_done_valid),
       .i_fill_done_idx    (mshr_fill_done_idx),
       .o_fill_valid       (fill_valid),
@@ -325,17 +331,19 @@ module tb_fel_axi;
   // ---------------------------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------------------------
-  entry_t                   entries                   [MSHR_N];
-  line_state_e              line_state                [line_t];
-  tb_line_t                 reference                 [line_t];
-  longint                   victim_cycle              [line_t];
-  line_t                    cached                    [     $];
-  request_t                 requests                  [     $];
-  fill_read_t               fill_reads                [     $];
-  victim_beat_t             victim_beats              [     $];
+  entry_t                   entries                   [    MSHR_N];
+  line_state_e              line_state                [    line_t];
+  tb_line_t                 reference                 [    line_t];
+  longint                   victim_cycle              [    line_t];
+  line_t                    cached                    [         $];
+  request_t                 requests                  [         $];
+  fill_read_t               fill_reads                [         $];
+  victim_beat_t             victim_beats              [         $];
   mshr_idx_t                fill_done_at              [longint];
   mshr_idx_t                merge_at                  [longint];
   rsp_target_t              merge_target_at           [longint];
+  dma_target_t              merge_dma_at              [longint];
+  bit                       rbuf_busy                 [DMA_RBUF_N];
   bit                       merge_reserved            [longint];
   longint                   lookup_plan_cycle;
   mshr_idx_t                lookup_plan_idx;
@@ -367,6 +375,17 @@ module tb_fel_axi;
   int                       cover_merge;
   int                       cover_notify_late;
   int                       cover_rerr_fill;
+  int                       dma_pct;
+  int                       install_pct;
+  int                       merge_dma_pct;
+  int                       cover_dma_alloc;
+  int                       cover_dma_mixed;
+  int                       cover_dma_four;
+  int                       cover_full_refused;
+  int                       cover_install;
+  int                       cover_install_ctab;
+  int                       cover_install_merged;
+  int                       cover_install_buffered;
   logic         [ WB_N-1:0] lb_taken_last;
   logic         [PWL_N-1:0] pwl_taken_last;
   logic         [ WB_N-1:0] lb_taken_prev;
@@ -384,10 +403,10 @@ module tb_fel_axi;
   logic         [PWL_N-1:0] model_wait;
   bit                       model_b_valid;
   pwl_idx_t                 model_b_idx;
-  line_t                    pwl_line                  [ PWL_N];
-  tb_line_t                 pwl_content               [ PWL_N];
-  longint                   pwl_order                 [ PWL_N];
-  tb_line_t                 flush_allowed             [line_t]  [$];
+  line_t                    pwl_line                  [     PWL_N];
+  tb_line_t                 pwl_content               [     PWL_N];
+  longint                   pwl_order                 [     PWL_N];
+  tb_line_t                 flush_allowed             [    line_t] [$];
   flush_state_e             flush_state;
   bit                       flush_on;
   int                       flush_start_pct;
@@ -460,6 +479,29 @@ module tb_fel_axi;
     return -1;
   endfunction
 
+  // A read buffer slot that no DMA target in flight holds, as the DMA read side guarantees
+  function automatic int free_rbuf_slot();
+    int start;
+    start = $urandom_range(0, DMA_RBUF_N - 1);
+    for (int i = 0; i < DMA_RBUF_N; i++) begin
+      int slot;
+      slot = (start + i) % DMA_RBUF_N;
+      if (!rbuf_busy[slot]) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int dma_count(entry_t entry);
+    int count;
+    count = 0;
+    for (int i = 0; i < entry.target_count; i++) begin
+      count += int'(entry.target_dma[i]);
+    end
+    return count;
+  endfunction
+
   // Checks of the previous cycle's lookups against the reference, before its commands apply
   function automatic void check_lookups();
     way_mask_t expect_lock;
@@ -508,6 +550,13 @@ module tb_fel_axi;
         fail($sformatf("entry %0d offered a merge it cannot take", mshr_lookup_idx));
       end
     end
+    if (mshr_lookup_hit && !mshr_lookup_mergeable && entries[mshr_lookup_idx].valid
+        && entries[mshr_lookup_idx].target_count == MSHR_TARGETS
+        && dma_count(
+            entries[mshr_lookup_idx]
+        ) > 0) begin
+      cover_full_refused++;
+    end
 
     // A planned merge goes ahead two cycles after a mergeable lookup
     if (lookup_plan_valid && lookup_plan_cycle == cycle - 1) begin
@@ -515,10 +564,22 @@ module tb_fel_axi;
       slot = lookup_plan_cycle + 2;
       if (mshr_lookup_hit && mshr_lookup_mergeable && mshr_lookup_idx == lookup_plan_idx) begin
         rsp_target_t target;
-        target.dst                             = l1_id_t'($urandom());
-        target.tid                             = tid_t'($urandom());
+        dma_target_t dma;
+        int          rbuf_slot;
+        target.dst = l1_id_t'($urandom());
+        target.tid = tid_t'($urandom());
+        dma        = '0;
+        rbuf_slot  = free_rbuf_slot();
+        if ($urandom_range(0, 99) < merge_dma_pct && rbuf_slot >= 0) begin
+          dma.valid            = 1'b1;
+          dma.slot             = rbuf_idx_t'(rbuf_slot);
+          rbuf_busy[rbuf_slot] = 1'b1;
+          // The pipeline drives no reader with a DMA merge, so any value must do
+          target               = rsp_target_t'($urandom());
+        end
         merge_at[slot]                         = lookup_plan_idx;
         merge_target_at[slot]                  = target;
+        merge_dma_at[slot]                     = dma;
         entries[lookup_plan_idx].merge_pending = 1'b1;
       end else begin
         merge_reserved.delete(slot);
@@ -537,8 +598,12 @@ module tb_fel_axi;
       entry.wait_ctab = mshr_alloc.wait_ctab;
       entry.notified = 1'b0;
       entry.notify_cycle = 0;
-      entry.target_count = mshr_alloc.target_valid ? 1 : 0;
+      entry.target_count = (mshr_alloc.target_valid || mshr_alloc.dma_target.valid) ? 1 : 0;
       entry.targets[0] = mshr_alloc.target;
+      entry.target_dma[0] = mshr_alloc.dma_target.valid;
+      entry.dma_slot[0] = mshr_alloc.dma_target.slot;
+      entry.install = mshr_alloc.install;
+      entry.install_buffered = mshr_alloc.install.valid && (wb_lookup_lb_hit || wb_lookup_pwl_hit);
       entry.expected = reference_of(mshr_alloc.line);
       entry.ar_before = u_mem.ar_count_by_id[mshr_alloc_idx];
       entry.error_before = u_mem.error_count_by_id[mshr_alloc_idx];
@@ -563,7 +628,9 @@ module tb_fel_axi;
       if (!entry.valid || entry.fill_taken) begin
         fail($sformatf("merge into entry %0d landed after its fill was taken", mshr_merge_idx));
       end
-      entry.targets[entry.target_count] = mshr_merge_target;
+      entry.targets[entry.target_count]    = mshr_merge_target;
+      entry.target_dma[entry.target_count] = mshr_merge_dma.valid;
+      entry.dma_slot[entry.target_count]   = mshr_merge_dma.slot;
       entry.target_count++;
       entry.merge_pending = 1'b0;
       entries[mshr_merge_idx] = entry;
@@ -584,20 +651,24 @@ module tb_fel_axi;
       if (ar_delta > 1) begin
         fail($sformatf("entry %0d issued %0d reads for one miss", mshr_fill_done_idx, ar_delta));
       end
-      if (entry.from_buffer && ar_delta != 0) begin
-        fail($sformatf("line %h still in a line buffer was read from memory", entry.line));
+      if ((entry.from_buffer || entry.install.valid) && ar_delta != 0) begin
+        fail($sformatf(
+             "line %h still in a line buffer or installed was read from memory", entry.line));
       end
-      if (ar_delta == 0) begin
-        cover_copy++;
+      // An install's data comes from the DMA write buffer, not from the line store
+      if (!entry.install.valid) begin
+        if (ar_delta == 0) begin
+          cover_copy++;
+        end
+        read.idx      = mshr_fill_done_idx;
+        read.start    = cycle - 1;
+        read.expected = entry.expected;
+        read.poisoned = error_delta > 0;
+        if (read.poisoned) begin
+          cover_rerr_fill++;
+        end
+        fill_reads.push_back(read);
       end
-      read.idx      = mshr_fill_done_idx;
-      read.start    = cycle - 1;
-      read.expected = entry.expected;
-      read.poisoned = error_delta > 0;
-      if (read.poisoned) begin
-        cover_rerr_fill++;
-      end
-      fill_reads.push_back(read);
       entries[mshr_fill_done_idx].valid = 1'b0;
       line_state[entry.line]            = LINE_CACHED;
       cached.push_back(entry.line);
@@ -663,7 +734,10 @@ module tb_fel_axi;
   // Previous cycle's fill handshake
   function automatic void check_fill_request();
     if (fill_valid && fill_ready) begin
-      entry_t entry;
+      entry_t     entry;
+      rbuf_mask_t rows;
+      int         readers;
+      int         dmas;
       entry = entries[fill.idx];
       if (!entry.valid || entry.fill_taken) begin
         fail($sformatf("fill request for entry %0d that is idle or already filled", fill.idx));
@@ -677,12 +751,51 @@ module tb_fel_axi;
              entry.way
              ));
       end
+      rows    = '0;
+      readers = 0;
+      dmas    = 0;
       for (int i = 0; i < MSHR_TARGETS; i++) begin
-        if (fill.target_valid[i] != (i < entry.target_count)
-            || (i < entry.target_count && fill.target[i] != entry.targets[i])) begin
+        bit reader;
+        reader = i < entry.target_count && !entry.target_dma[i];
+        if (fill.target_valid[i] != reader || (reader && fill.target[i] != entry.targets[i])) begin
           fail($sformatf(
                "fill request of entry %0d target %0d differs from the reference", fill.idx, i));
         end
+        if (i < entry.target_count && entry.target_dma[i]) begin
+          rows[entry.dma_slot[i]] = 1'b1;
+          rbuf_busy[entry.dma_slot[i]] = 1'b0;
+          dmas++;
+        end
+        readers += int'(reader);
+      end
+      if (fill.dma_rows != rows) begin
+        fail($sformatf(
+             "fill request of entry %0d rows %h, expected %h", fill.idx, fill.dma_rows, rows));
+      end
+      if (fill.install != entry.install) begin
+        fail($sformatf(
+             "fill request of entry %0d install %0d/%0d, expected %0d/%0d",
+             fill.idx,
+             fill.install.valid,
+             fill.install.slot,
+             entry.install.valid,
+             entry.install.slot
+             ));
+      end
+      if (dmas > 0 && readers == 0 && entry.target_dma[0]) begin
+        cover_dma_alloc++;
+      end
+      if (dmas > 0 && readers > 0) begin
+        cover_dma_mixed++;
+      end
+      if (dmas > 1 && entry.target_count == MSHR_TARGETS) begin
+        cover_dma_four++;
+      end
+      if (entry.install.valid) begin
+        cover_install++;
+        cover_install_ctab += int'(entry.wait_ctab);
+        cover_install_merged += int'(readers > 0);
+        cover_install_buffered += int'(entry.install_buffered);
       end
       if (entry.wait_ctab && !(entry.notified && entry.notify_cycle < cycle - 1)) begin
         fail($sformatf("fill request of entry %0d before its victim invalidation finished", fill.idx
@@ -752,14 +865,29 @@ module tb_fel_axi;
     return 1'b1;
   endfunction
 
+  // A miss of a reader, a DMA read, a whole-line DMA write or a write
   function automatic void start_miss(int idx, line_t line);
     mshr_alloc_t alloc;
-    alloc.line         = line;
-    alloc.way          = way_t'($urandom());
-    alloc.target_valid = $urandom_range(0, 99) < 85;
-    alloc.target.dst   = l1_id_t'($urandom());
-    alloc.target.tid   = tid_t'($urandom());
-    alloc.wait_ctab    = $urandom_range(0, 99) < ctab_pct;
+    int          kind;
+    int          rbuf_slot;
+    alloc            = '0;
+    alloc.line       = line;
+    alloc.way        = way_t'($urandom());
+    alloc.target.dst = l1_id_t'($urandom());
+    alloc.target.tid = tid_t'($urandom());
+    alloc.wait_ctab  = $urandom_range(0, 99) < ctab_pct;
+    kind             = $urandom_range(0, 99);
+    rbuf_slot        = free_rbuf_slot();
+    if (kind < install_pct) begin
+      alloc.install.valid = 1'b1;
+      alloc.install.slot  = wbuf_idx_t'($urandom());
+    end else if (kind < install_pct + dma_pct && rbuf_slot >= 0) begin
+      alloc.dma_target.valid = 1'b1;
+      alloc.dma_target.slot  = rbuf_idx_t'(rbuf_slot);
+      rbuf_busy[rbuf_slot]   = 1'b1;
+    end else begin
+      alloc.target_valid = $urandom_range(0, 99) < 85;
+    end
     mshr_alloc_valid <= 1'b1;
     mshr_alloc_idx   <= mshr_idx_t'(idx);
     mshr_alloc       <= alloc;
@@ -778,8 +906,10 @@ module tb_fel_axi;
       mshr_merge_valid  <= 1'b1;
       mshr_merge_idx    <= merge_at[cycle];
       mshr_merge_target <= merge_target_at[cycle];
+      mshr_merge_dma    <= merge_dma_at[cycle];
       merge_at.delete(cycle);
       merge_target_at.delete(cycle);
+      merge_dma_at.delete(cycle);
       merge_reserved.delete(cycle);
       return;
     end
@@ -1082,6 +1212,7 @@ module tb_fel_axi;
       mshr_merge_valid     <= 1'b0;
       mshr_merge_idx       <= '0;
       mshr_merge_target    <= '0;
+      mshr_merge_dma       <= '0;
       mshr_fill_done_valid <= 1'b0;
       mshr_fill_done_idx   <= '0;
       fill_ready           <= 1'b0;
@@ -1327,6 +1458,8 @@ module tb_fel_axi;
     victim_pct       = 100;
     evict_pct        = 0;
     merge_pct        = 0;
+    dma_pct          = 0;
+    install_pct      = 0;
     ctab_pct         = 0;
     notify_pct       = 100;
     fill_ready_pct   = 100;
@@ -1383,7 +1516,11 @@ module tb_fel_axi;
     fill_done_at.delete();
     merge_at.delete();
     merge_target_at.delete();
+    merge_dma_at.delete();
     merge_reserved.delete();
+    foreach (rbuf_busy[i]) begin
+      rbuf_busy[i] = 1'b0;
+    end
     lookup_plan_valid = 1'b0;
     cached.delete();
     line_state.delete();
@@ -1423,6 +1560,17 @@ module tb_fel_axi;
     cover_merge              = 0;
     cover_notify_late        = 0;
     cover_rerr_fill          = 0;
+    cover_dma_alloc          = 0;
+    cover_dma_mixed          = 0;
+    cover_dma_four           = 0;
+    cover_full_refused       = 0;
+    cover_install            = 0;
+    cover_install_ctab       = 0;
+    cover_install_merged     = 0;
+    cover_install_buffered   = 0;
+    dma_pct                  = 15;
+    install_pct              = 10;
+    merge_dma_pct            = 40;
     pool_base                = 0;
     pool_lines               = POOL_LINES;
     alloc_pct                = 50;
@@ -1450,6 +1598,9 @@ module tb_fel_axi;
     for (int e = 0; e < MSHR_N; e++) begin
       entries[e].valid = 1'b0;
     end
+    foreach (rbuf_busy[i]) begin
+      rbuf_busy[i] = 1'b0;
+    end
 
     apply_reset(5);
     engine_on = 1'b1;
@@ -1472,6 +1623,18 @@ module tb_fel_axi;
     set_memory(40, 150, 200, 100, 200, 10, 10, 50);
     flush_on = 1'b1;
     run_random("slow memory", 10000);
+
+    // DMA reads and installs dense, merges frequent, so entries fill up to four targets
+    set_memory(70, 40, 160, 1, 80, 0, 0, 20);
+    dma_pct       = 35;
+    install_pct   = 25;
+    merge_pct     = 90;
+    merge_dma_pct = 50;
+    run_random("DMA", 10000);
+    dma_pct       = 15;
+    install_pct   = 10;
+    merge_pct     = 40;
+    merge_dma_pct = 40;
 
     run_reset_in_traffic();
 
@@ -1496,6 +1659,17 @@ module tb_fel_axi;
         || cover_notify_late == 0 || cover_rerr_fill == 0 || u_mem.interleaved_beats == 0
         || u_mem.out_of_order_b == 0 || u_mem.b_error_total == 0) begin
       fail("a required case was not exercised");
+    end
+    $display(
+        "tb_fel_axi: DMA-only fills %0d, mixed %0d, four targets with DMA %0d, full entries refused %0d",
+        cover_dma_alloc, cover_dma_mixed, cover_dma_four, cover_full_refused);
+    $display(
+        "tb_fel_axi: installs %0d, after a victim invalidation %0d, with readers %0d, line still buffered %0d",
+        cover_install, cover_install_ctab, cover_install_merged, cover_install_buffered);
+    if (cover_dma_alloc == 0 || cover_dma_mixed == 0 || cover_dma_four == 0 || cover_full_refused == 0
+        || cover_install == 0 || cover_install_ctab == 0 || cover_install_merged == 0
+        || cover_install_buffered == 0) begin
+      fail("a required DMA case was not exercised");
     end
     if (u_mem.violations != 0) begin
       fail($sformatf("%0d AXI protocol violations", u_mem.violations));
