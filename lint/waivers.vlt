@@ -9,8 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ingress_idle'*"
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ctab_idle'*"
 // The reservation-table occupancy serves its assertions and unit testbench
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'rsv_valid'*"
-// The DMA fields of a miss allocation (its low ten bits) have no reader until the DMA port is built
-lint_off -rule UNUSEDSIGNAL -file "*fel_mshr.sv" -match "*'i_alloc'[9:0]*"
 // AXI signals the DMA port ignores by the interface: exclusives are served as normal accesses, the
 // W beats are counted by AxLEN, and cache, protection, QoS and region hints have no meaning here
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*lock'*"

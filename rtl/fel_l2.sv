@@ -346,8 +346,6 @@ module fel_l2
   assign wbuf_rd_p1 = '0;
   assign wbuf_rd_p2 = '0;
   assign dma_wr_done = '0;
-  assign ctab_dma_b_valid = 1'b0;
-  assign ctab_dma_b_slot = '0;
 
   // Handshake outputs, held low in every reset cycle so that no port takes a transfer in reset
   logic                          dreq_ready;
@@ -645,6 +643,7 @@ module fel_l2
       .i_merge_valid      (mshr_merge_valid),
       .i_merge_idx        (mshr_merge_idx),
       .i_merge_target     (mshr_merge_target),
+      .i_merge_dma        ('0),
       .i_fill_done_valid  (mshr_fill_done_valid),
       .i_fill_done_idx    (mshr_fill_done_idx),
       .o_fill_valid       (fill_valid),
@@ -783,6 +782,8 @@ module fel_l2
       .i_cpl_ready        (cpl_ready),
       .o_mshr_notify_valid(mshr_notify_valid),
       .o_mshr_notify_idx  (mshr_notify_idx),
+      .o_dma_b_valid      (ctab_dma_b_valid),
+      .o_dma_b_slot       (ctab_dma_b_slot),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
       .o_free_full        (ctab_free_full),
