@@ -3,6 +3,9 @@
 // The pipeline is modelled as what the tracker sees of it: requests pass P1 to P3, look the
 // tracker up in P1 with the pipeline's corrections for the operations ahead, and in P3 allocate,
 // merge or do nothing by free choice, while a taken fill passes the same stages to free its entry.
+// A request is a reader, a DMA read, a whole-line DMA install or a write. A DMA read holds its read
+// buffer slot from P0 until its fill answers it or it leaves P3 without a target, as the DMA read
+// side keeps a slot until its burst has left.
 module fel_mshr_formal
   import fel_pkg::*;
   import fel_formal_pkg::*;
@@ -50,6 +53,27 @@ module fel_mshr_formal
     return count;
   endfunction
 
+  function automatic target_count_t count_slot(
+      logic [MSHR_TARGETS-1:0] valid, rbuf_idx_t [MSHR_TARGETS-1:0] slot, rbuf_idx_t tracked);
+    target_count_t count;
+    count = '0;
+    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+      count = count + target_count_t'(valid[t] && slot[t] == tracked);
+    end
+    return count;
+  endfunction
+
+  // Row mask of the DMA places of an entry
+  function automatic rbuf_mask_t rows_of(logic [MSHR_TARGETS-1:0] valid,
+                                         rbuf_idx_t [MSHR_TARGETS-1:0] slot);
+    rbuf_mask_t rows;
+    rows = '0;
+    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+      if (valid[t]) rows[slot[t]] = 1'b1;
+    end
+    return rows;
+  endfunction
+
   // One operation in the pipeline model
   typedef struct packed {
     logic        valid;
@@ -57,6 +81,10 @@ module fel_mshr_formal
     line_t       line;
     logic        read;
     rsp_target_t target;
+    logic        dma;
+    rbuf_idx_t   dma_slot;
+    logic        install;
+    wbuf_idx_t   install_slot;
     fill_req_t   fill_req;
     logic        hit;
     mshr_idx_t   idx;
@@ -130,6 +158,7 @@ module fel_mshr_formal
       .i_merge_valid      (merge_valid),
       .i_merge_idx        (p3_r.idx),
       .i_merge_target     (p3_r.target),
+      .i_merge_dma        ({p3_r.dma, p3_r.dma_slot}),
       .i_fill_done_valid  (fill_done_valid),
       .i_fill_done_idx    (fill_done_idx),
       .o_fill_valid       (fill_valid),
@@ -232,21 +261,31 @@ module fel_mshr_formal
   // ---------------------------------------------------------------------
   // Pipeline P0 to P3
   // ---------------------------------------------------------------------
-  logic                fill_take;
-  logic                ahead_same;
-  logic   [MSHR_N-1:0] pick_free;
-  stage_t              p1;
+  logic                    fill_take;
+  logic                    ahead_same;
+  logic   [    MSHR_N-1:0] pick_free;
+  stage_t                  p1;
+  logic   [DMA_RBUF_N-1:0] rbuf_busy_r;
+  logic                    req_dma;
+  logic                    req_install;
 
   assign fill_take = fill_valid && i_free.fill_ready;
+  assign req_dma = i_free.req_dma && !i_free.req_read;
+  assign req_install = i_free.req_install && !i_free.req_read && !i_free.req_dma;
 
-  // The ingress sends the fill it takes into P0, and a new request otherwise
+  // The ingress sends the fill it takes into P0, and a new request otherwise. A DMA read enters
+  // only with a read buffer slot that is not in use.
   always_comb begin
     p0 = '0;
-    p0.valid = fill_take || i_free.req_valid;
+    p0.valid = fill_take || (i_free.req_valid && !(req_dma && rbuf_busy_r[i_free.req_dma_slot]));
     p0.fill = fill_take;
     p0.line = fill_take ? fill.line : i_free.req_line;
-    p0.read = i_free.req_read;
+    p0.read = i_free.req_read && !fill_take;
     p0.target = i_free.req_target;
+    p0.dma = req_dma && !fill_take;
+    p0.dma_slot = i_free.req_dma_slot;
+    p0.install = req_install && !fill_take;
+    p0.install_slot = i_free.req_install_slot;
     p0.fill_req = fill;
   end
 
@@ -265,7 +304,7 @@ module fel_mshr_formal
     if (p3_r.valid && p3_r.alloc && p3_r.line == p1_r.line) begin
       p1.hit = 1'b1;
       p1.idx = p3_r.idx;
-      p1.mergeable = MSHR_TARGETS > 1 && p3_r.read;
+      p1.mergeable = (p3_r.read || p3_r.dma) ? MSHR_TARGETS > 1 : p3_r.install;
     end
   end
 
@@ -288,9 +327,10 @@ module fel_mshr_formal
     if (ahead_same && p3_r.alloc) begin
       p2.hit = 1'b1;
       p2.idx = p3_r.idx;
-      p2.mergeable = MSHR_TARGETS > 1 && p3_r.read;
+      p2.mergeable = (p3_r.read || p3_r.dma) ? MSHR_TARGETS > 1 : p3_r.install;
     end
-    p2.merge = p2_r.valid && !p2_r.fill && p2.hit && p2.mergeable && i_free.merge_go;
+    p2.merge = p2_r.valid && !p2_r.fill && !p2_r.install && p2.hit && p2.mergeable &&
+        i_free.merge_go;
     p2.alloc = p2_r.valid && !p2_r.fill && !p2.hit && pick_free[i_free.alloc_pick] &&
         i_free.alloc_go;
     if (p2.alloc) begin
@@ -325,6 +365,30 @@ module fel_mshr_formal
     alloc.target_valid = p3_r.read;
     alloc.target = p3_r.target;
     alloc.wait_ctab = p3_r.wait_ctab;
+    alloc.dma_target.valid = p3_r.dma;
+    alloc.dma_target.slot = p3_r.dma_slot;
+    alloc.install.valid = p3_r.install;
+    alloc.install.slot = p3_r.install_slot;
+  end
+
+  // Read buffer slots in use, freed by the fill that answers them or by a request that leaves P3
+  // without a target
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rbuf_busy_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < DMA_RBUF_N; k++) begin
+        if (fill_done_valid && p3_r.fill_req.dma_rows[k]) begin
+          rbuf_busy_r[k] <= 1'b0;
+        end
+      end
+      if (p3_r.valid && !p3_r.fill && p3_r.dma && !p3_r.merge && !p3_r.alloc) begin
+        rbuf_busy_r[p3_r.dma_slot] <= 1'b0;
+      end
+      if (p0.valid && p0.dma) begin
+        rbuf_busy_r[p0.dma_slot] <= 1'b1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -423,23 +487,41 @@ module fel_mshr_formal
   // Accounting of targets
   // ---------------------------------------------------------------------
   // Targets taken by allocations and merges equal those answered by fill passes in P3 plus those
-  // held by valid entries, in total and for one tracked target fixed at reset.
-  rsp_target_t tracked_r;
-  account_t    taken_r;
-  account_t    answered_r;
-  account_t    tracked_taken_r;
-  account_t    tracked_answered_r;
-  account_t    held;
-  account_t    tracked_held;
+  // held by valid entries, for readers in total and for one tracked reader fixed at reset. A DMA
+  // read is answered by its slot's bit in the fill's row mask, and we count one tracked slot, also
+  // fixed at reset, which stands for every slot. Installs are counted like targets.
+  rsp_target_t                                tracked_r;
+  rbuf_idx_t                                  tracked_dma_r;
+  account_t                                   taken_r;
+  account_t                                   answered_r;
+  account_t                                   tracked_taken_r;
+  account_t                                   tracked_answered_r;
+  account_t                                   dma_taken_r;
+  account_t                                   dma_answered_r;
+  account_t                                   install_taken_r;
+  account_t                                   install_answered_r;
+  account_t                                   held;
+  account_t                                   tracked_held;
+  account_t                                   dma_held;
+  account_t                                   install_held;
+  logic        [MSHR_N-1:0][MSHR_TARGETS-1:0] readers;
+  logic        [MSHR_N-1:0][MSHR_TARGETS-1:0] dma_places;
 
   always_comb begin
     held = '0;
     tracked_held = '0;
+    dma_held = '0;
+    install_held = '0;
     for (int unsigned e = 0; e < MSHR_N; e++) begin
+      readers[e] = u_mshr.target_valid_r[e] & ~u_mshr.target_dma_r[e];
+      dma_places[e] = u_mshr.target_valid_r[e] & u_mshr.target_dma_r[e];
       if (u_mshr.valid_r[e]) begin
-        held = held + account_t'(count_targets(u_mshr.target_valid_r[e]));
+        held = held + account_t'(count_targets(readers[e]));
         tracked_held = tracked_held +
-            account_t'(count_tracked(u_mshr.target_valid_r[e], u_mshr.target_r[e], tracked_r));
+            account_t'(count_tracked(readers[e], u_mshr.target_r[e], tracked_r));
+        dma_held = dma_held +
+            account_t'(count_slot(dma_places[e], u_mshr.dma_slot_r[e], tracked_dma_r));
+        install_held = install_held + account_t'(u_mshr.install_r[e].valid);
       end
     end
   end
@@ -447,22 +529,55 @@ module fel_mshr_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tracked_r          <= i_free.tracked;
+      tracked_dma_r      <= i_free.tracked_dma;
       taken_r            <= '0;
       answered_r         <= '0;
       tracked_taken_r    <= '0;
       tracked_answered_r <= '0;
+      dma_taken_r        <= '0;
+      dma_answered_r     <= '0;
+      install_taken_r    <= '0;
+      install_answered_r <= '0;
     end else begin
-      taken_r <= taken_r + account_t'(alloc_valid && alloc.target_valid) + account_t'(merge_valid);
+      taken_r <= taken_r + account_t'(alloc_valid && alloc.target_valid) +
+          account_t'(merge_valid && !p3_r.dma);
       tracked_taken_r <= tracked_taken_r +
           account_t'(alloc_valid && alloc.target_valid && alloc.target == tracked_r) +
-          account_t'(merge_valid && p3_r.target == tracked_r);
+          account_t'(merge_valid && !p3_r.dma && p3_r.target == tracked_r);
+      dma_taken_r <= dma_taken_r +
+          account_t'((alloc_valid || merge_valid) && p3_r.dma && p3_r.dma_slot == tracked_dma_r);
+      install_taken_r <= install_taken_r + account_t'(alloc_valid && alloc.install.valid);
       if (fill_done_valid) begin
         answered_r <= answered_r + account_t'(count_targets(p3_r.fill_req.target_valid));
         tracked_answered_r <= tracked_answered_r + account_t'(count_tracked(
             p3_r.fill_req.target_valid, p3_r.fill_req.target, tracked_r
         ));
+        dma_answered_r <= dma_answered_r + account_t'(p3_r.fill_req.dma_rows[tracked_dma_r]);
+        install_answered_r <= install_answered_r + account_t'(p3_r.fill_req.install.valid);
       end
     end
+  end
+
+  // A request is of one kind, and a fill stage of none
+  function automatic logic kind_right(stage_t stage);
+    return stage.fill ? !(stage.read || stage.dma || stage.install) :
+        !(stage.read && stage.dma) && !(stage.install && (stage.read || stage.dma));
+  endfunction
+
+  logic kinds_right;
+
+  assign kinds_right = kind_right(p1_r) && kind_right(p2_r) && kind_right(p3_r);
+
+  // The tracked slot is in one place at most: a request in P1 to P3, or a target place
+  logic [1:0] dma_in_pipe;
+  logic       dma_slot_right;
+
+  always_comb begin
+    dma_in_pipe = 2'(p1_r.valid && !p1_r.fill && p1_r.dma && p1_r.dma_slot == tracked_dma_r) +
+        2'(p2_r.valid && !p2_r.fill && p2_r.dma && p2_r.dma_slot == tracked_dma_r) +
+        2'(p3_r.valid && !p3_r.fill && p3_r.dma && p3_r.dma_slot == tracked_dma_r);
+    dma_slot_right = 3'(dma_in_pipe) + 3'(dma_held) == 3'(rbuf_busy_r[tracked_dma_r]) &&
+        dma_held <= account_t'(1);
   end
 
   // ---------------------------------------------------------------------
@@ -474,16 +589,20 @@ module fel_mshr_formal
   logic [MSHR_N-1:0] from_lb_r;
   logic [MSHR_N-1:0] from_pwl_r;
   logic [MSHR_N-1:0] fill_taken_r;
-  logic [       1:0] copies_r     [MSHR_N];
-  logic [       2:0] beats_r      [MSHR_N];
-  logic [       1:0] merges_r     [MSHR_N];
+  logic [MSHR_N-1:0] from_install_r;
+  logic [MSHR_N-1:0] waited_ctab_r;
+  logic [       1:0] copies_r       [MSHR_N];
+  logic [       2:0] beats_r        [MSHR_N];
+  logic [       1:0] merges_r       [MSHR_N];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r       <= '0;
-      from_lb_r    <= '0;
-      from_pwl_r   <= '0;
-      fill_taken_r <= '0;
+      live_r         <= '0;
+      from_lb_r      <= '0;
+      from_pwl_r     <= '0;
+      fill_taken_r   <= '0;
+      from_install_r <= '0;
+      waited_ctab_r  <= '0;
       for (int unsigned e = 0; e < MSHR_N; e++) begin
         copies_r[e] <= '0;
         beats_r[e]  <= '0;
@@ -506,13 +625,15 @@ module fel_mshr_formal
         live_r[fill_done_idx] <= 1'b0;
       end
       if (alloc_valid) begin
-        live_r[p3_r.idx]       <= 1'b1;
-        from_lb_r[p3_r.idx]    <= wb_lb_hit;
-        from_pwl_r[p3_r.idx]   <= !wb_lb_hit && wb_pwl_hit;
-        fill_taken_r[p3_r.idx] <= 1'b0;
-        copies_r[p3_r.idx]     <= '0;
-        beats_r[p3_r.idx]      <= '0;
-        merges_r[p3_r.idx]     <= '0;
+        live_r[p3_r.idx]         <= 1'b1;
+        from_lb_r[p3_r.idx]      <= wb_lb_hit;
+        from_pwl_r[p3_r.idx]     <= !wb_lb_hit && wb_pwl_hit;
+        fill_taken_r[p3_r.idx]   <= 1'b0;
+        from_install_r[p3_r.idx] <= p3_r.install;
+        waited_ctab_r[p3_r.idx]  <= p3_r.wait_ctab;
+        copies_r[p3_r.idx]       <= '0;
+        beats_r[p3_r.idx]        <= '0;
+        merges_r[p3_r.idx]       <= '0;
       end
     end
   end
@@ -533,7 +654,10 @@ module fel_mshr_formal
 
   // The fill pass answers exactly the targets its entry holds
   always_comb begin
-    fill_matches = p3_r.fill_req.target_valid == u_mshr.target_valid_r[fill_done_idx];
+    fill_matches = p3_r.fill_req.target_valid == readers[fill_done_idx] &&
+        p3_r.fill_req.dma_rows == rows_of(dma_places[fill_done_idx],
+                                          u_mshr.dma_slot_r[fill_done_idx]) &&
+        p3_r.fill_req.install == u_mshr.install_r[fill_done_idx];
     for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
       if (p3_r.fill_req.target_valid[t]) begin
         fill_matches = fill_matches && p3_r.fill_req.target[t] == u_mshr.target_r[fill_done_idx][t];
@@ -542,8 +666,10 @@ module fel_mshr_formal
   end
 
   // A taken fill has its whole line: one copy from a line buffer, or four R beats
-  assign line_in = from_lb_r[fill_idx] ? copies_r[fill_idx] == 2'd1 && beats_r[fill_idx] == '0 :
-      copies_r[fill_idx] == '0 && beats_r[fill_idx] == 3'(BEATS);
+  assign line_in = (from_lb_r[fill_idx] && !from_install_r[fill_idx]) ?
+      copies_r[fill_idx] == 2'd1 && beats_r[fill_idx] == '0 :
+      copies_r[fill_idx] == '0 &&
+      beats_r[fill_idx] == (from_install_r[fill_idx] ? 3'd0 : 3'(BEATS));
 
   // An entry waiting for or copying its line buffer keeps it, with its own line
   always_comb begin
@@ -576,13 +702,16 @@ module fel_mshr_formal
   logic [MSHR_N-1:0] source_right;
   logic [MSHR_N-1:0] beats_right;
   logic [MSHR_N-1:0] lines_right;
+  logic [MSHR_N-1:0] notify_right;
   logic [  WB_N-1:0] lb_lines_right;
   logic              lookup_right;
   logic              release_right;
 
   function automatic logic same_fill(fill_req_t carried, mshr_idx_t e);
-    return carried.line == u_mshr.line_r[e] && carried.target_valid == u_mshr.target_valid_r[e] &&
-        carried.target == u_mshr.target_r[e];
+    return carried.line == u_mshr.line_r[e] && carried.target_valid == readers[e] &&
+        carried.target == u_mshr.target_r[e] &&
+        carried.dma_rows == rows_of(dma_places[e], u_mshr.dma_slot_r[e]) &&
+        carried.install == u_mshr.install_r[e];
   endfunction
 
   always_comb begin
@@ -598,8 +727,12 @@ module fel_mshr_formal
       in_p2 = p2_r.valid && p2_r.fill && p2_r.fill_req.idx == mshr_idx_t'(e);
       in_p3 = p3_r.valid && p3_r.fill && p3_r.fill_req.idx == mshr_idx_t'(e);
       staged = u_mshr.r_valid_r && u_mshr.r_idx_r == mshr_idx_t'(e);
-      complete = from_lb_r[e] ? copies_r[e] == 2'd1 && beats_r[e] == '0 :
-          copies_r[e] == '0 && beats_r[e] == 3'(BEATS);
+      if (from_install_r[e]) begin
+        complete = copies_r[e] == '0 && beats_r[e] == '0;
+      end else begin
+        complete = from_lb_r[e] ? copies_r[e] == 2'd1 && beats_r[e] == '0 :
+            copies_r[e] == '0 && beats_r[e] == 3'(BEATS);
+      end
 
       carried_right[e] = u_mshr.valid_r[e] ?
           (2'(in_stage) + 2'(in_p1) + 2'(in_p2) + 2'(in_p3)) == 2'(u_mshr.fill_sent_r[e]) &&
@@ -619,8 +752,10 @@ module fel_mshr_formal
           u_mshr.phase_r[e] == PH_DONE ||
           (u_mshr.phase_r[e] == PH_READ && staged && u_mshr.beat_r[e] == beat_t'(BEATS - 1)));
 
-      // The line comes from one source: a line buffer copied once, or one burst of R beats
-      source_right[e] = !u_mshr.valid_r[e] || (from_lb_r[e] ?
+      // The line comes from one source: a line buffer copied once, or one burst of R beats, or for
+      // an install none at all
+      source_right[e] = !u_mshr.valid_r[e] || (from_install_r[e] ?
+          u_mshr.phase_r[e] == PH_DONE && beats_r[e] == '0 && copies_r[e] == '0 : from_lb_r[e] ?
           u_mshr.phase_r[e] inside {PH_WAIT_LB, PH_COPY, PH_DONE} && beats_r[e] == '0 &&
           copies_r[e] == 2'(u_mshr.phase_r[e] == PH_DONE) :
           !(u_mshr.phase_r[e] inside {PH_WAIT_LB, PH_COPY}) && copies_r[e] == '0 &&
@@ -628,6 +763,12 @@ module fel_mshr_formal
       source_right[e] = source_right[e] && (!u_mshr.valid_r[e] ||
           (u_mshr.phase_r[e] == PH_COPY) == (u_mshr.copy_valid_r &&
                                             u_mshr.copy_idx_r == mshr_idx_t'(e)));
+      source_right[e] = source_right[e] &&
+          (!u_mshr.valid_r[e] || u_mshr.install_r[e].valid == from_install_r[e]);
+
+      // The victim's invalidation is owed exactly while the entry waits for it
+      notify_right[e] = notify_owed_r[e] == (u_mshr.valid_r[e] && !u_mshr.ctab_done_r[e]) &&
+          !(u_mshr.valid_r[e] && u_mshr.fill_sent_r[e] && !u_mshr.ctab_done_r[e]);
 
       // R beats owed, staged and counted add up to one burst from the AR handshake on
       if (u_mshr.valid_r[e] && u_mshr.phase_r[e] == PH_READ) begin
@@ -641,7 +782,8 @@ module fel_mshr_formal
       end else begin
         beats_right[e] = r_owed_r[e] == '0 && !staged && u_mshr.beat_r[e] == '0 &&
             !(u_mshr.ar_valid_r && u_mshr.ar_idx_r == mshr_idx_t'(e)) &&
-            (u_mshr.phase_r[e] != PH_DONE || from_lb_r[e] || beats_r[e] == 3'(BEATS)) &&
+            (u_mshr.phase_r[e] != PH_DONE || from_lb_r[e] || from_install_r[e] ||
+             beats_r[e] == 3'(BEATS)) &&
             (u_mshr.phase_r[e] inside {PH_DONE, PH_READ} || beats_r[e] == '0);
       end
 
@@ -723,6 +865,12 @@ module fel_mshr_formal
       a_mshr_read_beats : assert (beats_right == '1);
       a_mshr_lines_unique : assert (lines_right == '1 && lb_lines_right == '1);
       a_mshr_lookup_held : assert (lookup_right);
+      a_mshr_dma_once : assert (dma_taken_r == dma_answered_r + dma_held);
+      a_mshr_request_kind : assert (kinds_right);
+      a_mshr_dma_slot : assert (dma_slot_right);
+      a_mshr_install_once : assert (install_taken_r == install_answered_r + install_held);
+      a_mshr_victim_first : assert (!fill_take || !notify_owed_r[fill_idx]);
+      a_mshr_notify_owed : assert (notify_right == '1);
     end
   end
 
@@ -735,6 +883,15 @@ module fel_mshr_formal
       cover (fill_done_valid && from_lb_r[fill_done_idx] && p3_r.fill_req.target_valid != '0);
       c_mshr_pwl_hit_filled :
       cover (fill_done_valid && from_pwl_r[fill_done_idx] && p3_r.fill_req.target_valid != '0);
+      c_mshr_dma_reader_filled :
+      cover (fill_done_valid && p3_r.fill_req.dma_rows != '0 && p3_r.fill_req.target_valid != '0);
+      c_mshr_two_dma_filled : cover (fill_done_valid && $countones(p3_r.fill_req.dma_rows) == 2);
+      c_mshr_install_merged_filled :
+      cover (fill_done_valid && p3_r.fill_req.install.valid && waited_ctab_r[fill_done_idx] &&
+             p3_r.fill_req.target_valid != '0 && p3_r.fill_req.dma_rows != '0);
+      c_mshr_install_buffered_filled :
+      cover (fill_done_valid && p3_r.fill_req.install.valid &&
+             (from_lb_r[fill_done_idx] || from_pwl_r[fill_done_idx]));
     end
   end
 `else
@@ -789,6 +946,24 @@ module fel_mshr_formal
   a_mshr_ar_id_free :
   assert property (@(posedge i_clk) disable iff (!checking) ar_id_free)
   else $error("AR for an ARID still in flight");
+
+  a_mshr_dma_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    dma_taken_r == dma_answered_r + dma_held)
+  else $error("DMA target lost or answered twice");
+
+  a_mshr_dma_slot :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_slot_right)
+  else $error("read buffer slot held twice or lost");
+
+  a_mshr_install_once :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    install_taken_r == install_answered_r + install_held)
+  else $error("install lost or filled twice");
+
+  a_mshr_victim_first :
+  assert property (@(posedge i_clk) disable iff (!checking) fill_take |-> !notify_owed_r[fill_idx])
+  else $error("fill request taken before the victim's invalidation was done");
 `endif
 
 endmodule
