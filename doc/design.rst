@@ -1259,7 +1259,8 @@ invalidation does. When it retires, the slot goes to ``fel_dma_wr`` in place
 of a completion to the formatter. The B queue always has room, so such an
 entry retires without waiting for the formatter's completion queue. The
 table retires at most one entry a cycle, so ``fel_dma_wr`` takes at most one
-such B a cycle.
+such B a cycle. A closed DMA B entry can still wait for that turn behind a
+completion that the table already offers to a formatter that is not ready.
 
 Deadlock freedom of DMA operations
 ----------------------------------
