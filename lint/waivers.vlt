@@ -9,13 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ingress_idle'*"
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'ctab_idle'*"
 // The reservation-table occupancy serves its assertions and unit testbench
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'rsv_valid'*"
-// AXI signals the DMA port ignores by the interface: exclusives are served as normal accesses, the
-// W beats are counted by AxLEN, and cache, protection, QoS and region hints have no meaning here
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*lock'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*cache'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*prot'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*qos'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_*region'*"
-lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'i_dma_wlast'*"
 // The DMA units' idle flags serve their unit testbenches
 lint_off -rule UNUSEDSIGNAL -file "*fel_l2.sv" -match "*'dma_*_idle'*"

@@ -142,232 +142,222 @@ module fel_l2
 );
 
   // Internal wiring
-  logic                          pipe_ready;
-  threshold_t                    threshold;
-  logic        [      CNT_W-1:0] l1_present;
-  epoch_t                        epoch;
+  logic                           pipe_ready;
+  threshold_t                     threshold;
+  logic         [      CNT_W-1:0] l1_present;
+  epoch_t                         epoch;
 
-  logic                          op_valid;
-  pipe_op_t                      op;
-  hold_t                         hold;
-  set_t                          hold_set;
-  set_way_t    [     WAIT_N-1:0] kept;
-  set_way_t                      filled;
-  logic                          ingress_idle;
-  logic                          p2_valid;
-  p2_outcome_t                   p2;
-  logic                          rsp_return;
-  logic                          rsp_slot_free;
+  logic                           op_valid;
+  pipe_op_t                       op;
+  hold_t                          hold;
+  set_t                           hold_set;
+  set_way_t     [     WAIT_N-1:0] kept;
+  set_way_t                       filled;
+  logic                           ingress_idle;
+  logic                           p2_valid;
+  p2_outcome_t                    p2;
+  logic                           rsp_return;
+  logic                           rsp_slot_free;
 
-  logic                          clnup_valid;
-  logic                          clnup_ready;
-  l1_id_t                        clnup_src;
-  line_t                         clnup_line;
+  logic                           clnup_valid;
+  logic                           clnup_ready;
+  l1_id_t                         clnup_src;
+  line_t                          clnup_line;
 
-  logic                          fill_valid;
-  logic                          fill_ready;
-  fill_req_t                     fill;
+  logic                           fill_valid;
+  logic                           fill_ready;
+  fill_req_t                      fill;
 
-  logic                          maint_valid;
-  logic                          maint_ready;
-  pipe_op_t                      maint_op;
+  logic                           maint_valid;
+  logic                           maint_ready;
+  pipe_op_t                       maint_op;
 
-  line_t                         ctab_lookup_line;
-  set_t                          ctab_lookup_set;
-  logic                          ctab_lookup_hit;
-  ctab_idx_t                     ctab_lookup_idx;
-  tx_type_e                      ctab_lookup_type;
-  way_mask_t                     ctab_way_lock;
-  logic        [     CTAB_N-1:0] ctab_free;
-  logic                          ctab_open_valid;
-  ctab_idx_t                     ctab_open_idx;
-  ctab_open_t                    ctab_open;
-  logic                          ctab_dec_valid;
-  ctab_idx_t                     ctab_dec_idx;
-  line_t                         sink_line;
-  logic                          sink_hit;
-  ctab_idx_t                     sink_idx;
-  tx_type_e                      sink_type;
-  logic                          ack_valid;
-  ctab_idx_t                     ack_idx;
-  l1_id_t                        ack_src;
-  logic                          sink_dec_valid;
-  ctab_idx_t                     sink_dec_idx;
-  logic                          full_dec_valid;
-  ctab_idx_t                     full_dec_idx;
-  logic        [     CTAB_N-1:0] entry_valid;
-  ctab_open_t  [     CTAB_N-1:0] entry;
-  logic                          opened_valid;
-  ctab_idx_t                     opened_idx;
-  logic                          cpl_valid;
-  held_rsp_t                     cpl;
-  logic                          cpl_ready;
-  logic                          mshr_notify_valid;
-  mshr_idx_t                     mshr_notify_idx;
-  logic                          ctab_free_valid;
-  line_t                         ctab_free_line;
-  logic                          ctab_free_full;
-  logic                          ctab_full_open;
-  line_t                         full_line;
-  logic                          sink_full_queued;
-  logic                          ingress_full_queued;
-  logic                          ctab_idle;
+  line_t                          ctab_lookup_line;
+  set_t                           ctab_lookup_set;
+  logic                           ctab_lookup_hit;
+  ctab_idx_t                      ctab_lookup_idx;
+  tx_type_e                       ctab_lookup_type;
+  way_mask_t                      ctab_way_lock;
+  logic         [     CTAB_N-1:0] ctab_free;
+  logic                           ctab_open_valid;
+  ctab_idx_t                      ctab_open_idx;
+  ctab_open_t                     ctab_open;
+  logic                           ctab_dec_valid;
+  ctab_idx_t                      ctab_dec_idx;
+  line_t                          sink_line;
+  logic                           sink_hit;
+  ctab_idx_t                      sink_idx;
+  tx_type_e                       sink_type;
+  logic                           ack_valid;
+  ctab_idx_t                      ack_idx;
+  l1_id_t                         ack_src;
+  logic                           sink_dec_valid;
+  ctab_idx_t                      sink_dec_idx;
+  logic                           full_dec_valid;
+  ctab_idx_t                      full_dec_idx;
+  logic         [     CTAB_N-1:0] entry_valid;
+  ctab_open_t   [     CTAB_N-1:0] entry;
+  logic                           opened_valid;
+  ctab_idx_t                      opened_idx;
+  logic                           cpl_valid;
+  held_rsp_t                      cpl;
+  logic                           cpl_ready;
+  logic                           mshr_notify_valid;
+  mshr_idx_t                      mshr_notify_idx;
+  logic                           ctab_free_valid;
+  line_t                          ctab_free_line;
+  logic                           ctab_free_full;
+  logic                           ctab_full_open;
+  line_t                          full_line;
+  logic                           sink_full_queued;
+  logic                           ingress_full_queued;
+  logic                           ctab_idle;
 
-  line_t                         mshr_lookup_line;
-  set_t                          mshr_lookup_set;
-  logic                          mshr_lookup_hit;
-  mshr_idx_t                     mshr_lookup_idx;
-  logic                          mshr_lookup_mergeable;
-  way_mask_t                     mshr_way_lock;
-  logic        [     MSHR_N-1:0] mshr_free;
-  logic                          mshr_alloc_valid;
-  mshr_idx_t                     mshr_alloc_idx;
-  mshr_alloc_t                   mshr_alloc;
-  logic                          mshr_merge_valid;
-  mshr_idx_t                     mshr_merge_idx;
-  rsp_target_t                   mshr_merge_target;
-  dma_target_t                   mshr_merge_dma;
-  logic                          mshr_fill_done_valid;
-  mshr_idx_t                     mshr_fill_done_idx;
-  mshr_idx_t                     fill_rd_idx;
-  beat_t                         fill_rd_beat;
-  data_t                         fill_rd_data;
-  poison_t                       fill_rd_poison;
-  logic                          mshr_free_valid;
-  line_t                         mshr_free_line;
+  line_t                          mshr_lookup_line;
+  set_t                           mshr_lookup_set;
+  logic                           mshr_lookup_hit;
+  mshr_idx_t                      mshr_lookup_idx;
+  logic                           mshr_lookup_mergeable;
+  way_mask_t                      mshr_way_lock;
+  logic         [     MSHR_N-1:0] mshr_free;
+  logic                           mshr_alloc_valid;
+  mshr_idx_t                      mshr_alloc_idx;
+  mshr_alloc_t                    mshr_alloc;
+  logic                           mshr_merge_valid;
+  mshr_idx_t                      mshr_merge_idx;
+  rsp_target_t                    mshr_merge_target;
+  dma_target_t                    mshr_merge_dma;
+  logic                           mshr_fill_done_valid;
+  mshr_idx_t                      mshr_fill_done_idx;
+  mshr_idx_t                      fill_rd_idx;
+  beat_t                          fill_rd_beat;
+  data_t                          fill_rd_data;
+  poison_t                        fill_rd_poison;
+  logic                           mshr_free_valid;
+  line_t                          mshr_free_line;
 
-  logic        [       WB_N-1:0] wb_free_lb;
-  logic        [      PWL_N-1:0] wb_free_pwl;
-  logic                          wb_alloc_valid;
-  wb_idx_t                       wb_alloc_lb;
-  pwl_idx_t                      wb_alloc_pwl;
-  line_t                         wb_alloc_line;
-  line_t                         wb_lookup_line;
-  logic                          wb_lookup_lb_hit;
-  wb_idx_t                       wb_lookup_lb_idx;
-  logic                          wb_lookup_pwl_hit;
-  pwl_idx_t                      wb_lookup_pwl_idx;
-  logic        [       WB_N-1:0] wb_lb_complete;
-  wb_idx_t                       wb_lb_rd_idx;
-  data_t       [      BEATS-1:0] wb_lb_rd_data;
-  poison_t     [      BEATS-1:0] wb_lb_rd_poison;
-  logic        [       WB_N-1:0] wb_lb_pin;
-  logic                          wb_b_done_valid;
-  pwl_idx_t                      wb_b_done_idx;
-  logic                          wb_free_pulse;
-  logic                          wb_flush_wait;
-  logic                          flush_wb_mark;
-  logic                          flush_wb_track;
+  logic         [       WB_N-1:0] wb_free_lb;
+  logic         [      PWL_N-1:0] wb_free_pwl;
+  logic                           wb_alloc_valid;
+  wb_idx_t                        wb_alloc_lb;
+  pwl_idx_t                       wb_alloc_pwl;
+  line_t                          wb_alloc_line;
+  line_t                          wb_lookup_line;
+  logic                           wb_lookup_lb_hit;
+  wb_idx_t                        wb_lookup_lb_idx;
+  logic                           wb_lookup_pwl_hit;
+  pwl_idx_t                       wb_lookup_pwl_idx;
+  logic         [       WB_N-1:0] wb_lb_complete;
+  wb_idx_t                        wb_lb_rd_idx;
+  data_t        [      BEATS-1:0] wb_lb_rd_data;
+  poison_t      [      BEATS-1:0] wb_lb_rd_poison;
+  logic         [       WB_N-1:0] wb_lb_pin;
+  logic                           wb_b_done_valid;
+  pwl_idx_t                       wb_b_done_idx;
+  logic                           wb_free_pulse;
+  logic                           wb_flush_wait;
+  logic                           flush_wb_mark;
+  logic                           flush_wb_track;
 
-  logic                          data_cmd_valid;
-  data_cmd_t                     data_cmd;
-  logic                          data_fill_next_valid;
-  mshr_idx_t                     data_fill_next_mshr;
-  dma_wslot_t                    data_wbuf_p1;
-  dma_wslot_t                    data_wbuf_p2;
-  dma_wr_done_t                  dma_wr_done;
-  logic        [      BEATS-1:0] beat_valid;
-  rsp_idx_t    [      BEATS-1:0] beat_slot;
-  data_t       [      BEATS-1:0] beat_data;
-  poison_t     [      BEATS-1:0] beat_poison;
-  logic        [      BEATS-1:0] victim_valid;
-  wb_idx_t     [      BEATS-1:0] victim_idx;
-  data_t       [      BEATS-1:0] victim_data;
-  poison_t     [      BEATS-1:0] victim_poison;
-  logic        [    WPASS_N-1:0] wpass_valid;
-  set_t        [    WPASS_N-1:0] wpass_set;
-  way_t        [    WPASS_N-1:0] wpass_way;
-  logic                          wpass_done_valid;
-  set_t                          wpass_done_set;
-  logic        [ECC_EVENT_W-1:0] ecc_corr_count;
-  addr_t                         ecc_corr_addr;
-  logic        [      ECC_W-1:0] ecc_corr_synd;
-  logic        [ECC_EVENT_W-1:0] ecc_uncorr_count;
-  addr_t                         ecc_uncorr_addr;
-  logic        [      ECC_W-1:0] ecc_uncorr_synd;
-  logic                          scrub_valid;
-  line_t                         scrub_line;
-  logic                          scrub_drop;
+  logic                           data_cmd_valid;
+  data_cmd_t                      data_cmd;
+  logic                           data_fill_next_valid;
+  mshr_idx_t                      data_fill_next_mshr;
+  dma_wslot_t                     data_wbuf_p1;
+  dma_wslot_t                     data_wbuf_p2;
+  dma_wr_done_t                   dma_wr_done;
+  logic         [      BEATS-1:0] beat_valid;
+  rsp_idx_t     [      BEATS-1:0] beat_slot;
+  data_t        [      BEATS-1:0] beat_data;
+  poison_t      [      BEATS-1:0] beat_poison;
+  logic         [      BEATS-1:0] victim_valid;
+  wb_idx_t      [      BEATS-1:0] victim_idx;
+  data_t        [      BEATS-1:0] victim_data;
+  poison_t      [      BEATS-1:0] victim_poison;
+  logic         [    WPASS_N-1:0] wpass_valid;
+  set_t         [    WPASS_N-1:0] wpass_set;
+  way_t         [    WPASS_N-1:0] wpass_way;
+  logic                           wpass_done_valid;
+  set_t                           wpass_done_set;
+  logic         [ECC_EVENT_W-1:0] ecc_corr_count;
+  addr_t                          ecc_corr_addr;
+  logic         [      ECC_W-1:0] ecc_corr_synd;
+  logic         [ECC_EVENT_W-1:0] ecc_uncorr_count;
+  addr_t                          ecc_uncorr_addr;
+  logic         [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                           scrub_valid;
+  line_t                          scrub_line;
+  logic                           scrub_drop;
 
-  logic                          rsp_cmd_valid;
-  rsp_cmd_t                      rsp_cmd;
-  rsp_idx_t                      rsp_alloc_slot;
+  logic                           rsp_cmd_valid;
+  rsp_cmd_t                       rsp_cmd;
+  rsp_idx_t                       rsp_alloc_slot;
 
-  logic        [PROTO_SRC_N-1:0] proto_err;
-  logic        [ CTAB_ERR_W-1:0] ctab_proto_err_count;
-  logic                          dir_parity_err;
-  line_t                         dir_parity_line;
-  logic                          axi_rerr;
-  logic                          axi_berr;
+  logic         [PROTO_SRC_N-1:0] proto_err;
+  logic         [ CTAB_ERR_W-1:0] ctab_proto_err_count;
+  logic                           dir_parity_err;
+  line_t                          dir_parity_line;
+  logic                           axi_rerr;
+  logic                           axi_berr;
 
-  logic                          flush_start;
-  logic                          flush_range;
-  line_t                         flush_base;
-  line_t                         flush_limit;
-  logic                          flush_busy;
-  logic                          flush_done;
-  logic                          flush_leave;
-  logic                          ctab_flush_open;
+  logic                           flush_start;
+  logic                           flush_range;
+  line_t                          flush_base;
+  line_t                          flush_limit;
+  logic                           flush_busy;
+  logic                           flush_done;
+  logic                           flush_leave;
+  logic                           ctab_flush_open;
 
 
   // DMA port
-  logic                              dma_rd_op_valid;
-  logic                              dma_rd_op_ready;
-  line_t                             dma_rd_op_line;
-  rbuf_idx_t                         dma_rd_op_slot;
-  logic                              dma_wr_op_valid;
-  logic                              dma_wr_op_ready;
-  line_t                             dma_wr_op_line;
-  wbuf_idx_t                         dma_wr_op_slot;
-  logic                              dma_wr_op_full;
-  logic       [BEATS-1:0]            rbuf_we;
-  rbuf_mask_t [BEATS-1:0]            rbuf_rows;
-  data_t      [BEATS-1:0]            rbuf_data;
-  poison_t    [BEATS-1:0]            rbuf_poison;
-  logic       [BEATS-1:0]            wbuf_re;
-  wbuf_idx_t  [BEATS-1:0]            wbuf_slot;
-  data_t      [BEATS-1:0]            wbuf_data;
-  be_t        [BEATS-1:0]            wbuf_be;
-  dma_wr_done_t                      dma_wr_done;
-  dma_wslot_t                        wbuf_rd_p1;
-  dma_wslot_t                        wbuf_rd_p2;
-  logic                              ctab_dma_b_valid;
-  wbuf_idx_t                         ctab_dma_b_slot;
-  logic                              dma_rd_err_valid;
-  addr_t                             dma_rd_err_addr;
-  logic       [DMA_ID_W-1:0]         dma_rd_err_id;
-  logic                              dma_rd_err_slverr;
-  logic                              dma_wr_err_valid;
-  addr_t                             dma_wr_err_addr;
-  logic       [DMA_ID_W-1:0]         dma_wr_err_id;
-  logic                              dma_wr_err_slverr;
-  logic                              dma_rd_idle;
-  logic                              dma_wr_idle;
-
-  // Pipeline side of the DMA port, not yet connected
-  assign dma_rd_op_ready = 1'b0;
-  assign dma_wr_op_ready = 1'b0;
-  assign wbuf_rd_p1 = '0;
-  assign wbuf_rd_p2 = '0;
-  assign dma_wr_done = '0;
+  logic                           dma_rd_op_valid;
+  logic                           dma_rd_op_ready;
+  line_t                          dma_rd_op_line;
+  rbuf_idx_t                      dma_rd_op_slot;
+  logic                           dma_wr_op_valid;
+  logic                           dma_wr_op_ready;
+  line_t                          dma_wr_op_line;
+  wbuf_idx_t                      dma_wr_op_slot;
+  logic                           dma_wr_op_full;
+  logic         [      BEATS-1:0] rbuf_we;
+  rbuf_mask_t   [      BEATS-1:0] rbuf_rows;
+  data_t        [      BEATS-1:0] rbuf_data;
+  poison_t      [      BEATS-1:0] rbuf_poison;
+  logic         [      BEATS-1:0] wbuf_re;
+  wbuf_idx_t    [      BEATS-1:0] wbuf_slot;
+  data_t        [      BEATS-1:0] wbuf_data;
+  be_t          [      BEATS-1:0] wbuf_be;
+  logic                           ctab_dma_b_valid;
+  wbuf_idx_t                      ctab_dma_b_slot;
+  logic                           dma_rd_err_valid;
+  addr_t                          dma_rd_err_addr;
+  logic         [   DMA_ID_W-1:0] dma_rd_err_id;
+  logic                           dma_rd_err_slverr;
+  logic                           dma_wr_err_valid;
+  addr_t                          dma_wr_err_addr;
+  logic         [   DMA_ID_W-1:0] dma_wr_err_id;
+  logic                           dma_wr_err_slverr;
+  logic                           dma_rd_idle;
+  logic                           dma_wr_idle;
 
   // Handshake outputs, held low in every reset cycle so that no port takes a transfer in reset
-  logic                          dreq_ready;
-  logic                          cack_ready;
-  logic                          clnup_port_ready;
-  logic                          apb_pready;
-  logic                          drsp_valid;
-  logic                          creq_valid;
-  logic                          axi_awvalid;
-  logic                          axi_wvalid;
-  logic                          axi_arvalid;
-  logic                          axi_rready;
-  logic                          axi_bready;
-  logic                          dma_awready;
-  logic                          dma_wready;
-  logic                          dma_bvalid;
-  logic                          dma_arready;
-  logic                          dma_rvalid;
+  logic                           dreq_ready;
+  logic                           cack_ready;
+  logic                           clnup_port_ready;
+  logic                           apb_pready;
+  logic                           drsp_valid;
+  logic                           creq_valid;
+  logic                           axi_awvalid;
+  logic                           axi_wvalid;
+  logic                           axi_arvalid;
+  logic                           axi_rready;
+  logic                           axi_bready;
+  logic                           dma_awready;
+  logic                           dma_wready;
+  logic                           dma_bvalid;
+  logic                           dma_arready;
+  logic                           dma_rvalid;
 
   assign o_dreq_ready  = dreq_ready & i_rst_n;
   assign o_cack_ready  = cack_ready & i_rst_n;
@@ -405,12 +395,6 @@ module fel_l2
   );
 
   // Ingress
-  // The DMA units are not yet in the top, so their offers are held low
-  // verilator lint_off UNUSEDSIGNAL
-  logic dma_rd_ready;
-  logic dma_wr_ready;
-  // verilator lint_on UNUSEDSIGNAL
-
   fel_ingress u_ingress (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -434,15 +418,15 @@ module fel_l2
       .i_scrub_valid     (scrub_valid),
       .i_scrub_line      (scrub_line),
       .o_scrub_drop      (scrub_drop),
-      .i_dma_rd_valid    (1'b0),
-      .o_dma_rd_ready    (dma_rd_ready),
-      .i_dma_rd_line     ('0),
-      .i_dma_rd_slot     ('0),
-      .i_dma_wr_valid    (1'b0),
-      .o_dma_wr_ready    (dma_wr_ready),
-      .i_dma_wr_line     ('0),
-      .i_dma_wr_slot     ('0),
-      .i_dma_wr_full     (1'b0),
+      .i_dma_rd_valid    (dma_rd_op_valid),
+      .o_dma_rd_ready    (dma_rd_op_ready),
+      .i_dma_rd_line     (dma_rd_op_line),
+      .i_dma_rd_slot     (dma_rd_op_slot),
+      .i_dma_wr_valid    (dma_wr_op_valid),
+      .o_dma_wr_ready    (dma_wr_op_ready),
+      .i_dma_wr_line     (dma_wr_op_line),
+      .i_dma_wr_slot     (dma_wr_op_slot),
+      .i_dma_wr_full     (dma_wr_op_full),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -597,8 +581,8 @@ module fel_l2
       .o_fill_rd_beat    (fill_rd_beat),
       .i_fill_rd_data    (fill_rd_data),
       .i_fill_rd_poison  (fill_rd_poison),
-      .i_wbuf_rd_p1      (wbuf_rd_p1),
-      .i_wbuf_rd_p2      (wbuf_rd_p2),
+      .i_wbuf_rd_p1      (data_wbuf_p1),
+      .i_wbuf_rd_p2      (data_wbuf_p2),
       .o_wbuf_re         (wbuf_re),
       .o_wbuf_slot       (wbuf_slot),
       .i_wbuf_data       (wbuf_data),
@@ -651,7 +635,7 @@ module fel_l2
       .i_merge_valid      (mshr_merge_valid),
       .i_merge_idx        (mshr_merge_idx),
       .i_merge_target     (mshr_merge_target),
-      .i_merge_dma        ('0),
+      .i_merge_dma        (mshr_merge_dma),
       .i_fill_done_valid  (mshr_fill_done_valid),
       .i_fill_done_idx    (mshr_fill_done_idx),
       .o_fill_valid       (fill_valid),
@@ -995,5 +979,29 @@ module fel_l2
       .o_err_slverr  (dma_wr_err_slverr),
       .o_idle        (dma_wr_idle)
   );
+
+`ifndef SYNTHESIS
+  // The DMA port ignores these fields, but the master must still hold them with its payload
+  a_dma_aw_hints_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_awvalid && !o_dma_awready |=> $stable(
+      {i_dma_awlock, i_dma_awcache, i_dma_awprot, i_dma_awqos, i_dma_awregion}
+  ))
+  else $error("fel_l2: AW hints changed before the handshake");
+
+  a_dma_ar_hints_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_arvalid && !o_dma_arready |=> $stable(
+      {i_dma_arlock, i_dma_arcache, i_dma_arprot, i_dma_arqos, i_dma_arregion}
+  ))
+  else $error("fel_l2: AR hints changed before the handshake");
+
+  a_dma_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_wvalid && !o_dma_wready |=> i_dma_wvalid && $stable(
+      {i_dma_wdata, i_dma_wstrb, i_dma_wlast}
+  ))
+  else $error("fel_l2: W beat withdrawn or changed before its handshake");
+`endif
 
 endmodule
