@@ -14,3 +14,5 @@
 +define+FEL_DMA_WAIT_MAX=1
 +define+FEL_DMA_RD_WAIT_MAX=1
 +define+FEL_DMA_WR_WAIT_MAX=1
++define+FEL_DMA_RBUF_N=2
++define+FEL_DMA_WBUF_N=2
