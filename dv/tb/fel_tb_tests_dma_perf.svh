@@ -270,9 +270,10 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
   env.clear_figures();
   for (int i = 0; i < READS && tb_log::errors == 0; i++) begin
     tb_op read = load_op(probe_lines[i], i % WORDS_PER_LINE);
-    int unsigned beats_before = env.dma.r_beats + env.dma.w_beats;
-    run_op(i % 8, read);
-    if (env.dma.r_beats + env.dma.w_beats != beats_before) overlapped++;
+    env.l1s[i%8].workload.push_back(read);
+    for (int waited = 0; waited < 1000 && read.accept_cycle < 0; waited++) @(negedge clk);
+    if (env.dma.outstanding() != 0) overlapped++;
+    wait_op(read);
     wait_cycles(env.rng.below(12));
   end
   dma_feed_stop = 1;
@@ -280,7 +281,7 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
   dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
   foreach (probe_lines[i]) if (reads_of(probe_lines[i]) != probe_reads[i]) refetched++;
   $display(
-      "MEASURED hit latency beside DMA %s: first beat at most %0d cycles after acceptance over %0d reads, %0d of them with DMA beats moving, %0d bursts sent (limit 8)",
+      "MEASURED hit latency beside DMA %s: first beat at most %0d cycles after acceptance over %0d reads, %0d of them accepted with DMA bursts owed, %0d bursts sent (limit 8)",
       names[kind], env.first_beat_max, env.first_beat_count, overlapped, dma_feed_sent);
   tb_log::check(env.first_beat_count == READS, $sformatf(
                 "%0d line responses seen for %0d direct reads", env.first_beat_count, READS));
@@ -288,7 +289,7 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
                 "%0d of the directly read lines were fetched again, so not every direct read hit",
                 refetched));
   tb_log::check(overlapped >= 3 * READS / 4, $sformatf(
-                "DMA beats moved during %0d of %0d direct reads, expected at least %0d",
+                "DMA bursts owed at the acceptance of %0d of %0d direct reads, expected at least %0d",
                 overlapped, READS, 3 * READS / 4));
   tb_log::check(env.first_beat_max <= 8, $sformatf(
                 "direct read hit returned its first beat %0d cycles after acceptance beside DMA %s, limit 8",
@@ -314,11 +315,12 @@ function automatic bit l1s_busy();
   return 0;
 endfunction
 
-// Line reads, line writes and one-beat writes in equal parts, IDs 0 and 1 of each direction with
-// at most two bursts each, while the L1 programs run
+// Line reads, line writes and one-beat writes in turn, IDs 0 and 1 of each direction with at most
+// two bursts each, while the L1 programs run
 task automatic feed_contention_dma(line_list_t pool);
+  int unsigned sent = 0;
   while (l1s_busy() && tb_log::errors == 0) begin
-    int unsigned pick = env.rng.below(3);
+    int unsigned pick = sent % 3;
     bit write = pick != 0;
     int unsigned id = env.rng.below(2);
     line_key_t line = pool[env.rng.below(pool.size())];
@@ -328,6 +330,7 @@ task automatic feed_contention_dma(line_list_t pool);
       wait_cycles(1);
       continue;
     end
+    sent++;
     case (pick)
       0: burst = dma_line_read(line, id);
       1: burst = dma_line_write(line, id);
