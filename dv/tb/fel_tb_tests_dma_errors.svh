@@ -366,6 +366,20 @@ endtask
 // every port must work and new bursts be answered correctly
 localparam int unsigned RESET_HUNT_LIMIT = 20000;
 
+bit reset_feed_stop;
+
+// Reads of present lines and writes of any shape, two of each queued at all times
+task automatic feed_reset_dma(line_list_t hot, line_list_t pool);
+  while (!reset_feed_stop && tb_log::errors == 0) begin
+    if (env.dma.ar_queue.size() < 2)
+      env.dma.submit(dma_line_read(hot[env.rng.below(hot.size())], env.rng.below(DMA_IDS)));
+    if (env.dma.aw_queue.size() < 2)
+      env.dma.submit(random_dma_burst(pool[env.rng.below(pool.size())], 1,
+                                      env.rng.below(DMA_IDS)));
+    wait_cycles(1);
+  end
+endtask
+
 task automatic test_dma_reset_mid_burst();
   line_list_t pool = pool_of_sets(210, 2, 8);
   line_list_t hot = pool_of_sets(212, 2, 4);
@@ -375,24 +389,24 @@ task automatic test_dma_reset_mid_burst();
   longint released;
   cfg.l1_drop_permille = 2;
   cfg.dma_rready_percent = 50;
-  cfg.dma_bready_percent = 0;
+  cfg.dma_bready_percent = 30;
   cfg.dma_gap_percent = 40;
   start(4, 2);
   warm_lines(hot);
   for (int i = 0; i < 4; i++) random_program(i, 300, pool, 40, 30);
-  for (int i = 0; i < 60; i++) begin
-    env.dma.submit(dma_line_read(hot[i%hot.size()], i % DMA_IDS));
-    if (i % 2 == 0) env.dma.submit(random_dma_burst(pool[i%pool.size()], 1, i % DMA_IDS));
-  end
+  reset_feed_stop = 0;
+  fork
+    feed_reset_dma(hot, pool);
+  join_none
 
-  // Hunt for the cycle, with BREADY low so that B waits and the write buffer fills
+  // Hunt for the cycle; R and B wait often, so both are seen valid
   for (int waited = 0; waited < RESET_HUNT_LIMIT && !found && tb_log::errors == 0; waited++) begin
     @(negedge clk);
     found = drive_q.dma_aw.valid && drive_q.dma_wvalid && drive_q.dma_ar.valid &&
         o_dma_rvalid === 1'b1 && o_dma_bvalid === 1'b1 && env.dma.w_queue.size() != 0 &&
         env.dma.w_queue[0].w_sent != 0;
-    if (waited == RESET_HUNT_LIMIT / 2) cfg.dma_bready_percent = 20;
   end
+  reset_feed_stop = 1;
   tb_log::check(found, $sformatf(
                 "no cycle with AW, W, AR, R and B all valid and a W burst part sent within %0d cycles:%s",
                 RESET_HUNT_LIMIT, env.outstanding_summary()));
