@@ -362,6 +362,101 @@ task automatic test_dma_flush_under_traffic();
   end_checks();
 endtask
 
+// DMA writes to a set whose every way the walk has already written back: the lines they bring
+// back stay in the slice, dirty, at FLUSH_DONE. Every way of the set holds a dirty line of the
+// range, so their sixteen write-backs after START show at the ports that the walk has passed the
+// set. Dirty lines in every other set keep the walk busy after it.
+localparam int unsigned WALKED_SET = 160;
+localparam int unsigned WALKED_RANGE_TAGS = WAYS;
+localparam longint WALKED_LIMIT = 50000;
+
+task automatic test_dma_flush_after_walk();
+  addr_t base = line_addr(pool_line(0, 0));
+  addr_t limit = line_addr(pool_line(SETS - 1, WALKED_RANGE_TAGS - 1));
+  line_list_t markers;
+  line_list_t others;
+  line_key_t whole_line = pool_line(WALKED_SET, 3);
+  line_key_t partial_line = pool_line(WALKED_SET, 5);
+  tb_dma_burst whole;
+  tb_dma_burst partial;
+  tb_dma_burst setup[$];
+  tb_dma_burst late[$];
+  bit [fel_tb_pkg::LINE_BYTES-1:0] mask;
+  line_data_t data;
+  longint started;
+  longint walked = -1;
+  int unsigned waited;
+  int unsigned whole_reads;
+  int unsigned partial_reads;
+  int unsigned stale = 0;
+  bit [31:0] status;
+  start(2, 4);
+  write_flush_range(base, limit);
+  for (int t = 0; t < WAYS; t++) markers.push_back(pool_line(WALKED_SET, t));
+  for (int s = 0; s < SETS; s += 2) if (s != WALKED_SET) others.push_back(pool_line(s, 1));
+  foreach (markers[i]) setup.push_back(dma_line_write(markers[i], i % DMA_IDS));
+  foreach (others[i]) setup.push_back(dma_line_write(others[i], i % DMA_IDS));
+  foreach (setup[i]) env.dma.submit(setup[i]);
+  dma_wait_all(setup);
+  wait_quiet();
+
+  apb_write(REG_FLUSH_CTRL, 3);
+  started = env.now;
+  while (walked < 0 && env.now - started < WALKED_LIMIT && tb_log::errors == 0) begin
+    @(posedge clk);
+    walked = last_aw_of(markers, started, 1);
+  end
+  tb_log::check(walked >= 0, $sformatf(
+                "the walk did not write back every way of set %0d within %0d cycles", WALKED_SET,
+                WALKED_LIMIT));
+  if (walked < 0) return;
+
+  // A whole-line write installs its line, a partial one fetches it first
+  whole_reads = reads_of(whole_line);
+  partial_reads = reads_of(partial_line);
+  whole = dma_line_write(whole_line, 1);
+  partial = dma_burst(1, line_addr(partial_line) | 'h10, 2, 4, AXI_BURST_INCR, 2);
+  late.push_back(whole);
+  late.push_back(partial);
+  foreach (late[i]) env.dma.submit(late[i]);
+  dma_wait_all(late);
+  apb_read(REG_STATUS, status);
+  tb_log::check(status[1], "flush already done when the DMA writes after the walk were answered");
+  while (status[1] && env.now - started < WALKED_LIMIT && tb_log::errors == 0)
+    apb_read(REG_STATUS, status);
+  waited = env.now - started;
+  tb_log::check(!status[1], $sformatf("flush still busy %0d cycles after START", waited));
+  $display(
+      "MEASURED flush after the walk: set %0d written back %0d cycles after START, DMA writes answered %0d and %0d cycles after START, FLUSH_DONE %0d cycles after START",
+      WALKED_SET, walked - started, whole.done_cycle - started, partial.done_cycle - started,
+      waited);
+
+  // Both lines still in the slice and dirty: memory lacks the written bytes, and reads of them
+  // need no further memory read
+  foreach (late[i]) begin
+    line_data_t memory = env.dram.peek(late[i].line());
+    late[i].write_effect(mask, data);
+    for (int b = 0; b < fel_tb_pkg::LINE_BYTES; b++)
+      if (mask[b] && memory[8*b+:8] != data[8*b+:8]) begin
+        stale++;
+        break;
+      end
+  end
+  tb_log::check(stale == 2, $sformatf(
+                "%0d of the 2 lines written after the walk passed their set are missing from memory at FLUSH_DONE, expected both (still dirty in the slice)",
+                stale));
+  dma_read_back(whole_line, 3);
+  dma_read_back(partial_line, 3);
+  tb_log::check(reads_of(whole_line) == whole_reads && reads_of(partial_line) == partial_reads + 1,
+                $sformatf(
+                "memory reads after START: %0d of the installed line (expected 0), %0d of the partially written line (expected 1)",
+                reads_of(whole_line) - whole_reads, reads_of(partial_line) - partial_reads));
+  foreach (markers[i])
+    if (markers[i] != whole_line && markers[i] != partial_line) others.push_back(markers[i]);
+  check_flushed("memory at FLUSH_DONE", others);
+  end_checks();
+endtask
+
 // Reset in a cycle with AW, W, AR, R and B all valid and a W burst part sent; after the clear
 // every port must work and new bursts be answered correctly
 localparam int unsigned RESET_HUNT_LIMIT = 20000;
