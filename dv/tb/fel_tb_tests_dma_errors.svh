@@ -76,7 +76,8 @@ task automatic test_dma_poison_read();
   expect_rresp(read, expected, "WRAP read from the uncorrectable word");
   apb_expect(REG_ECC_UNCORR_COUNT, reads, "ECC_UNCORR_COUNT after every DMA read of the line");
   apb_expect(REG_ECC_UNCORR_OVERFLOW, 1, "ECC_UNCORR_OVERFLOW after several events");
-  tb_log::check(stored_syndrome(poisoned, 5) != 0, "DMA reads rewrote the uncorrectable word clean");
+  tb_log::check(stored_syndrome(poisoned, 5) != 0,
+                "DMA reads rewrote the uncorrectable word clean");
 
   // A corrected word: OKAY, counted and logged, and scrubbed like the word of an RD
   apb_value(REG_ECC_CORR_COUNT, count);
@@ -339,7 +340,8 @@ task automatic test_dma_flush_under_traffic();
   foreach (before_start[i])
     tb_log::check(before_start[i].b_cycle >= 0 && before_start[i].b_cycle < done_at, $sformatf(
                   "write of line %h with AW at %0d has B at %0d, FLUSH_DONE seen at %0d",
-                  before_start[i].line, before_start[i].aw_cycle, before_start[i].b_cycle, done_at));
+                  before_start[i].line, before_start[i].aw_cycle, before_start[i].b_cycle,
+                  done_at));
   check_flushed("memory at FLUSH_DONE beside DMA", range);
 `ifndef FEL_GATE_LEVEL
   foreach (range[i]) begin
@@ -519,7 +521,8 @@ task automatic test_dma_reset_mid_burst();
   apb_read(REG_STATUS, status);
   tb_log::check(status[0] == 0, "STATUS.READY set during the array clear");
   wait_ready();
-  $display("MEASURED ports ready %0d cycles after a reset in mid-burst", env.ready_cycle - released);
+  $display("MEASURED ports ready %0d cycles after a reset in mid-burst",
+           env.ready_cycle - released);
   check_dma_err_registers("after reset");
   apb_expect(REG_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT after reset");
 

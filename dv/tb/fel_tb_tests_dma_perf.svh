@@ -207,18 +207,16 @@ endtask
 // Bursts of a stream kind while the flag is clear, a few queued ahead at all times
 function automatic tb_dma_burst stream_burst(int unsigned kind, line_list_t present);
   int unsigned pick = kind == STREAM_MIXED ? env.rng.below(4) : kind;
+  line_key_t fresh = pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS);
   tb_dma_burst burst;
   case (pick)
-    STREAM_READ_MISS: burst = dma_line_read(pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS), 0);
+    STREAM_READ_MISS: burst = dma_line_read(fresh, 0);
     STREAM_READ_HIT: burst = dma_line_read(present[env.rng.below(present.size())], 1);
     STREAM_WRITE_HIT:
     burst = dma_line_write(present[env.rng.below(present.size())], dma_feed_sent % 4);
-    STREAM_WRITE_MISS:
-    burst = dma_line_write(pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS),
-                           dma_feed_sent % 4);
+    STREAM_WRITE_MISS: burst = dma_line_write(fresh, dma_feed_sent % 4);
     default: begin
-      line_key_t line = env.rng.chance(50) ? present[env.rng.below(present.size())] :
-          pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS);
+      line_key_t line = env.rng.chance(50) ? present[env.rng.below(present.size())] : fresh;
       burst = dma_burst(1, line_addr(line) | addr_t'(16 * env.rng.below(BEATS)), 1, 4,
                         AXI_BURST_INCR, env.rng.below(DMA_IDS));
       random_strobes(burst);
