@@ -242,8 +242,8 @@ endtask
 // Direct read hits, one at a time, while a DMA stream of one kind runs: first beat within 8
 // cycles of acceptance
 task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
-  localparam int unsigned READS = 48;
-  line_list_t probe_lines = pool_of_sets(20, 48, 1);
+  localparam int unsigned READS = 160;
+  line_list_t probe_lines = pool_of_sets(20, READS, 1);
   line_list_t present = pool_of_sets(21, 32, 2);
   string names[6] = '{"read misses", "read hits", "line write hits with four AWIDs",
                       "line write misses with four AWIDs", "partial writes of any AWIDs",
@@ -253,7 +253,7 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
   int unsigned refetched = 0;
   dma_stream_setup();
   start(8, 4);
-  foreach (env.l1s[i]) env.l1s[i].capacity = 16;
+  foreach (env.l1s[i]) env.l1s[i].capacity = READS / 8 + 4;
   warm_lines(probe_lines);
   warm_lines(present);
   foreach (probe_lines[i]) probe_reads.push_back(reads_of(probe_lines[i]));
