@@ -526,11 +526,42 @@ task automatic test_dma_reset_mid_burst();
   check_dma_err_registers("after reset");
   apb_expect(REG_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT after reset");
 
-  // Every port again, with new bursts of every kind
+  // No buffer line is lost to the reset: with RREADY and BREADY low the port takes exactly as
+  // many ARs and AWs as it has read and write buffer lines
+  configure(2);
+  cfg.dma_rready_percent = 0;
+  cfg.dma_bready_percent = 0;
+  cfg.dma_gap_percent = 0;
+  for (int i = 0; i < DMA_RBUF_N + 4; i++) begin
+    after.push_back(dma_line_read(hot[i%hot.size()], i % DMA_IDS));
+    env.dma.submit(after[after.size()-1]);
+  end
+  for (int i = 0; i < DMA_WBUF_N + 4; i++) begin
+    after.push_back(dma_line_write(pool[i%pool.size()], i % DMA_IDS));
+    env.dma.submit(after[after.size()-1]);
+  end
+  wait_cycles(600);
+  begin
+    int unsigned reads_taken = 0;
+    int unsigned writes_taken = 0;
+    foreach (after[i])
+      if (after[i].addr_cycle >= 0) begin
+        if (after[i].write) writes_taken++;
+        else reads_taken++;
+      end
+    $display("MEASURED after the reset, with RREADY and BREADY low: %0d ARs and %0d AWs taken",
+             reads_taken, writes_taken);
+    tb_log::check(reads_taken == DMA_RBUF_N && writes_taken == DMA_WBUF_N, $sformatf(
+                  "with RREADY and BREADY low after the reset the port took %0d ARs and %0d AWs, expected %0d and %0d (its buffer lines)",
+                  reads_taken, writes_taken, DMA_RBUF_N, DMA_WBUF_N));
+  end
   cfg.dma_rready_percent = 80;
   cfg.dma_bready_percent = 80;
   cfg.dma_gap_percent = 20;
-  configure(2);
+  dma_wait_all(after);
+  after.delete();
+
+  // Every port again, with new bursts of every kind
   for (int i = 0; i < 4; i++) random_program(i, 100, pool, 40, 30);
   for (int i = 0; i < 40; i++) begin
     line_key_t line = i % 2 ? hot[i%hot.size()] : pool[i%pool.size()];
