@@ -1006,27 +1006,30 @@ waiting DMA offer like a waiting request.
 DMA operations must not stretch the hit latency of a direct read, which has
 two cycles of slack. A read that reaches the head of the direct queue in
 cycle ``h`` must enter P0 by ``h + 2`` for its first flit to leave within 8
-cycles of its acceptance. Three things can take P0 from it: a fill, which
-goes first but comes at most once in four cycles, a cycle reserved for a
-write wave, and a DMA operation. So every DMA operation, new or replayed,
-keeps three rules:
+cycles of its acceptance. Besides a DMA operation, a fill (which goes first
+but comes at most once in four cycles) and a cycle reserved for a write wave
+can take P0 from it. Cleanups, replays and other direct requests ahead of it
+can too, as without DMA, and the hit latency figure assumes none of them. So
+every DMA operation, new or replayed, keeps four rules:
 
 * It enters P0 ahead of a ready direct request only in the first cycle that
-  request waits at the head.
+  request waits at the head, counted from its arrival there.
 * It does not enter P0 ahead of a ready direct request when one of the next
   two cycles is reserved for a write wave.
-* A partial DMA_WR enters P0 at least three cycles after the previous one,
-  so DMA write waves reserve at most one cycle in any three.
-* A partial DMA_WR that enters in cycle ``t`` reserves ``t + 4``, and it
-  enters only when none of ``t + 2``, ``t + 3``, ``t + 5`` and ``t + 6`` is
-  reserved by a write wave of any source. Its reserved cycle is then never
-  next to another one.
+* It enters P0 ahead of a ready direct request only while at least two wait
+  slots are free, so that the request still finds a slot in the next cycle.
+* A partial DMA_WR that enters in cycle ``t`` reserves ``t + 4``. It enters
+  only when neither ``t + 2`` nor ``t + 3`` is reserved, and no other
+  read-modify-write (an L1 WR, SC, CAS or AMO, a scrub or another partial
+  DMA_WR) enters P0 in ``t + 1`` or ``t + 2``. So its reserved cycle is never
+  next to another one, and partial DMA_WRs enter at least three cycles apart.
 
 A direct request at the head is ready when it holds a response credit and a
 wait slot is free. A head without either cannot enter P0, so it holds no
-DMA operation back. The ingress takes the head's first cycle, the reserved
-cycles and the last partial writes from registers, which keeps the rules
-off the grant path.
+DMA operation back. A DMA operation also needs a free wait slot, like any new
+operation. The ingress takes the head's first cycle, the reserved cycles,
+the count of free slots and the last read-modify-writes from registers,
+which keeps the rules off the grant path.
 
 A direct read at the head then loses at most two of its first three
 cycles, a DMA operation and a fill, or a fill and a cycle reserved by a DMA
@@ -1036,30 +1039,35 @@ new DMA_RD on offer nor the parked DMA_RD that the fill woke may go ahead of
 the read, and the read enters P0 in cycle 2. Without the rules the new
 DMA_RD would take cycle 2 and the replay cycle 3, and the read's first flit
 would leave in cycle 9. There are no turns between the direct side and the
-DMA side. The rules look only at how long the direct head has waited and at
-the reserved cycles, and a fill, a cleanup or a direct replay uses up no
-DMA turn. The last rule matters when another read-modify-write, a scrub or
-an L1 WR, entered just before the read arrived. Take a scrub in cycle -2
+DMA side. The rules look only at how long the direct head has waited, at the
+reserved cycles and at the free slots, and a fill, a cleanup or a direct
+replay uses up no DMA turn. The last rule matters when another
+read-modify-write enters next to the DMA write. Take a scrub in cycle -2
 (reserving cycle 2) and a partial DMA_WR in cycle -1 (reserving cycle 3),
 then an L1 read accepted in cycle 0 and a fill in cycle 1. The read would
-lose cycles 1 to 3 and enter P0 in cycle 4, so the DMA_WR must wait.
+lose cycles 1 to 3 and enter P0 in cycle 4, so the DMA_WR must wait. The same
+holds for a scrub entering one or two cycles after the DMA write, which the
+rule therefore holds back.
 
 While a flush operation waits out the write passes of its set, partial
 DMA_WRs are stopped like every other read-modify-write (see Flush).
 
 The rules cost the DMA side nothing while no direct request waits, and
-under a steady direct stream it gets about every other position. A DMA
-offer that has waited ``MAINT_PATIENCE`` (32) cycles is granted ahead of
-the direct head like an urgent maintenance operation, still keeping the
-spacing and reservation rules of partial writes, so direct traffic cannot
-starve the port. A woken DMA operation that the rules have held back for as
-long goes ahead of the direct head in the same way. The wait is counted only
-in cycles in which the operation is a candidate and a ready direct request
-holds the head, and it restarts whenever the head is empty. An offer held
-back by its cap, by the spacing of partial writes or by fills therefore never
-becomes urgent when a read arrives at an empty head. The hit latency figure
-beside DMA assumes that no other direct operation is ahead of the read, and
-an urgent offer cannot arise then.
+under a steady direct stream it gets about every other position. Direct
+traffic still must not starve the port, so each DMA offer, and the oldest
+woken DMA operation, counts the cycles in which it is below its caps and a
+ready direct request holds the head while it does not enter. The count stops
+while the head is empty and restarts when the operation enters P0. When it
+reaches ``MAINT_PATIENCE`` (32), the ingress stops taking direct request
+flits at its port until the operation has entered P0. The operation keeps
+all four rules, and enters as soon as the requests already taken have
+entered P0 or are no longer ready. So the hit latency of a read already
+taken is kept, and a read that finds the port closed has not yet been
+accepted. A woken DMA operation held back by the rules also holds back the
+direct waiters behind it in age order, which the same count bounds. An
+offer held back by its cap, by the spacing of partial writes or by fills
+while the head is empty does not count, so no urgency builds up while the
+direct side is idle.
 
 A DMA operation takes a wait-buffer slot at P0 and is chained by its line
 like a direct request, so a DMA operation and a direct request to one line
@@ -1242,7 +1250,9 @@ operation can use, since the only other candidate is a read-modify-write
 issued four cycles earlier, and the write-wave slot keeps the DMA_WR out of
 P0 then.
 
-A whole-line write is not a write pass. It writes the banks in D0 to D3 like
+The tag write of a whole-line write in P3, dirty bit included, reaches an
+operation one or two cycles behind through the lookup's bypass of P3 tag
+writes, like every tag write. A whole-line write is not a write pass. It writes the banks in D0 to D3 like
 a fill, and any operation that enters P0 later reads them after it, so its
 data needs no way lock. A miss or a flush operation right behind it can take
 the way as a victim and reads the written banks. P3 therefore locks the way
