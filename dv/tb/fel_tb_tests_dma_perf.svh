@@ -11,6 +11,7 @@ localparam int unsigned STREAM_WRITE_HIT = 2;
 localparam int unsigned STREAM_WRITE_MISS = 3;
 localparam int unsigned STREAM_PARTIAL = 4;
 localparam int unsigned STREAM_MIXED = 5;
+localparam int unsigned STREAM_STALLED = 6;
 
 // Shared with forked processes as members, because the open simulator gives each forked process
 // its own copy of a task's locals
@@ -204,9 +205,10 @@ task automatic test_dma_write_miss_throughput();
   end_checks(0);
 endtask
 
-// Bursts of a stream kind while the flag is clear, a few queued ahead at all times
-function automatic tb_dma_burst stream_burst(int unsigned kind, line_list_t present);
-  int unsigned pick = kind == STREAM_MIXED ? env.rng.below(4) : kind;
+// Bursts of a stream kind while the flag is clear, two queued ahead on each address channel the
+// kind uses; the mixed kinds take reads and writes, hits and misses alike
+function automatic tb_dma_burst stream_burst(int unsigned kind, line_list_t present, bit write);
+  int unsigned pick = kind < STREAM_MIXED ? kind : write ? 2 + env.rng.below(2) : env.rng.below(2);
   line_key_t fresh = pool_line(dma_feed_next % SETS, 32 + dma_feed_next / SETS);
   tb_dma_burst burst;
   case (pick)
@@ -228,14 +230,19 @@ function automatic tb_dma_burst stream_burst(int unsigned kind, line_list_t pres
 endfunction
 
 task automatic feed_dma_stream(int unsigned kind, line_list_t present);
+  bit reads = kind inside {STREAM_READ_MISS, STREAM_READ_HIT} || kind >= STREAM_MIXED;
+  bit writes = !(kind inside {STREAM_READ_MISS, STREAM_READ_HIT});
   while (!dma_feed_stop && tb_log::errors == 0) begin
-    if (env.dma.ar_queue.size() + env.dma.aw_queue.size() < 4) begin
-      tb_dma_burst burst = stream_burst(kind, present);
-      dma_feed_log.push_back(burst);
-      env.dma.submit(burst);
-    end else begin
-      wait_cycles(1);
+    bit sent = 0;
+    for (int write = 0; write < 2; write++) begin
+      if (write ? !writes || env.dma.aw_queue.size() >= 2 :
+          !reads || env.dma.ar_queue.size() >= 2)
+        continue;
+      dma_feed_log.push_back(stream_burst(kind, present, write));
+      env.dma.submit(dma_feed_log[dma_feed_log.size()-1]);
+      sent = 1;
     end
+    if (!sent) wait_cycles(1);
   end
 endtask
 
@@ -245,15 +252,21 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
   localparam int unsigned READS = 160;
   line_list_t probe_lines = pool_of_sets(20, READS, 1);
   line_list_t present = pool_of_sets(21, 32, 2);
-  string names[6] = '{"read misses", "read hits", "line write hits with four AWIDs",
+  string names[7] = '{"read misses", "read hits", "line write hits with four AWIDs",
                       "line write misses with four AWIDs", "partial writes of any AWIDs",
-                      "mixed reads and writes"};
+                      "mixed reads and writes", "mixed reads and writes with RREADY and BREADY low"};
   int unsigned overlapped = 0;
   int unsigned probe_reads[$];
   int unsigned refetched = 0;
   dma_stream_setup();
   start(8, 4);
   foreach (env.l1s[i]) env.l1s[i].capacity = READS / 8 + 4;
+
+  // A stalled DMA port fills its buffers and must hold back nothing but itself
+  if (kind == STREAM_STALLED) begin
+    cfg.dma_rready_percent = 0;
+    cfg.dma_bready_percent = 0;
+  end
   warm_lines(probe_lines);
   warm_lines(present);
   foreach (probe_lines[i]) probe_reads.push_back(reads_of(probe_lines[i]));
@@ -276,6 +289,20 @@ task automatic test_dma_hit_latency_beside_stream(int unsigned kind);
   end
   dma_feed_stop = 1;
   wait fork;
+  if (kind == STREAM_STALLED) begin
+    int unsigned reads_taken = 0;
+    int unsigned writes_taken = 0;
+    foreach (dma_feed_log[i])
+      if (dma_feed_log[i].addr_cycle >= 0) begin
+        if (dma_feed_log[i].write) writes_taken++;
+        else reads_taken++;
+      end
+    tb_log::check(reads_taken == DMA_RBUF_N && writes_taken == DMA_WBUF_N, $sformatf(
+                  "stalled DMA port took %0d ARs and %0d AWs, expected its %0d and %0d buffer lines",
+                  reads_taken, writes_taken, DMA_RBUF_N, DMA_WBUF_N));
+  end
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
   dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
   foreach (probe_lines[i]) if (reads_of(probe_lines[i]) != probe_reads[i]) refetched++;
   $display(
