@@ -120,6 +120,7 @@ task automatic run_test(string name);
     "test_dma_dir_parity": test_dma_dir_parity();
     "test_dma_flush_under_traffic": test_dma_flush_under_traffic();
     "test_dma_flush_after_walk": test_dma_flush_after_walk();
+    "test_dma_flush_under_write_miss_stream": test_dma_flush_under_write_miss_stream();
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
     default: tb_log::error($sformatf("unknown test %s", name));

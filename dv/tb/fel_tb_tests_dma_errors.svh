@@ -459,6 +459,112 @@ task automatic test_dma_flush_after_walk();
   end_checks();
 endtask
 
+// Range flush of tags 0 to 3 of every set beside a stream of whole-line DMA writes of four AWIDs
+// to new lines of the odd sets (tags 16 to 47), each evicting a dirty line, so write-backs stay
+// pending throughout. The flush must end, and at FLUSH_DONE memory holds the dirty lines of the
+// range written before START and no line of the range is left in the slice.
+localparam int unsigned WMISS_SETS = SETS / 2;
+localparam int unsigned WMISS_FIRST_TAG = 16;
+localparam int unsigned WMISS_TAGS = 32;
+localparam int unsigned WMISS_RANGE_TAGS = 4;
+localparam int unsigned WMISS_DIRTY_TAGS = 2;
+localparam int unsigned WMISS_WINDOW_MIN = MISS_WINDOW / 16;
+
+int unsigned wmiss_sent;
+
+task automatic feed_write_miss_stream();
+  while (!dma_feed_stop && tb_log::errors == 0) begin
+    if (env.dma.aw_queue.size() < 2) begin
+      int unsigned n = wmiss_sent++;
+      line_key_t line = pool_line(2 * (n % WMISS_SETS) + 1,
+                                  WMISS_FIRST_TAG + (n / WMISS_SETS) % WMISS_TAGS);
+      dma_feed_log.push_back(dma_line_write(line, n % 4));
+      env.dma.submit(dma_feed_log[dma_feed_log.size()-1]);
+    end else begin
+      wait_cycles(1);
+    end
+  end
+endtask
+
+task automatic test_dma_flush_under_write_miss_stream();
+  addr_t base = line_addr(pool_line(0, 0));
+  addr_t limit = line_addr(pool_line(SETS - 1, WMISS_RANGE_TAGS - 1));
+  line_list_t dirty_lines;
+  tb_dma_burst setup[$];
+  longint started;
+  longint done_at;
+  bit [31:0] status;
+  int unsigned stream_before;
+  int unsigned answered_late = 0;
+  int unsigned writes_before;
+  int unsigned range_cached = 0;
+  dma_stream_setup();
+  start(2, 4);
+  write_flush_range(base, limit);
+
+  // Stream until every way of the odd sets holds one of its dirty lines
+  dma_feed_log.delete();
+  dma_feed_stop = 0;
+  wmiss_sent = 0;
+  fork
+    feed_write_miss_stream();
+  join_none
+  while (wmiss_sent < WAYS * WMISS_SETS && tb_log::errors == 0) wait_cycles(1);
+
+  // Tags 0 and 1 of every set written whole by DMA on AWIDs of their own under the stream
+  for (int s = 0; s < SETS; s++)
+    for (int t = 0; t < WMISS_DIRTY_TAGS; t++) dirty_lines.push_back(pool_line(s, t));
+  foreach (dirty_lines[i]) begin
+    setup.push_back(dma_line_write(dirty_lines[i], 4 + i % 4));
+    env.dma.submit(setup[i]);
+  end
+  dma_wait_all(setup, 4 * DMA_WAIT_DEFAULT);
+
+  // Range flush, polled on FLUSH_BUSY
+  stream_before = wmiss_sent;
+  writes_before = env.dram.writes_done;
+  apb_write(REG_FLUSH_CTRL, 3);
+  started = env.now;
+  apb_read(REG_STATUS, status);
+  tb_log::check(status[1], "STATUS.FLUSH_BUSY not set right after START");
+  while (status[1] && env.now - started < MISS_FLUSH_WATCHDOG && tb_log::errors == 0)
+    apb_read(REG_STATUS, status);
+  done_at = env.now;
+  tb_log::check(!status[1], $sformatf(
+                "flush beside a DMA write-miss stream still busy %0d cycles after START",
+                done_at - started));
+
+  // At FLUSH_DONE: the range in memory and not in the slice, with the stream still running
+  foreach (dirty_lines[i])
+    void'(env.ref_model.check_line("memory at FLUSH_DONE beside a DMA write-miss stream",
+                                   dirty_lines[i], env.dram.peek(dirty_lines[i]),
+                                   env.dram.peek_poison(dirty_lines[i]), env.now));
+`ifndef FEL_GATE_LEVEL
+  for (int s = 0; s < SETS; s++)
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t entry = backdoor_tag(set_t'(s), way_t'(w));
+      if (entry.valid === 1'b1 && entry.tag < WMISS_RANGE_TAGS) range_cached++;
+    end
+`endif
+  foreach (dma_feed_log[i])
+    if (dma_feed_log[i].done && dma_feed_log[i].done_cycle > done_at - MISS_WINDOW &&
+        dma_feed_log[i].done_cycle <= done_at)
+      answered_late++;
+  dma_feed_stop = 1;
+  wait fork;
+  $display(
+      "MEASURED flush beside a DMA write-miss stream: FLUSH_DONE %0d cycles after START (bound %0d), %0d stream writes sent and %0d AXI writes completed during the flush, %0d stream writes answered in its last %0d cycles, %0d lines of the range in the slice at FLUSH_DONE",
+      done_at - started, MISS_FLUSH_BOUND, wmiss_sent - stream_before,
+      env.dram.writes_done - writes_before, answered_late, MISS_WINDOW, range_cached);
+  tb_log::check(range_cached == 0, $sformatf(
+                "%0d lines of the range still in the slice at FLUSH_DONE", range_cached));
+  tb_log::check(answered_late >= WMISS_WINDOW_MIN, $sformatf(
+                "%0d stream writes answered in the last %0d cycles before FLUSH_DONE, expected at least %0d",
+                answered_late, MISS_WINDOW, WMISS_WINDOW_MIN));
+  dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
+  end_checks(0);
+endtask
+
 // Reset in a cycle with AW, W, AR, R and B all valid and a W burst part sent; after the clear
 // every port must work and new bursts be answered correctly
 localparam int unsigned RESET_HUNT_LIMIT = 20000;
