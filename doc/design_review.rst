@@ -566,6 +566,111 @@ otherwise.
        (passes); unit tests of the DMA write side and the write-back
        buffer (planned)
 
+   * - 56
+     - A fill from the write buffer (an install with an L1 reader and a DMA
+       read merged) kept its beat in the bank's encoder register for the
+       response port and the read buffer in D0 + 1 + ``k``, while a
+       whole-line DMA write that entered P0 one cycle later loaded the same
+       register then. The reader would have received the other line's bytes.
+     - high
+     - The fill's response register takes the beat from the encoder register
+       and serves both kinds of fill, which keep four-cycle spacing, and a
+       whole-line write that hits has no destination.
+     - tb_fel_data (installs serving readers, whole-line writes back to
+       back); test_dma_full_write_install
+   * - 57
+     - A DMA offer that had waited 32 cycles at its cap with no direct
+       traffic became urgent and took P0 ahead of an L1 read in the read's
+       second cycle at the head, after a fill and before a reserved cycle,
+       and the read's first flit left 9 cycles after its acceptance.
+     - medium
+     - Urgency counts only cycles in which a ready direct request holds the
+       head, and since row 62 it closes the request port instead of
+       overriding the rules.
+     - ingress unit test, the parked-at-cap case
+   * - 58
+     - A scrub entered in cycle -2 and a partial DMA write in cycle -1, so
+       cycles 2 and 3 were reserved. An L1 read accepted in cycle 0 lost
+       cycle 1 to a fill and entered P0 in cycle 4.
+     - medium
+     - A partial DMA write enters only when the two cycles before its
+       reserved cycle are free (row 63 adds the two after it).
+     - ingress unit test, the scrub-before case
+   * - 59
+     - Ambiguities in the DMA text: a refusal reported in the cycle of a
+       DMA_ERR_CLEAR, the caps' check against the claim that each kind
+       leaves two slots to the other, one burst check per unit, a DMA read
+       merging past a parked write, a DMA write to a line still held by the
+       miss tracker, the response credit of a fill with no reader, which
+       operations may go ahead of the direct head, the cycle a granted
+       operation counts against the caps, refused write slots behind the
+       offer register, one DMA B a cycle from the coherence table, and
+       outstanding bursts at a reset.
+     - low
+     - The text now says each: a refusal reaching the registers in the
+       clear's cycle counts after it, each kind's cap is at most the total
+       less two in full builds, each unit has its own check, chaining keeps
+       the DMA read behind the write, such a DMA write parks, a fill with no
+       reader returns its credit in P2, cleanups and replays may and the
+       latency figure assumes none, a grant counts from the next cycle,
+       refused slots do not wait for the offer register, the table retires
+       one entry a cycle, and the interconnect is reset with the slice.
+     - tb_fel_csr (a clear colliding with a refusal in either phase);
+       test_dma_refused; test_dma_read_atomic
+   * - 60
+     - A whole-line DMA write to a line with copies took no way lock in P3,
+       so a flush operation right behind it evicted the line while the
+       write's invalidation was still open.
+     - high
+     - P3 locks the way when the write opens an invalidation, like any pass
+       that opens a transaction on its line, and sets no lock otherwise.
+     - pipe_random (whole-line writes followed by a flush of their way);
+       pipe
+   * - 61
+     - A woken DMA operation could wait for a direct head that itself waited
+       for a wait slot, and the rules did not say when a head counts.
+     - medium
+     - A direct request at the head is ready when it holds a response credit
+       and a wait slot is free, and only a ready head holds DMA operations
+       back.
+     - ingress unit test
+   * - 62
+     - With urgency counted only while a ready head waits and restarted on an
+       empty head, L1 write hits entering in cycles 0, 2, 5 and 7 of every 8
+       left the head empty only in reserved cycles, and every head-first
+       cycle had a reservation in the next two, so a DMA read never entered.
+     - high
+     - The count stops while the head is empty and restarts only when the
+       operation enters. At 32 the ingress closes the direct request port
+       until the operation has entered, and the operation keeps every rule.
+     - ingress unit test, the write-stream case
+   * - 63
+     - A partial DMA write entered in cycle 0 and reserved cycle 4, then a
+       scrub entered in cycle 1 and reserved cycle 5. An L1 read at the head
+       in cycle 3 lost cycle 3 to a fill and cycles 4 and 5 to the waves.
+     - medium
+     - No other read-modify-write enters P0 in the two cycles after a
+       partial DMA write.
+     - ingress unit test, the scrub-after case
+   * - 64
+     - 15 of the 16 wait slots were in use when an L1 read reached the head,
+       and a DMA read took the last one in the read's first cycle there. The
+       read then waited a memory round trip for a slot.
+     - medium
+     - A DMA operation goes ahead of a ready direct request only while at
+       least two wait slots are free.
+     - ingress unit test, the last-slot case
+   * - 65
+     - Ambiguities in the changed text: whether a DMA offer needs a free
+       wait slot, whether a whole-line write's dirty bit reaches an
+       operation right behind it, whether a held woken DMA operation holds
+       back direct waiters, how many patience counts there are and when the
+       head's first cycle starts.
+     - low
+     - The text now says each: it does, through the lookup's bypass of P3
+       tag writes, it does and the count bounds it, one per offer and one
+       for the oldest woken DMA operation, and from its arrival at the head.
+     - pipe (a flush behind a whole-line write)
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
 invalidations have started. Full invalidations happen only on directory

@@ -224,7 +224,7 @@ module fel_ingress
   logic dreq_fire;
   logic first_valid_r;
   // The first flit's request; its second part and two-flit flag stay zero, since the second flit
-  // brings them
+  // brings them, and so do its DMA fields, since a direct request has none
   req_t first_r;
   req_t dreq_in;
   logic dreq_push;
@@ -267,6 +267,7 @@ module fel_ingress
   logic [DREQ_DEPTH-1:0][REQ_W-1:0] dreq_entries;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Direct requests, whose DMA fields are always zero in the queue
   fel_ingress_queue #(
       .WIDTH(REQ_W),
       .DEPTH(DREQ_DEPTH)

@@ -192,6 +192,7 @@ module fel_mshr
 
   // Fill request stage
   logic                           fill_valid_r;
+  // The DMA rows of fill_r stay zero, because they are decoded from fill_dma_r after the register
   fill_req_t                      fill_r;
   dma_target_t [MSHR_TARGETS-1:0] fill_dma_r;
   dma_target_t [MSHR_TARGETS-1:0] fill_dma_pick;
