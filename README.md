@@ -3,7 +3,8 @@
 Felling-L2 is one slice of a shared, inclusive L2 cache for a many-core chip: 256 KiB, 16 ways, the home of one
 line-interleaved share of memory, with a distributed directory for 512 write-through L1 caches. A write updates the
 registered copies by multicast while a line has few sharers and switches to a counted broadcast invalidation above a
-run-time threshold. Misses go to memory over a 128-bit AXI4 master port, and software configures the slice over APB4.
+run-time threshold. Misses go to memory over a 128-bit AXI4 master port, DMA engines read and write the slice's lines
+coherently over a 128-bit AXI4 slave port, and software configures the slice over APB4.
 
 ```
             direct req     cleanup   coherence ack
@@ -29,7 +30,12 @@ run-time threshold. Misses go to memory over a 128-bit AXI4 master port, and sof
   | merge + |    |  AR/R     | AW/W/B        +-----------+
   | atomic  |    +-----+-----+               | registers |<-- APB4, --> irq
   | ALU     |          v                     +-----------+
-  +---------+        AXI4
+  +----+----+        AXI4
+       | read buffer beats, write buffer rows
+  +----+-----------------------------+
+  | DMA read side   | DMA write side |<--> AXI4 slave (DMA)
+  | 32-line buffer  | 8-line buffer  |--> DMA_RD and DMA_WR offers to the ingress
+  +----------------------------------+
 ```
 
 ## Features
@@ -46,6 +52,12 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - SECDED per 64-bit word, corrected words scrubbed through a four-entry scrub queue, poison carried to memory on the
   AXI user signals.
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
+- An I/O-coherent AXI4 DMA slave port with 4-bit IDs for bursts inside one line (INCR and FIXED, WRAP of 2 to 16
+  beats, 1 to 16 bytes a beat). A DMA read registers no sharer and is served as a hit or through the miss path, up to
+  four DMA reads on one miss. A DMA write invalidates every L1 copy before its B, so a B means the write is visible to
+  every L1, and a whole-line write that misses installs the line without reading memory. R keeps per-ARID order and
+  writes keep per-AWID order, through a 32-line read buffer and an 8-line write buffer. Bursts to another slice's line
+  get DECERR and bursts that leave their line SLVERR, both counted in DMA_ERR_COUNT with the first address captured.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
   however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
