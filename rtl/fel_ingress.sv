@@ -6,7 +6,8 @@
 // queued scrubs), and only when it holds the response credit, data-array slot and wait slot it
 // may need. A new operation to a line that already has a slot in the wait buffer parks there at
 // once, without a pipeline pass. DMA operations keep out of the way of a direct read at the head
-// of the queue, so its hit latency holds beside a DMA stream.
+// of the queue, so its hit latency holds beside a DMA stream, and a DMA operation that has waited
+// too long behind direct requests closes the request port until it has entered.
 module fel_ingress
   import fel_pkg::*;
 (
@@ -229,8 +230,10 @@ module fel_ingress
   req_t dreq_in;
   logic dreq_push;
   logic dreq_full;
+  // Closed while a DMA operation has waited out its patience
+  logic dreq_closed_r;
 
-  assign o_dreq_ready = run && !dreq_full;
+  assign o_dreq_ready = run && !dreq_full && !dreq_closed_r;
   assign dreq_fire    = i_dreq_valid && o_dreq_ready;
   assign dreq_push    = dreq_fire && (first_valid_r || i_dreq_flit.last);
 
@@ -401,6 +404,7 @@ module fel_ingress
   logic                   wait_busy;
   logic      [WAIT_N-1:0] dma_rd_slots;
   logic      [WAIT_N-1:0] dma_wr_slots;
+  logic      [WAIT_N-1:0] wait_used;
 
   fel_ingress_wait u_wait (
       .i_clk             (i_clk),
@@ -442,6 +446,7 @@ module fel_ingress
       .o_kept            (o_kept),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),
+      .o_used            (wait_used),
       .o_busy            (wait_busy)
   );
 
@@ -490,13 +495,27 @@ module fel_ingress
   end
 
   // Issue history read by the DMA rules. A write wave reserves the cycle RMW_WAVE_GAP after its
-  // RMW entered P0, so the next two cycles are reserved by RMWs of two and three cycles ago.
+  // RMW entered P0, so the next two cycles are reserved by RMWs of two and three cycles ago. A
+  // partial DMA write may not enter within two cycles of any RMW, and no RMW may enter within two
+  // cycles after it, so its write wave never sits next to another one.
   logic reserved_soon;
+  logic rmw_recent;
   logic [1:0] partial_r;
   logic partial_recent;
 
   assign reserved_soon  = issued_rmw_r[RMW_WAVE_GAP-3] || issued_rmw_r[RMW_WAVE_GAP-2];
+  assign rmw_recent     = issued_rmw_r[0] || issued_rmw_r[1];
   assign partial_recent = |partial_r;
+
+  // Free wait slots, as a cycle ago less a slot taken then, so a free is seen a cycle late
+  logic [DMA_COUNT_W-1:0] free_count;
+  logic free_two_r;
+  logic free_three_r;
+  logic alloc_taken_r;
+  logic free_two;
+
+  assign free_count = count_ones(~wait_used);
+  assign free_two   = alloc_taken_r ? free_three_r : free_two_r;
 
   // DMA caps. The counts are those of the slots a cycle ago, and an allocation of that cycle is
   // added, so a free lifts a cap a cycle late. Everything here is registered, to keep the caps
@@ -537,8 +556,8 @@ module fel_ingress
     dma_wr_req.dma.full = i_dma_wr_full;
   end
 
-  // An offer is a candidate below its caps, and a partial write also needs two quiet cycles
-  // behind the last one. The two candidates take turns.
+  // An offer is a candidate below its caps, and a partial write also needs two cycles without an
+  // RMW behind it. The two candidates take turns.
   logic dma_turn_wr_r;
   logic dma_rd_cand;
   logic dma_wr_cand;
@@ -547,27 +566,34 @@ module fel_ingress
 
   assign dma_rd_cand = i_dma_rd_valid && !rd_capped && !dma_capped;
   assign dma_wr_cand = i_dma_wr_valid && !wr_capped && !dma_capped
-                    && (i_dma_wr_full || !partial_recent);
+                    && (i_dma_wr_full || !rmw_recent);
   assign dma_cand = dma_rd_cand || dma_wr_cand;
   assign dma_pick_wr = dma_wr_cand && (!dma_rd_cand || dma_turn_wr_r);
 
   // A DMA operation may go ahead of a direct request at the head that could enter P0 only in the
-  // head's first cycle there, and only if neither of the next two cycles is reserved. A head
-  // without a credit or a free slot cannot enter, so it holds nothing back.
+  // head's first cycle there, only if neither of the next two cycles is reserved, and only while
+  // two wait slots are free. A head without a credit or a free slot cannot enter, so it holds
+  // nothing back.
   logic head_first_r;
   logic dreq_ready_head;
   logic dma_pass;
 
   assign dreq_ready_head = dreq_valid && slot_free && credit_ok;
-  assign dma_pass        = !dreq_ready_head || (head_first_r && !reserved_soon);
+  assign dma_pass        = !dreq_ready_head || (head_first_r && !reserved_soon && free_two);
 
   // New operation: maintenance takes the port when no request or DMA offer waits, a DMA offer
-  // when the rules above let it pass the direct head. Maintenance and DMA offers that have waited
-  // MAINT_PATIENCE cycles become urgent and go first, maintenance ahead of DMA.
+  // when the rules above let it pass the direct head. Maintenance that has waited MAINT_PATIENCE
+  // cycles becomes urgent and goes first.
+  //
+  // Each DMA offer and the oldest woken DMA operation count the cycles a ready direct head keeps
+  // them out while they are below their caps. At MAINT_PATIENCE the request port closes until the
+  // operation has entered, so the queue drains and the rules let it in. The count holds while the
+  // head is empty, so a DMA operation builds no urgency while the direct side is idle. A first
+  // flit taken before the port closed is not a head and waits for its second.
   logic [PATIENCE_W-1:0] patience_r;
-  logic [PATIENCE_W-1:0] dma_patience_r;
+  logic [PATIENCE_W-1:0] rd_patience_r;
+  logic [PATIENCE_W-1:0] wr_patience_r;
   logic                  maint_urgent;
-  logic                  dma_urgent;
   logic                  new_is_maint;
   logic                  new_is_dma;
   logic                  new_urgent;
@@ -576,10 +602,9 @@ module fel_ingress
   logic                  dma_grant;
 
   assign maint_urgent = (patience_r == PATIENCE_LIMIT);
-  assign dma_urgent   = (dma_patience_r == PATIENCE_LIMIT);
   assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand));
-  assign new_is_dma   = !new_is_maint && dma_cand && (dma_urgent || dma_pass);
-  assign new_urgent   = (new_is_maint && maint_urgent) || (new_is_dma && dma_urgent);
+  assign new_is_dma   = !new_is_maint && dma_cand && dma_pass;
+  assign new_urgent   = new_is_maint && maint_urgent;
   assign new_valid    = new_is_maint || new_is_dma || dreq_valid;
 
   always_comb begin
@@ -603,18 +628,15 @@ module fel_ingress
   // Error answers change no state, so they skip the per-line order
   assign new_ordered = new_is_maint || new_is_dma || (dreq_head.err == ERR_NONE);
 
-  // A woken DMA operation keeps the same rules, and after MAINT_PATIENCE cycles of being held
-  // back by them it goes anyway, so that a direct stream cannot keep it in the buffer.
+  // A woken DMA operation keeps the same rules
   logic [PATIENCE_W-1:0] replay_patience_r;
   logic                  replay_is_dma;
   logic                  replay_dma_held;
-  logic                  replay_urgent;
 
   assign replay_is_dma = is_dma(replay_kind);
-  assign replay_urgent = (replay_patience_r == PATIENCE_LIMIT);
-  assign replay_dma_held = replay_is_dma && ((!dma_pass && !replay_urgent) || (is_partial_write(
+  assign replay_dma_held = replay_is_dma && (!dma_pass || (is_partial_write(
       replay_kind, replay_req.dma.full
-  ) && partial_recent));
+  ) && rmw_recent));
 
   // Candidate checks
   logic fill_held;
@@ -649,6 +671,8 @@ module fel_ingress
   logic new_way_wait;
   logic replay_fenced;
   logic new_fenced;
+  logic replay_partial_held;
+  logic new_partial_held;
 
   // A by-way operation that waits at P0 for the write passes of its set closes the other port to
   // every read-modify-write until it issues. Otherwise a stream of RMWs to one set keeps the
@@ -660,6 +684,14 @@ module fel_ingress
       replay_kind, replay_req.op, replay_req.err, replay_req.dma.full
   );
   assign new_fenced = replay_way_wait && is_rmw(
+      new_kind, new_req.op, new_req.err, new_req.dma.full
+  );
+
+  // RMWs held in the two cycles after a partial DMA write
+  assign replay_partial_held = partial_recent && is_rmw(
+      replay_kind, replay_req.op, replay_req.err, replay_req.dma.full
+  );
+  assign new_partial_held = partial_recent && is_rmw(
       new_kind, new_req.op, new_req.err, new_req.dma.full
   );
 
@@ -679,10 +711,10 @@ module fel_ingress
                 && !(|fill_gap_r);
   assign clnup_ok = run && clnup_valid && !clnup_held;
   assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held
-                  && !replay_fenced && !replay_dma_held;
+                  && !replay_fenced && !replay_dma_held && !replay_partial_held;
   assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
   assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
-                  && !slot_reserved && !new_held && !new_fenced;
+                  && !slot_reserved && !new_held && !new_fenced && !new_partial_held;
 
   // Arbitration, one op a cycle, in the order fill, cleanup, replay, new operation. Nothing
   // starves. Fills are bounded because each one belongs to a miss that a request pass opened.
@@ -690,10 +722,11 @@ module fel_ingress
   // replay either leaves or parks until its next wake-up, and wake-ups only follow resource frees,
   // so replays cannot hold off new requests for ever, and new requests can fill at most the free
   // slots. Maintenance moves ahead of replays and requests once it has waited MAINT_PATIENCE
-  // cycles. A replay that holds a freed miss tracker entry goes ahead of cleanups while the
-  // cleanup queue has room, because the entry earns nothing until its AR is out. It never keeps
-  // the cleanup port low, and such replays follow the fills, which are a bank wave apart. A way
-  // operation held behind the write passes of its set is not overtaken by RMWs on the other port.
+  // cycles, and a DMA operation held back too long closes the request port. A replay that holds a
+  // freed miss tracker entry goes ahead of cleanups while the cleanup queue has room, because the
+  // entry earns nothing until its AR is out. It never keeps the cleanup port low, and such replays
+  // follow the fills, which are a bank wave apart. A way operation held behind the write passes of
+  // its set is not overtaken by RMWs on the other port.
   logic [BURST_W-1:0] burst_r;
   logic               lower_ok;
   logic               clnup_yield;
@@ -777,10 +810,21 @@ module fel_ingress
                      + CREDIT_W'(i_rsp_return) + CREDIT_W'(i_rsp_slot_free);
 
   // Fairness counters
-  logic [BURST_W-1:0]    burst_nxt;
+  logic [   BURST_W-1:0] burst_nxt;
   logic [PATIENCE_W-1:0] patience_nxt;
-  logic [PATIENCE_W-1:0] dma_patience_nxt;
+  logic [PATIENCE_W-1:0] rd_patience_nxt;
+  logic [PATIENCE_W-1:0] wr_patience_nxt;
   logic [PATIENCE_W-1:0] replay_patience_nxt;
+  logic                  rd_held_back;
+  logic                  wr_held_back;
+  logic                  replay_held_back;
+  logic                  rd_urgent_nxt;
+  logic                  wr_urgent_nxt;
+  logic                  replay_urgent_nxt;
+
+  assign rd_held_back = i_dma_rd_valid && !rd_capped && !dma_capped && dreq_ready_head;
+  assign wr_held_back = i_dma_wr_valid && !wr_capped && !dma_capped && dreq_ready_head;
+  assign replay_held_back = replay_valid && replay_is_dma && dreq_ready_head;
 
   always_comb begin
     burst_nxt = burst_r;
@@ -797,20 +841,38 @@ module fel_ingress
       patience_nxt = patience_r + 1'b1;
     end
 
-    dma_patience_nxt = dma_patience_r;
-    if (!dma_cand || dma_grant) begin
-      dma_patience_nxt = '0;
-    end else if (!dma_urgent) begin
-      dma_patience_nxt = dma_patience_r + 1'b1;
+    rd_patience_nxt = rd_patience_r;
+    if (o_dma_rd_ready) begin
+      rd_patience_nxt = '0;
+    end else if (rd_held_back && rd_patience_r != PATIENCE_LIMIT) begin
+      rd_patience_nxt = rd_patience_r + 1'b1;
     end
 
+    wr_patience_nxt = wr_patience_r;
+    if (o_dma_wr_ready) begin
+      wr_patience_nxt = '0;
+    end else if (wr_held_back && wr_patience_r != PATIENCE_LIMIT) begin
+      wr_patience_nxt = wr_patience_r + 1'b1;
+    end
+
+    // The count moves with the oldest woken DMA operation, and holds while a direct waiter is
+    // ahead of it
     replay_patience_nxt = replay_patience_r;
-    if (!replay_valid || !replay_is_dma || grant_replay) begin
+    if (grant_replay && replay_is_dma) begin
       replay_patience_nxt = '0;
-    end else if (!replay_urgent) begin
+    end else if (replay_held_back && replay_patience_r != PATIENCE_LIMIT) begin
       replay_patience_nxt = replay_patience_r + 1'b1;
     end
   end
+
+  // Port closing, compared on the registered counts so that only the grant reaches it late
+  assign rd_urgent_nxt = !o_dma_rd_ready && ((rd_patience_r == PATIENCE_LIMIT)
+                      || (rd_patience_r == PATIENCE_LIMIT - 1'b1 && rd_held_back));
+  assign wr_urgent_nxt = !o_dma_wr_ready && ((wr_patience_r == PATIENCE_LIMIT)
+                      || (wr_patience_r == PATIENCE_LIMIT - 1'b1 && wr_held_back));
+  assign replay_urgent_nxt = !(grant_replay && replay_is_dma)
+                          && ((replay_patience_r == PATIENCE_LIMIT)
+                          || (replay_patience_r == PATIENCE_LIMIT - 1'b1 && replay_held_back));
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -863,8 +925,10 @@ module fel_ingress
   // DMA rule and cap state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dma_patience_r    <= '0;
+      rd_patience_r     <= '0;
+      wr_patience_r     <= '0;
       replay_patience_r <= '0;
+      dreq_closed_r     <= 1'b0;
       dma_turn_wr_r     <= 1'b0;
       head_first_r      <= 1'b1;
       partial_r         <= '0;
@@ -876,9 +940,14 @@ module fel_ingress
       dma_near_cap_r    <= 1'b0;
       rd_taken_r        <= 1'b0;
       wr_taken_r        <= 1'b0;
+      free_two_r        <= 1'b0;
+      free_three_r      <= 1'b0;
+      alloc_taken_r     <= 1'b0;
     end else begin
-      dma_patience_r    <= dma_patience_nxt;
+      rd_patience_r <= rd_patience_nxt;
+      wr_patience_r <= wr_patience_nxt;
       replay_patience_r <= replay_patience_nxt;
+      dreq_closed_r <= rd_urgent_nxt || wr_urgent_nxt || replay_urgent_nxt;
       if (dma_grant) begin
         dma_turn_wr_r <= !dma_pick_wr;
       end
@@ -892,6 +961,9 @@ module fel_ingress
       dma_near_cap_r <= dma_count >= DMA_COUNT_W'(DMA_WAIT_MAX - 1);
       rd_taken_r <= o_dma_rd_ready;
       wr_taken_r <= o_dma_wr_ready;
+      free_two_r <= free_count >= DMA_COUNT_W'(2'd2);
+      free_three_r <= free_count >= DMA_COUNT_W'(2'd3);
+      alloc_taken_r <= alloc_valid;
     end
   end
 
@@ -1008,18 +1080,32 @@ module fel_ingress
     && dma_count <= DMA_COUNT_W'(DMA_WAIT_MAX))
   else $error("fel_ingress: DMA operations hold more wait slots than their caps");
 
-  a_dma_partial_spacing :
+  a_dma_partial_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_partial_write(
       o_op.kind, o_op.req.dma.full
+  ) |-> !rmw_recent)
+  else $error("fel_ingress: partial DMA write within two cycles after an RMW");
+
+  a_rmw_after_partial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_rmw(
+      o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
   ) |-> !partial_recent)
-  else $error("fel_ingress: partial DMA writes less than three cycles apart");
+  else $error("fel_ingress: RMW within two cycles after a partial DMA write");
 
   a_dma_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_dma(
       o_op.kind
-  ) && dreq_ready_head |-> (head_first_r && !reserved_soon) || (grant_new && dma_urgent) ||
-      (grant_replay && replay_urgent))
+  ) && dreq_ready_head |-> head_first_r && !reserved_soon && free_two)
   else $error("fel_ingress: DMA operation entered P0 ahead of a waiting direct request");
+
+  a_dma_free_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_two |-> $countones(~wait_used) >= 2)
+  else $error("fel_ingress: fewer than two wait slots free where the count saw two");
+
+  a_dma_port_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_patience_r == PATIENCE_LIMIT
+    || wr_patience_r == PATIENCE_LIMIT || replay_patience_r == PATIENCE_LIMIT) |-> !o_dreq_ready)
+  else $error("fel_ingress: request port open while a DMA operation is urgent");
 
   a_maint_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)

@@ -60,9 +60,10 @@ module fel_ingress_wait
     output set_t                  o_hold_set,
     output set_way_t [WAIT_N-1:0] o_kept,
 
-    // Slots holding DMA reads and writes, for the ingress's caps
+    // Slots holding DMA reads and writes, and every slot in use, for the ingress's DMA rules
     output logic [WAIT_N-1:0] o_dma_rd_slots,
     output logic [WAIT_N-1:0] o_dma_wr_slots,
+    output logic [WAIT_N-1:0] o_used,
 
     output logic o_busy
 );
@@ -258,6 +259,7 @@ module fel_ingress_wait
     end
   end
 
+  assign o_used = used;
   assign o_busy = (used != '0);
 
   // DMA slots

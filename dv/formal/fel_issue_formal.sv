@@ -291,20 +291,28 @@ module fel_issue_formal
   // ---------------------------------------------------------------------
   // DMA operations
   // ---------------------------------------------------------------------
-  // DMA operations hold no more wait slots than their caps, and partial DMA writes enter P0 at
-  // least three cycles apart, new or replayed.
+  // DMA operations hold no more wait slots than their caps. A partial DMA write, new or
+  // replayed, enters P0 no sooner than three cycles after any RMW, and no RMW enters in the two
+  // cycles after it. The free-slot count that lets DMA pass a ready head never overstates.
   logic [1:0] partial_seen_r;
+  logic [1:0] rmw_seen_r;
   logic       partial_now;
+  logic       rmw_now;
   logic       dma_caps_right;
   logic       dma_spacing_right;
+  logic       dma_free_right;
 
   assign partial_now = op_valid && op.kind == OPK_DMA_WR && !op.req.dma.full;
+  assign rmw_now = op_valid && (op.kind == OPK_SCRUB || partial_now || (op.kind == OPK_REQ
+      && op.req.err == ERR_NONE && op.req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO}));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       partial_seen_r <= '0;
+      rmw_seen_r     <= '0;
     end else begin
       partial_seen_r <= {partial_seen_r[0], partial_now};
+      rmw_seen_r     <= {rmw_seen_r[0], rmw_now};
     end
   end
 
@@ -319,7 +327,8 @@ module fel_issue_formal
     end
     dma_caps_right = reads <= DMA_RD_WAIT_MAX && writes <= DMA_WR_WAIT_MAX &&
         reads + writes <= DMA_WAIT_MAX;
-    dma_spacing_right = !partial_now || partial_seen_r == '0;
+    dma_spacing_right = (!partial_now || rmw_seen_r == '0) && (!rmw_now || partial_seen_r == '0);
+    dma_free_right = !u_ingress.free_two || $countones(~u_ingress.wait_used) >= 2;
   end
 
   // ---------------------------------------------------------------------
@@ -343,6 +352,7 @@ module fel_issue_formal
       a_issue_fill_into_p0 : assert (fill_right);
       a_issue_dma_caps : assert (dma_caps_right);
       a_issue_dma_spacing : assert (dma_spacing_right);
+      a_issue_dma_free : assert (dma_free_right);
     end
   end
 `endif

@@ -162,6 +162,7 @@ module fel_wait_formal
       .o_kept            (kept),
       .o_dma_rd_slots    (),
       .o_dma_wr_slots    (),
+      .o_used            (),
       .o_busy            (busy)
   );
 

@@ -21,6 +21,13 @@ module tb_fel_ingress;
   localparam int SCRUB_DEPTH = 4;
   localparam int MAINT_PATIENCE = 32;
   localparam longint OFFER_LIMIT = 3000;
+  localparam int DREQ_DEPTH = 2;
+  // Cycles from the request port closing to the DMA operation's entry. Under a cleanup storm the
+  // port stays closed while cleanups take four cycles of five and woken waiters replay ahead of
+  // new operations, so this is a margin over the longest wait seen rather than a derived bound.
+  localparam longint CLOSED_LIMIT = 4 * MAINT_PATIENCE;
+  // The same with only direct requests to drain: the queue, and the write waves they reserve
+  localparam longint DRAIN_LIMIT = 8;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
   // Model states of a request
@@ -254,6 +261,10 @@ module tb_fel_ingress;
   int cov_dma_fenced;
   int cov_dma_spacing_block;
   int cov_maint_behind_dma;
+  int cov_rmw_after_partial;
+  int cov_dma_held_slots;
+  int cov_port_closed;
+  int cov_closed_mid_write;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -282,6 +293,7 @@ module tb_fel_ingress;
   int          dma_line_n;
   req_t        exp_req          [     UID_N];
   bit          is_maint         [     UID_N];
+  bit          is_scrub         [     UID_N];
   bit          ordered          [     UID_N];
   bit          by_way_of        [     UID_N];
   way_t        way_of           [     UID_N];
@@ -335,7 +347,7 @@ module tb_fel_ingress;
   dreq_flit_t flit_q    [$];
   int         flit_uid_q[$];
 
-  task automatic make_request();
+  task automatic make_request(int force_op = -1, int line_index = -1);
     int         uid;
     dreq_flit_t flit;
     dreq_flit_t second;
@@ -361,11 +373,16 @@ module tb_fel_ingress;
       kind    = 0;
       variant = 99;
     end
+    if (line_index >= 0) addr = {pool_line(line_index), 6'(rnd(64))};
+    if (force_op >= 0) begin
+      kind    = (force_op == DREQ_RD) ? 0 : 50;
+      variant = 99;
+    end
     if (kind < 40) begin
       flit.op = DREQ_RD;
     end else if (kind < 75) begin
       flit.op = DREQ_WR;
-      two     = chance(50);
+      two     = force_op < 0 && chance(50);
     end else begin
       flit.op     = dreq_op_e'(2 + rnd(4));
       flit.size64 = chance(50);
@@ -631,6 +648,7 @@ module tb_fel_ingress;
     P2_RANDOM,
     P2_LEAVE,
     P2_HOLD_DMA,
+    P2_HOLD_ALL,
     P2_DMA_RANDOM
   } p2_mode_e;
 
@@ -666,9 +684,11 @@ module tb_fel_ingress;
 
     if (item.kind == OPK_REQ && item.req.err != ERR_NONE) begin
       park = 1'b0;
-    end else if (p2_mode == P2_LEAVE || (p2_mode != P2_RANDOM && !dma_kind(item.kind))) begin
+    end else if (p2_mode == P2_LEAVE || (p2_mode inside {P2_HOLD_DMA, P2_DMA_RANDOM} && !dma_kind(
+            item.kind
+        ))) begin
       park = 1'b0;
-    end else if (p2_mode == P2_HOLD_DMA && !stage.locked) begin
+    end else if (p2_mode inside {P2_HOLD_DMA, P2_HOLD_ALL} && !stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
       pool_ctab--;
@@ -783,7 +803,7 @@ module tb_fel_ingress;
     p2.hold_unused <= item.holder & ~used;
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
-      slot_free_due.push_back(cycle + 1 + longint'(rnd(24)));
+      slot_free_due.push_back(cycle + 1 + longint'(rnd(rsp_spread)));
     end
   endtask
 
@@ -931,7 +951,6 @@ module tb_fel_ingress;
   int prev_head_uid;
   longint head_since;
   bit head_clean;
-  bit latency_check;
   int max_head_latency;
   int cov_head_latency_two;
   longint max_offer_wait;
@@ -940,8 +959,31 @@ module tb_fel_ingress;
   bit m_head_first;
   bit m_reserved_soon;
   bit m_partial_recent;
-  bit m_offer_patient;
-  bit m_replay_patient;
+  bit m_rmw_recent;
+  int m_queued;
+  int m_free_now;
+  int m_free_last;
+  bit m_alloc_last;
+  bit m_free_two;
+  bit partial_dma_hist[WAY_HOLD];
+  // Urgency: cycles each DMA offer and the oldest woken DMA operation were kept out by a ready
+  // direct head while below their caps, and whether the request port is closed for them. The
+  // woken operation counts while it is the oldest woken waiter, and its count holds while a
+  // direct waiter is ahead of it.
+  int m_rd_wait;
+  int m_wr_wait;
+  int m_replay_wait;
+  int m_replay_best;
+  bit m_port_closed;
+  bit m_rd_taken_last;
+  bit m_wr_taken_last;
+  bit half_write;
+  longint port_closed_since;
+  longint max_close_to_take;
+  bit record_entries;
+  longint req_entries[$];
+  longint scrub_entries[$];
+  longint dma_entries[$];
   int m_rd_count;
   int m_wr_count;
   int m_rd_count_last;
@@ -956,8 +998,18 @@ module tb_fel_ingress;
 
   function automatic void dma_view();
     bit free_slot;
-    free_slot = 1'b0;
-    for (int k = 0; k < WAIT_N; k++) if (slot_owner[k] < 0) free_slot = 1'b1;
+    free_slot   = 1'b0;
+    m_free_last = m_free_now;
+    m_free_now  = 0;
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (slot_owner[k] < 0) begin
+        free_slot = 1'b1;
+        m_free_now++;
+      end
+    end
+    // The ingress counts the free slots of the cycle before, less a slot it gave out then
+    m_free_two    = m_free_last - int'(m_alloc_last) >= 2;
+    m_queued      = accepted.size();
     m_head_ready  = accepted.size() > 0 && free_slot && credits_out < RSP_SLOTS;
     m_head_first  = accepted.size() > 0 && accepted[0] != prev_head_uid;
     prev_head_uid = (accepted.size() > 0) ? accepted[0] : -1;
@@ -968,8 +1020,16 @@ module tb_fel_ingress;
     head_clean = head_clean && m_head_ready;
     m_reserved_soon = rmw_hist[RMW_WAVE_GAP-2] || rmw_hist[RMW_WAVE_GAP-3];
     m_partial_recent = partial_hist[0] || partial_hist[1];
-    m_offer_patient = dma_offer_patient();
-    m_replay_patient = dma_replay_patient();
+    m_rmw_recent = rmw_hist[0] || rmw_hist[1];
+    m_port_closed = m_rd_wait == MAINT_PATIENCE || m_wr_wait == MAINT_PATIENCE
+        || m_replay_wait == MAINT_PATIENCE;
+    m_replay_best = -1;
+    foreach (buffer[k]) begin
+      if (st[buffer[k]] == M_READY
+          && (m_replay_best < 0 || age[buffer[k]] < age[m_replay_best])) begin
+        m_replay_best = buffer[k];
+      end
+    end
     m_rd_count_last = m_rd_count;
     m_wr_count_last = m_wr_count;
     m_rd_count = 0;
@@ -982,33 +1042,29 @@ module tb_fel_ingress;
 
   // May a DMA operation enter P0 ahead of the direct head by the rules alone
   function automatic bit dma_rules_pass();
-    return !m_head_ready || (m_head_first && !m_reserved_soon);
+    return !m_head_ready || (m_head_first && !m_reserved_soon && m_free_two);
   endfunction
 
-  // Has some DMA offer waited out MAINT_PATIENCE cycles since the last DMA offer was taken
-  function automatic bit dma_offer_patient();
-    bit waited;
-    waited = 1'b0;
-    if (dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] >= 0
-        && cycle - offer_since[dma_rd_q[0]] >= MAINT_PATIENCE) begin
-      waited = 1'b1;
-    end
-    if (dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] >= 0
-        && cycle - offer_since[dma_wr_q[0]] >= MAINT_PATIENCE) begin
-      waited = 1'b1;
-    end
-    return waited && cycle - last_dma_take >= MAINT_PATIENCE;
+  // Is an offer below its caps as the ingress sees them: the counts of the cycle before, plus an
+  // offer taken then
+  function automatic bit below_caps(bit write);
+    int kind_last;
+    int cap;
+    bit kind_taken;
+    kind_last  = write ? m_wr_count_last : m_rd_count_last;
+    cap        = write ? DMA_WR_WAIT_MAX : DMA_RD_WAIT_MAX;
+    kind_taken = write ? m_wr_taken_last : m_rd_taken_last;
+    return kind_last + int'(kind_taken) < cap
+        && m_rd_count_last + m_wr_count_last + int'(m_rd_taken_last || m_wr_taken_last)
+        < DMA_WAIT_MAX;
   endfunction
 
-  // Has some woken DMA operation waited MAINT_PATIENCE cycles
-  function automatic bit dma_replay_patient();
-    foreach (buffer[k]) begin
-      if (is_dma_op[buffer[k]] && st[buffer[k]] == M_READY
-          && cycle - ready_since[buffer[k]] >= MAINT_PATIENCE) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
+  // Does a woken or new operation of this uid write the data array in a second wave
+  function automatic bit rmw_uid(int uid);
+    if (is_dma_op[uid]) return dma_write_of[uid] && !exp_req[uid].dma.full;
+    if (is_maint[uid]) return is_scrub[uid];
+    return exp_req[uid].err == ERR_NONE
+        && exp_req[uid].op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO};
   endfunction
 
   // An offer that is a candidate whatever the cap counts lag: its kind and the total are two or
@@ -1021,7 +1077,7 @@ module tb_fel_ingress;
     kind_last = write ? m_wr_count_last : m_rd_count_last;
     cap       = write ? DMA_WR_WAIT_MAX : DMA_RD_WAIT_MAX;
     if (write ? dma_wr_valid !== 1'b1 : dma_rd_valid !== 1'b1) return 1'b0;
-    if (write && !dma_wr_full && m_partial_recent) return 1'b0;
+    if (write && !dma_wr_full && m_rmw_recent) return 1'b0;
     return kind_now + 2 <= cap && kind_last + 2 <= cap
         && m_rd_count + m_wr_count + 2 <= DMA_WAIT_MAX
         && m_rd_count_last + m_wr_count_last + 2 <= DMA_WAIT_MAX;
@@ -1271,8 +1327,11 @@ module tb_fel_ingress;
               exp_req[best].line, by_way_of[best]
           ) && !late_held(
               exp_req[best].line
-          ) && (!is_dma_op[best] || (dma_rules_pass(
-                ) && !(dma_write_of[best] && !exp_req[best].dma.full && m_partial_recent)))) begin
+          ) && !(rmw_uid(
+              best
+          ) && m_partial_recent) &&
+              (!is_dma_op[best] || (dma_rules_pass(
+               ) && !(dma_write_of[best] && !exp_req[best].dma.full && m_rmw_recent)))) begin
         fail($sformatf("new operation issued while request %0d was woken and eligible", best));
       end
       if (best >= 0 && is_dma_op[best] && m_head_ready && m_head_first && m_reserved_soon) begin
@@ -1330,6 +1389,7 @@ module tb_fel_ingress;
           exp_req[expected_uid]      = '0;
           exp_req[expected_uid].line = scrub_model[0];
           is_maint[expected_uid]     = 1'b1;
+          is_scrub[expected_uid]     = 1'b1;
           ordered[expected_uid]      = 1'b1;
           by_way_of[expected_uid]    = 1'b0;
           way_of[expected_uid]       = '0;
@@ -1615,16 +1675,24 @@ module tb_fel_ingress;
     end
 
     // Hit latency of a direct read at the head: it enters P0 within two cycles of reaching the
-    // head, while it had a credit and a free slot and no DMA operation had waited out its
-    // patience, and no other direct operation went ahead of it. The latency test checks this, with
-    // direct reads alone.
-    if (m_offer_patient || m_replay_patient) head_clean = 1'b0;
-    if (op_valid && op.kind == OPK_REQ
-        && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
+    // head, while it had a credit and a free slot. Fills, DMA operations and cycles reserved by
+    // partial DMA writes may take P0 from it. A cleanup, a replay or maintenance operation that
+    // went ahead, a cycle reserved by another RMW or a same-line hold excuses it.
+    if (op_valid && (op.kind inside {OPK_CLNUP, OPK_FLUSH, OPK_SCRUB}
+                     || (op.kind == OPK_REQ && !(dut.u_wait.i_alloc_valid
+                                                 && !dut.u_wait.i_alloc_park)))) begin
+      head_clean = 1'b0;
+    end
+    if (rmw_hist[RMW_WAVE_GAP-1] && !partial_dma_hist[RMW_WAVE_GAP-1]) head_clean = 1'b0;
+    if (prev_head_uid >= 0 && (held_line(
+            exp_req[prev_head_uid].line, 1'b0
+        ) || late_held(
+            exp_req[prev_head_uid].line
+        ) || exp_req[prev_head_uid].op != DREQ_RD)) begin
       head_clean = 1'b0;
     end
     if (dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
-        && dut.u_wait.i_alloc_kind == OPK_REQ && head_clean && latency_check) begin
+        && dut.u_wait.i_alloc_kind == OPK_REQ && head_clean) begin
       if (cycle - head_since > max_head_latency) max_head_latency = int'(cycle - head_since);
       if (cycle - head_since == 2) cov_head_latency_two++;
       if (cycle - head_since > 2) begin
@@ -1635,6 +1703,14 @@ module tb_fel_ingress;
       end
     end
 
+    // Entry cycles for the directed cases
+    if (record_entries && dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
+        && dut.u_wait.i_alloc_kind == OPK_REQ) begin
+      req_entries.push_back(cycle);
+    end
+    if (op_valid && op.kind == OPK_SCRUB) scrub_entries.push_back(cycle);
+    if (record_entries && op_valid && dma_kind(op.kind)) dma_entries.push_back(cycle);
+
     // The rules at P0
     if (op_valid && dma_kind(op.kind)) begin
       bit is_new;
@@ -1643,26 +1719,36 @@ module tb_fel_ingress;
       if (op.kind == OPK_DMA_WR && !op.req.dma.full) begin
         cov_dma_partial++;
         partial_cycles.push_back(cycle);
-        if (m_partial_recent) fail("partial DMA write within three cycles of the previous one");
+        if (m_rmw_recent) fail("partial DMA write within two cycles after an RMW");
       end
       if (!dma_rules_pass()) begin
-        if (is_new && m_offer_patient) begin
-          cov_dma_urgent++;
-        end else if (!is_new && m_replay_patient) begin
-          cov_dma_replay_urgent++;
-        end else begin
-          fail($sformatf(
-               "DMA %s entered P0 ahead of the direct head (first %0b, reserved %0b)",
-               is_new ? "offer" : "replay",
-               m_head_first,
-               m_reserved_soon
-               ));
-        end
+        fail($sformatf(
+             "DMA %s entered P0 ahead of the direct head (first %0b, reserved %0b, two free %0b)",
+             is_new ? "offer" : "replay",
+             m_head_first,
+             m_reserved_soon,
+             m_free_two
+             ));
       end else if (m_head_ready) begin
         cov_dma_pass_first++;
       end
+      if (m_head_ready && m_free_now < 2) fail("DMA operation took one of the last free slots");
     end
-    if (dma_wr_valid && !dma_wr_full && m_partial_recent && !wr_take) cov_dma_spacing_block++;
+    if (op_valid && rmw_op(op) && m_partial_recent) begin
+      fail("RMW entered P0 within two cycles after a partial DMA write");
+    end
+    if (dma_wr_valid && !dma_wr_full && m_rmw_recent && !wr_take) cov_dma_spacing_block++;
+    if (m_partial_recent && ((prev_head_uid >= 0 && rmw_uid(
+            prev_head_uid
+        )) || (m_replay_best >= 0 && rmw_uid(
+            m_replay_best
+        )) || scrub_model.size() > 0)) begin
+      cov_rmw_after_partial++;
+    end
+    if (m_head_ready && m_head_first && !m_reserved_soon && !m_free_two
+        && (rd_clear || wr_clear)) begin
+      cov_dma_held_slots++;
+    end
 
     // Both offers candidates: they take turns
     if ((rd_take || wr_take) && rd_clear && wr_clear) begin
@@ -1708,6 +1794,74 @@ module tb_fel_ingress;
     if (rd_now > max_rd_count) max_rd_count = rd_now;
     if (wr_now > max_wr_count) max_wr_count = wr_now;
     if (rd_now + wr_now > max_dma_count) max_dma_count = rd_now + wr_now;
+
+    // Urgency. The request port is closed exactly while some count stands at MAINT_PATIENCE, and
+    // a count restarts when its operation enters P0 and holds while no ready direct request waits.
+    begin
+      bit expect_ready;
+      bit replay_issued;
+      expect_ready = ready_last && m_queued < DREQ_DEPTH && !m_port_closed;
+      if (dreq_ready !== expect_ready) begin
+        fail($sformatf(
+             "request port ready %b, model %b (waits read %0d, write %0d, replay %0d)",
+             dreq_ready,
+             expect_ready,
+             m_rd_wait,
+             m_wr_wait,
+             m_replay_wait
+             ));
+      end
+      if (m_port_closed) begin
+        cov_port_closed++;
+        if (port_closed_since < 0) port_closed_since = cycle;
+        if (half_write) cov_closed_mid_write++;
+      end
+      replay_issued = m_replay_best >= 0 && op_valid && op.has_slot
+          && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)
+          && uid_of_op(op) == m_replay_best;
+      if ((rd_take && m_rd_wait == MAINT_PATIENCE)
+          || (wr_take && m_wr_wait == MAINT_PATIENCE)) begin
+        cov_dma_urgent++;
+      end
+      if (replay_issued && is_dma_op[m_replay_best] && m_replay_wait == MAINT_PATIENCE) begin
+        cov_dma_replay_urgent++;
+      end
+      if (port_closed_since >= 0 && (((rd_take && m_rd_wait == MAINT_PATIENCE)
+          || (wr_take && m_wr_wait == MAINT_PATIENCE)) || (replay_issued && is_dma_op[m_replay_best]
+          && m_replay_wait == MAINT_PATIENCE))) begin
+        if (cycle - port_closed_since > max_close_to_take) begin
+          max_close_to_take = cycle - port_closed_since;
+        end
+      end
+      if (rd_take) begin
+        m_rd_wait = 0;
+      end else if (dma_rd_valid && below_caps(
+              1'b0
+          ) && m_head_ready && m_rd_wait < MAINT_PATIENCE) begin
+        m_rd_wait++;
+      end
+      if (wr_take) begin
+        m_wr_wait = 0;
+      end else if (dma_wr_valid && below_caps(
+              1'b1
+          ) && m_head_ready && m_wr_wait < MAINT_PATIENCE) begin
+        m_wr_wait++;
+      end
+      if (m_replay_best >= 0 && is_dma_op[m_replay_best]) begin
+        if (replay_issued) begin
+          m_replay_wait = 0;
+        end else if (m_head_ready && m_replay_wait < MAINT_PATIENCE) begin
+          m_replay_wait++;
+        end
+      end
+      if (m_rd_wait < MAINT_PATIENCE && m_wr_wait < MAINT_PATIENCE
+          && m_replay_wait < MAINT_PATIENCE) begin
+        port_closed_since = -1;
+      end
+      m_rd_taken_last = rd_take;
+      m_wr_taken_last = wr_take;
+      m_alloc_last    = dut.u_wait.i_alloc_valid;
+    end
 
     // Offers are taken in the end
     if (dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] >= 0
@@ -1799,6 +1953,7 @@ module tb_fel_ingress;
       // Handshakes of this cycle
       if (dreq_valid && dreq_ready) begin
         int uid;
+        half_write = !dreq_flit.last && !half_write;
         uid = flit_uid_q.pop_front();
         void'(flit_q.pop_front());
         if (uid >= 0) begin
@@ -1833,6 +1988,8 @@ module tb_fel_ingress;
         line_hist[k] = line_hist[k-1];
       end
       rmw_hist[0] = op_valid && rmw_op(op);
+      for (int k = WAY_HOLD - 1; k > 0; k--) partial_dma_hist[k] = partial_dma_hist[k-1];
+      partial_dma_hist[0] = op_valid && op.kind == OPK_DMA_WR && !op.req.dma.full;
       line_hist[0] = op.req.line;
       partial_hist[1] = partial_hist[0];
       partial_hist[0] = op_valid && op.kind == OPK_DMA_WR && !op.req.dma.full;
@@ -1869,6 +2026,8 @@ module tb_fel_ingress;
   int rate_dma_wr;
   int full_write_percent;
   int offer_percent;
+  int port_percent;
+  int rsp_spread;
 
   task automatic drive();
     int index;
@@ -1981,7 +2140,7 @@ module tb_fel_ingress;
     end
 
     // Port drivers keep valid and data until the handshake
-    if (flit_q.size() > 0 && (dreq_valid || chance(80))) begin
+    if (flit_q.size() > 0 && (dreq_valid || chance(port_percent))) begin
       dreq_valid <= 1'b1;
       dreq_flit  <= flit_q[0];
     end else begin
@@ -1995,7 +2154,7 @@ module tb_fel_ingress;
     end else begin
       clnup_valid <= 1'b0;
     end
-    if (fill_q.size() > 0 && (fill_valid || chance(80))) begin
+    if (fill_q.size() > 0 && (fill_valid || chance(port_percent))) begin
       fill_valid <= 1'b1;
       fill       <= fill_q[0];
     end else begin
@@ -2077,6 +2236,17 @@ module tb_fel_ingress;
     m_wr_count = 0;
     partial_hist[0] = 1'b0;
     partial_hist[1] = 1'b0;
+    for (int k = 0; k < WAY_HOLD; k++) partial_dma_hist[k] = 1'b0;
+    m_free_now = WAIT_N;
+    m_free_last = WAIT_N;
+    m_alloc_last = 1'b0;
+    m_rd_wait = 0;
+    m_wr_wait = 0;
+    m_replay_wait = 0;
+    m_rd_taken_last = 1'b0;
+    m_wr_taken_last = 1'b0;
+    half_write = 1'b0;
+    port_closed_since = -1;
     last_dma_take = 0;
     last_dma_kind = 1;
     maint_since = -1;
@@ -2296,7 +2466,6 @@ module tb_fel_ingress;
   task automatic directed_latency(int requests);
     p2_mode       = P2_DMA_RANDOM;
     reads_only    = 1'b1;
-    latency_check = 1'b1;
     req_line_base = 0;
     req_line_n    = LINE_N / 2;
     dma_line_base = LINE_N / 2;
@@ -2312,7 +2481,6 @@ module tb_fel_ingress;
     run_traffic(requests);
     drain("latency");
     reads_only    = 1'b0;
-    latency_check = 1'b0;
     req_line_base = 0;
     req_line_n    = LINE_N;
     dma_line_base = 0;
@@ -2322,25 +2490,267 @@ module tb_fel_ingress;
   // Cleanups take every first cycle of a direct head, so only patience lets DMA offers in
   task automatic directed_patience(int requests);
     int urgent;
-    p2_mode        = P2_LEAVE;
-    reads_only     = 1'b1;
-    rate_request   = 95;
-    rate_cleanup   = 95;
-    rate_fill      = 0;
-    rate_maint     = 0;
-    rate_scrub     = 0;
-    rate_dma_rd    = 20;
-    rate_dma_wr    = 20;
-    offer_percent  = 100;
-    urgent         = cov_dma_urgent;
-    max_offer_wait = 0;
+    p2_mode           = P2_LEAVE;
+    reads_only        = 1'b1;
+    rate_request      = 95;
+    rate_cleanup      = 95;
+    rate_fill         = 0;
+    rate_maint        = 0;
+    rate_scrub        = 0;
+    rate_dma_rd       = 20;
+    rate_dma_wr       = 20;
+    offer_percent     = 100;
+    urgent            = cov_dma_urgent;
+    max_offer_wait    = 0;
+    max_close_to_take = 0;
     run_traffic(requests);
     drain("patience");
     reads_only = 1'b0;
-    if (cov_dma_urgent == urgent) fail("patience: no DMA offer was taken for its patience");
-    if (max_offer_wait > 2 * (MAINT_PATIENCE + 16)) begin
-      fail($sformatf("patience: a DMA offer waited %0d cycles", max_offer_wait));
+    $display(
+        "MEASURED ingress: cleanup storm, DMA offer waited %0d cycles, %0d with the port closed",
+        max_offer_wait, max_close_to_take);
+    if (cov_dma_urgent == urgent) fail("patience: no DMA offer closed the request port");
+    if (max_close_to_take > CLOSED_LIMIT) begin
+      fail($sformatf(
+           "patience: a DMA operation entered %0d cycles after the port closed", max_close_to_take
+           ));
     end
+  endtask
+
+  // Wait for the start of a cycle, after the drivers have set its inputs
+  task automatic next_cycle();
+    @(posedge clk);
+    #2;
+  endtask
+
+  // One-flit L1 writes reach the head and enter P0 in cycles 0, 2, 5 and 7 of every
+  // eight. They reserve cycles 4, 6, 1 and 3, so the head's first cycle always has a reservation
+  // in the next two, and the head is empty only in reserved cycles. A DMA read on offer never
+  // passes by the rules, so only the closed port lets it in.
+  task automatic directed_reserved_pattern();
+    int     phases      [4] = '{6, 0, 3, 5};
+    int     line_index;
+    longint offer_cycle;
+    longint start;
+    longint waited;
+    int     wrong_phase;
+    int     urgent;
+    p2_mode       = P2_LEAVE;
+    offer_percent = 100;
+    port_percent  = 100;
+    rsp_spread    = 2;
+    urgent        = cov_dma_urgent;
+    line_index    = 0;
+    offer_cycle   = -1;
+    waited        = -1;
+    next_cycle();
+    while (cycle % 8 != 0) next_cycle();
+    start = cycle;
+    req_entries.delete();
+    record_entries = 1'b1;
+    while (cycle - start < 400 && waited < 0) begin
+      foreach (phases[k]) begin
+        if (cycle % 8 == phases[k]) begin
+          make_request(DREQ_WR, line_index);
+          line_index = (line_index + 1) % (LINE_N - 1);
+        end
+      end
+      // The DMA read's line is apart from the writes', so it cannot park at once behind them
+      if (cycle - start == 16) begin
+        make_dma(1'b0, 0, LINE_N - 1);
+        offer_cycle = cycle + 1;
+      end
+      next_cycle();
+      if (offer_cycle >= 0 && dma_rd_q.size() == 0) waited = cycle - 1 - offer_cycle;
+    end
+    record_entries = 1'b0;
+
+    // The writes held the pattern until the port closed
+    wrong_phase = 0;
+    foreach (req_entries[k]) begin
+      if (req_entries[k] < offer_cycle + MAINT_PATIENCE
+          && !(req_entries[k] % 8 inside {0, 2, 5, 7}))
+        wrong_phase++;
+    end
+    if (req_entries.size() < MAINT_PATIENCE / 2 || wrong_phase != 0) begin
+      fail($sformatf(
+           "reserved pattern: not built (%0d writes, %0d off their cycle)",
+           req_entries.size(),
+           wrong_phase
+           ));
+    end
+    if (waited < 0) begin
+      fail("reserved pattern: DMA read never entered P0");
+    end else begin
+      $display("MEASURED ingress: reserved pattern, DMA read entered %0d cycles after its offer",
+               waited);
+      if (waited > 2 * MAINT_PATIENCE + DRAIN_LIMIT) begin
+        fail($sformatf("reserved pattern: DMA read entered %0d cycles after its offer", waited));
+      end
+    end
+    if (cov_dma_urgent == urgent) fail("reserved pattern: the DMA read did not close the port");
+    settle("reserved pattern", 400);
+    drain("reserved pattern");
+    port_percent = 80;
+    rsp_spread   = 24;
+  endtask
+
+  // A partial DMA write passes an L1 write in the write's first cycle at the head, and
+  // then a scrub comes up right behind a partial write. Neither RMW may enter P0 in the two cycles
+  // after the partial write.
+  task automatic directed_partial_neighbours();
+    longint partial_at;
+    longint rmw_at;
+    p2_mode        = P2_LEAVE;
+    offer_percent  = 100;
+    port_percent   = 100;
+    rsp_spread     = 2;
+
+    // An L1 write arriving at the head beside the offer
+    record_entries = 1'b1;
+    req_entries.delete();
+    partial_cycles.delete();
+    make_dma(1'b1, 0, 0);
+    make_request(DREQ_WR, 1);
+    settle("partial and write", 100);
+    record_entries = 1'b0;
+    if (partial_cycles.size() != 1 || req_entries.size() != 1) begin
+      fail("partial and write: the operations did not enter P0");
+    end else begin
+      partial_at = partial_cycles[0];
+      rmw_at     = req_entries[0];
+      if (partial_at > rmw_at) fail("partial and write: the partial write did not go first");
+      else if (rmw_at - partial_at != 3) begin
+        fail($sformatf(
+             "partial and write: L1 write entered %0d cycles after the partial write",
+             rmw_at - partial_at
+             ));
+      end
+    end
+    drain("partial and write");
+
+    // A scrub queued beside the offer
+    partial_cycles.delete();
+    scrub_entries.delete();
+    next_cycle();
+    make_dma(1'b1, 0, 2);
+    scrub_valid <= 1'b1;
+    scrub_line  <= pool_line(3);
+    next_cycle();
+    settle("partial and scrub", 100);
+    if (partial_cycles.size() != 1 || scrub_entries.size() != 1) begin
+      fail("partial and scrub: the operations did not enter P0");
+    end else if (scrub_entries[0] - partial_cycles[0] != 3) begin
+      fail($sformatf(
+           "partial and scrub: scrub entered %0d cycles after the partial write",
+           scrub_entries[0] - partial_cycles[0]
+           ));
+    end
+    drain("partial and scrub");
+    port_percent = 80;
+    rsp_spread   = 24;
+  endtask
+
+  // Fifteen of the sixteen wait slots hold parked requests when an L1 read reaches
+  // the head beside a DMA read offer below its caps. The read takes the last slot in its first
+  // cycle, and the DMA read waits.
+  task automatic directed_last_slot();
+    int     held;
+    longint head_at;
+    p2_mode       = P2_HOLD_ALL;
+    hold_until    = cycle + 200;
+    offer_percent = 100;
+    port_percent  = 100;
+    rsp_spread    = 2;
+    for (int k = 0; k < WAIT_N - 1; k++) begin
+      make_request(DREQ_RD, k % (LINE_N - 2));
+      repeat (2) next_cycle();
+    end
+    repeat (10) next_cycle();
+    if (buffer.size() != WAIT_N - 1) begin
+      fail($sformatf("last slot: %0d slots held, expected %0d", buffer.size(), WAIT_N - 1));
+    end
+    p2_mode = P2_LEAVE;
+    held = cov_dma_held_slots;
+    make_request(DREQ_RD, LINE_N - 1);
+    head_at = cycle + 2;
+    record_entries = 1'b1;
+    req_entries.delete();
+    dma_entries.delete();
+    next_cycle();
+    make_dma(1'b0, 0, LINE_N - 2);
+    repeat (6) next_cycle();
+    record_entries = 1'b0;
+    if (req_entries.size() != 1 || req_entries[0] != head_at) begin
+      fail($sformatf(
+           "last slot: L1 read at the head in cycle %0d entered P0 in %0d",
+           head_at,
+           req_entries.size() > 0 ? req_entries[0] : -1
+           ));
+    end
+    if (cov_dma_held_slots == held || (dma_entries.size() > 0 && dma_entries[0] <= head_at)) begin
+      fail("last slot: the DMA read was not held back for the free slots");
+    end
+    settle("last slot", 1000);
+    drain("last slot");
+    port_percent = 80;
+    rsp_spread   = 24;
+  endtask
+
+  // Partial writes park at the write cap for 40 cycles with no direct traffic, so
+  // their offer builds no urgency. Then an L1 read reaches the head while a fill takes P0, in
+  // turn at each of the cycles around the release of the parked writes. No DMA operation may
+  // enter ahead of the read after its first cycle.
+  task automatic directed_parked_cap();
+    longint head_at;
+    int     reached;
+    reached = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      p2_mode       = P2_HOLD_DMA;
+      hold_until    = cycle + 60;
+      offer_percent = 100;
+      port_percent  = 100;
+      rsp_spread    = 2;
+      for (int k = 0; k < DMA_WR_WAIT_MAX + 1; k++) make_dma(1'b1, 0, k % LINE_N);
+      repeat (40) next_cycle();
+      if (m_wr_wait != 0 || dreq_ready !== 1'b1) fail("parked cap: the offer built up urgency");
+      p2_mode = P2_LEAVE;
+      while (cycle < hold_until + offset) next_cycle();
+      make_fill();
+      fill_q[$].line = pool_line(LINE_N - 1);
+      make_request(DREQ_RD, LINE_N - 2);
+      head_at = cycle + 2;
+      record_entries = 1'b1;
+      req_entries.delete();
+      dma_entries.delete();
+      repeat (8) next_cycle();
+      record_entries = 1'b0;
+      if (req_entries.size() != 1) begin
+        fail("parked cap: L1 read did not enter P0");
+      end else begin
+        foreach (dma_entries[k]) begin
+          if (dma_entries[k] > head_at && dma_entries[k] < req_entries[0]) begin
+            fail($sformatf(
+                 "parked cap: DMA entered in cycle %0d ahead of the read at the head in %0d",
+                 dma_entries[k],
+                 head_at
+                 ));
+          end
+        end
+        if (req_entries[0] - head_at > 2) begin
+          fail($sformatf(
+               "parked cap: L1 read entered P0 %0d cycles after reaching the head",
+               req_entries[0] - head_at
+               ));
+        end
+      end
+      if (dma_entries.size() > 0) reached++;
+      settle("parked cap", 2000);
+      drain("parked cap");
+    end
+    if (reached == 0) fail("parked cap: no DMA operation entered beside the read");
+    port_percent = 80;
+    rsp_spread   = 24;
   endtask
 
   task automatic run_traffic(int requests);
@@ -2384,7 +2794,6 @@ module tb_fel_ingress;
     dma_line_base      = 0;
     dma_line_n         = LINE_N;
     reads_only         = 1'b0;
-    latency_check      = 1'b0;
     head_clean         = 1'b0;
     head_since         = 0;
     p2_mode            = P2_RANDOM;
@@ -2393,6 +2802,9 @@ module tb_fel_ingress;
     rate_dma_wr        = 10;
     full_write_percent = 50;
     offer_percent      = 80;
+    port_percent       = 80;
+    rsp_spread         = 24;
+    max_close_to_take  = 0;
     max_rd_count       = 0;
     max_wr_count       = 0;
     max_dma_count      = 0;
@@ -2488,6 +2900,10 @@ module tb_fel_ingress;
     directed_caps(1'b1);
     directed_latency(3000);
     directed_patience(1500);
+    directed_reserved_pattern();
+    directed_partial_neighbours();
+    directed_last_slot();
+    directed_parked_cap();
     p2_mode       = P2_RANDOM;
     offer_percent = 80;
 
@@ -2527,6 +2943,10 @@ module tb_fel_ingress;
         cov_dma_fenced, cov_maint_behind_dma);
     $display("MEASURED ingress: most DMA reads %0d, writes %0d, DMA operations %0d in wait slots",
              max_rd_count, max_wr_count, max_dma_count);
+    $display("coverage: RMWs behind a partial DMA write %0d, DMA held for free slots %0d",
+             cov_rmw_after_partial, cov_dma_held_slots);
+    $display("coverage: cycles with the request port closed %0d, between two flits %0d",
+             cov_port_closed, cov_closed_mid_write);
     $display("MEASURED ingress: direct read head to P0 beside DMA at most %0d cycles (%0d at two)",
              max_head_latency, cov_head_latency_two);
 
@@ -2575,6 +2995,9 @@ module tb_fel_ingress;
     if (cov_dma_fenced == 0)
       fail("no partial DMA write was offered while a flush operation waited");
     if (cov_maint_behind_dma == 0) fail("no DMA offer was taken while maintenance waited");
+    if (cov_rmw_after_partial == 0) fail("no RMW waited behind a partial DMA write");
+    if (cov_dma_held_slots == 0) fail("no DMA offer was held for want of two free slots");
+    if (cov_closed_mid_write == 0) fail("the request port never closed between two flits");
     if (cov_head_latency_two == 0) fail("no direct read at the head lost two cycles beside DMA");
     if (cov_way_wait_longest < RMW_WAVE_GAP + 2) begin
       fail("no set-and-way replay waited past the same-line window for its set");
