@@ -1029,7 +1029,9 @@ wait slot is free. A head without either cannot enter P0, so it holds no
 DMA operation back. A DMA operation also needs a free wait slot, like any new
 operation. The ingress takes the head's first cycle, the reserved cycles,
 the count of free slots and the last read-modify-writes from registers,
-which keeps the rules off the grant path.
+which keeps the rules off the grant path. The free slots are counted as in
+the cycle before, less a slot given out in it, so a freed slot is seen a
+cycle late.
 
 A direct read at the head then loses at most two of its first three
 cycles, a DMA operation and a fill, or a fill and a cycle reserved by a DMA
@@ -1057,9 +1059,11 @@ under a steady direct stream it gets about every other position. Direct
 traffic still must not starve the port, so each DMA offer, and the oldest
 woken DMA operation, counts the cycles in which it is below its caps and a
 ready direct request holds the head while it does not enter. The count stops
-while the head is empty and restarts when the operation enters P0. When it
-reaches ``MAINT_PATIENCE`` (32), the ingress stops taking direct request
-flits at its port until the operation has entered P0. The operation keeps
+while the head is empty and restarts when the operation enters P0. A woken
+operation counts only while it is the oldest woken waiter, and its count
+holds while a direct waiter is ahead of it. When a count reaches
+``MAINT_PATIENCE`` (32), the ingress stops taking direct request flits at
+its port until the operation has entered P0. The operation keeps
 all four rules, and enters as soon as the requests already taken have
 entered P0 or are no longer ready. So the hit latency of a read already
 taken is kept, and a read that finds the port closed has not yet been
