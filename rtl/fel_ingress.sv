@@ -125,6 +125,11 @@ module fel_ingress
   if (DMA_RD_WAIT_MAX > DMA_WAIT_MAX || DMA_WR_WAIT_MAX > DMA_WAIT_MAX) begin : g_bad_dma_kind
     $error("fel_ingress: a DMA kind's cap is above DMA_WAIT_MAX");
   end
+  // Each kind leaves two DMA slots to the other, except in the reduced builds of the proofs
+  if (DMA_WAIT_MAX > 2 && (DMA_RD_WAIT_MAX > DMA_WAIT_MAX - 2 || DMA_WR_WAIT_MAX > DMA_WAIT_MAX - 2))
+  begin : g_bad_dma_share
+    $error("fel_ingress: a DMA kind's cap leaves fewer than two slots to the other kind");
+  end
   if (DMA_RD_WAIT_MAX == 0 || DMA_WR_WAIT_MAX == 0) begin : g_bad_dma_zero
     $error("fel_ingress: a DMA kind's cap is zero");
   end
