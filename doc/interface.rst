@@ -1671,7 +1671,9 @@ In every cycle in which ``i_rst_n`` is low, and during the array clear,
 ``o_drsp_valid``, ``o_creq_valid`` and every AXI valid are low. So are
 ``o_dma_awready``, ``o_dma_wready``, ``o_dma_arready``, ``o_dma_bvalid`` and
 ``o_dma_rvalid``, and the DMA port takes no transfer until the clear is
-done. This holds
+done. ``o_dma_arready`` and ``o_dma_awready`` rise in the first cycle after
+the clear, together with ``o_cack_ready`` and ``o_clnup_ready``, and
+``o_dreq_ready`` rises one cycle later. This holds
 from the first cycle of reset, before any register has been reset, so no
 port accepts a transfer while the logic behind it is in reset.
 ``o_axi_rready``, ``o_axi_bready`` and ``o_apb_pready`` are low in every

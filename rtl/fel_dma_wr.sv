@@ -201,7 +201,8 @@ module fel_dma_wr
       .o_slverr    (aw_slverr)
   );
 
-  assign aw_take = i_dma_awvalid && awready_r;
+  // AWREADY opens with the array clear, in the same cycle as ARREADY
+  assign aw_take = i_dma_awvalid && o_dma_awready;
   assign alloc   = aw_take ? slot_bit(alloc_slot_r) : '0;
 
   always_comb begin
@@ -352,7 +353,7 @@ module fel_dma_wr
       hold_r       <= '0;
       older_r      <= '0;
       after_r      <= '0;
-      awready_r    <= 1'b0;
+      awready_r    <= 1'b1;
       alloc_slot_r <= '0;
       wq_head_r    <= '0;
       wq_tail_r    <= '0;
@@ -374,7 +375,7 @@ module fel_dma_wr
       hold_r       <= hold_nxt;
       older_r      <= older_nxt;
       after_r      <= after_nxt;
-      awready_r    <= i_ready && (free_nxt != '0);
+      awready_r    <= free_nxt != '0;
       alloc_slot_r <= lowest(free_nxt);
       wq_count_r   <= wq_count_nxt;
       wready_r     <= i_ready && (wq_count_nxt != '0);
@@ -449,7 +450,7 @@ module fel_dma_wr
   // ---------------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------------
-  assign o_dma_awready = awready_r;
+  assign o_dma_awready = awready_r && i_ready;
   assign o_dma_wready  = wready_r;
   assign o_dma_bvalid  = bvalid_r;
   assign o_dma_bid     = bq_id_r[bq_head_r];
@@ -489,10 +490,14 @@ module fel_dma_wr
   ))
   else $error("fel_dma_wr: offer withdrawn or changed before the ingress took it");
 
+  a_aw_quiet_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ready |-> !o_dma_awready)
+  else $error("fel_dma_wr: AW taken before the array clear");
+
   a_quiet_until_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
       i_ready
-  ) |-> !o_dma_awready && !o_dma_wready && !o_dma_bvalid)
+  ) |-> !o_dma_wready && !o_dma_bvalid)
   else $error("fel_dma_wr: a DMA channel active before the array clear");
 
   // Queues

@@ -608,14 +608,16 @@ module tb_fel_dma_wr;
       fail("unknown handshake output");
     end
 
-    // AWREADY exactly while a slot is free by the release rule, once the array is clear
+    // AWREADY exactly while a slot is free by the release rule, from the first cycle the array is
+    // clear, like ARREADY
     in_use = slots_in_use(cycle);
     if (in_use == int'(SLOTS)) cover_slots_full++;
     if (awready && in_use >= int'(SLOTS)) fail("AWREADY with every slot in use");
-    if (ready_seen && !awready && in_use < int'(SLOTS)) begin
+    if (ready && !awready && in_use < int'(SLOTS)) begin
       fail($sformatf("AWREADY low with %0d of %0d slots in use", in_use, SLOTS));
     end
-    if (!ready_seen && (awready || wready || bvalid)) begin
+    if (!ready && awready) fail("AWREADY before the array clear");
+    if (!ready_seen && (wready || bvalid)) begin
       fail("a DMA channel active before the array clear");
     end
 
