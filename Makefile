@@ -13,7 +13,7 @@ include tools/tools.mk
 include tools/pnr.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-units test test-open coverage elab model synth mutants formal clean
+.PHONY: all lint lint-verilator lint-slang lint-units test test-open coverage elab model synth mutants mutant-equivalence formal clean
 
 all: lint elab test
 
@@ -121,7 +121,14 @@ synth:
 # Deliberate one-line faults, each run on a copy of the RTL against its test
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --tests dv/mutants/tests.txt \
-	  --waived dv/mutants/waived.txt --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300
+	  --waived dv/mutants/waived.txt --equivalent dv/mutants/equivalent.txt \
+	  --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300
+
+# The proofs of the survivors listed as equivalent, with Yosys's equivalence passes, outside CI
+# (about ten minutes each)
+mutant-equivalence:
+	python3 scripts/mutants.py prove --table dv/mutants/table.tsv --equivalent dv/mutants/equivalent.txt \
+	  --rtl-list $(RTL_LIST) --out $(BUILD)/mutant_equivalence
 
 # Release flow, outside CI: synthesis, layout at both corners, its figures, equivalence of the
 # routed netlist and the gate-level test. Each stage's wall time goes to $(BUILD)/pnr/times.txt.

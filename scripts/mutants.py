@@ -200,6 +200,7 @@ def run(args):
             words = line.split("#", 1)[0].split(None, 1)
             if words:
                 waived[words[0]] = words[1].strip()
+    equivalent = read_equivalent(args.equivalent) if args.equivalent else {}
     selected = [row for row in rows if enabled is None or row["unit"] in enabled]
     killed = survived = 0
     failures = []
@@ -209,6 +210,8 @@ def run(args):
                 killed += 1
             elif state == "SURVIVED" and row["id"] in waived:
                 state = "survived, waived: " + waived[row["id"]]
+            elif state == "SURVIVED" and row["id"] in equivalent:
+                state = "survived, proved equivalent by make mutant-equivalence: " + equivalent[row["id"]][1]
             else:
                 failures.append(row["id"])
                 survived += state == "SURVIVED"
@@ -216,6 +219,49 @@ def run(args):
     print(f"mutants: {killed} killed, {survived} survived, {len(failures) - survived} without verdict")
     print(f"{killed} passed, {len(failures)} failed")
     return 1 if failures else 0
+
+
+def read_equivalent(path):
+    """Mutant id, the register it changes, and the reason, per line."""
+    equivalent = {}
+    for line in open(path):
+        words = line.split("#", 1)[0].split(None, 2)
+        if words:
+            equivalent[words[0]] = (words[1], words[2].strip())
+    return equivalent
+
+
+def prove(args):
+    """Prove each listed survivor equal to the RTL at every signal but the register it changes."""
+    rows = {row["id"]: row for row in csv.DictReader(
+        filter(lambda l: not l.startswith("#"), open(args.table)), delimiter="\t")}
+    files = [line.strip() for line in open(args.rtl_list) if line.strip().startswith("rtl/")]
+    os.makedirs(args.out, exist_ok=True)
+    failed = 0
+    for mutant, (register, _) in read_equivalent(args.equivalent).items():
+        row = rows[mutant]
+        text = open(row["file"]).read().split("\n")
+        places = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(places) != 1:
+            print(f"{mutant}: its line is not found once in {row['file']}")
+            failed += 1
+            continue
+        text[places[0]] = text[places[0]].replace(row["old"], row["new"])
+        module = re.search(r"^module (\w+)", "\n".join(text), re.M).group(1)
+        copy = os.path.join(args.out, mutant + ".sv")
+        open(copy, "w").write(re.sub(r"^module " + module + r"\b", "module " + module + "_mutant",
+                                     "\n".join(text), count=1, flags=re.M))
+        open(os.path.join(args.out, mutant + ".blacklist"), "w").write(register + "\n")
+        script = (f"read_slang {' '.join(files)} {copy} -DSYNTHESIS --top {module} --top {module}_mutant; "
+                  f"proc; setattr -mod -unset top; flatten {module} {module}_mutant; "
+                  f"opt_clean {module} {module}_mutant; async2sync; "
+                  f"equiv_make -blacklist {args.out}/{mutant}.blacklist {module} {module}_mutant equiv; "
+                  f"hierarchy -top equiv; equiv_simple -seq 3; equiv_induct -seq 3; equiv_status -assert")
+        log, code, _ = run_capped(["yosys", "-q", "-p", script], cwd=".", timeout=args.timeout)
+        open(os.path.join(args.out, mutant + ".log"), "w").write(log)
+        print(f"{mutant} {'proved equivalent' if code == 0 else 'NOT PROVED, see ' + args.out}", flush=True)
+        failed += code != 0
+    return 1 if failed else 0
 
 
 def main():
@@ -233,11 +279,18 @@ def main():
     run_parser.add_argument("--command", required=True)
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--waived", help="mutant id and the reason it may survive, per line")
+    run_parser.add_argument("--equivalent", help="mutant id, register and reason of a proved survivor")
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--table", required=True)
+    prove_parser.add_argument("--equivalent", required=True)
+    prove_parser.add_argument("--rtl-list", required=True)
+    prove_parser.add_argument("--out", required=True)
+    prove_parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
-    return draw(args) if args.step == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.step](args)
 
 
 if __name__ == "__main__":
