@@ -237,15 +237,12 @@ def prove(args):
         filter(lambda l: not l.startswith("#"), open(args.table)), delimiter="\t")}
     files = [line.strip() for line in open(args.rtl_list) if line.strip().startswith("rtl/")]
     os.makedirs(args.out, exist_ok=True)
-    failed = 0
-    for mutant, (register, _) in read_equivalent(args.equivalent).items():
+    def one(mutant, register):
         row = rows[mutant]
         text = open(row["file"]).read().split("\n")
         places = [i for i, line in enumerate(text) if line.strip() == row["old"]]
         if len(places) != 1:
-            print(f"{mutant}: its line is not found once in {row['file']}")
-            failed += 1
-            continue
+            return mutant, f"NOT PROVED, its line is not found once in {row['file']}"
         text[places[0]] = text[places[0]].replace(row["old"], row["new"])
         module = re.search(r"^module (\w+)", "\n".join(text), re.M).group(1)
         copy = os.path.join(args.out, mutant + ".sv")
@@ -259,8 +256,14 @@ def prove(args):
                   f"hierarchy -top equiv; equiv_simple -seq 3; equiv_induct -seq 3; equiv_status -assert")
         log, code, _ = run_capped(["yosys", "-q", "-p", script], cwd=".", timeout=args.timeout)
         open(os.path.join(args.out, mutant + ".log"), "w").write(log)
-        print(f"{mutant} {'proved equivalent' if code == 0 else 'NOT PROVED, see ' + args.out}", flush=True)
-        failed += code != 0
+        return mutant, "proved equivalent" if code == 0 else "NOT PROVED, see " + args.out
+
+    listed = read_equivalent(args.equivalent)
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(listed) or 1) as pool:
+        for mutant, state in pool.map(lambda item: one(item[0], item[1][0]), listed.items()):
+            print(f"{mutant} {state}", flush=True)
+            failed += state != "proved equivalent"
     return 1 if failed else 0
 
 
