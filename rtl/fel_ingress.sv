@@ -187,7 +187,10 @@ module fel_ingress
     return err;
   endfunction
 
-  // Array clear gate, also closed in a reset cycle
+  // Array clear gate. The reset itself is left out of the gate and of the queue's push, and only
+  // closes the request port and the issue into P0. A reset input on the queue's wide write enable
+  // missed the clock after the layout's hold repair, and a push in a reset cycle is harmless,
+  // because the queue's count is reset in that cycle.
   logic run_r;
   logic run;
 
@@ -199,7 +202,7 @@ module fel_ingress
     end
   end
 
-  assign run = run_r && i_rst_n;
+  assign run = run_r;
 
   // Request from one flit
   req_t flit_req;
@@ -238,8 +241,11 @@ module fel_ingress
   // Closed while a DMA operation has waited out its patience
   logic dreq_closed_r;
 
-  assign o_dreq_ready = run && !dreq_full && !dreq_closed_r;
-  assign dreq_fire    = i_dreq_valid && o_dreq_ready;
+  logic dreq_open;
+
+  assign dreq_open    = run && !dreq_full && !dreq_closed_r;
+  assign o_dreq_ready = dreq_open && i_rst_n;
+  assign dreq_fire    = i_dreq_valid && dreq_open;
   assign dreq_push    = dreq_fire && (first_valid_r || i_dreq_flit.last);
 
   always_ff @(posedge i_clk) begin
@@ -780,7 +786,7 @@ module fel_ingress
   // Operation into P0
   always_comb begin
     o_op       = '0;
-    o_op_valid = grant_fill || grant_clnup || grant_replay || grant_new;
+    o_op_valid = (grant_fill || grant_clnup || grant_replay || grant_new) && i_rst_n;
     if (grant_fill) begin
       o_op.kind     = OPK_FILL;
       o_op.req.line = i_fill.line;
