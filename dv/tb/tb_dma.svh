@@ -49,7 +49,7 @@ class tb_dma;
   int unsigned w_before_aw;
 
   // Reads taken and accepted writes answered in the cycle that ended, for the environment
-  tb_dma_burst ar_taken[$];
+  tb_dma_burst r_answered[$];
   tb_dma_burst b_answered[$];
 
   function new(tb_cfg cfg, tb_rng rng, tb_ref_model ref_model);
@@ -155,7 +155,7 @@ class tb_dma;
   function bit sample (dut_out_t s, longint now);
     bit moved = 0;
     this.now = now;
-    ar_taken.delete();
+    r_answered.delete();
     b_answered.delete();
     check_held(s);
 
@@ -164,7 +164,6 @@ class tb_dma;
       tb_dma_burst burst = ar_queue.pop_front();
       burst.addr_cycle = now;
       reads_out[burst.id].push_back(burst);
-      ar_taken.push_back(burst);
       if (burst.refusal != AXI_RESP_OKAY) ref_model.dma_refused(burst);
       ar.valid = 0;
       moved = 1;
@@ -281,6 +280,7 @@ class tb_dma;
                     ));
     end else begin
       reads_done++;
+      r_answered.push_back(burst);
       ref_model.dma_read_done(burst);
     end
   endfunction

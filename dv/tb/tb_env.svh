@@ -1070,12 +1070,12 @@ class tb_env;
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
     foreach (dma.b_answered[i]) check_copies_at_b(dma.b_answered[i]);
-    foreach (dma.ar_taken[i]) begin
-      tb_dma_burst burst = dma.ar_taken[i];
-      if (burst.refusal != AXI_RESP_OKAY) continue;
-      foreach (dram.reads[k]) begin
-        if (dram.reads[k].line == burst.line()) begin
-          cover_hit("DMA read while its line is being fetched");
+    foreach (dma.r_answered[i]) begin
+      tb_dma_burst burst = dma.r_answered[i];
+      foreach (dram.bursts[k]) begin
+        if (dram.bursts[k].line == burst.line() && dram.bursts[k].ar_cycle <= burst.first_r_valid &&
+            dram.bursts[k].last_cycle >= burst.addr_cycle) begin
+          cover_hit("DMA read waiting on a memory read of its line");
           break;
         end
       end
