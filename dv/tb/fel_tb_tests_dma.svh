@@ -731,6 +731,8 @@ endfunction
 // Message passing: a DMA engine writes data lines, then a flag line, with one AWID, while the L1s
 // hold the data lines and spin on the flag. An L1 that sees the new flag must then read the new
 // data. With a second AWID for the flag there is no order, and only the model's values hold.
+// Coherence requests reach the L1s late, and half the readers poll the flag without keeping it,
+// so a flag performed ahead of the data's invalidations would be seen beside old copies.
 task automatic test_dma_message_passing(bit two_ids);
   localparam int unsigned ROUNDS = 5;
   localparam int unsigned READERS = 12;
@@ -739,6 +741,7 @@ task automatic test_dma_message_passing(bit two_ids);
   line_key_t   flag_line = pool_line(91, 1);
   tb_dma_burst flag;
   start(READERS, plus_value("THRESHOLD", 2));
+  for (int r = 0; r < READERS; r++) env.l1s[r].coherence_delay = 30 + 8 * r;
   flag = dma_burst(1, line_addr(flag_line), 1, 3, AXI_BURST_INCR, 0);
   flag.wdata[0] = '0;
   dma_run(flag);
@@ -762,7 +765,7 @@ task automatic test_dma_message_passing(bit two_ids);
         begin
           bit seen = 0;
           for (int spin = 0; spin < SPIN_LIMIT && !seen && tb_log::errors == 0; spin++) begin
-            tb_op poll = load_op(flag_line, 0);
+            tb_op poll = (reader % 2 == 0) ? load_op(flag_line, 0) : readline_op(flag_line);
             run_op(reader, poll);
             seen = poll.value == 64'(expect_round);
           end
@@ -814,6 +817,8 @@ task automatic test_dma_message_passing(bit two_ids);
   $display(
       "MEASURED message passing with %s: %0d readers saw a new flag, %0d data reads after it were old",
       two_ids ? "two AWIDs" : "one AWID", dma_flag_seen, dma_stale_after_flag);
+  if (two_ids && dma_stale_after_flag != 0)
+    env.cover_count["DMA flag of a second AWID seen ahead of its data"] = dma_stale_after_flag;
   tb_log::check(
       dma_flag_seen >= READERS * ROUNDS / 2, $sformatf(
       "only %0d of %0d spinning readers saw their round's flag", dma_flag_seen, READERS * ROUNDS));
@@ -823,10 +828,13 @@ endtask
 // DMA bursts of every legal shape and a few refused ones beside L1s on few lines, with the end
 // checks of the shared random test and every DMA read checked against the model
 task automatic test_dma_random(int unsigned count, int unsigned threshold, int unsigned ops);
-  line_list_t pool = pool_of_sets(100, 2, 5);
+  line_list_t pool = pool_of_sets(100, plus_value("SETS", 2), plus_value("TAGS", 5));
   int unsigned bursts = plus_value("BURSTS", 300);
   longint started;
-  cfg.l1_drop_permille = 2;
+  cfg.l1_drop_permille   = 2;
+  cfg.dma_rready_percent = plus_value("RREADY", 80);
+  cfg.dma_bready_percent = plus_value("BREADY", 80);
+  cfg.dram_latency_max   = plus_value("DRAM", cfg.dram_latency_max);
   start(count, threshold);
   for (int i = 0; i < count; i++) random_program(i, ops, pool, 40, 30, plus_value("ATOMICS", 0));
   started = env.now;
