@@ -1056,3 +1056,42 @@ task automatic test_dma_read_atomic();
            writes.size(), mixed);
   end_checks();
 endtask
+
+// RREADY and BREADY held low stall the DMA port alone: the L1s finish random programs on the same
+// lines while every DMA buffer line waits to answer, and the bursts complete once released
+task automatic test_dma_backpressure_isolation();
+  line_list_t pool = pool_of_sets(118, 2, 4);
+  tb_dma_burst bursts[$];
+  int unsigned waited = 0;
+  int unsigned owed;
+  cfg.dma_rready_percent = 0;
+  cfg.dma_bready_percent = 0;
+  start(8, 2);
+  for (int i = 0; i < 48; i++) begin
+    bursts.push_back(random_dma_burst(pool[env.rng.below(pool.size())], i % 3 == 0, i % DMA_IDS));
+    env.dma.submit(bursts[i]);
+  end
+  wait_cycles(400);
+  for (int i = 0; i < 8; i++) random_program(i, 150, pool, 40, 30);
+  while (waited < 200000 && tb_log::errors == 0) begin
+    bit busy = 0;
+    foreach (env.l1s[i]) if (!env.l1s[i].idle()) busy = 1;
+    if (!busy) break;
+    wait_cycles(1);
+    waited++;
+  end
+  owed = env.dma.outstanding();
+  $display("MEASURED L1 programs done in %0d cycles with DMA R and B held, %0d bursts owed",
+           waited, owed);
+  tb_log::check(waited < 200000, "L1 programs did not finish while the DMA port was held");
+  tb_log::check(owed != 0 && env.dma.reads_done == 0 && env.dma.writes_done == 0, $sformatf(
+                "DMA port not held as intended: %0d bursts owed, %0d reads and %0d writes answered",
+                owed,
+                env.dma.reads_done,
+                env.dma.writes_done
+                ));
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  dma_wait_all(bursts);
+  end_checks();
+endtask
