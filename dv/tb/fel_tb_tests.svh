@@ -105,6 +105,7 @@ task automatic run_test(string name);
     "test_dma_full_write_install": test_dma_full_write_install();
     "test_dma_read_atomic": test_dma_read_atomic();
     "test_dma_backpressure_isolation": test_dma_backpressure_isolation();
+    "test_dma_flush_range": test_dma_flush_range();
     "test_dma_random":
     test_dma_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
     default: tb_log::error($sformatf("unknown test %s", name));

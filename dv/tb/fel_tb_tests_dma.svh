@@ -1095,3 +1095,69 @@ task automatic test_dma_backpressure_isolation();
   dma_wait_all(bursts);
   end_checks();
 endtask
+
+// Range flush under DMA traffic outside the range. The range's lines are written by DMA, whole and
+// in part, and read by L1s, and every burst to them is answered before START. At FLUSH_DONE
+// memory holds the model's image of every line of the range and no L1 holds a copy.
+bit dma_flush_stop;
+
+task automatic test_dma_flush_range();
+  line_list_t in_range;
+  line_list_t out_of_range = pool_of_sets(130, 3, 4);
+  tb_dma_burst writes[$];
+  int unsigned waited;
+  int unsigned bursts = 0;
+  for (int s = 0; s < 6; s++) begin
+    in_range.push_back(pool_line(140 + 9 * s, 1));
+    in_range.push_back(pool_line(140 + 9 * s, 2));
+  end
+  start(6, 2);
+  foreach (in_range[i]) begin
+    tb_dma_burst write = (i % 2 == 0) ? dma_line_write(
+        in_range[i], i % 4
+    ) : random_dma_burst(
+        in_range[i], 1, i % 4
+    );
+    writes.push_back(write);
+    env.dma.submit(write);
+  end
+  dma_wait_all(writes);
+  foreach (in_range[i]) if (i % 3 == 0) run_op(i % 6, load_op(in_range[i], i % WORDS_PER_LINE));
+  wait_quiet();
+
+  // Traffic out_of_range the range from the DMA port and the L1s, then the flush of tags 1 and 2
+  for (int i = 0; i < 6; i++) random_program(i, 150, out_of_range, 40, 30);
+  dma_flush_stop = 0;
+  fork
+    while (!dma_flush_stop && tb_log::errors == 0) begin
+      tb_dma_burst burst;
+      burst = random_dma_burst(
+          out_of_range[env.rng.below(
+              out_of_range.size()
+          )],
+          env.rng.chance(
+              50
+          ),
+          env.rng.below(
+              DMA_IDS)
+      );
+      if (env.dma.outstanding() < 8) begin
+        env.dma.submit(burst);
+        bursts++;
+      end
+      wait_cycles(1 + env.rng.below(12));
+    end
+  join_none
+  wait_cycles(300);
+  write_flush_range(line_addr(make_line(1, 0, 0)), line_addr(make_line(2, SETS - 1, '1)));
+  apb_write(REG_FLUSH_CTRL, 3);
+  wait_flush_done(waited, 1);
+  check_flushed("DMA-written line of the range at FLUSH_DONE", in_range);
+  dma_flush_stop = 1;
+  wait fork;
+  $display("MEASURED range flush beside DMA traffic: done %0d cycles after START, %0d bursts sent",
+           waited, bursts);
+  run_programs();
+  check_not_cached(in_range);
+  end_checks();
+endtask
