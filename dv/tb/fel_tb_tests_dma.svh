@@ -831,10 +831,11 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
   line_list_t pool = pool_of_sets(100, plus_value("SETS", 2), plus_value("TAGS", 5));
   int unsigned bursts = plus_value("BURSTS", 300);
   longint started;
-  cfg.l1_drop_permille   = 2;
+  cfg.l1_drop_permille = 2;
   cfg.dma_rready_percent = plus_value("RREADY", 80);
   cfg.dma_bready_percent = plus_value("BREADY", 80);
-  cfg.dram_latency_max   = plus_value("DRAM", cfg.dram_latency_max);
+  cfg.dram_latency_max = plus_value("DRAM", cfg.dram_latency_max);
+  cfg.rresp_error_percent = plus_value("RERR", 0);
   start(count, threshold);
   for (int i = 0; i < count; i++) random_program(i, ops, pool, 40, 30, plus_value("ATOMICS", 0));
   started = env.now;
@@ -861,9 +862,10 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
   run_programs();
   $display("MEASURED %0d L1s and DMA, threshold %0d: %0d operations and %0d bursts in %0d cycles",
            count, threshold, count * ops, bursts, env.now - started);
-  $display("DMA: %0d reads checked, %0d writes, %0d refusals, %0d R beats, %0d W beats",
-           env.ref_model.dma_reads_checked, env.dma.writes_done, env.dma.refused_done,
-           env.dma.r_beats, env.dma.w_beats);
+  $display(
+      "DMA: %0d reads checked (%0d SLVERR beats), %0d writes, %0d refusals, %0d R beats, %0d W beats",
+      env.ref_model.dma_reads_checked, env.dma.slverr_beats, env.dma.writes_done,
+      env.dma.refused_done, env.dma.r_beats, env.dma.w_beats);
   env.print_histogram();
   check_dma_err_registers("after random traffic");
   end_checks();

@@ -47,6 +47,7 @@ class tb_dma;
   int unsigned r_beats;
   int unsigned w_beats;
   int unsigned w_before_aw;
+  int unsigned slverr_beats;
 
   // Reads taken and accepted writes answered in the cycle that ended, for the environment
   tb_dma_burst r_answered[$];
@@ -280,6 +281,7 @@ class tb_dma;
                     ));
     end else begin
       reads_done++;
+      foreach (burst.rresp[i]) if (burst.rresp[i] == AXI_RESP_SLVERR) slverr_beats++;
       r_answered.push_back(burst);
       ref_model.dma_read_done(burst);
     end
