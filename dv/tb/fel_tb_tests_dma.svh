@@ -1102,13 +1102,13 @@ endtask
 // in part, and read by L1s, and every burst to them is answered before START. At FLUSH_DONE
 // memory holds the model's image of every line of the range and no L1 holds a copy.
 bit dma_flush_stop;
+int unsigned dma_flush_bursts;
 
 task automatic test_dma_flush_range();
   line_list_t in_range;
   line_list_t out_of_range = pool_of_sets(130, 3, 4);
   tb_dma_burst writes[$];
   int unsigned waited;
-  int unsigned bursts = 0;
   for (int s = 0; s < 6; s++) begin
     in_range.push_back(pool_line(140 + 9 * s, 1));
     in_range.push_back(pool_line(140 + 9 * s, 2));
@@ -1129,7 +1129,8 @@ task automatic test_dma_flush_range();
 
   // Traffic out_of_range the range from the DMA port and the L1s, then the flush of tags 1 and 2
   for (int i = 0; i < 6; i++) random_program(i, 150, out_of_range, 40, 30);
-  dma_flush_stop = 0;
+  dma_flush_stop   = 0;
+  dma_flush_bursts = 0;
   fork
     while (!dma_flush_stop && tb_log::errors == 0) begin
       tb_dma_burst burst;
@@ -1145,7 +1146,7 @@ task automatic test_dma_flush_range();
       );
       if (env.dma.outstanding() < 8) begin
         env.dma.submit(burst);
-        bursts++;
+        dma_flush_bursts++;
       end
       wait_cycles(1 + env.rng.below(12));
     end
@@ -1158,7 +1159,7 @@ task automatic test_dma_flush_range();
   dma_flush_stop = 1;
   wait fork;
   $display("MEASURED range flush beside DMA traffic: done %0d cycles after START, %0d bursts sent",
-           waited, bursts);
+           waited, dma_flush_bursts);
   run_programs();
   check_not_cached(in_range);
   end_checks();
