@@ -830,6 +830,9 @@ endtask
 task automatic test_dma_random(int unsigned count, int unsigned threshold, int unsigned ops);
   line_list_t pool = pool_of_sets(100, plus_value("SETS", 2), plus_value("TAGS", 5));
   int unsigned bursts = plus_value("BURSTS", 300);
+  int unsigned limit = plus_value("DMA_OUT", 12);
+  int unsigned gap = plus_value("DMA_GAP", 20);
+  int unsigned write_percent = plus_value("DMA_WRITES", 50);
   longint started;
   cfg.l1_drop_permille = 2;
   cfg.dma_rready_percent = plus_value("RREADY", 80);
@@ -843,18 +846,18 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
     begin
       for (int i = 0; i < bursts && tb_log::errors == 0; i++) begin
         line_key_t line = pool[env.rng.below(pool.size())];
-        bit write = env.rng.chance(50);
+        bit write = env.rng.chance(write_percent);
         int unsigned id = env.rng.below(DMA_IDS);
         tb_dma_burst burst;
         bit [1:0] expected;
-        while (env.dma.outstanding() + env.dma.ar_queue.size() + env.dma.aw_queue.size() >= 12 &&
+        while (env.dma.outstanding() + env.dma.ar_queue.size() + env.dma.aw_queue.size() >= limit &&
                tb_log::errors == 0)
         wait_cycles(1);
         if (env.rng.chance(4))
           burst = refused_burst(env.rng.below(REFUSE_KINDS), line, write, id, expected);
         else burst = random_dma_burst(line, write, id);
         env.dma.submit(burst);
-        wait_cycles(env.rng.below(20));
+        wait_cycles(env.rng.below(gap));
       end
     end
   join_none
@@ -1060,17 +1063,20 @@ task automatic test_dma_read_atomic();
 endtask
 
 // RREADY and BREADY held low stall the DMA port alone: the L1s finish random programs on the same
-// lines while every DMA buffer line waits to answer, and the bursts complete once released
+// lines while every DMA buffer line waits to answer, and the bursts complete once released. More
+// bursts are offered than the buffers hold, and the port takes exactly as many as it has lines.
 task automatic test_dma_backpressure_isolation();
   line_list_t pool = pool_of_sets(118, 2, 4);
   tb_dma_burst bursts[$];
   int unsigned waited = 0;
   int unsigned owed;
+  int unsigned reads_taken = 0;
+  int unsigned writes_taken = 0;
   cfg.dma_rready_percent = 0;
   cfg.dma_bready_percent = 0;
   start(8, 2);
-  for (int i = 0; i < 48; i++) begin
-    bursts.push_back(random_dma_burst(pool[env.rng.below(pool.size())], i % 3 == 0, i % DMA_IDS));
+  for (int i = 0; i < 52; i++) begin
+    bursts.push_back(random_dma_burst(pool[env.rng.below(pool.size())], i % 4 == 0, i % DMA_IDS));
     env.dma.submit(bursts[i]);
   end
   wait_cycles(400);
@@ -1091,6 +1097,18 @@ task automatic test_dma_backpressure_isolation();
                 owed,
                 env.dma.reads_done,
                 env.dma.writes_done
+                ));
+  foreach (bursts[i]) begin
+    if (bursts[i].addr_cycle < 0) continue;
+    if (bursts[i].write) writes_taken++;
+    else reads_taken++;
+  end
+  tb_log::check(reads_taken == DMA_RBUF_N && writes_taken == DMA_WBUF_N, $sformatf(
+                "with R and B held the port took %0d of 39 ARs and %0d of 13 AWs, expected %0d and %0d",
+                reads_taken,
+                writes_taken,
+                DMA_RBUF_N,
+                DMA_WBUF_N
                 ));
   cfg.dma_rready_percent = 100;
   cfg.dma_bready_percent = 100;
