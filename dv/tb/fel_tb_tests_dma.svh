@@ -284,8 +284,18 @@ task automatic test_dma_refused();
                 updates,
                 others
                 ));
-  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line),
-                "a copy of the line was lost to refused bursts");
+  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line), $sformatf(
+                "copies of %h after refused bursts: L1 %0d %0d, L1 %0d %0d, expected both kept",
+                line,
+                env.l1s[0].id,
+                env.l1s[0].holds(
+                    line
+                ),
+                env.l1s[1].id,
+                env.l1s[1].holds(
+                    line
+                )
+                ));
   tb_log::check(env.dram.reads_accepted == reads_before && env.dram.writes_done == writes_before,
                 $sformatf(
                 "refused bursts made %0d memory reads and %0d writes",
@@ -416,7 +426,9 @@ task automatic test_dma_wrap_critical();
 
   // The testbench's address rule against the interface's example
   wrap = dma_burst(0, line_addr(hit_line) | 'h28, 8, 3, AXI_BURST_WRAP, 1);
-  tb_log::check(wrap.check(cfg.slice_id) == AXI_RESP_OKAY, "testbench refuses the WRAP of 8 x 8");
+  tb_log::check(
+      wrap.check(cfg.slice_id) == AXI_RESP_OKAY,
+      "testbench: burst rules refuse the WRAP of 8 x 8 bytes at 0x28, the interface accepts it");
   for (int i = 0; i < 8; i++)
     tb_log::check(
         wrap.beat_addr(i) == (line_addr(hit_line) | expected_offsets[i]) && wrap.active_lanes(i
@@ -713,7 +725,9 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
                     update_cycle,
                     first_inval
                     ));
-    tb_log::check(first_inval >= 0, "DMA write to a line with two copies sent no invalidation");
+    tb_log::check(
+        first_inval >= 0,
+        "DMA write to a line with two copies sent no INVAL or BCAST_INVAL, expected one of them");
     tb_log::check(write.b_valid_cycle > last_answer, $sformatf(
                   "B of %s offered at cycle %0d, before the last answer it waited for at %0d",
                   write.describe(),
@@ -902,8 +916,18 @@ task automatic test_dma_copies_and_reservations();
                 updates,
                 others
                 ));
-  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line),
-                "a copy was lost to DMA reads of its line");
+  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line), $sformatf(
+                "copies of %h after DMA reads: L1 %0d %0d, L1 %0d %0d, expected both kept",
+                line,
+                env.l1s[0].id,
+                env.l1s[0].holds(
+                    line
+                ),
+                env.l1s[1].id,
+                env.l1s[1].holds(
+                    line
+                )
+                ));
 
   // The directory still names exactly the two copies: a store updates those two
   log_start = env.creq_log.size();
@@ -938,8 +962,9 @@ task automatic test_dma_copies_and_reservations();
   end
   sc = atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h5C5C_0002);
   run_op(3, sc);
-  tb_log::check(sc.value[0] == 1,
-                "SC succeeded after a DMA write to its line between it and its LL");
+  tb_log::check(
+      sc.value[0] == 1,
+      "SC answered success after a DMA write to its line between it and its LL, expected failure");
   end_checks();
 endtask
 
@@ -1091,7 +1116,8 @@ task automatic test_dma_backpressure_isolation();
   owed = env.dma.outstanding();
   $display("MEASURED L1 programs done in %0d cycles with DMA R and B held, %0d bursts owed",
            waited, owed);
-  tb_log::check(waited < 200000, "L1 programs did not finish while the DMA port was held");
+  tb_log::check(waited < 200000,
+                "L1 programs not finished after 200000 cycles with the DMA port held, expected them to finish");
   tb_log::check(owed != 0 && env.dma.reads_done == 0 && env.dma.writes_done == 0, $sformatf(
                 "DMA port not held as intended: %0d bursts owed, %0d reads and %0d writes answered",
                 owed,
