@@ -407,6 +407,10 @@ task automatic test_dma_bursts();
   dma_wait_all(bursts);
   wait_quiet();
   check_dma_err_registers("after refused bursts among accepted ones");
+  tb_log::check(env.creq_log.size() == 0, $sformatf(
+                "DMA bursts to lines without copies sent %0d coherence messages, expected none",
+                env.creq_log.size()
+                ));
   $display("burst shapes: %0d DMA reads checked, %0d writes, %0d refusals",
            env.ref_model.dma_reads_checked, env.dma.writes_done, env.dma.refused_done);
   end_checks();
@@ -492,16 +496,18 @@ task automatic test_dma_wrap_critical();
 endtask
 
 // D2: two reads of different ARIDs of one missing line, then a line read as four bursts of one
-// beat with four IDs, as four bursts of one ID, and as five bursts: one memory read each
+// beat with four IDs, as four bursts of one ID, as five bursts, and by two L1 reads beside three
+// DMA reads: one memory read each
 task automatic test_dma_read_merge();
-  line_list_t lines = pool_of_sets(52, 1, 4);
+  line_list_t lines = pool_of_sets(52, 1, 5);
   tb_dma_burst bursts[$];
   cfg.dram_latency_min = 300;
   cfg.dram_latency_max = 300;
   cfg.dma_gap_percent  = 0;
   start(2, 4);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 5; round++) begin
     line_key_t line = lines[round];
+    tb_op loads[$];
     bursts.delete();
     case (round)
       0: begin
@@ -515,17 +521,26 @@ task automatic test_dma_read_merge();
       2:
       for (int k = 0; k < BEATS; k++)
       bursts.push_back(dma_burst(0, line_addr(line) | addr_t'(16 * k), 1, 4, AXI_BURST_INCR, 8));
-      default:
+      3:
       for (int k = 0; k < BEATS + 1; k++)
       bursts.push_back(dma_burst(0, line_addr(line) | addr_t'(12 * k), 1, 2, AXI_BURST_INCR, 9 + k
                        ));
+      default: begin
+        for (int k = 0; k < 3; k++) bursts.push_back(dma_line_read(line, 14 + k % 2));
+        for (int i = 0; i < 2; i++) begin
+          loads.push_back(load_op(line, i));
+          env.l1s[i].workload.push_back(loads[i]);
+        end
+      end
     endcase
     foreach (bursts[i]) env.dma.submit(bursts[i]);
     dma_wait_all(bursts);
+    foreach (loads[i]) wait_op(loads[i]);
     wait_quiet();
     tb_log::check(reads_of(line) == 1, $sformatf(
-                  "%0d DMA reads of missing line %h made %0d memory reads, expected 1",
+                  "%0d DMA reads and %0d L1 reads of missing line %h made %0d memory reads, expected 1",
                   bursts.size(),
+                  loads.size(),
                   line,
                   reads_of(
                       line
