@@ -604,13 +604,14 @@ endtask
 
 // D1: the B of a DMA write to a line with copies leaves only after the last cleanup of its
 // invalidation: INVAL to every pointer in mode 0 whatever the threshold, one BCAST_INVAL in mode
-// 1, never UPDATE. Slow L1 answers make an early B visible.
+// 1, never UPDATE. The write is whole, a random burst, or a burst with no strobe set, which still
+// removes every copy. Slow L1 answers make an early B visible.
 task automatic test_dma_write_invalidates(int unsigned threshold);
   int unsigned counts[5] = '{1, 2, 3, 4, 6};
   start(8, threshold);
   foreach (env.l1s[i]) env.l1s[i].answer_delay = 40 + 25 * i;
   foreach (counts[c]) begin
-    for (int variant = 0; variant < 2; variant++) begin
+    for (int variant = 0; variant < 3; variant++) begin
       line_key_t line = pool_line(70 + c, 1 + variant);
       int unsigned sharers = counts[c];
       bit broadcast = sharers > threshold;
@@ -632,6 +633,7 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
       answer_start = env.answer_log.size();
       if (variant == 0) write = dma_line_write(line, c);
       else write = random_dma_burst(line, 1, c);
+      if (variant == 2) foreach (write.wstrb[i]) write.wstrb[i] = '0;
       dma_run(write);
       wait_quiet();
       messages_since(log_start, line, invals, bcasts, updates, others);
