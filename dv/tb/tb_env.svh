@@ -632,9 +632,17 @@ class tb_env;
       if (flit.op == DRSP_LINE) served_epochs[info.line].push_back(info.epoch);
       if (flit.op inside {DRSP_WACK, DRSP_SC, DRSP_ATOMIC, DRSP_ERROR})
         note_completion(info, flit, valid_since);
+      if (flit.op == DRSP_WACK) note_answered(flit);
       requests.delete(key);
     end
     drsp_net[l1_index[flit.dst]].push(flit, hop() + l1s[l1_index[flit.dst]].response_delay);
+  endfunction
+
+  // The slice's side of a store's WACK, for the DMA reads that go by it
+  function void note_answered(drsp_flit_t flit);
+    tb_l1 l1 = l1s[l1_index[flit.dst]];
+    if (!l1.pending.exists(flit.tid) || l1.pending[flit.tid].write_id < 0) return;
+    ref_model.writes[l1.pending[flit.tid].write_id].answered_cycle = now;
   endfunction
 
   function void full_inval_taken(creq_flit_t flit);
@@ -855,24 +863,13 @@ class tb_env;
     end
   endfunction
 
-  // From a DMA write's B on, every L1 read sees its bytes, so every copy still held then must
-  // carry values that a read issued at the B may return
+  // Copies still held at the B of a DMA write, for the model's check
   function void check_copies_at_b(tb_dma_burst burst);
     line_key_t line = burst.line();
-    foreach (l1s[i]) begin
-      if (!l1s[i].holds(line)) continue;
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        bit [7:0] value = l1s[i].lines[line].data[8*b+:8];
-        if (l1s[i].lines[line].poison[b/8]) continue;
-        if (!ref_model.byte_allowed(line, b, value, now, now)) begin
-          tb_log::error($sformatf(
-                        "L1 %0d holds line %h with byte %0d = %h at the B of %s; allowed among: %s",
-                        l1s[i].id, line, b, value, burst.describe(),
-                        ref_model.byte_choices(line, b)));
-          break;
-        end
-      end
-    end
+    foreach (l1s[i])
+      if (l1s[i].holds(line))
+        ref_model.copy_at_b(burst.describe(), l1s[i].id, line, l1s[i].lines[line].data,
+                            l1s[i].lines[line].poison, now);
   endfunction
 
   function void check_reset_outputs(dut_out_t s);

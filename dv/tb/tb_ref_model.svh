@@ -6,6 +6,9 @@ class tb_write_record;
   int unsigned l1_index;
   line_key_t line;
 
+  // Cycle in which the slice sent the store's WACK, which a DMA read may go by
+  longint answered_cycle = -1;
+
   // DMA writes: the AWID and the bytes of the line written
   bit dma;
   int unsigned dma_id;
@@ -27,6 +30,16 @@ typedef struct packed {
   bit certain;
 } tb_poison_source_t;
 
+// An L1 copy as held at the B of a DMA write to its line
+class tb_copy_snapshot;
+  longint cycle;
+  l1_id_t l1;
+  line_key_t line;
+  line_data_t data;
+  line_poison_t poison;
+  string what;
+endclass
+
 class tb_ref_model;
   tb_dram dram;
 
@@ -45,6 +58,7 @@ class tb_ref_model;
   tb_op unchecked[$];
   tb_op atomics[$];
   tb_dma_burst unchecked_dma[$];
+  tb_copy_snapshot unchecked_copies[$];
 
   // Reservation of each L1 by id: its line and when its LL was answered
   line_key_t reserved_line[int];
@@ -82,6 +96,7 @@ class tb_ref_model;
     unchecked.delete();
     atomics.delete();
     unchecked_dma.delete();
+    unchecked_copies.delete();
     reserved_line.delete();
     reserved_since.delete();
     dma_err_clear();
@@ -136,7 +151,7 @@ class tb_ref_model;
 
   // The latest acked value, or any value whose write was not known complete when the read began
   function bit byte_allowed(line_key_t line, int unsigned index, bit [7:0] value,
-                            longint issue_cycle, longint done_cycle);
+                            longint issue_cycle, longint done_cycle, bit at_slice = 0);
     longint unsigned key = byte_key(line, index);
     bit any_acked = 0;
     tb_byte_write_t entries[$];
@@ -144,7 +159,7 @@ class tb_ref_model;
     if (history.exists(key)) entries = history[key];
     foreach (entries[i]) begin
       tb_write_record w = writes[entries[i].write_id];
-      if (w.acked && w.ack_cycle <= issue_cycle) any_acked = 1;
+      if (known_done(w, issue_cycle, at_slice)) any_acked = 1;
     end
     if (!any_acked && base[line][8*index+:8] == value) return 1;
     foreach (entries[i]) begin
@@ -155,7 +170,7 @@ class tb_ref_model;
       if (w.acked) begin
         foreach (entries[j]) begin
           tb_write_record later = writes[entries[j].write_id];
-          if (later.acked && later.ack_cycle <= issue_cycle && later.issue_cycle > w.ack_cycle) begin
+          if (known_done(later, issue_cycle, at_slice) && later.issue_cycle > w.ack_cycle) begin
             dominated = 1;
             break;
           end
@@ -164,6 +179,13 @@ class tb_ref_model;
       if (!dominated) return 1;
     end
     return 0;
+  endfunction
+
+  // A write is known complete from its acknowledgment at its L1, or for a read seen at the slice's
+  // own ports (a DMA read) from the cycle the slice sent that acknowledgment
+  function bit known_done(tb_write_record w, longint cycle, bit at_slice);
+    if (w.acked && w.ack_cycle <= cycle) return 1;
+    return at_slice && w.answered_cycle >= 0 && w.answered_cycle <= cycle;
   endfunction
 
   // An atomic that read a byte which exactly one allowed write can have left there ran after
@@ -228,11 +250,12 @@ class tb_ref_model;
   endfunction
 
   function bit check_bytes(string what, line_key_t line, int unsigned first, int unsigned count,
-                           bit [511:0] value, longint issue_cycle, longint done_cycle);
+                           bit [511:0] value, longint issue_cycle, longint done_cycle,
+                           bit at_slice = 0);
     for (int b = 0; b < count; b++) begin
       bit [7:0] got = value[8*b+:8];
       bytes_checked++;
-      if (!byte_allowed(line, first + b, got, issue_cycle, done_cycle)) begin
+      if (!byte_allowed(line, first + b, got, issue_cycle, done_cycle, at_slice)) begin
         tb_log::error($sformatf(
                       "%s line %h byte %0d returned %h, issued %0d done %0d; allowed among: %s",
                       what,
@@ -580,6 +603,14 @@ class tb_ref_model;
         i++;
       end
     end
+    for (int i = 0; i < unchecked_copies.size();) begin
+      if (all || unchecked_copies[i].cycle < oldest_atomic) begin
+        check_copy(unchecked_copies[i]);
+        unchecked_copies.delete(i);
+      end else begin
+        i++;
+      end
+    end
   endfunction
 
   // Quiescent value check of a whole line, poisoned words left out
@@ -680,9 +711,39 @@ class tb_ref_model;
                 8,
                 512'(burst.rdata[i] >> (64 * w)),
                 issue,
-                done
+                done,
+                1
             ))
           return;
+      end
+    end
+  endfunction
+
+  // From a DMA write's B on, every L1 read sees its bytes, so a copy still held then may only
+  // carry values that a read issued at the B may return. An atomic's UPDATE can reach a copy before
+  // the atomic answers, so the copy waits for its check like a load.
+  function void copy_at_b(string what, l1_id_t l1, line_key_t line, line_data_t data,
+                          line_poison_t poison, longint cycle);
+    tb_copy_snapshot copy = new();
+    copy.what = what;
+    copy.l1 = l1;
+    copy.line = line;
+    copy.data = data;
+    copy.poison = poison;
+    copy.cycle = cycle;
+    unchecked_copies.push_back(copy);
+  endfunction
+
+  function void check_copy(tb_copy_snapshot copy);
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      bit [7:0] value = copy.data[8*b+:8];
+      if (copy.poison[b/8]) continue;
+      if (!byte_allowed(copy.line, b, value, copy.cycle, copy.cycle)) begin
+        tb_log::error($sformatf(
+                      "L1 %0d holds line %h with byte %0d = %h at the B of %s (cycle %0d); allowed among: %s",
+                      copy.l1, copy.line, b, value, copy.what, copy.cycle,
+                      byte_choices(copy.line, b)));
+        return;
       end
     end
   endfunction
