@@ -106,6 +106,8 @@ task automatic run_test(string name);
     "test_dma_copies_and_reservations": test_dma_copies_and_reservations();
     "test_dma_full_write_install": test_dma_full_write_install();
     "test_dma_read_atomic": test_dma_read_atomic();
+    "test_dma_backpressure_isolation": test_dma_backpressure_isolation();
+    "test_dma_flush_range": test_dma_flush_range();
     "test_dma_random":
     test_dma_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
     "test_dma_read_hit_bandwidth": test_dma_read_hit_bandwidth();

@@ -284,8 +284,18 @@ task automatic test_dma_refused();
                 updates,
                 others
                 ));
-  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line),
-                "a copy of the line was lost to refused bursts");
+  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line), $sformatf(
+                "copies of %h after refused bursts: L1 %0d %0d, L1 %0d %0d, expected both kept",
+                line,
+                env.l1s[0].id,
+                env.l1s[0].holds(
+                    line
+                ),
+                env.l1s[1].id,
+                env.l1s[1].holds(
+                    line
+                )
+                ));
   tb_log::check(env.dram.reads_accepted == reads_before && env.dram.writes_done == writes_before,
                 $sformatf(
                 "refused bursts made %0d memory reads and %0d writes",
@@ -397,6 +407,10 @@ task automatic test_dma_bursts();
   dma_wait_all(bursts);
   wait_quiet();
   check_dma_err_registers("after refused bursts among accepted ones");
+  tb_log::check(env.creq_log.size() == 0, $sformatf(
+                "DMA bursts to lines without copies sent %0d coherence messages, expected none",
+                env.creq_log.size()
+                ));
   $display("burst shapes: %0d DMA reads checked, %0d writes, %0d refusals",
            env.ref_model.dma_reads_checked, env.dma.writes_done, env.dma.refused_done);
   end_checks();
@@ -416,7 +430,9 @@ task automatic test_dma_wrap_critical();
 
   // The testbench's address rule against the interface's example
   wrap = dma_burst(0, line_addr(hit_line) | 'h28, 8, 3, AXI_BURST_WRAP, 1);
-  tb_log::check(wrap.check(cfg.slice_id) == AXI_RESP_OKAY, "testbench refuses the WRAP of 8 x 8");
+  tb_log::check(
+      wrap.check(cfg.slice_id) == AXI_RESP_OKAY,
+      "testbench: burst rules refuse the WRAP of 8 x 8 bytes at 0x28, the interface accepts it");
   for (int i = 0; i < 8; i++)
     tb_log::check(
         wrap.beat_addr(i) == (line_addr(hit_line) | expected_offsets[i]) && wrap.active_lanes(i
@@ -480,16 +496,18 @@ task automatic test_dma_wrap_critical();
 endtask
 
 // D2: two reads of different ARIDs of one missing line, then a line read as four bursts of one
-// beat with four IDs, as four bursts of one ID, and as five bursts: one memory read each
+// beat with four IDs, as four bursts of one ID, as five bursts, and by two L1 reads beside three
+// DMA reads: one memory read each
 task automatic test_dma_read_merge();
-  line_list_t lines = pool_of_sets(52, 1, 4);
+  line_list_t lines = pool_of_sets(52, 1, 5);
   tb_dma_burst bursts[$];
   cfg.dram_latency_min = 300;
   cfg.dram_latency_max = 300;
   cfg.dma_gap_percent  = 0;
   start(2, 4);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 5; round++) begin
     line_key_t line = lines[round];
+    tb_op loads[$];
     bursts.delete();
     case (round)
       0: begin
@@ -503,17 +521,26 @@ task automatic test_dma_read_merge();
       2:
       for (int k = 0; k < BEATS; k++)
       bursts.push_back(dma_burst(0, line_addr(line) | addr_t'(16 * k), 1, 4, AXI_BURST_INCR, 8));
-      default:
+      3:
       for (int k = 0; k < BEATS + 1; k++)
       bursts.push_back(dma_burst(0, line_addr(line) | addr_t'(12 * k), 1, 2, AXI_BURST_INCR, 9 + k
                        ));
+      default: begin
+        for (int k = 0; k < 3; k++) bursts.push_back(dma_line_read(line, 14 + k % 2));
+        for (int i = 0; i < 2; i++) begin
+          loads.push_back(load_op(line, i));
+          env.l1s[i].workload.push_back(loads[i]);
+        end
+      end
     endcase
     foreach (bursts[i]) env.dma.submit(bursts[i]);
     dma_wait_all(bursts);
+    foreach (loads[i]) wait_op(loads[i]);
     wait_quiet();
     tb_log::check(reads_of(line) == 1, $sformatf(
-                  "%0d DMA reads of missing line %h made %0d memory reads, expected 1",
+                  "%0d DMA reads and %0d L1 reads of missing line %h made %0d memory reads, expected 1",
                   bursts.size(),
+                  loads.size(),
                   line,
                   reads_of(
                       line
@@ -577,13 +604,14 @@ endtask
 
 // D1: the B of a DMA write to a line with copies leaves only after the last cleanup of its
 // invalidation: INVAL to every pointer in mode 0 whatever the threshold, one BCAST_INVAL in mode
-// 1, never UPDATE. Slow L1 answers make an early B visible.
+// 1, never UPDATE. The write is whole, a random burst, or a burst with no strobe set, which still
+// removes every copy. Slow L1 answers make an early B visible.
 task automatic test_dma_write_invalidates(int unsigned threshold);
   int unsigned counts[5] = '{1, 2, 3, 4, 6};
   start(8, threshold);
   foreach (env.l1s[i]) env.l1s[i].answer_delay = 40 + 25 * i;
   foreach (counts[c]) begin
-    for (int variant = 0; variant < 2; variant++) begin
+    for (int variant = 0; variant < 3; variant++) begin
       line_key_t line = pool_line(70 + c, 1 + variant);
       int unsigned sharers = counts[c];
       bit broadcast = sharers > threshold;
@@ -605,6 +633,7 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
       answer_start = env.answer_log.size();
       if (variant == 0) write = dma_line_write(line, c);
       else write = random_dma_burst(line, 1, c);
+      if (variant == 2) foreach (write.wstrb[i]) write.wstrb[i] = '0;
       dma_run(write);
       wait_quiet();
       messages_since(log_start, line, invals, bcasts, updates, others);
@@ -713,7 +742,9 @@ task automatic test_dma_write_invalidates(int unsigned threshold);
                     update_cycle,
                     first_inval
                     ));
-    tb_log::check(first_inval >= 0, "DMA write to a line with two copies sent no invalidation");
+    tb_log::check(
+        first_inval >= 0,
+        "DMA write to a line with two copies sent no INVAL or BCAST_INVAL, expected one of them");
     tb_log::check(write.b_valid_cycle > last_answer, $sformatf(
                   "B of %s offered at cycle %0d, before the last answer it waited for at %0d",
                   write.describe(),
@@ -731,6 +762,8 @@ endfunction
 // Message passing: a DMA engine writes data lines, then a flag line, with one AWID, while the L1s
 // hold the data lines and spin on the flag. An L1 that sees the new flag must then read the new
 // data. With a second AWID for the flag there is no order, and only the model's values hold.
+// Coherence requests reach the L1s late, and half the readers poll the flag without keeping it,
+// so a flag performed ahead of the data's invalidations would be seen beside old copies.
 task automatic test_dma_message_passing(bit two_ids);
   localparam int unsigned ROUNDS = 5;
   localparam int unsigned READERS = 12;
@@ -739,6 +772,7 @@ task automatic test_dma_message_passing(bit two_ids);
   line_key_t   flag_line = pool_line(91, 1);
   tb_dma_burst flag;
   start(READERS, plus_value("THRESHOLD", 2));
+  for (int r = 0; r < READERS; r++) env.l1s[r].coherence_delay = 30 + 8 * r;
   flag = dma_burst(1, line_addr(flag_line), 1, 3, AXI_BURST_INCR, 0);
   flag.wdata[0] = '0;
   dma_run(flag);
@@ -762,7 +796,7 @@ task automatic test_dma_message_passing(bit two_ids);
         begin
           bit seen = 0;
           for (int spin = 0; spin < SPIN_LIMIT && !seen && tb_log::errors == 0; spin++) begin
-            tb_op poll = load_op(flag_line, 0);
+            tb_op poll = (reader % 2 == 0) ? load_op(flag_line, 0) : readline_op(flag_line);
             run_op(reader, poll);
             seen = poll.value == 64'(expect_round);
           end
@@ -814,6 +848,8 @@ task automatic test_dma_message_passing(bit two_ids);
   $display(
       "MEASURED message passing with %s: %0d readers saw a new flag, %0d data reads after it were old",
       two_ids ? "two AWIDs" : "one AWID", dma_flag_seen, dma_stale_after_flag);
+  if (two_ids && dma_stale_after_flag != 0)
+    env.cover_count["DMA flag of a second AWID seen ahead of its data"] = dma_stale_after_flag;
   tb_log::check(
       dma_flag_seen >= READERS * ROUNDS / 2, $sformatf(
       "only %0d of %0d spinning readers saw their round's flag", dma_flag_seen, READERS * ROUNDS));
@@ -823,10 +859,17 @@ endtask
 // DMA bursts of every legal shape and a few refused ones beside L1s on few lines, with the end
 // checks of the shared random test and every DMA read checked against the model
 task automatic test_dma_random(int unsigned count, int unsigned threshold, int unsigned ops);
-  line_list_t pool = pool_of_sets(100, 2, 5);
+  line_list_t pool = pool_of_sets(100, plus_value("SETS", 2), plus_value("TAGS", 5));
   int unsigned bursts = plus_value("BURSTS", 300);
+  int unsigned limit = plus_value("DMA_OUT", 12);
+  int unsigned gap = plus_value("DMA_GAP", 20);
+  int unsigned write_percent = plus_value("DMA_WRITES", 50);
   longint started;
   cfg.l1_drop_permille = 2;
+  cfg.dma_rready_percent = plus_value("RREADY", 80);
+  cfg.dma_bready_percent = plus_value("BREADY", 80);
+  cfg.dram_latency_max = plus_value("DRAM", cfg.dram_latency_max);
+  cfg.rresp_error_percent = plus_value("RERR", 0);
   start(count, threshold);
   for (int i = 0; i < count; i++) random_program(i, ops, pool, 40, 30, plus_value("ATOMICS", 0));
   started = env.now;
@@ -834,18 +877,18 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
     begin
       for (int i = 0; i < bursts && tb_log::errors == 0; i++) begin
         line_key_t line = pool[env.rng.below(pool.size())];
-        bit write = env.rng.chance(50);
+        bit write = env.rng.chance(write_percent);
         int unsigned id = env.rng.below(DMA_IDS);
         tb_dma_burst burst;
         bit [1:0] expected;
-        while (env.dma.outstanding() + env.dma.ar_queue.size() + env.dma.aw_queue.size() >= 12 &&
+        while (env.dma.outstanding() + env.dma.ar_queue.size() + env.dma.aw_queue.size() >= limit &&
                tb_log::errors == 0)
         wait_cycles(1);
         if (env.rng.chance(4))
           burst = refused_burst(env.rng.below(REFUSE_KINDS), line, write, id, expected);
         else burst = random_dma_burst(line, write, id);
         env.dma.submit(burst);
-        wait_cycles(env.rng.below(20));
+        wait_cycles(env.rng.below(gap));
       end
     end
   join_none
@@ -853,9 +896,10 @@ task automatic test_dma_random(int unsigned count, int unsigned threshold, int u
   run_programs();
   $display("MEASURED %0d L1s and DMA, threshold %0d: %0d operations and %0d bursts in %0d cycles",
            count, threshold, count * ops, bursts, env.now - started);
-  $display("DMA: %0d reads checked, %0d writes, %0d refusals, %0d R beats, %0d W beats",
-           env.ref_model.dma_reads_checked, env.dma.writes_done, env.dma.refused_done,
-           env.dma.r_beats, env.dma.w_beats);
+  $display(
+      "DMA: %0d reads checked (%0d SLVERR beats), %0d writes, %0d refusals, %0d R beats, %0d W beats",
+      env.ref_model.dma_reads_checked, env.dma.slverr_beats, env.dma.writes_done,
+      env.dma.refused_done, env.dma.r_beats, env.dma.w_beats);
   env.print_histogram();
   check_dma_err_registers("after random traffic");
   end_checks();
@@ -889,8 +933,18 @@ task automatic test_dma_copies_and_reservations();
                 updates,
                 others
                 ));
-  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line),
-                "a copy was lost to DMA reads of its line");
+  tb_log::check(env.l1s[0].holds(line) && env.l1s[1].holds(line), $sformatf(
+                "copies of %h after DMA reads: L1 %0d %0d, L1 %0d %0d, expected both kept",
+                line,
+                env.l1s[0].id,
+                env.l1s[0].holds(
+                    line
+                ),
+                env.l1s[1].id,
+                env.l1s[1].holds(
+                    line
+                )
+                ));
 
   // The directory still names exactly the two copies: a store updates those two
   log_start = env.creq_log.size();
@@ -925,8 +979,9 @@ task automatic test_dma_copies_and_reservations();
   end
   sc = atomic_op(OP_SC, line, 8, 1, AMO_SWAP, 64'h5C5C_0002);
   run_op(3, sc);
-  tb_log::check(sc.value[0] == 1,
-                "SC succeeded after a DMA write to its line between it and its LL");
+  tb_log::check(
+      sc.value[0] == 1,
+      "SC answered success after a DMA write to its line between it and its LL, expected failure");
   end_checks();
 endtask
 
@@ -1046,5 +1101,127 @@ task automatic test_dma_read_atomic();
   end
   $display("whole-line reads: %0d checked against %0d concurrent writes, %0d mixed", reads.size(),
            writes.size(), mixed);
+  end_checks();
+endtask
+
+// RREADY and BREADY held low stall the DMA port alone: the L1s finish random programs on the same
+// lines while every DMA buffer line waits to answer, and the bursts complete once released. More
+// bursts are offered than the buffers hold, and the port takes exactly as many as it has lines.
+task automatic test_dma_backpressure_isolation();
+  line_list_t pool = pool_of_sets(118, 2, 4);
+  tb_dma_burst bursts[$];
+  int unsigned waited = 0;
+  int unsigned owed;
+  int unsigned reads_taken = 0;
+  int unsigned writes_taken = 0;
+  cfg.dma_rready_percent = 0;
+  cfg.dma_bready_percent = 0;
+  start(8, 2);
+  for (int i = 0; i < 52; i++) begin
+    bursts.push_back(random_dma_burst(pool[env.rng.below(pool.size())], i % 4 == 0, i % DMA_IDS));
+    env.dma.submit(bursts[i]);
+  end
+  wait_cycles(400);
+  for (int i = 0; i < 8; i++) random_program(i, 150, pool, 40, 30);
+  while (waited < 200000 && tb_log::errors == 0) begin
+    bit busy = 0;
+    foreach (env.l1s[i]) if (!env.l1s[i].idle()) busy = 1;
+    if (!busy) break;
+    wait_cycles(1);
+    waited++;
+  end
+  owed = env.dma.outstanding();
+  $display("MEASURED L1 programs done in %0d cycles with DMA R and B held, %0d bursts owed",
+           waited, owed);
+  tb_log::check(waited < 200000,
+                "L1 programs not finished after 200000 cycles with the DMA port held, expected them to finish");
+  tb_log::check(owed != 0 && env.dma.reads_done == 0 && env.dma.writes_done == 0, $sformatf(
+                "DMA port not held as intended: %0d bursts owed, %0d reads and %0d writes answered",
+                owed,
+                env.dma.reads_done,
+                env.dma.writes_done
+                ));
+  foreach (bursts[i]) begin
+    if (bursts[i].addr_cycle < 0) continue;
+    if (bursts[i].write) writes_taken++;
+    else reads_taken++;
+  end
+  tb_log::check(reads_taken == DMA_RBUF_N && writes_taken == DMA_WBUF_N, $sformatf(
+                "with R and B held the port took %0d of 39 ARs and %0d of 13 AWs, expected %0d and %0d",
+                reads_taken,
+                writes_taken,
+                DMA_RBUF_N,
+                DMA_WBUF_N
+                ));
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  dma_wait_all(bursts);
+  end_checks();
+endtask
+
+// Range flush under DMA traffic outside the range. The range's lines are written by DMA, whole and
+// in part, and read by L1s, and every burst to them is answered before START. At FLUSH_DONE
+// memory holds the model's image of every line of the range and no L1 holds a copy.
+bit dma_flush_stop;
+int unsigned dma_flush_bursts;
+
+task automatic test_dma_flush_range();
+  line_list_t in_range;
+  line_list_t out_of_range = pool_of_sets(130, 3, 4);
+  tb_dma_burst writes[$];
+  int unsigned waited;
+  for (int s = 0; s < 6; s++) begin
+    in_range.push_back(pool_line(140 + 9 * s, 1));
+    in_range.push_back(pool_line(140 + 9 * s, 2));
+  end
+  start(6, 2);
+  foreach (in_range[i]) begin
+    tb_dma_burst write = (i % 2 == 0) ? dma_line_write(
+        in_range[i], i % 4
+    ) : random_dma_burst(
+        in_range[i], 1, i % 4
+    );
+    writes.push_back(write);
+    env.dma.submit(write);
+  end
+  dma_wait_all(writes);
+  foreach (in_range[i]) if (i % 3 == 0) run_op(i % 6, load_op(in_range[i], i % WORDS_PER_LINE));
+  wait_quiet();
+
+  // Traffic out_of_range the range from the DMA port and the L1s, then the flush of tags 1 and 2
+  for (int i = 0; i < 6; i++) random_program(i, 150, out_of_range, 40, 30);
+  dma_flush_stop   = 0;
+  dma_flush_bursts = 0;
+  fork
+    while (!dma_flush_stop && tb_log::errors == 0) begin
+      tb_dma_burst burst;
+      burst = random_dma_burst(
+          out_of_range[env.rng.below(
+              out_of_range.size()
+          )],
+          env.rng.chance(
+              50
+          ),
+          env.rng.below(
+              DMA_IDS)
+      );
+      if (env.dma.outstanding() < 8) begin
+        env.dma.submit(burst);
+        dma_flush_bursts++;
+      end
+      wait_cycles(1 + env.rng.below(12));
+    end
+  join_none
+  wait_cycles(300);
+  write_flush_range(line_addr(make_line(1, 0, 0)), line_addr(make_line(2, SETS - 1, '1)));
+  apb_write(REG_FLUSH_CTRL, 3);
+  wait_flush_done(waited, 1);
+  check_flushed("DMA-written line of the range at FLUSH_DONE", in_range);
+  dma_flush_stop = 1;
+  wait fork;
+  $display("MEASURED range flush beside DMA traffic: done %0d cycles after START, %0d bursts sent",
+           waited, dma_flush_bursts);
+  run_programs();
+  check_not_cached(in_range);
   end_checks();
 endtask
