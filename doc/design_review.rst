@@ -16,13 +16,13 @@ rule by flush-wait bits, and rows 42 to 46 come from the review of its
 text. Rows 47 to 50 come from the review of the DMA port's plan, and rows
 51 to 55 from a review of the DMA port's text in the interface and design
 documents by a reviewer who had only the requirements and those two
-documents.
+documents. Rows 56 to 59 come from a second review of that text, rows 60
+and 61 from building and testing the DMA units, and rows 62 to 65 from a
+review of the text as the unit designers changed it.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
-the state of the runs they name. The DMA port is not built, so the tests
-of rows 47 to 55 are planned and have not run unless the row says
-otherwise.
+the state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,8 @@ otherwise.
      - message model with a DMA agent at 3/2/2 with the flag line homed in
        a second slice (passes, and fails with a B sent before the last
        cleanup or without the interconnect rule);
-       test_dma_message_passing_two_homes (planned)
+       test_dma_write_invalidates (no B before the last answer);
+       test_dma_message_passing with one and two IDs
    * - 48
      - Two DMA reads (ARID 2 and 5) of one missing line both became
        targets, and the fill had to write beat ``k`` into two slots of a
@@ -477,23 +478,22 @@ otherwise.
      - The read buffer has four beat banks, and bank ``k`` is written when
        data bank ``k`` is read. The fix first allowed one DMA target per
        miss, and row 53 replaced that limit with row-mask writes.
-     - test_dma_two_reads_one_miss (planned)
+     - test_dma_read_merge (two and four DMA reads of one missing line)
    * - 49
      - Four partial DMA writes to missing lines held all four DMA wait slots
        for a memory round trip, so no DMA read could enter P0 and R idled.
      - medium
      - Separate caps for DMA reads and writes, resized by row 53 so that
        each kind's cap leaves two slots of the DMA total to the other kind.
-     - test_dma_parked_caps (planned), with partial writes parked on
-       misses beside read hits of other IDs
+     - test_dma_parked_writes (partial writes parked on misses beside
+       read hits of other IDs)
    * - 50
      - A 64-bit master's WRAP of 8 beats, a whole line critical word first,
        was refused with SLVERR though it stays in the line.
      - medium
      - WRAP of 2, 4, 8 or 16 beats is accepted when length times size is at
        most 64 bytes.
-     - test_dma_wrap8_critical_word (planned), WRAP 8 x 8 bytes at line
-       offset 0x28
+     - test_dma_wrap_critical (WRAP 8 x 8 bytes at line offset 0x28)
    * - 51
      - A refused read never started. The R engine waited for all four beats
        of its slot, and a refused AR never reaches the ingress. ARID 2 sent
@@ -503,8 +503,8 @@ otherwise.
      - A refused read sets all four bank bits of its slot at its AR
        handshake and then starts in its ARID's turn, sending its error on
        every beat.
-     - test_dma_refused_read_order (planned), refused and accepted reads
-       mixed on one ARID and 32 refused reads in a row
+     - dma_rd unit test (40 refused reads in a row on one ARID);
+       test_dma_refused
    * - 52
      - The 8-cycle hit latency broke beside a DMA read-miss stream. An L1
        read accepted in cycle 0 lost cycle 1 to a fill, cycle 2 to a new
@@ -517,9 +517,8 @@ otherwise.
        not when one of the next two cycles is reserved for a write wave.
        Partial DMA writes enter P0 at least three cycles apart. The read
        then loses at most two of its first three cycles.
-     - test_dma_hit_latency_beside_stream (planned), with the read-miss
-       stream and with partial writes; ingress unit test checking the
-       three rules (planned)
+     - test_dma_hit_latency_beside_stream (seven kinds of DMA stream);
+       ingress unit test, which checks the rules in every cycle
    * - 53
      - Parked DMA operations used up their kind's cap. A 64-bit master read
        each missing line as two 32-byte bursts, the second of each line
@@ -532,9 +531,8 @@ otherwise.
        the read buffer's banks take a row mask so one fill serves them all.
        The caps are 8 DMA slots in total and 6 per kind, so four parked
        write misses leave four slots for reads and other writes.
-     - test_dma_parked_caps (planned), half-line read bursts to missing
-       lines at 0.2 lines per cycle and partial write misses beside write
-       hits of other AWIDs
+     - test_dma_read_merge; test_dma_parked_writes;
+       test_dma_read_miss_throughput
    * - 54
      - A flush never finished beside a DMA write-miss stream with dirty
        victims, which keeps about 19 writes pending at all times, because
@@ -543,8 +541,7 @@ otherwise.
      - medium
      - Covered by row 41. A DMA miss's victim takes a pending-write entry
        like any other, and its flush-wait bit follows the same rule.
-     - test_flush_under_miss_stream (passes for direct misses, see row
-       41); the same flush beside a DMA write-miss stream (planned)
+     - test_flush_under_miss_stream; test_dma_flush_under_write_miss_stream
    * - 55
      - Ambiguities in the DMA text: whether DMA turns count grants or
        cycles, AWREADY against the last read of a write slot, the B queue's
@@ -562,9 +559,8 @@ otherwise.
        P3 for a whole-line write, the models as in the design's Models
        section, and the contention test with a DMA master in the
        performance table.
-     - test_dma_contention_latency (planned); message model with DMA
-       (passes); unit tests of the DMA write side and the write-back
-       buffer (planned)
+     - test_dma_contention_latency; message model with DMA; dma_wr unit
+       test
 
    * - 56
      - A fill from the write buffer (an install with an L1 reader and a DMA
@@ -587,7 +583,7 @@ otherwise.
      - Urgency counts only cycles in which a ready direct request holds the
        head, and since row 62 it closes the request port instead of
        overriding the rules.
-     - ingress unit test, the parked-at-cap case
+     - ingress unit test (directed_parked_cap)
    * - 58
      - A scrub entered in cycle -2 and a partial DMA write in cycle -1, so
        cycles 2 and 3 were reserved. An L1 read accepted in cycle 0 lost
@@ -595,7 +591,7 @@ otherwise.
      - medium
      - A partial DMA write enters only when the two cycles before its
        reserved cycle are free (row 63 adds the two after it).
-     - ingress unit test, the scrub-before case
+     - ingress unit test (directed_partial_neighbours)
    * - 59
      - Ambiguities in the DMA text: a refusal reported in the cycle of a
        DMA_ERR_CLEAR, the caps' check against the claim that each kind
@@ -643,7 +639,7 @@ otherwise.
      - The count stops while the head is empty and restarts only when the
        operation enters. At 32 the ingress closes the direct request port
        until the operation has entered, and the operation keeps every rule.
-     - ingress unit test, the write-stream case
+     - ingress unit test (directed_reserved_pattern)
    * - 63
      - A partial DMA write entered in cycle 0 and reserved cycle 4, then a
        scrub entered in cycle 1 and reserved cycle 5. An L1 read at the head
@@ -651,7 +647,7 @@ otherwise.
      - medium
      - No other read-modify-write enters P0 in the two cycles after a
        partial DMA write.
-     - ingress unit test, the scrub-after case
+     - ingress unit test (directed_partial_neighbours)
    * - 64
      - 15 of the 16 wait slots were in use when an L1 read reached the head,
        and a DMA read took the last one in the read's first cycle there. The
@@ -659,7 +655,7 @@ otherwise.
      - medium
      - A DMA operation goes ahead of a ready direct request only while at
        least two wait slots are free.
-     - ingress unit test, the last-slot case
+     - ingress unit test (directed_last_slot)
    * - 65
      - Ambiguities in the changed text: whether a DMA offer needs a free
        wait slot, whether a whole-line write's dirty bit reaches an
