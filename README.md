@@ -115,6 +115,13 @@ specification's target only where the last column says so.
 | Write ack after the last coherence ack (test_write_ack_latency, test_message_counts) | 4 cycles | at most 4 | met |
 | Write ack after a crossing cleanup's P2 (test_crossing_cleanup_latency) | 4 cycles after the cleanup | at most 4 after its P2 | met |
 | Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 489 cycles | at most 4,000 | met |
+| DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
+| DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
+| DMA line writes hitting lines without copies, one AWID (test_dma_write_hit_throughput, seed 142) | 0.200 lines per cycle | at least 0.15 | met |
+| DMA line writes hitting lines without copies, four AWIDs, W beats busy (test_dma_write_hit_throughput, seed 143) | 100% | at least 90% | met |
+| DMA line writes all missing, four AWIDs (test_dma_write_miss_throughput) | 0.250 lines per cycle, no memory read | at least 0.2, no AR | met |
+| L1 hit, first beat after acceptance, beside seven kinds of DMA stream (test_dma_hit_latency_beside_stream) | at most 8 cycles (8 beside read misses, write misses, partial writes and mixed traffic) | at most 8 | met |
+| Worst request, contention test with a DMA master (test_dma_contention_latency) | L1 request 475 cycles, DMA read 487 and DMA write 878 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
@@ -159,6 +166,8 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 49 s | no error, no deadlock |
 | Message model, 3/3/3 with evictions | 2,551,799 | 182 s | no error, no deadlock |
 | Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
+| Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 41 s | no error, no deadlock, message passing holds |
+| Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 35 s | no error, no deadlock, message passing holds |
 | Pipeline model, three live requests | 1,724,600 | 113 s | no error, no deadlock |
 | Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
