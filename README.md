@@ -288,7 +288,39 @@ Targets and checks not met:
   tracker while the walk passes its set, test_flush_writeback_chain keeps four write-backs of one line of the range in
   series past the walk's last write-back, and test_flush_error_b answers SLVERR to two write-backs the flush waits for.
 
+- The DMA read buffer (32 lines in four beat banks, 16,640 bits with the poison bits) is built of flip-flops and not
+  of SRAM macros, because a fill writes each beat into the rows of up to four DMA reads at once, which a macro's one
+  write port cannot take. The write buffer's banks (8 rows of 128 bits each) sit behind the RAM wrapper but are
+  below its macro threshold, so they are flip-flops too. Both buffers therefore add about 28,000 registers to the
+  slice (make synth), where the plan had them in macros.
+- The slice's formal jobs tie the DMA port off. The exactly-once accounting of DMA operations is proved unit by unit
+  only: every taken DMA offer reaches a wait slot once (ingress_kind), every DMA operation leaving P2 is served,
+  performed or installed once (pipe_kind), every DMA target of a miss is answered once in its fill's row mask and
+  every install filled once (mshr_kind), and a DMA write's invalidation hands its B over once (coh_kind). The two DMA
+  units themselves have no proof; their per-ID order, slot accounting and B queue are checked by their assertions,
+  their unit tests and the top-level tests. The pipeline model leaves DMA operations out (the models document says
+  what the message model's DMA agent leaves out).
+- Three drawn mutants (M124, M126 and M131, reset values of registered flags of the DMA rules) survive their test
+  and are proved equal to the RTL at every signal but the flag itself by `make mutant-equivalence`, which runs
+  Yosys's equivalence passes for about ten minutes each and is not part of CI.
+- The direct request port opens one cycle after the DMA address channels, the coherence acknowledgment and cleanup
+  ports when the array clear ends (the interface document states it).
+
 Weaknesses found by tests or reasoning and not fixed:
+
+- When a DMA operation has waited 32 counted cycles behind direct requests, the ingress closes the direct request
+  port until it enters P0, but it can still wait behind woken waiters and cleanup bursts. The ingress unit test saw
+  the port closed for about 100 cycles at most in its heaviest phases, and no bound is derived.
+- A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles. The
+  cost to a stream of L1 writes beside partial DMA writes was not measured.
+- The L1 hit latency beside a DMA stream is at the limit of 8 cycles beside read misses, write misses, partial writes
+  and mixed traffic, with no cycle to spare.
+- The DMA tests check the scrub of a corrected word that a DMA read met only within 2,000 cycles, not within the
+  interface's 32, and the flush beside a stream of DMA write misses prints its bound and relies on the testbench's
+  watchdog. The ECC counts of DMA writes merged into a poisoned word are not checked, and the contention test's DMA
+  load is light (two bursts per ID).
+- Three units are past the 600-line guideline for logic after the DMA port: the data unit (about 660 lines), the
+  register block (about 740) and the P2 decision (605). They were not split.
 
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
