@@ -45,6 +45,21 @@ has exactly one allowed final value. For example, if the AMOADDs that
 wrote 3526, 3527 and 3528 overlapped, a final read of 3527 is still
 flagged, because the AMO that wrote 3528 returned 3527.
 
+The DMA port is driven by an AXI4 master model that sends the bursts a
+test queues on independent AR, AW and W channels, offers W before or after
+its AW and applies random R and B backpressure. It checks the order of R
+and B per ID, RLAST, that R bursts are not interleaved, that no W is taken
+before its AW and that valid and payload are held until ready. The response
+expected for every burst comes from the burst rules of the interface
+document (DMA slave port). The reference model records a DMA write at its
+last W beat and acknowledges it at its B, so every DMA read accepted and
+every L1 read performed after the B must see it. A DMA read is judged, once
+every older atomic has answered, byte by byte against the values allowed
+between its AR and its first R beat, and it must carry SLVERR on exactly
+the beats whose active lanes hold a word that may be poisoned. At every B,
+the copies the L1s still hold may carry only bytes that a read issued at
+the B could return.
+
 Errors are injected through hierarchical references into the simulation
 models of the array macros, between clock edges. The testbench finds a
 line's set and way by reading the tag array and then flips one or two bits
@@ -691,6 +706,210 @@ Tests
        other line of the range. A copy of the RTL in which IRQ_STATUS ignores
        writes (mutant M28) fails it, and so does a run with the second line
        answered OKAY.
+     - passes
+   * - test_dma_refused
+     - Every refused kind of the interface's table, as a read and as a
+       write, to a line with two copies. The answer and the DMA error
+       registers are checked after each, then DMA_ERR_CLEAR, a read and a
+       write refused in one cycle (both counted, the read captured) and the
+       interrupt. No coherence message, lost copy or memory access may result.
+     - Refused bursts
+     - passes
+   * - test_dma_bursts
+     - Narrow INCR of every size at many offsets, FIXED bursts of 16 beats,
+       every legal WRAP, exclusive bursts, a W offered 40 cycles before its
+       AW, and refused bursts among accepted ones of one ID. Every write is
+       read back whole by DMA, and since no line has a copy, no coherence
+       message may be sent.
+     - Accepted bursts, per-ID order
+     - passes
+   * - test_dma_wrap_critical
+     - A 64-bit master's WRAP of 8 beats at line offset 0x28, as a read hit,
+       as a read miss (one memory read) and as a write to a line with two
+       copies. The beats must carry the words at 0x28, 0x30, 0x38, 0x00 and
+       so on to 0x20, and the write must land at the same offsets.
+     - WRAP of 8 x 8 bytes accepted, critical word first
+     - passes
+   * - test_dma_read_merge
+     - Five missing lines behind 300-cycle memory, each read at once by two
+       line reads of two ARIDs, by four one-beat reads of four ARIDs or of
+       one ARID, by five narrow reads, or by three DMA line reads and two L1
+       reads. Each line must be read from memory exactly once.
+     - A DMA read is a reader of the miss
+     - passes
+   * - test_dma_parked_writes
+     - Partial writes of eight AWIDs park on misses of 800-cycle memory,
+       then 48 line reads of present lines with ARIDs 0 to 3 are sent. Every
+       read must finish before the first B of the parked writes, and the
+       written lines are read back.
+     - DMA caps per kind (Felling-L2 slice design, Entering the pipeline)
+     - passes (seed 124: last read at cycle 3,913, first B at 4,488)
+   * - test_dma_write_invalidates
+     - Eight L1s answer 40 to 215 cycles late. Lines with 1, 2, 3, 4 and 6
+       copies are written whole, by a random burst and by a burst with no
+       strobe set. Mode 0 must send INVAL to exactly the holders, mode 1 one
+       BCAST_INVAL, never UPDATE, and the B must follow the last cleanup. A
+       write sent after an L1 store's UPDATE (threshold 4) must also wait for
+       the UPDATE's acks.
+     - B after the last answer of the invalidation
+     - passes at thresholds 4 and 1
+   * - test_dma_message_passing
+     - Five rounds in which the DMA writes four data lines whole and then a
+       flag line, while twelve L1s hold the data and spin on the flag, half
+       of them without keeping it, and get coherence requests 30 to 118
+       cycles late. With one AWID, a reader that sees the flag must read the
+       new data. With a second AWID for the flag only the model's values
+       hold. Half the readers must see their round's flag.
+     - Per-AWID order, a B means visible
+     - passes with one AWID (seed 127) and two (seed 128, with 138 reads
+       of old data after the flag)
+   * - test_dma_random
+     - Twelve L1s run random programs on ten lines of two sets while the
+       DMA master sends 300 bursts of every legal shape, one in 25 refused,
+       with RREADY and BREADY high 80% of the cycles. Threshold 2 (seed
+       129), threshold 4 with 10% atomics (130), and 500 bursts on twenty
+       lines of one set with one memory read in ten failing (139). The end
+       checks of test_shared_random apply.
+     - All three invariants, DMA read values and SLVERR beats
+     - passes on every seed, and from random register values (seed 133)
+   * - test_dma_copies_and_reservations
+     - Eight DMA reads of a line with two copies send no message and keep
+       both copies, and a later store must UPDATE exactly those two. An SC
+       after an LL and a DMA read of its line succeeds, and one after a DMA
+       write of other bytes of the line fails.
+     - A DMA read registers nothing, a DMA write clears reservations
+     - passes
+   * - test_dma_full_write_install
+     - Writes that enable every byte of a missing line (INCR of 4 x 16, 64 x
+       1 and 8 x 8 bytes, WRAP of 4 x 16 and 8 x 8 bytes) must install it
+       without a memory read. A line write with one strobe clear and a
+       one-beat write must fetch the line once.
+     - Install without a memory read
+     - passes
+   * - test_dma_read_atomic
+     - 60 rounds of whole-line writes of four AWIDs, each carrying its serial
+       in every word, beside reads of four ARIDs on two lines, whole or as a
+       WRAP of 8 x 8 bytes from a random word. Every read must find one
+       serial in all eight words.
+     - A DMA read takes its line at one point
+     - passes
+   * - test_dma_backpressure_isolation
+     - RREADY and BREADY held low with 39 reads and 13 writes offered. The
+       port must take exactly 32 ARs and 8 AWs, eight L1s must then finish
+       random programs on the same lines, and every burst must complete once
+       the channels are released.
+     - The DMA port stalls only itself
+     - passes (L1 programs done in 2,742 cycles)
+   * - test_dma_flush_range
+     - Twelve lines in the range of a flush of tags 1 and 2 are written by
+       DMA, whole and in part, and some are read by L1s, all before START.
+       DMA and six L1s keep using other lines during the flush. At
+       FLUSH_DONE memory must equal the model's image of the range and no
+       L1 may hold a line of it, and a later read of each must go to memory.
+     - Flush under DMA traffic, memory image
+     - passes
+   * - test_dma_flush_under_traffic
+     - Range flush of tags 0 to 3 of every set after DMA writes and L1 stores
+       made its lines dirty. DMA bursts (a quarter of them whole-line writes
+       of new lines that evict) and six L1 programs use other lines of the
+       sets, and at least 20 bursts must complete during the flush. At
+       FLUSH_DONE every older AXI write must have its B, and the range must
+       be in memory and in neither the L1s nor the slice.
+     - Flush under DMA traffic, an empty range at FLUSH_DONE
+     - passes (1,571 bursts answered during the flush)
+   * - test_dma_flush_after_walk
+     - Every way of set 160 holds a dirty line of the range. Once their
+       sixteen write-backs show at the AXI port, a whole-line and a partial
+       DMA write bring two of them back. At FLUSH_DONE both must still be
+       dirty in the slice, and reading them back must cost no memory read
+       beyond the partial write's fetch.
+     - A line written after the walk passed stays dirty
+     - passes
+   * - test_dma_flush_under_write_miss_stream
+     - Whole-line writes of four AWIDs to new lines of the odd sets, each
+       evicting a dirty line, run through a range flush of tags 0 to 3.
+       FLUSH_DONE must come within 256,287 cycles of START, with memory
+       holding the range, none of it in the slice, and at least 25 stream
+       writes answered in the last 400 cycles.
+     - FLUSH_DONE while DMA write-backs stay pending
+     - passes (seed 161: FLUSH_DONE 12,471 cycles after START)
+   * - test_dma_read_hit_bandwidth
+     - 256 line reads of 64 present lines with one ARID and RREADY high. R
+       beats are counted over the middle half of the stream, and no memory
+       read may be issued.
+     - At least 90% of cycles with an R beat
+     - passes (100%)
+   * - test_dma_read_miss_throughput
+     - The same reads of 256 missing lines against the memory of the miss
+       throughput figure. Lines per cycle are counted over the middle half,
+       and each line must be read from memory once.
+     - At least 0.2 lines per cycle
+     - passes (0.250, 24 misses in flight)
+   * - test_dma_write_hit_throughput
+     - 256 line writes to 64 present lines without copies, W offered ahead
+       of AW and BREADY high, with one AWID (seed 142) and four (seed 143).
+       No memory read and no coherence message may be issued.
+     - One AWID at least 0.15 lines per cycle, four AWIDs at least 90% of
+       cycles with a W beat
+     - passes (0.200 lines per cycle, and 100%)
+   * - test_dma_write_miss_throughput
+     - 256 line writes with four AWIDs to lines not in the slice, with the
+       memory of the miss throughput figure.
+     - At least 0.2 lines per cycle, no AXI read
+     - passes (0.250)
+   * - test_dma_hit_latency_beside_stream
+     - 160 direct read hits from eight L1s, one at a time, beside a DMA
+       stream of read misses, read hits, line write hits, line write misses,
+       partial writes, mixed bursts, or mixed bursts with RREADY and BREADY
+       low, which must fill all 32 read and 8 write buffer lines (seeds 145
+       to 150 and 160). Three quarters must be accepted with bursts owed.
+     - First beat within 8 cycles of acceptance
+     - passes on every stream (at most 8 cycles)
+   * - test_dma_contention_latency
+     - The contention test of the interface's performance table: twelve L1s
+       with 200 random operations each on 22 hot lines at threshold 2, hops
+       up to 64 cycles and memory up to 200, and a DMA master on ARIDs and
+       AWIDs 0 and 1 (two bursts per ID) sending line reads, line writes and
+       one-beat writes in turn.
+     - No L1 request and no DMA burst over 4,000 cycles
+     - passes (seed 151: longest L1 request 475 cycles, DMA read 487 and
+       write 878)
+   * - test_dma_poison_read
+     - Line, narrow and WRAP reads of a line with an uncorrectable word must
+       carry SLVERR on exactly the beats with an active lane in it and be
+       logged. A corrected word answers OKAY and is scrubbed. A line fetched
+       with SLVERR answers SLVERR on every beat and one fetched with RUSER
+       set only on its word's beat.
+     - ECC log, SLVERR by active lane
+     - passes
+   * - test_dma_poison_merge
+     - Writes of one byte, seven bytes and a line with one byte of the word
+       unstrobed keep an uncorrectable word poisoned, and two 4-byte beats
+       covering it clear it. A whole-line write clears a poisoned word and
+       removes the copy. A word fetched poisoned stays so beside a partial
+       write of its line until it is written whole.
+     - Poison never laundered
+     - passes
+   * - test_dma_dir_parity
+     - Bad directory parity met by DMA line reads, a line write and a
+       partial write, on lines with two and four copies at threshold 2. Each
+       must send one FULL_INVAL and nothing else and be answered after it,
+       with every copy gone, DIR_PARITY_COUNT and EPOCH one higher and the
+       interrupt set.
+     - FULL_INVAL, a DMA read registers nothing
+     - passes
+   * - test_dma_reset_mid_burst
+     - Reset in a cycle with AW, W, AR, R and B valid and a W burst part
+       sent, beside four L1 programs. Then, with RREADY and BREADY low, the
+       port must take exactly 32 ARs and 8 AWs, and 40 random bursts and the
+       L1 programs must complete correctly.
+     - Reset rules, no buffer line lost
+     - passes on seeds 156 and 159
+   * - test_dma_first_cycle_after_clear
+     - A line read and a line write offered through the reset and the array
+       clear must be taken in the first cycle after the clear and answered
+       correctly, and a partial write and reads back by DMA and an L1 follow.
+     - Reset rules
      - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
@@ -1567,6 +1786,89 @@ any unit proof, because the harnesses on both sides leave them free.
   checked in simulation only (the csr unit test and
   test_proto_error_backlog).
 
+DMA port
+--------
+
+The slice harness ties the DMA port off. AWVALID, WVALID and ARVALID are
+low and RREADY and BREADY high, so the slice jobs and the unit test
+``formal`` drive no DMA traffic and check nothing of the DMA units or of
+DMA operations. The reduced sizes give the DMA port two read and two write
+buffer lines and set all three DMA caps to 1.
+
+DMA operations are proved on the units alone. The five unit jobs below
+take DMA offers, operations, targets, installs and Bs among their free
+inputs, and we ran each of them on the present RTL, where each passed at
+its depth in Results. The DMA cover points of ``ingress_cover``,
+``coh_cover`` and ``mshr_cover`` (fills that mix DMA reads and L1 readers,
+two DMA reads in one fill, installs) were reached in the same run.
+
+.. list-table:: What the unit proofs show of DMA operations
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Job
+     - Proved
+   * - ``ingress_kind``
+     - Every DMA read or write offer taken is given a wait slot in the same
+       cycle, as the operation it names (line, buffer slot and, for a write,
+       the whole-line flag), and parks at once or enters P0 with that slot.
+       No slot is given as a DMA operation without an offer
+       (``a_ingress_dma_once``, ``a_ingress_dma_to_slot``,
+       ``a_ingress_dma_count``).
+   * - ``issue_kind``
+     - DMA reads, DMA writes and both together hold no more wait slots than
+       their caps (``a_issue_dma_caps``), which at the formal sizes means one
+       DMA operation at a time. A partial DMA write enters P0 only when no
+       read-modify-write entered in the two cycles before, and none enters
+       in the two cycles after it (``a_issue_dma_spacing``). The flag of two
+       free slots that lets a DMA operation pass a ready direct head is
+       never set with fewer free (``a_issue_dma_free``).
+   * - ``pipe_kind``
+     - A DMA read that leaves at P2 is served in P3 by exactly one of a read
+       into its read buffer row, a merge into a miss or a miss allocation
+       that names it as a DMA target, and a parked one by none. A DMA write
+       that leaves at P2 is reported performed or installs its line through
+       a miss allocation exactly once, and a parked one does neither. A fill
+       carries its DMA rows and install source to the data array and
+       reports an install as a performed write with its B due
+       (``a_pipe_dma_rd_served_once``, ``a_pipe_dma_rd_parked_unserved``,
+       ``a_pipe_dma_wr_ended_once``, ``a_pipe_dma_wr_parked_unended``,
+       ``a_pipe_fill_dma_carried``). An allocation directly ahead with a
+       DMA target or an install source may take merges
+       (``a_pipe_mshr_cmd_looked``).
+   * - ``mshr_kind``
+     - For a read buffer slot chosen freely at reset, and so for every slot,
+       each DMA target taken by an allocation or merge is answered exactly
+       once, by the slot's bit in a fill's row mask, and the slot is held
+       exactly while it is in one place, P1 to P3 or a target place
+       (``a_mshr_dma_once``, ``a_mshr_dma_slot``). Every install is filled
+       exactly once with its write buffer slot and reads no line
+       (``a_mshr_install_once``, ``a_mshr_line_in``). A fill request
+       carries its entry's readers, DMA rows and install, and none is taken
+       while its victim's invalidation is still owed
+       (``a_mshr_fill_targets``, ``a_mshr_victim_first``).
+   * - ``coh_kind``
+     - Every entry opened with a DMA B sends exactly one B, with the write
+       buffer slot it was opened with, at its retirement and never beside a
+       completion, and holds no response or atomic value. A closed entry
+       with a B retires when picked, whatever the formatter's ready
+       (``a_coh_one_b``, ``a_coh_b_path``).
+
+These proofs count outcomes only. Which outcome a DMA operation takes, the
+data it reads or writes, the P0 rules that keep a direct read's hit
+latency and the DMA read and write units themselves are checked in
+simulation (the ``pipe``, ``pipe_random``, ``ingress``, ``dma_rd`` and
+``dma_wr`` unit tests and the top-level DMA tests). Three DMA folds are not
+proved on the units that drive them, and the slice jobs cannot check them
+with the port tied off. A DMA B opens only an INVAL or BCAST_INVAL with no
+response or atomic value (``fel_coh_formal``), which the table's own
+``a_dma_b_alone`` checks in simulation. A DMA offer is held until taken
+(``fel_ingress_formal``), which the ingress's ``a_dma_rd_offer_held`` and
+``a_dma_wr_offer_held`` check in simulation. A DMA read enters the miss
+tracker harness's pipeline only with a read buffer slot that no DMA read
+in flight holds (``fel_mshr_formal``), which the read side's ``a_alloc_free``,
+refusing an AR into a slot in use, checks in simulation.
+
 Progress bounds
 ---------------
 
@@ -1941,6 +2243,38 @@ least once for coverage to pass.
    * - Hold passed on to the next waiter
      - test_hold_pass_on
      - passes
+   * - A DMA read of a line being fetched (a memory read of the line runs
+       between its AR and its first R beat)
+     - test_dma_read_merge, test_dma_read_miss_throughput, test_dma_random
+     - hit 2,332 times
+   * - An INVAL sent while a DMA write of its line is pending
+     - test_dma_write_invalidates, test_dma_random
+     - hit 740 times
+   * - A BCAST_INVAL sent while a DMA write of its line is pending
+     - test_dma_write_invalidates, test_dma_message_passing
+     - hit 261 times
+   * - A DMA W offered before its AW
+     - test_dma_bursts, test_dma_write_hit_throughput
+     - hit 1,828 times
+   * - A refused DMA burst
+     - test_dma_refused, test_dma_bursts, test_dma_random
+     - hit 66 times
+   * - A DMA write waiting behind an UPDATE of its line
+     - test_dma_write_invalidates at threshold 4
+     - hit once
+   * - A flag written with a second AWID seen ahead of its data
+     - test_dma_message_passing with two AWIDs
+     - hit 138 times
+   * - A DMA read of an uncorrectable word
+     - test_dma_poison_read
+     - hit once
+   * - Reset with every DMA channel in flight
+     - test_dma_reset_mid_burst
+     - hit twice
+
+The counts of the DMA cover points are sums over the DMA tests of
+``dv/tests.txt``, each run once on its seed in the simulator of ``make
+test``, and do not come from a ``make coverage`` run.
 
 Open simulator and coverage
 ===========================
