@@ -617,14 +617,14 @@ check.
        per episode, no parity fault, one-deep coherence requests
      - 479,116
      - 2,102,382
-     - 41 s
+     - 50 s
      - pass
    * - fel_msg
      - 3_2_2_dma_two_homes
      - as 3_2_2_dma with each line homed in a slice of its own
      - 453,242
      - 1,995,607
-     - 35 s
+     - 44 s
      - pass
    * - fel_pipe
      - tiny
@@ -643,4 +643,4 @@ check.
      - pass
 
 Every run explores the whole state space. The two DMA configurations were
-measured in a later run of their own targets, at a load average near 5.
+measured in a later run of their own targets, at a load average near 11.

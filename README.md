@@ -166,8 +166,8 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 2 L1s, 3 lines, threshold 1, two parity faults | 966,732 | 49 s | no error, no deadlock |
 | Message model, 3/3/3 with evictions | 2,551,799 | 182 s | no error, no deadlock |
 | Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
-| Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 41 s | no error, no deadlock, message passing holds |
-| Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 35 s | no error, no deadlock, message passing holds |
+| Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 50 s | no error, no deadlock, message passing holds |
+| Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 44 s | no error, no deadlock, message passing holds |
 | Pipeline model, three live requests | 1,724,600 | 113 s | no error, no deadlock |
 | Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
 
