@@ -122,10 +122,13 @@ package fel_pipe_pkg;
   // An allocation takes merges when it has a reader target, a DMA target or an install source
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic alloc_mergeable(mshr_alloc_t alloc);
+    logic mergeable;
     if (alloc.target_valid || alloc.dma_target.valid) begin
-      return MSHR_TARGETS > 1;
+      mergeable = MSHR_TARGETS > 1;
+    end else begin
+      mergeable = alloc.install.valid;
     end
-    return alloc.install.valid;
+    return mergeable;
   endfunction
 
   // Whole-line write from the write buffer: a full DMA_WR, or a fill with an install source
