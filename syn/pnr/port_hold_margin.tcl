@@ -3,9 +3,10 @@
 # The port clock is ideal, so an output's hold check at BC depends on the absolute latency of our
 # tree there, and not only on skew as between registers. The estimated clock wires of these steps
 # are slower than the extracted routed ones, and the routed outputs lost up to 41 ps of BC hold
-# against the estimate. The repair therefore sees 60 ps more hold uncertainty from our clock to the
-# port clock, and port_hold_margin_end.tcl takes it away before detailed routing, so sign-off times
-# the constraints as written.
+# against the estimate, and more than 60 ps once the slice had grown by the DMA port's buffers. The
+# repair therefore sees 80 ps more hold uncertainty from our clock to the port clock, and
+# port_hold_margin_end.tcl takes it away before detailed routing, so sign-off times the
+# constraints as written.
 set port_clock ""
 foreach clock [all_clocks] {
   if { [get_property $clock is_virtual] } {
@@ -17,6 +18,6 @@ if { $port_clock == "" } {
 }
 foreach clock [all_clocks] {
   if { ![get_property $clock is_virtual] } {
-    set_clock_uncertainty -hold -from $clock -to $port_clock 80
+    set_clock_uncertainty -hold -from $clock -to $port_clock 100
   }
 }
