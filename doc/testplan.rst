@@ -1908,12 +1908,13 @@ measured by running the targets of ``make formal`` two at a time
 about a quarter of the wall time given here. The whole target's wall time on free cores
 is bounded below by its longest job, ``flush_cover`` at about 8.6 minutes.
 
-The unit jobs, ``bmc`` and ``flush_cover`` were run on the present RTL.
-The other six slice jobs (``cover``, ``line_bmc``, ``line_cover``,
-``story_bmc``, ``story_cover`` and ``atomic_cover``) were last run before
-the write-back buffer's flush tracking and the split register counters
-came in, and their rows give that run. They were not repeated on the
-present RTL.
+The rows give the runs named here, which came before the DMA port. On the
+slice with the DMA port every job passed in one ``make formal`` run, taken
+before the last changes to the ingress's DMA rules and to the reset term
+of its request queue, in which ``flush_cover`` took 302 s, ``bmc`` 108 s,
+``line_bmc`` 159 s and ``story_bmc`` 49 s at a load average near 10. The
+unit jobs passed again after those changes. The other times were not taken
+again.
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
@@ -2067,7 +2068,7 @@ cleanup allowed (one sent before the INVAL) was reached at step 27 in
 5 minutes. With both L1s and any tid in the environment, a search from
 step 22 timed out at step 22, and ``abc bmc3`` on an assertion that the
 point is never reached had finished frame 22 after 4.7 minutes when we
-stopped it. On the present RTL the job took 514 s of its 600 s limit, up
+stopped it. Before the DMA port the job took 514 s of its 600 s limit, up
 from 317 s before the write-back buffer's flush tracking came in, so a
 small change to the slice can push it past the time-out. In the trace of
 the earlier run the line response ends at step 23, the INVAL goes out at step 24, L1 0's cleanup is taken at
