@@ -2324,8 +2324,8 @@ branches, and ``make coverage`` exits non-zero below it unless
 lines of the top-level logs for the cover points of
 ``dv/cover_points.txt``, each of which must be hit.
 
-The last ``make coverage`` run gave the figures below, over 15 unit
-testbench runs and 88 top-level tests. A run that fails writes no coverage
+The last ``make coverage`` run gave the figures below, over 19 unit
+testbench runs and 138 top-level tests. A run that fails writes no coverage
 data. Four exclusions are in force: the simulation models of the SRAM
 macros, which the layout replaces, the named property declarations of the
 concurrent assertions, which Verilator counts as lines that no run can
@@ -2342,19 +2342,19 @@ cannot run, because their registers only ever hold the named values.
      - Target
      - State
    * - Lines of the RTL
-     - 100.0% (1,401 of 1,401)
+     - 100.0% (1,779 of 1,779)
      - 90%
      - met
    * - Branches of the RTL
-     - 100.0% (816 of 816)
+     - 100.0% (948 of 948)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit
-     - 16 of 16
-     - 16
+     - 25 of 25
+     - 25
      - met
    * - Top-level tests and unit testbenches passing in Verilator
-     - 103 of 103
+     - 157 of 157
      - every test
      - met
 
