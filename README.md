@@ -126,7 +126,7 @@ specification's target only where the last column says so.
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,779 of 1,779), branches 100.0% (948 of 948), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 98 of 99, one waived as an equivalent fault on a default arm that cannot run | 30 drawn, at most two waived | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 156 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.state_r to u_pipe.u_tagdir.p1_same_next_r; 275,793 cells of which 62,019 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 156 ps to spare by the synthesis estimate, 275,793 cells of which 62,019 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 760 s of layout on 7 cores | every net routed, no router violation | met |
