@@ -92,8 +92,9 @@ top-level tests on fixed seeds in the team simulator, and six of them again from
 exclusion is in dv/coverage_waivers.txt with its reason). `make formal` runs the SymbiYosys jobs of dv/formal/ at three
 L1s and two sets of two ways. `make mutants` runs every deliberate one-line fault of dv/mutants/table.tsv against its
 test. `make test-open` runs the unit testbenches and a subset of the top-level tests in Verilator without coverage.
-`make model`, `make synth` and `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
-netlist and the gate-level test) run outside CI. The README in tools/ names the tools behind each target. The whole CI
+`make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
+netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
+equivalent) run outside CI. The README in tools/ names the tools behind each target. The whole CI
 run took 20 minutes on a clean clone on 8 cores with a little other work beside it (test 2.3, coverage 9, formal 6
 and mutants 1 minute), and 25 minutes under heavier load.
 
@@ -127,7 +128,7 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,779 of 1,779), branches 100.0% (948 of 948), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 156 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.state_r to u_pipe.u_tagdir.p1_same_next_r; 275,793 cells of which 62,019 registers, 395 register bits constant (dead fields of whole command types and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 120 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 378,885 cells of which 89,941 registers, 445 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 156 ps to spare by the synthesis estimate, 275,793 cells of which 62,019 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 760 s of layout on 7 cores | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup +155.6 ps at WC and +449.5 ps at BC, hold +47.4 ps at WC and +7.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
