@@ -209,6 +209,10 @@ f7c0613 3cb6b30` lists them). A later CI run passed with the flush tests. After 
 increment was narrowed to that counter's own width, which changes no count, and the layout figures check the
 constraints' port clock latency against the tree.
 
+After those commits main adds the I/O-coherent DMA slave port, the first item of the later work, as one feature with
+its specification, model, reviews, RTL, tests, coverage, mutants and layout. The figures in Measured results are
+those of the slice with the DMA port, and the table below keeps the release's own.
+
 | Figure | Release 1.0 | Specification | Measured by |
 |---|---|---|---|
 | Hit, first beat after acceptance | 6 cycles | at most 8 | make test |
