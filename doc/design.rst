@@ -1632,5 +1632,5 @@ What is built
 Every unit above is built and wired into the top, with multicast update,
 broadcast invalidation, misses and write-backs, flush, the scrub of corrected
 words, the FULL_INVAL on a directory parity error, and the atomics with their
-reservation table. The DMA port is specified above and not built yet. The
+reservation table, and the DMA port with its read and write sides. The
 known-issues list in the README says what is still missing or failing.
