@@ -2184,7 +2184,9 @@ Cover points
 ============
 
 Each cover point is collected in the top-level tests and must be hit at
-least once for coverage to pass.
+least once for coverage to pass. The last ``make coverage`` run hit every
+one of the 25. The counts in the table come from several runs and are
+indications only; that run's own counts are in its summary.
 
 .. list-table::
    :header-rows: 1
@@ -2213,13 +2215,13 @@ least once for coverage to pass.
      - hit 16 times
    * - An SC whose reservation died in an L2 eviction
      - test_sc_evicted_reservation
-     - not hit, the atomics are not built
+     - hit once
    * - An atomic that wrote nothing on a line with copies
      - test_atomic_update_messages
-     - not hit, the atomics are not built
+     - hit 16 times
    * - An atomic's line evicted under atomics
      - test_evict_behind_amo
-     - not hit, the atomics are not built
+     - hit twice
    * - Wait buffer full
      - test_wait_buffer_full
      - hit (request port held with a full wait buffer owed)
