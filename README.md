@@ -129,13 +129,13 @@ specification's target only where the last column says so.
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,779 of 1,779), branches 100.0% (948 of 948), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 120 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 378,885 cells of which 89,941 registers, 445 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 156 ps to spare by the synthesis estimate, 275,793 cells of which 62,019 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 760 s of layout on 7 cores | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +155.6 ps at WC and +449.5 ps at BC, hold +47.4 ps at WC and +7.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 62,087 sinks, latency 397.0 to 528.0 ps at WC (mean 502.7 ps, 289.1 ps at BC), worst skew between a launching and a capturing register 150.5 ps; the registers lie between 500 and 528 ps and the earliest sinks are data array macros | | |
-| Hold buffers inserted by the layout (make pnr) | 4,244 (3,074 after the clock tree, 1,170 after global routing) | | |
-| Size after routing (make pnr) | 311,829 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 161,927 um2 of cells and macros, 56.2% of a 288,227 um2 core (541.1 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 263 s | equivalent | met |
+| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 120 ps to spare by the synthesis estimate, 378,885 cells of which 89,941 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 605 s of layout on 6 cores | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +19.9 ps at WC and +431.2 ps at BC, hold +47.0 ps at WC and +11.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 90,009 sinks, latency 482.4 to 598.8 ps at WC (mean 577.7 ps, 343.4 ps at BC), worst skew between a launching and a capturing register 142.9 ps; the constraints' port clock latency of 570 ps is 7.7 ps below the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 13,844 (3,514 after the clock tree, 10,330 after global routing) | | |
+| Size after routing (make pnr) | 444,825 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 179,847 um2 of cells and macros, 56.8% of a 316,396 um2 core (566.6 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 142 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
@@ -144,15 +144,15 @@ tree's mean, the last rows. A path that starts or ends at a macro counts in the 
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +155.6 ps | +184.0 ps | +687.0 ps | +198.9 ps | +195.9 ps |
-| WC hold | +133.5 ps | +47.4 ps | +388.8 ps | +508.3 ps | +116.9 ps |
-| BC setup | +515.5 ps | +996.3 ps | +1,212.8 ps | +449.5 ps | +523.6 ps |
-| BC hold | +307.6 ps | +7.0 ps | +19.1 ps | +353.8 ps | +25.7 ps |
-| BC setup, port clock at the BC tree | +746.4 ps | | +981.9 ps | +449.5 ps | |
-| BC hold, port clock at the BC tree | +76.7 ps | | +250.0 ps | +353.8 ps | |
+| WC setup | +19.9 ps | +113.0 ps | +384.1 ps | +160.1 ps | +132.9 ps |
+| WC hold | +141.1 ps | +47.0 ps | +396.2 ps | +433.3 ps | +129.5 ps |
+| BC setup | +474.8 ps | +947.0 ps | +1,064.9 ps | +431.2 ps | +700.7 ps |
+| BC hold | +323.6 ps | +11.0 ps | +12.6 ps | +297.9 ps | +24.7 ps |
+| BC setup, port clock at the BC tree | +701.4 ps | | +838.3 ps | +431.2 ps | |
+| BC hold, port clock at the BC tree | +97.0 ps | | +239.2 ps | +297.9 ps | |
 
-Every group has zero total negative slack and no failing end. The groups hold 21,913 input-to-register ends,
-68,641 register-to-register, 619 register-to-output, 11 input-to-output and 15,900 macro ends.
+Every group has zero total negative slack and no failing end. The groups hold 25,201 input-to-register ends,
+96,563 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -237,19 +237,25 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on a clean clone of commit efd3a6d on 7 cores. The commits after it change no file in rtl/, syn/ or tools/.
-- The port clock keeps the slow corner's tree latency (520 ps, read from the layout before the last one) at both
-  corners, which is pessimistic for output hold and optimistic for input hold at BC, where the tree is about half as
-  deep. The sign-off report therefore times the ports at BC a second time with the port clock at the BC tree's mean,
-  and both timings must pass. The value in the constraints is an estimate from an earlier layout: the last layout's
-  tree came out at a mean of 502.7 ps at WC.
+  on a clean worktree of commit d44f814 on 6 cores, the third layout of the slice with the DMA port.
+- The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
+  input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
+  now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
+  the port clock latency of the constraints (520 ps) was 51.1 ps below the grown tree's mean, past the 50 ps that
+  the layout figures allow. The third layout sets the latency to 570 ps and widens the repair's output hold margin.
+- The port clock keeps the slow corner's tree latency (570 ps) at both corners, which is pessimistic for output hold
+  and optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
+  ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The layout figures
+  fail when the constraints' latency is more than 50 ps off the tree's mean at WC. Raising it from 520 to 570 ps cost
+  the input paths about 50 ps of WC setup, and the worst of them has +19.9 ps left.
 - Between the global routing estimate and the extracted routed layout the output paths lost up to 41 ps of hold at
-  BC, because the estimated clock wires are slower than the routed ones and an output's hold at BC depends on the
-  tree's absolute latency. The layout repairs hold with 60 ps more uncertainty from the slice clock to the port clock
-  from the clock tree to global routing, and removes it before detailed routing. The two layouts without it failed BC
-  hold at the outputs by 38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths
-  at BC (61,469 hold buffers after the clock tree) and that run was stopped.
-- The worst register-to-register hold slack at BC is +7.0 ps, and no hold margin was kept there beyond the repair's
+  BC in the release's layout and more than 60 ps in the slice with the DMA port, because the estimated clock wires are
+  slower than the routed ones and an output's hold at BC depends on the tree's absolute latency. The layout repairs
+  hold with 80 ps more uncertainty from the slice clock to the port clock from the clock tree to global routing, and
+  removes it before detailed routing. The release's two layouts without such a margin failed BC hold at the outputs by
+  38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths at BC (61,469 hold
+  buffers after the clock tree) and that run was stopped.
+- The worst register-to-register hold slack at BC is +11.0 ps, and no hold margin was kept there beyond the repair's
   own zero.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
