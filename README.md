@@ -87,7 +87,7 @@ make lint elab test coverage formal mutants
 
 `make lint` runs Verilator (-Wall) and slang on the design. `make elab` reads the whole design with synthesis and
 refuses latches, combinational loops, undriven and multiply driven nets. `make test` runs the unit testbenches and the
-top-level tests on fixed seeds in the team simulator, and six of them again from a random register state.
+top-level tests on fixed seeds in the team simulator, and seven of them again from a random register state.
 `make coverage` runs every unit and top-level test in Verilator and fails below 90% of RTL lines or branches (every
 exclusion is in dv/coverage_waivers.txt with its reason). `make formal` runs the SymbiYosys jobs of dv/formal/ at three
 L1s and two sets of two ways. `make mutants` runs every deliberate one-line fault of dv/mutants/table.tsv against its
