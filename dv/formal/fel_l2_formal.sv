@@ -335,21 +335,21 @@ module fel_l2_formal
   // ---------------------------------------------------------------------
   // Direct requests
   // ---------------------------------------------------------------------
-  logic       [TID_N-1:0] outstanding_r    [L1_N];
-  dreq_op_e   [TID_N-1:0] request_op_r     [L1_N];
-  beat_t      [TID_N-1:0] next_beat_r      [L1_N];
-  logic                   dreq_held_r;
-  dreq_flit_t             dreq_held_flit_r;
-  logic                   second_r;
-  dreq_flit_t             first_flit_r;
-  dreq_flit_t             offer;
-  logic                   offer_free;
-  logic                   dreq_take;
-  logic                   drsp_take;
-  logic                   rsp_done;
+  logic       [L1_N-1:0][TID_N-1:0] outstanding_r;
+  dreq_op_e   [L1_N-1:0][TID_N-1:0] request_op_r;
+  beat_t      [L1_N-1:0][TID_N-1:0] next_beat_r;
+  logic                             dreq_held_r;
+  dreq_flit_t                       dreq_held_flit_r;
+  logic                             second_r;
+  dreq_flit_t                       first_flit_r;
+  dreq_flit_t                       offer;
+  logic                             offer_free;
+  logic                             dreq_take;
+  logic                             drsp_take;
+  logic                             rsp_done;
 
-  dreq_flit_t             raw_request;
-  data_t                  axi_rdata;
+  dreq_flit_t                       raw_request;
+  data_t                            axi_rdata;
 
   always_comb begin
     raw_request = env_dreq_flit;
@@ -621,59 +621,59 @@ module fel_l2_formal
   // Slice
   // ---------------------------------------------------------------------
   fel_l2 u_l2 (
-      .i_clk        (i_clk),
-      .i_rst_n      (env_rst_n),
-      .i_slice_id   (SLICE),
-      .i_dreq_valid (dreq_valid),
-      .o_dreq_ready (dreq_ready),
-      .i_dreq_flit  (dreq_flit),
-      .o_drsp_valid (drsp_valid),
-      .i_drsp_ready (env_drsp_ready),
-      .o_drsp_flit  (drsp_flit),
-      .o_creq_valid (creq_valid),
-      .i_creq_ready (env_creq_ready),
-      .o_creq_flit  (creq_flit),
-      .i_cack_valid (cack_valid),
-      .o_cack_ready (cack_ready),
-      .i_cack_flit  (cack_flit),
-      .i_clnup_valid(clnup_valid),
-      .o_clnup_ready(clnup_ready),
-      .i_clnup_flit (clnup_flit),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(i_axi_awready),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (),
-      .o_axi_awsize (),
-      .o_axi_awburst(),
-      .o_axi_awcache(),
-      .o_axi_awprot (),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (i_axi_wready),
-      .o_axi_wdata  (),
-      .o_axi_wstrb  (),
-      .o_axi_wlast  (wlast),
-      .o_axi_wuser  (),
-      .i_axi_bvalid (bvalid),
-      .o_axi_bready (bready),
-      .i_axi_bid    (bid),
-      .i_axi_bresp  (i_axi_bresp),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(env_axi_arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (),
-      .o_axi_arsize (),
-      .o_axi_arburst(),
-      .o_axi_arcache(),
-      .o_axi_arprot (),
-      .i_axi_rvalid (rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (rid),
-      .i_axi_rdata  (axi_rdata),
-      .i_axi_rresp  (env_axi_rresp),
-      .i_axi_rlast  (rlast),
-      .i_axi_ruser  (env_axi_ruser),
+      .i_clk         (i_clk),
+      .i_rst_n       (env_rst_n),
+      .i_slice_id    (SLICE),
+      .i_dreq_valid  (dreq_valid),
+      .o_dreq_ready  (dreq_ready),
+      .i_dreq_flit   (dreq_flit),
+      .o_drsp_valid  (drsp_valid),
+      .i_drsp_ready  (env_drsp_ready),
+      .o_drsp_flit   (drsp_flit),
+      .o_creq_valid  (creq_valid),
+      .i_creq_ready  (env_creq_ready),
+      .o_creq_flit   (creq_flit),
+      .i_cack_valid  (cack_valid),
+      .o_cack_ready  (cack_ready),
+      .i_cack_flit   (cack_flit),
+      .i_clnup_valid (clnup_valid),
+      .o_clnup_ready (clnup_ready),
+      .i_clnup_flit  (clnup_flit),
+      .o_axi_awvalid (awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_awid    (awid),
+      .o_axi_awaddr  (awaddr),
+      .o_axi_awlen   (),
+      .o_axi_awsize  (),
+      .o_axi_awburst (),
+      .o_axi_awcache (),
+      .o_axi_awprot  (),
+      .o_axi_wvalid  (wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .o_axi_wdata   (),
+      .o_axi_wstrb   (),
+      .o_axi_wlast   (wlast),
+      .o_axi_wuser   (),
+      .i_axi_bvalid  (bvalid),
+      .o_axi_bready  (bready),
+      .i_axi_bid     (bid),
+      .i_axi_bresp   (i_axi_bresp),
+      .o_axi_arvalid (arvalid),
+      .i_axi_arready (env_axi_arready),
+      .o_axi_arid    (arid),
+      .o_axi_araddr  (araddr),
+      .o_axi_arlen   (),
+      .o_axi_arsize  (),
+      .o_axi_arburst (),
+      .o_axi_arcache (),
+      .o_axi_arprot  (),
+      .i_axi_rvalid  (rvalid),
+      .o_axi_rready  (rready),
+      .i_axi_rid     (rid),
+      .i_axi_rdata   (axi_rdata),
+      .i_axi_rresp   (env_axi_rresp),
+      .i_axi_rlast   (rlast),
+      .i_axi_ruser   (env_axi_ruser),
       .i_dma_awvalid (1'b0),
       .o_dma_awready (),
       .i_dma_awid    ('0),
@@ -713,17 +713,17 @@ module fel_l2_formal
       .o_dma_rdata   (),
       .o_dma_rresp   (),
       .o_dma_rlast   (),
-      .i_apb_psel   (psel),
-      .i_apb_penable(penable),
-      .i_apb_pwrite (apb_write_r),
-      .i_apb_paddr  (apb_addr_r),
-      .i_apb_pwdata (apb_wdata_r),
-      .i_apb_pstrb  (apb_strb_r),
-      .i_apb_pprot  (3'b000),
-      .o_apb_pready (pready),
-      .o_apb_prdata (),
-      .o_apb_pslverr(),
-      .o_irq        (irq)
+      .i_apb_psel    (psel),
+      .i_apb_penable (penable),
+      .i_apb_pwrite  (apb_write_r),
+      .i_apb_paddr   (apb_addr_r),
+      .i_apb_pwdata  (apb_wdata_r),
+      .i_apb_pstrb   (apb_strb_r),
+      .i_apb_pprot   (3'b000),
+      .o_apb_pready  (pready),
+      .o_apb_prdata  (),
+      .o_apb_pslverr (),
+      .o_irq         (irq)
   );
 
   // ---------------------------------------------------------------------
