@@ -95,8 +95,8 @@ test. `make test-open` runs the unit testbenches and a subset of the top-level t
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
 equivalent) run outside CI. The README in tools/ names the tools behind each target. The whole CI
-run took 20 minutes on a clean clone on 8 cores with a little other work beside it (test 2.3, coverage 9, formal 6
-and mutants 1 minute), and 25 minutes under heavier load.
+run took 16.5 minutes on a clean clone with an empty HOME on 8 cores, with the slice's DMA port; the stages were
+not timed one by one.
 
 ## Measured results
 
@@ -237,7 +237,8 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on a clean worktree of commit d44f814 on 6 cores, the third layout of the slice with the DMA port.
+  on a clean worktree of commit d44f814 on 6 cores, the third layout of the slice with the DMA port. The commits
+  after it change no file in rtl/ or syn/, and in tools/ only its README.
 - The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
   input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
   now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
