@@ -136,8 +136,8 @@ module fel_ingress
 
   // Ops that write the data array in a second wave
   function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err, logic full);
-    return (kind == OPK_SCRUB) || (kind == OPK_DMA_WR && !full)
-        || (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
+    return (kind == OPK_SCRUB) || is_partial_write(kind, full) ||
+        (kind == OPK_REQ && err == ERR_NONE && op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO});
   endfunction
 
   function automatic logic is_dma(op_kind_e kind);
@@ -146,6 +146,26 @@ module fel_ingress
 
   function automatic logic is_partial_write(op_kind_e kind, logic full);
     return kind == OPK_DMA_WR && !full;
+  endfunction
+
+  // Patience of a DMA operation: back to zero when it enters, one up in a cycle it is held back
+  function automatic logic [PATIENCE_W-1:0] patience_next(logic [PATIENCE_W-1:0] count,
+                                                          logic entered, logic held);
+    logic [PATIENCE_W-1:0] next;
+    next = count;
+    if (entered) begin
+      next = '0;
+    end else if (held && count != PATIENCE_LIMIT) begin
+      next = count + 1'b1;
+    end
+    return next;
+  endfunction
+
+  // Whether the count stands at MAINT_PATIENCE next cycle, taken from the registered count so
+  // that only the grant reaches it late
+  function automatic logic patience_full_next(logic [PATIENCE_W-1:0] count, logic entered,
+                                              logic held);
+    return !entered && (count == PATIENCE_LIMIT || (count == PATIENCE_LIMIT - 1'b1 && held));
   endfunction
 
   function automatic logic [DMA_COUNT_W-1:0] count_ones(logic [WAIT_N-1:0] mask);
@@ -852,39 +872,22 @@ module fel_ingress
     end else if (!maint_urgent) begin
       patience_nxt = patience_r + 1'b1;
     end
-
-    rd_patience_nxt = rd_patience_r;
-    if (o_dma_rd_ready) begin
-      rd_patience_nxt = '0;
-    end else if (rd_held_back && rd_patience_r != PATIENCE_LIMIT) begin
-      rd_patience_nxt = rd_patience_r + 1'b1;
-    end
-
-    wr_patience_nxt = wr_patience_r;
-    if (o_dma_wr_ready) begin
-      wr_patience_nxt = '0;
-    end else if (wr_held_back && wr_patience_r != PATIENCE_LIMIT) begin
-      wr_patience_nxt = wr_patience_r + 1'b1;
-    end
-
-    // The count moves with the oldest woken DMA operation, and holds while a direct waiter is
-    // ahead of it
-    replay_patience_nxt = replay_patience_r;
-    if (grant_replay && replay_is_dma) begin
-      replay_patience_nxt = '0;
-    end else if (replay_held_back && replay_patience_r != PATIENCE_LIMIT) begin
-      replay_patience_nxt = replay_patience_r + 1'b1;
-    end
   end
 
-  // Port closing, compared on the registered counts so that only the grant reaches it late
-  assign rd_urgent_nxt = !o_dma_rd_ready && ((rd_patience_r == PATIENCE_LIMIT)
-                      || (rd_patience_r == PATIENCE_LIMIT - 1'b1 && rd_held_back));
-  assign wr_urgent_nxt = !o_dma_wr_ready && ((wr_patience_r == PATIENCE_LIMIT)
-                      || (wr_patience_r == PATIENCE_LIMIT - 1'b1 && wr_held_back));
-  assign replay_urgent_nxt = !(grant_replay && replay_is_dma)
-                          && ((replay_patience_r == PATIENCE_LIMIT)
-                          || (replay_patience_r == PATIENCE_LIMIT - 1'b1 && replay_held_back));
+  // DMA patience. The woken count moves with the oldest woken DMA operation, and holds while a
+  // direct waiter is ahead of it.
+  assign rd_patience_nxt = patience_next(rd_patience_r, o_dma_rd_ready, rd_held_back);
+  assign wr_patience_nxt = patience_next(wr_patience_r, o_dma_wr_ready, wr_held_back);
+  assign replay_patience_nxt = patience_next(
+      replay_patience_r, grant_replay && replay_is_dma, replay_held_back
+  );
+
+  // Port closing
+  assign rd_urgent_nxt = patience_full_next(rd_patience_r, o_dma_rd_ready, rd_held_back);
+  assign wr_urgent_nxt = patience_full_next(wr_patience_r, o_dma_wr_ready, wr_held_back);
+  assign replay_urgent_nxt = patience_full_next(
+      replay_patience_r, grant_replay && replay_is_dma, replay_held_back
+  );
 
   // Control state
   always_ff @(posedge i_clk) begin
