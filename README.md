@@ -238,7 +238,9 @@ Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
   on a clean worktree of commit d44f814 on 6 cores, the third layout of the slice with the DMA port. The commits
-  after it change no file in rtl/ or syn/, and in tools/ only its README.
+  after it change no file in syn/, in tools/ only its README, and in rtl/ only fel_ingress.sv, whose DMA patience
+  counts were folded into shared functions. Yosys's equivalence passes prove that ingress equal to the laid-out one at
+  every signal.
 - The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
   input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
   now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
