@@ -2344,11 +2344,11 @@ cannot run, because their registers only ever hold the named values.
      - Target
      - State
    * - Lines of the RTL
-     - 100.0% (1,779 of 1,779)
+     - 100.0% (1,777 of 1,777)
      - 90%
      - met
    * - Branches of the RTL
-     - 100.0% (948 of 948)
+     - 100.0% (944 of 944)
      - 90%
      - met
    * - Cover points of ``dv/cover_points.txt`` hit

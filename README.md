@@ -95,7 +95,7 @@ test. `make test-open` runs the unit testbenches and a subset of the top-level t
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
 equivalent) run outside CI. The README in tools/ names the tools behind each target. The whole CI
-run took 16.5 minutes on a clean clone with an empty HOME on 8 cores, with the slice's DMA port; the stages were
+run took 16 minutes on a clean clone with an empty HOME on 8 cores, with the slice's DMA port; the stages were
 not timed one by one.
 
 ## Measured results
@@ -126,7 +126,7 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,779 of 1,779), branches 100.0% (948 of 948), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,777 of 1,777), branches 100.0% (944 of 944), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 120 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 378,885 cells of which 89,941 registers, 445 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 120 ps to spare by the synthesis estimate, 378,885 cells of which 89,941 registers | 533 MHz | met by the estimate |
