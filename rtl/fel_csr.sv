@@ -1,11 +1,13 @@
 // APB4 control and status registers
 //
-// The APB setup phase decodes the address, checks the write and captures the
-// read data, so PRDATA and PSLVERR come from flops in the access phase. Writes
-// take effect at the end of the access phase. Event inputs are registered once
-// before they reach the counters, the interrupt status and the ECC log.
+// The APB setup phase decodes the address, checks the write and captures the read data, so
+// PRDATA and PSLVERR come from flops in the access phase. Writes take effect at the end of the
+// access phase. Every event input is registered once, here or in the ECC log, before it reaches
+// the interrupt status and the counters, which sit in three units of their own (error counters,
+// ECC log and DMA error log).
 module fel_csr
   import fel_pkg::*;
+  import fel_csr_pkg::*;
 (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -65,54 +67,14 @@ module fel_csr
     output logic o_irq
 );
 
-  // Register offsets
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SLICE = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_THRESHOLD = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_L1_PRESENT = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PROTO_ERR_COUNT = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_CTRL = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_BASE_LO = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_BASE_HI = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LIMIT_LO = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH_LIMIT_HI = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_COUNT = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_ADDR_LO = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_ADDR_HI = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORR_SYND = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_COUNT = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_ADDR_LO = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_ADDR_HI = 12'h058;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_SYND = 12'h05C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CLEAR = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AXI_RERR_COUNT = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AXI_BERR_COUNT = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_COUNT = 12'h06C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_ADDR_LO = 12'h074;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DIR_PARITY_ADDR_HI = 12'h078;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORR_OVERFLOW = 12'h07C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_SCRUB_DROP_COUNT = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_COUNT = 12'h084;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_LO = 12'h088;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_HI = 12'h08C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_CLEAR = 12'h090;
-
-  localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
-
   // Field geometry
   localparam int unsigned THRESHOLD_W = $bits(threshold_t);
-  localparam int unsigned STRB_W = APB_DATA_W / 8;
   localparam int unsigned WORD_OFFSET_W = 2;
   localparam int unsigned LINE_LO_W = APB_DATA_W - OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_W - LINE_LO_W;
   localparam int unsigned ECC_ADDR_LSB = 3;
   localparam int unsigned ECC_ADDR_W = ADDR_W - ECC_ADDR_LSB;
   localparam int unsigned ECC_ADDR_LO_W = APB_DATA_W - ECC_ADDR_LSB;
-  localparam int unsigned PROTO_INC_W = $clog2(PROTO_SRC_N + (1 << CTAB_ERR_W));
 
   localparam threshold_t THRESHOLD_RESET = THRESHOLD_W'(THRESHOLD_MAX);
   localparam logic [CNT_W-1:0] L1_PRESENT_RESET = CNT_W'(L1_COUNT);
@@ -142,81 +104,42 @@ module fel_csr
   localparam int unsigned WR_DMA_ERR_CLEAR = 10;
   localparam int unsigned WR_N = 11;
 
-  localparam int unsigned FLUSH_CTRL_START = 0;
-  localparam int unsigned FLUSH_CTRL_RANGE = 1;
-  localparam int unsigned STATUS_READY = 0;
-  localparam int unsigned STATUS_FLUSH_BUSY = 1;
-
-  // DMA_ERR_ADDR_HI fields
-  localparam int unsigned DMA_ERR_WRITE = 8;
-  localparam int unsigned DMA_ERR_SLVERR = 9;
-  localparam int unsigned DMA_ERR_ID_LSB = 16;
-  localparam int unsigned DMA_ERR_VALID = 31;
-  localparam int unsigned DMA_ERR_ADDR_HI_W = ADDR_W - APB_DATA_W;
-
-  typedef logic [APB_DATA_W-1:0] word_t;
-  typedef logic [STRB_W-1:0] strb_t;
-
-  function automatic word_t merge_strobe(word_t old_value, word_t new_value, strb_t strb);
-    word_t merged;
-    for (int unsigned b = 0; b < STRB_W; b++) begin
-      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-    return merged;
-  endfunction
-
-  function automatic logic [PROTO_INC_W-1:0] proto_total(logic [PROTO_SRC_N-1:0] bits,
-                                                         logic [CTAB_ERR_W-1:0] count);
-    logic [PROTO_INC_W-1:0] total;
-    total = PROTO_INC_W'(count);
-    for (int unsigned k = 0; k < PROTO_SRC_N; k++) begin
-      total = total + PROTO_INC_W'(bits[k]);
-    end
-    return total;
-  endfunction
-
   // Registers
   threshold_t                   threshold_r;
   logic       [      CNT_W-1:0] l1_present_r;
   logic       [      IRQ_N-1:0] irq_status_r;
   logic       [      IRQ_N-1:0] irq_enable_r;
-  word_t                        proto_err_count;
   logic                         flush_range_r;
   logic                         flush_pending_r;
   line_t                        flush_base_r;
   line_t                        flush_limit_r;
+
+  // Counters and logs of the units
+  word_t                        proto_err_count;
   word_t                        ecc_corr_count;
-  logic       [ ECC_ADDR_W-1:0] ecc_corr_addr_r;
-  logic       [      ECC_W-1:0] ecc_corr_synd_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_corr_addr;
+  logic       [      ECC_W-1:0] ecc_corr_synd;
   word_t                        ecc_uncorr_count;
-  logic       [ ECC_ADDR_W-1:0] ecc_uncorr_addr_r;
-  logic       [      ECC_W-1:0] ecc_uncorr_synd_r;
-  logic                         ecc_uncorr_armed_r;
-  logic                         ecc_uncorr_overflow_r;
+  logic       [ ECC_ADDR_W-1:0] ecc_uncorr_addr;
+  logic       [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                         ecc_uncorr_overflow;
   word_t                        ecc_scrub_drop_count;
   word_t                        axi_rerr_count;
   word_t                        axi_berr_count;
   word_t                        dir_parity_count;
-  line_t                        dir_parity_line_r;
+  line_t                        dir_parity_line;
   word_t                        dma_err_count;
-  logic                         dma_err_valid_r;
-  addr_t                        dma_err_addr_r;
-  logic       [   DMA_ID_W-1:0] dma_err_id_r;
-  logic                         dma_err_write_r;
-  logic                         dma_err_slverr_r;
+  logic                         dma_err_valid;
+  addr_t                        dma_err_addr;
+  logic       [   DMA_ID_W-1:0] dma_err_id;
+  logic                         dma_err_write;
+  logic                         dma_err_slverr;
 
   // Registered events
   logic       [PROTO_SRC_N-1:0] proto_err_r;
   logic       [ CTAB_ERR_W-1:0] proto_err_count_event_r;
-  logic       [ECC_EVENT_W-1:0] ecc_corr_event_count_r;
-  logic       [ ECC_ADDR_W-1:0] ecc_corr_event_addr_r;
-  logic       [      ECC_W-1:0] ecc_corr_event_synd_r;
-  logic       [ECC_EVENT_W-1:0] ecc_uncorr_event_count_r;
-  logic       [ ECC_ADDR_W-1:0] ecc_uncorr_event_addr_r;
-  logic       [      ECC_W-1:0] ecc_uncorr_event_synd_r;
-  logic                         ecc_corr_valid_r;
-  logic                         ecc_uncorr_valid_r;
-  logic                         scrub_drop_r;
+  logic                         ecc_corr_event;
+  logic                         ecc_uncorr_event;
   logic                         axi_rerr_r;
   logic                         axi_berr_r;
   logic                         flush_done_r;
@@ -343,15 +266,15 @@ module fel_csr
       end
       ADDR_ECC_CORR_ADDR_LO: begin
         read_only  = 1'b1;
-        read_value = {ecc_corr_addr_r[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
+        read_value = {ecc_corr_addr[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
       end
       ADDR_ECC_CORR_ADDR_HI: begin
         read_only  = 1'b1;
-        read_value = word_t'(ecc_corr_addr_r[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
+        read_value = word_t'(ecc_corr_addr[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
       end
       ADDR_ECC_CORR_SYND: begin
         read_only  = 1'b1;
-        read_value = word_t'(ecc_corr_synd_r);
+        read_value = word_t'(ecc_corr_synd);
       end
       ADDR_ECC_UNCORR_COUNT: begin
         read_only  = 1'b1;
@@ -359,15 +282,15 @@ module fel_csr
       end
       ADDR_ECC_UNCORR_ADDR_LO: begin
         read_only  = 1'b1;
-        read_value = {ecc_uncorr_addr_r[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
+        read_value = {ecc_uncorr_addr[ECC_ADDR_LO_W-1:0], ECC_ADDR_LSB'(0)};
       end
       ADDR_ECC_UNCORR_ADDR_HI: begin
         read_only  = 1'b1;
-        read_value = word_t'(ecc_uncorr_addr_r[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
+        read_value = word_t'(ecc_uncorr_addr[ECC_ADDR_W-1:ECC_ADDR_LO_W]);
       end
       ADDR_ECC_UNCORR_SYND: begin
         read_only  = 1'b1;
-        read_value = word_t'(ecc_uncorr_synd_r);
+        read_value = word_t'(ecc_uncorr_synd);
       end
       ADDR_ECC_CLEAR: begin
         write_sel_nxt[WR_ECC_CLEAR] = 1'b1;
@@ -390,15 +313,15 @@ module fel_csr
       end
       ADDR_DIR_PARITY_ADDR_LO: begin
         read_only  = 1'b1;
-        read_value = {dir_parity_line_r[LINE_LO_W-1:0], OFFSET_W'(0)};
+        read_value = {dir_parity_line[LINE_LO_W-1:0], OFFSET_W'(0)};
       end
       ADDR_DIR_PARITY_ADDR_HI: begin
         read_only  = 1'b1;
-        read_value = word_t'(dir_parity_line_r[LINE_W-1:LINE_LO_W]);
+        read_value = word_t'(dir_parity_line[LINE_W-1:LINE_LO_W]);
       end
       ADDR_ECC_UNCORR_OVERFLOW: begin
         read_only  = 1'b1;
-        read_value = word_t'(ecc_uncorr_overflow_r);
+        read_value = word_t'(ecc_uncorr_overflow);
       end
       ADDR_ECC_SCRUB_DROP_COUNT: begin
         read_only  = 1'b1;
@@ -410,15 +333,15 @@ module fel_csr
       end
       ADDR_DMA_ERR_ADDR_LO: begin
         read_only  = 1'b1;
-        read_value = dma_err_addr_r[APB_DATA_W-1:0];
+        read_value = dma_err_addr[APB_DATA_W-1:0];
       end
       ADDR_DMA_ERR_ADDR_HI: begin
         read_only = 1'b1;
-        read_value[DMA_ERR_ADDR_HI_W-1:0] = dma_err_addr_r[ADDR_W-1:APB_DATA_W];
-        read_value[DMA_ERR_WRITE] = dma_err_write_r;
-        read_value[DMA_ERR_SLVERR] = dma_err_slverr_r;
-        read_value[DMA_ERR_ID_LSB+:DMA_ID_W] = dma_err_id_r;
-        read_value[DMA_ERR_VALID] = dma_err_valid_r;
+        read_value[DMA_ERR_ADDR_HI_W-1:0] = dma_err_addr[ADDR_W-1:APB_DATA_W];
+        read_value[DMA_ERR_WRITE] = dma_err_write;
+        read_value[DMA_ERR_SLVERR] = dma_err_slverr;
+        read_value[DMA_ERR_ID_LSB+:DMA_ID_W] = dma_err_id;
+        read_value[DMA_ERR_VALID] = dma_err_valid;
       end
       ADDR_DMA_ERR_CLEAR: begin
         write_sel_nxt[WR_DMA_ERR_CLEAR] = 1'b1;
@@ -541,9 +464,6 @@ module fel_csr
     if (!i_rst_n) begin
       proto_err_r <= '0;
       proto_err_count_event_r <= '0;
-      ecc_corr_event_count_r <= '0;
-      ecc_uncorr_event_count_r <= '0;
-      scrub_drop_r <= 1'b0;
       axi_rerr_r <= 1'b0;
       axi_berr_r <= 1'b0;
       flush_done_r <= 1'b0;
@@ -553,9 +473,6 @@ module fel_csr
     end else begin
       proto_err_r <= i_proto_err;
       proto_err_count_event_r <= i_proto_err_count;
-      ecc_corr_event_count_r <= i_ecc_corr_count;
-      ecc_uncorr_event_count_r <= i_ecc_uncorr_count;
-      scrub_drop_r <= i_scrub_drop;
       axi_rerr_r <= i_axi_rerr;
       axi_berr_r <= i_axi_berr;
       flush_done_r <= i_flush_done;
@@ -566,14 +483,6 @@ module fel_csr
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ecc_corr_count != '0) begin
-      ecc_corr_event_addr_r <= i_ecc_corr_addr[ADDR_W-1:ECC_ADDR_LSB];
-      ecc_corr_event_synd_r <= i_ecc_corr_synd;
-    end
-    if (i_ecc_uncorr_count != '0) begin
-      ecc_uncorr_event_addr_r <= i_ecc_uncorr_addr[ADDR_W-1:ECC_ADDR_LSB];
-      ecc_uncorr_event_synd_r <= i_ecc_uncorr_synd;
-    end
     if (i_dir_parity) begin
       dir_parity_event_line_r <= i_dir_parity_line;
     end
@@ -591,9 +500,6 @@ module fel_csr
     end
   end
 
-  assign ecc_corr_valid_r   = ecc_corr_event_count_r != '0;
-  assign ecc_uncorr_valid_r = ecc_uncorr_event_count_r != '0;
-
   // Interrupt status, an event wins over a clear in the same cycle
   logic [IRQ_N-1:0] irq_event;
   logic [IRQ_N-1:0] irq_clear;
@@ -601,8 +507,8 @@ module fel_csr
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_PROTO_ERR] = (proto_err_r != '0) || (proto_err_count_event_r != '0);
-    irq_event[IRQ_ECC_CORR] = ecc_corr_valid_r;
-    irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_valid_r;
+    irq_event[IRQ_ECC_CORR] = ecc_corr_event;
+    irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_event;
     irq_event[IRQ_AXI_RERR] = axi_rerr_r;
     irq_event[IRQ_AXI_BERR] = axi_berr_r;
     irq_event[IRQ_FLUSH_DONE] = flush_done_r;
@@ -623,181 +529,72 @@ module fel_csr
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // Error counters
-  logic [PROTO_INC_W-1:0] proto_increment;
-
-  assign proto_increment = proto_total(proto_err_r, proto_err_count_event_r);
-
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(PROTO_INC_W)
-  ) u_proto_err_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_increment(proto_increment),
-      .o_count    (proto_err_count)
+  fel_error_counters u_error_counters (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_proto_err       (proto_err_r),
+      .i_proto_err_count (proto_err_count_event_r),
+      .i_axi_rerr        (axi_rerr_r),
+      .i_axi_berr        (axi_berr_r),
+      .i_dir_parity      (dir_parity_r),
+      .i_dir_parity_line (dir_parity_event_line_r),
+      .o_proto_err_count (proto_err_count),
+      .o_axi_rerr_count  (axi_rerr_count),
+      .o_axi_berr_count  (axi_berr_count),
+      .o_dir_parity_count(dir_parity_count),
+      .o_dir_parity_line (dir_parity_line)
   );
 
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(1)
-  ) u_axi_rerr_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_increment(axi_rerr_r),
-      .o_count    (axi_rerr_count)
-  );
-
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(1)
-  ) u_axi_berr_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_increment(axi_berr_r),
-      .o_count    (axi_berr_count)
-  );
-
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(1)
-  ) u_dir_parity_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_increment(dir_parity_r),
-      .o_count    (dir_parity_count)
-  );
-
-  // Line of the last directory parity error
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dir_parity_line_r <= '0;
-    end else if (dir_parity_r) begin
-      dir_parity_line_r <= dir_parity_event_line_r;
-    end
-  end
-
-  // ECC log, an event in the cycle of a clear is logged after it. The uncorrectable address and
-  // syndrome keep the first event, and any later one, or a second in the same cycle, only sets
-  // the overflow flag.
-  logic ecc_uncorr_armed_base;
-  logic ecc_uncorr_overflow_base;
-  logic ecc_uncorr_capture;
-  logic ecc_uncorr_spill;
-
+  // ECC log
   assign ecc_clear = write_en[WR_ECC_CLEAR] & wstrb[0] & wdata[0];
-  assign ecc_uncorr_armed_base = ecc_clear | ecc_uncorr_armed_r;
-  assign ecc_uncorr_overflow_base = !ecc_clear && ecc_uncorr_overflow_r;
-  assign ecc_uncorr_capture = ecc_uncorr_valid_r && ecc_uncorr_armed_base;
-  assign ecc_uncorr_spill = ecc_uncorr_valid_r &&
-      (!ecc_uncorr_armed_base || ecc_uncorr_event_count_r[ECC_EVENT_W-1:1] != '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ecc_corr_addr_r <= '0;
-      ecc_corr_synd_r <= '0;
-      ecc_uncorr_addr_r <= '0;
-      ecc_uncorr_synd_r <= '0;
-      ecc_uncorr_armed_r <= 1'b1;
-      ecc_uncorr_overflow_r <= 1'b0;
-    end else begin
-      if (ecc_corr_valid_r) begin
-        ecc_corr_addr_r <= ecc_corr_event_addr_r;
-        ecc_corr_synd_r <= ecc_corr_event_synd_r;
-      end else if (ecc_clear) begin
-        ecc_corr_addr_r <= '0;
-        ecc_corr_synd_r <= '0;
-      end
-
-      if (ecc_uncorr_capture) begin
-        ecc_uncorr_addr_r  <= ecc_uncorr_event_addr_r;
-        ecc_uncorr_synd_r  <= ecc_uncorr_event_synd_r;
-        ecc_uncorr_armed_r <= 1'b0;
-      end else if (ecc_clear) begin
-        ecc_uncorr_addr_r  <= '0;
-        ecc_uncorr_synd_r  <= '0;
-        ecc_uncorr_armed_r <= 1'b1;
-      end
-      ecc_uncorr_overflow_r <= ecc_uncorr_overflow_base || ecc_uncorr_spill;
-    end
-  end
-
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(ECC_EVENT_W)
-  ) u_ecc_corr_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (ecc_clear),
-      .i_increment(ecc_corr_event_count_r),
-      .o_count    (ecc_corr_count)
+  fel_ecc_log #(
+      .WORD_ADDR_LSB(ECC_ADDR_LSB)
+  ) u_ecc_log (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (ecc_clear),
+      .i_corr_count      (i_ecc_corr_count),
+      .i_corr_addr       (i_ecc_corr_addr),
+      .i_corr_synd       (i_ecc_corr_synd),
+      .i_uncorr_count    (i_ecc_uncorr_count),
+      .i_uncorr_addr     (i_ecc_uncorr_addr),
+      .i_uncorr_synd     (i_ecc_uncorr_synd),
+      .i_scrub_drop      (i_scrub_drop),
+      .o_corr_event      (ecc_corr_event),
+      .o_uncorr_event    (ecc_uncorr_event),
+      .o_corr_count      (ecc_corr_count),
+      .o_corr_addr       (ecc_corr_addr),
+      .o_corr_synd       (ecc_corr_synd),
+      .o_uncorr_count    (ecc_uncorr_count),
+      .o_uncorr_addr     (ecc_uncorr_addr),
+      .o_uncorr_synd     (ecc_uncorr_synd),
+      .o_uncorr_overflow (ecc_uncorr_overflow),
+      .o_scrub_drop_count(ecc_scrub_drop_count)
   );
 
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(ECC_EVENT_W)
-  ) u_ecc_uncorr_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (ecc_clear),
-      .i_increment(ecc_uncorr_event_count_r),
-      .o_count    (ecc_uncorr_count)
-  );
-
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(1)
-  ) u_ecc_scrub_drop_count (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (ecc_clear),
-      .i_increment(scrub_drop_r),
-      .o_count    (ecc_scrub_drop_count)
-  );
-
-  // Refused DMA bursts. A refusal in the cycle of a clear is counted and captured after it.
-  logic       dma_err_armed;
+  // Refused DMA bursts
   logic [1:0] dma_err_increment;
 
   assign dma_err_increment = {1'b0, dma_rd_err_r} + {1'b0, dma_wr_err_r};
   assign dma_err_clear = write_en[WR_DMA_ERR_CLEAR] & wstrb[0] & wdata[0];
-  assign dma_err_armed = dma_err_clear | ~dma_err_valid_r;
 
-  fel_sat_counter #(
-      .WIDTH(APB_DATA_W),
-      .INC_W(2)
-  ) u_dma_err_count (
+  fel_dma_error_log u_dma_error_log (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (dma_err_clear),
       .i_increment(dma_err_increment),
-      .o_count    (dma_err_count)
+      .i_addr     (dma_err_event_addr_r),
+      .i_id       (dma_err_event_id_r),
+      .i_write    (dma_err_event_write_r),
+      .i_slverr   (dma_err_event_slverr_r),
+      .o_count    (dma_err_count),
+      .o_valid    (dma_err_valid),
+      .o_addr     (dma_err_addr),
+      .o_id       (dma_err_id),
+      .o_write    (dma_err_write),
+      .o_slverr   (dma_err_slverr)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dma_err_valid_r  <= 1'b0;
-      dma_err_addr_r   <= '0;
-      dma_err_id_r     <= '0;
-      dma_err_write_r  <= 1'b0;
-      dma_err_slverr_r <= 1'b0;
-    end else if ((dma_rd_err_r || dma_wr_err_r) && dma_err_armed) begin
-      dma_err_valid_r  <= 1'b1;
-      dma_err_addr_r   <= dma_err_event_addr_r;
-      dma_err_id_r     <= dma_err_event_id_r;
-      dma_err_write_r  <= dma_err_event_write_r;
-      dma_err_slverr_r <= dma_err_event_slverr_r;
-    end else if (dma_err_clear) begin
-      dma_err_valid_r  <= 1'b0;
-      dma_err_addr_r   <= '0;
-      dma_err_id_r     <= '0;
-      dma_err_write_r  <= 1'b0;
-      dma_err_slverr_r <= 1'b0;
-    end
-  end
 
 `ifndef SYNTHESIS
   // APB protocol
@@ -841,18 +638,6 @@ module fel_csr
   assert property (p_stable_in_access)
   else $error("APB address or write data changed between setup and access");
 
-  // Logged addresses are known
-  property p_ecc_addr_known;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_ecc_corr_count != '0 |-> !$isunknown(
-        i_ecc_corr_addr
-    )) and(i_ecc_uncorr_count != '0 |-> !$isunknown(
-        i_ecc_uncorr_addr
-    ));
-  endproperty
-  a_ecc_addr_known :
-  assert property (p_ecc_addr_known)
-  else $error("ECC event with an unknown address");
-
   // Register invariants
   property p_threshold_range;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -885,23 +670,6 @@ module fel_csr
   assert property (p_write_one_hot)
   else $error("more than one register selected for a write");
 
-  // An empty capture reads zero
-  property p_dma_err_empty;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    !dma_err_valid_r |-> dma_err_addr_r == '0 && dma_err_id_r == '0 && !dma_err_write_r
-        && !dma_err_slverr_r;
-  endproperty
-  a_dma_err_empty :
-  assert property (p_dma_err_empty)
-  else $error("DMA error capture holds a burst without VALID");
-
-  // The overflow flag needs a held first error
-  property p_overflow_held;
-    @(posedge i_clk) disable iff (!i_rst_n) ecc_uncorr_overflow_r |-> !ecc_uncorr_armed_r;
-  endproperty
-  a_overflow_held :
-  assert property (p_overflow_held)
-  else $error("ECC_UNCORR_OVERFLOW set with no first error held");
 `endif
 
 endmodule

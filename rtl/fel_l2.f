@@ -27,6 +27,10 @@ rtl/fel_ctab.sv
 rtl/fel_creq.sv
 rtl/fel_sink.sv
 rtl/fel_rsp.sv
+rtl/fel_csr_pkg.sv
+rtl/fel_error_counters.sv
+rtl/fel_ecc_log.sv
+rtl/fel_dma_error_log.sv
 rtl/fel_csr.sv
 rtl/fel_flush.sv
 rtl/fel_dma_check.sv

@@ -1,6 +1,10 @@
 -f dv/formal/sizes.f
 rtl/fel_pkg.sv
 rtl/fel_sat_counter.sv
+rtl/fel_csr_pkg.sv
+rtl/fel_error_counters.sv
+rtl/fel_ecc_log.sv
+rtl/fel_dma_error_log.sv
 rtl/fel_csr.sv
 dv/formal/fel_formal_reset_start.sv
 dv/formal/fel_csr_formal.sv

@@ -130,12 +130,14 @@ module fel_csr_formal
     if (checking) begin
       a_csr_l1_present_range : assert (l1_present != '0 && l1_present <= CNT_W'(L1_COUNT));
       // A counted refusal is always captured, and a clear empties both
-      a_csr_dma_err_held : assert ((u_csr.dma_err_count != '0) == u_csr.dma_err_valid_r);
+      a_csr_dma_err_held : assert ((u_csr.dma_err_count != '0) == u_csr.dma_err_valid);
       // The split counter's own invariants, which the induction needs
       a_csr_dma_count_next :
-      assert (u_csr.u_dma_err_count.high_next_r == u_csr.u_dma_err_count.high_r + 1'b1);
+      assert (u_csr.u_dma_error_log.u_dma_err_count.high_next_r ==
+          u_csr.u_dma_error_log.u_dma_err_count.high_r + 1'b1);
       a_csr_dma_count_full :
-      assert (u_csr.u_dma_err_count.high_full_r == (&u_csr.u_dma_err_count.high_r));
+      assert (u_csr.u_dma_error_log.u_dma_err_count.high_full_r ==
+          (&u_csr.u_dma_error_log.u_dma_err_count.high_r));
     end
   end
 `endif

@@ -916,14 +916,14 @@ module tb_fel_csr;
   // Counters carry from the low half into the high half
   task automatic test_half_carry();
     @(negedge clk);
-    `PRESET_COUNT(u_proto_err_count, 32'h0000_FFFD)
-    `PRESET_COUNT(u_ecc_corr_count, 32'h1234_FFFE)
-    `PRESET_COUNT(u_ecc_uncorr_count, 32'hFFFE_FFFF)
-    `PRESET_COUNT(u_axi_rerr_count, 32'h0001_FFFF)
-    `PRESET_COUNT(u_axi_berr_count, 32'h7FFF_FFFF)
-    `PRESET_COUNT(u_dir_parity_count, 32'h00FF_FFFE)
-    `PRESET_COUNT(u_ecc_scrub_drop_count, 32'hABCD_FFFF)
-    `PRESET_COUNT(u_dma_err_count, 32'h0002_FFFE)
+    `PRESET_COUNT(u_error_counters.u_proto_err_count, 32'h0000_FFFD)
+    `PRESET_COUNT(u_ecc_log.u_ecc_corr_count, 32'h1234_FFFE)
+    `PRESET_COUNT(u_ecc_log.u_ecc_uncorr_count, 32'hFFFE_FFFF)
+    `PRESET_COUNT(u_error_counters.u_axi_rerr_count, 32'h0001_FFFF)
+    `PRESET_COUNT(u_error_counters.u_axi_berr_count, 32'h7FFF_FFFF)
+    `PRESET_COUNT(u_error_counters.u_dir_parity_count, 32'h00FF_FFFE)
+    `PRESET_COUNT(u_ecc_log.u_ecc_scrub_drop_count, 32'hABCD_FFFF)
+    `PRESET_COUNT(u_dma_error_log.u_dma_err_count, 32'h0002_FFFE)
     m_dma_count = 32'h0002_FFFE;
     m_proto_count = 32'h0000_FFFD;
     m_corr_count = 32'h1234_FFFE;
@@ -941,14 +941,14 @@ module tb_fel_csr;
   // Counters stop at all ones
   task automatic test_saturation();
     @(negedge clk);
-    `PRESET_COUNT(u_proto_err_count, COUNT_MAX - 32'd2)
-    `PRESET_COUNT(u_ecc_corr_count, COUNT_MAX - 32'd1)
-    `PRESET_COUNT(u_ecc_uncorr_count, COUNT_MAX)
-    `PRESET_COUNT(u_axi_rerr_count, COUNT_MAX - 32'd1)
-    `PRESET_COUNT(u_axi_berr_count, COUNT_MAX)
-    `PRESET_COUNT(u_dir_parity_count, COUNT_MAX - 32'd3)
-    `PRESET_COUNT(u_ecc_scrub_drop_count, COUNT_MAX - 32'd1)
-    `PRESET_COUNT(u_dma_err_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_error_counters.u_proto_err_count, COUNT_MAX - 32'd2)
+    `PRESET_COUNT(u_ecc_log.u_ecc_corr_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_ecc_log.u_ecc_uncorr_count, COUNT_MAX)
+    `PRESET_COUNT(u_error_counters.u_axi_rerr_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_error_counters.u_axi_berr_count, COUNT_MAX)
+    `PRESET_COUNT(u_error_counters.u_dir_parity_count, COUNT_MAX - 32'd3)
+    `PRESET_COUNT(u_ecc_log.u_ecc_scrub_drop_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_dma_error_log.u_dma_err_count, COUNT_MAX - 32'd1)
     m_dma_count = COUNT_MAX - 32'd1;
     m_scrub_drop_count = COUNT_MAX - 32'd1;
     m_proto_count = COUNT_MAX - 32'd2;
