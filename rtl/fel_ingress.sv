@@ -5,9 +5,8 @@
 // woken waiters of the wait buffer, new requests, DMA offers and maintenance (flush walk and
 // queued scrubs), and only when it holds the response credit, data-array slot and wait slot it
 // may need. A new operation to a line that already has a slot in the wait buffer parks there at
-// once, without a pipeline pass. DMA operations keep out of the way of a direct read at the head
-// of the queue, so its hit latency holds beside a DMA stream, and a DMA operation that has waited
-// too long behind direct requests closes the request port until it has entered.
+// once, without a pipeline pass. The DMA candidate, its rules beside a direct head and the
+// request port close sit in fel_dma_admit.
 module fel_ingress
   import fel_pkg::*;
 (
@@ -112,27 +111,10 @@ module fel_ingress
   localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
   localparam int unsigned REQ_W = $bits(req_t);
   localparam int unsigned CLNUP_W = $bits(l1_id_t) + $bits(line_t);
-  localparam int unsigned DMA_COUNT_W = $clog2(WAIT_N + 1);
 
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RSP_SLOTS);
   localparam logic [BURST_W-1:0] BURST_LIMIT = BURST_W'(CLNUP_BURST);
   localparam logic [PATIENCE_W-1:0] PATIENCE_LIMIT = PATIENCE_W'(MAINT_PATIENCE);
-
-  // Elaboration checks
-  if (DMA_WAIT_MAX >= WAIT_N) begin : g_bad_dma_wait
-    $error("fel_ingress: DMA_WAIT_MAX %0d leaves no wait slot to direct requests", DMA_WAIT_MAX);
-  end
-  if (DMA_RD_WAIT_MAX > DMA_WAIT_MAX || DMA_WR_WAIT_MAX > DMA_WAIT_MAX) begin : g_bad_dma_kind
-    $error("fel_ingress: a DMA kind's cap is above DMA_WAIT_MAX");
-  end
-  // Each kind leaves two DMA slots to the other, except in the reduced builds of the proofs
-  if (DMA_WAIT_MAX > 2 && (DMA_RD_WAIT_MAX > DMA_WAIT_MAX - 2 || DMA_WR_WAIT_MAX > DMA_WAIT_MAX - 2))
-  begin : g_bad_dma_share
-    $error("fel_ingress: a DMA kind's cap leaves fewer than two slots to the other kind");
-  end
-  if (DMA_RD_WAIT_MAX == 0 || DMA_WR_WAIT_MAX == 0) begin : g_bad_dma_zero
-    $error("fel_ingress: a DMA kind's cap is zero");
-  end
 
   // Ops that write the data array in a second wave
   function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err, logic full);
@@ -146,35 +128,6 @@ module fel_ingress
 
   function automatic logic is_partial_write(op_kind_e kind, logic full);
     return kind == OPK_DMA_WR && !full;
-  endfunction
-
-  // Patience of a DMA operation: back to zero when it enters, one up in a cycle it is held back
-  function automatic logic [PATIENCE_W-1:0] patience_next(logic [PATIENCE_W-1:0] count,
-                                                          logic entered, logic held);
-    logic [PATIENCE_W-1:0] next;
-    next = count;
-    if (entered) begin
-      next = '0;
-    end else if (held && count != PATIENCE_LIMIT) begin
-      next = count + 1'b1;
-    end
-    return next;
-  endfunction
-
-  // Whether the count stands at MAINT_PATIENCE next cycle, taken from the registered count so
-  // that only the grant reaches it late
-  function automatic logic patience_full_next(logic [PATIENCE_W-1:0] count, logic entered,
-                                              logic held);
-    return !entered && (count == PATIENCE_LIMIT || (count == PATIENCE_LIMIT - 1'b1 && held));
-  endfunction
-
-  function automatic logic [DMA_COUNT_W-1:0] count_ones(logic [WAIT_N-1:0] mask);
-    logic [DMA_COUNT_W-1:0] count;
-    count = '0;
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      count = count + DMA_COUNT_W'(mask[i]);
-    end
-    return count;
   endfunction
 
   // Ops whose reservation clear comes from the data array
@@ -259,11 +212,10 @@ module fel_ingress
   logic dreq_push;
   logic dreq_full;
   // Closed while a DMA operation has waited out its patience
-  logic dreq_closed_r;
-
+  logic dreq_closed;
   logic dreq_open;
 
-  assign dreq_open    = run && !dreq_full && !dreq_closed_r;
+  assign dreq_open    = run && !dreq_full && !dreq_closed;
   assign o_dreq_ready = dreq_open && i_rst_n;
   assign dreq_fire    = i_dreq_valid && dreq_open;
   assign dreq_push    = dreq_fire && (first_valid_r || i_dreq_flit.last);
@@ -526,112 +478,66 @@ module fel_ingress
     end
   end
 
-  // Issue history read by the DMA rules. A write wave reserves the cycle RMW_WAVE_GAP after its
-  // RMW entered P0, so the next two cycles are reserved by RMWs of two and three cycles ago. A
-  // partial DMA write may not enter within two cycles of any RMW, and no RMW may enter within two
-  // cycles after it, so its write wave never sits next to another one.
-  logic reserved_soon;
-  logic rmw_recent;
-  logic [1:0] partial_r;
-  logic partial_recent;
+  // DMA candidate and its rules
+  logic     dma_cand;
+  logic     dma_pass;
+  op_kind_e dma_kind;
+  req_t     dma_req;
+  logic     dma_grant;
+  logic     replay_is_dma;
+  logic     replay_dma_held;
+  logic     partial_recent;
 
-  assign reserved_soon  = issued_rmw_r[RMW_WAVE_GAP-3] || issued_rmw_r[RMW_WAVE_GAP-2];
-  assign rmw_recent     = issued_rmw_r[0] || issued_rmw_r[1];
-  assign partial_recent = |partial_r;
+  fel_dma_admit #(
+      .PATIENCE(MAINT_PATIENCE)
+  ) u_dma_admit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_dma_rd_valid  (i_dma_rd_valid),
+      .o_dma_rd_ready  (o_dma_rd_ready),
+      .i_dma_rd_line   (i_dma_rd_line),
+      .i_dma_rd_slot   (i_dma_rd_slot),
+      .i_dma_wr_valid  (i_dma_wr_valid),
+      .o_dma_wr_ready  (o_dma_wr_ready),
+      .i_dma_wr_line   (i_dma_wr_line),
+      .i_dma_wr_slot   (i_dma_wr_slot),
+      .i_dma_wr_full   (i_dma_wr_full),
+      .i_head_valid    (dreq_valid),
+      .i_head_pop      (dreq_pop),
+      .i_slot_free     (slot_free),
+      .i_credit_ok     (credit_ok),
+      .i_rmw_issued    (issued_rmw_r[RMW_WAVE_GAP-2:0]),
+      .i_op_partial    (o_op_valid && is_partial_write(o_op.kind, o_op.req.dma.full)),
+      .i_op_dma        (o_op_valid && is_dma(o_op.kind)),
+      .i_dma_rd_slots  (dma_rd_slots),
+      .i_dma_wr_slots  (dma_wr_slots),
+      .i_wait_used     (wait_used),
+      .i_alloc         (alloc_valid),
+      .o_valid         (dma_cand),
+      .o_pass          (dma_pass),
+      .o_kind          (dma_kind),
+      .o_req           (dma_req),
+      .i_grant         (dma_grant),
+      .i_replay_dma    (replay_is_dma),
+      .i_replay_partial(is_partial_write(replay_kind, replay_req.dma.full)),
+      .i_replay_grant  (replay_issue),
+      .o_replay_held   (replay_dma_held),
+      .o_partial_recent(partial_recent),
+      .o_dreq_closed   (dreq_closed)
+  );
 
-  // Free wait slots, as a cycle ago less a slot taken then, so a free is seen a cycle late
-  logic [DMA_COUNT_W-1:0] free_count;
-  logic free_two_r;
-  logic free_three_r;
-  logic alloc_taken_r;
-  logic free_two;
-
-  assign free_count = count_ones(~wait_used);
-  assign free_two   = alloc_taken_r ? free_three_r : free_two_r;
-
-  // DMA caps. The counts are those of the slots a cycle ago, and an allocation of that cycle is
-  // added, so a free lifts a cap a cycle late. Everything here is registered, to keep the caps
-  // off the grant path.
-  logic rd_at_cap_r;
-  logic rd_near_cap_r;
-  logic wr_at_cap_r;
-  logic wr_near_cap_r;
-  logic dma_at_cap_r;
-  logic dma_near_cap_r;
-  logic rd_taken_r;
-  logic wr_taken_r;
-  logic rd_capped;
-  logic wr_capped;
-  logic dma_capped;
-  logic [DMA_COUNT_W-1:0] rd_count;
-  logic [DMA_COUNT_W-1:0] wr_count;
-  logic [DMA_COUNT_W-1:0] dma_count;
-
-  assign rd_count   = count_ones(dma_rd_slots);
-  assign wr_count   = count_ones(dma_wr_slots);
-  assign dma_count  = count_ones(dma_rd_slots | dma_wr_slots);
-  assign rd_capped  = rd_at_cap_r || (rd_near_cap_r && rd_taken_r);
-  assign wr_capped  = wr_at_cap_r || (wr_near_cap_r && wr_taken_r);
-  assign dma_capped = dma_at_cap_r || (dma_near_cap_r && (rd_taken_r || wr_taken_r));
-
-  // DMA offers as operations
-  req_t dma_rd_req;
-  req_t dma_wr_req;
-
-  always_comb begin
-    dma_rd_req          = '0;
-    dma_rd_req.line     = i_dma_rd_line;
-    dma_rd_req.dma.slot = DMA_SLOT_W'(i_dma_rd_slot);
-    dma_wr_req          = '0;
-    dma_wr_req.line     = i_dma_wr_line;
-    dma_wr_req.dma.slot = DMA_SLOT_W'(i_dma_wr_slot);
-    dma_wr_req.dma.full = i_dma_wr_full;
-  end
-
-  // An offer is a candidate below its caps, and a partial write also needs two cycles without an
-  // RMW behind it. The two candidates take turns.
-  logic dma_turn_wr_r;
-  logic dma_rd_cand;
-  logic dma_wr_cand;
-  logic dma_cand;
-  logic dma_pick_wr;
-
-  assign dma_rd_cand = i_dma_rd_valid && !rd_capped && !dma_capped;
-  assign dma_wr_cand = i_dma_wr_valid && !wr_capped && !dma_capped
-                    && (i_dma_wr_full || !rmw_recent);
-  assign dma_cand = dma_rd_cand || dma_wr_cand;
-  assign dma_pick_wr = dma_wr_cand && (!dma_rd_cand || dma_turn_wr_r);
-
-  // A DMA operation may go ahead of a direct request at the head that could enter P0 only in the
-  // head's first cycle there, only if neither of the next two cycles is reserved, and only while
-  // two wait slots are free. A head without a credit or a free slot cannot enter, so it holds
-  // nothing back.
-  logic head_first_r;
-  logic dreq_ready_head;
-  logic dma_pass;
-
-  assign dreq_ready_head = dreq_valid && slot_free && credit_ok;
-  assign dma_pass        = !dreq_ready_head || (head_first_r && !reserved_soon && free_two);
+  assign replay_is_dma = replay_valid && is_dma(replay_kind);
 
   // New operation: maintenance takes the port when no request or DMA offer waits, a DMA offer
-  // when the rules above let it pass the direct head. Maintenance that has waited MAINT_PATIENCE
-  // cycles becomes urgent and goes first.
-  //
-  // Each DMA offer and the oldest woken DMA operation count the cycles a ready direct head keeps
-  // them out while they are below their caps. At MAINT_PATIENCE the request port closes until the
-  // operation has entered, so the queue drains and the rules let it in. The count holds while the
-  // head is empty, so a DMA operation builds no urgency while the direct side is idle. A first
-  // flit taken before the port closed is not a head and waits for its second.
+  // when its rules let it pass the direct head. Maintenance that has waited MAINT_PATIENCE cycles
+  // becomes urgent and goes first.
   logic [PATIENCE_W-1:0] patience_r;
-  logic [PATIENCE_W-1:0] rd_patience_r;
-  logic [PATIENCE_W-1:0] wr_patience_r;
   logic                  maint_urgent;
   logic                  new_is_maint;
   logic                  new_is_dma;
   logic                  new_urgent;
   logic                  new_valid;
   logic                  maint_grant;
-  logic                  dma_grant;
 
   assign maint_urgent = (patience_r == PATIENCE_LIMIT);
   assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand));
@@ -650,8 +556,8 @@ module fel_ingress
       new_maint_way = maint_way;
       new_by_way    = maint_by_way;
     end else if (new_is_dma) begin
-      new_kind = dma_pick_wr ? OPK_DMA_WR : OPK_DMA_RD;
-      new_req  = dma_pick_wr ? dma_wr_req : dma_rd_req;
+      new_kind = dma_kind;
+      new_req  = dma_req;
     end
   end
 
@@ -659,16 +565,6 @@ module fel_ingress
 
   // Error answers change no state, so they skip the per-line order
   assign new_ordered = new_is_maint || new_is_dma || (dreq_head.err == ERR_NONE);
-
-  // A woken DMA operation keeps the same rules
-  logic [PATIENCE_W-1:0] replay_patience_r;
-  logic                  replay_is_dma;
-  logic                  replay_dma_held;
-
-  assign replay_is_dma = is_dma(replay_kind);
-  assign replay_dma_held = replay_is_dma && (!dma_pass || (is_partial_write(
-      replay_kind, replay_req.dma.full
-  ) && rmw_recent));
 
   // Candidate checks
   logic fill_held;
@@ -790,18 +686,16 @@ module fel_ingress
     end
   end
 
-  assign o_fill_ready   = grant_fill;
-  assign clnup_pop      = grant_clnup;
-  assign replay_issue   = grant_replay;
-  assign alloc_valid    = grant_new || new_park;
-  assign alloc_park     = new_park;
-  assign dreq_pop       = alloc_valid && !new_is_maint && !new_is_dma;
-  assign maint_grant    = alloc_valid && new_is_maint;
-  assign dma_grant      = alloc_valid && new_is_dma;
-  assign o_dma_rd_ready = dma_grant && !dma_pick_wr;
-  assign o_dma_wr_ready = dma_grant && dma_pick_wr;
-  assign o_maint_ready  = maint_grant && !maint_is_scrub;
-  assign scrub_pop      = maint_grant && maint_is_scrub;
+  assign o_fill_ready  = grant_fill;
+  assign clnup_pop     = grant_clnup;
+  assign replay_issue  = grant_replay;
+  assign alloc_valid   = grant_new || new_park;
+  assign alloc_park    = new_park;
+  assign dreq_pop      = alloc_valid && !new_is_maint && !new_is_dma;
+  assign maint_grant   = alloc_valid && new_is_maint;
+  assign dma_grant     = alloc_valid && new_is_dma;
+  assign o_maint_ready = maint_grant && !maint_is_scrub;
+  assign scrub_pop     = maint_grant && maint_is_scrub;
 
   // Operation into P0
   always_comb begin
@@ -844,19 +738,6 @@ module fel_ingress
   // Fairness counters
   logic [   BURST_W-1:0] burst_nxt;
   logic [PATIENCE_W-1:0] patience_nxt;
-  logic [PATIENCE_W-1:0] rd_patience_nxt;
-  logic [PATIENCE_W-1:0] wr_patience_nxt;
-  logic [PATIENCE_W-1:0] replay_patience_nxt;
-  logic                  rd_held_back;
-  logic                  wr_held_back;
-  logic                  replay_held_back;
-  logic                  rd_urgent_nxt;
-  logic                  wr_urgent_nxt;
-  logic                  replay_urgent_nxt;
-
-  assign rd_held_back = i_dma_rd_valid && !rd_capped && !dma_capped && dreq_ready_head;
-  assign wr_held_back = i_dma_wr_valid && !wr_capped && !dma_capped && dreq_ready_head;
-  assign replay_held_back = replay_valid && replay_is_dma && dreq_ready_head;
 
   always_comb begin
     burst_nxt = burst_r;
@@ -873,21 +754,6 @@ module fel_ingress
       patience_nxt = patience_r + 1'b1;
     end
   end
-
-  // DMA patience. The woken count moves with the oldest woken DMA operation, and holds while a
-  // direct waiter is ahead of it.
-  assign rd_patience_nxt = patience_next(rd_patience_r, o_dma_rd_ready, rd_held_back);
-  assign wr_patience_nxt = patience_next(wr_patience_r, o_dma_wr_ready, wr_held_back);
-  assign replay_patience_nxt = patience_next(
-      replay_patience_r, grant_replay && replay_is_dma, replay_held_back
-  );
-
-  // Port closing
-  assign rd_urgent_nxt = patience_full_next(rd_patience_r, o_dma_rd_ready, rd_held_back);
-  assign wr_urgent_nxt = patience_full_next(wr_patience_r, o_dma_wr_ready, wr_held_back);
-  assign replay_urgent_nxt = patience_full_next(
-      replay_patience_r, grant_replay && replay_is_dma, replay_held_back
-  );
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -934,51 +800,6 @@ module fel_ingress
     late_line_r[0] <= o_op.req.line;
     for (int unsigned k = 1; k < LATE_HISTORY_N; k++) begin
       late_line_r[k] <= late_line_r[k-1];
-    end
-  end
-
-  // DMA rule and cap state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_patience_r     <= '0;
-      wr_patience_r     <= '0;
-      replay_patience_r <= '0;
-      dreq_closed_r     <= 1'b0;
-      dma_turn_wr_r     <= 1'b0;
-      head_first_r      <= 1'b1;
-      partial_r         <= '0;
-      rd_at_cap_r       <= 1'b0;
-      rd_near_cap_r     <= 1'b0;
-      wr_at_cap_r       <= 1'b0;
-      wr_near_cap_r     <= 1'b0;
-      dma_at_cap_r      <= 1'b0;
-      dma_near_cap_r    <= 1'b0;
-      rd_taken_r        <= 1'b0;
-      wr_taken_r        <= 1'b0;
-      free_two_r        <= 1'b0;
-      free_three_r      <= 1'b0;
-      alloc_taken_r     <= 1'b0;
-    end else begin
-      rd_patience_r <= rd_patience_nxt;
-      wr_patience_r <= wr_patience_nxt;
-      replay_patience_r <= replay_patience_nxt;
-      dreq_closed_r <= rd_urgent_nxt || wr_urgent_nxt || replay_urgent_nxt;
-      if (dma_grant) begin
-        dma_turn_wr_r <= !dma_pick_wr;
-      end
-      head_first_r <= !dreq_valid || dreq_pop;
-      partial_r <= {partial_r[0], o_op_valid && is_partial_write(o_op.kind, o_op.req.dma.full)};
-      rd_at_cap_r <= rd_count >= DMA_COUNT_W'(DMA_RD_WAIT_MAX);
-      rd_near_cap_r <= rd_count >= DMA_COUNT_W'(DMA_RD_WAIT_MAX - 1);
-      wr_at_cap_r <= wr_count >= DMA_COUNT_W'(DMA_WR_WAIT_MAX);
-      wr_near_cap_r <= wr_count >= DMA_COUNT_W'(DMA_WR_WAIT_MAX - 1);
-      dma_at_cap_r <= dma_count >= DMA_COUNT_W'(DMA_WAIT_MAX);
-      dma_near_cap_r <= dma_count >= DMA_COUNT_W'(DMA_WAIT_MAX - 1);
-      rd_taken_r <= o_dma_rd_ready;
-      wr_taken_r <= o_dma_wr_ready;
-      free_two_r <= free_count >= DMA_COUNT_W'(2'd2);
-      free_three_r <= free_count >= DMA_COUNT_W'(2'd3);
-      alloc_taken_r <= alloc_valid;
     end
   end
 
@@ -1061,65 +882,14 @@ module fel_ingress
     dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
   else $error("fel_ingress: second flit of a write from another request");
 
-  a_dma_rd_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_rd_ready |-> i_dma_rd_valid)
-  else $error("fel_ingress: DMA read taken without an offer");
-
-  a_dma_wr_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_wr_ready |-> i_dma_wr_valid)
-  else $error("fel_ingress: DMA write taken without an offer");
-
-  a_dma_rd_offer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dma_rd_valid && !o_dma_rd_ready |=> i_dma_rd_valid && $stable(
-      i_dma_rd_line
-  ) && $stable(
-      i_dma_rd_slot
-  ))
-  else $error("fel_ingress: DMA read offer dropped or changed before it was taken");
-
-  a_dma_wr_offer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dma_wr_valid && !o_dma_wr_ready |=> i_dma_wr_valid && $stable(
-      i_dma_wr_line
-  ) && $stable(
-      i_dma_wr_slot
-  ) && $stable(
-      i_dma_wr_full
-  ))
-  else $error("fel_ingress: DMA write offer dropped or changed before it was taken");
-
-  a_dma_caps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_count <= DMA_COUNT_W'(DMA_RD_WAIT_MAX) && wr_count <= DMA_COUNT_W'(DMA_WR_WAIT_MAX)
-    && dma_count <= DMA_COUNT_W'(DMA_WAIT_MAX))
-  else $error("fel_ingress: DMA operations hold more wait slots than their caps");
-
-  a_dma_partial_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_partial_write(
-      o_op.kind, o_op.req.dma.full
-  ) |-> !rmw_recent)
-  else $error("fel_ingress: partial DMA write within two cycles after an RMW");
-
   a_rmw_after_partial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_rmw(
       o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
   ) |-> !partial_recent)
   else $error("fel_ingress: RMW within two cycles after a partial DMA write");
 
-  a_dma_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_dma(
-      o_op.kind
-  ) && dreq_ready_head |-> head_first_r && !reserved_soon && free_two)
-  else $error("fel_ingress: DMA operation entered P0 ahead of a waiting direct request");
-
-  a_dma_free_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_two |-> $countones(~wait_used) >= 2)
-  else $error("fel_ingress: fewer than two wait slots free where the count saw two");
-
-  a_dma_port_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_patience_r == PATIENCE_LIMIT
-    || wr_patience_r == PATIENCE_LIMIT || replay_patience_r == PATIENCE_LIMIT) |-> !o_dreq_ready)
+  a_dreq_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dreq_closed |-> !o_dreq_ready)
   else $error("fel_ingress: request port open while a DMA operation is urgent");
 
   a_maint_ready_valid :

@@ -690,7 +690,7 @@ module fel_ingress_formal
       c_ingress_dma_rd_slotted : cover (dma_rd_take && !u_ingress.alloc_park);
       c_ingress_dma_wr_parked : cover (dma_wr_take && u_ingress.alloc_park);
       c_ingress_dma_both_offered : cover (dma_rd_take && dma_wr_valid);
-      c_ingress_dma_capped : cover (dma_wr_valid && u_ingress.dma_at_cap_r);
+      c_ingress_dma_capped : cover (dma_wr_valid && u_ingress.u_dma_admit.dma_at_cap_r);
     end
   end
 `else

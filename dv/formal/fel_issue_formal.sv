@@ -328,7 +328,7 @@ module fel_issue_formal
     dma_caps_right = reads <= DMA_RD_WAIT_MAX && writes <= DMA_WR_WAIT_MAX &&
         reads + writes <= DMA_WAIT_MAX;
     dma_spacing_right = (!partial_now || rmw_seen_r == '0) && (!rmw_now || partial_seen_r == '0);
-    dma_free_right = !u_ingress.free_two || $countones(~u_ingress.wait_used) >= 2;
+    dma_free_right = !u_ingress.u_dma_admit.free_two || $countones(~u_ingress.wait_used) >= 2;
   end
 
   // ---------------------------------------------------------------------

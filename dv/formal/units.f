@@ -9,6 +9,7 @@ rtl/fel_rsp.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_scrub.sv
+rtl/fel_dma_admit.sv
 rtl/fel_ingress.sv
 dv/formal/fel_coh_formal.sv
 dv/formal/fel_rsp_formal.sv

@@ -3,5 +3,6 @@ rtl/fel_pipe_pkg.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
+rtl/fel_dma_admit.sv
 rtl/fel_ingress.sv
 dv/unit/ingress/tb_fel_ingress.sv
