@@ -64,7 +64,10 @@ module fel_dma_admit
     output logic o_partial_recent,
 
     // Direct request port closed for an urgent DMA operation
-    output logic o_dreq_closed
+    output logic o_dreq_closed,
+
+    // Woken waiters and idle-time maintenance held back for an urgent offer
+    output logic o_offer_urgent
 );
 
   localparam int unsigned PATIENCE_W = $clog2(PATIENCE + 1);
@@ -210,10 +213,9 @@ module fel_dma_admit
   // A woken DMA operation keeps the same rules
   assign o_replay_held   = i_replay_dma && (!o_pass || (i_replay_partial && rmw_recent));
 
-  // Patience. Each offer and the oldest woken DMA operation count the cycles a ready direct head
-  // keeps them out while they are below their caps. The count holds while the head is empty, so
-  // no urgency builds while the direct side is idle. The woken count moves with the oldest woken
-  // DMA operation, and holds while a direct waiter is ahead of it.
+  // Patience. Each offer counts the cycles it waits below its caps with a wait slot free, whatever
+  // holds it back. The oldest woken DMA operation counts the cycles a ready direct head keeps it
+  // out, and its count holds while a direct waiter is ahead of it.
   logic [PATIENCE_W-1:0] rd_patience_r;
   logic [PATIENCE_W-1:0] wr_patience_r;
   logic [PATIENCE_W-1:0] replay_patience_r;
@@ -225,8 +227,8 @@ module fel_dma_admit
   logic                  replay_held_back;
   logic                  replay_entered;
 
-  assign rd_held_back = i_dma_rd_valid && !rd_capped && !dma_capped && dreq_ready_head;
-  assign wr_held_back = i_dma_wr_valid && !wr_capped && !dma_capped && dreq_ready_head;
+  assign rd_held_back = i_dma_rd_valid && !rd_capped && !dma_capped && i_slot_free;
+  assign wr_held_back = i_dma_wr_valid && !wr_capped && !dma_capped && i_slot_free;
   assign replay_held_back = i_replay_dma && dreq_ready_head;
   assign replay_entered = i_replay_grant && i_replay_dma;
 
@@ -249,6 +251,12 @@ module fel_dma_admit
   );
 
   assign o_dreq_closed = dreq_closed_r;
+
+  // An offer past its patience that could enter stops woken waiters until it has entered. Every
+  // other hold on it then runs out by itself, so its wait after the port closes is bounded.
+  assign o_offer_urgent = i_slot_free
+      && ((rd_patience_r == PATIENCE_LIMIT && i_dma_rd_valid && !rd_capped && !dma_capped)
+      || (wr_patience_r == PATIENCE_LIMIT && i_dma_wr_valid && !wr_capped && !dma_capped));
 
   // Rule, patience and cap state
   always_ff @(posedge i_clk) begin
@@ -296,6 +304,54 @@ module fel_dma_admit
   end
 
 `ifndef SYNTHESIS
+  // Wait bound of an offer that stays below its caps with a wait slot free from its first cycle
+  // to its entry. It waits PATIENCE cycles, then at most 127 with the port closed: 9 while the
+  // issue history at the close runs out, 16 for each other new operation that enters meanwhile
+  // (two queued direct requests, the other offer, four urgent maintenance operations), and 6 for
+  // the cleanups and fills ahead of its own entry.
+  localparam int unsigned CLOSED_WAIT_MAX = 9 + 16 * 7 + 6;
+  localparam int unsigned OFFER_WAIT_MAX = PATIENCE + CLOSED_WAIT_MAX;
+
+  logic        rd_eligible;
+  logic        wr_eligible;
+  int unsigned rd_wait_r;
+  int unsigned wr_wait_r;
+  logic        rd_clean_r;
+  logic        wr_clean_r;
+
+  assign rd_eligible = !rd_capped && !dma_capped && i_slot_free;
+  assign wr_eligible = !wr_capped && !dma_capped && i_slot_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_dma_rd_valid || o_dma_rd_ready) begin
+      rd_wait_r  <= 0;
+      rd_clean_r <= 1'b1;
+    end else begin
+      rd_wait_r  <= rd_wait_r + 1;
+      rd_clean_r <= rd_clean_r && rd_eligible;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_dma_wr_valid || o_dma_wr_ready) begin
+      wr_wait_r  <= 0;
+      wr_clean_r <= 1'b1;
+    end else begin
+      wr_wait_r  <= wr_wait_r + 1;
+      wr_clean_r <= wr_clean_r && wr_eligible;
+    end
+  end
+
+  a_dma_rd_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_rd_valid && rd_clean_r && rd_eligible |-> rd_wait_r <= OFFER_WAIT_MAX)
+  else $error("fel_dma_admit: DMA read offer waited %0d cycles below its caps", rd_wait_r);
+
+  a_dma_wr_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_wr_valid && wr_clean_r && wr_eligible |-> wr_wait_r <= OFFER_WAIT_MAX)
+  else $error("fel_dma_admit: DMA write offer waited %0d cycles below its caps", wr_wait_r);
+
   a_dma_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_rd_ready |-> i_dma_rd_valid)
   else $error("fel_dma_admit: DMA read taken without an offer");

@@ -487,6 +487,7 @@ module fel_ingress
   logic     replay_is_dma;
   logic     replay_dma_held;
   logic     partial_recent;
+  logic     dma_urgent;
 
   fel_dma_admit #(
       .PATIENCE(MAINT_PATIENCE)
@@ -523,7 +524,8 @@ module fel_ingress
       .i_replay_grant  (replay_issue),
       .o_replay_held   (replay_dma_held),
       .o_partial_recent(partial_recent),
-      .o_dreq_closed   (dreq_closed)
+      .o_dreq_closed   (dreq_closed),
+      .o_offer_urgent  (dma_urgent)
   );
 
   assign replay_is_dma = replay_valid && is_dma(replay_kind);
@@ -540,7 +542,7 @@ module fel_ingress
   logic                  maint_grant;
 
   assign maint_urgent = (patience_r == PATIENCE_LIMIT);
-  assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand));
+  assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand && !dma_urgent));
   assign new_is_dma   = !new_is_maint && dma_cand && dma_pass;
   assign new_urgent   = new_is_maint && maint_urgent;
   assign new_valid    = new_is_maint || new_is_dma || dreq_valid;
@@ -639,7 +641,7 @@ module fel_ingress
                 && !(|fill_gap_r);
   assign clnup_ok = run && clnup_valid && !clnup_held;
   assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held
-                  && !replay_fenced && !replay_dma_held && !replay_partial_held;
+                  && !replay_fenced && !replay_dma_held && !replay_partial_held && !dma_urgent;
   assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
   assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
                   && !slot_reserved && !new_held && !new_fenced && !new_partial_held;
@@ -891,6 +893,10 @@ module fel_ingress
   a_dreq_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dreq_closed |-> !o_dreq_ready)
   else $error("fel_ingress: request port open while a DMA operation is urgent");
+
+  a_dma_urgent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_urgent |-> !grant_replay)
+  else $error("fel_ingress: woken waiter replayed ahead of an urgent DMA offer");
 
   a_maint_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)

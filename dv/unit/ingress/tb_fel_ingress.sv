@@ -22,10 +22,13 @@ module tb_fel_ingress;
   localparam int MAINT_PATIENCE = 32;
   localparam longint OFFER_LIMIT = 3000;
   localparam int DREQ_DEPTH = 2;
-  // Cycles from the request port closing to the DMA operation's entry. Under a cleanup storm the
-  // port stays closed while cleanups take four cycles of five and woken waiters replay ahead of
-  // new operations, so this is a margin over the longest wait seen rather than a derived bound.
+  // Cycles from the request port closing to the DMA operation's entry. A woken DMA operation has
+  // no derived bound, so this is a margin over the longest wait seen.
   localparam longint CLOSED_LIMIT = 4 * MAINT_PATIENCE;
+  // Derived bounds of an offer that stays below its caps with a wait slot free: its patience, and
+  // then the closed port while the history at the close runs out and other new operations enter
+  localparam longint OFFER_CLOSED_LIMIT = 127;
+  localparam longint OFFER_WAIT_LIMIT = MAINT_PATIENCE + OFFER_CLOSED_LIMIT;
   // The same with only direct requests to drain: the queue, and the write waves they reserve
   localparam longint DRAIN_LIMIT = 8;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
@@ -966,15 +969,19 @@ module tb_fel_ingress;
   bit m_alloc_last;
   bit m_free_two;
   bit partial_dma_hist[WAY_HOLD];
-  // Urgency: cycles each DMA offer and the oldest woken DMA operation were kept out by a ready
-  // direct head while below their caps, and whether the request port is closed for them. The
-  // woken operation counts while it is the oldest woken waiter, and its count holds while a
-  // direct waiter is ahead of it.
+  // Urgency: cycles each DMA offer waited below its caps with a wait slot free, cycles the oldest
+  // woken DMA operation was kept out by a ready direct head, and whether the request port is
+  // closed for them. The woken operation counts while it is the oldest woken waiter, and its count
+  // holds while a direct waiter is ahead of it. An urgent offer that could enter stops replays.
   int m_rd_wait;
   int m_wr_wait;
   int m_replay_wait;
   int m_replay_best;
   bit m_port_closed;
+  bit m_offer_urgent;
+  bit offer_clean[UID_N];
+  longint max_clean_wait;
+  longint max_offer_close_to_take;
   bit m_rd_taken_last;
   bit m_wr_taken_last;
   bit half_write;
@@ -1038,6 +1045,9 @@ module tb_fel_ingress;
       if (is_dma_op[buffer[k]] && !dma_write_of[buffer[k]]) m_rd_count++;
       if (is_dma_op[buffer[k]] && dma_write_of[buffer[k]]) m_wr_count++;
     end
+    m_offer_urgent = free_slot &&
+        ((m_rd_wait == MAINT_PATIENCE && dma_rd_valid && below_caps(1'b0)) ||
+         (m_wr_wait == MAINT_PATIENCE && dma_wr_valid && below_caps(1'b1)));
   endfunction
 
   // May a DMA operation enter P0 ahead of the direct head by the rules alone
@@ -1319,7 +1329,10 @@ module tb_fel_ingress;
       foreach (buffer[k]) begin
         if (st[buffer[k]] == M_READY && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
       end
-      if (best >= 0 && op_valid && op.has_slot && dut.u_wait.i_alloc_valid
+      if (issue_uid >= 0 && m_offer_urgent) begin
+        fail($sformatf("request %0d replayed ahead of an urgent DMA offer", issue_uid));
+      end
+      if (best >= 0 && !m_offer_urgent && op_valid && op.has_slot && dut.u_wait.i_alloc_valid
           && !dut.u_wait.i_alloc_park && dut.u_wait.i_alloc_kind == OPK_REQ
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
@@ -1764,6 +1777,16 @@ module tb_fel_ingress;
       if (offer_since[uid] >= 0 && cycle - offer_since[uid] > max_offer_wait) begin
         max_offer_wait = cycle - offer_since[uid];
       end
+      if (offer_since[uid] >= 0 && offer_clean[uid]) begin
+        if (cycle - offer_since[uid] > max_clean_wait) max_clean_wait = cycle - offer_since[uid];
+        if (cycle - offer_since[uid] > OFFER_WAIT_LIMIT) begin
+          fail($sformatf(
+               "DMA offer %0d entered %0d cycles after its offer below its caps",
+               uid,
+               cycle - offer_since[uid]
+               ));
+        end
+      end
       last_dma_kind = wr_take ? 1 : 0;
       last_dma_take = cycle;
     end
@@ -1832,19 +1855,29 @@ module tb_fel_ingress;
         if (cycle - port_closed_since > max_close_to_take) begin
           max_close_to_take = cycle - port_closed_since;
         end
+        if (((rd_take && m_rd_wait == MAINT_PATIENCE) || (wr_take && m_wr_wait == MAINT_PATIENCE))
+            && cycle - port_closed_since > max_offer_close_to_take) begin
+          max_offer_close_to_take = cycle - port_closed_since;
+        end
+      end
+      if (dma_rd_valid && dma_rd_q.size() > 0 && !(below_caps(1'b0) && m_free_now > 0)) begin
+        offer_clean[dma_rd_q[0]] = 1'b0;
+      end
+      if (dma_wr_valid && dma_wr_q.size() > 0 && !(below_caps(1'b1) && m_free_now > 0)) begin
+        offer_clean[dma_wr_q[0]] = 1'b0;
       end
       if (rd_take) begin
         m_rd_wait = 0;
       end else if (dma_rd_valid && below_caps(
               1'b0
-          ) && m_head_ready && m_rd_wait < MAINT_PATIENCE) begin
+          ) && m_free_now > 0 && m_rd_wait < MAINT_PATIENCE) begin
         m_rd_wait++;
       end
       if (wr_take) begin
         m_wr_wait = 0;
       end else if (dma_wr_valid && below_caps(
               1'b1
-          ) && m_head_ready && m_wr_wait < MAINT_PATIENCE) begin
+          ) && m_free_now > 0 && m_wr_wait < MAINT_PATIENCE) begin
         m_wr_wait++;
       end
       if (m_replay_best >= 0 && is_dma_op[m_replay_best]) begin
@@ -1936,9 +1969,11 @@ module tb_fel_ingress;
       scrub_taken = 1'b0;
       if (dma_rd_valid && dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] < 0) begin
         offer_since[dma_rd_q[0]] = cycle;
+        offer_clean[dma_rd_q[0]] = 1'b1;
       end
       if (dma_wr_valid && dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] < 0) begin
         offer_since[dma_wr_q[0]] = cycle;
+        offer_clean[dma_wr_q[0]] = 1'b1;
       end
       if ((maint_valid || scrub_model.size() > 0) && maint_since < 0) maint_since = cycle;
       dma_view();
@@ -2490,25 +2525,31 @@ module tb_fel_ingress;
   // Cleanups take every first cycle of a direct head, so only patience lets DMA offers in
   task automatic directed_patience(int requests);
     int urgent;
-    p2_mode           = P2_LEAVE;
-    reads_only        = 1'b1;
-    rate_request      = 95;
-    rate_cleanup      = 95;
-    rate_fill         = 0;
-    rate_maint        = 0;
-    rate_scrub        = 0;
-    rate_dma_rd       = 20;
-    rate_dma_wr       = 20;
-    offer_percent     = 100;
-    urgent            = cov_dma_urgent;
-    max_offer_wait    = 0;
-    max_close_to_take = 0;
+    p2_mode                 = P2_LEAVE;
+    reads_only              = 1'b1;
+    rate_request            = 95;
+    rate_cleanup            = 95;
+    rate_fill               = 0;
+    rate_maint              = 0;
+    rate_scrub              = 0;
+    rate_dma_rd             = 20;
+    rate_dma_wr             = 20;
+    offer_percent           = 100;
+    urgent                  = cov_dma_urgent;
+    max_offer_wait          = 0;
+    max_close_to_take       = 0;
+    max_offer_close_to_take = 0;
     run_traffic(requests);
     drain("patience");
     reads_only = 1'b0;
     $display(
         "MEASURED ingress: cleanup storm, DMA offer waited %0d cycles, %0d with the port closed",
         max_offer_wait, max_close_to_take);
+    if (max_offer_close_to_take > OFFER_CLOSED_LIMIT) begin
+      fail($sformatf(
+           "patience: a DMA offer entered %0d cycles after the port closed", max_offer_close_to_take
+           ));
+    end
     if (cov_dma_urgent == urgent) fail("patience: no DMA offer closed the request port");
     if (max_close_to_take > CLOSED_LIMIT) begin
       fail($sformatf(
@@ -2949,6 +2990,9 @@ module tb_fel_ingress;
              cov_port_closed, cov_closed_mid_write);
     $display("MEASURED ingress: direct read head to P0 beside DMA at most %0d cycles (%0d at two)",
              max_head_latency, cov_head_latency_two);
+    $display(
+        "MEASURED ingress: DMA offer below its caps entered at most %0d cycles after its offer (limit %0d)",
+        max_clean_wait, OFFER_WAIT_LIMIT);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
