@@ -343,6 +343,15 @@ In an idle slice the line reaches the queue in D0 + 6 of the read, the scrub
 can enter P0 one cycle later, and its write wave ends seven cycles after
 its own D0. The specification allows 32 cycles from the last response flit.
 
+A DMA read that corrects a word queues its line the same way, and its
+reference point is the last R beat of its burst. Take a DMA_RD in P0 in
+cycle 0 in an idle slice. The line reaches the queue in cycle 9, the scrub
+enters P0 in cycle 10 and writes bank 3 in cycle 20. The read buffer line is
+complete only after bank 3, whatever the burst's length, so the first R beat
+leaves in cycle 10 at the earliest. The line is therefore rewritten at most
+10 cycles after the last R beat, and later R beats (a longer burst, a low
+``i_dma_rready``, older reads of the ARID) only shorten that.
+
 Misses and write-backs
 ======================
 
@@ -995,7 +1004,10 @@ Entering the pipeline
 ---------------------
 
 The ingress takes the two DMA offers beside the direct request queue, as
-sources of new operations. When both offers are candidates they alternate
+sources of new operations. The rules below sit in their own unit,
+``fel_dma_admit``, which hands the ingress one DMA candidate a cycle, tells
+it whether the candidate may pass the direct head, and closes the request
+port. When both offers are candidates they alternate
 by grant, so after a DMA_RD has entered P0 a waiting DMA_WR goes next, and
 the other way round. An offer that is not a candidate leaves the position to
 the other. Parked DMA operations replay from the wait buffer in age order
@@ -1055,23 +1067,85 @@ While a flush operation waits out the write passes of its set, partial
 DMA_WRs are stopped like every other read-modify-write (see Flush).
 
 The rules cost the DMA side nothing while no direct request waits, and
-under a steady direct stream it gets about every other position. Direct
-traffic still must not starve the port, so each DMA offer, and the oldest
-woken DMA operation, counts the cycles in which it is below its caps and a
-ready direct request holds the head while it does not enter. The count stops
-while the head is empty and restarts when the operation enters P0. A woken
-operation counts only while it is the oldest woken waiter, and its count
-holds while a direct waiter is ahead of it. When a count reaches
+under a steady direct stream it gets about every other position. The DMA
+side still must not starve, so each DMA offer counts the cycles in which it
+waits below its caps with a wait slot free, whatever holds it back: a ready
+direct head, woken waiters, cleanups, fills, maintenance or a hold at P0.
+The count restarts when the offer enters P0 or parks. When it reaches
 ``MAINT_PATIENCE`` (32), the ingress stops taking direct request flits at
-its port until the operation has entered P0. The operation keeps
-all four rules, and enters as soon as the requests already taken have
-entered P0 or are no longer ready. So the hit latency of a read already
-taken is kept, and a read that finds the port closed has not yet been
-accepted. A woken DMA operation held back by the rules also holds back the
-direct waiters behind it in age order, which the same count bounds. An
-offer held back by its cap, by the spacing of partial writes or by fills
-while the head is empty does not count, so no urgency builds up while the
-direct side is idle.
+its port until the offer has entered. The offer keeps all four rules, and
+enters as soon as the requests already taken have entered P0 or are no
+longer ready. So the hit latency of a read already taken is kept, and a read
+that finds the port closed has not yet been accepted. An offer held back by
+its cap, or with every wait slot taken, does not count, because only the
+memory and the L1s can free those.
+
+While such an urgent offer is below its caps with a wait slot free, woken
+waiters do not replay at all, those that hold a freed miss tracker entry
+included, and maintenance that has not waited out its own patience does not
+take the new-operation position. Without this the closed port is not
+enough. The offer would still wait behind woken waiters for as long as
+wake-ups keep coming, and those follow memory and L1 answers, which the
+ingress cannot bound. With it, everything that can still hold the offer runs
+out by itself. Fills come at most once in four cycles, cleanups give way
+after four in a row, the direct queue holds at most two requests and takes
+no more, and every hold at P0 ends a fixed number of cycles after the
+operation that set it. Note that a woken flush operation waiting on the
+write passes of its set is stopped like any woken waiter, so it can wait for
+one urgent offer on top of its nine cycles.
+
+The oldest woken DMA operation keeps the older rule. Its count moves only
+while a ready direct request holds the head, and holds while a direct waiter
+is ahead of it in age order. At ``MAINT_PATIENCE`` it closes the port too,
+but it does not stop the other woken waiters, so it has no derived bound. A
+woken DMA operation held back by the rules also holds back the direct
+waiters behind it in age order, which its count bounds.
+
+Wait bound
+~~~~~~~~~~
+
+We count an offer's wait from the first cycle it is valid to the cycle it
+enters P0 or parks in a wait slot. If it stays below its caps with a wait
+slot free all that time, it enters within 159 cycles: 32 of patience, then
+at most 127 with the port closed. The 127 cycles are the sum of everything
+that can take or block the new-operation position after the close:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cause after the close
+     - Cycles at most
+   * - Holds set before the close run out (write-wave slots, same-line and
+       reservation-clear holds, a waiting flush operation's fence, the
+       partial-write spacing)
+     - 9
+   * - Each other new operation that enters first: its own cycle and the
+       holds it sets
+     - 1 + 9
+   * - Cleanups (four in a row) and fills (one in four cycles) ahead of each
+       entry, the offer's own included
+     - 4 + 2
+
+The other new operations are the two direct requests queued at the close,
+the other DMA offer once (the two offers alternate), and maintenance each
+time it waits out its own patience, which is four times at most in 127
+cycles. That gives 9 + 7 x (10 + 6) + 6 = 127. The terms overlap in real
+traffic, so this is an upper bound and not a case we can drive exactly.
+
+The slowest offer is a partial DMA_WR, the only kind that the partial-write
+spacing and a flush operation's fence hold. It is pushed towards the bound
+by a steady cleanup stream with fills every four cycles, woken waiters that
+replay through its 32 cycles of patience, a running flush whose woken
+operation waits on the write passes of its set, and at the close an SC to
+the offer's line in the cycle before, two direct writes or atomics queued
+to the offer's line or the flush operation's set, and a DMA read waiting on
+the other offer with the turn. The ingress unit test saw 62 cycles at most
+(``make test``). ``a_dma_rd_wait`` and ``a_dma_wr_wait`` in
+``fel_dma_admit`` check the bound in every simulation. It is not proved
+formally, because a bounded proof would need more than 160 steps of the
+ingress, and an induction proof would need the relation of the wait count
+to the whole arbitration state.
 
 A DMA operation takes a wait-buffer slot at P0 and is chained by its line
 like a direct request, so a DMA operation and a direct request to one line

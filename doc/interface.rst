@@ -904,6 +904,9 @@ with fresh check bits.
 * When the slice is otherwise idle, the line has been rewritten within 32
   cycles of the last flit of the response that found the error. A read after
   that reports no event for the word unless a new error has arisen.
+* For a word that a DMA read corrected, the reference point is the last R
+  beat of that burst. When the slice is otherwise idle, the line has been
+  rewritten within 10 cycles of that beat.
 * Queued scrubs compete with new requests for the pipeline like flush
   operations. They go first only when no request waits or after waiting 32
   cycles, and they take turns with a running flush.
@@ -1324,6 +1327,25 @@ The direct-request port never waits for the DMA port. Every buffer that a
 DMA operation needs on its way out is held before the operation enters the
 pipeline, so ``i_dma_rready`` and ``i_dma_bready`` held low stall only the
 DMA port itself.
+
+Entry into the pipeline
+-----------------------
+
+Each accepted burst becomes one operation on its line, which the read side
+or the write side offers to the slice's pipeline, one offer per side at a
+time. An offered operation shares the pipeline with direct requests,
+cleanups, fills, woken requests and maintenance. The DMA port may hold at
+most 8 of the 16 places in which operations wait inside the slice, and at
+most 6 of them for reads and 6 for writes. While its kind and the port are
+below these shares and a place is free, an offered operation enters the
+pipeline within 159 cycles of the first cycle it is offered. After it has
+waited 32 of them, the slice keeps ``o_dreq_ready`` low and replays no woken
+request until the operation has entered.
+
+For a DMA master this means that direct traffic can delay a burst but never
+stall it. While the port is below its share, a stream of L1 requests,
+cleanups or woken requests delays each offered operation by at most 159
+cycles.
 
 APB4 slave
 ==========
