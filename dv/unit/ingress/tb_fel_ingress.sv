@@ -2066,6 +2066,7 @@ module tb_fel_ingress;
 
   task automatic drive();
     int index;
+    int flight_way;
 
     // Releases of the last cycle take effect
     if (apply_ctab) begin
@@ -2134,11 +2135,19 @@ module tb_fel_ingress;
       apply_wb = 1'b1;
       wb_release.delete(index);
     end
-    // Fills: the ones flush operations wait for, and now and then a fill into another way
+    // Fills: the ones flush operations wait for, now and then a fill into another way, and now and
+    // then one into the way of a set-and-way operation in flight, in its set or another, which
+    // meets the operation's park in the wake-up window
     index = due_index(fill_release);
+    flight_way = -1;
+    foreach (buffer[k]) begin
+      if (st[buffer[k]] == M_FLIGHT && by_way_of[buffer[k]]) flight_way = int'(way_of[buffer[k]]);
+    end
     if (index >= 0 && chance(fire_percent)) begin
       filled <= '{valid: 1'b1, set: fill_release[index].set, way: fill_release[index].way};
       fill_release.delete(index);
+    end else if (flight_way >= 0 && chance(10)) begin
+      filled <= '{valid: 1'b1, set: set_t'(1 + rnd(SET_N)), way: way_t'(flight_way)};
     end else if (chance(2)) begin
       filled <= '{valid: 1'b1, set: set_t'(1 + rnd(SET_N)), way: way_t'(rnd(WAYS))};
     end
