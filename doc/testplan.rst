@@ -870,10 +870,23 @@ Tests
        with 200 random operations each on 22 hot lines at threshold 2, hops
        up to 64 cycles and memory up to 200, and a DMA master on ARIDs and
        AWIDs 0 and 1 (two bursts per ID) sending line reads, line writes and
-       one-beat writes in turn.
+       one-beat writes in turn. It prints the latency histograms of L1
+       requests, DMA reads and DMA writes.
      - No L1 request and no DMA burst over 4,000 cycles
      - passes (seed 151: longest L1 request 475 cycles, DMA read 487 and
        write 878)
+   * - test_dma_contention_latency +EVERY_ID=1
+     - The same run with all 16 ARIDs and all 16 AWIDs kept at two bursts
+       queued or owed while the L1 programs run, line reads on the read side
+       and line writes and one-beat writes in turn on the write side. The
+       read buffer holds all 32 reads and the write buffer is full, so
+       writes also wait for their AW handshake, which the bound does not
+       count. Every ID must have at least 4 bursts of each direction served.
+     - No L1 request and no DMA burst over 4,000 cycles from its address
+       handshake
+     - passes (seed 162: longest L1 request 638 cycles, DMA read 2,603 and
+       write 1,124 over 340 reads and 237 writes, longest wait for an
+       address handshake 2,478 cycles)
    * - test_dma_poison_read
      - Line, narrow and WRAP reads of a line with an uncorrectable word must
        carry SLVERR on exactly the beats with an active lane in it and be

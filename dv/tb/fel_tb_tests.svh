@@ -116,7 +116,7 @@ task automatic run_test(string name);
     "test_dma_write_miss_throughput": test_dma_write_miss_throughput();
     "test_dma_hit_latency_beside_stream":
     test_dma_hit_latency_beside_stream(plus_value("STREAM", STREAM_READ_MISS));
-    "test_dma_contention_latency": test_dma_contention_latency();
+    "test_dma_contention_latency": test_dma_contention_latency(plus_value("EVERY_ID", 0));
     "test_dma_poison_read": test_dma_poison_read();
     "test_dma_poison_merge": test_dma_poison_merge();
     "test_dma_dir_parity": test_dma_dir_parity();

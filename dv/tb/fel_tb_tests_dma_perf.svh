@@ -368,13 +368,83 @@ task automatic feed_contention_dma(line_list_t pool);
   end
 endtask
 
-// The contention test with a DMA master beside the twelve L1s
-task automatic test_dma_contention_latency();
+// Every ARID and AWID with two bursts queued or owed while the L1 programs run. Line reads on the
+// read side, line writes and one-beat writes in turn on the write side.
+localparam int unsigned BUSY_DEPTH = 2;
+
+int unsigned busy_idle_cycles;
+int unsigned busy_cycles;
+int unsigned busy_reads_in_slice;
+int unsigned busy_writes_in_slice;
+
+task automatic feed_every_id(line_list_t pool);
+  int unsigned writes_sent = 0;
+  busy_idle_cycles = 0;
+  busy_cycles = 0;
+  busy_reads_in_slice = 0;
+  busy_writes_in_slice = 0;
+  while (l1s_busy() && tb_log::errors == 0) begin
+    bit idle = 0;
+    for (int id = 0; id < DMA_IDS; id++) begin
+      if (dma_id_load(0, id) == 0 || dma_id_load(1, id) == 0) idle = 1;
+      while (dma_id_load(0, id) < BUSY_DEPTH) begin
+        dma_feed_log.push_back(dma_line_read(pool[env.rng.below(pool.size())], id));
+        env.dma.submit(dma_feed_log[dma_feed_log.size()-1]);
+      end
+      while (dma_id_load(1, id) < BUSY_DEPTH) begin
+        line_key_t line = pool[env.rng.below(pool.size())];
+        if (writes_sent++ % 2 == 0) dma_feed_log.push_back(dma_line_write(line, id));
+        else
+          dma_feed_log.push_back(dma_burst(1, line_addr(line) | addr_t'(16 * env.rng.below(BEATS)),
+                                           1, 4, AXI_BURST_INCR, id));
+        env.dma.submit(dma_feed_log[dma_feed_log.size()-1]);
+      end
+    end
+
+    // Bursts past their address handshake, as a measure of the load the slice holds
+    foreach (env.dma.reads_out[id]) busy_reads_in_slice += env.dma.reads_out[id].size();
+    foreach (env.dma.writes_out[id]) busy_writes_in_slice += env.dma.writes_out[id].size();
+    if (idle && busy_cycles != 0) busy_idle_cycles++;
+    busy_cycles++;
+    wait_cycles(1);
+  end
+endtask
+
+// Latency histogram of DMA bursts, from the address handshake to the last R beat or the B, in the
+// buckets of the L1 request histogram
+function automatic void print_burst_histogram(string name, longint latencies[$]);
+  longint edges[11] = '{8, 16, 32, 64, 128, 256, 512, 1024, 2048, 4000, 8000};
+  string names[12] = '{"0-7", "8-15", "16-31", "32-63", "64-127", "128-255", "256-511",
+                       "512-1023", "1024-2047", "2048-3999", "4000-7999", "8000+"};
+  int unsigned counts[12];
+  longint worst = 0;
+  foreach (counts[i]) counts[i] = 0;
+  foreach (latencies[i]) begin
+    int unsigned bucket = 11;
+    for (int e = 0; e < 11; e++)
+      if (latencies[i] < edges[e]) begin
+        bucket = e;
+        break;
+      end
+    counts[bucket]++;
+    if (latencies[i] > worst) worst = latencies[i];
+  end
+  $display("MEASURED %s latency histogram (cycles: bursts), %0d bursts, max %0d", name,
+           latencies.size(), worst);
+  foreach (counts[i]) if (counts[i] != 0) $display("MEASURED   %10s: %0d", names[i], counts[i]);
+endfunction
+
+// The contention test with a DMA master beside the twelve L1s. By default the master uses IDs 0
+// and 1 of each direction with at most two bursts each, as the interface's figure names it. With
+// every_id set, all 16 ARIDs and all 16 AWIDs keep two bursts queued or owed for the whole run.
+task automatic test_dma_contention_latency(bit every_id);
   line_list_t pool;
-  longint worst_read = 0;
-  longint worst_write = 0;
-  int unsigned reads = 0;
-  int unsigned writes = 0;
+  longint read_latency[$];
+  longint write_latency[$];
+  longint worst_wait = 0;
+  int unsigned served_reads[DMA_IDS];
+  int unsigned served_writes[DMA_IDS];
+  int unsigned fewest = '1;
   cfg.hop_min = 1;
   cfg.hop_max = 64;
   cfg.dram_latency_min = 150;
@@ -389,35 +459,77 @@ task automatic test_dma_contention_latency();
   for (int i = 0; i < 12; i++) random_program(i, 200, pool, 50, 30);
   dma_feed_log.delete();
   fork
-    feed_contention_dma(pool);
+    if (every_id) feed_every_id(pool);
+    else feed_contention_dma(pool);
   join_none
   run_programs();
   wait fork;
   dma_wait_all(dma_feed_log, 4 * DMA_WAIT_DEFAULT);
+
+  // Latency per direction, and the bursts each ID had served
+  foreach (served_reads[id]) begin
+    served_reads[id]  = 0;
+    served_writes[id] = 0;
+  end
   foreach (dma_feed_log[i]) begin
     tb_dma_burst burst = dma_feed_log[i];
-    longint taken = burst.done_cycle - burst.addr_cycle;
     if (!burst.done) continue;
+    if (burst.addr_cycle - burst.queued_cycle > worst_wait)
+      worst_wait = burst.addr_cycle - burst.queued_cycle;
     if (burst.write) begin
-      writes++;
-      if (taken > worst_write) worst_write = taken;
+      write_latency.push_back(burst.done_cycle - burst.addr_cycle);
+      served_writes[burst.id]++;
     end else begin
-      reads++;
-      if (taken > worst_read) worst_read = taken;
+      read_latency.push_back(burst.done_cycle - burst.addr_cycle);
+      served_reads[burst.id]++;
     end
   end
   env.print_histogram();
+  print_burst_histogram("DMA read", read_latency);
+  print_burst_histogram("DMA write", write_latency);
+  read_latency.sort();
+  write_latency.sort();
   $display(
-      "MEASURED contention with DMA: longest L1 request %0d cycles, longest DMA read %0d and write %0d cycles over %0d reads and %0d writes (limit 4000)",
-      env.latency_max, worst_read, worst_write, reads, writes);
-  tb_log::check(reads + writes == dma_feed_log.size() && reads != 0 && writes != 0, $sformatf(
-                "%0d DMA reads and %0d writes answered of %0d bursts", reads, writes,
-                dma_feed_log.size()));
+      "MEASURED contention with DMA%s: longest L1 request %0d cycles, longest DMA read %0d and write %0d cycles over %0d reads and %0d writes (limit 4000)",
+      every_id ? ", every ID busy" : "", env.latency_max,
+      read_latency.size() != 0 ? read_latency[read_latency.size()-1] : 0,
+      write_latency.size() != 0 ? write_latency[write_latency.size()-1] : 0, read_latency.size(),
+      write_latency.size());
+  tb_log::check(read_latency.size() + write_latency.size() == dma_feed_log.size() &&
+                read_latency.size() != 0 && write_latency.size() != 0, $sformatf(
+                "%0d DMA reads and %0d writes answered of %0d bursts", read_latency.size(),
+                write_latency.size(), dma_feed_log.size()));
+  if (every_id) begin
+    foreach (served_reads[id]) begin
+      if (served_reads[id] < fewest) fewest = served_reads[id];
+      if (served_writes[id] < fewest) fewest = served_writes[id];
+    end
+    $display(
+        "MEASURED every ID busy: %0d of %0d cycles with an ID of either direction idle, on average %0.1f reads and %0.1f writes past their address handshake, fewest bursts served for one ID %0d, longest wait for an address handshake %0d cycles",
+        busy_idle_cycles, busy_cycles, real'(busy_reads_in_slice) / real'(busy_cycles),
+        real'(busy_writes_in_slice) / real'(busy_cycles), fewest, worst_wait);
+    tb_log::check(busy_idle_cycles == 0, $sformatf(
+                  "an ARID or AWID had no burst queued or owed in %0d cycles of the run",
+                  busy_idle_cycles));
+    tb_log::check(fewest >= 4, $sformatf(
+                  "an ID had only %0d bursts served over the run, expected at least 4", fewest));
+  end
   tb_log::check(env.latency_max <= DMA_BURST_LIMIT, $sformatf(
-                "an L1 request took %0d cycles beside DMA, limit 4000", env.latency_max));
-  tb_log::check(worst_read <= DMA_BURST_LIMIT && worst_write <= DMA_BURST_LIMIT, $sformatf(
-                "a DMA read took %0d and a write %0d cycles from its address handshake, limit 4000",
-                worst_read, worst_write));
+                "an L1 request took %0d cycles beside DMA, limit %0d", env.latency_max, DMA_BURST_LIMIT));
+  foreach (read_latency[i])
+    if (read_latency[i] > DMA_BURST_LIMIT) begin
+      tb_log::error($sformatf(
+                    "%0d DMA reads took over %0d cycles from the AR handshake, the longest %0d",
+                    read_latency.size() - i, DMA_BURST_LIMIT, read_latency[read_latency.size()-1]));
+      break;
+    end
+  foreach (write_latency[i])
+    if (write_latency[i] > DMA_BURST_LIMIT) begin
+      tb_log::error($sformatf(
+                    "%0d DMA writes took over %0d cycles from the AW handshake, the longest %0d",
+                    write_latency.size() - i, DMA_BURST_LIMIT, write_latency[write_latency.size()-1]));
+      break;
+    end
   check_dma_err_registers("after the contention run");
   end_checks();
 endtask
