@@ -903,6 +903,25 @@ Tests
        write of its line until it is written whole.
      - Poison never laundered
      - passes
+   * - test_dma_ecc_merge_log
+     - Partial DMA writes into words with errors, each followed by a DMA or
+       L1 read of the line: two bytes and then all 8 bytes (one 8-byte beat)
+       of a word with a double-bit error, three bytes and then all 8 bytes
+       (two 4-byte beats) of words with a single-bit error, and one beat
+       beside a double-bit and a single-bit error in other words of the
+       line. A partial write merges into the line it reads, so we expect
+       every word with an error in the line to be logged once per write, as
+       for any operation that reads the line. Whether a whole-line write
+       reads its line is not stated, so no whole-line write is counted here.
+     - After every step, all ECC registers (counts, last corrected address
+       and syndrome, first uncorrectable address and syndrome, overflow,
+       scrub drop count) and the two ECC bits of IRQ_STATUS against the log
+       model. The poison stays until all 8 bytes are written (SLVERR on the
+       word's beat), and a corrected word is written back within 32 cycles
+       of the B. The data read back is checked by the reference model.
+     - passes (seed 170). A copy of the RTL with mutant M32 or M33 fails it,
+       and so does the test with the event of the 8-byte write left out of
+       the expectation.
    * - test_dma_dir_parity
      - Bad directory parity met by DMA line reads, a line write and a
        partial write, on lines with two and four copies at threshold 2. Each

@@ -40,8 +40,60 @@ class tb_copy_snapshot;
   string what;
 endclass
 
+// ECC log registers, fed with the events that the interface's rules give for each step of a test
+class tb_ecc_log;
+  int unsigned corr_count;
+  addr_t corr_addr;
+  bit [31:0] corr_synd;
+  int unsigned uncorr_count;
+  bit uncorr_held;
+  addr_t uncorr_addr;
+  bit [31:0] uncorr_synd;
+  bit uncorr_overflow;
+  int unsigned scrub_drops;
+  bit corr_irq;
+  bit uncorr_irq;
+
+  function void corrected(addr_t addr, bit [31:0] syndrome);
+    if (corr_count != 32'hFFFF_FFFF) corr_count++;
+    corr_addr = addr;
+    corr_synd = syndrome;
+    corr_irq  = 1;
+  endfunction
+
+  function void uncorrectable(addr_t addr, bit [31:0] syndrome);
+    if (uncorr_count != 32'hFFFF_FFFF) uncorr_count++;
+    uncorr_irq = 1;
+    if (uncorr_held) begin
+      uncorr_overflow = 1;
+      return;
+    end
+    uncorr_held = 1;
+    uncorr_addr = addr;
+    uncorr_synd = syndrome;
+  endfunction
+
+  function void scrub_dropped();
+    if (scrub_drops != 32'hFFFF_FFFF) scrub_drops++;
+  endfunction
+
+  // ECC_CLEAR leaves IRQ_STATUS alone
+  function void clear();
+    corr_count = 0;
+    corr_addr = '0;
+    corr_synd = 0;
+    uncorr_count = 0;
+    uncorr_held = 0;
+    uncorr_addr = '0;
+    uncorr_synd = 0;
+    uncorr_overflow = 0;
+    scrub_drops = 0;
+  endfunction
+endclass
+
 class tb_ref_model;
   tb_dram dram;
+  tb_ecc_log ecc;
 
   line_data_t base[line_key_t];
   line_poison_t injected_poison[line_key_t];
@@ -82,6 +134,7 @@ class tb_ref_model;
 
   function new(tb_dram dram);
     this.dram = dram;
+    ecc = new();
   endfunction
 
   // Forget every write; the memory side now holds the image
@@ -101,6 +154,9 @@ class tb_ref_model;
     reserved_since.delete();
     dma_err_clear();
     dma_err_irq = 0;
+    ecc.clear();
+    ecc.corr_irq = 0;
+    ecc.uncorr_irq = 0;
   endfunction
 
   function void touch(line_key_t line);
