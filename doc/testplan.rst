@@ -887,6 +887,28 @@ Tests
      - passes (seed 162: longest L1 request 638 cycles, DMA read 2,603 and
        write 1,124 over 340 reads and 237 writes, longest wait for an
        address handshake 2,478 cycles)
+   * - test_dma_partial_write_cost
+     - Six L1s stream stores to eight lines each and, one in eight, to four
+       lines that two reader L1s hold (UPDATE transactions at threshold 4),
+       while four L1s run AMOADDs on lines of their own and, one in four, on
+       counters in those shared lines. The run is made once alone and once
+       beside a stream of one-beat DMA writes with random strobes on all 16
+       AWIDs, two AWs always queued, to lines without copies. Seed 171 uses
+       hops of 1 to 2 cycles, so the request port is offered a request in
+       99% of the cycles and the slice sets the pace. Seed 172 uses the hops
+       and memory of the contention test.
+     - Write ack within 4 cycles of the last UPDATE ack and no L1 request
+       over 4,000 cycles in both runs, no partial DMA write over 4,000
+       cycles from AW to B, and the exact AMOADD sums. The test prints the
+       store and AMOADD throughput (answers per cycle over the middle 60%)
+       and latency (acceptance to the answer at the L1) of both runs, and
+       the share of cycles in which the request port takes a request.
+     - passes. Seed 171: stores 0.381 per cycle alone and 0.341 beside
+       0.043 partial DMA writes per cycle (10.5% fewer), the request port
+       taking a request in 47% and 41% of the cycles, AMOADDs 0.097 in
+       both, mean latencies unchanged within a cycle. Write ack at most 4
+       cycles in both runs. Seed 172: no loss, the L1s being limited by
+       their hops, longest request 1,447 cycles.
    * - test_dma_poison_read
      - Line, narrow and WRAP reads of a line with an uncorrectable word must
        carry SLVERR on exactly the beats with an active lane in it and be

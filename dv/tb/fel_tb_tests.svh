@@ -127,6 +127,7 @@ task automatic run_test(string name);
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
     "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
+    "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -146,3 +146,234 @@ task automatic test_dma_ecc_merge_log();
   check_ecc_registers("after an L1 read of the line");
   end_checks();
 endtask
+
+// Partial DMA writes of every AWID to lines of their own, two AWs queued at all times
+localparam int unsigned COST_WRITERS = 6;
+localparam int unsigned COST_ATOMIC_L1S = 4;
+localparam int unsigned COST_READERS = 2;
+localparam int unsigned COST_STORES = 200;
+localparam int unsigned COST_ATOMICS = 60;
+localparam int unsigned COST_SHARED = 4;
+localparam int unsigned COST_OWN = 8;
+localparam int unsigned COUNTER_OFFSET = 56;
+
+bit partial_feed_stop;
+tb_dma_burst partial_feed_log[$];
+int unsigned port_offered;
+int unsigned port_taken;
+
+// Cycles in which a direct request is offered, and taken, while the L1 traffic runs
+task automatic watch_request_port();
+  port_offered = 0;
+  port_taken = 0;
+  while (l1s_busy() && tb_log::errors == 0) begin
+    @(negedge clk);
+    if (drive_q.dreq_valid) port_offered++;
+    if (drive_q.dreq_valid && o_dreq_ready === 1'b1) port_taken++;
+  end
+endtask
+
+task automatic feed_partial_writes(line_list_t lines);
+  int unsigned sent = 0;
+  while (!partial_feed_stop && tb_log::errors == 0) begin
+    if (env.dma.aw_queue.size() < 2) begin
+      line_key_t line = lines[env.rng.below(lines.size())];
+      tb_dma_burst burst = dma_bytes(line, 16 * env.rng.below(BEATS), 1, 4, sent % DMA_IDS);
+      random_strobes(burst);
+      if (burst.wstrb[0] == 0) burst.wstrb[0] = 16'h0001;
+      partial_feed_log.push_back(burst);
+      env.dma.submit(burst);
+      sent++;
+    end else begin
+      wait_cycles(1);
+    end
+  end
+endtask
+
+// Throughput over the middle 60% of the answers, and the mean and worst cycles from acceptance
+// to the answer's arrival at the L1
+function automatic void op_figures(tb_op ops[$], output real rate, output real mean,
+                                   output longint worst);
+  longint total = 0;
+  rate  = steady_rate(ops);
+  worst = 0;
+  foreach (ops[i]) begin
+    longint taken = ops[i].done_cycle - ops[i].accept_cycle;
+    total += taken;
+    if (taken > worst) worst = taken;
+  end
+  mean = ops.size() != 0 ? real'(total) / real'(ops.size()) : 0.0;
+endfunction
+
+// L1 stores and AMOADDs, with and without a stream of partial DMA writes beside them. Stores go to
+// eight lines of their own writer and, one in eight, to lines that two reader L1s hold, so that
+// they open UPDATE transactions. A quarter of the AMOADDs count on those shared lines.
+task automatic test_dma_partial_write_cost(bit contention);
+  line_list_t shared = pool_of_sets(60, COST_SHARED, 1);
+  line_list_t dma_lines = pool_of_sets(62, 8, 1);
+  line_list_t own = pool_of_sets(61, COST_WRITERS + COST_ATOMIC_L1S, COST_OWN);
+  bit [63:0] own_sum[COST_ATOMIC_L1S];
+  bit [63:0] shared_sum[COST_SHARED];
+  string phase_names[2] = '{"alone", "beside partial DMA writes"};
+  real store_rate[2];
+  real store_mean[2];
+  longint store_worst[2];
+  real atomic_rate[2];
+  real atomic_mean[2];
+  longint atomic_worst[2];
+  longint ack_worst[2];
+  int unsigned ack_count[2];
+  longint request_worst[2];
+  int unsigned dma_done = 0;
+  longint dma_worst = 0;
+  longint span[2];
+  int unsigned first_atomic = COST_WRITERS;
+  int unsigned first_reader = COST_WRITERS + COST_ATOMIC_L1S;
+  // The response port is never stalled, because a stall holds back the write acks too
+  if (contention) begin
+    cfg.hop_min = 1;
+    cfg.hop_max = 64;
+    cfg.dram_latency_min = 150;
+    cfg.dram_latency_max = 200;
+  end else begin
+    cfg.hop_min = 1;
+    cfg.hop_max = 2;
+    cfg.source_gap_percent = 0;
+  end
+  cfg.sink_stall_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.store_buffer_depth = 8;
+  cfg.dma_gap_percent = 0;
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  cfg.dma_w_early_percent = 100;
+  start(COST_WRITERS + COST_ATOMIC_L1S + COST_READERS, 4);
+  warm_lines(own);
+  warm_lines(dma_lines);
+  foreach (own_sum[i]) begin
+    run_op(probe, store_op(own[COST_OWN*(first_atomic+i)], 0, 16'h00FF, '0));
+    own_sum[i] = 0;
+  end
+  foreach (shared[i]) begin
+    run_op(probe, store_op(shared[i], 3, 16'hFF00, '0));
+    shared_sum[i] = 0;
+    for (int r = 0; r < COST_READERS; r++) run_op(first_reader + r, load_op(shared[i], r));
+  end
+  wait_quiet();
+
+  for (int phase = 0; phase < 2 && tb_log::errors == 0; phase++) begin
+    tb_op stores[$];
+    tb_op atomics[$];
+    longint started;
+    partial_feed_log.delete();
+    partial_feed_stop = 0;
+    if (phase == 1) begin
+      fork
+        feed_partial_writes(dma_lines);
+      join_none
+      wait_cycles(200);
+    end
+    env.clear_figures();
+    started = env.now;
+
+    // Stores to beats 0 to 2 only, so that the counters in beat 3 keep their sums
+    for (int i = 0; i < COST_WRITERS; i++)
+      for (int n = 0; n < COST_STORES; n++) begin
+        line_key_t line = env.rng.chance(12) ? shared[env.rng.below(COST_SHARED)] :
+            own[COST_OWN*i+env.rng.below(COST_OWN)];
+        be_t be = env.rng.chance(30) ? '1 : be_t'(env.rng.next());
+        tb_op store = store_op(line, beat_t'(env.rng.below(BEATS - 1)), be == 0 ? '1 : be,
+                               random_data());
+        stores.push_back(store);
+        env.l1s[i].workload.push_back(store);
+      end
+    for (int i = 0; i < COST_ATOMIC_L1S; i++)
+      for (int n = 0; n < COST_ATOMICS; n++) begin
+        bit [63:0] operand = 64'(1 + env.rng.below(1000));
+        tb_op atomic;
+        if (env.rng.chance(25)) begin
+          int unsigned s = env.rng.below(COST_SHARED);
+          atomic = atomic_op(OP_AMO, shared[s], COUNTER_OFFSET, 1, AMO_ADD, operand);
+          shared_sum[s] += operand;
+        end else begin
+          atomic = atomic_op(OP_AMO, own[COST_OWN*(first_atomic+i)], 0, 1, AMO_ADD, operand);
+          own_sum[i] += operand;
+        end
+        atomics.push_back(atomic);
+        env.l1s[first_atomic+i].workload.push_back(atomic);
+      end
+    watch_request_port();
+    span[phase] = env.now - started;
+    partial_feed_stop = 1;
+    wait fork;
+    dma_wait_all(partial_feed_log);
+    run_programs();
+
+    op_figures(stores, store_rate[phase], store_mean[phase], store_worst[phase]);
+    op_figures(atomics, atomic_rate[phase], atomic_mean[phase], atomic_worst[phase]);
+    ack_worst[phase] = env.update_ack_latency_max;
+    ack_count[phase] = env.update_ack_latency_count;
+    request_worst[phase] = env.latency_max;
+    foreach (partial_feed_log[i]) begin
+      tb_dma_burst burst = partial_feed_log[i];
+      if (!burst.done) continue;
+      if (burst.done_cycle <= started + span[phase]) dma_done++;
+      if (burst.done_cycle - burst.addr_cycle > dma_worst)
+        dma_worst = burst.done_cycle - burst.addr_cycle;
+    end
+    $display(
+        "MEASURED L1 stores %s: %0.3f per cycle, %0.1f cycles on average and %0d at worst from acceptance to the WACK at the L1",
+        phase_names[phase], store_rate[phase], store_mean[phase], store_worst[phase]);
+    $display(
+        "MEASURED AMOADDs %s: %0.3f per cycle, %0.1f cycles on average and %0d at worst from acceptance to the answer at the L1",
+        phase_names[phase], atomic_rate[phase], atomic_mean[phase], atomic_worst[phase]);
+    $display(
+        "MEASURED %s: write ack at most %0d cycles after the last UPDATE ack over %0d transactions (limit 4), longest request %0d cycles (limit 4000), phase of %0d cycles, request port offered in %0d%% and taken in %0d%% of them",
+        phase_names[phase], ack_worst[phase], ack_count[phase], request_worst[phase],
+        span[phase], 100 * port_offered / span[phase], 100 * port_taken / span[phase]);
+  end
+  if (tb_log::errors != 0) return;
+
+  $display(
+      "MEASURED cost of partial DMA writes (%s hops): L1 stores %0.1f%% and AMOADDs %0.1f%% fewer per cycle, mean latency %+0.1f and %+0.1f cycles, beside %0d partial DMA writes in %0d cycles (%0.3f per cycle), longest %0d cycles from AW to B",
+      contention ? "contention" : "short",
+      100.0 * (store_rate[0] - store_rate[1]) / store_rate[0],
+      100.0 * (atomic_rate[0] - atomic_rate[1]) / atomic_rate[0], store_mean[1] - store_mean[0],
+      atomic_mean[1] - atomic_mean[0], dma_done, span[1], real'(dma_done) / real'(span[1]),
+      dma_worst);
+
+  // Bounds in both phases, and the DMA stream really beside the L1 traffic
+  foreach (ack_worst[p]) begin
+    tb_log::check(ack_count[p] != 0, $sformatf("no UPDATE transaction completed %s",
+                                               phase_names[p]));
+    tb_log::check(ack_worst[p] <= 4, $sformatf(
+                  "write ack left %0d cycles after the last UPDATE ack %s, limit 4", ack_worst[p],
+                  phase_names[p]));
+    tb_log::check(request_worst[p] <= DMA_BURST_LIMIT, $sformatf(
+                  "an L1 request took %0d cycles %s, limit %0d", request_worst[p],
+                  phase_names[p], DMA_BURST_LIMIT));
+  end
+  tb_log::check(dma_worst <= DMA_BURST_LIMIT, $sformatf(
+                "a partial DMA write took %0d cycles from AW to B, limit %0d", dma_worst,
+                DMA_BURST_LIMIT));
+  tb_log::check(dma_done >= span[1] / 50, $sformatf(
+                "only %0d partial DMA writes answered in the %0d cycles of the L1 traffic",
+                dma_done, span[1]));
+
+  // The counters hold the exact sums of both phases
+  foreach (own_sum[i]) begin
+    tb_op read = readline_op(own[COST_OWN*(first_atomic+i)]);
+    run_op(probe, read);
+    tb_log::check(read.line_value[63:0] == own_sum[i], $sformatf(
+                  "AMOADD counter of L1 %0d is %0d, expected %0d", first_atomic + i,
+                  read.line_value[63:0], own_sum[i]));
+  end
+  foreach (shared_sum[i]) begin
+    tb_op read = readline_op(shared[i]);
+    run_op(probe, read);
+    tb_log::check(read.line_value[8*COUNTER_OFFSET+:64] == shared_sum[i], $sformatf(
+                  "AMOADD counter of shared line %0d is %0d, expected %0d", i,
+                  read.line_value[8*COUNTER_OFFSET+:64], shared_sum[i]));
+  end
+  end_checks();
+endtask
