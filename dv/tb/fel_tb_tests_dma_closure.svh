@@ -229,6 +229,7 @@ task automatic test_dma_partial_write_cost(bit contention);
   longint span[2];
   int unsigned first_atomic = COST_WRITERS;
   int unsigned first_reader = COST_WRITERS + COST_ATOMIC_L1S;
+  string hop_name = contention ? "contention" : "short";
   // The response port is never stalled, because a stall holds back the write acks too
   if (contention) begin
     cfg.hop_min = 1;
@@ -335,8 +336,8 @@ task automatic test_dma_partial_write_cost(bit contention);
   if (tb_log::errors != 0) return;
 
   $display(
-      "MEASURED cost of partial DMA writes (%s hops): L1 stores %0.1f%% and AMOADDs %0.1f%% fewer per cycle, mean latency %+0.1f and %+0.1f cycles, beside %0d partial DMA writes in %0d cycles (%0.3f per cycle), longest %0d cycles from AW to B",
-      contention ? "contention" : "short",
+      "MEASURED cost of partial DMA writes (%s hops): L1 stores %0.1f%% and AMOADDs %0.1f%% fewer per cycle, mean latency changed by %0.1f and %0.1f cycles, beside %0d partial DMA writes in %0d cycles (%0.3f per cycle), longest %0d cycles from AW to B",
+      hop_name,
       100.0 * (store_rate[0] - store_rate[1]) / store_rate[0],
       100.0 * (atomic_rate[0] - atomic_rate[1]) / atomic_rate[0], store_mean[1] - store_mean[0],
       atomic_mean[1] - atomic_mean[0], dma_done, span[1], real'(dma_done) / real'(span[1]),
