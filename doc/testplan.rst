@@ -944,6 +944,20 @@ Tests
      - passes (seed 170). A copy of the RTL with mutant M32 or M33 fails it,
        and so does the test with the event of the 8-byte write left out of
        the expectation.
+   * - test_dma_scrub_bound
+     - On an idle slice, a single-bit error is injected into one word of a
+       line and the line is read by DMA in one of seven shapes: a line read,
+       an 8-byte read of the word, a WRAP from the word, a read of beat 0
+       with the word in beat 3, a line read with RREADY high in 30% of the
+       cycles, a FIXED one-byte read and two 8-byte beats ending in the
+       word. The stored codeword is watched between clock edges.
+     - The line is rewritten within 10 cycles of the burst's last R beat
+       (Data errors and poison). The word is counted and logged once, and a
+       DMA read after the rewrite reports no event.
+     - passes on seeds 173 to 177. A one-beat read is rewritten exactly 10
+       cycles after its R beat, a line read 6, and the rewrite comes 20
+       cycles before the last beat when RREADY holds the beats back. With
+       the limit set to 9 the test fails.
    * - test_dma_dir_parity
      - Bad directory parity met by DMA line reads, a line write and a
        partial write, on lines with two and four copies at threshold 2. Each

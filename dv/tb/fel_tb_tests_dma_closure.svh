@@ -378,3 +378,79 @@ task automatic test_dma_partial_write_cost(bit contention);
   end
   end_checks();
 endtask
+
+// Rewrite bound of a scrub queued by a DMA read on an idle slice, counted from the burst's last R
+// beat
+localparam int unsigned DMA_SCRUB_LIMIT = 10;
+localparam int unsigned DMA_SCRUB_SHAPES = 7;
+
+longint scrub_rewritten;
+
+// First cycle, seen between clock edges, in which the stored codeword of the word is clean
+task automatic watch_rewrite(line_key_t line, int unsigned word, int unsigned limit);
+  scrub_rewritten = -1;
+  for (int waited = 0; waited < limit && scrub_rewritten < 0 && tb_log::errors == 0; waited++) begin
+    @(negedge clk);
+    if (stored_syndrome(line, word) == 0) scrub_rewritten = env.now;
+  end
+endtask
+
+// A corrected word met by DMA reads of several shapes: line reads, a read of the word alone, a
+// critical-word-first WRAP, a read of another beat only, a line read under RREADY backpressure, a
+// FIXED read of one byte and a read of one beat of two 8-byte beats with the word in the second
+task automatic test_dma_scrub_bound();
+  line_list_t lines = pool_of_sets(200, DMA_SCRUB_SHAPES, 1);
+  string names[DMA_SCRUB_SHAPES] = '{"line read", "8-byte read of the word", "WRAP from the word",
+                                     "read of beat 0 only", "line read with RREADY at 30%",
+                                     "FIXED one-byte read", "two 8-byte beats"};
+  longint worst = -1000;
+  cfg.dma_gap_percent = 0;
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  start(2, 4);
+  warm_lines(lines);
+  ecc_clear();
+  foreach (lines[shape]) begin
+    line_key_t line = lines[shape];
+    int unsigned word = (shape == 3) ? 6 : 1 + env.rng.below(WORDS_PER_LINE - 1);
+    addr_t word_start = line_addr(line) | addr_t'(8 * word);
+    logic [ECC_W-1:0] syndrome;
+    tb_dma_burst read;
+    longint taken;
+    case (shape)
+      0, 4: read = dma_line_read(line, shape);
+      1: read = dma_burst(0, word_start, 1, 3, AXI_BURST_INCR, shape);
+      2: read = dma_burst(0, word_start, 8, 3, AXI_BURST_WRAP, shape);
+      3: read = dma_burst(0, line_addr(line), 1, 4, AXI_BURST_INCR, shape);
+      5: read = dma_burst(0, word_start | addr_t'(env.rng.below(8)), 4, 0, AXI_BURST_FIXED, shape);
+      default: read = dma_burst(0, word_start - 8, 2, 3, AXI_BURST_INCR, shape);
+    endcase
+    inject_correctable(line, word);
+    syndrome = stored_syndrome(line, word);
+    cfg.dma_rready_percent = (shape == 4) ? 30 : 100;
+    env.dma.submit(read);
+    fork
+      watch_rewrite(line, word, DMA_WAIT_DEFAULT);
+    join_none
+    dma_wait(read);
+    wait fork;
+    taken = scrub_rewritten - read.done_cycle;
+    $display(
+        "MEASURED scrub after a DMA %s (word %0d): line rewritten %0d cycles after the last R beat, which came %0d cycles after the AR (limit %0d)",
+        names[shape], word, taken, read.done_cycle - read.addr_cycle, DMA_SCRUB_LIMIT);
+    tb_log::check(scrub_rewritten >= 0 && taken <= longint'(DMA_SCRUB_LIMIT), $sformatf(
+                  "DMA %s: word %0d of %h rewritten %0d cycles after the last R beat, limit %0d",
+                  names[shape], word, line, taken, DMA_SCRUB_LIMIT));
+    if (taken > worst) worst = taken;
+
+    // Counted once and logged, and silent on the next read
+    env.ref_model.ecc.corrected(word_addr(line, word), 32'(syndrome));
+    check_ecc_registers($sformatf("after a DMA %s of a corrected word", names[shape]));
+    dma_read_back(line, 15);
+    check_ecc_registers($sformatf("after a read of the line scrubbed behind a DMA %s",
+                                  names[shape]));
+  end
+  $display("MEASURED scrub behind DMA reads: at most %0d cycles after the last R beat over %0d shapes (limit %0d)",
+           worst, DMA_SCRUB_SHAPES, DMA_SCRUB_LIMIT);
+  end_checks();
+endtask
