@@ -958,6 +958,35 @@ Tests
        cycles after its R beat, a line read 6, and the rewrite comes 20
        cycles before the last beat when RREADY holds the beats back. With
        the limit set to 9 the test fails.
+   * - test_dma_wait_bound
+     - Both DMA sides saturated with two bursts always queued: line reads on
+       ARID 0 and line or one-beat writes on AWIDs 0 to 3, all hits on lines
+       without copies, each write line used again only after the write
+       buffer has moved on. Beside them, eight rounds in which six L1s read
+       30 lines each from four sets of 24 tags (a miss stream with fills),
+       three L1s queue AMOADDs and one L1 stores behind UPDATE transactions
+       of two hot lines whose holders ack 60 cycles late (woken requests
+       replayed at each completion), and 120 cycles in every L1 drops a line
+       per cycle for 48 cycles (cleanup floods). With +LONE_READS=1 a read
+       is sent only when the last one has been answered, and at most eight
+       direct requests are in the slice at once (three flood L1s, two AMOADD
+       L1s, one outstanding request each), so that a place is always free.
+     - What we measure at the ports is the time from the later of the
+       burst's ready point (AR handshake, or last W beat) and the previous
+       operation of its side showing (first RVALID, or BVALID), less the
+       idle latency of its kind measured at the start, to its own showing.
+       Because a side offers one operation at a time, this is an upper
+       bound on the wait. It must stay within 159 cycles (DMA slave port,
+       Entry into the pipeline). For a lone read, whose offer starts within
+       the idle latency of its AR, ``o_dreq_ready`` must be low from 32
+       cycles after that point (2 cycles allowed for the port's register)
+       until the entry.
+     - Seed 178 passes: longest wait 91 cycles for reads and 73 for writes
+       over 1,270 and 1,221 operations, beside 1,153 cleanups and 500
+       memory reads. Seed 191 with lone reads fails (listed as a known
+       issue): longest wait 64 cycles, but the request port was open 47
+       cycles after a lone read's AR, one cycle past the 46 allowed. With
+       the bound set to 90 seed 178 fails.
    * - test_dma_dir_parity
      - Bad directory parity met by DMA line reads, a line write and a
        partial write, on lines with two and four copies at threshold 2. Each

@@ -129,6 +129,7 @@ task automatic run_test(string name);
     "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
     "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
     "test_dma_scrub_bound": test_dma_scrub_bound();
+    "test_dma_wait_bound": test_dma_wait_bound(plus_value("LONE_READS", 0));
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

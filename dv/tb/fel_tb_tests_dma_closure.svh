@@ -454,3 +454,249 @@ task automatic test_dma_scrub_bound();
            worst, DMA_SCRUB_SHAPES, DMA_SCRUB_LIMIT);
   end_checks();
 endtask
+
+// Entry of an offered DMA operation into the pipeline within 159 cycles, beside cleanup floods,
+// woken waiters replaying behind slow transactions, and a miss stream, with both DMA sides
+// saturated
+localparam int unsigned DMA_ENTRY_LIMIT = 159;
+localparam int unsigned DMA_URGENT_WAIT = 32;
+localparam int unsigned WAIT_ROUNDS = 8;
+localparam int unsigned FLOOD_L1S = 6;
+localparam int unsigned FLOOD_READS = 30;
+localparam int unsigned FLOOD_CYCLES = 48;
+localparam int unsigned FLOOD_DELAY = 120;
+localparam int unsigned HOLDER_DELAY = 60;
+
+bit wait_feed_stop;
+tb_dma_burst wait_feed_log[$];
+bit port_open[longint];
+
+// Line reads on ARID 0 and line or one-beat writes on AWIDs 0 to 3, two of each queued at all times,
+// to present lines that nothing else touches. With lone_reads set, a read is sent only when the
+// last one has been answered, so that its offer starts at its AR. Writes take their lines in turn from a pool of their
+// own, larger than the write buffer, so that no DMA operation waits for another one's line lock
+// and each one shows at the port a fixed time after it enters.
+task automatic feed_saturated_dma(line_list_t read_lines, line_list_t write_lines, bit lone_reads);
+  int unsigned writes = 0;
+  while (!wait_feed_stop && tb_log::errors == 0) begin
+    if (lone_reads ? env.dma.ar_queue.size() == 0 && !env.dma.ar.valid &&
+        (!env.dma.reads_out.exists(0) || env.dma.reads_out[0].size() == 0) :
+        env.dma.ar_queue.size() < 2) begin
+      wait_feed_log.push_back(dma_line_read(read_lines[env.rng.below(read_lines.size())], 0));
+      env.dma.submit(wait_feed_log[wait_feed_log.size()-1]);
+    end
+    if (env.dma.aw_queue.size() < 2) begin
+      line_key_t line = write_lines[writes % write_lines.size()];
+      wait_feed_log.push_back(writes % 2 == 0 ? dma_line_write(line, writes % 4) :
+                              dma_bytes(line, 16 * env.rng.below(BEATS), 1, 4, writes % 4));
+      env.dma.submit(wait_feed_log[wait_feed_log.size()-1]);
+      writes++;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+// Labelled like the handshakes: a ready seen after the edge of cycle c is taken at the edge of c + 1
+task automatic watch_port_open();
+  port_open.delete();
+  while (!wait_feed_stop && tb_log::errors == 0) begin
+    @(negedge clk);
+    if (o_dreq_ready === 1'b1) port_open[env.now+1] = 1;
+  end
+endtask
+
+// Cycle at which a burst's operation shows at the port: the first RVALID of a read, the BVALID of
+// a write; and the cycle from which it can be offered: the AR, or the last W beat
+function automatic longint burst_shown(tb_dma_burst burst);
+  return burst.write ? burst.b_valid_cycle : burst.first_r_valid;
+endfunction
+
+function automatic longint burst_ready(tb_dma_burst burst);
+  return burst.write ? burst.last_w_cycle : burst.addr_cycle;
+endfunction
+
+// The latency of each kind alone on an idle slice, from ready to shown
+task automatic idle_latency(line_list_t lines, output longint read_idle, output longint write_idle);
+  read_idle  = 0;
+  write_idle = 0;
+  for (int i = 0; i < 4; i++) begin
+    tb_dma_burst read = dma_line_read(lines[i], 0);
+    tb_dma_burst whole = dma_line_write(lines[i], 1);
+    tb_dma_burst partial = dma_bytes(lines[i], 16 * i, 1, 4, 2);
+    dma_run(read);
+    dma_run(whole);
+    dma_run(partial);
+    wait_cycles(8);
+    if (burst_shown(read) - burst_ready(read) > read_idle)
+      read_idle = burst_shown(read) - burst_ready(read);
+    if (burst_shown(whole) - burst_ready(whole) > write_idle)
+      write_idle = burst_shown(whole) - burst_ready(whole);
+    if (burst_shown(partial) - burst_ready(partial) > write_idle)
+      write_idle = burst_shown(partial) - burst_ready(partial);
+  end
+endtask
+
+// Upper bound on each operation's wait, from the port: the side offers one operation at a time, so
+// an operation's offer starts no earlier than its own ready cycle and no earlier than the previous
+// operation of its side entered. With the idle latency split into an offer delay before entry and
+// a fixed latency after it, end - max(ready, previous end - idle) - idle bounds the wait from
+// above. The port must also be closed from 32 cycles into a wait until the entry. When the
+// previous operation of the side showed before this one was ready, the offer starts within one
+// idle latency of the ready cycle, so the port is checked from there, with 2 cycles for its own
+// register. Behind another operation the offer's first cycle cannot be seen at the port.
+function automatic void side_waits(bit write, longint idle, output longint waits[$],
+                                   output int unsigned open_cycles, output int unsigned urgent,
+                                   output int unsigned closed_checked, output longint closing);
+  tb_dma_burst side[$];
+  longint previous = -1;
+  waits.delete();
+  open_cycles = 0;
+  urgent = 0;
+  closed_checked = 0;
+  closing = -1;
+  foreach (wait_feed_log[i])
+    if (wait_feed_log[i].write == write && wait_feed_log[i].done) side.push_back(wait_feed_log[i]);
+  side.sort() with (burst_shown(item));
+  foreach (side[i]) begin
+    longint shown = burst_shown(side[i]);
+    longint ready = burst_ready(side[i]);
+    longint start = ready;
+    longint closed_from;
+    if (previous >= 0 && previous - idle > start) start = previous - idle;
+    waits.push_back(shown - start - idle);
+    closed_from = ready + idle + DMA_URGENT_WAIT + 2;
+    if (shown - start - idle > DMA_URGENT_WAIT) urgent++;
+    // Cycles from the ready cycle to the start of the closed stretch that ends at the entry
+    if (previous < ready && shown - start - idle > DMA_URGENT_WAIT + 4) begin
+      longint last_open = ready;
+      for (longint c = ready; c < shown - idle; c++) if (port_open.exists(c)) last_open = c;
+      if (last_open + 1 - ready > closing) closing = last_open + 1 - ready;
+    end
+    if (previous < ready)
+      for (longint c = closed_from; c < shown - idle; c++) begin
+      closed_checked++;
+      if (port_open.exists(c)) open_cycles++;
+    end
+    previous = shown;
+  end
+endfunction
+
+task automatic test_dma_wait_bound(bit lone_reads);
+  line_list_t dma_lines = pool_of_sets(230, 4, 4);
+  line_list_t write_lines = pool_of_sets(233, 4, 4);
+  line_list_t flood = pool_of_sets(231, 4, 24);
+  line_list_t hot = pool_of_sets(232, 2, 1);
+  longint read_idle;
+  longint write_idle;
+  longint read_waits[$];
+  longint write_waits[$];
+  int unsigned read_open;
+  int unsigned write_open;
+  int unsigned read_urgent;
+  int unsigned write_urgent;
+  int unsigned read_checked;
+  int unsigned write_checked;
+  longint read_closing;
+  longint write_closing;
+  int unsigned flood_l1s = FLOOD_L1S;
+  int unsigned waiter_l1s = 3;
+  int unsigned cleanups_before;
+  int unsigned fills_before;
+  int unsigned updates_before;
+  int unsigned holders[2] = '{6, 7};
+  longint started;
+  cfg.hop_min = 1;
+  cfg.hop_max = 2;
+  cfg.source_gap_percent = 0;
+  cfg.sink_stall_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.dma_gap_percent = 0;
+  cfg.dma_rready_percent = 100;
+  cfg.dma_bready_percent = 100;
+  cfg.dma_w_early_percent = 100;
+
+  // With lone reads, at most eight direct requests are in the slice at once, so that the DMA port
+  // always finds one of the 16 places free, as the bound needs
+  if (lone_reads) begin
+    flood_l1s = 3;
+    waiter_l1s = 2;
+    cfg.core_outstanding = 1;
+    cfg.store_buffer_depth = 1;
+  end
+  start(12, 4);
+  warm_lines(dma_lines);
+  warm_lines(write_lines);
+  idle_latency(dma_lines, read_idle, write_idle);
+  for (int i = 0; i < flood_l1s; i++) env.l1s[i].capacity = FLOOD_READS + 10;
+  foreach (holders[h]) env.l1s[holders[h]].answer_delay = HOLDER_DELAY;
+
+  wait_feed_log.delete();
+  wait_feed_stop = 0;
+  fork
+    feed_saturated_dma(dma_lines, write_lines, lone_reads);
+    watch_port_open();
+  join_none
+  wait_cycles(100);
+  started = env.now;
+  cleanups_before = env.cleanups_in;
+  fills_before = env.dram.reads_accepted;
+  updates_before = env.creq_messages[CREQ_UPDATE];
+
+  // Each round: reads that fill the flood L1s, mostly misses, while writes and AMOADDs queue up
+  // behind slow UPDATE transactions of the two hot lines. Once the L1s hold their lines, every L1
+  // drops a line per cycle while the reads, misses and woken requests go on.
+  for (int round = 0; round < WAIT_ROUNDS && tb_log::errors == 0; round++) begin
+    for (int i = 0; i < flood_l1s; i++)
+      for (int n = 0; n < FLOOD_READS; n++)
+        env.l1s[i].workload.push_back(load_op(flood[env.rng.below(flood.size())],
+                                              env.rng.below(WORDS_PER_LINE)));
+    foreach (holders[h]) env.l1s[holders[h]].workload.push_back(load_op(hot[h], 0));
+    for (int i = 8; i < 8 + waiter_l1s; i++)
+      for (int n = 0; n < 6; n++)
+        env.l1s[i].workload.push_back(atomic_op(OP_AMO, hot[n % 2], 8 * i, 1, AMO_ADD, 1));
+    for (int n = 0; n < 6; n++) env.l1s[11].workload.push_back(random_store(hot[n % 2], 0));
+    wait_cycles(FLOOD_DELAY);
+    cfg.l1_drop_permille = 1000;
+    wait_cycles(FLOOD_CYCLES);
+    cfg.l1_drop_permille = 0;
+    while (l1s_busy() && tb_log::errors == 0) wait_cycles(1);
+  end
+  while (l1s_busy() && tb_log::errors == 0) wait_cycles(1);
+  wait_feed_stop = 1;
+  wait fork;
+  dma_wait_all(wait_feed_log);
+
+  side_waits(0, read_idle, read_waits, read_open, read_urgent, read_checked, read_closing);
+  side_waits(1, write_idle, write_waits, write_open, write_urgent, write_checked, write_closing);
+  print_burst_histogram("DMA read entry wait", read_waits);
+  print_burst_histogram("DMA write entry wait", write_waits);
+  read_waits.sort();
+  write_waits.sort();
+  $display(
+      "MEASURED DMA entry wait over %0d cycles: %0d plain and flagged cleanups, %0d memory reads, %0d UPDATE messages; idle latency %0d cycles AR to RVALID and %0d last W to BVALID",
+      env.now - started, env.cleanups_in - cleanups_before,
+      env.dram.reads_accepted - fills_before, env.creq_messages[CREQ_UPDATE] - updates_before,
+      read_idle, write_idle);
+  $display(
+      "MEASURED DMA entry wait: longest %0d cycles for reads and %0d for writes over %0d and %0d operations (limit %0d), %0d and %0d waits past %0d cycles, request port open in %0d of %0d and %0d of %0d cycles in which lone operations keep it closed",
+      read_waits[read_waits.size()-1], write_waits[write_waits.size()-1], read_waits.size(),
+      write_waits.size(), DMA_ENTRY_LIMIT, read_urgent, write_urgent, DMA_URGENT_WAIT, read_open,
+      read_checked, write_open, write_checked);
+  if (read_closing >= 0)
+    $display(
+        "MEASURED lone DMA reads that waited past %0d cycles: request port closed for good at most %0d cycles after the AR (expected within %0d)",
+        DMA_URGENT_WAIT + 4, read_closing, read_idle + DMA_URGENT_WAIT + 2);
+  tb_log::check(read_waits[read_waits.size()-1] <= longint'(DMA_ENTRY_LIMIT), $sformatf(
+                "a DMA read waited up to %0d cycles to enter the pipeline, limit %0d",
+                read_waits[read_waits.size()-1], DMA_ENTRY_LIMIT));
+  tb_log::check(write_waits[write_waits.size()-1] <= longint'(DMA_ENTRY_LIMIT), $sformatf(
+                "a DMA write waited up to %0d cycles to enter the pipeline, limit %0d",
+                write_waits[write_waits.size()-1], DMA_ENTRY_LIMIT));
+  if (lone_reads)
+    tb_log::check(read_checked != 0,
+                  "no lone DMA read waited long enough to check that the request port closes");
+  tb_log::check(read_open == 0 && write_open == 0, $sformatf(
+                "request port open in %0d cycles of read waits and %0d of write waits past %0d cycles",
+                read_open, write_open, DMA_URGENT_WAIT));
+  end_checks();
+endtask
