@@ -13,6 +13,7 @@
 `include "fel_tb_tests_dma.svh"
 `include "fel_tb_tests_dma_perf.svh"
 `include "fel_tb_tests_dma_errors.svh"
+`include "fel_tb_tests_dma_closure.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -116,7 +117,7 @@ task automatic run_test(string name);
     "test_dma_write_miss_throughput": test_dma_write_miss_throughput();
     "test_dma_hit_latency_beside_stream":
     test_dma_hit_latency_beside_stream(plus_value("STREAM", STREAM_READ_MISS));
-    "test_dma_contention_latency": test_dma_contention_latency();
+    "test_dma_contention_latency": test_dma_contention_latency(plus_value("EVERY_ID", 0));
     "test_dma_poison_read": test_dma_poison_read();
     "test_dma_poison_merge": test_dma_poison_merge();
     "test_dma_dir_parity": test_dma_dir_parity();
@@ -125,6 +126,10 @@ task automatic run_test(string name);
     "test_dma_flush_under_write_miss_stream": test_dma_flush_under_write_miss_stream();
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
+    "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
+    "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
+    "test_dma_scrub_bound": test_dma_scrub_bound();
+    "test_dma_wait_bound": test_dma_wait_bound(plus_value("LONE_READS", 0));
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
