@@ -10,7 +10,9 @@ set output_min [expr {0.05 * $clock_period}]
 # the neighbouring unit's flops, which sit at the end of the same tile clock tree as our own, so
 # the port delays count from a virtual clock that arrives this much after the source. Before the
 # clock tree exists our registers get the same figure as an ideal latency, so both ends line up.
-# After clock tree synthesis the registers see their real tree and the ports keep this estimate.
+# After clock tree synthesis the registers see their real tree and the ports keep this estimate,
+# except in the layout's repair after global routing, which times the ports against the tree as
+# the clock tree step estimates it.
 # The value is the mean clock latency at the slow corner over the register and macro clock pins of
 # the routed slice (make pnr, clock tree figures of the sign-off report). It changes no budget,
 # period or uncertainty. At BC the tree is about half as deep, so the sign-off report times the

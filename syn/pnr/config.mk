@@ -8,6 +8,8 @@ export DESIGN_NICKNAME = fel_l2
 export PLATFORM = asap7
 
 export SDC_FILE = $(PROJECT_DIR)/syn/fel_l2.sdc
+# The flow drops SDC_FILE after synthesis, and the port clock hooks read the constraints' latency
+export PORT_TIMING_SDC = $(SDC_FILE)
 export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/pnr/synth/fel_l2.v
 
 # Tag, directory and data arrays
@@ -36,6 +38,7 @@ export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/port_hold_margin.tcl
+export POST_CTS_TCL = $(PNR_DIR)/port_clock_follow.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_DIR)/port_hold_margin_end.tcl
 
 # Timing repair aims 20 ps past zero after the clock tree and global routing, because detailed
