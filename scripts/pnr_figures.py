@@ -17,6 +17,7 @@ LIMITS = ("max_slew_violations", "max_capacitance_violations", "max_fanout_viola
 HOLD_LOGS = ("4_1_cts.log", "5_1_grt.log")
 HOLD_INSERTED = re.compile(r"Inserted (\d+) hold buffers")
 HOLD_NONE = re.compile(r"No hold violations found")
+HOLD_GROUPS_SHOWN = 8
 FIGURE_LINE = re.compile(r"^([A-Za-z0-9_]+) (\S+)$")
 DRC_KEY = "detailedroute__route__drc_errors"
 SDC_TREE_LATENCY = re.compile(r"^set tree_latency ([0-9.]+)\s*$", re.MULTILINE)
@@ -109,7 +110,8 @@ def read_groups(figures):
 
 
 def read_hold_buffers(logs):
-    total = 0
+    """Hold buffers inserted by each repair step, in the order of HOLD_LOGS."""
+    inserted = []
     for name in HOLD_LOGS:
         path = logs / name
         if not path.is_file():
@@ -118,8 +120,32 @@ def read_hold_buffers(logs):
         counts = [int(value) for value in HOLD_INSERTED.findall(text)]
         if not counts and not HOLD_NONE.search(text):
             raise ReportError(f"{path} tells neither a hold buffer count nor that none was needed")
-        total += sum(counts)
-    return total
+        inserted.append(sum(counts))
+    return inserted
+
+
+def read_hold_groups(path):
+    """Hold buffers of the routed netlist, and how many go to each register group."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    total = None
+    groups = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) != 2 or not fields[1].isdigit():
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        name, count = fields[0], int(fields[1])
+        if name == "total":
+            total = count
+        elif name in groups:
+            raise ReportError(f"{path}:{number}: {name} given twice")
+        else:
+            groups[name] = count
+    if total is None:
+        raise ReportError(f"{path} has no total")
+    if sum(groups.values()) != total:
+        raise ReportError(f"{path}: the groups hold {sum(groups.values())} buffers, not the total of {total}")
+    return total, groups
 
 
 def main():
@@ -154,7 +180,8 @@ def main():
             "clock_latency_min_ps", "clock_latency_mean_ps", "clock_latency_max_ps",
             "clock_skew_setup_ps", "clock_skew_hold_ps", "clock_latency_early_mean_ps")}
         sinks = number(figures, "clock_sinks", int)
-        hold_buffers = read_hold_buffers(args.logs)
+        hold_inserted = read_hold_buffers(args.logs)
+        hold_kept, hold_groups = read_hold_groups(args.reports / "6_hold_buffers.rpt")
         drc = read_drc_count(args.logs / "5_2_route.json")
         assumed_latency = read_tree_latency(args.sdc)
     except ReportError as error:
@@ -189,7 +216,15 @@ def main():
     drift = tree["clock_latency_mean_ps"] - assumed_latency
     print(f"Port clock latency      {assumed_latency:.1f} ps in the constraints, {drift:+.1f} ps to the tree's mean "
           f"(at most {LATENCY_DRIFT_MAX_PS:.0f} ps either way)")
-    print(f"Hold buffers inserted   {hold_buffers}")
+    print(f"Hold buffers inserted   {sum(hold_inserted)} ({hold_inserted[0]} after the clock tree, "
+          f"{hold_inserted[1]} after global routing)")
+    print(f"Hold buffers routed     {hold_kept}, by the register group of their final loads")
+    shown = sorted(hold_groups.items(), key=lambda item: (-item[1], item[0]))[:HOLD_GROUPS_SHOWN]
+    for name, count in shown:
+        print(f"  {name:30} {count:6d}")
+    others = hold_kept - sum(count for _, count in shown)
+    if len(hold_groups) > len(shown):
+        print(f"  {f'{len(hold_groups) - len(shown)} other groups':30} {others:6d}")
     for name, count in limits.items():
         print(f"{name.replace('_', ' ').capitalize():24}{count}")
     print(f"Router DRC violations   {drc}")

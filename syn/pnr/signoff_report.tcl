@@ -214,5 +214,85 @@ foreach net [$block getNets] {
 }
 figure $out unrouted_nets $unrouted
 
+# Hold buffers by the register group of their final loads. The repair names its hold buffers
+# hold<n>. From each one we follow the logic forward to the registers, macros and output ports it
+# reaches, and count the buffer once, for the group that most of those ends belong to. A group is
+# the instance path of a register without its own name, two levels deep at most.
+set register_masters [dict create]
+foreach cell $register_cells {
+  dict set register_masters [get_property $cell ref_name] 1
+}
+
+proc end_group { inst_name } {
+  set scope [lrange [split [string map {\\ ""} $inst_name] .] 0 end-1]
+  if { [llength $scope] == 0 } {
+    return top
+  }
+  return [join [lrange $scope 0 1] .]
+}
+
+set hold_groups [dict create]
+set hold_total 0
+foreach inst [$block getInsts] {
+  if { ![regexp {^hold[0-9]+$} [$inst getName]] } {
+    continue
+  }
+  incr hold_total
+  set ends [dict create]
+  set seen [dict create [$inst getName] 1]
+  set pending [list $inst]
+  while { [llength $pending] > 0 } {
+    set current [lindex $pending end]
+    set pending [lrange $pending 0 end-1]
+    foreach iterm [$current getITerms] {
+      if { [$iterm getIoType] != "OUTPUT" } {
+        continue
+      }
+      set net [$iterm getNet]
+      if { $net == "NULL" } {
+        continue
+      }
+      foreach bterm [$net getBTerms] {
+        if { [$bterm getIoType] == "OUTPUT" } {
+          dict incr ends output_ports
+        }
+      }
+      foreach load [$net getITerms] {
+        if { [$load getIoType] != "INPUT" } {
+          continue
+        }
+        set load_inst [$load getInst]
+        set load_name [$load_inst getName]
+        if { [dict exists $seen $load_name] } {
+          continue
+        }
+        dict set seen $load_name 1
+        set master [$load_inst getMaster]
+        if { [$master isBlock] || [dict exists $register_masters [$master getName]] } {
+          dict incr ends [end_group $load_name]
+        } else {
+          lappend pending $load_inst
+        }
+      }
+    }
+  }
+  set group no_register
+  set most 0
+  dict for {name count} $ends {
+    if { $count > $most } {
+      set group $name
+      set most $count
+    }
+  }
+  dict incr hold_groups $group
+}
+
+set hold_file [open $::env(REPORTS_DIR)/6_hold_buffers.rpt w]
+puts $hold_file "total $hold_total"
+foreach {name count} [lsort -stride 2 -index 1 -integer -decreasing $hold_groups] {
+  puts $hold_file "$name $count"
+}
+close $hold_file
+
 close $out
 puts "Sign-off figures written to $report_file"
