@@ -226,7 +226,7 @@ def main():
     if len(hold_groups) > len(shown):
         print(f"  {f'{len(hold_groups) - len(shown)} other groups':30} {others:6d}")
     for name, count in limits.items():
-        print(f"{name.replace('_', ' ').capitalize():24}{count}")
+        print(f"{name.replace('_', ' ').capitalize():23} {count}")
     print(f"Router DRC violations   {drc}")
     print(f"Unrouted nets           {unrouted}")
 

@@ -130,12 +130,12 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 120 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 378,885 cells of which 89,941 registers, 445 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 120 ps to spare by the synthesis estimate, 378,885 cells of which 89,941 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 605 s of layout on 6 cores | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +19.9 ps at WC and +431.2 ps at BC, hold +47.0 ps at WC and +11.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 90,009 sinks, latency 482.4 to 598.8 ps at WC (mean 577.7 ps, 343.4 ps at BC), worst skew between a launching and a capturing register 142.9 ps; the constraints' port clock latency of 570 ps is 7.7 ps below the WC mean (at most 50 ps allowed) | | |
-| Hold buffers inserted by the layout (make pnr) | 13,844 (3,514 after the clock tree, 10,330 after global routing) | | |
-| Size after routing (make pnr) | 444,825 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 179,847 um2 of cells and macros, 56.8% of a 316,396 um2 core (566.6 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 142 s | equivalent | met |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,511 s of layout on 4 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +63.1 ps at WC and +442.9 ps at BC, hold +47.8 ps at WC and +9.5 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 90,009 sinks, latency 481.1 to 599.5 ps at WC (mean 576.9 ps, 342.7 ps at BC), worst skew between a launching and a capturing register 143.6 ps; the constraints' port clock latency of 570 ps is 6.9 ps below the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 4,501 (3,514 after the clock tree, 987 after global routing), counted by the register group of their final loads: 3,394 to output ports, 195 to the data array, 136 to the pipeline, 132 to other registers of the ingress, 93 to the register block, 90 to the ingress request queue and 461 to 20 other groups | | |
+| Size after routing (make pnr) | 435,478 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 179,090 um2 of cells and macros, 56.6% of a 316,396 um2 core (566.6 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 226 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
@@ -144,12 +144,12 @@ tree's mean, the last rows. A path that starts or ends at a macro counts in the 
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +19.9 ps | +113.0 ps | +384.1 ps | +160.1 ps | +132.9 ps |
-| WC hold | +141.1 ps | +47.0 ps | +396.2 ps | +433.3 ps | +129.5 ps |
-| BC setup | +474.8 ps | +947.0 ps | +1,064.9 ps | +431.2 ps | +700.7 ps |
-| BC hold | +323.6 ps | +11.0 ps | +12.6 ps | +297.9 ps | +24.7 ps |
-| BC setup, port clock at the BC tree | +701.4 ps | | +838.3 ps | +431.2 ps | |
-| BC hold, port clock at the BC tree | +97.0 ps | | +239.2 ps | +297.9 ps | |
+| WC setup | +63.1 ps | +106.0 ps | +388.7 ps | +183.4 ps | +123.1 ps |
+| WC hold | +104.9 ps | +47.8 ps | +379.2 ps | +435.1 ps | +123.8 ps |
+| BC setup | +492.9 ps | +943.3 ps | +1,063.2 ps | +442.9 ps | +689.2 ps |
+| BC hold | +294.0 ps | +11.1 ps | +9.5 ps | +298.9 ps | +26.1 ps |
+| BC setup, port clock at the BC tree | +720.2 ps | | +835.9 ps | +442.9 ps | |
+| BC hold, port clock at the BC tree | +66.7 ps | | +236.8 ps | +298.9 ps | |
 
 Every group has zero total negative slack and no failing end. The groups hold 25,201 input-to-register ends,
 96,563 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
@@ -237,28 +237,37 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on a clean worktree of commit d44f814 on 6 cores, the third layout of the slice with the DMA port. The commits
-  after it change no file in syn/, in tools/ only its README, and in rtl/ only fel_ingress.sv, whose DMA patience
-  counts were folded into shared functions. Yosys's equivalence passes prove that ingress equal to the laid-out one at
-  every signal.
+  on 4 cores with the files of commit 350bf34, the fourth layout of the slice with the DMA port. The commits after it
+  change only this README and the spacing of one line of the layout figures.
 - The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
   input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
   now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
   the port clock latency of the constraints (520 ps) was 51.1 ps below the grown tree's mean, past the 50 ps that
-  the layout figures allow. The third layout sets the latency to 570 ps and widens the repair's output hold margin.
+  the layout figures allow. The third layout set the latency to 570 ps and widened the repair's output hold margin,
+  and met timing with 13,844 hold buffers. Its repair after global routing still timed the ports against 570 ps while
+  that step estimated the tree at 672 to 712 ps at WC, so the short paths from the request port into the request
+  queue and the first-flit register of the ingress seemed to miss WC hold. That repair put 10,330 hold buffers in,
+  6,279 of them leading to the request queue and 2,602 to other ingress registers, and 18 of them sat on the worst
+  setup path (+19.9 ps, from i_dreq_valid). The fourth layout times the ports of that repair against the estimated
+  tree, and inserts 987 hold buffers there. That repair still pads some ends after every end meets hold, and 18 of
+  its buffers sit on the fourth layout's worst setup path (+63.1 ps, from i_dreq_valid into the request queue),
+  whose end keeps 580 ps of WC hold slack.
 - The port clock keeps the slow corner's tree latency (570 ps) at both corners, which is pessimistic for output hold
   and optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
   ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The layout figures
   fail when the constraints' latency is more than 50 ps off the tree's mean at WC. Raising it from 520 to 570 ps cost
-  the input paths about 50 ps of WC setup, and the worst of them has +19.9 ps left.
+  the input paths about 50 ps of WC setup, and the worst of them has +63.1 ps left.
 - Between the global routing estimate and the extracted routed layout the output paths lost up to 41 ps of hold at
   BC in the release's layout and more than 60 ps in the slice with the DMA port, because the estimated clock wires are
   slower than the routed ones and an output's hold at BC depends on the tree's absolute latency. The layout repairs
-  hold with 80 ps more uncertainty from the slice clock to the port clock from the clock tree to global routing, and
-  removes it before detailed routing. The release's two layouts without such a margin failed BC hold at the outputs by
+  hold after the clock tree with 80 ps more uncertainty from the slice clock to the port clock. For the repair after
+  global routing it moves the port clock to the mean WC latency that the clock tree step estimates (646 ps in the
+  fourth layout, 76 ps past the constraints) and lowers that uncertainty by the same amount, so the outputs' hold is
+  checked as before and the inputs are checked against the tree they will see. Both are taken back before detailed
+  routing. The release's two layouts without such a margin failed BC hold at the outputs by
   38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths at BC (61,469 hold
   buffers after the clock tree) and that run was stopped.
-- The worst register-to-register hold slack at BC is +11.0 ps, and no hold margin was kept there beyond the repair's
+- The worst register-to-register hold slack at BC is +11.1 ps, and no hold margin was kept there beyond the repair's
   own zero.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
