@@ -156,4 +156,27 @@ package fel_formal_pkg;
     rbuf_idx_t           tracked_dma;
   } mshr_free_t;
 
+  // Response of a DMA burst by the interface's burst rules, the first refusal cause first
+  function automatic logic [1:0] dma_burst_resp(slice_t slice, addr_t addr, logic [7:0] len,
+                                                logic [2:0] size, logic [1:0] burst);
+    int unsigned beats;
+    int unsigned start;
+    logic [1:0] resp;
+    beats = 32'(len) + 1;
+    start = (32'(addr[OFFSET_W-1:0]) >> size) << size;
+    resp  = 2'b00;
+    if (addr[OFFSET_W+:SLICE_W] != slice) begin
+      resp = 2'b11;
+    end else if (size > 3'd4 || burst == 2'b11) begin
+      resp = 2'b10;
+    end else if (burst == 2'b01 && start + (beats << size) > LINE_BYTES) begin
+      resp = 2'b10;
+    end else if (burst == 2'b10 && (!(beats inside {2, 4, 8, 16}) ||
+                                    start != 32'(addr[OFFSET_W-1:0]) ||
+                                    (beats << size) > LINE_BYTES)) begin
+      resp = 2'b10;
+    end
+    return resp;
+  endfunction
+
 endpackage

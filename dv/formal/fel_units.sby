@@ -12,12 +12,18 @@ ingress_kind ingress kind
 ingress_cover ingress cover
 mshr_kind mshr kind
 mshr_cover mshr long_cover
+dma_wr_kind dma_wr long_kind
+dma_wr_cover dma_wr cover
+dma_rd_kind dma_rd long_kind
+dma_rd_cover dma_rd long_cover
 
 [options]
 kind: mode prove
 kind: depth 3
 deep: mode prove
 deep: depth 6
+long_kind: mode prove
+long_kind: depth 12
 cover: mode cover
 cover: depth 12
 long_cover: mode cover
@@ -28,6 +34,7 @@ timeout 600
 [engines]
 kind: smtbmc yices
 deep: smtbmc yices
+long_kind: smtbmc yices
 cover: btor btormc
 long_cover: btor btormc
 
@@ -50,6 +57,10 @@ mshr: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/mshr.f --top fel_mshr_forma
 mshr: prep -top fel_mshr_formal
 mshr: memory_map
 mshr: opt_clean
+dma_wr: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/dma_wr.f --top fel_dma_wr_formal
+dma_wr: prep -top fel_dma_wr_formal
+dma_rd: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/dma_rd.f --top fel_dma_rd_formal
+dma_rd: prep -top fel_dma_rd_formal
 
 [files]
 rtl rtl
