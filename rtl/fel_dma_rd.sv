@@ -598,6 +598,101 @@ module fel_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_dma_rvalid && !o_op_valid && !eng_active_r)
   else $error("fel_dma_rd: idle with a burst in flight");
+
+  // Record of every slot kept from the ports alone, for the checks below
+  rbuf_mask_t                        rec_used_r;
+  rbuf_mask_t                        rec_used_nxt;
+  rbuf_mask_t                        rec_refused_r;
+  rbuf_mask_t                        rec_part_sent;
+  rbuf_mask_t                        rec_waiting;
+  logic       [SLOTS-1:0][BEATS-1:0] rec_banks_r;
+  rbuf_mask_t [SLOTS-1:0]            rec_older_r;
+  dma_id_t    [SLOTS-1:0]            rec_id_r;
+  logic       [SLOTS-1:0][      7:0] rec_len_r;
+  logic       [SLOTS-1:0][      1:0] rec_resp_r;
+  logic       [SLOTS-1:0][      7:0] rec_sent_r;
+  logic                              rec_owned;
+  rbuf_idx_t                         rec_owner;
+  logic                              rec_beat_expected;
+
+  // An R beat belongs to the oldest read of its ARID
+  always_comb begin
+    rec_owned = 1'b0;
+    rec_owner = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      rec_waiting[slot]   = rec_used_r[slot] && rec_id_r[slot] == o_dma_rid;
+      rec_part_sent[slot] = rec_used_r[slot] && rec_sent_r[slot] != '0;
+    end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (rec_waiting[slot] && (rec_older_r[slot] & rec_waiting) == '0) begin
+        rec_owned = 1'b1;
+        rec_owner = rbuf_idx_t'(slot);
+      end
+    end
+    rec_used_nxt = rec_used_r;
+    if (o_dma_rvalid && i_dma_rready && rec_owned && rec_sent_r[rec_owner] == rec_len_r[rec_owner]) begin
+      rec_used_nxt[rec_owner] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_used_r  <= '0;
+      rec_older_r <= '0;
+    end else begin
+      rec_used_r <= rec_used_nxt;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        rec_older_r[slot] <= rec_older_r[slot] & rec_used_nxt;
+      end
+      if (ar_fire) begin
+        rec_used_r[alloc_slot]  <= 1'b1;
+        rec_older_r[alloc_slot] <= rec_used_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        if (i_rbuf_we[bank] && i_rbuf_rows[bank][slot]) begin
+          rec_banks_r[slot][bank] <= 1'b1;
+        end
+      end
+    end
+    if (o_dma_rvalid && i_dma_rready && rec_owned) begin
+      rec_sent_r[rec_owner] <= rec_sent_r[rec_owner] + 8'd1;
+    end
+    if (ar_fire) begin
+      rec_id_r[alloc_slot]      <= i_dma_arid;
+      rec_len_r[alloc_slot]     <= i_dma_arlen;
+      rec_refused_r[alloc_slot] <= ar_refused;
+      rec_resp_r[alloc_slot]    <= !ar_refused ? RESP_OKAY : ar_slverr ? RESP_SLVERR : RESP_DECERR;
+      rec_banks_r[alloc_slot]   <= '0;
+      rec_sent_r[alloc_slot]    <= '0;
+    end
+  end
+
+  // An R beat is the next beat of the oldest read of its ARID, with RLAST on its last beat
+  // alone. A refused read carries its error on every beat, and an accepted one OKAY or SLVERR
+  // once its whole line is in. No other burst's beat comes while one is part way out.
+  assign rec_beat_expected = !o_dma_rvalid || (rec_owned
+      && o_dma_rlast == (rec_sent_r[rec_owner] == rec_len_r[rec_owner])
+      && (rec_refused_r[rec_owner] ? o_dma_rresp == rec_resp_r[rec_owner]
+          : (o_dma_rresp inside {RESP_OKAY, RESP_SLVERR}) && rec_banks_r[rec_owner] == ALL_BANKS)
+      && (rec_part_sent & ~(rbuf_mask_t'(1) << rec_owner)) == '0);
+
+  a_beat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_beat_expected)
+  else
+    $error(
+        "fel_dma_rd: R beat not the next of the oldest read of ARID %0d, or with the wrong RLAST or RRESP",
+        o_dma_rid
+    );
+
+  // A slot is in use exactly from its AR to its last R beat
+  a_slots_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r == rec_used_r)
+  else $error("fel_dma_rd: slot freed before its last R beat, or kept after it");
 `endif
 
 endmodule

@@ -596,6 +596,177 @@ module fel_dma_wr
       end
     end
   end
+
+  // Record of every slot kept from the ports alone, for the checks below. A refused write
+  // counts as complete from its AW, and its place among the Bs of its AWID is checked by its
+  // response.
+  slot_mask_t                       rec_used_r;
+  slot_mask_t                       rec_used_nxt;
+  slot_mask_t                       rec_refused_r;
+  slot_mask_t                       rec_filled_r;
+  slot_mask_t                       rec_taken_r;
+  slot_mask_t                       rec_reported_r;
+  slot_mask_t                       rec_owed_r;
+  slot_mask_t                       rec_done_r;
+  slot_mask_t                       rec_b_taken_r;
+  slot_mask_t                       rec_b_taken_nxt;
+  slot_mask_t [DMA_WBUF_N-1:0]      rec_older_r;
+  dma_id_t    [DMA_WBUF_N-1:0]      rec_id_r;
+  logic       [DMA_WBUF_N-1:0][1:0] rec_resp_r;
+  logic       [DMA_WBUF_N-1:0][7:0] rec_left_r;
+  hold_t      [DMA_WBUF_N-1:0]      rec_reads_r;
+  hold_t      [DMA_WBUF_N-1:0]      rec_reads_nxt;
+  slot_mask_t                       rec_window_nxt;
+  slot_mask_t                       rec_w_waiting;
+  slot_mask_t                       rec_b_waiting;
+  logic                             rec_w_owned;
+  wbuf_idx_t                        rec_w_owner;
+  logic                             rec_b_owned;
+  wbuf_idx_t                        rec_b_owner;
+  logic                             rec_op_take;
+  logic                             rec_b_expected;
+  logic                             rec_offer_ordered;
+
+  assign rec_op_take = o_op_valid && i_op_ready;
+
+  always_comb begin
+    rec_w_waiting = rec_used_r & ~rec_filled_r;
+    rec_w_owned   = 1'b0;
+    rec_w_owner   = '0;
+    rec_b_owned   = 1'b0;
+    rec_b_owner   = '0;
+    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+      rec_b_waiting[slot] = rec_used_r[slot] && !rec_b_taken_r[slot] && rec_id_r[slot] == o_dma_bid;
+    end
+    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+      if (rec_w_waiting[slot] && (rec_older_r[slot] & rec_w_waiting) == '0) begin
+        rec_w_owned = 1'b1;
+        rec_w_owner = wbuf_idx_t'(slot);
+      end
+      if (rec_b_waiting[slot] && (rec_older_r[slot] & rec_b_waiting) == '0) begin
+        rec_b_owned = 1'b1;
+        rec_b_owner = wbuf_idx_t'(slot);
+      end
+    end
+
+    // The data unit may read a slot from the offer's handshake to five cycles after its report
+    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+      if (i_done.valid && i_done.slot == wbuf_idx_t'(slot)) begin
+        rec_reads_nxt[slot] = hold_t'(LAST_READ);
+      end else if (rec_reads_r[slot] != '0) begin
+        rec_reads_nxt[slot] = rec_reads_r[slot] - hold_t'(1);
+      end else begin
+        rec_reads_nxt[slot] = '0;
+      end
+      rec_window_nxt[slot] = (rec_taken_r[slot] || (rec_op_take && o_op_slot == wbuf_idx_t'(slot)))
+          && ((!rec_reported_r[slot] && !(i_done.valid && i_done.slot == wbuf_idx_t'(slot)))
+              || rec_reads_nxt[slot] != '0);
+    end
+    rec_b_taken_nxt = rec_b_taken_r;
+    if (o_dma_bvalid && i_dma_bready && rec_b_owned) begin
+      rec_b_taken_nxt[rec_b_owner] = 1'b1;
+    end
+    rec_used_nxt = rec_used_r & ~(rec_b_taken_nxt & ~rec_window_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_used_r     <= '0;
+      rec_filled_r   <= '0;
+      rec_taken_r    <= '0;
+      rec_reported_r <= '0;
+      rec_owed_r     <= '0;
+      rec_done_r     <= '0;
+      rec_b_taken_r  <= '0;
+      rec_reads_r    <= '0;
+      rec_older_r    <= '0;
+    end else begin
+      rec_used_r     <= rec_used_nxt;
+      rec_b_taken_r  <= rec_b_taken_nxt & rec_used_nxt;
+      rec_reads_r    <= rec_reads_nxt;
+      rec_filled_r   <= rec_filled_r & rec_used_nxt;
+      rec_taken_r    <= rec_taken_r & rec_used_nxt;
+      rec_reported_r <= rec_reported_r & rec_used_nxt;
+      rec_owed_r     <= rec_owed_r & rec_used_nxt;
+      rec_done_r     <= rec_done_r & rec_used_nxt;
+      for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+        rec_older_r[slot] <= rec_older_r[slot] & rec_used_nxt;
+      end
+      if (w_take && rec_w_owned && rec_left_r[rec_w_owner] == '0) begin
+        rec_filled_r[rec_w_owner] <= 1'b1;
+      end
+      if (rec_op_take) begin
+        rec_taken_r[o_op_slot] <= 1'b1;
+      end
+      if (i_done.valid) begin
+        rec_reported_r[i_done.slot] <= 1'b1;
+        rec_owed_r[i_done.slot]     <= !i_done.b_now;
+        rec_done_r[i_done.slot]     <= i_done.b_now;
+      end
+      if (i_ctab_b_valid) begin
+        rec_owed_r[i_ctab_b_slot] <= 1'b0;
+        rec_done_r[i_ctab_b_slot] <= 1'b1;
+      end
+      if (aw_take) begin
+        rec_used_r[alloc_slot_r]     <= 1'b1;
+        rec_older_r[alloc_slot_r]    <= rec_used_nxt;
+        rec_filled_r[alloc_slot_r]   <= 1'b0;
+        rec_taken_r[alloc_slot_r]    <= 1'b0;
+        rec_reported_r[alloc_slot_r] <= 1'b0;
+        rec_owed_r[alloc_slot_r]     <= 1'b0;
+        rec_done_r[alloc_slot_r]     <= aw_refused;
+        rec_b_taken_r[alloc_slot_r]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_take && rec_w_owned) begin
+      rec_left_r[rec_w_owner] <= rec_left_r[rec_w_owner] - 8'd1;
+    end
+    if (aw_take) begin
+      rec_id_r[alloc_slot_r] <= i_dma_awid;
+      rec_refused_r[alloc_slot_r] <= aw_refused;
+      rec_resp_r[alloc_slot_r]    <= !aw_refused ? AXI_RESP_OKAY
+                                   : aw_slverr ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      rec_left_r[alloc_slot_r] <= i_dma_awlen;
+    end
+  end
+
+  // A B answers the oldest unanswered write of its AWID, which has completed, with its response.
+  // An offer is of a write whose beats are all in, not yet taken or refused, and every earlier
+  // write of its AWID has completed.
+  always_comb begin
+    rec_b_expected = !o_dma_bvalid || (rec_b_owned && rec_done_r[rec_b_owner]
+        && o_dma_bresp == rec_resp_r[rec_b_owner]);
+    rec_offer_ordered = !o_op_valid || (rec_used_r[o_op_slot] && rec_filled_r[o_op_slot]
+        && !rec_taken_r[o_op_slot] && !rec_refused_r[o_op_slot]);
+    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+      if (o_op_valid && rec_older_r[o_op_slot][slot] && rec_used_r[slot]
+          && rec_id_r[slot] == rec_id_r[o_op_slot] && !rec_done_r[slot]) begin
+        rec_offer_ordered = 1'b0;
+      end
+    end
+  end
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_b_expected)
+  else
+    $error(
+        "fel_dma_wr: B not for the oldest completed write of AWID %0d or with its BRESP", o_dma_bid
+    );
+
+  a_offer_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_offer_ordered)
+  else
+    $error(
+        "fel_dma_wr: offer of a write not filled, taken, refused or behind an earlier write of its AWID"
+    );
+
+  // A slot is free exactly when its B has been taken and the data unit's reads are over
+  a_slots_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~rec_used_r)
+  else $error("fel_dma_wr: slot freed before its B and last read, or kept after them");
 `endif
 
 endmodule
