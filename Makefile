@@ -95,7 +95,7 @@ FORMAL_JOB = rm -rf $(BUILD)/formal/$(2) && sby -d $(BUILD)/formal/$(2) -f dv/fo
   > $(BUILD)/formal/$(2).log 2>&1; status=$$?; grep -h "summary\|DONE" $(BUILD)/formal/$(2).log; exit $$status
 
 # Slice jobs and unit induction jobs, one core each
-FORMAL_TASKS = flush_cover story_cover line_bmc bmc cover line_cover atomic_cover story_bmc
+FORMAL_TASKS = flush_cover dma_bmc dma_cover story_cover line_bmc bmc cover line_cover atomic_cover story_bmc
 UNIT_FORMAL_TASKS = coh_kind coh_cover rsp_kind rsp_cover wait_kind wait_cover pipe_kind \
   issue_kind csr_kind ingress_kind ingress_cover mshr_kind mshr_cover dma_rd_kind dma_rd_cover \
   dma_wr_kind dma_wr_cover

@@ -272,6 +272,21 @@ module fel_dma_rd_formal
   assign alloc_free = !ar_take || !used_r[alloc_slot];
   assign slots_kept = u_dma_rd.used_r == used_r;
 
+  // An offer stays, unchanged, until the ingress takes it
+  logic offer_stall_r;
+  line_t offer_line_r;
+  rbuf_idx_t offer_slot_r;
+  logic offer_held;
+
+  always_ff @(posedge i_clk) begin
+    offer_stall_r <= i_rst_n && op_valid && !i_op_ready;
+    offer_line_r  <= u_dma_rd.o_op_line;
+    offer_slot_r  <= op_slot;
+  end
+
+  assign offer_held = !offer_stall_r ||
+      (op_valid && op_slot == offer_slot_r && u_dma_rd.o_op_line == offer_line_r);
+
   // ---------------------------------------------------------------------
   // Strengthening invariants
   // ---------------------------------------------------------------------
@@ -422,6 +437,7 @@ module fel_dma_rd_formal
       a_dma_rd_no_interleave : assert (no_interleave);
       a_dma_rd_offer_legal : assert (offer_legal);
       a_dma_rd_alloc_free : assert (alloc_free);
+      a_dma_rd_offer_held : assert (offer_held);
       a_dma_rd_slots_kept : assert (slots_kept);
       a_dma_rd_inv_fields : assert (inv_fields);
       a_dma_rd_inv_age : assert (inv_age);

@@ -352,6 +352,21 @@ module fel_dma_wr_formal
   assign alloc_free = !aw_take || !used_r[alloc_slot];
   assign slots_kept = u_dma_wr.free_r == ~used_r;
 
+  // An offer stays, unchanged, until the ingress takes it
+  logic offer_stall_r;
+  line_t offer_line_r;
+  wbuf_idx_t offer_slot_r;
+  logic offer_held;
+
+  always_ff @(posedge i_clk) begin
+    offer_stall_r <= i_rst_n && op_valid && !i_op_ready;
+    offer_line_r  <= u_dma_wr.o_op_line;
+    offer_slot_r  <= op_slot;
+  end
+
+  assign offer_held = !offer_stall_r ||
+      (op_valid && op_slot == offer_slot_r && u_dma_wr.o_op_line == offer_line_r);
+
   // ---------------------------------------------------------------------
   // Strengthening invariants
   // ---------------------------------------------------------------------
@@ -468,6 +483,18 @@ module fel_dma_wr_formal
       u_dma_wr.awready_r == (u_dma_wr.free_r != '0) &&
       (!u_dma_wr.awready_r || u_dma_wr.free_r[u_dma_wr.alloc_slot_r]);
 
+  // Writes whose B the coherence table sent, for a cover point
+  slot_mask_t table_b_r;
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      table_b_r[alloc_slot] <= 1'b0;
+    end
+    if (i_ctab_b_valid) begin
+      table_b_r[i_ctab_b_slot] <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Proof
   // ---------------------------------------------------------------------
@@ -477,6 +504,7 @@ module fel_dma_wr_formal
       a_dma_wr_b_expected : assert (b_expected);
       a_dma_wr_offer_ordered : assert (offer_ordered);
       a_dma_wr_alloc_free : assert (alloc_free);
+      a_dma_wr_offer_held : assert (offer_held);
       a_dma_wr_slots_kept : assert (slots_kept);
       a_dma_wr_inv_fields : assert (inv_fields);
       a_dma_wr_inv_flags : assert (inv_flags);
@@ -489,8 +517,7 @@ module fel_dma_wr_formal
 
   always_ff @(posedge i_clk) begin
     if (checking) begin
-      c_dma_wr_b_after_ctab :
-      cover (b_take && u_dma_wr.bq_slot_r[u_dma_wr.bq_head_r] == i_ctab_b_slot);
+      c_dma_wr_b_after_ctab : cover (b_take && b_owned && table_b_r[b_owner]);
       c_dma_wr_two_ids :
       cover (op_valid && used_r == '1 && id_r[0] != id_r[1] && !refused_r[0]
                                 && !refused_r[1] && taken_r != '0);

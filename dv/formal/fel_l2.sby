@@ -7,6 +7,8 @@ story_bmc story cut
 story_cover story cut
 atomic_cover story_atomic cut
 flush_cover flush cut
+dma_bmc dma cut
+dma_cover dma cut
 
 [options]
 bmc: mode bmc
@@ -27,6 +29,10 @@ atomic_cover: depth 30
 flush_cover: mode cover
 flush_cover: depth 30
 flush_cover: skip 28
+dma_bmc: mode bmc
+dma_bmc: depth 20
+dma_cover: mode cover
+dma_cover: depth 30
 multiclock off
 # The flush story's trace is reached in 5 to 9 minutes on one core
 ~flush_cover: timeout 600
@@ -41,16 +47,22 @@ story_bmc: abc bmc3
 story_cover: btor btormc
 atomic_cover: btor btormc
 flush_cover: btor btormc
+dma_bmc: abc bmc3
+dma_cover: btor btormc
 
 [script]
 free: read_slang -D SYNTHESIS -D FORMAL -f dv/formal/formal.f --top fel_l2_formal
 line: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_ONE_LINE -f dv/formal/formal.f --top fel_l2_formal
 story: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY -f dv/formal/formal.f --top fel_l2_formal
 flush: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_FLUSH -f dv/formal/formal.f --top fel_l2_formal
+dma: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_DMA -f dv/formal/formal.f --top fel_l2_formal
 story_atomic: read_slang -D SYNTHESIS -D FORMAL -D FEL_FORMAL_STORY_ATOMIC -f dv/formal/formal.f --top fel_l2_formal
 prep -top fel_l2_formal
 cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
+dma: cutpoint c:u_l2.u_dma_rd.u_rbuf.data_r c:u_l2.u_dma_rd.u_rbuf.poison_r c:u_l2.u_dma_wr.u_wbuf.g_bank*.u_rows.g_behavioural.mem
 cut: opt_clean
+dma_bmc: techmap
+dma_bmc: setundef -anyseq
 
 [files]
 rtl rtl

@@ -41,7 +41,26 @@ module fel_l2_formal
     input logic                  i_apb_pwrite,
     input logic [           7:0] i_apb_paddr,
     input logic [APB_DATA_W-1:0] i_apb_pwdata,
-    input logic [           3:0] i_apb_pstrb
+    input logic [           3:0] i_apb_pstrb,
+
+    // DMA master
+    input logic        i_dma_arvalid,
+    input logic        i_dma_arid,
+    input addr_t       i_dma_araddr,
+    input logic  [7:0] i_dma_arlen,
+    input logic  [2:0] i_dma_arsize,
+    input logic  [1:0] i_dma_arburst,
+    input logic        i_dma_rready,
+    input logic        i_dma_awvalid,
+    input logic        i_dma_awid,
+    input addr_t       i_dma_awaddr,
+    input logic  [7:0] i_dma_awlen,
+    input logic  [2:0] i_dma_awsize,
+    input logic  [1:0] i_dma_awburst,
+    input logic        i_dma_wvalid,
+    input data_t       i_dma_wdata,
+    input be_t         i_dma_wstrb,
+    input logic        i_dma_bready
 );
 
   localparam int unsigned L1_N = L1_COUNT;
@@ -84,6 +103,9 @@ module fel_l2_formal
 `elsif FEL_FORMAL_FLUSH
   localparam bit ONE_LINE = 1'b1;
   localparam bit STORY = 1'b0;
+`elsif FEL_FORMAL_DMA
+  localparam bit ONE_LINE = 1'b1;
+  localparam bit STORY = 1'b0;
 `else
   localparam bit ONE_LINE = 1'b0;
   localparam bit STORY = 1'b0;
@@ -96,6 +118,19 @@ module fel_l2_formal
 `else
   localparam bit FLUSH_ONLY = 1'b0;
 `endif
+  // The DMA environment is the one-line one with a DMA master on the same line. The other proof
+  // jobs tie the DMA port off, and the simulation drives it.
+`ifdef FEL_FORMAL_DMA
+  localparam bit DMA_ENV = 1'b1;
+`else
+  localparam bit DMA_ENV = 1'b0;
+`endif
+`ifdef FORMAL
+  localparam bit DMA_MASTER = DMA_ENV;
+`else
+  localparam bit DMA_MASTER = 1'b1;
+`endif
+
   localparam addr_t LINE_ADDR = addr_t'(0);
   localparam logic [7:0] FLUSH_CTRL_ADDR = 8'h20;
 
@@ -182,6 +217,17 @@ module fel_l2_formal
       env_clnup_flit      = '0;
       env_clnup_flit.src  = l1_id_t'(i_clnup_flit.src[0]);
       env_clnup_flit.line = LINE_ADDR[ADDR_W-1:OFFSET_W];
+    end
+
+    // In the DMA jobs L1 0 alone reads the line, with tid 0, and sends no ack, so that a DMA
+    // write meets a registered copy
+    if (DMA_ENV) begin
+      env_dreq_flit.src  = l1_id_t'(0);
+      env_dreq_flit.tid  = tid_t'(0);
+      env_dreq_flit.op   = DREQ_RD;
+      env_dreq_flit.be   = '0;
+      env_cack_valid     = 1'b0;
+      env_clnup_flit.src = l1_id_t'(0);
     end
 
     if (FLUSH_ONLY) begin
@@ -618,6 +664,278 @@ module fel_l2_formal
 
 
   // ---------------------------------------------------------------------
+  // DMA master: bursts inside one line, held until taken
+  // ---------------------------------------------------------------------
+  // Bursts use ARID and AWID 0 or 1, and any shape, so refused bursts come too. The address is
+  // a line of the slice or, with its slice bit set, the same line of slice 1. W beats may come
+  // before their AW. In the DMA jobs every burst is an INCR of one to four 16-byte beats on line
+  // 0, from any beat of the line, so that bursts past the line's end are refused too.
+  localparam int unsigned DMA_RD_N = DMA_RBUF_N;
+  localparam int unsigned DMA_WR_N = DMA_WBUF_N;
+
+  typedef logic [DMA_ID_W-1:0] dma_id_t;
+
+  typedef struct packed {
+    dma_id_t    id;
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+  } dma_burst_t;
+
+  function automatic dma_burst_t legal_burst(logic id, addr_t raw_addr, logic [7:0] raw_len,
+                                             logic [2:0] size, logic [1:0] burst);
+    dma_burst_t legal;
+    legal.id = dma_id_t'(id);
+    legal.addr = legal_addr(raw_addr);
+    legal.addr[OFFSET_W] = raw_addr[OFFSET_W];
+    legal.len = {4'd0, raw_len[3:0]};
+    legal.size = size;
+    legal.burst = burst;
+    if (DMA_ENV) begin
+      legal.addr = LINE_ADDR;
+      legal.addr[OFFSET_W-1-:2] = raw_addr[OFFSET_W-1-:2];
+      legal.addr[OFFSET_W] = raw_addr[OFFSET_W];
+      legal.len = {6'd0, raw_len[1:0]};
+      legal.size = 3'd4;
+      legal.burst = 2'b01;
+    end
+    return legal;
+  endfunction
+
+  logic             dma_ar_held_r;
+  dma_burst_t       dma_ar_held_burst_r;
+  dma_burst_t       dma_ar;
+  logic             dma_arvalid;
+  logic             dma_arready;
+  logic             dma_rvalid;
+  logic             dma_rready;
+  dma_id_t          dma_rid;
+  logic       [1:0] dma_rresp;
+  logic             dma_rlast;
+  logic             dma_aw_held_r;
+  dma_burst_t       dma_aw_held_burst_r;
+  dma_burst_t       dma_aw;
+  logic             dma_awvalid;
+  logic             dma_awready;
+  logic             dma_w_held_r;
+  be_t              dma_w_held_strb_r;
+  data_t            dma_w_held_data_r;
+  logic             dma_w_held_last_r;
+  logic             dma_wvalid;
+  logic             dma_wready;
+  be_t              dma_wstrb;
+  data_t            dma_wdata;
+  logic             dma_wlast;
+  logic             dma_bvalid;
+  logic             dma_bready;
+  dma_id_t          dma_bid;
+  logic       [1:0] dma_bresp;
+
+  assign dma_ar = dma_ar_held_r ? dma_ar_held_burst_r : legal_burst(
+      i_dma_arid, i_dma_araddr, i_dma_arlen, i_dma_arsize, i_dma_arburst
+  );
+  assign dma_arvalid = DMA_MASTER && (dma_ar_held_r || i_dma_arvalid);
+  assign dma_rready = !DMA_MASTER || i_dma_rready;
+  assign dma_aw = dma_aw_held_r ? dma_aw_held_burst_r : legal_burst(
+      i_dma_awid, i_dma_awaddr, i_dma_awlen, i_dma_awsize, i_dma_awburst
+  );
+  assign dma_awvalid = DMA_MASTER && (dma_aw_held_r || i_dma_awvalid);
+  assign dma_wvalid = DMA_MASTER && (dma_w_held_r || i_dma_wvalid);
+  assign dma_wstrb = dma_w_held_r ? dma_w_held_strb_r : i_dma_wstrb;
+  assign dma_wdata = dma_w_held_r ? dma_w_held_data_r : ZERO_DATA ? '0 : i_dma_wdata;
+  assign dma_bready = !DMA_MASTER || i_dma_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      dma_ar_held_r <= 1'b0;
+      dma_aw_held_r <= 1'b0;
+      dma_w_held_r  <= 1'b0;
+    end else begin
+      dma_ar_held_r <= dma_arvalid && !dma_arready;
+      dma_aw_held_r <= dma_awvalid && !dma_awready;
+      dma_w_held_r  <= dma_wvalid && !dma_wready;
+    end
+    dma_ar_held_burst_r <= dma_ar;
+    dma_aw_held_burst_r <= dma_aw;
+    dma_w_held_strb_r   <= dma_wstrb;
+    dma_w_held_data_r   <= dma_wdata;
+    dma_w_held_last_r   <= dma_wlast;
+  end
+
+  // The master's own record of its bursts in flight, with the response that the interface's
+  // burst rules give each one. An R beat belongs to the oldest read of its ARID, W beats to the
+  // oldest write still short of beats, and a B to the oldest write of its AWID.
+  logic    [        DMA_RD_N-1:0]               dma_rd_used_r;
+  logic    [        DMA_RD_N-1:0][DMA_RD_N-1:0] dma_rd_older_r;
+  dma_id_t [        DMA_RD_N-1:0]               dma_rd_id_r;
+  logic    [        DMA_RD_N-1:0][         7:0] dma_rd_len_r;
+  logic    [        DMA_RD_N-1:0][         1:0] dma_rd_resp_r;
+  logic    [        DMA_RD_N-1:0][         7:0] dma_rd_sent_r;
+  logic    [        DMA_WR_N-1:0]               dma_wr_used_r;
+  logic    [        DMA_WR_N-1:0][DMA_WR_N-1:0] dma_wr_older_r;
+  dma_id_t [        DMA_WR_N-1:0]               dma_wr_id_r;
+  logic    [        DMA_WR_N-1:0][         7:0] dma_wr_len_r;
+  logic    [        DMA_WR_N-1:0][         1:0] dma_wr_resp_r;
+  logic    [        DMA_WR_N-1:0][         8:0] dma_wr_beats_r;
+
+  logic                                         dma_ar_take;
+  logic                                         dma_r_take;
+  logic                                         dma_aw_take;
+  logic                                         dma_w_take;
+  logic                                         dma_b_take;
+  logic                                         dma_rd_room;
+  logic                                         dma_rd_owned;
+  logic    [$clog2(DMA_RD_N)-1:0]               dma_rd_owner;
+  logic    [$clog2(DMA_RD_N)-1:0]               dma_rd_alloc;
+  logic    [        DMA_RD_N-1:0]               dma_rd_part_sent;
+  logic    [        DMA_RD_N-1:0]               dma_rd_used_nxt;
+  logic                                         dma_wr_room;
+  logic                                         dma_w_owned;
+  logic    [$clog2(DMA_WR_N)-1:0]               dma_w_owner;
+  logic                                         dma_b_owned;
+  logic    [$clog2(DMA_WR_N)-1:0]               dma_b_owner;
+  logic    [$clog2(DMA_WR_N)-1:0]               dma_wr_alloc;
+  logic    [        DMA_WR_N-1:0]               dma_wr_used_nxt;
+
+  assign dma_ar_take = dma_arvalid && dma_arready;
+  assign dma_r_take  = dma_rvalid && dma_rready;
+  assign dma_aw_take = dma_awvalid && dma_awready;
+  assign dma_w_take  = dma_wvalid && dma_wready;
+  assign dma_b_take  = dma_bvalid && dma_bready;
+
+  always_comb begin
+    logic [DMA_RD_N-1:0] rd_waiting;
+    logic [DMA_WR_N-1:0] w_waiting;
+    logic [DMA_WR_N-1:0] b_waiting;
+    dma_rd_room  = 1'b0;
+    dma_rd_alloc = '0;
+    dma_rd_owned = 1'b0;
+    dma_rd_owner = '0;
+    for (int k = DMA_RD_N - 1; k >= 0; k--) begin
+      rd_waiting[k] = dma_rd_used_r[k] && dma_rd_id_r[k] == dma_rid;
+      dma_rd_part_sent[k] = dma_rd_used_r[k] && dma_rd_sent_r[k] != '0;
+      if (!dma_rd_used_r[k]) begin
+        dma_rd_room  = 1'b1;
+        dma_rd_alloc = ($clog2(DMA_RD_N))'(k);
+      end
+    end
+    for (int unsigned k = 0; k < DMA_RD_N; k++) begin
+      if (rd_waiting[k] && (dma_rd_older_r[k] & rd_waiting) == '0) begin
+        dma_rd_owned = 1'b1;
+        dma_rd_owner = ($clog2(DMA_RD_N))'(k);
+      end
+    end
+    dma_rd_used_nxt = dma_rd_used_r;
+    if (dma_r_take && dma_rd_owned && dma_rd_sent_r[dma_rd_owner] == dma_rd_len_r[dma_rd_owner]) begin
+      dma_rd_used_nxt[dma_rd_owner] = 1'b0;
+    end
+
+    dma_wr_room  = 1'b0;
+    dma_wr_alloc = '0;
+    dma_w_owned  = 1'b0;
+    dma_w_owner  = '0;
+    dma_b_owned  = 1'b0;
+    dma_b_owner  = '0;
+    for (int k = DMA_WR_N - 1; k >= 0; k--) begin
+      w_waiting[k] = dma_wr_used_r[k] && dma_wr_beats_r[k] <= 9'(dma_wr_len_r[k]);
+      b_waiting[k] = dma_wr_used_r[k] && dma_wr_id_r[k] == dma_bid;
+      if (!dma_wr_used_r[k]) begin
+        dma_wr_room  = 1'b1;
+        dma_wr_alloc = ($clog2(DMA_WR_N))'(k);
+      end
+    end
+    for (int unsigned k = 0; k < DMA_WR_N; k++) begin
+      if (w_waiting[k] && (dma_wr_older_r[k] & w_waiting) == '0) begin
+        dma_w_owned = 1'b1;
+        dma_w_owner = ($clog2(DMA_WR_N))'(k);
+      end
+      if (b_waiting[k] && (dma_wr_older_r[k] & b_waiting) == '0) begin
+        dma_b_owned = 1'b1;
+        dma_b_owner = ($clog2(DMA_WR_N))'(k);
+      end
+    end
+    dma_wr_used_nxt = dma_wr_used_r;
+    if (dma_b_take && dma_b_owned) begin
+      dma_wr_used_nxt[dma_b_owner] = 1'b0;
+    end
+  end
+
+  // WLAST is what the master knows when it first offers the beat, and it is held with the beat
+  assign dma_wlast = dma_w_held_r ? dma_w_held_last_r :
+      dma_w_owned && dma_wr_beats_r[dma_w_owner] == 9'(dma_wr_len_r[dma_w_owner]);
+
+  always_ff @(posedge i_clk) begin
+    if (!env_rst_n) begin
+      dma_rd_used_r  <= '0;
+      dma_rd_older_r <= '0;
+      dma_wr_used_r  <= '0;
+      dma_wr_older_r <= '0;
+    end else begin
+      dma_rd_used_r <= dma_rd_used_nxt;
+      dma_wr_used_r <= dma_wr_used_nxt;
+      for (int unsigned k = 0; k < DMA_RD_N; k++) begin
+        dma_rd_older_r[k] <= dma_rd_older_r[k] & dma_rd_used_nxt;
+      end
+      for (int unsigned k = 0; k < DMA_WR_N; k++) begin
+        dma_wr_older_r[k] <= dma_wr_older_r[k] & dma_wr_used_nxt;
+      end
+      if (dma_ar_take && dma_rd_room) begin
+        dma_rd_used_r[dma_rd_alloc]  <= 1'b1;
+        dma_rd_older_r[dma_rd_alloc] <= dma_rd_used_nxt;
+      end
+      if (dma_aw_take && dma_wr_room) begin
+        dma_wr_used_r[dma_wr_alloc]  <= 1'b1;
+        dma_wr_older_r[dma_wr_alloc] <= dma_wr_used_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dma_r_take && dma_rd_owned) begin
+      dma_rd_sent_r[dma_rd_owner] <= dma_rd_sent_r[dma_rd_owner] + 8'd1;
+    end
+    if (dma_ar_take) begin
+      dma_rd_id_r[dma_rd_alloc] <= dma_ar.id;
+      dma_rd_len_r[dma_rd_alloc] <= dma_ar.len;
+      dma_rd_resp_r[dma_rd_alloc] <= fel_formal_pkg::dma_burst_resp(
+          SLICE, dma_ar.addr, dma_ar.len, dma_ar.size, dma_ar.burst
+      );
+      dma_rd_sent_r[dma_rd_alloc] <= '0;
+    end
+    if (dma_w_take && dma_w_owned) begin
+      dma_wr_beats_r[dma_w_owner] <= dma_wr_beats_r[dma_w_owner] + 9'd1;
+    end
+    if (dma_aw_take) begin
+      dma_wr_id_r[dma_wr_alloc] <= dma_aw.id;
+      dma_wr_len_r[dma_wr_alloc] <= dma_aw.len;
+      dma_wr_resp_r[dma_wr_alloc] <= fel_formal_pkg::dma_burst_resp(
+          SLICE, dma_aw.addr, dma_aw.len, dma_aw.size, dma_aw.burst
+      );
+      dma_wr_beats_r[dma_wr_alloc] <= '0;
+    end
+  end
+
+  // An R beat is the next of the oldest read of its ARID, RLAST on its last beat alone, with
+  // the read's error if refused and OKAY or SLVERR otherwise, and bursts do not interleave. A B
+  // answers the oldest write of its AWID once all its W beats are in, with the write's response.
+  // The slice takes no more bursts than its buffer lines and no W beat without a write for it.
+  logic dma_r_expected;
+  logic dma_b_expected;
+  logic dma_taken_legal;
+
+  assign dma_r_expected = !dma_rvalid || (dma_rd_owned &&
+      dma_rlast == (dma_rd_sent_r[dma_rd_owner] == dma_rd_len_r[dma_rd_owner]) &&
+      (dma_rd_resp_r[dma_rd_owner] != 2'b00 ? dma_rresp == dma_rd_resp_r[dma_rd_owner] :
+       dma_rresp inside {2'b00, 2'b10}) &&
+      (dma_rd_part_sent & ~(DMA_RD_N'(1) << dma_rd_owner)) == '0);
+  assign dma_b_expected = !dma_bvalid || (dma_b_owned &&
+      dma_wr_beats_r[dma_b_owner] == 9'(dma_wr_len_r[dma_b_owner]) + 9'd1 &&
+      dma_bresp == dma_wr_resp_r[dma_b_owner]);
+  assign dma_taken_legal = (!dma_ar_take || dma_rd_room) && (!dma_aw_take || dma_wr_room) &&
+      (!dma_w_take || dma_w_owned);
+
+  // ---------------------------------------------------------------------
   // Slice
   // ---------------------------------------------------------------------
   fel_l2 u_l2 (
@@ -674,45 +992,45 @@ module fel_l2_formal
       .i_axi_rresp   (env_axi_rresp),
       .i_axi_rlast   (rlast),
       .i_axi_ruser   (env_axi_ruser),
-      .i_dma_awvalid (1'b0),
-      .o_dma_awready (),
-      .i_dma_awid    ('0),
-      .i_dma_awaddr  ('0),
-      .i_dma_awlen   ('0),
-      .i_dma_awsize  ('0),
-      .i_dma_awburst ('0),
+      .i_dma_awvalid (dma_awvalid),
+      .o_dma_awready (dma_awready),
+      .i_dma_awid    (dma_aw.id),
+      .i_dma_awaddr  (dma_aw.addr),
+      .i_dma_awlen   (dma_aw.len),
+      .i_dma_awsize  (dma_aw.size),
+      .i_dma_awburst (dma_aw.burst),
       .i_dma_awlock  (1'b0),
       .i_dma_awcache ('0),
       .i_dma_awprot  ('0),
       .i_dma_awqos   ('0),
       .i_dma_awregion('0),
-      .i_dma_wvalid  (1'b0),
-      .o_dma_wready  (),
-      .i_dma_wdata   ('0),
-      .i_dma_wstrb   ('0),
-      .i_dma_wlast   (1'b0),
-      .o_dma_bvalid  (),
-      .i_dma_bready  (1'b1),
-      .o_dma_bid     (),
-      .o_dma_bresp   (),
-      .i_dma_arvalid (1'b0),
-      .o_dma_arready (),
-      .i_dma_arid    ('0),
-      .i_dma_araddr  ('0),
-      .i_dma_arlen   ('0),
-      .i_dma_arsize  ('0),
-      .i_dma_arburst ('0),
+      .i_dma_wvalid  (dma_wvalid),
+      .o_dma_wready  (dma_wready),
+      .i_dma_wdata   (dma_wdata),
+      .i_dma_wstrb   (dma_wstrb),
+      .i_dma_wlast   (dma_wlast),
+      .o_dma_bvalid  (dma_bvalid),
+      .i_dma_bready  (dma_bready),
+      .o_dma_bid     (dma_bid),
+      .o_dma_bresp   (dma_bresp),
+      .i_dma_arvalid (dma_arvalid),
+      .o_dma_arready (dma_arready),
+      .i_dma_arid    (dma_ar.id),
+      .i_dma_araddr  (dma_ar.addr),
+      .i_dma_arlen   (dma_ar.len),
+      .i_dma_arsize  (dma_ar.size),
+      .i_dma_arburst (dma_ar.burst),
       .i_dma_arlock  (1'b0),
       .i_dma_arcache ('0),
       .i_dma_arprot  ('0),
       .i_dma_arqos   ('0),
       .i_dma_arregion('0),
-      .o_dma_rvalid  (),
-      .i_dma_rready  (1'b1),
-      .o_dma_rid     (),
+      .o_dma_rvalid  (dma_rvalid),
+      .i_dma_rready  (dma_rready),
+      .o_dma_rid     (dma_rid),
       .o_dma_rdata   (),
-      .o_dma_rresp   (),
-      .o_dma_rlast   (),
+      .o_dma_rresp   (dma_rresp),
+      .o_dma_rlast   (dma_rlast),
       .i_apb_psel    (psel),
       .i_apb_penable (penable),
       .i_apb_pwrite  (apb_write_r),
@@ -1026,9 +1344,11 @@ module fel_l2_formal
   logic creq_legal;
 
   assign quiet = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid && !creq_valid &&
-      !awvalid && !wvalid && !arvalid && !rready && !bready && !pready;
+      !awvalid && !wvalid && !arvalid && !rready && !bready && !pready && !dma_arready &&
+      !dma_awready && !dma_wready && !dma_rvalid && !dma_bvalid;
   assign quiet_in_clear = !dreq_ready && !cack_ready && !clnup_ready && !drsp_valid &&
-      !creq_valid && !awvalid && !wvalid && !arvalid;
+      !creq_valid && !awvalid && !wvalid && !arvalid && !dma_arready && !dma_awready &&
+      !dma_wready && !dma_rvalid && !dma_bvalid;
   assign creq_legal = (creq_flit.bcast || 32'(creq_flit.dst) < L1_N) && line_slice(
       creq_flit.line
   ) == SLICE;
@@ -1061,6 +1381,9 @@ module fel_l2_formal
       a_hold_unused_owned : assert (hold_unused_owned);
       a_one_grant : assert (one_grant);
       a_ops_classified : assert (ops_classified);
+      a_dma_r_expected : assert (dma_r_expected);
+      a_dma_b_expected : assert (dma_b_expected);
+      a_dma_taken_legal : assert (dma_taken_legal);
     end
     if (checking && rst_n_r && started_r) begin
       a_drsp_held : assert (!drsp_stall_r || (drsp_valid && drsp_flit == drsp_flit_r));
@@ -1148,7 +1471,22 @@ module fel_l2_formal
     end
   end
 
-  if (ONE_LINE && !STORY && !FLUSH_ONLY) begin : g_cover_one_line
+  if (DMA_ENV) begin : g_cover_dma
+    always_ff @(posedge i_clk) begin
+      if (checking) begin
+        c_dma_read_answered :
+        cover (dma_r_take && dma_rlast && dma_rresp == 2'b00 &&
+               dma_rd_resp_r[dma_rd_owner] == 2'b00);
+        c_dma_write_answered : cover (dma_b_take && dma_bresp == 2'b00);
+        c_dma_refused_read_answered :
+        cover (dma_r_take && dma_rlast && dma_rresp != 2'b00 &&
+                                             dma_rd_resp_r[dma_rd_owner] != 2'b00);
+        c_dma_refused_write_answered : cover (dma_b_take && dma_bresp != 2'b00);
+      end
+    end
+  end
+
+  if (ONE_LINE && !STORY && !FLUSH_ONLY && !DMA_ENV) begin : g_cover_one_line
     always_ff @(posedge i_clk) begin
       if (checking) begin
         c_miss_read : cover (ar_take);
@@ -1324,6 +1662,23 @@ module fel_l2_formal
   a_replay_in_bound :
   assert property (@(posedge i_clk) disable iff (!checking) !replay_late)
   else $error("woken waiter not replayed within %0d cycles", REPLAY_BOUND);
+
+  a_dma_r_expected :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_r_expected)
+  else
+    $error(
+        "DMA R beat not the next of the oldest read of ARID %0d, or with the wrong RLAST or RRESP",
+        dma_rid
+    );
+
+  a_dma_b_expected :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_b_expected)
+  else
+    $error("DMA B not for the oldest complete write of AWID %0d, or with the wrong BRESP", dma_bid);
+
+  a_dma_taken_legal :
+  assert property (@(posedge i_clk) disable iff (!checking) dma_taken_legal)
+  else $error("DMA burst taken beyond the buffer lines, or a W beat with no write waiting");
 
   a_drsp_held :
   assert property (@(posedge i_clk) disable iff (!checking)

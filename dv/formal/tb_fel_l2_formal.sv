@@ -32,11 +32,30 @@ module tb_fel_l2_formal;
   logic        [           7:0] apb_addr;
   logic        [APB_DATA_W-1:0] apb_wdata;
   logic        [           3:0] apb_strb;
+  logic                         dma_arvalid;
+  logic                         dma_arid;
+  addr_t                        dma_araddr;
+  logic        [           7:0] dma_arlen;
+  logic        [           2:0] dma_arsize;
+  logic        [           1:0] dma_arburst;
+  logic                         dma_rready;
+  logic                         dma_awvalid;
+  logic                         dma_awid;
+  addr_t                        dma_awaddr;
+  logic        [           7:0] dma_awlen;
+  logic        [           2:0] dma_awsize;
+  logic        [           1:0] dma_awburst;
+  logic                         dma_wvalid;
+  data_t                        dma_wdata;
+  be_t                          dma_wstrb;
+  logic                         dma_bready;
 
   int unsigned                  seed;
   int unsigned                  responses;
   int unsigned                  answers;
   int unsigned                  longest_ready;
+  int unsigned                  dma_reads;
+  int unsigned                  dma_writes;
 
   always #5 clk = ~clk;
 
@@ -67,7 +86,24 @@ module tb_fel_l2_formal;
       .i_apb_pwrite (apb_write),
       .i_apb_paddr  (apb_addr),
       .i_apb_pwdata (apb_wdata),
-      .i_apb_pstrb  (apb_strb)
+      .i_apb_pstrb  (apb_strb),
+      .i_dma_arvalid(dma_arvalid),
+      .i_dma_arid   (dma_arid),
+      .i_dma_araddr (dma_araddr),
+      .i_dma_arlen  (dma_arlen),
+      .i_dma_arsize (dma_arsize),
+      .i_dma_arburst(dma_arburst),
+      .i_dma_rready (dma_rready),
+      .i_dma_awvalid(dma_awvalid),
+      .i_dma_awid   (dma_awid),
+      .i_dma_awaddr (dma_awaddr),
+      .i_dma_awlen  (dma_awlen),
+      .i_dma_awsize (dma_awsize),
+      .i_dma_awburst(dma_awburst),
+      .i_dma_wvalid (dma_wvalid),
+      .i_dma_wdata  (dma_wdata),
+      .i_dma_wstrb  (dma_wstrb),
+      .i_dma_bready (dma_bready)
   );
 
   function automatic logic chance(int unsigned percent);
@@ -114,12 +150,37 @@ module tb_fel_l2_formal;
     apb_addr = 8'($urandom % 'h84);
     apb_wdata = chance(50) ? 32'($urandom % 5) : $urandom;
     apb_strb = 4'hF;
+
+    // Mostly whole-line INCR bursts of 16-byte beats, and any shape now and then
+    dma_arvalid = chance(5);
+    dma_arid = 1'($urandom);
+    dma_araddr = addr_t'({$urandom, $urandom});
+    dma_arlen = chance(60) ? 8'd3 : 8'($urandom);
+    dma_arsize = chance(60) ? 3'd4 : 3'($urandom);
+    dma_arburst = chance(80) ? 2'b01 : 2'($urandom);
+    if (chance(60)) dma_araddr[OFFSET_W-1:0] = '0;
+    if (chance(80)) dma_araddr[OFFSET_W] = 1'b0;
+    dma_rready = chance(80);
+    dma_awvalid = chance(5);
+    dma_awid = 1'($urandom);
+    dma_awaddr = addr_t'({$urandom, $urandom});
+    dma_awlen = chance(60) ? 8'd3 : 8'($urandom);
+    dma_awsize = chance(60) ? 3'd4 : 3'($urandom);
+    dma_awburst = chance(80) ? 2'b01 : 2'($urandom);
+    if (chance(60)) dma_awaddr[OFFSET_W-1:0] = '0;
+    if (chance(80)) dma_awaddr[OFFSET_W] = 1'b0;
+    dma_wvalid = chance(60);
+    dma_wdata  = random_data();
+    dma_wstrb  = chance(50) ? '1 : be_t'($urandom);
+    dma_bready = chance(80);
   endtask
 
   always @(posedge clk) begin
     if (u_harness.drsp_valid && drsp_ready && u_harness.drsp_flit.last) responses++;
     if (u_harness.cack_valid && u_harness.cack_ready) answers++;
     if (u_harness.clnup_valid && u_harness.clnup_ready) answers++;
+    if (u_harness.dma_r_take && u_harness.dma_rlast) dma_reads++;
+    if (u_harness.dma_b_take) dma_writes++;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       if (u_harness.checking && int'(u_harness.ready_age_r[i]) > longest_ready) begin
         longest_ready = u_harness.ready_age_r[i];
@@ -139,12 +200,14 @@ module tb_fel_l2_formal;
       drive();
       rst_n = !(cycle >= RESET_AT && cycle < RESET_AT + 3);
     end
-    if (responses == 0 || answers == 0) begin
-      $display("TEST FAILED formal (%0d responses, %0d acks and cleanups)", responses, answers);
+    if (responses == 0 || answers == 0 || dma_reads == 0 || dma_writes == 0) begin
+      $display(
+          "TEST FAILED formal (%0d responses, %0d acks and cleanups, %0d DMA reads, %0d DMA writes)",
+          responses, answers, dma_reads, dma_writes);
     end else begin
       $display(
-          "TEST PASSED formal (%0d responses, %0d acks and cleanups, longest wait of a woken waiter %0d cycles)",
-          responses, answers, longest_ready);
+          "TEST PASSED formal (%0d responses, %0d acks and cleanups, %0d DMA reads, %0d DMA writes, longest wait of a woken waiter %0d cycles)",
+          responses, answers, dma_reads, dma_writes, longest_ready);
     end
     $finish;
   end
