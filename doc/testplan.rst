@@ -1057,6 +1057,15 @@ free environment.
        may start a write of FLUSH_CTRL with START (a whole-cache flush) at
        any time. When the reads come, when the flush starts and when L1 0
        sends a plain cleanup of the line are free.
+   * - ``FEL_FORMAL_DMA`` (``dma_bmc``, ``dma_cover``)
+     - As the flush environment without the flush: L1 0 reads line 0 with
+       tid 0 whenever it likes, sends no ack and drops its copy by a plain
+       cleanup at any time. A DMA master sends reads and writes with ID 0
+       or 1, each an INCR of one to four 16-byte beats on line 0 from any
+       beat of the line, or on the same line of slice 1 with its slice bit
+       set. Bursts that run past the end of the line are refused with
+       SLVERR and those of slice 1 with DECERR. W beats come before or
+       after their AW, and RREADY and BREADY are free.
 
 In all restricted environments the data array, the miss tracker's line
 data, the write-back buffer's line data and the response slots' data are
@@ -1068,6 +1077,8 @@ SECDED decoders see arbitrary words, so corrected and uncorrectable errors,
 scrubs and poisoned responses can occur at any read. A cover point reached
 on the cut model is reachable in the slice only if its trace does not rely
 on such an error, which we checked in the story traces listed below.
+The DMA jobs also cut the read buffer's data and poison and the write
+buffer's rows, for the same reason.
 
 Properties
 ----------
@@ -1142,6 +1153,18 @@ Properties
    * - a_replay_in_bound (simulation only)
      - A woken waiter replays within the specification's latency bound of
        4,000 cycles.
+   * - a_dma_r_expected
+     - A DMA R beat is the next beat of the oldest read in flight of its
+       ARID, with RLAST on its last beat alone. A refused read carries its
+       error on every beat and an accepted one OKAY or SLVERR, and no
+       beat of another burst comes while one is part way out. The
+       expected error comes from the interface's burst rules.
+   * - a_dma_b_expected
+     - A DMA B answers the oldest write in flight of its AWID, only once
+       all its W beats are in, with the response the burst rules give.
+   * - a_dma_taken_legal
+     - The slice takes no more DMA reads or writes than its buffer lines
+       and no W beat without a write that waits for one.
 
 Unit proofs
 -----------
@@ -1167,7 +1190,11 @@ inputs: the ingress's issue into P0 together with the flush walker, and
 the register block's L1_PRESENT. Both are formal-only for the same
 reason, and the twins of the issue properties are ``a_wait_alloc_legal``,
 ``a_one_grant``, ``a_ops_classified`` and ``a_rsp_credit_chain`` of the
-slice harness.
+slice harness. The two DMA harnesses (see DMA port) assume their
+environment's rules instead of folding them, so they are formal-only too,
+and the twins of their properties sit at the end of the two DMA units,
+where the ``dma_rd`` and ``dma_wr`` unit tests and the top-level tests run
+them.
 
 Two harnesses hold the ingress, and they prove different facts of it.
 ``fel_ingress_formal`` follows every request, DMA offer and cleanup from
@@ -1292,6 +1319,25 @@ as invariants of their own proof.
        beats left free (trial runs of ``mshr_kind`` with those two folds
        removed passed). The folds stay because the simulation run needs
        them to keep the tracker's and the buffer's own assertions quiet.
+   * - ``fel_dma_rd_formal``
+     - DMA read side with its read buffer
+     - Free: the AR channel (any ID, address, length, size and burst, so
+       refused bursts too), RREADY, the ingress's ready for offers and
+       the read buffer's poison. Read data is zero. Assumed: AR keeps
+       valid and payload until taken, the array clear ends once after
+       reset, the slice id does not change, and the data unit writes each
+       bank of a slot once, in a cycle after the ingress took the slot's
+       offer.
+   * - ``fel_dma_wr_formal``
+     - DMA write side with its write buffer
+     - Free: the AW and W channels (any burst, W before or after its AW,
+       any strobes), BREADY, the ingress's ready for offers, the data
+       unit's bank reads and the P3 report's B flag. Write data is zero.
+       Assumed: AW and W keep valid and payload until taken, the array
+       clear ends once after reset, the slice id does not change, P3
+       reports a write once, in a cycle after the ingress took its offer,
+       and the coherence table sends the B of a reported write whose B it
+       holds, once.
 
 
 The ingress harness builds its expected requests and cleanups from the
@@ -1568,6 +1614,50 @@ not need the three simulation-only folds, which the solver does not see.
        a set-and-way operation that leaves at P2 leaves a head waiter of
        the way class in its set ready in the next cycle whenever one
        waits.
+   * - a_dma_rd_beat_expected, a_dma_rd_no_interleave
+     - An R beat is the next beat of the oldest read in flight of its
+       ARID, with RLAST on its last beat alone, so every AR gets exactly
+       AxLEN + 1 beats in AR order per ARID. A refused read carries its
+       DECERR or SLVERR on every beat, an accepted one OKAY or SLVERR and
+       only once all four banks of its line are in. No beat of another
+       burst comes while one is part way out.
+   * - a_dma_rd_offer_legal
+     - An offer to the ingress is of a slot in use that was not refused
+       and whose offer has not been taken.
+   * - a_dma_rd_slots_kept, a_dma_rd_alloc_free
+     - A read buffer slot is in use exactly from its AR to its last R
+       beat, and an AR is never taken into a slot in use.
+   * - a_dma_rd_inv_fields, a_dma_rd_inv_age, a_dma_rd_inv_chain,
+       a_dma_rd_inv_beats, a_dma_rd_inv_queue
+     - Invariants: each slot's burst fields, offer flag and banks agree
+       with the harness's record, the age order is strict, a read waits
+       on the youngest older unstarted read of its ARID and the tail of
+       an ARID is its youngest unstarted read, the beats pushed and sent
+       of each started slot add up to the engine's count or to the whole
+       burst, and the output queue's beats carry their slot's ARID,
+       RLAST and error, the part-sent burst at the head.
+   * - a_dma_wr_b_expected
+     - A B answers the oldest unanswered write of its AWID, which has
+       completed (reported with its B due, given its B by the coherence
+       table, or refused), with the response the burst rules give. So
+       each accepted AW gets one B, in AW order per AWID.
+   * - a_dma_wr_offer_ordered
+     - An offer to the ingress is of a write with all its W beats in, not
+       yet taken and not refused, whose earlier writes of the same AWID
+       have all completed.
+   * - a_dma_wr_slots_kept, a_dma_wr_alloc_free
+     - A write buffer slot is free exactly when its B has been taken and
+       the data unit's read window is over (from the offer's handshake to
+       five cycles after the P3 report), and an AW is never taken into a
+       slot in use.
+   * - a_dma_wr_inv_fields, a_dma_wr_inv_flags, a_dma_wr_inv_age,
+       a_dma_wr_inv_w_queue, a_dma_wr_inv_b_queue, a_dma_wr_inv_offer
+     - Invariants: each slot's burst fields and flags agree with the
+       harness's record, the age order is strict and a slot waits exactly
+       on the older unfinished slots of its AWID, writes of one AWID
+       complete in AW order, the W order queue holds the unfilled slots
+       in AW order, and the B queue holds every completed unanswered
+       write once, with its AWID and response, in AW order per AWID.
 
 Chain of assumptions
 --------------------
@@ -1757,6 +1847,43 @@ one (``a_issue_credit_held``).
        has had its W burst (``fel_mshr_formal``)
      - Environment (memory)
      - Interface document, section AXI4 master
+   * - AR, AW and W keep valid and payload until taken
+       (``fel_dma_rd_formal``, ``fel_dma_wr_formal``)
+     - Environment (DMA master)
+     - Interface document, section DMA slave port (standard AXI4
+       handshakes)
+   * - The array clear ends once after reset and the slice id does not
+       change (``fel_dma_rd_formal``, ``fel_dma_wr_formal``)
+     - Slice top (the clear's ready) and its strap input
+     - The slice id by the interface document, section Ports. That the
+       clear's ready stays high until the next reset is read from the
+       RTL, not proved.
+   * - The data unit writes each bank of a read buffer slot once, after
+       the ingress took the slot's offer (``fel_dma_rd_formal``)
+     - Ingress, pipeline, miss tracker and data array
+     - In parts. A taken offer gets one wait slot (``ingress_kind``,
+       ``a_ingress_dma_once``, ``a_ingress_dma_to_slot``), a DMA read
+       leaving P2 is served once (``pipe_kind``,
+       ``a_pipe_dma_rd_served_once``) and a DMA target once by its fill's
+       row mask (``mshr_kind``, ``a_mshr_dma_once``). That the data array
+       then writes each of the four banks once is not proved. The read
+       side's own ``a_write_expected`` checks it in every simulation.
+   * - P3 reports a DMA write once, after the ingress took its offer
+       (``fel_dma_wr_formal``)
+     - Ingress, pipeline and miss tracker
+     - ``ingress_kind`` (``a_ingress_dma_once``,
+       ``a_ingress_dma_to_slot``), ``pipe_kind``
+       (``a_pipe_dma_wr_ended_once``, ``a_pipe_dma_wr_parked_unended``,
+       ``a_pipe_fill_dma_carried``) and ``mshr_kind``
+       (``a_mshr_install_once``)
+   * - The coherence table sends a DMA B once, for a write reported
+       without its B (``fel_dma_wr_formal``)
+     - Coherence table, opened by the pipeline
+     - In parts. ``coh_kind`` (``a_coh_one_b``) proves one B per entry
+       opened with a DMA B, with its slot. That P3 opens such an entry
+       exactly for a write reported without its B is not proved. The
+       write side's own ``a_ctab_reported`` checks it in every
+       simulation.
 
 Three folds are restrictions of a harness rather than promises of the
 slice, and are not proved. The wait buffer harness names only four lines
@@ -1789,11 +1916,47 @@ any unit proof, because the harnesses on both sides leave them free.
 DMA port
 --------
 
-The slice harness ties the DMA port off. AWVALID, WVALID and ARVALID are
-low and RREADY and BREADY high, so the slice jobs and the unit test
-``formal`` drive no DMA traffic and check nothing of the DMA units or of
-DMA operations. The reduced sizes give the DMA port two read and two write
-buffer lines and set all three DMA caps to 1.
+The slice harness drives the DMA port from a DMA master of its own in
+the unit test ``formal`` and in the two DMA jobs, and ties it off in the
+other slice jobs (AWVALID, WVALID and ARVALID low, RREADY and BREADY
+high). The master keeps every AXI4 handshake rule by folding: a burst or W
+beat it offers is held, with its payload, until the slice takes it. Its
+own record of the bursts in flight, with the response that the
+interface's burst rules give each one, is what ``a_dma_r_expected``,
+``a_dma_b_expected`` and ``a_dma_taken_legal`` check the port against. The
+reduced sizes give the DMA port two read and two write buffer lines and
+set all three DMA caps to 1.
+
+In simulation the master sends bursts of ID 0 or 1 to the eight lines of
+the harness and to slice 1, mostly whole-line INCR bursts of 16-byte beats
+and any shape now and then, with random R and B backpressure, beside the
+free L1 traffic. The test fails unless DMA reads and writes completed. In
+the ``dma_bmc`` and ``dma_cover`` jobs the master is narrowed to line 0
+(``FEL_FORMAL_DMA`` in Restricted environments), so that a DMA write
+meets an L1 copy and has to invalidate it before its B.
+
+The DMA units themselves are proved by k-induction in harnesses of their
+own, ``fel_dma_rd_formal`` (``dma_rd_kind``) and ``fel_dma_wr_formal``
+(``dma_wr_kind``), with the rules of the AXI master, the ingress and the
+data unit as assumptions (the harness table and the chain of assumptions
+list them). Each harness keeps a record of every buffer slot from its AR
+or AW to its release, from the ports alone, and checks the unit's
+channels and slot life against it. Its strengthening invariants tie the
+unit's slot flags, age order, ARID chains, output queue, W order queue
+and B queue to that record. Both jobs run with ``smtbmc`` and Yices at
+depth 12, deeper than the other unit jobs, so that the base case also
+meets the short stories in which a wrong offer or B first shows. The
+concurrent twins of the four main properties of each harness, built on
+the same record, are the last assertions of ``fel_dma_rd`` and
+``fel_dma_wr``. Their expected error comes from the unit's own burst
+check, which the unit tests check against their model, where the harness
+uses the interface's burst rules.
+
+The proofs are of safety only. That a completed write reaches the B
+channel, and that a read with its line in starts on R, follow from the
+invariants and from the RTL (a B is offered in the cycle after it is
+queued, and the engine takes the oldest complete head of an ARID when it
+is idle), but no property states them.
 
 DMA operations are proved on the units alone. The five unit jobs below
 take DMA offers, operations, targets, installs and Bs among their free
@@ -1855,19 +2018,21 @@ two DMA reads in one fill, installs) were reached in the same run.
        (``a_coh_one_b``, ``a_coh_b_path``).
 
 These proofs count outcomes only. Which outcome a DMA operation takes, the
-data it reads or writes, the P0 rules that keep a direct read's hit
-latency and the DMA read and write units themselves are checked in
-simulation (the ``pipe``, ``pipe_random``, ``ingress``, ``dma_rd`` and
-``dma_wr`` unit tests and the top-level DMA tests). Three DMA folds are not
-proved on the units that drive them, and the slice jobs cannot check them
-with the port tied off. A DMA B opens only an INVAL or BCAST_INVAL with no
-response or atomic value (``fel_coh_formal``), which the table's own
-``a_dma_b_alone`` checks in simulation. A DMA offer is held until taken
-(``fel_ingress_formal``), which the ingress's ``a_dma_rd_offer_held`` and
-``a_dma_wr_offer_held`` check in simulation. A DMA read enters the miss
-tracker harness's pipeline only with a read buffer slot that no DMA read
-in flight holds (``fel_mshr_formal``), which the read side's ``a_alloc_free``,
-refusing an AR into a slot in use, checks in simulation.
+data it reads or writes and the P0 rules that keep a direct read's hit
+latency are checked in simulation (the ``pipe``, ``pipe_random``,
+``ingress``, ``dma_rd`` and ``dma_wr`` unit tests and the top-level DMA
+tests). Two DMA folds of the unit harnesses are now proved on the DMA
+units. A DMA offer is held until taken (``fel_ingress_formal``), by
+``a_dma_rd_offer_held`` and ``a_dma_wr_offer_held``. A DMA read enters the
+miss tracker harness's pipeline only with a read buffer slot that no DMA
+read in flight holds (``fel_mshr_formal``), because an AR never takes a
+slot in use and a slot stays in use until its last R beat
+(``a_dma_rd_alloc_free``, ``a_dma_rd_slots_kept``), which comes only after
+all four banks of its line are in (``a_dma_rd_beat_expected``). A third
+fold is not proved on the unit that drives it. A DMA B opens only an
+INVAL or BCAST_INVAL with no response or atomic value
+(``fel_coh_formal``), which the table's own ``a_dma_b_alone`` checks in
+simulation.
 
 Progress bounds
 ---------------
@@ -1890,18 +2055,19 @@ can withhold for any time. No bound of that wait follows from the slice
 alone, so it is asserted in simulation only, with the specification's
 latency bound of 4,000 cycles (a_replay_in_bound in the slice harness).
 The unit test ``formal`` runs it on random traffic, where the longest wait
-of a woken waiter was 30 cycles in the simulator of ``make test`` and 19
-cycles in Verilator, whose random stream differs (seed 1 in both).
+of a woken waiter was 25 cycles in the simulator of ``make test`` and 17
+cycles in Verilator, whose random stream differs (seed 1 in both, with the
+DMA master sending bursts beside the L1s).
 
 Results
 -------
 
-``make formal`` runs its 21 jobs one per core (make's job count, the
+``make formal`` runs its 27 jobs one per core (make's job count, the
 number of cores by default), the longest first, each a single process,
 and fails if any of them fails, is undecided or times out (10 minutes
-each, 20 for ``flush_cover``). The eight slice jobs take one to nine
-minutes each and the thirteen unit jobs seconds, apart from
-``ingress_kind`` at about a minute. The run times below were
+each, 20 for ``flush_cover``). The ten slice jobs take one to nine
+minutes each and the seventeen unit jobs seconds, apart from
+``ingress_kind`` and ``dma_rd_kind`` at one to two minutes. The run times below were
 measured by running the targets of ``make formal`` two at a time
 (``make formal-JOB``) on a shared machine whose load average was between
 7 and 10 on its 8 cores. The process time of each slice job was within
@@ -1915,6 +2081,17 @@ of its request queue, in which ``flush_cover`` took 302 s, ``bmc`` 108 s,
 ``line_bmc`` 159 s and ``story_bmc`` 49 s at a load average near 10. The
 unit jobs passed again after those changes. The other times were not taken
 again.
+
+With the DMA master in the slice harness (tied off outside the DMA jobs)
+and the two DMA harnesses, every slice job and every unit job that reads
+the formal package passed again, run by ``make formal-JOB`` two or three
+at a time on a machine whose load average was between 14 and 33. Their
+wall times were ``flush_cover`` 361 s, ``story_cover`` 238 s, ``line_bmc``
+239 s, ``bmc`` 174 s, ``cover`` 180 s, ``atomic_cover`` 155 s,
+``line_cover`` 142 s, ``story_bmc`` 71 s, ``ingress_kind`` 148 s and
+seconds for the others. ``pipe_kind``, ``issue_kind`` and ``csr_kind`` read
+none of the changed files and were not run again. The rows of the new jobs
+below come from the same session.
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
@@ -2039,6 +2216,73 @@ means exactly that.
        merged targets reached at steps 13, 15 and 20
      - 24
      - 15 s
+   * - ``dma_rd_kind``
+     - smtbmc yices
+     - Every DMA read side property proved
+     - unbounded (induction, k = 12)
+     - 35 to 112 s
+   * - ``dma_rd_cover``
+     - btormc
+     - A burst passing an older one of another ARID, two reads of one
+       ARID with both lines in, an accepted burst's last beat and a
+       refused burst's last beat reached at steps 5, 6, 6 and 9
+     - 24
+     - 11 s
+   * - ``dma_wr_kind``
+     - smtbmc yices
+     - Every DMA write side property proved
+     - unbounded (induction, k = 12)
+     - 4 to 12 s
+   * - ``dma_wr_cover``
+     - btormc
+     - A refused write's B with both slots in use, two filled writes of
+       one AWID with the younger waiting, a slot released after its B
+       and read window, a B sent by the coherence table, and offers of
+       two AWIDs reached at steps 5, 6, 7, 8 and 11
+     - 12
+     - 2 s
+   * - ``dma_bmc``
+     - abc bmc3
+     - No counterexample to any property from reset, with the DMA master
+       on line 0
+     - 20
+     - 531 s (292 s of process time)
+   * - ``dma_cover``
+     - btormc
+     - A refused read's last beat and a refused write's B (at the first
+       step asked), an accepted write's B, and an accepted read's last
+       beat without poison after L1 0's line response reached at steps
+       20, 20, 21 and 26
+     - 28 (checked from step 20)
+     - 394 s
+
+The DMA slice jobs show how far the bound reaches. Refused bursts are
+answered by step 8 (a run of ``dma_cover`` without ``skip``), so
+``dma_bmc`` checks the R and B properties on refused bursts and their
+place in the per-ID order, and the slice properties with DMA operations
+in the ingress, the pipeline and the miss tracker beside L1 0's reads.
+An accepted write's B first comes at step 21 and an accepted read's last
+beat at step 26, both past the depth of 20, so for accepted bursts the
+port properties are checked by the unit proofs and in simulation only. A
+depth of 21 would take about twice the process time of 20 (each step
+roughly doubled it from step 16 on), which is past the 10-minute budget.
+``dma_bmc`` uses ``abc bmc3`` after a ``techmap`` and ``setundef
+-anyseq`` in its script, because the AIGER export otherwise stops on the
+undefined bits that out-of-range part selects of the DMA units leave. A
+free value in their place is a superset of the design's behaviour, so an
+assertion that holds there holds on the slice.
+
+To check that the DMA proofs are not vacuous, we ran them on scratch
+copies of the RTL with one change each, and each failed from reset. With
+the write side offering a write before an earlier write of its AWID had
+completed, ``dma_wr_kind`` fails on ``a_dma_wr_b_expected`` at step 6.
+With the read side's ARID chain cut, ``dma_rd_kind`` fails on
+``a_dma_rd_inv_chain`` at step 4. With every refused read answered with
+DECERR, it fails on ``a_dma_rd_beat_expected`` at step 5, with RLAST also
+on beat 3 at step 8, and with a slot freed on a beat that is not the last
+on ``a_dma_rd_slots_kept`` at step 7. The first change also makes the unit
+test ``formal`` fail on ``a_dma_b_expected`` of the slice harness and on
+``a_b_expected`` of the write side.
 
 The k-induction depth of the unit jobs is the number of steps over which
 the invariants are assumed before the step that must keep them. A trial
@@ -2167,9 +2411,13 @@ What the proofs cover and what they do not:
   twins and the units' own assertions in simulation.
 
 The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
-1 with random data and a reset in mid-traffic. It passes (615 responses,
-4,010 acks and cleanups, longest wait of a woken waiter 30 cycles) with
-every twin and every assertion of the slice on. The unit test
+1 with random data and a reset in mid-traffic. It passes (613 responses,
+3,913 acks and cleanups, 147 DMA reads and 88 DMA writes answered,
+longest wait of a woken waiter 25 cycles) with every twin and every
+assertion of the slice on, and in Verilator (571 responses, 130 DMA reads
+and 88 DMA writes). The DMA bursts have no effect on the test's verdict
+beyond the port checks, because the harness keeps no reference copy of
+the data. The unit test
 ``formal_units`` runs the five simulated unit harnesses for 20,000 cycles
 on seed 1 with random inputs and a reset in mid-traffic, and passes (4,954
 acks, 8,482 responses, 5,754 replays, 109 two-flit WRs given a slot, 2,522
