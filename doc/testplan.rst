@@ -2415,9 +2415,8 @@ The unit test ``formal`` runs the slice harness for 20,000 cycles on seed
 3,913 acks and cleanups, 147 DMA reads and 88 DMA writes answered,
 longest wait of a woken waiter 25 cycles) with every twin and every
 assertion of the slice on, and in Verilator (571 responses, 130 DMA reads
-and 88 DMA writes). The DMA bursts have no effect on the test's verdict
-beyond the port checks, because the harness keeps no reference copy of
-the data. The unit test
+and 88 DMA writes). The harness checks no DMA data, only the order,
+counts and responses at the DMA port. The unit test
 ``formal_units`` runs the five simulated unit harnesses for 20,000 cycles
 on seed 1 with random inputs and a reset in mid-traffic, and passes (4,954
 acks, 8,482 responses, 5,754 replays, 109 two-flit WRs given a slot, 2,522

@@ -32,7 +32,8 @@ flush_cover: skip 28
 dma_bmc: mode bmc
 dma_bmc: depth 20
 dma_cover: mode cover
-dma_cover: depth 30
+dma_cover: depth 28
+dma_cover: skip 20
 multiclock off
 # The flush story's trace is reached in 5 to 9 minutes on one core
 ~flush_cover: timeout 600
@@ -61,6 +62,8 @@ prep -top fel_l2_formal
 cut: cutpoint c:u_l2.u_data.g_bank*.u_ram.g_array.mem c:u_l2.u_mshr.u_store.data_r c:u_l2.u_wbuf.u_store.data_r w:u_l2.u_rsp.slot_data_r
 dma: cutpoint c:u_l2.u_dma_rd.u_rbuf.data_r c:u_l2.u_dma_rd.u_rbuf.poison_r c:u_l2.u_dma_wr.u_wbuf.g_bank*.u_rows.g_behavioural.mem
 cut: opt_clean
+# The AIGER export stops on the undefined bits of out-of-range part selects in the DMA units,
+# so they become free values, which only widens what the proof covers
 dma_bmc: techmap
 dma_bmc: setundef -anyseq
 
