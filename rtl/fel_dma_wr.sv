@@ -626,6 +626,7 @@ module fel_dma_wr
   logic                             rec_op_take;
   logic                             rec_b_expected;
   logic                             rec_offer_ordered;
+  slot_mask_t                       rec_blocking;
 
   assign rec_op_take = o_op_valid && i_op_ready;
 
@@ -737,16 +738,14 @@ module fel_dma_wr
   // An offer is of a write whose beats are all in, not yet taken or refused, and every earlier
   // write of its AWID has completed.
   always_comb begin
+    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
+      rec_blocking[slot] = rec_older_r[o_op_slot][slot] && rec_used_r[slot]
+          && rec_id_r[slot] == rec_id_r[o_op_slot] && !rec_done_r[slot];
+    end
     rec_b_expected = !o_dma_bvalid || (rec_b_owned && rec_done_r[rec_b_owner]
         && o_dma_bresp == rec_resp_r[rec_b_owner]);
     rec_offer_ordered = !o_op_valid || (rec_used_r[o_op_slot] && rec_filled_r[o_op_slot]
-        && !rec_taken_r[o_op_slot] && !rec_refused_r[o_op_slot]);
-    for (int unsigned slot = 0; slot < DMA_WBUF_N; slot++) begin
-      if (o_op_valid && rec_older_r[o_op_slot][slot] && rec_used_r[slot]
-          && rec_id_r[slot] == rec_id_r[o_op_slot] && !rec_done_r[slot]) begin
-        rec_offer_ordered = 1'b0;
-      end
-    end
+        && !rec_taken_r[o_op_slot] && !rec_refused_r[o_op_slot] && rec_blocking == '0);
   end
 
   a_b_expected :
