@@ -2246,7 +2246,7 @@ means exactly that.
      - No counterexample to any property from reset, with the DMA master
        on line 0
      - 20
-     - 531 s (292 s of process time)
+     - 536 s (290 s of process time)
    * - ``dma_cover``
      - btormc
      - A refused read's last beat and a refused write's B (at the first
