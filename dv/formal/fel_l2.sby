@@ -6,9 +6,9 @@ line_cover line cut
 story_bmc story cut
 story_cover story cut
 atomic_cover story_atomic cut
-flush_cover flush cut
-dma_bmc dma cut
-dma_cover dma cut
+flush_cover flush cut long
+dma_bmc dma cut long
+dma_cover dma cut long
 
 [options]
 bmc: mode bmc
@@ -35,9 +35,11 @@ dma_cover: mode cover
 dma_cover: depth 28
 dma_cover: skip 20
 multiclock off
-# The flush story's trace is reached in 5 to 9 minutes on one core
-~flush_cover: timeout 600
+# The flush story's trace is reached in 5 to 9 minutes on one core, and the DMA jobs took up to
+# 9 minutes on a loaded machine
+~long: timeout 600
 flush_cover: timeout 1200
+dma: timeout 1200
 
 [engines]
 bmc: abc bmc3
