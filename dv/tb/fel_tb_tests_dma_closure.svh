@@ -541,9 +541,11 @@ endtask
 // operation of its side entered. With the idle latency split into an offer delay before entry and
 // a fixed latency after it, end - max(ready, previous end - idle) - idle bounds the wait from
 // above. The port must also be closed from 32 cycles into a wait until the entry. When the
-// previous operation of the side showed before this one was ready, the offer starts within one
-// idle latency of the ready cycle, so the port is checked from there, with 2 cycles for its own
-// register. Behind another operation the offer's first cycle cannot be seen at the port.
+// previous operation of the side showed before this one was ready, the offer starts d cycles after
+// the ready cycle and enters d cycles before shown - idle, for one unknown d from 0 to idle. So a
+// wait of w cycles needs the port closed for the w - 34 cycles from ready + d + 34 (2 of them for
+// the port's own register), and we take the d that leaves the fewest open cycles. Behind another
+// operation the offer's first cycle cannot be seen at the port.
 function automatic void side_waits(bit write, longint idle, output longint waits[$],
                                    output int unsigned open_cycles, output int unsigned urgent,
                                    output int unsigned closed_checked, output longint closing);
@@ -561,10 +563,8 @@ function automatic void side_waits(bit write, longint idle, output longint waits
     longint shown = burst_shown(side[i]);
     longint ready = burst_ready(side[i]);
     longint start = ready;
-    longint closed_from;
     if (previous >= 0 && previous - idle > start) start = previous - idle;
     waits.push_back(shown - start - idle);
-    closed_from = ready + idle + DMA_URGENT_WAIT + 2;
     if (shown - start - idle > DMA_URGENT_WAIT) urgent++;
     // Cycles from the ready cycle to the start of the closed stretch that ends at the entry
     if (previous < ready && shown - start - idle > DMA_URGENT_WAIT + 4) begin
@@ -572,10 +572,16 @@ function automatic void side_waits(bit write, longint idle, output longint waits
       for (longint c = ready; c < shown - idle; c++) if (port_open.exists(c)) last_open = c;
       if (last_open + 1 - ready > closing) closing = last_open + 1 - ready;
     end
-    if (previous < ready)
-      for (longint c = closed_from; c < shown - idle; c++) begin
-      closed_checked++;
-      if (port_open.exists(c)) open_cycles++;
+    if (previous < ready && shown - ready - idle > DMA_URGENT_WAIT + 2) begin
+      int unsigned fewest_open = '1;
+      for (longint d = 0; d <= idle; d++) begin
+        int unsigned open_count = 0;
+        for (longint c = ready + d + DMA_URGENT_WAIT + 2; c < shown - idle + d; c++)
+          if (port_open.exists(c)) open_count++;
+        if (open_count < fewest_open) fewest_open = open_count;
+      end
+      closed_checked += int'(shown - ready - idle) - DMA_URGENT_WAIT - 2;
+      open_cycles += fewest_open;
     end
     previous = shown;
   end
