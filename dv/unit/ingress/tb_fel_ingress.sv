@@ -1697,6 +1697,12 @@ module tb_fel_ingress;
       head_clean = 1'b0;
     end
     if (rmw_hist[RMW_WAVE_GAP-1] && !partial_dma_hist[RMW_WAVE_GAP-1]) head_clean = 1'b0;
+    // Urgent maintenance that parks behind a waiter of its line takes the new-operation position
+    // for a cycle without a P0 pass, so it excuses the head like maintenance that enters P0
+    if (dut.u_wait.i_alloc_valid && dut.u_wait.i_alloc_park
+        && dut.u_wait.i_alloc_kind inside {OPK_FLUSH, OPK_SCRUB}) begin
+      head_clean = 1'b0;
+    end
     if (prev_head_uid >= 0 && (held_line(
             exp_req[prev_head_uid].line, 1'b0
         ) || late_held(
@@ -2750,7 +2756,9 @@ module tb_fel_ingress;
   // Partial writes park at the write cap for 40 cycles with no direct traffic, so
   // their offer builds no urgency. Then an L1 read reaches the head while a fill takes P0, in
   // turn at each of the cycles around the release of the parked writes. No DMA operation may
-  // enter ahead of the read after its first cycle.
+  // enter ahead of the read after its first cycle. The writes stay off the lines of the read and
+  // the fill, because a partial write just ahead on the read's own line holds it for its write
+  // wave, which the two-cycle limit does not cover.
   task automatic directed_parked_cap();
     longint head_at;
     int     reached;
@@ -2761,7 +2769,7 @@ module tb_fel_ingress;
       offer_percent = 100;
       port_percent  = 100;
       rsp_spread    = 2;
-      for (int k = 0; k < DMA_WR_WAIT_MAX + 1; k++) make_dma(1'b1, 0, k % LINE_N);
+      for (int k = 0; k < DMA_WR_WAIT_MAX + 1; k++) make_dma(1'b1, 0, k % (LINE_N - 2));
       repeat (40) next_cycle();
       if (m_wr_wait != 0 || dreq_ready !== 1'b1) fail("parked cap: the offer built up urgency");
       p2_mode = P2_LEAVE;
