@@ -352,6 +352,18 @@ module fel_dma_admit
     i_dma_wr_valid && wr_clean_r && wr_eligible |-> wr_wait_r <= OFFER_WAIT_MAX)
   else $error("fel_dma_admit: DMA write offer waited %0d cycles below its caps", wr_wait_r);
 
+  // An offer that has been eligible in every cycle of its wait has counted each of them, so the
+  // port must be closed once it has waited PATIENCE cycles
+  a_dma_rd_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_rd_valid && rd_clean_r && rd_wait_r >= PATIENCE |-> o_dreq_closed)
+  else $error("fel_dma_admit: port open %0d cycles into a DMA read offer", $sampled(rd_wait_r));
+
+  a_dma_wr_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dma_wr_valid && wr_clean_r && wr_wait_r >= PATIENCE |-> o_dreq_closed)
+  else $error("fel_dma_admit: port open %0d cycles into a DMA write offer", $sampled(wr_wait_r));
+
   a_dma_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_rd_ready |-> i_dma_rd_valid)
   else $error("fel_dma_admit: DMA read taken without an offer");
