@@ -316,13 +316,16 @@ Targets and checks not met:
   write port cannot take. The write buffer's banks (8 rows of 128 bits each) sit behind the RAM wrapper but are
   below its macro threshold, so they are flip-flops too. Both buffers therefore add about 28,000 registers to the
   slice (make synth), where the plan had them in macros.
-- The slice's formal jobs tie the DMA port off. The exactly-once accounting of DMA operations is proved unit by unit
-  only: every taken DMA offer reaches a wait slot once (ingress_kind), every DMA operation leaving P2 is served,
-  performed or installed once (pipe_kind), every DMA target of a miss is answered once in its fill's row mask and
-  every install filled once (mshr_kind), and a DMA write's invalidation hands its B over once (coh_kind). The two DMA
-  units themselves have no proof; their per-ID order, slot accounting and B queue are checked by their assertions,
-  their unit tests and the top-level tests. The pipeline model leaves DMA operations out (the models document says
-  what the message model's DMA agent leaves out).
+- The two DMA units are proved by k-induction on their own (dma_rd_kind, dma_wr_kind), with the ingress and the data
+  unit as free environments. Two of those environment assumptions are proved only in part: that P3 opens a coherence
+  entry for a DMA write reported without its B, and that the data unit writes each read buffer bank once. Both are
+  checked in simulation by assertions. The proofs are safety properties, so that every AW gets its B and every
+  complete read starts on R follows from their invariants and is not stated as liveness.
+- The slice job with a DMA master (dma_bmc) is bounded at 20 steps, where an accepted write's B first comes at step
+  21 and an accepted read's last beat at 26. So in the slice job the port checks cover refused bursts, acceptance,
+  offers, and DMA operations beside L1 reads in the pipeline, while accepted bursts are covered by the unit proofs,
+  the cover job (dma_cover, which reaches both) and simulation. The other slice jobs still tie the DMA port off. The
+  pipeline model leaves DMA operations out (the models document says what the message model's DMA agent leaves out).
 - Three drawn mutants (M124, M126 and M131, reset values of registered flags of the DMA rules) survive their test
   and are proved equal to the RTL at every signal but the flag itself by `make mutant-equivalence`, which runs
   Yosys's equivalence passes for about ten minutes each and is not part of CI.
@@ -331,19 +334,31 @@ Targets and checks not met:
 
 Weaknesses found by tests or reasoning and not fixed:
 
-- When a DMA operation has waited 32 counted cycles behind direct requests, the ingress closes the direct request
-  port until it enters P0, but it can still wait behind woken waiters and cleanup bursts. The ingress unit test saw
-  the port closed for about 100 cycles at most in its heaviest phases, and no bound is derived.
-- A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles. The
-  cost to a stream of L1 writes beside partial DMA writes was not measured.
+- A DMA offer enters the pipeline within 159 cycles (the interface's section Entry into the pipeline), which the
+  ingress asserts in every simulation. The bound counts from the offer's first cycle, which the ports do not show, so
+  test_dma_wait_bound checks the port-visible consequence over every possible offer delay. A DMA operation that has
+  parked and been woken keeps the waiters' rules and has no derived bound of its own, and a woken flush operation
+  can wait for one urgent DMA offer on top of its nine cycles. The bound was not proved formally, because a bounded
+  proof would need more than 160 steps of the ingress.
+- A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles.
+  Beside 0.043 partial DMA writes a cycle, L1 stores fell from 0.381 to 0.341 a cycle (10.5%) with short hops, and
+  AMOADDs and the contention test's hops hid the cost (test_dma_partial_write_cost).
+- The interface's figure for direct traffic beside DMA does not exclude a read of a line that a partial DMA write has
+  just entered the pipeline for, which waits out that write's same-line hold and can miss 8 cycles. The hit latency
+  figure also does not say that it assumes no maintenance at the end of its patience.
+- With every ARID and AWID kept busy, DMA reads of the contention test took up to 2,603 cycles, within the 4,000-cycle
+  bound but about twice the DMA writes' 1,124, because the read and write turns favour writes under that load.
 - The L1 hit latency beside a DMA stream is at the limit of 8 cycles beside read misses, write misses, partial writes
   and mixed traffic, with no cycle to spare.
-- The DMA tests check the scrub of a corrected word that a DMA read met only within 2,000 cycles, not within the
-  interface's 32, and the flush beside a stream of DMA write misses prints its bound and relies on the testbench's
-  watchdog. The ECC counts of DMA writes merged into a poisoned word are not checked, and the contention test's DMA
-  load is light (two bursts per ID).
-- Three units are past the 600-line guideline for logic after the DMA port: the data unit (about 660 lines), the
-  register block (about 740) and the P2 decision (605). They were not split.
+- The scrub of a corrected word that a DMA read met is rewritten exactly 10 cycles after the read's last R beat in
+  the one-beat case, the interface's limit, with no cycle to spare. The flush beside a stream of DMA write misses
+  prints its bound and relies on the testbench's watchdog.
+- The interface does not say whether a whole-line DMA write reads its line, so the ECC events of such a write are not
+  checked. Partial DMA writes into words with single-bit and double-bit errors are (test_dma_ecc_merge_log).
+- Two units are past the 600-line guideline for logic: the data unit (about 660 lines) and the P2 decision (605).
+  The register block was split into the counters, the ECC log and the DMA error log, and the ingress's DMA rules
+  moved into a unit of their own, each proved equal to the unit before by Yosys's equivalence passes. The ingress
+  still has about 630 lines of logic.
 
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
