@@ -1657,6 +1657,99 @@ directory holds no entry in range. The exception is a line whose
 write-back received an error response, so power-down software also checks
 ``IRQ_STATUS.AXI_BERR``. Traffic outside the range may go on.
 
+Way partitioning
+================
+
+Software can limit the ways that each class of requester may fill, so that a
+streaming or DMA workload does not evict the working set of latency-critical
+cores. Every requester belongs to one of four classes (``CLASS_N``). An L1
+takes its class from CLASS_MAP by its L1 id, a DMA read from DMA_RD_CLASS by
+its ARID and a DMA write from DMA_WR_CLASS by its AWID. Each class has a
+WAY_MASK that names the ways its misses may fill. Lookups are not limited, so
+every requester hits in every way. At reset every requester is in class 0 and
+every mask holds all 16 ways, which is the behaviour of the slice without
+partitioning.
+
+Victim choice
+-------------
+
+A RD, WR, LL, SC, CAS or AMO that misses, a DMA read or partial DMA write
+that misses, and a whole-line DMA write that installs its line take a victim
+way only among the ways of their class's mask that are not locked. Among
+those they take an invalid way first, and otherwise follow the pseudo-LRU
+tree, which every class shares and every hit touches. An invalid way outside
+the mask is never taken, because it belongs to another class. A RD or DMA
+read that merges into a miss already under way takes no way, so the first
+miss's class decides where the line goes. A line that one class filled stays
+in its way when another class hits it, and only a miss of a class whose mask
+holds that way can evict it. Flush operations, scrubs and cleanups choose no
+victim and have no class.
+
+A request takes its class when it is accepted: a direct request when its
+first flit is accepted at ``o_dreq_ready``, a DMA operation at its AR or AW
+handshake. It keeps that class while it waits and when it is replayed.
+
+A miss whose mask has no way that is unlocked waits, as in the case of every
+way of a set locked, until a way of its mask is released. A way is released
+when a fill into it completes, when the invalidation of its victim completes,
+when a write pass to it ends, and by any WAY_MASK write. The released way goes
+to the oldest waiting miss of the set whose mask holds it, so a waiter never
+sleeps while a way of its mask is free.
+
+While a miss waits for ways of its mask that are locked only by write passes
+(writes, atomics and scrubs of lines in those ways, each locking its way for
+a few cycles), new writes, SCs, CASs and AMOs to lines of that set are held
+at the ingress until the miss has taken its way. Without this, a stream of
+atomics to a line in a one-way mask would keep the class's misses in that set
+waiting for ever. The held writes are performed afterwards in their order.
+
+CLASS_MISS_COUNT of a class counts the operations of the class that took a
+victim way (an invalid one included), once each, when the way is taken. A hit,
+a merge into a miss under way and a DMA write to a present line are not
+counted.
+
+Register writes under traffic
+-----------------------------
+
+.. list-table:: Where a partitioning register write meets operations in flight
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - CLASS_MAP, DMA_RD_CLASS or DMA_WR_CLASS written while requests are in
+       flight
+     - A request accepted after the APB write has completed takes the new
+       class. A request accepted earlier keeps the class it took, through
+       every wait and replay.
+   * - WAY_MASK written while misses are in flight
+     - A miss that takes its victim more than 4 cycles after the APB write
+       has completed uses the new mask. A miss that takes its victim earlier
+       may use either mask. Every miss waiting for a way when the write
+       completes chooses again with the new mask, and waits again only if
+       the new mask has no unlocked way.
+   * - WAY_MASK written to remove ways that hold a class's lines
+     - The lines stay where they are and keep being hit. They leave only
+       when a class whose mask holds their way evicts them, or by a flush.
+   * - WAY_MASK written with no way set
+     - PSLVERR, and the register keeps its value.
+   * - Two classes with overlapping masks
+     - Both fill the shared ways. A released shared way goes to the oldest
+       waiter of either class.
+
+Sizing the masks
+----------------
+
+A class whose mask holds fewer ways than the lines its requesters use in one
+set thrashes within its ways: each of its misses in that set evicts another
+of its own lines, although ways of other classes may be free. The slice
+stays correct and every latency bound holds, but the class's hit rate drops.
+Reservations die with their line, so an LL/SC loop shares the risk. If an L1
+of a one-way class uses two lines of one set between its LL and its SC, the
+second line's miss evicts the reserved line and the SC fails, every time.
+Software should give a class at least as many ways as the lines that one of
+its critical sections touches in one set.
+
 Reset
 =====
 
@@ -1755,3 +1848,18 @@ tests named in the test plan and are not claimed here as met.
      - With any of the DMA streams above running, or partial DMA writes of
        any AWIDs, the hit latency figure holds for a direct read that has
        no other direct operation ahead of it.
+   * - Targets with way partitioning
+     - Every figure above holds for any class maps and masks, apart from
+       the thrash within a class that the section Way partitioning
+       describes. With four classes on disjoint masks, the hit latency and
+       the miss throughput figures are unchanged.
+   * - Isolation
+     - Class A (four L1s) with ways 0 to 3 and a working set of four lines
+       in each of several sets, class B (eight L1s and the DMA port on its
+       IDs) with ways 4 to 15 streaming misses over the same sets: after the
+       first pass over its working set class A takes no miss, and every
+       victim lies in its own class's mask.
+   * - Latency bound with a one-way class
+     - The contention test, with one class limited to one way beside
+       others, and again with a stream of AMOs to a line in that way: no
+       request over 4,000 cycles.
