@@ -1501,6 +1501,102 @@ packages.
      - DMA units, registers
      - DMA_ERR_COUNT, the capture and ``IRQ_STATUS.DMA_ERR``.
 
+Way partitioning
+================
+
+Way partitioning limits the ways that each requester class may fill. It
+touches three places: the ingress gives every operation its class, the
+pipeline masks the candidate ways of victim choice, and the wait buffer
+hands released ways only to waiters that may use them. The directory, the
+coherence messages and the order rules do not change, so the message model
+is unchanged.
+
+Classes and registers
+---------------------
+
+The register block holds a 2-bit class per L1 (CLASS_MAP, 1,024 flip-flops),
+a class per ARID and per AWID (DMA_RD_CLASS, DMA_WR_CLASS), a 16-bit WAY_MASK
+per class and a saturating CLASS_MISS_COUNT per class. Its outputs are
+registered. A WAY_MASK write also pulses ``way_mask_write`` in the first cycle
+in which the new mask is visible on ``way_mask``.
+
+A direct request looks up its class from the map by ``src`` during
+reassembly and carries it in ``req_t.req_class``. The DMA read and write
+sides look up the class by ID at the AR or AW handshake and keep it with the
+burst, and the ingress puts it into the operation it takes. From then on the
+class travels in ``req_t`` through the request queue, the wait buffer and
+every replay, so a map write never changes the class of an operation already
+accepted. Fills, cleanups, scrubs and flush operations leave the field at 0
+and never read it.
+
+Victim choice
+-------------
+
+In P0 the operation's class selects one of the four masks, and the 16-bit
+result is registered with the operation into P1. P1 ANDs it into the
+eligible ways (not locked, not kept, not held) before the pseudo-LRU choice,
+so the victim path gains one AND gate. Because the mask is applied before
+the invalid-way preference, an invalid way outside the mask is never
+preferred. The tree walk already steers past subtrees with no candidate, so
+the choice inside a mask follows the shared tree. The second choice is drawn
+from the same masked candidates, and P2 uses it exactly as before when the
+operation directly ahead took the first.
+
+A mask write therefore applies to operations that enter P0 after the
+register has changed. An operation already in P0, P1 or P2 chooses with the
+old mask. That is at most three cycles of operations, and the wait buffer
+handles them (see below). The interface allows 4 cycles.
+
+When an operation takes a victim way in P3 (a miss allocation or a no-read
+install), the pipeline sends one count with its class to the register block.
+At most one operation passes P3 a cycle, so one counter increment a cycle is
+enough.
+
+Waiting for a way
+-----------------
+
+A miss that finds no eligible way in its mask parks in the way class keyed
+by its set, as before. The wait buffer reads the waiter's mask from the
+current WAY_MASK of the class in its slot. Every way event now carries the
+way it frees: a coherence table entry that retires (the victim's
+invalidation), a miss tracker entry that frees (the fill), the end of a
+write pass, a flush operation that stops keeping its way, and a hold passed
+on. The rules are these.
+
+* A released way wakes the oldest waiter of its set whose mask holds the
+  way, and the way is held for that waiter until its replay passes P2.
+  Waking the oldest waiter of the set regardless of its mask would hold the
+  way for a waiter that cannot take it, while a younger waiter that can
+  sleeps.
+* Every hand-off of a held way follows the same rule. If the woken waiter
+  takes another way, hits, or parks again on something else, the held way
+  passes to the oldest other waiter of the set whose mask holds it. If there
+  is none, the way is simply released. A hold is never dropped without
+  either.
+* A WAY_MASK write cancels every way hold and wakes every waiter in the way
+  class, because the new mask may hold ways that are already free and will
+  never be released again. An operation that was in P0 to P2 at the write
+  chose with the old mask, so a way park within three cycles after the
+  write's ``way_mask_write`` is woken at once as well.
+* The end of a write pass is a way release for its way, so a waiter whose
+  ways are locked only by write passes is woken when the last of them ends.
+  A stream of read-modify-writes to a line in those ways (AMOs from several
+  L1s, one every six cycles) could still lock a way again before the woken
+  waiter replays. So P2 marks a way park whose mask ways are all locked and
+  locked only by write passes (``wpass_only``), and from that park until the
+  waiter's replay has passed P2 the ingress keeps new read-modify-writes of
+  its set out of P0. This is the same gate that a woken flush operation
+  uses while it waits for the write passes of its set, and it costs the
+  writes of that set at most one write-pass window each time.
+
+Example: class A has way 0 only, and way 0 of set 5 holds a counter that
+L1s of every class update with AMOs. A class-A read misses on another line
+of set 5 while an AMO's write pass is in flight. It parks with
+``wpass_only``, the ingress stops the next AMOs to set 5, the write pass
+ends and releases way 0 to the waiter, and its replay evicts the counter
+line. The held AMOs then miss on the counter line and fetch it again, into a
+way of their own class's mask.
+
 Error handling
 ==============
 
