@@ -30,10 +30,14 @@ module fel_dma_rd
     output logic                 o_dma_rlast,
 
     // DMA_RD offer to the ingress
-    output logic      o_op_valid,
-    input  logic      i_op_ready,
-    output line_t     o_op_line,
-    output rbuf_idx_t o_op_slot,
+    output logic       o_op_valid,
+    input  logic       i_op_ready,
+    output line_t      o_op_line,
+    output rbuf_idx_t  o_op_slot,
+    output req_class_t o_op_class,
+
+    // Class of each ARID
+    input dma_class_map_t i_class_map,
 
     // Read buffer writes from the data unit
     input logic       [BEATS-1:0] i_rbuf_we,
@@ -101,6 +105,7 @@ module fel_dma_rd
   logic       [      7:0] len_r           [SLOTS];
   logic       [      2:0] size_r          [SLOTS];
   logic       [      1:0] burst_r         [SLOTS];
+  req_class_t             class_r         [SLOTS];
   rbuf_mask_t             complete;
 
   // Age order and the chain of each ARID
@@ -132,6 +137,7 @@ module fel_dma_rd
   logic                   op_valid_r;
   line_t                  op_line_r;
   rbuf_idx_t              op_slot_r;
+  req_class_t             op_class_r;
 
   // R engine
   rbuf_mask_t             start_cand;
@@ -342,6 +348,7 @@ module fel_dma_rd
       len_r[alloc_slot]   <= i_dma_arlen;
       size_r[alloc_slot]  <= i_dma_arsize;
       burst_r[alloc_slot] <= i_dma_arburst;
+      class_r[alloc_slot] <= i_class_map[i_dma_arid];
     end
   end
 
@@ -358,14 +365,16 @@ module fel_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (offer_load) begin
-      op_line_r <= addr_r[offer_slot][ADDR_W-1:OFFSET_W];
-      op_slot_r <= offer_slot;
+      op_line_r  <= addr_r[offer_slot][ADDR_W-1:OFFSET_W];
+      op_slot_r  <= offer_slot;
+      op_class_r <= class_r[offer_slot];
     end
   end
 
   assign o_op_valid = op_valid_r;
   assign o_op_line  = op_line_r;
   assign o_op_slot  = op_slot_r;
+  assign o_op_class = op_class_r;
 
   // Engine
   always_ff @(posedge i_clk) begin
@@ -516,7 +525,7 @@ module fel_dma_rd
   a_op_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid && !i_op_ready |=> o_op_valid && $stable(
-      {o_op_line, o_op_slot}
+      {o_op_line, o_op_slot, o_op_class}
   ))
   else $error("fel_dma_rd: offer withdrawn or changed before it was taken");
 

@@ -33,11 +33,15 @@ module fel_dma_wr
     output logic [         1:0] o_dma_bresp,
 
     // Offer to the ingress
-    output logic      o_op_valid,
-    input  logic      i_op_ready,
-    output line_t     o_op_line,
-    output wbuf_idx_t o_op_slot,
-    output logic      o_op_full,
+    output logic       o_op_valid,
+    input  logic       i_op_ready,
+    output line_t      o_op_line,
+    output wbuf_idx_t  o_op_slot,
+    output logic       o_op_full,
+    output req_class_t o_op_class,
+
+    // Class of each AWID
+    input dma_class_map_t i_class_map,
 
     // Data unit reads
     input  logic      [BEATS-1:0] i_wbuf_re,
@@ -126,6 +130,7 @@ module fel_dma_wr
   logic         [DMA_WBUF_N-1:0][1:0] burst_r;
   logic         [DMA_WBUF_N-1:0][3:0] wrap_len_r;
   logic         [DMA_WBUF_N-1:0][7:0] left_r;
+  req_class_t   [DMA_WBUF_N-1:0]      class_r;
 
   // AW
   logic                               awready_r;
@@ -154,6 +159,7 @@ module fel_dma_wr
   line_t                              op_line_r;
   wbuf_idx_t                          op_slot_r;
   logic                               op_full_r;
+  req_class_t                         op_class_r;
   slot_mask_t                         full;
   slot_mask_t                         eligible;
   slot_mask_t                         pick;
@@ -415,6 +421,7 @@ module fel_dma_wr
       burst_r[alloc_slot_r]    <= i_dma_awburst;
       wrap_len_r[alloc_slot_r] <= i_dma_awlen[3:0];
       left_r[alloc_slot_r]     <= i_dma_awlen;
+      class_r[alloc_slot_r]    <= i_class_map[i_dma_awid];
       wq_slot_r[wq_tail_r]     <= alloc_slot_r;
       err_addr_r               <= i_dma_awaddr;
       err_id_r                 <= i_dma_awid;
@@ -427,9 +434,10 @@ module fel_dma_wr
     end
 
     if (offer_load) begin
-      op_line_r <= line_r[pick_slot];
-      op_slot_r <= pick_slot;
-      op_full_r <= full[pick_slot];
+      op_line_r  <= line_r[pick_slot];
+      op_slot_r  <= pick_slot;
+      op_full_r  <= full[pick_slot];
+      op_class_r <= class_r[pick_slot];
     end
 
     for (int unsigned push = 0; push < BQ_PUSH_N; push++) begin
@@ -459,6 +467,7 @@ module fel_dma_wr
   assign o_op_line     = op_line_r;
   assign o_op_slot     = op_slot_r;
   assign o_op_full     = op_full_r;
+  assign o_op_class    = op_class_r;
   assign o_err_valid   = err_valid_r;
   assign o_err_addr    = err_addr_r;
   assign o_err_id      = err_id_r;
@@ -486,7 +495,7 @@ module fel_dma_wr
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid && !i_op_ready |=> o_op_valid && $stable(
-      {o_op_line, o_op_slot, o_op_full}
+      {o_op_line, o_op_slot, o_op_full, o_op_class}
   ))
   else $error("fel_dma_wr: offer withdrawn or changed before the ingress took it");
 

@@ -21,6 +21,9 @@ module fel_ingress
     output logic       o_dreq_ready,
     input  dreq_flit_t i_dreq_flit,
 
+    // Class of each L1
+    input l1_class_map_t i_l1_class,
+
     // Cleanups not counted by the sink
     input  logic   i_clnup_valid,
     output logic   o_clnup_ready,
@@ -61,6 +64,10 @@ module fel_ingress
     input  line_t     i_dma_wr_line,
     input  wbuf_idx_t i_dma_wr_slot,
     input  logic      i_dma_wr_full,
+
+    // Classes of the DMA offers, taken at their AR and AW
+    input req_class_t i_dma_rd_class,
+    input req_class_t i_dma_wr_class,
 
     // Pipeline P0
     output logic     o_op_valid,
@@ -318,7 +325,74 @@ module fel_ingress
       .o_entries (dreq_entries)
   );
 
-  assign dreq_head = req_t'(dreq_head_bits);
+  // Class of a direct request. We read the map in the cycle after the first flit, from its
+  // registered id, to keep the 512-to-1 mux off the port. By then a one-flit request is already
+  // queued, so the classes follow the requests one cycle late in a queue of their own, and the
+  // head takes the late class directly when its own has not arrived yet.
+  l1_id_t                                   class_src_r;
+  logic                                     class_due_r;
+  req_class_t                               class_now;
+  req_class_t                               first_class_r;
+  logic                                     class_late_r;
+  logic                                     class_late_two_r;
+  req_class_t                               class_late;
+  logic                                     class_valid;
+  req_class_t                               class_head;
+  logic                                     class_push;
+  logic                                     class_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                     class_full;
+  logic       [DREQ_DEPTH-1:0]              class_occupied;
+  logic       [DREQ_DEPTH-1:0][CLASS_W-1:0] class_entries;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_due_r      <= 1'b0;
+      class_late_r     <= 1'b0;
+      class_late_two_r <= 1'b0;
+    end else begin
+      class_due_r      <= dreq_fire && !first_valid_r;
+      class_late_r     <= dreq_push;
+      class_late_two_r <= first_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dreq_fire && !first_valid_r) begin
+      class_src_r <= i_dreq_flit.src;
+    end
+    if (class_due_r) begin
+      first_class_r <= class_now;
+    end
+  end
+
+  // Reduced builds have fewer L1s than ids, and an id past the last one takes class 0
+  assign class_now  = (32'(class_src_r) < L1_COUNT) ? i_l1_class[class_src_r] : '0;
+  assign class_late = class_late_two_r ? first_class_r : class_now;
+  assign class_pop  = dreq_pop && class_valid;
+  assign class_push = class_late_r && !(dreq_pop && !class_valid);
+
+  fel_ingress_queue #(
+      .WIDTH(CLASS_W),
+      .DEPTH(DREQ_DEPTH)
+  ) u_class_queue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (class_push),
+      .i_data    (class_late),
+      .o_full    (class_full),
+      .i_pop     (class_pop),
+      .o_valid   (class_valid),
+      .o_data    (class_head),
+      .o_occupied(class_occupied),
+      .o_entries (class_entries)
+  );
+
+  always_comb begin
+    dreq_head           = req_t'(dreq_head_bits);
+    dreq_head.req_class = class_valid ? class_head : class_late;
+  end
 
   // Cleanup queue
   logic                                  clnup_full;
@@ -579,13 +653,15 @@ module fel_ingress
   req_t dma_wr_req;
 
   always_comb begin
-    dma_rd_req          = '0;
-    dma_rd_req.line     = i_dma_rd_line;
-    dma_rd_req.dma.slot = DMA_SLOT_W'(i_dma_rd_slot);
-    dma_wr_req          = '0;
-    dma_wr_req.line     = i_dma_wr_line;
-    dma_wr_req.dma.slot = DMA_SLOT_W'(i_dma_wr_slot);
-    dma_wr_req.dma.full = i_dma_wr_full;
+    dma_rd_req           = '0;
+    dma_rd_req.line      = i_dma_rd_line;
+    dma_rd_req.dma.slot  = DMA_SLOT_W'(i_dma_rd_slot);
+    dma_wr_req           = '0;
+    dma_wr_req.line      = i_dma_wr_line;
+    dma_wr_req.dma.slot  = DMA_SLOT_W'(i_dma_wr_slot);
+    dma_wr_req.dma.full  = i_dma_wr_full;
+    dma_rd_req.req_class = i_dma_rd_class;
+    dma_wr_req.req_class = i_dma_wr_class;
   end
 
   // An offer is a candidate below its caps, and a partial write also needs two cycles without an
@@ -1060,6 +1136,15 @@ module fel_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
   else $error("fel_ingress: second flit of a write from another request");
+
+  // Every queued request has its class queued, or arriving in this cycle
+  a_class_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      dreq_occupied
+  ) == $countones(
+      class_occupied
+  ) + int'(class_late_r) && !(class_push && class_full))
+  else $error("fel_ingress: request classes out of step with the request queue");
 
   a_dma_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_rd_ready |-> i_dma_rd_valid)

@@ -376,6 +376,28 @@ module fel_l2
   assign o_dma_arready = dma_arready & i_rst_n;
   assign o_dma_rvalid  = dma_rvalid & i_rst_n;
 
+  // Way partitioning registers
+  l1_class_map_t  l1_class;
+  dma_class_map_t dma_rd_class;
+  dma_class_map_t dma_wr_class;
+  class_masks_t   way_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  logic           way_mask_write;
+  logic           class_miss_valid;
+  req_class_t     class_miss_class;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Classes of the DMA offers
+  req_class_t     dma_rd_op_class;
+  req_class_t     dma_wr_op_class;
+
+  // Stand-in for the class registers
+  assign l1_class       = '0;
+  assign dma_rd_class   = '0;
+  assign dma_wr_class   = '0;
+  assign way_mask       = '1;
+  assign way_mask_write = 1'b0;
+
   // Flush walker
   fel_flush u_flush (
       .i_clk            (i_clk),
@@ -403,6 +425,7 @@ module fel_l2
       .i_dreq_valid      (i_dreq_valid),
       .o_dreq_ready      (dreq_ready),
       .i_dreq_flit       (i_dreq_flit),
+      .i_l1_class        (l1_class),
       .i_clnup_valid     (clnup_valid),
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
@@ -427,6 +450,8 @@ module fel_l2
       .i_dma_wr_line     (dma_wr_op_line),
       .i_dma_wr_slot     (dma_wr_op_slot),
       .i_dma_wr_full     (dma_wr_op_full),
+      .i_dma_rd_class    (dma_rd_op_class),
+      .i_dma_wr_class    (dma_wr_op_class),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -929,6 +954,8 @@ module fel_l2
       .i_op_ready   (dma_rd_op_ready),
       .o_op_line    (dma_rd_op_line),
       .o_op_slot    (dma_rd_op_slot),
+      .o_op_class   (dma_rd_op_class),
+      .i_class_map  (dma_rd_class),
       .i_rbuf_we    (rbuf_we),
       .i_rbuf_rows  (rbuf_rows),
       .i_rbuf_data  (rbuf_data),
@@ -966,6 +993,8 @@ module fel_l2
       .o_op_line     (dma_wr_op_line),
       .o_op_slot     (dma_wr_op_slot),
       .o_op_full     (dma_wr_op_full),
+      .o_op_class    (dma_wr_op_class),
+      .i_class_map   (dma_wr_class),
       .i_wbuf_re     (wbuf_re),
       .i_wbuf_slot   (wbuf_slot),
       .o_wbuf_data   (wbuf_data),

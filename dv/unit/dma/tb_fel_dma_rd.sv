@@ -137,6 +137,8 @@ module tb_fel_dma_rd;
       .i_op_ready   (op_ready),
       .o_op_line    (op_line),
       .o_op_slot    (op_slot),
+      .o_op_class   (),
+      .i_class_map  ('0),
       .i_rbuf_we    (rbuf_we),
       .i_rbuf_rows  (rbuf_rows),
       .i_rbuf_data  (rbuf_data),

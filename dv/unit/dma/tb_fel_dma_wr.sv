@@ -127,6 +127,8 @@ module tb_fel_dma_wr;
       .o_op_line     (op_line),
       .o_op_slot     (op_slot),
       .o_op_full     (op_full),
+      .o_op_class    (),
+      .i_class_map   ('0),
       .i_wbuf_re     (wbuf_re),
       .i_wbuf_slot   (wbuf_slot),
       .o_wbuf_data   (wbuf_data),
