@@ -13,6 +13,11 @@ module fel_pipe
     input  threshold_t i_threshold,
     input  epoch_t     i_epoch,
 
+    // Ways each requester class may fill, and one count per miss or install that took a way
+    input  class_masks_t i_way_mask,
+    output logic         o_class_miss_valid,
+    output req_class_t   o_class_miss_class,
+
     // Flush range, stable while a flush runs
     input logic  i_flush_range,
     input line_t i_flush_base,
@@ -119,6 +124,7 @@ module fel_pipe
   logic       p1_valid_r;
   pipe_op_t   p1_op_r;
   line_t      p1_line_r;
+  way_mask_t  p1_mask_r;
   set_t       p1_set;
   line_t      p0_line;
 
@@ -146,7 +152,9 @@ module fel_pipe
   plru_row_t  touched_row;
 
   way_mask_t  way_lock;
+  way_mask_t  other_lock;
   way_mask_t  kept;
+  way_mask_t  victim_block;
   logic       lookup_mshr_hit;
   mshr_idx_t  lookup_mshr_idx;
   logic       lookup_mshr_mergeable;
@@ -180,6 +188,7 @@ module fel_pipe
     if (i_op_valid) begin
       p1_op_r   <= i_op;
       p1_line_r <= p0_line;
+      p1_mask_r <= i_way_mask[i_op.req.req_class];
     end
   end
 
@@ -262,6 +271,19 @@ module fel_pipe
     end
   end
 
+  // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
+  assign victim_block = way_lock | kept | ~p1_mask_r;
+
+  // Locks other than write passes: fill reservations, open transactions, flush keeps and the
+  // lock of the operation in P3 unless it is a write pass. A way parker whose mask ways are all
+  // locked by write passes alone is reported at P2 (wpass_only).
+  always_comb begin
+    other_lock = i_ctab_way_lock | i_mshr_way_lock | kept;
+    if (p3_valid_r && p3_r.lock && !wpass_lock(p3_r) && p3_set == p1_set) begin
+      other_lock[p3_r.way] = 1'b1;
+    end
+  end
+
   // Directory of a fill with every reader registered
   always_comb begin
     int unsigned readers;
@@ -309,7 +331,7 @@ module fel_pipe
       .i_tag       (line_tag(p1_line_r)),
       .i_select    (maint_select),
       .i_select_way(p1_op_r.maint_way),
-      .i_lock      (way_lock | kept),
+      .i_lock      (victim_block),
       .o_hit       (tagdir_hit),
       .o_hit_view  (tagdir_hit_view),
       .o_first     (tagdir_first),
@@ -354,6 +376,8 @@ module fel_pipe
     p2_nxt.maint_in_range = maint_in_range;
     p2_nxt.full_busy      = full_busy;
     p2_nxt.rsv_live       = lookup_rsv_live;
+    p2_nxt.class_mask     = p1_mask_r;
+    p2_nxt.mask_held      = |(p1_mask_r & other_lock);
   end
 
   always_ff @(posedge i_clk) begin
@@ -423,6 +447,9 @@ module fel_pipe
 
   // P3 commands
   assign p3_set                 = line_set(p3_r.line);
+
+  assign o_class_miss_valid     = p3_valid_r && p3_r.mshr_alloc_valid;
+  assign o_class_miss_class     = p3_r.req_class;
 
   assign o_ctab_open_valid      = p3_valid_r && p3_r.ctab_open_valid;
   assign o_ctab_open_idx        = p3_r.ctab_idx;

@@ -102,7 +102,11 @@ module fel_pipe_decide
   logic                     parity_own;
 
   logic                     first_taken;
+  logic                     first_kept;
+  way_view_t                first_view;
   way_view_t                victim;
+  logic                     ahead_holds_mask;
+  logic                     wpass_only;
   logic                     way_blocked;
   logic                     victim_ok;
   logic                     victim_dirty;
@@ -264,9 +268,25 @@ module fel_pipe_decide
   assign parity_own = ((is_req && !is_err) || is_dma_rd || is_dma_wr) && hit &&
       line_view.parity_err && !ctab_hit && !mshr_hit;
 
-  // Victim: the second choice when the operation ahead touched the first
+  // Victim: the second choice when the operation ahead touched the first. When the operation
+  // ahead left that way unlocked and there is no second choice, we keep the first with its writes
+  // folded in. Parking would wait for a release that never comes, which a one-way mask would
+  // meet on every hit or cleanup ahead of a miss in its set.
   assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
-  assign victim = (i_op.first.valid && !first_taken) ? i_op.first : i_op.second;
+  assign first_kept = first_taken && !i_ahead.lock && !i_op.second.valid;
+
+  always_comb begin
+    first_view = i_op.first;
+    if (first_kept && i_ahead.tag_we) begin
+      first_view.tag = i_ahead.tag;
+    end
+    if (first_kept && i_ahead.dir_we) begin
+      first_view.dir        = i_ahead.dir;
+      first_view.parity_err = 1'b0;
+    end
+  end
+
+  assign victim = (i_op.first.valid && (!first_taken || first_kept)) ? first_view : i_op.second;
   assign way_blocked = i_hold.way && i_hold_set == set && !op.holder.way;
   assign victim_ok = victim.valid && !way_blocked;
   assign victim_dirty = victim.tag.valid && victim.tag.dirty;
@@ -390,6 +410,7 @@ module fel_pipe_decide
     o_p3.rsp_cmd.epoch     = i_epoch;
     o_p3.rsp_cmd.target[0] = '{dst: req.src, tid: req.tid};
     o_p3.rsv_src           = req.src;
+    o_p3.req_class         = req.req_class;
 
     // Errors
     if (is_err) begin
@@ -702,6 +723,15 @@ module fel_pipe_decide
   assign o_p2_valid = i_op.valid && op.has_slot;
   assign o_rsp_return = i_op.valid && (op.kind == OPK_REQ || op.kind == OPK_FILL) && !o_p3.rsp_valid;
 
+  // A miss that parks for a way with every way of its mask locked, and none of them by anything
+  // but a write pass in flight: no fill reservation, open transaction, flush keep, hold, or
+  // lock of the operation ahead other than its write pass.
+  assign ahead_holds_mask = i_op.same_set && i_ahead.valid && i_ahead.lock && !wpass_lock(
+      i_ahead
+  ) && i_op.class_mask[i_ahead.way];
+  assign wpass_only = park && wclass == WAIT_WAY && !is_flush && !way_blocked &&
+      !i_op.mask_held && !ahead_holds_mask;
+
   always_comb begin
     o_p2             = '0;
     o_p2.slot        = op.slot;
@@ -709,6 +739,7 @@ module fel_pipe_decide
     o_p2.wclass      = wclass;
     o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
     o_p2.hold_unused = op.holder & ~used;
+    o_p2.wpass_only  = wpass_only;
   end
 
 endmodule
