@@ -77,6 +77,9 @@ module tb_fel_pipe_random;
   dma_wslot_t                data_wbuf_p1;
   dma_wslot_t                data_wbuf_p2;
   dma_wr_done_t              dma_wr_done;
+  class_masks_t              way_mask;
+  logic                      class_miss_valid;
+  req_class_t                class_miss_class;
 
   fel_pipe u_dut (
       .i_clk                  (i_clk),
@@ -84,6 +87,9 @@ module tb_fel_pipe_random;
       .o_ready                (ready),
       .i_threshold            (threshold),
       .i_epoch                (8'd0),
+      .i_way_mask             (way_mask),
+      .o_class_miss_valid     (class_miss_valid),
+      .o_class_miss_class     (class_miss_class),
       .i_flush_range          (1'b0),
       .i_flush_base           ('0),
       .i_flush_limit          ('0),
@@ -225,6 +231,7 @@ module tb_fel_pipe_random;
   bit          e_closed     [MSHR_N];
   int          e_closed_at  [MSHR_N];
   bit          e_sent       [MSHR_N];
+  int          e_since      [MSHR_N];
 
   bit          c_valid      [CTAB_N];
   int          c_li         [CTAB_N];
@@ -236,6 +243,7 @@ module tb_fel_pipe_random;
   int          c_closed_at  [CTAB_N];
   bit          c_closed_full[CTAB_N];
   bit          c_flush      [CTAB_N];
+  int          c_since      [CTAB_N];
   // Now and then the table shows no free entry, so that misses over a victim with bad parity meet
   // a full table with the FULL_INVAL slot free
   bit          ctab_hidden;
@@ -336,11 +344,29 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
-  function automatic int free_ways(int s);
+  function automatic int free_ways(int s, way_mask_t mask);
     int n;
     n = 0;
-    for (int w = 0; w < WAYS; w++) if (!way_locked(s, w) && !way_kept(s, w, cycle)) n++;
+    for (int w = 0; w < WAYS; w++) begin
+      if (mask[w] && !way_locked(s, w) && !way_kept(s, w, cycle)) n++;
+    end
     return n;
+  endfunction
+
+  // A way held by a fill reservation, a transaction or a keep since before the lookup of an
+  // operation now in P3
+  function automatic bit way_held_long(int s, int w);
+    for (int k = 0; k < MSHR_N; k++) begin
+      if (e_valid[k] && e_li[k] / TAG_N == s && e_way[k] == w && cycle - e_since[k] > SLACK) begin
+        return 1'b1;
+      end
+    end
+    for (int k = 0; k < CTAB_N; k++) begin
+      if (c_valid[k] && c_li[k] / TAG_N == s && c_way[k] == w && cycle - c_since[k] > SLACK) begin
+        return 1'b1;
+      end
+    end
+    return way_kept(s, w, cycle - SLACK);
   endfunction
 
   function automatic int count_free(bit used[], int n);
@@ -354,6 +380,7 @@ module tb_fel_pipe_random;
   // Operations in flight and their results
   // ------------------------------------------------------------------
   pipe_op_t    ops                 [MAX_OPS];
+  way_mask_t   op_mask             [MAX_OPS];
   int          op_thr              [MAX_OPS];
   bit          r_p2_valid          [MAX_OPS];
   p2_outcome_t r_p2                [MAX_OPS];
@@ -397,6 +424,8 @@ module tb_fel_pipe_random;
   logic        s_tag_dirty;
   dma_target_t s_mshr_merge_dma;
   dma_wr_done_t s_dma_wr_done;
+  logic        s_class_miss_valid;
+  req_class_t  s_class_miss_class;
 
   pipe_op_t    replay_op           [      $];
   int          replay_at           [      $];
@@ -431,6 +460,10 @@ module tb_fel_pipe_random;
   int          stat_dma_fill;
   int          stat_dma_full_own;
   int          stat_flush_behind;
+  int          stat_masked_miss;
+  int          stat_one_way_miss;
+  int          stat_way_park;
+  int          stat_wpass_only;
   int          flush_next_s;
   int          flush_next_w;
   int          flush_next_at;
@@ -496,6 +529,7 @@ module tb_fel_pipe_random;
       r_hold_set[id_p2]   = hold_set;
       r_p2[id_p2]         = p2;
       r_rsp_return[id_p2] = rsp_return;
+      if (p2_valid && !p2.park && p2.wpass_only) fail("write-pass flag without a park");
     end
     done_id             = id_p3;
     s_ctab_open_valid   = ctab_open_valid;
@@ -527,6 +561,9 @@ module tb_fel_pipe_random;
     s_tag_dirty         = u_dut.p3_r.tag.dirty;
     s_mshr_merge_dma    = mshr_merge_dma;
     s_dma_wr_done       = dma_wr_done;
+    s_class_miss_valid  = class_miss_valid;
+    s_class_miss_class  = class_miss_class;
+    if (i_rst_n && class_miss_valid != mshr_alloc_valid) fail("class miss count without a miss");
     if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
                         mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
                         data_cmd_valid || rsp_cmd_valid || proto_err || dma_wr_done.valid)) begin
@@ -546,6 +583,13 @@ module tb_fel_pipe_random;
     if (m_present[li]) fail("miss allocation for a present line");
     if (line_locked(li)) fail("miss allocation for a locked line");
     if (way_locked(s, v)) fail($sformatf("victim way %0d is locked", v));
+    if (!op_mask[done_id][v]) begin
+      fail($sformatf("victim way %0d outside the mask %h of class %0d", v, op_mask[done_id],
+                     o.req.req_class));
+    end
+    if (!s_class_miss_valid || s_class_miss_class != o.req.req_class) fail("class miss count");
+    if (op_mask[done_id] != '1) stat_masked_miss++;
+    if ($countones(op_mask[done_id]) == 1) stat_one_way_miss++;
     if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
     for (int w = 0; w < WAYS; w++) begin
       if (w != v && way_kept(s, w, cycle - SLACK) && !way_locked(s, w)) begin
@@ -607,6 +651,7 @@ module tb_fel_pipe_random;
     e_ready_at[s_mshr_alloc_idx] = cycle + 20 + $urandom_range(0, pressure ? 600 : 60);
     e_closed[s_mshr_alloc_idx]   = 1'b0;
     e_sent[s_mshr_alloc_idx]     = 1'b0;
+    e_since[s_mshr_alloc_idx]    = cycle;
   endtask
 
   function automatic bit s_mshr_free_ok(int idx);
@@ -636,6 +681,7 @@ module tb_fel_pipe_random;
     c_way[s_ctab_open_idx]      = int'(s_ctab_open.way);
     c_type[s_ctab_open_idx]     = s_ctab_open.type_;
     c_flush[s_ctab_open_idx]    = s_ctab_open.flush;
+    c_since[s_ctab_open_idx]    = cycle;
     c_close_at[s_ctab_open_idx] = cycle + 10 + $urandom_range(0, pressure ? 600 : 80);
   endtask
 
@@ -681,11 +727,20 @@ module tb_fel_pipe_random;
         if (r_p2[done_id].line != line_of(li)) fail("line wait keyed by another line");
       end
       WAIT_WAY: begin
-        if (!(r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
-              !o.holder.way) && free_ways(
-                s
-            ) > 1 && cycle - set_release[s] > SLACK)
+        bit held;
+        held = r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET && !o.holder.way;
+        if (!held && free_ways(s, op_mask[done_id]) > 1 && cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
+        if (o.kind != OPK_FLUSH) stat_way_park++;
+        if (r_p2[done_id].wpass_only) begin
+          stat_wpass_only++;
+          if (held || o.kind == OPK_FLUSH) fail("write-pass wait of a flush or beside a hold");
+          for (int w = 0; w < WAYS; w++) begin
+            if (op_mask[done_id][w] && way_held_long(s, w)) begin
+              fail($sformatf("write-pass wait while way %0d is held by more than a write pass", w));
+            end
+          end
+        end
       end
       WAIT_MSHR: begin
         if (count_free(e_valid, MSHR_N) > 1 && cycle - mshr_release > SLACK)
@@ -713,6 +768,9 @@ module tb_fel_pipe_random;
       end
       default: fail("unknown wait class");
     endcase
+    if (r_p2[done_id].wpass_only && r_p2[done_id].wclass != WAIT_WAY) begin
+      fail("write-pass flag outside the way class");
+    end
     replay_op.push_back(o);
     replay_at.push_back(cycle + $urandom_range(3, 40));
   endtask
@@ -1210,6 +1268,7 @@ module tb_fel_pipe_random;
       o.req.op         = (kind < 78) ? DREQ_RD : DREQ_WR;
       o.req.part[0].be = 16'hFFFF;
       o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
+      o.req.req_class  = req_class_t'($urandom_range(0, CLASS_N - 1));
       if (kind >= 97) o.req.err = ERR_ALIGN;
       // A quarter of the requests become DMA operations, each with a buffer slot that no other
       // operation in flight holds
@@ -1279,6 +1338,36 @@ module tb_fel_pipe_random;
     return li >= 0 && cycle < line_hold[li];
   endfunction
 
+  // Masks of the classes: disjoint, overlapping, or one class on a single way beside the others.
+  // Every mask holds at least one way.
+  function automatic class_masks_t draw_masks();
+    class_masks_t masks;
+    int           cut[CLASS_N + 1];
+    case ($urandom_range(0, 3))
+      0: masks = '1;
+      1: begin
+        cut[0] = 0;
+        cut[CLASS_N] = WAYS;
+        for (int c = 1; c < CLASS_N; c++) cut[c] = $urandom_range(cut[c-1] + 1, WAYS - CLASS_N + c);
+        for (int c = 0; c < CLASS_N; c++) begin
+          masks[c] = '0;
+          for (int w = cut[c]; w < cut[c+1]; w++) masks[c][w] = 1'b1;
+        end
+      end
+      2: begin
+        for (int c = 0; c < CLASS_N; c++) begin
+          masks[c] = way_mask_t'($urandom) & way_mask_t'($urandom);
+          if (masks[c] == '0) masks[c][$urandom_range(0, WAYS - 1)] = 1'b1;
+        end
+      end
+      default: begin
+        masks = '1;
+        masks[$urandom_range(0, CLASS_N - 1)] = way_mask_t'(1) << $urandom_range(0, WAYS - 1);
+      end
+    endcase
+    return masks;
+  endfunction
+
   initial begin
     pipe_op_t o;
     bit       have;
@@ -1299,6 +1388,7 @@ module tb_fel_pipe_random;
     hold      = '0;
     hold_set  = '0;
     kept      = '0;
+    way_mask  = '1;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
     pressure  = 1'b0;
@@ -1407,6 +1497,9 @@ module tb_fel_pipe_random;
         ctab_release = cycle;
       end
 
+      // Masks change under traffic after the first phase, which keeps every mask full
+      if (c >= 8000 && c % 1500 == 0) way_mask = draw_masks();
+
       // Holds change now and then
       if (c % 64 == 0) begin
         hold     = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
@@ -1432,6 +1525,7 @@ module tb_fel_pipe_random;
         op    = o;
         id_p0 = next_id;
         ops[next_id]    = o;
+        op_mask[next_id] = way_mask[o.req.req_class];
         op_thr[next_id] = int'(threshold);
         r_p2_valid[next_id] = 1'b0;
         next_id = (next_id + 1) % MAX_OPS;
@@ -1473,6 +1567,9 @@ module tb_fel_pipe_random;
              stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
     $display("write buffer reads announced %0d, flushes right behind a whole-line write %0d",
              stat_announce, stat_flush_behind);
+    $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d, %0s %0d",
+             stat_masked_miss, stat_one_way_miss, stat_way_park, "write-pass only",
+             stat_wpass_only);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
@@ -1480,7 +1577,8 @@ module tb_fel_pipe_random;
         stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
         stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
-        stat_flush_behind < 10) begin
+        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10 ||
+        stat_wpass_only < 2) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
