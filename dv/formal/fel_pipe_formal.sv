@@ -15,6 +15,7 @@ module fel_pipe_formal
     input logic                     i_rst_n,
     input threshold_t               i_threshold,
     input epoch_t                   i_epoch,
+    input class_masks_t             i_way_mask,
     input logic                     i_flush_range,
     input line_t                    i_flush_base,
     input line_t                    i_flush_limit,
@@ -102,12 +103,17 @@ module fel_pipe_formal
   logic        cmd_valid;
   rsp_cmd_t    cmd;
   logic        proto_err;
+  logic        class_miss_valid;
+  req_class_t  class_miss_class;
 
   fel_pipe u_pipe (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
       .i_threshold            (i_threshold),
       .i_epoch                (i_epoch),
+      .i_way_mask             (i_way_mask),
+      .o_class_miss_valid     (class_miss_valid),
+      .o_class_miss_class     (class_miss_class),
       .i_flush_range          (i_flush_range),
       .i_flush_base           (i_flush_base),
       .i_flush_limit          (i_flush_limit),
@@ -492,6 +498,79 @@ module fel_pipe_formal
       a_pipe_dma_wr_ended_once : assert (!dma_wr_left_r || dma_wr_ends == 2'd1);
       a_pipe_dma_wr_parked_unended : assert (!dma_wr_parked_r || dma_wr_ends == 2'd0);
       a_pipe_fill_dma_carried : assert (fill_dma_right);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Victim ways
+  // ---------------------------------------------------------------------
+  // A miss or install takes its way inside the mask its class had in P0, and never a way that
+  // was locked in its P1 by the tables, a write pass or a flush keep, or by a command of P3 in
+  // its P1 or P2. A P3 command locks its way when it allocates a miss, opens a transaction or
+  // rewrites a present line in place. Every allocation is counted with its class.
+  way_mask_t  mask_p1_r;
+  way_mask_t  mask_p2_r;
+  way_mask_t  mask_p3_r;
+  req_class_t class_p1_r;
+  req_class_t class_p2_r;
+  req_class_t class_p3_r;
+  way_mask_t  locked_p2_r;
+  way_mask_t  locked_p3_r;
+  way_mask_t  locked_p1;
+  way_mask_t  locked_p2;
+  logic       victim_right;
+
+  function automatic way_mask_t p3_locks(set_t set);
+    way_mask_t locks;
+    locks = '0;
+    if (u_pipe.o_mshr_alloc_valid && line_set(u_pipe.o_mshr_alloc.line) == set) begin
+      locks[u_pipe.o_mshr_alloc.way] = 1'b1;
+    end
+    if (open_valid && line_set(open.line) == set) begin
+      locks[open.way] = 1'b1;
+    end
+    if (u_pipe.o_data_cmd_valid && u_pipe.o_data_cmd.op inside {DOP_RMW, DOP_SCRUB} &&
+        u_pipe.o_data_cmd.set == set) begin
+      locks[u_pipe.o_data_cmd.way] = 1'b1;
+    end
+    return locks;
+  endfunction
+
+  always_comb begin
+    locked_p1 = i_ctab_way_lock | i_mshr_way_lock | p3_locks(line_set(line_in_r[0]));
+    for (int unsigned k = 0; k < WPASS_N; k++) begin
+      if (i_wpass_valid[k] && i_wpass_set[k] == line_set(line_in_r[0])) begin
+        locked_p1[i_wpass_way[k]] = 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_kept[k].valid && i_kept[k].set == line_set(line_in_r[0])) begin
+        locked_p1[i_kept[k].way] = 1'b1;
+      end
+    end
+    locked_p2 = locked_p2_r | p3_locks(line_set(line_in_r[1]));
+  end
+
+  always_ff @(posedge i_clk) begin
+    mask_p1_r   <= i_way_mask[op_in.req.req_class];
+    mask_p2_r   <= mask_p1_r;
+    mask_p3_r   <= mask_p2_r;
+    class_p1_r  <= op_in.req.req_class;
+    class_p2_r  <= class_p1_r;
+    class_p3_r  <= class_p2_r;
+    locked_p2_r <= locked_p1;
+    locked_p3_r <= locked_p2;
+  end
+
+  assign victim_right = !u_pipe.o_mshr_alloc_valid ||
+      (mask_p3_r[u_pipe.o_mshr_alloc.way] && !locked_p3_r[u_pipe.o_mshr_alloc.way]);
+
+  always_ff @(posedge i_clk) begin
+    if (checking) begin
+      a_pipe_victim_in_mask : assert (victim_right);
+      a_pipe_class_miss_counted :
+      assert (class_miss_valid == u_pipe.o_mshr_alloc_valid &&
+              (!class_miss_valid || class_miss_class == class_p3_r));
     end
   end
 
