@@ -651,6 +651,26 @@ module fel_ingress_formal
     end
   end
 
+  // Request classes. The class maps are tied to zero here, so every class the ingress holds for
+  // a queued or half-received request is zero, and the class queue holds one entry per queued
+  // request but the one pushed in the cycle before.
+  logic class_in_step;
+
+  always_comb begin
+    class_in_step = $countones(u_ingress.dreq_occupied) ==
+        $countones(u_ingress.class_occupied) + int'(u_ingress.class_late_r) &&
+        (!((u_ingress.class_late_r && u_ingress.class_late_two_r) ||
+           (u_ingress.first_valid_r && !u_ingress.class_due_r)) || u_ingress.first_class_r == '0) &&
+        u_ingress.u_class_queue.count_r <= 2'(REQ_QUEUE_N) &&
+        u_ingress.u_class_queue.tail_r ==
+        u_ingress.u_class_queue.head_r + 1'(u_ingress.u_class_queue.count_r);
+    for (int unsigned k = 0; k < REQ_QUEUE_N; k++) begin
+      class_in_step = class_in_step &&
+          (!u_ingress.class_occupied[k] || u_ingress.class_entries[k] == '0) &&
+          (req_count_r <= REQ_COUNT_W'(k) || req_queue_r[k].req_class == '0);
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
@@ -676,6 +696,7 @@ module fel_ingress_formal
       a_ingress_dma_once : assert (dma_once);
       a_ingress_dma_to_slot : assert (dma_to_slot);
       a_ingress_dma_count : assert (dma_in_r == dma_slotted_r);
+      a_ingress_class_in_step : assert (class_in_step);
     end
   end
 
@@ -766,6 +787,10 @@ module fel_ingress_formal
   a_ingress_dma_count :
   assert property (@(posedge i_clk) disable iff (!checking) dma_in_r == dma_slotted_r)
   else $error("DMA offers taken and DMA slots given differ");
+
+  a_ingress_class_in_step :
+  assert property (@(posedge i_clk) disable iff (!checking) class_in_step)
+  else $error("request classes out of step with the request queue");
 `endif
 
 endmodule
