@@ -1673,45 +1673,58 @@ partitioning.
 Victim choice
 -------------
 
-A RD, WR, LL, SC, CAS or AMO that misses, a DMA read or partial DMA write
-that misses, and a whole-line DMA write that installs its line take a victim
-way only among the ways of their class's mask that are not locked. Among
-those they take an invalid way first, and otherwise follow the pseudo-LRU
-tree, which every class shares and every hit touches. An invalid way outside
-the mask is never taken, because it belongs to another class. A RD or DMA
-read that merges into a miss already under way takes no way, so the first
-miss's class decides where the line goes. A line that one class filled stays
-in its way when another class hits it, and only a miss of a class whose mask
-holds that way can evict it. Flush operations, scrubs and cleanups choose no
-victim and have no class.
+A RD, WR, LL, CAS or AMO that misses, a DMA read or partial DMA write that
+misses, and a whole-line DMA write that installs its line take a victim way
+only among the ways of their class's mask that are not locked and not held
+for another request. Among those they take an invalid way first, and
+otherwise follow the pseudo-LRU tree, which every class shares and every hit
+touches. An invalid way outside the mask is never taken, because it belongs
+to another class. An SC that misses fails without taking a way (see
+Reservations). A RD or DMA read that merges into a miss already under way
+takes no way, so the first miss's class decides where the line goes. A line
+that one class filled stays in its way when another class hits it, and only
+a miss of a class whose mask holds that way can evict it. Flush operations,
+scrubs and cleanups choose no victim and have no class.
 
-A request takes its class when it is accepted: a direct request when its
-first flit is accepted at ``o_dreq_ready``, a DMA operation at its AR or AW
-handshake. It keeps that class while it waits and when it is replayed.
+A direct request takes its class when its first flit is accepted at
+``o_dreq_ready``, a DMA operation at its AR or AW handshake. It keeps that
+class while it waits and when it is replayed.
 
-A miss whose mask has no way that is unlocked waits, as in the case of every
-way of a set locked, until a way of its mask is released. A way is released
-when a fill into it completes, when the invalidation of its victim completes,
-when a write pass to it ends, and by any WAY_MASK write. The released way goes
-to the oldest waiting miss of the set whose mask holds it, so a waiter never
-sleeps while a way of its mask is free.
+A way is locked while a fill is coming into it, while the line it holds has
+an open coherence transaction (an UPDATE or an invalidation, including the
+victim invalidation of a miss), and while a write pass to it is in flight (a
+WR, SC, CAS, AMO, partial DMA write or scrub of its line, for up to 9 cycles
+after the operation enters the pipeline). A miss whose mask has no way that
+is free waits, as in the case of every way of a set locked. A way is released
+by any event that ends its last lock: a fill that completes, a coherence
+transaction of its line that completes, a write pass that ends, and a flush
+operation that stops keeping it. A WAY_MASK write also counts as a release
+of every way. The released way is held for the oldest waiting miss of the
+set whose mask holds it, until that miss has taken a way, and no other miss
+can take it meanwhile. If that miss takes another way, or waits again, the
+held way passes to the next such waiter, or is released when there is none.
+So no miss waits while a way of its mask is free and not held.
 
-While a miss waits for ways of its mask that are locked only by write passes
-(writes, atomics and scrubs of lines in those ways, each locking its way for
-a few cycles), new writes, SCs, CASs and AMOs to lines of that set are held
-at the ingress until the miss has taken its way. Without this, a stream of
-atomics to a line in a one-way mask would keep the class's misses in that set
-waiting for ever. The held writes are performed afterwards in their order.
+A miss can wait for ways that are locked only by operations on the lines
+they hold: write passes and coherence transactions of resident lines, for
+example a stream of AMOs from several L1s to a counter in the only way of a
+class. Such locks can follow each other without end. So while a miss waits
+for ways of its mask that are all locked in this way, the set is gated:
+every WR, SC, CAS, AMO, DMA write and scrub of a line of that set that
+reaches the pipeline waits in the slice until the gated miss has taken its
+way, and is then performed in its order. Requests behind a gated write to
+its line wait behind it. Reads and requests to other sets are not held, so
+the gate costs nothing to them.
 
 CLASS_MISS_COUNT of a class counts the operations of the class that took a
-victim way (an invalid one included), once each, when the way is taken. A hit,
-a merge into a miss under way and a DMA write to a present line are not
-counted.
+victim way (an invalid one included), once each, when the way is taken. A
+hit, a merge into a miss under way, a failed SC and a DMA write to a present
+line are not counted.
 
 Register writes under traffic
 -----------------------------
 
-.. list-table:: Where a partitioning register write meets operations in flight
+.. list-table:: Where partitioning meets operations in flight
    :header-rows: 1
    :widths: 34 66
 
@@ -1719,36 +1732,52 @@ Register writes under traffic
      - Outcome
    * - CLASS_MAP, DMA_RD_CLASS or DMA_WR_CLASS written while requests are in
        flight
-     - A request accepted after the APB write has completed takes the new
-       class. A request accepted earlier keeps the class it took, through
-       every wait and replay.
+     - A request whose first flit, AR or AW is accepted more than 2 cycles
+       after the APB write has completed takes the new class. One accepted
+       earlier takes either class, and keeps it through every wait and
+       replay.
    * - WAY_MASK written while misses are in flight
-     - A miss that takes its victim more than 4 cycles after the APB write
-       has completed uses the new mask. A miss that takes its victim earlier
-       may use either mask. Every miss waiting for a way when the write
-       completes chooses again with the new mask, and waits again only if
-       the new mask has no unlocked way.
+     - A request accepted more than 4 cycles after the APB write has
+       completed chooses its victim with the new mask. A request accepted
+       earlier, and a miss waiting for a way at the write, may choose with
+       either mask, and one that finds no free way in the mask it used waits
+       again only if the new mask has no free way either.
    * - WAY_MASK written to remove ways that hold a class's lines
      - The lines stay where they are and keep being hit. They leave only
        when a class whose mask holds their way evicts them, or by a flush.
    * - WAY_MASK written with no way set
-     - PSLVERR, and the register keeps its value.
+     - PSLVERR, the register keeps its value, and nothing else happens.
    * - Two classes with overlapping masks
      - Both fill the shared ways. A released shared way goes to the oldest
-       waiter of either class.
+       waiting miss of either class.
+   * - Requests of two classes to one missing line
+     - Performed in arrival order. If the older request waits for a way of
+       its mask, the younger one waits behind it, even when its own class
+       has free ways, and the line goes to a way of the older request's
+       class.
+   * - A flush under partitioned traffic
+     - Flush operations name their way and ignore classes and masks.
+       A WAY_MASK write does not change what a flush operation waits for.
 
 Sizing the masks
 ----------------
 
 A class whose mask holds fewer ways than the lines its requesters use in one
-set thrashes within its ways: each of its misses in that set evicts another
-of its own lines, although ways of other classes may be free. The slice
-stays correct and every latency bound holds, but the class's hit rate drops.
-Reservations die with their line, so an LL/SC loop shares the risk. If an L1
-of a one-way class uses two lines of one set between its LL and its SC, the
-second line's miss evicts the reserved line and the SC fails, every time.
-Software should give a class at least as many ways as the lines that one of
-its critical sections touches in one set.
+set thrashes within its ways. Each of its misses in that set evicts another of
+its own lines, although ways of other classes may be free. The slice stays
+correct, but the class's hit rate drops, and its misses to one set are
+served one fill per way at a time. The latency bound of the Performance
+section is specified for a class with at most 8 of its misses outstanding
+per way of its mask in one set, which the contention test respects. A miss
+beyond that waits one fill time (up to the memory latency plus the victim's
+write-back or invalidation) for each miss ahead of it in its class and set.
+
+Reservations die with their line, so LL/SC shares the risk. If the L1s of a
+class together keep more lines of one set between their LLs and SCs than the
+class has ways, each LL can evict another L1's reserved line, and the SCs can
+fail every time. Software should give a class at least as many ways as the
+lines that all its concurrent critical sections touch in one set. Below that,
+LL/SC forward progress is not guaranteed.
 
 Reset
 =====
