@@ -394,7 +394,8 @@ package fel_pkg;
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
     WAIT_WAY  = 3'd4,
-    WAIT_FULL = 3'd5
+    WAIT_FULL = 3'd5,
+    WAIT_GATE = 3'd6
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
@@ -448,7 +449,8 @@ package fel_pkg;
     wait_class_e wclass;
     line_t       line;
     hold_t       hold_unused;
-    logic        wpass_only;
+    way_mask_t   mask_used;
+    logic        gate;
   } p2_outcome_t;
 
   // ---------------------------------------------------------------------
