@@ -18,7 +18,10 @@ text. Rows 47 to 50 come from the review of the DMA port's plan, and rows
 documents by a reviewer who had only the requirements and those two
 documents. Rows 56 to 59 come from a second review of that text, rows 60
 and 61 from building and testing the DMA units, and rows 62 to 65 from a
-review of the text as the unit designers changed it.
+review of the text as the unit designers changed it. Rows 66 to 70 come
+from the review of the plan for way partitioning, and rows 71 to 81 from a
+review of its interface and design text by a reviewer who had only the
+requirements and that text.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
@@ -667,6 +670,143 @@ the state of the runs they name.
        tag writes, it does and the count bounds it, one per offer and one
        for the oldest woken DMA operation, and from its arrival at the head.
      - pipe (a flush behind a whole-line write)
+   * - 66
+     - Class A and the DMA class share way 0. Way 0 is released and held for
+       an older class-A waiter, then WAY_MASK[A] is rewritten to way 8,
+       which is locked. The A waiter parks again and drops the hold without
+       waking anyone, so way 0 stays free and the parked DMA read sleeps.
+     - high
+     - Every hand-off of a way hold goes to the oldest waiter of the set
+       whose mask holds the way, a dropped hold with no such waiter is a
+       release, and a WAY_MASK write cancels every hold and wakes every way
+       waiter.
+     - test_partition_w1_mask_write_hold
+   * - 67
+     - A one-way class has way 0, which holds a counter that L1s of every
+       class update by AMO every six cycles. Each write pass keeps way 0
+       locked, so the class's miss to another line of the set is never
+       woken.
+     - high
+     - The end of a write pass is a way release, and a set whose waiter is
+       blocked only by locks of resident lines is gated (row 69).
+     - test_partition_w2_amo_stream
+   * - 68
+     - A miss in P0 at a WAY_MASK write chooses with the old mask (way 0,
+       locked by a long invalidation) after the write's wake-all has run.
+       It parks, and the new ways 8 to 15 are free and never released.
+     - high
+     - The new mask applies to operations entering P0 after the write, and
+       a park whose chosen mask differs from the class's current mask is
+       woken at once.
+     - test_partition_w3_mask_write_in_flight
+   * - 69
+     - The plan asked for 0.2 lines per cycle with disjoint masks, below
+       the specified 0.25, although nothing in partitioning costs miss
+       throughput.
+     - medium
+     - Every specified target holds for any masks, 0.25 lines per cycle with
+       four disjoint masks.
+     - test_partition_w4_miss_throughput
+   * - 70
+     - A packet engine in class B installs a line by a whole-line DMA write
+       into a class-B way, class-A cores consume it, and class B's
+       streaming misses evict it first.
+     - low
+     - DMA classes are looked up by AXI ID, separately for reads and
+       writes, so writes can install into the consumers' ways.
+     - test_partition_w5_dma_install
+   * - 71
+     - A write pass ends between a miss's P1 lock check and the cycle its
+       park is recorded. The release finds no waiter, the miss sleeps, and
+       a set gate on it would hold the set's writes for ever.
+     - high
+     - A way event between a parker's P1 and its recorded park is matched
+       against the parker's mask and wakes it.
+     - wait buffer unit test; test_partition_random
+   * - 72
+     - A held way is locked again by a write with sharers that hits its
+       line and opens an UPDATE, before the holder replays. With writers
+       taking turns the holder never gets the way.
+     - high
+     - Transactions of resident lines count like write passes for the set
+       gate, which parks every write, SC, CAS, AMO, DMA write and scrub of
+       the set at P2 until the gated miss has taken its way.
+     - test_partition_update_stream
+   * - 73
+     - A miss in P0 two cycles before a mask write parks in the write's
+       cycle, after the wake-all, and no counted window catches it.
+     - high
+     - As row 68: the chosen mask travels with the park and is compared
+       with the current one.
+     - test_partition_w3_mask_write_in_flight
+   * - 74
+     - A gate at P0 either let a RD overtake a held WR from the same L1 to
+       one line, or stalled every request behind the held write at the
+       head of the request queue.
+     - high
+     - Gated operations park at P2 in their own wait class, so later
+       requests to their line park behind them and other traffic passes.
+     - test_partition_gate_order
+   * - 75
+     - A gate that lasts until the gated miss passes P2 holds the set's
+       writes for a whole fill when an older waiter takes the released way.
+     - medium
+     - Accepted. The gate costs only the writes of the gated set, which
+       wait at most as long as the gated miss, and the interface says so.
+     - test_partition_w2_amo_stream
+   * - 76
+     - Scrubs and DMA writes also lock a way by write passes and were not
+       gated.
+     - medium
+     - The gate parks every WR, SC, CAS, AMO, DMA write and scrub of the set.
+     - test_partition_random
+   * - 77
+     - Twenty misses of a one-way class to twenty lines of one set are
+       served one fill at a time, so the last waits about 4,000 cycles of
+       memory latency alone.
+     - high
+     - No escape from the mask, because isolation is the feature. The
+       interface specifies the latency bound for a class with at most 8
+       outstanding misses per way of its mask in one set, and states the
+       cost beyond it.
+     - test_partition_contention_one_way
+   * - 78
+     - The list of way releases left out the completion of an UPDATE or a
+       write's invalidation, a FULL_INVAL and a fill that ended in an AXI
+       error, so a waiter slept while its way was free.
+     - medium
+     - A way is released by any event that ends its last lock, and every
+       source carries its way.
+     - test_partition_update_release
+   * - 79
+     - A fill and a write-pass end in one cycle released two ways to the same
+       oldest waiter, and the second hold had no owner.
+     - medium
+     - Each way has its own hold owner, and a release skips waiters already
+       woken.
+     - wait buffer unit test
+   * - 80
+     - The LL/SC sizing advice counted one critical section, but two L1s of
+       a one-way class looping on LL/SC to two lines of one set evict each
+       other's reservations for ever.
+     - medium
+     - The interface counts the lines of all concurrent critical sections of
+       a class and says that LL/SC progress is not guaranteed below that.
+     - none (documented limit)
+   * - 81
+     - Ambiguities: the class map's timing against the registered outputs,
+       the mask write's window in internal cycles, an SC that misses, two
+       classes on one missing line, a refused mask write, flush operations
+       and masks, and the pipeline model not rerun.
+     - low
+     - The interface gives the class and mask windows in cycles after the
+       APB write at acceptance, says a missing SC fails without a way,
+       gives the outcome of two classes on one line, says a refused write
+       does nothing, and that flush operations ignore classes. The pipeline
+       model was extended.
+     - test_partition_two_classes_one_line; test_partition_registers;
+       make model
+
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
 invalidations have started. Full invalidations happen only on directory
