@@ -152,7 +152,7 @@ module fel_pipe
   plru_row_t  touched_row;
 
   way_mask_t  way_lock;
-  way_mask_t  other_lock;
+  way_mask_t  fill_lock;
   way_mask_t  kept;
   way_mask_t  victim_block;
   logic       lookup_mshr_hit;
@@ -274,13 +274,31 @@ module fel_pipe
   // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
   assign victim_block = way_lock | kept | ~p1_mask_r;
 
-  // Locks other than write passes: fill reservations, open transactions, flush keeps and the
-  // lock of the operation in P3 unless it is a write pass. A way parker whose mask ways are all
-  // locked by write passes alone is reported at P2 (wpass_only).
+  // Ways held for a fill or kept for a flush. A way parker whose mask holds none of them waits
+  // only on write passes and transactions of resident lines, so P2 marks it to gate its set.
   always_comb begin
-    other_lock = i_ctab_way_lock | i_mshr_way_lock | kept;
-    if (p3_valid_r && p3_r.lock && !wpass_lock(p3_r) && p3_set == p1_set) begin
-      other_lock[p3_r.way] = 1'b1;
+    fill_lock = i_mshr_way_lock | kept;
+    if (p3_valid_r && p3_r.mshr_alloc_valid && p3_set == p1_set) begin
+      fill_lock[p3_r.way] = 1'b1;
+    end
+  end
+
+  // Gated sets, one per wait slot, registered from the P2 outcome. The owner of a gate passes it.
+  set_way_t [WAIT_N-1:0] gate_r;
+  logic     [WAIT_N-1:0] gate_match;
+
+  always_comb begin
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      gate_match[k] = gate_r[k].valid && gate_r[k].set == p1_set &&
+          !(p1_op_r.has_slot && p1_op_r.slot == wait_idx_t'(k));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_r <= '0;
+    end else if (o_p2_valid) begin
+      gate_r[o_p2.slot] <= '{valid: o_p2.gate, set: line_set(p2_r.line), way: '0};
     end
   end
 
@@ -377,7 +395,8 @@ module fel_pipe
     p2_nxt.full_busy      = full_busy;
     p2_nxt.rsv_live       = lookup_rsv_live;
     p2_nxt.class_mask     = p1_mask_r;
-    p2_nxt.mask_held      = |(p1_mask_r & other_lock);
+    p2_nxt.mask_filling   = |(p1_mask_r & fill_lock);
+    p2_nxt.gate_match     = gate_match;
   end
 
   always_ff @(posedge i_clk) begin

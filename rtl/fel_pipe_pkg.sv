@@ -58,7 +58,8 @@ package fel_pipe_pkg;
     logic       full_busy;
     logic       rsv_live;
     way_mask_t  class_mask;
-    logic       mask_held;
+    logic       mask_filling;
+    logic [WAIT_N-1:0] gate_match;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -104,16 +105,10 @@ package fel_pipe_pkg;
     line_t       rsv_clear_line;
     dma_wr_done_t dma_wr_done;
     req_class_t  req_class;
+    logic        has_slot;
+    wait_idx_t   slot;
+    logic        gate_mark;
   } p3_state_t;
-
-  // The way lock that an operation in P3 takes is a write pass alone when it rewrites a present
-  // line in place and opens neither a miss nor a transaction
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic wpass_lock(p3_state_t p3);
-    return p3.lock && p3.data_valid && p3.data_cmd.op inside {DOP_RMW, DOP_SCRUB} &&
-        !p3.mshr_alloc_valid && !p3.ctab_open_valid;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lowest free entry, and whether a second one is free
   function automatic pick_t pick_free(logic [PICK_N-1:0] free);
