@@ -282,7 +282,7 @@ module fel_pipe_formal
   // A P2 outcome has a known class, reports unused only holds its operation entered P0 with, and
   // a set-and-way operation parks keyed to a line of its own set
   assign outcome_legal = !p2_valid ||
-      (p2.wclass <= WAIT_FULL && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
+      (p2.wclass <= WAIT_GATE && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
        (!by_way_in_r[1] || line_set(
       p2.line
   ) == line_set(

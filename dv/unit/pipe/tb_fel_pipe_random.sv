@@ -243,7 +243,6 @@ module tb_fel_pipe_random;
   int          c_closed_at  [CTAB_N];
   bit          c_closed_full[CTAB_N];
   bit          c_flush      [CTAB_N];
-  int          c_since      [CTAB_N];
   // Now and then the table shows no free entry, so that misses over a victim with bad parity meet
   // a full table with the FULL_INVAL slot free
   bit          ctab_hidden;
@@ -353,16 +352,10 @@ module tb_fel_pipe_random;
     return n;
   endfunction
 
-  // A way held by a fill reservation, a transaction or a keep since before the lookup of an
-  // operation now in P3
+  // A way held by a fill reservation or a keep since before the lookup of an operation now in P3
   function automatic bit way_held_long(int s, int w);
     for (int k = 0; k < MSHR_N; k++) begin
       if (e_valid[k] && e_li[k] / TAG_N == s && e_way[k] == w && cycle - e_since[k] > SLACK) begin
-        return 1'b1;
-      end
-    end
-    for (int k = 0; k < CTAB_N; k++) begin
-      if (c_valid[k] && c_li[k] / TAG_N == s && c_way[k] == w && cycle - c_since[k] > SLACK) begin
         return 1'b1;
       end
     end
@@ -463,7 +456,11 @@ module tb_fel_pipe_random;
   int          stat_masked_miss;
   int          stat_one_way_miss;
   int          stat_way_park;
-  int          stat_wpass_only;
+  int          stat_gate_mark;
+  int          stat_gate_park;
+  // Gated sets as the P2 outcomes set them, one per wait slot
+  bit          gate_on             [WAIT_N];
+  set_t        gate_set            [WAIT_N];
   int          flush_next_s;
   int          flush_next_w;
   int          flush_next_at;
@@ -529,7 +526,13 @@ module tb_fel_pipe_random;
       r_hold_set[id_p2]   = hold_set;
       r_p2[id_p2]         = p2;
       r_rsp_return[id_p2] = rsp_return;
-      if (p2_valid && !p2.park && p2.wpass_only) fail("write-pass flag without a park");
+      if (p2_valid && !p2.park && p2.gate) fail("gate mark without a park");
+      check_gate(ops[id_p2]);
+      if (p2_valid) begin
+        gate_on[p2.slot]  = p2.gate;
+        gate_set[p2.slot] = line_set(ops[id_p2].kind == OPK_FILL ? ops[id_p2].fill.line :
+                                     ops[id_p2].req.line);
+      end
     end
     done_id             = id_p3;
     s_ctab_open_valid   = ctab_open_valid;
@@ -681,7 +684,6 @@ module tb_fel_pipe_random;
     c_way[s_ctab_open_idx]      = int'(s_ctab_open.way);
     c_type[s_ctab_open_idx]     = s_ctab_open.type_;
     c_flush[s_ctab_open_idx]    = s_ctab_open.flush;
-    c_since[s_ctab_open_idx]    = cycle;
     c_close_at[s_ctab_open_idx] = cycle + 10 + $urandom_range(0, pressure ? 600 : 80);
   endtask
 
@@ -732,12 +734,15 @@ module tb_fel_pipe_random;
         if (!held && free_ways(s, op_mask[done_id]) > 1 && cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
         if (o.kind != OPK_FLUSH) stat_way_park++;
-        if (r_p2[done_id].wpass_only) begin
-          stat_wpass_only++;
-          if (held || o.kind == OPK_FLUSH) fail("write-pass wait of a flush or beside a hold");
+        if (r_p2[done_id].mask_used != op_mask[done_id] && o.kind != OPK_FLUSH) begin
+          fail("way wait with another mask than its class had at P0");
+        end
+        if (r_p2[done_id].gate) begin
+          stat_gate_mark++;
+          if (held || o.kind == OPK_FLUSH) fail("gate mark of a flush or beside a hold");
           for (int w = 0; w < WAYS; w++) begin
             if (op_mask[done_id][w] && way_held_long(s, w)) begin
-              fail($sformatf("write-pass wait while way %0d is held by more than a write pass", w));
+              fail($sformatf("gate mark while way %0d is held for a fill or a flush", w));
             end
           end
         end
@@ -766,10 +771,11 @@ module tb_fel_pipe_random;
           fail("FULL_INVAL wait with none open or held");
         end
       end
+      WAIT_GATE: stat_gate_park++;
       default: fail("unknown wait class");
     endcase
-    if (r_p2[done_id].wpass_only && r_p2[done_id].wclass != WAIT_WAY) begin
-      fail("write-pass flag outside the way class");
+    if (r_p2[done_id].gate && r_p2[done_id].wclass != WAIT_WAY) begin
+      fail("gate mark outside the way class");
     end
     replay_op.push_back(o);
     replay_at.push_back(cycle + $urandom_range(3, 40));
@@ -826,6 +832,27 @@ module tb_fel_pipe_random;
     end
   endtask
 
+  // A write, atomic, DMA write or scrub parks in the gate class exactly when another slot's gate
+  // covers its set, and nothing else parks there
+  task automatic check_gate(pipe_op_t o);
+    bit kind;
+    bit covered;
+    if (!p2_valid) return;
+    kind = (o.kind == OPK_REQ && o.req.err == ERR_NONE &&
+            o.req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
+        o.kind == OPK_DMA_WR || o.kind == OPK_SCRUB;
+    covered = 1'b0;
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (gate_on[k] && gate_set[k] == line_set(o.req.line) && wait_idx_t'(k) != p2.slot) begin
+        covered = 1'b1;
+      end
+    end
+    if ((p2.park && p2.wclass == WAIT_GATE) != (kind && covered)) begin
+      fail($sformatf("gate park %0d for an operation of kind %0d, covered %0d",
+                     p2.park && p2.wclass == WAIT_GATE, kind, covered));
+    end
+  endtask
+
   task automatic check_op(int id);
     pipe_op_t o;
     int       li;
@@ -860,7 +887,13 @@ module tb_fel_pipe_random;
       fail("request performed on an entry with bad parity");
     end
 
-    if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
+    if (parked && r_p2[id].wclass == WAIT_GATE) begin
+      if (s_rsp_valid || s_data_valid || s_ctab_open_valid || s_mshr_alloc_valid ||
+          s_mshr_merge_valid || s_wb_alloc_valid || s_tag_we || s_dma_wr_done.valid) begin
+        fail("gated operation performed");
+      end
+      check_park(o, li, s);
+    end else if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
       if (!s_rsp_valid || s_rsp.op != DRSP_ERROR || s_rsp.err != o.req.err || parked) fail("error");
     end else if ((o.kind == OPK_REQ || is_dma) && s_ctab_open_valid &&
                  s_ctab_open.type_ == TX_FULL_INVAL && !s_mshr_alloc_valid) begin
@@ -1269,6 +1302,8 @@ module tb_fel_pipe_random;
       o.req.part[0].be = 16'hFFFF;
       o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
       o.req.req_class  = req_class_t'($urandom_range(0, CLASS_N - 1));
+      // Requests take a slot of the upper half, where the gate of a set is kept per slot
+      o.slot           = wait_idx_t'($urandom_range(FLUSH_SLOTS, WAIT_N - 1));
       if (kind >= 97) o.req.err = ERR_ALIGN;
       // A quarter of the requests become DMA operations, each with a buffer slot that no other
       // operation in flight holds
@@ -1389,6 +1424,7 @@ module tb_fel_pipe_random;
     hold_set  = '0;
     kept      = '0;
     way_mask  = '1;
+    for (int k = 0; k < WAIT_N; k++) gate_on[k] = 1'b0;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
     pressure  = 1'b0;
@@ -1567,9 +1603,9 @@ module tb_fel_pipe_random;
              stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
     $display("write buffer reads announced %0d, flushes right behind a whole-line write %0d",
              stat_announce, stat_flush_behind);
-    $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d, %0s %0d",
-             stat_masked_miss, stat_one_way_miss, stat_way_park, "write-pass only",
-             stat_wpass_only);
+    $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d",
+             stat_masked_miss, stat_one_way_miss, stat_way_park);
+    $display("gate marks %0d, gated parks %0d", stat_gate_mark, stat_gate_park);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
@@ -1578,7 +1614,7 @@ module tb_fel_pipe_random;
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
         stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
         stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10 ||
-        stat_wpass_only < 2) begin
+        stat_gate_mark < 2 || stat_gate_park < 2) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
