@@ -127,6 +127,9 @@ module tb_fel_ingress;
   line_t                    dma_wr_line;
   wbuf_idx_t                dma_wr_slot;
   logic                     dma_wr_full;
+  l1_class_map_t            l1_class;
+  req_class_t               dma_rd_class;
+  req_class_t               dma_wr_class;
 
   fel_ingress dut (
       .i_clk             (clk),
@@ -136,7 +139,7 @@ module tb_fel_ingress;
       .i_dreq_valid      (dreq_valid),
       .o_dreq_ready      (dreq_ready),
       .i_dreq_flit       (dreq_flit),
-      .i_l1_class        ('0),
+      .i_l1_class        (l1_class),
       .i_clnup_valid     (clnup_valid),
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
@@ -161,8 +164,8 @@ module tb_fel_ingress;
       .i_dma_wr_line     (dma_wr_line),
       .i_dma_wr_slot     (dma_wr_slot),
       .i_dma_wr_full     (dma_wr_full),
-      .i_dma_rd_class    ('0),
-      .i_dma_wr_class    ('0),
+      .i_dma_rd_class    (dma_rd_class),
+      .i_dma_wr_class    (dma_wr_class),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -531,6 +534,7 @@ module tb_fel_ingress;
     req.line = pool_line((line_index >= 0) ? line_index : dma_line_base + rnd(dma_line_n));
     req.dma.slot = DMA_SLOT_W'(slot);
     req.dma.full = write && chance(full_percent);
+    req.req_class = class_hash(uid, 1);
     exp_req[uid] = req;
     is_maint[uid] = 1'b0;
     is_dma_op[uid] = 1'b1;
@@ -1435,6 +1439,9 @@ module tb_fel_ingress;
       if (expected_uid >= 0) begin
         alloc_uid = expected_uid;
         if (is_maint[alloc_uid]) accept_cycle[alloc_uid] = cycle;
+        if (!is_maint[alloc_uid] && !is_dma_op[alloc_uid]) begin
+          exp_req[alloc_uid].req_class = expected_class(alloc_uid);
+        end
         if (alloc_req !== exp_req[alloc_uid]) begin
           fail($sformatf("request %0d reassembled or classified wrongly", alloc_uid));
         end
@@ -1915,6 +1922,35 @@ module tb_fel_ingress;
   bit full_expected;
   int cov_full_queued;
 
+  // L1 class maps. A new map is drawn every 64 cycles, and a direct request must carry the class
+  // of its L1 in the map of the cycle after its first flit. Classes come from a hash, to leave
+  // the random stream of the stimulus alone.
+  l1_class_map_t class_maps  [$];
+  int            map_version;
+  int            map_version_at[longint];
+  longint        first_flit_cycle;
+  longint        class_cycle [int];
+  int            cov_class_change;
+
+  initial begin
+    class_maps.push_back('0);
+    map_version = 0;
+    l1_class    = '0;
+  end
+
+  function automatic req_class_t class_hash(int unsigned a, int unsigned b);
+    logic [31:0] x;
+    x = a * 32'h9E37_79B1 ^ b * 32'h85EB_CA6B;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 13);
+    return req_class_t'(x[7:0]);
+  endfunction
+
+  function automatic req_class_t expected_class(int uid);
+    return class_maps[map_version_at[class_cycle[uid]]][exp_req[uid].src];
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       full_expected = 1'b0;
@@ -1936,6 +1972,8 @@ module tb_fel_ingress;
         fail("idle while requests or cleanups are held");
       end
 
+      map_version_at[cycle] = map_version;
+
       scrub_taken = 1'b0;
       if (dma_rd_valid && dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] < 0) begin
         offer_since[dma_rd_q[0]] = cycle;
@@ -1956,12 +1994,14 @@ module tb_fel_ingress;
       // Handshakes of this cycle
       if (dreq_valid && dreq_ready) begin
         int uid;
+        if (!half_write) first_flit_cycle = cycle;
         half_write = !dreq_flit.last && !half_write;
         uid = flit_uid_q.pop_front();
         void'(flit_q.pop_front());
         if (uid >= 0) begin
           accepted.push_back(uid);
           accept_cycle[uid] = cycle;
+          class_cycle[uid]  = first_flit_cycle + 1;
         end
       end
       if (clnup_valid && clnup_ready) begin
@@ -2142,6 +2182,16 @@ module tb_fel_ingress;
       if (dma_wr_q.size() < 2 && chance(rate_dma_wr)) make_dma(1'b1, full_write_percent);
     end
 
+    // A new L1 class map now and then, in force from the next cycle
+    if (cycle % 64 == 0) begin
+      l1_class_map_t map;
+      for (int k = 0; k < L1_COUNT; k++) map[k] = class_hash(k, int'(cycle));
+      class_maps.push_back(map);
+      map_version = class_maps.size() - 1;
+      l1_class <= map;
+      cov_class_change++;
+    end
+
     // Port drivers keep valid and data until the handshake
     if (flit_q.size() > 0 && (dreq_valid || chance(port_percent))) begin
       dreq_valid <= 1'b1;
@@ -2167,6 +2217,7 @@ module tb_fel_ingress;
       dma_rd_valid <= 1'b1;
       dma_rd_line  <= exp_req[dma_rd_q[0]].line;
       dma_rd_slot  <= rbuf_idx_t'(exp_req[dma_rd_q[0]].dma.slot);
+      dma_rd_class <= exp_req[dma_rd_q[0]].req_class;
     end else begin
       dma_rd_valid <= 1'b0;
     end
@@ -2175,6 +2226,7 @@ module tb_fel_ingress;
       dma_wr_line  <= exp_req[dma_wr_q[0]].line;
       dma_wr_slot  <= wbuf_idx_t'(exp_req[dma_wr_q[0]].dma.slot);
       dma_wr_full  <= exp_req[dma_wr_q[0]].dma.full;
+      dma_wr_class <= exp_req[dma_wr_q[0]].req_class;
     end else begin
       dma_wr_valid <= 1'b0;
     end
@@ -2314,6 +2366,8 @@ module tb_fel_ingress;
     dma_wr_line      <= '0;
     dma_wr_slot      <= '0;
     dma_wr_full      <= 1'b0;
+    dma_rd_class     <= '0;
+    dma_wr_class     <= '0;
   endtask
 
   // Reset, then the array clear with i_ready low
