@@ -660,6 +660,7 @@ module fel_ingress
     dma_wr_req.line      = i_dma_wr_line;
     dma_wr_req.dma.slot  = DMA_SLOT_W'(i_dma_wr_slot);
     dma_wr_req.dma.full  = i_dma_wr_full;
+
     dma_rd_req.req_class = i_dma_rd_class;
     dma_wr_req.req_class = i_dma_wr_class;
   end
