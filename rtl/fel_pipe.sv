@@ -30,6 +30,11 @@ module fel_pipe
     input set_t                  i_hold_set,
     input set_way_t [WAIT_N-1:0] i_kept,
 
+    // Ways held for woken waiters and sets gated for read-modify-writes, by wait slot
+    input set_way_t [WAIT_N-1:0] i_held,
+    input logic     [WAIT_N-1:0] i_gate_valid,
+    input set_t     [WAIT_N-1:0] i_gate_set,
+
     // To the ingress
     output logic        o_p2_valid,
     output p2_outcome_t o_p2,
@@ -271,34 +276,40 @@ module fel_pipe
     end
   end
 
-  // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
-  assign victim_block = way_lock | kept | ~p1_mask_r;
+  // Ways held for woken waiters other than this operation
+  way_mask_t held_other;
 
-  // Ways held for a fill or kept for a flush. A way parker whose mask holds none of them waits
-  // only on write passes and transactions of resident lines, so P2 marks it to gate its set.
   always_comb begin
-    fill_lock = i_mshr_way_lock | kept;
+    held_other = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_held[k].valid && i_held[k].set == p1_set &&
+          !(p1_op_r.has_slot && p1_op_r.slot == wait_idx_t'(k))) begin
+        held_other[i_held[k].way] = 1'b1;
+      end
+    end
+  end
+
+  // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
+  assign victim_block = way_lock | kept | held_other | ~p1_mask_r;
+
+  // Ways held for a fill, kept for a flush or held for another waiter. A way parker whose mask
+  // holds none of them waits only on write passes and transactions of resident lines, so P2 marks
+  // it to gate its set.
+  always_comb begin
+    fill_lock = i_mshr_way_lock | kept | held_other;
     if (p3_valid_r && p3_r.mshr_alloc_valid && p3_set == p1_set) begin
       fill_lock[p3_r.way] = 1'b1;
     end
   end
 
-  // Gated sets, one per wait slot, registered from the P2 outcome. The owner of a gate passes it.
-  set_way_t [WAIT_N-1:0] gate_r;
-  logic     [WAIT_N-1:0] gate_match;
+  // Gates on our set. The wait buffer shows each slot's gate from the cycle after its marked
+  // park, so P2 adds the outcome of the operation directly ahead. The owner of a gate passes it.
+  logic [WAIT_N-1:0] gate_match;
 
   always_comb begin
     for (int unsigned k = 0; k < WAIT_N; k++) begin
-      gate_match[k] = gate_r[k].valid && gate_r[k].set == p1_set &&
+      gate_match[k] = i_gate_valid[k] && i_gate_set[k] == p1_set &&
           !(p1_op_r.has_slot && p1_op_r.slot == wait_idx_t'(k));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gate_r <= '0;
-    end else if (o_p2_valid) begin
-      gate_r[o_p2.slot] <= '{valid: o_p2.gate, set: line_set(p2_r.line), way: '0};
     end
   end
 
