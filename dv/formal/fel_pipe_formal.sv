@@ -24,6 +24,9 @@ module fel_pipe_formal
     input hold_t                    i_hold,
     input set_t                     i_hold_set,
     input set_way_t   [ WAIT_N-1:0] i_kept,
+    input set_way_t   [ WAIT_N-1:0] i_held,
+    input logic       [ WAIT_N-1:0] i_gate_valid,
+    input set_t       [ WAIT_N-1:0] i_gate_set,
     input logic                     i_ctab_lookup_hit,
     input ctab_idx_t                i_ctab_lookup_idx,
     input tx_type_e                 i_ctab_lookup_type,
@@ -122,6 +125,9 @@ module fel_pipe_formal
       .i_hold                 (i_hold),
       .i_hold_set             (i_hold_set),
       .i_kept                 (i_kept),
+      .i_held                 (i_held),
+      .i_gate_valid           (i_gate_valid),
+      .i_gate_set             (i_gate_set),
       .i_ctab_lookup_hit      (i_ctab_lookup_hit),
       .i_ctab_lookup_idx      (i_ctab_lookup_idx),
       .i_ctab_lookup_type     (i_ctab_lookup_type),
@@ -505,8 +511,8 @@ module fel_pipe_formal
   // Victim ways
   // ---------------------------------------------------------------------
   // A miss or install takes its way inside the mask its class had in P0, and never a way that
-  // was locked in its P1 by the tables, a write pass or a flush keep, or by a command of P3 in
-  // its P1 or P2. A P3 command locks its way when it allocates a miss, opens a transaction or
+  // was locked in its P1 by the tables, a write pass, a flush keep or a hold for another waiter,
+  // or by a command of P3 in its P1 or P2. A P3 command locks its way when it allocates a miss, opens a transaction or
   // rewrites a present line in place. Every allocation is counted with its class.
   way_mask_t  mask_p1_r;
   way_mask_t  mask_p2_r;
@@ -546,6 +552,10 @@ module fel_pipe_formal
     for (int unsigned k = 0; k < WAIT_N; k++) begin
       if (i_kept[k].valid && i_kept[k].set == line_set(line_in_r[0])) begin
         locked_p1[i_kept[k].way] = 1'b1;
+      end
+      if (i_held[k].valid && i_held[k].set == line_set(line_in_r[0]) &&
+          !(slotted_r[0] && slotted_slot_r[0] == wait_idx_t'(k))) begin
+        locked_p1[i_held[k].way] = 1'b1;
       end
     end
     locked_p2 = locked_p2_r | p3_locks(line_set(line_in_r[1]));

@@ -22,6 +22,9 @@ module tb_fel_pipe_random;
   hold_t                     hold;
   set_t                      hold_set;
   set_way_t   [ WAIT_N-1:0] kept;
+  set_way_t   [ WAIT_N-1:0] held;
+  logic       [ WAIT_N-1:0] gate_valid;
+  set_t       [ WAIT_N-1:0] gate_set_in;
   logic                      op_valid;
   pipe_op_t                  op;
   logic                      p2_valid;
@@ -98,6 +101,9 @@ module tb_fel_pipe_random;
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
       .i_kept                 (kept),
+      .i_held                 (held),
+      .i_gate_valid           (gate_valid),
+      .i_gate_set             (gate_set_in),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -343,23 +349,38 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
-  function automatic int free_ways(int s, way_mask_t mask);
+  // Ways held for woken waiters of the upper slots, and since when
+  int held_since[WAIT_N];
+
+  function automatic bit way_held(int s, int w, int slot, int since);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && int'(held[k].set) == s + FIRST_SET && int'(held[k].way) == w &&
+          k != slot && held_since[k] <= since) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int free_ways(int s, way_mask_t mask, int slot);
     int n;
     n = 0;
     for (int w = 0; w < WAYS; w++) begin
-      if (mask[w] && !way_locked(s, w) && !way_kept(s, w, cycle)) n++;
+      if (mask[w] && !way_locked(s, w) && !way_kept(s, w, cycle) && !way_held(s, w, slot, cycle))
+        n++;
     end
     return n;
   endfunction
 
-  // A way held by a fill reservation or a keep since before the lookup of an operation now in P3
-  function automatic bit way_held_long(int s, int w);
+  // A way held by a fill reservation, a keep or another waiter since before the lookup of an
+  // operation now in P3
+  function automatic bit way_held_long(int s, int w, int slot);
     for (int k = 0; k < MSHR_N; k++) begin
       if (e_valid[k] && e_li[k] / TAG_N == s && e_way[k] == w && cycle - e_since[k] > SLACK) begin
         return 1'b1;
       end
     end
-    return way_kept(s, w, cycle - SLACK);
+    return way_kept(s, w, cycle - SLACK) || way_held(s, w, slot, cycle - SLACK);
   endfunction
 
   function automatic int count_free(bit used[], int n);
@@ -594,6 +615,9 @@ module tb_fel_pipe_random;
     if (op_mask[done_id] != '1) stat_masked_miss++;
     if ($countones(op_mask[done_id]) == 1) stat_one_way_miss++;
     if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
+    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - SLACK)) begin
+      fail($sformatf("victim way %0d is held for another waiter", v));
+    end
     for (int w = 0; w < WAYS; w++) begin
       if (w != v && way_kept(s, w, cycle - SLACK) && !way_locked(s, w)) begin
         stat_kept_skip++;
@@ -729,9 +753,11 @@ module tb_fel_pipe_random;
         if (r_p2[done_id].line != line_of(li)) fail("line wait keyed by another line");
       end
       WAIT_WAY: begin
-        bit held;
-        held = r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET && !o.holder.way;
-        if (!held && free_ways(s, op_mask[done_id]) > 1 && cycle - set_release[s] > SLACK)
+        bit hold_blocked;
+        hold_blocked = r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
+            !o.holder.way;
+        if (!hold_blocked && free_ways(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1) > 1 &&
+            cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
         if (o.kind != OPK_FLUSH) stat_way_park++;
         if (r_p2[done_id].mask_used != op_mask[done_id] && o.kind != OPK_FLUSH) begin
@@ -739,9 +765,9 @@ module tb_fel_pipe_random;
         end
         if (r_p2[done_id].gate) begin
           stat_gate_mark++;
-          if (held || o.kind == OPK_FLUSH) fail("gate mark of a flush or beside a hold");
+          if (hold_blocked || o.kind == OPK_FLUSH) fail("gate mark of a flush or beside a hold");
           for (int w = 0; w < WAYS; w++) begin
-            if (op_mask[done_id][w] && way_held_long(s, w)) begin
+            if (op_mask[done_id][w] && way_held_long(s, w, int'(o.slot))) begin
               fail($sformatf("gate mark while way %0d is held for a fill or a flush", w));
             end
           end
@@ -1355,6 +1381,32 @@ module tb_fel_pipe_random;
     end
   end
 
+  // A few ways are held for waiters of the upper slots now and then, at most one per slot
+  always @(negedge i_clk) begin
+    if (i_rst_n && ready && $urandom_range(0, 99) < 3) begin
+      int k;
+      k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
+      if (held[k].valid) begin
+        held[k].valid = 1'b0;
+        set_release[int'(held[k].set) - FIRST_SET] = cycle;
+      end else begin
+        held[k].valid = 1'b1;
+        held[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
+        held[k].way   = way_t'($urandom_range(0, WAYS - 1));
+        held_since[k] = cycle;
+      end
+    end
+  end
+
+  // The wait buffer shows each slot's gate from the cycle after its outcome
+  always @(posedge i_clk) begin
+    #2;
+    for (int k = 0; k < WAIT_N; k++) begin
+      gate_valid[k]  = gate_on[k];
+      gate_set_in[k] = gate_set[k];
+    end
+  end
+
   `include "tb_pipe_dir_flip.svh"
 
   // Flip the low count bit of a present line's directory entry in the array model
@@ -1424,6 +1476,8 @@ module tb_fel_pipe_random;
     hold_set  = '0;
     kept      = '0;
     way_mask  = '1;
+    held      = '0;
+    for (int k = 0; k < WAIT_N; k++) held_since[k] = 0;
     for (int k = 0; k < WAIT_N; k++) gate_on[k] = 1'b0;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
