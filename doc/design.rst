@@ -1556,70 +1556,75 @@ Waiting for a way
 -----------------
 
 A miss that finds no eligible way in its mask parks in the way class keyed
-by its set, as before, and its P2 outcome carries the mask it chose with.
-The wait buffer reads a waiter's mask from the current WAY_MASK of the class
-in its slot. If the mask in the outcome differs from the current one when
-the park is recorded, the waiter is woken at once, because it chose with a
-mask that a write has since replaced. That covers every operation that was
-in P0 to P2 at a WAY_MASK write, with no window to count.
+by its set, as before, and its P2 outcome carries the mask it chose with
+(``p2_outcome_t.mask_used``). The wait buffer reads a waiter's mask from the
+current WAY_MASK of the class in its slot. If the mask in the outcome
+differs from the current one when the park is recorded, the waiter is woken
+at once, because it chose with a mask that a write has since replaced.
 
-Every way event now carries the way it frees, and a way counts as released
-when its last lock ends. The sources are a coherence table entry that
-retires (any transaction of the line in the way, the victim invalidation of
-a miss included), a miss tracker entry that frees (the fill, also one that
-ends in an AXI error), the end of a write pass, a flush operation that stops
-keeping its way, and a hold passed on. The rules are these.
+Every way event carries the way it frees, and a way counts as released when
+its last lock ends. The sources are a coherence table entry that retires
+(any transaction of the line in the way, the victim invalidation of a miss
+included), a miss tracker entry that frees (the fill, also one that ends in
+an AXI error), the end of a write pass, a flush operation that stops keeping
+its way, and a hold passed on. The rules are these.
 
 * A released way wakes the oldest waiter of its set whose mask holds the
-  way and that is not already woken, and the way is held for that waiter
-  until its replay passes P2. Each way has its own hold owner, so two ways
-  released in one cycle go to two waiters. Waking the oldest waiter of the
-  set regardless of its mask would hold the way for a waiter that cannot
-  take it, while a younger waiter that can sleeps.
-* Every hand-off of a held way follows the same rule. If the woken waiter
-  takes another way, hits, or parks again, the held way passes to the oldest
-  other waiter of the set whose mask holds it. If there is none, the way is
-  released. A hold is never dropped without either.
+  way and that holds no way yet, and the way is held for that waiter. Each
+  way has its own hold owner, so two ways released in one cycle go to two
+  waiters. Waking the oldest waiter of the set regardless of its mask would
+  hold the way for a waiter that cannot take it, while a younger waiter
+  that can sleeps.
+* The owner keeps the hold while it parks again for a miss tracker entry,
+  a write-back line, a coherence table entry or the FULL_INVAL slot, since
+  those free without any help from the set. Otherwise a holder could lose
+  the way while it waits for an entry and the entry while it waits for the
+  way, for ever.
+* Any other P2 outcome of the owner's replay that does not take the held
+  way (it took another way, hit, merged, was answered with an error, or
+  parked in the way or line class) passes the hold to the oldest other
+  waiter of the set whose mask holds the way and that holds no way yet. If
+  there is none, the way is released. A hold is never dropped without
+  either.
 * A way event between a parker's P1 and the cycle its park is recorded is
   matched against the parker's mask, as the wait buffer already does for
-  parkers of every class, so a release in that window wakes it.
+  parkers of every class, so a release in that window wakes it. The
+  ``way_mask_write`` pulse counts as an event on every way for this check.
 * A WAY_MASK write cancels every way hold and wakes every waiter in the way
   class, because the new mask may hold ways that are already free and will
   never be released again. The flush keeps are not touched.
 
-Gating a set
-------------
+Write passes and transactions of resident lines
+-----------------------------------------------
 
 Write passes and the transactions of resident lines lock a way without
 choosing it as a victim, so a hold cannot keep them out. With a small mask a
 stream of them (AMOs from several L1s to a counter, one every six cycles)
-could lock the class's ways for ever. P2 therefore marks a way park whose
-mask ways are all locked and none of them by a fill, a flush keep or a hold
-for another waiter (``p2_outcome_t.gate``). From that park until the
-waiter's replay has passed P2, the set is gated. A WR, SC, CAS, AMO, DMA
-write or scrub of the gated set that reaches P2 parks in a new wait class,
-``WAIT_GATE``, keyed by its set, instead of being performed, and the gate's
-end wakes every such waiter of the set, oldest first. A parked write is a
-waiter of its line like any other, so later requests to its line park behind
-it and the order of each line is kept. Reads and other sets pass, so there
-is no head-of-line stall at the ingress.
+could lock the class's ways again before every replay of the waiter. We
+reuse the rule of the woken flush operation. When the oldest woken waiter is
+a way waiter or the owner of a way hold, the ingress keeps it at P0 until
+every read-modify-write of its set issued before it has left the data unit,
+and meanwhile the new-request port issues no read-modify-write. That is at
+most nine cycles (``RMW_WAVE_GAP`` + ``BEATS`` + 1), and younger replays
+wait behind the oldest woken waiter anyway. In P1 the waiter then sees no
+write pass in its set.
 
-The gate is registered from the P2 outcome, so the operation directly behind
-the gated waiter sees it in its own P2 a cycle later. Once the gate is on no
-new lock of a resident line starts in the set, the running write passes end
-within 9 cycles and the transactions when their L1 answers arrive, and the
-released way goes to the gated waiter or to an older waiter of the set. In
-the second case the gated waiter parks again, marked or not, when its replay
-finds the way taken, and the gate follows the mark. The cost falls only on
-the writes of the gated set, which wait at most as long as the gated miss.
+A transaction on the line in a held way is opened only by a write to that
+line that performs before the waiter. New writes are stopped while it waits
+at P0, and a write that waits for the line's previous transaction is a line
+waiter, woken by the same completion that releases the way. If it is older
+than the way waiter it replays first and may lock the way again, and if it
+is younger it replays after the waiter has taken the way. So the waiter is
+delayed at most once per older waiter of that line.
 
 Example: class A has way 0 only, and way 0 of set 5 holds a counter that
 L1s of every class update with AMOs. A class-A read misses on another line
-of set 5 while an AMO's write pass is in flight. It parks marked, and the
-next AMOs to set 5 park in the gate class at their P2. The write pass ends
-and releases way 0 to the waiter, and its replay evicts the counter line.
-The gate ends, the parked AMOs replay in order, miss on the counter line and
-fetch it again into a way of their own class's mask.
+of set 5 while an AMO's write pass is in flight, and parks. The write pass
+ends and releases way 0 to the read, which becomes the oldest woken waiter.
+The ingress keeps it at P0 while the AMOs already in the pipeline drain and
+stops new ones, so in P1 the read finds way 0 free and evicts the counter
+line. The next AMOs miss on the counter line and fetch it again, into a way
+of their own class's mask.
 
 Error handling
 ==============

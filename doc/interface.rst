@@ -1695,26 +1695,29 @@ an open coherence transaction (an UPDATE or an invalidation, including the
 victim invalidation of a miss), and while a write pass to it is in flight (a
 WR, SC, CAS, AMO, partial DMA write or scrub of its line, for up to 9 cycles
 after the operation enters the pipeline). A miss whose mask has no way that
-is free waits, as in the case of every way of a set locked. A way is released
-by any event that ends its last lock: a fill that completes, a coherence
-transaction of its line that completes, a write pass that ends, and a flush
-operation that stops keeping it. A WAY_MASK write also counts as a release
-of every way. The released way is held for the oldest waiting miss of the
-set whose mask holds it, until that miss has taken a way, and no other miss
-can take it meanwhile. If that miss takes another way, or waits again, the
-held way passes to the next such waiter, or is released when there is none.
+is free waits, as in the case of every way of a set locked. A way is
+released by any event that ends its last lock: a fill that completes, a
+coherence transaction of its line that completes, a write pass that ends,
+and a flush operation that stops keeping it. The released way is held for
+the oldest waiting miss of the set whose mask holds it, and no other miss
+can take it meanwhile. The miss keeps the held way while it also waits for a
+miss tracker entry, a write-back line, a coherence table entry or the
+FULL_INVAL slot, and takes it when it has them. If it no longer needs the
+way (it now hits, merges or takes another way), the way passes to the next
+such waiter, or is released when there is none. A WAY_MASK write cancels
+every held way and makes every waiting miss choose again with the new mask.
 So no miss waits while a way of its mask is free and not held.
 
-A miss can wait for ways that are locked only by operations on the lines
-they hold: write passes and coherence transactions of resident lines, for
-example a stream of AMOs from several L1s to a counter in the only way of a
-class. Such locks can follow each other without end. So while a miss waits
-for ways of its mask that are all locked in this way, the set is gated:
-every WR, SC, CAS, AMO, DMA write and scrub of a line of that set that
-reaches the pipeline waits in the slice until the gated miss has taken its
-way, and is then performed in its order. Requests behind a gated write to
-its line wait behind it. Reads and requests to other sets are not held, so
-the gate costs nothing to them.
+Write passes and the transactions of resident lines lock a way without
+choosing it as a victim, so a held way can still be locked by them, for
+example by a stream of AMOs from several L1s to a counter in the only way of
+a class. So a miss that holds a way, or that was woken for one, enters the
+pipeline only once the write passes of its set that began before it have
+ended, and while it waits for them, which takes at most 9 cycles, no new WR,
+SC, CAS, AMO, partial DMA write or scrub enters the pipeline. This is the
+rule that a waiting flush operation already follows. Transactions of the
+line in a held way are opened only by requests to that line older than the
+waiting miss, so they delay it a bounded number of times.
 
 CLASS_MISS_COUNT of a class counts the operations of the class that took a
 victim way (an invalid one included), once each, when the way is taken. A
@@ -1740,8 +1743,10 @@ Register writes under traffic
      - A request accepted more than 4 cycles after the APB write has
        completed chooses its victim with the new mask. A request accepted
        earlier, and a miss waiting for a way at the write, may choose with
-       either mask, and one that finds no free way in the mask it used waits
-       again only if the new mask has no free way either.
+       either mask. A miss that chose with the old mask and found no free
+       way chooses again with the new one. A WAY_MASK write holds no way for
+       anyone, so a woken miss can find its new ways taken by a younger miss
+       and wait again.
    * - WAY_MASK written to remove ways that hold a class's lines
      - The lines stay where they are and keep being hit. They leave only
        when a class whose mask holds their way evicts them, or by a flush.
@@ -1758,6 +1763,12 @@ Register writes under traffic
    * - A flush under partitioned traffic
      - Flush operations name their way and ignore classes and masks.
        A WAY_MASK write does not change what a flush operation waits for.
+   * - A write to a set in which a miss waits for a way
+     - When the miss is woken, every WR, SC, CAS, AMO, partial DMA write and
+       scrub, of any set, can be held for up to 9 cycles before it enters
+       the pipeline, and requests queued behind it wait with it. The hit
+       latency figure does not cover a direct read accepted behind such a
+       write.
 
 Sizing the masks
 ----------------
