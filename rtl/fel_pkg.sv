@@ -394,8 +394,7 @@ package fel_pkg;
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
     WAIT_WAY  = 3'd4,
-    WAIT_FULL = 3'd5,
-    WAIT_GATE = 3'd6
+    WAIT_FULL = 3'd5
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
@@ -450,7 +449,6 @@ package fel_pkg;
     line_t       line;
     hold_t       hold_unused;
     way_mask_t   mask_used;
-    logic        gate;
   } p2_outcome_t;
 
   // ---------------------------------------------------------------------
