@@ -529,8 +529,6 @@ module fel_l2
       .i_hold_set             (hold_set),
       .i_kept                 (kept),
       .i_held                 ('0),
-      .i_gate_valid           ('0),
-      .i_gate_set             ('0),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),

@@ -30,10 +30,8 @@ module fel_pipe
     input set_t                  i_hold_set,
     input set_way_t [WAIT_N-1:0] i_kept,
 
-    // Ways held for woken waiters and sets gated for read-modify-writes, by wait slot
+    // Ways held for woken waiters, by wait slot
     input set_way_t [WAIT_N-1:0] i_held,
-    input logic     [WAIT_N-1:0] i_gate_valid,
-    input set_t     [WAIT_N-1:0] i_gate_set,
 
     // To the ingress
     output logic        o_p2_valid,
@@ -157,7 +155,6 @@ module fel_pipe
   plru_row_t  touched_row;
 
   way_mask_t  way_lock;
-  way_mask_t  fill_lock;
   way_mask_t  kept;
   way_mask_t  victim_block;
   logic       lookup_mshr_hit;
@@ -292,27 +289,6 @@ module fel_pipe
   // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
   assign victim_block = way_lock | kept | held_other | ~p1_mask_r;
 
-  // Ways held for a fill, kept for a flush or held for another waiter. A way parker whose mask
-  // holds none of them waits only on write passes and transactions of resident lines, so P2 marks
-  // it to gate its set.
-  always_comb begin
-    fill_lock = i_mshr_way_lock | kept | held_other;
-    if (p3_valid_r && p3_r.mshr_alloc_valid && p3_set == p1_set) begin
-      fill_lock[p3_r.way] = 1'b1;
-    end
-  end
-
-  // Gates on our set. The wait buffer shows each slot's gate from the cycle after its marked
-  // park, so P2 adds the outcome of the operation directly ahead. The owner of a gate passes it.
-  logic [WAIT_N-1:0] gate_match;
-
-  always_comb begin
-    for (int unsigned k = 0; k < WAIT_N; k++) begin
-      gate_match[k] = i_gate_valid[k] && i_gate_set[k] == p1_set &&
-          !(p1_op_r.has_slot && p1_op_r.slot == wait_idx_t'(k));
-    end
-  end
-
   // Directory of a fill with every reader registered
   always_comb begin
     int unsigned readers;
@@ -406,8 +382,6 @@ module fel_pipe
     p2_nxt.full_busy      = full_busy;
     p2_nxt.rsv_live       = lookup_rsv_live;
     p2_nxt.class_mask     = p1_mask_r;
-    p2_nxt.mask_filling   = |(p1_mask_r & fill_lock);
-    p2_nxt.gate_match     = gate_match;
   end
 
   always_ff @(posedge i_clk) begin

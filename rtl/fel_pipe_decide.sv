@@ -105,11 +105,6 @@ module fel_pipe_decide
   logic                     first_kept;
   way_view_t                first_view;
   way_view_t                victim;
-  logic                     ahead_fills_mask;
-  logic                     gate_mark;
-  logic        [WAIT_N-1:0] gate_live;
-  logic                     gated;
-  logic                     gate_kind;
   logic                     way_blocked;
   logic                     victim_ok;
   logic                     victim_dirty;
@@ -337,27 +332,6 @@ module fel_pipe_decide
       flush_class = WAIT_CTAB;
     end
   end
-
-  // Gates on our set: those seen in P1, less the one whose owner passed P2 just ahead of us, plus
-  // the one it set then. A write, atomic, DMA write or scrub of a gated set waits for the gated
-  // miss, because each would lock a way of the set again.
-  always_comb begin
-    gate_live = i_op.gate_match;
-    if (i_ahead.valid && i_ahead.has_slot) begin
-      gate_live[i_ahead.slot] = i_ahead.gate_mark && i_op.same_set &&
-          !(op.has_slot && op.slot == i_ahead.slot);
-    end
-  end
-
-  assign gated = |gate_live;
-  assign gate_kind = (is_req && !is_err && req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
-      is_dma_wr || is_scrub;
-
-  // A miss held only by write passes and transactions of resident lines marks its set for the
-  // gate: no way of its mask is held for a fill (by the miss ahead either) or kept for a flush,
-  // and no hold is kept for another waiter
-  assign ahead_fills_mask = i_op.same_set && i_ahead.valid && i_ahead.mshr_alloc_valid &&
-      i_op.class_mask[i_ahead.way];
 
   // PLRU touch on hits and fills
   assign plru_base = (i_op.same_set && i_ahead.valid && i_ahead.plru_we) ? i_ahead.plru : i_op.plru;
@@ -740,30 +714,12 @@ module fel_pipe_decide
         o_p3        = open_full(o_p3, i_op.line, line_view.way, 1'b0);
       end
     end
-
-    // Gated set
-    if (gated && gate_kind) begin
-      o_p3       = '0;
-      o_p3.valid = i_op.valid;
-      o_p3.kind  = op.kind;
-      o_p3.line  = i_op.line;
-      used       = '0;
-      park       = 1'b1;
-      wclass     = WAIT_GATE;
-    end
-
-    o_p3.has_slot = op.has_slot;
-    o_p3.slot = op.slot;
-    o_p3.gate_mark = park && wclass == WAIT_WAY && !is_flush && !way_blocked &&
-        !i_op.mask_filling && !ahead_fills_mask;
   end
 
   // Outcome for the ingress
   assign o_want_park = park;
   assign o_p2_valid = i_op.valid && op.has_slot;
   assign o_rsp_return = i_op.valid && (op.kind == OPK_REQ || op.kind == OPK_FILL) && !o_p3.rsp_valid;
-
-  assign gate_mark = o_p3.gate_mark;
 
   always_comb begin
     o_p2             = '0;
@@ -773,7 +729,6 @@ module fel_pipe_decide
     o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
     o_p2.hold_unused = op.holder & ~used;
     o_p2.mask_used   = i_op.class_mask;
-    o_p2.gate        = gate_mark;
   end
 
 endmodule

@@ -58,8 +58,6 @@ package fel_pipe_pkg;
     logic       full_busy;
     logic       rsv_live;
     way_mask_t  class_mask;
-    logic       mask_filling;
-    logic [WAIT_N-1:0] gate_match;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -105,9 +103,6 @@ package fel_pipe_pkg;
     line_t       rsv_clear_line;
     dma_wr_done_t dma_wr_done;
     req_class_t  req_class;
-    logic        has_slot;
-    wait_idx_t   slot;
-    logic        gate_mark;
   } p3_state_t;
 
   // Lowest free entry, and whether a second one is free

@@ -1296,7 +1296,7 @@ module fel_l2_formal
   end
 
   assign pipe_outcome_legal = !u_l2.u_ingress.i_p2_valid ||
-      (u_l2.u_ingress.i_p2.wclass <= WAIT_GATE &&
+      (u_l2.u_ingress.i_p2.wclass <= WAIT_FULL &&
        (u_l2.u_ingress.i_p2.hold_unused & ~pipe_holder_in_r[1]) == '0 &&
        (!pipe_by_way_in_r[1] ||
         line_set(

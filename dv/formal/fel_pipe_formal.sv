@@ -25,8 +25,6 @@ module fel_pipe_formal
     input set_t                     i_hold_set,
     input set_way_t   [ WAIT_N-1:0] i_kept,
     input set_way_t   [ WAIT_N-1:0] i_held,
-    input logic       [ WAIT_N-1:0] i_gate_valid,
-    input set_t       [ WAIT_N-1:0] i_gate_set,
     input logic                     i_ctab_lookup_hit,
     input ctab_idx_t                i_ctab_lookup_idx,
     input tx_type_e                 i_ctab_lookup_type,
@@ -126,8 +124,6 @@ module fel_pipe_formal
       .i_hold_set             (i_hold_set),
       .i_kept                 (i_kept),
       .i_held                 (i_held),
-      .i_gate_valid           (i_gate_valid),
-      .i_gate_set             (i_gate_set),
       .i_ctab_lookup_hit      (i_ctab_lookup_hit),
       .i_ctab_lookup_idx      (i_ctab_lookup_idx),
       .i_ctab_lookup_type     (i_ctab_lookup_type),
@@ -288,7 +284,7 @@ module fel_pipe_formal
   // A P2 outcome has a known class, reports unused only holds its operation entered P0 with, and
   // a set-and-way operation parks keyed to a line of its own set
   assign outcome_legal = !p2_valid ||
-      (p2.wclass <= WAIT_GATE && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
+      (p2.wclass <= WAIT_FULL && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
        (!by_way_in_r[1] || line_set(
       p2.line
   ) == line_set(

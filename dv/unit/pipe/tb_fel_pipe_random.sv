@@ -23,8 +23,6 @@ module tb_fel_pipe_random;
   set_t                      hold_set;
   set_way_t   [ WAIT_N-1:0] kept;
   set_way_t   [ WAIT_N-1:0] held;
-  logic       [ WAIT_N-1:0] gate_valid;
-  set_t       [ WAIT_N-1:0] gate_set_in;
   logic                      op_valid;
   pipe_op_t                  op;
   logic                      p2_valid;
@@ -102,8 +100,6 @@ module tb_fel_pipe_random;
       .i_hold_set             (hold_set),
       .i_kept                 (kept),
       .i_held                 (held),
-      .i_gate_valid           (gate_valid),
-      .i_gate_set             (gate_set_in),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -237,7 +233,6 @@ module tb_fel_pipe_random;
   bit          e_closed     [MSHR_N];
   int          e_closed_at  [MSHR_N];
   bit          e_sent       [MSHR_N];
-  int          e_since      [MSHR_N];
 
   bit          c_valid      [CTAB_N];
   int          c_li         [CTAB_N];
@@ -372,17 +367,6 @@ module tb_fel_pipe_random;
     return n;
   endfunction
 
-  // A way held by a fill reservation, a keep or another waiter since before the lookup of an
-  // operation now in P3
-  function automatic bit way_held_long(int s, int w, int slot);
-    for (int k = 0; k < MSHR_N; k++) begin
-      if (e_valid[k] && e_li[k] / TAG_N == s && e_way[k] == w && cycle - e_since[k] > SLACK) begin
-        return 1'b1;
-      end
-    end
-    return way_kept(s, w, cycle - SLACK) || way_held(s, w, slot, cycle - SLACK);
-  endfunction
-
   function automatic int count_free(bit used[], int n);
     int f;
     f = 0;
@@ -477,11 +461,6 @@ module tb_fel_pipe_random;
   int          stat_masked_miss;
   int          stat_one_way_miss;
   int          stat_way_park;
-  int          stat_gate_mark;
-  int          stat_gate_park;
-  // Gated sets as the P2 outcomes set them, one per wait slot
-  bit          gate_on             [WAIT_N];
-  set_t        gate_set            [WAIT_N];
   int          flush_next_s;
   int          flush_next_w;
   int          flush_next_at;
@@ -547,13 +526,6 @@ module tb_fel_pipe_random;
       r_hold_set[id_p2]   = hold_set;
       r_p2[id_p2]         = p2;
       r_rsp_return[id_p2] = rsp_return;
-      if (p2_valid && !p2.park && p2.gate) fail("gate mark without a park");
-      check_gate(ops[id_p2]);
-      if (p2_valid) begin
-        gate_on[p2.slot]  = p2.gate;
-        gate_set[p2.slot] = line_set(ops[id_p2].kind == OPK_FILL ? ops[id_p2].fill.line :
-                                     ops[id_p2].req.line);
-      end
     end
     done_id             = id_p3;
     s_ctab_open_valid   = ctab_open_valid;
@@ -678,7 +650,6 @@ module tb_fel_pipe_random;
     e_ready_at[s_mshr_alloc_idx] = cycle + 20 + $urandom_range(0, pressure ? 600 : 60);
     e_closed[s_mshr_alloc_idx]   = 1'b0;
     e_sent[s_mshr_alloc_idx]     = 1'b0;
-    e_since[s_mshr_alloc_idx]    = cycle;
   endtask
 
   function automatic bit s_mshr_free_ok(int idx);
@@ -763,15 +734,6 @@ module tb_fel_pipe_random;
         if (r_p2[done_id].mask_used != op_mask[done_id] && o.kind != OPK_FLUSH) begin
           fail("way wait with another mask than its class had at P0");
         end
-        if (r_p2[done_id].gate) begin
-          stat_gate_mark++;
-          if (hold_blocked || o.kind == OPK_FLUSH) fail("gate mark of a flush or beside a hold");
-          for (int w = 0; w < WAYS; w++) begin
-            if (op_mask[done_id][w] && way_held_long(s, w, int'(o.slot))) begin
-              fail($sformatf("gate mark while way %0d is held for a fill or a flush", w));
-            end
-          end
-        end
       end
       WAIT_MSHR: begin
         if (count_free(e_valid, MSHR_N) > 1 && cycle - mshr_release > SLACK)
@@ -797,12 +759,8 @@ module tb_fel_pipe_random;
           fail("FULL_INVAL wait with none open or held");
         end
       end
-      WAIT_GATE: stat_gate_park++;
       default: fail("unknown wait class");
     endcase
-    if (r_p2[done_id].gate && r_p2[done_id].wclass != WAIT_WAY) begin
-      fail("gate mark outside the way class");
-    end
     replay_op.push_back(o);
     replay_at.push_back(cycle + $urandom_range(3, 40));
   endtask
@@ -858,27 +816,6 @@ module tb_fel_pipe_random;
     end
   endtask
 
-  // A write, atomic, DMA write or scrub parks in the gate class exactly when another slot's gate
-  // covers its set, and nothing else parks there
-  task automatic check_gate(pipe_op_t o);
-    bit kind;
-    bit covered;
-    if (!p2_valid) return;
-    kind = (o.kind == OPK_REQ && o.req.err == ERR_NONE &&
-            o.req.op inside {DREQ_WR, DREQ_SC, DREQ_CAS, DREQ_AMO}) ||
-        o.kind == OPK_DMA_WR || o.kind == OPK_SCRUB;
-    covered = 1'b0;
-    for (int k = 0; k < WAIT_N; k++) begin
-      if (gate_on[k] && gate_set[k] == line_set(o.req.line) && wait_idx_t'(k) != p2.slot) begin
-        covered = 1'b1;
-      end
-    end
-    if ((p2.park && p2.wclass == WAIT_GATE) != (kind && covered)) begin
-      fail($sformatf("gate park %0d for an operation of kind %0d, covered %0d",
-                     p2.park && p2.wclass == WAIT_GATE, kind, covered));
-    end
-  endtask
-
   task automatic check_op(int id);
     pipe_op_t o;
     int       li;
@@ -913,13 +850,7 @@ module tb_fel_pipe_random;
       fail("request performed on an entry with bad parity");
     end
 
-    if (parked && r_p2[id].wclass == WAIT_GATE) begin
-      if (s_rsp_valid || s_data_valid || s_ctab_open_valid || s_mshr_alloc_valid ||
-          s_mshr_merge_valid || s_wb_alloc_valid || s_tag_we || s_dma_wr_done.valid) begin
-        fail("gated operation performed");
-      end
-      check_park(o, li, s);
-    end else if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
+    if (o.kind == OPK_REQ && o.req.err != ERR_NONE) begin
       if (!s_rsp_valid || s_rsp.op != DRSP_ERROR || s_rsp.err != o.req.err || parked) fail("error");
     end else if ((o.kind == OPK_REQ || is_dma) && s_ctab_open_valid &&
                  s_ctab_open.type_ == TX_FULL_INVAL && !s_mshr_alloc_valid) begin
@@ -1328,7 +1259,7 @@ module tb_fel_pipe_random;
       o.req.part[0].be = 16'hFFFF;
       o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
       o.req.req_class  = req_class_t'($urandom_range(0, CLASS_N - 1));
-      // Requests take a slot of the upper half, where the gate of a set is kept per slot
+      // Requests take a slot of the upper half, where ways are held per slot
       o.slot           = wait_idx_t'($urandom_range(FLUSH_SLOTS, WAIT_N - 1));
       if (kind >= 97) o.req.err = ERR_ALIGN;
       // A quarter of the requests become DMA operations, each with a buffer slot that no other
@@ -1395,15 +1326,6 @@ module tb_fel_pipe_random;
         held[k].way   = way_t'($urandom_range(0, WAYS - 1));
         held_since[k] = cycle;
       end
-    end
-  end
-
-  // The wait buffer shows each slot's gate from the cycle after its outcome
-  always @(posedge i_clk) begin
-    #2;
-    for (int k = 0; k < WAIT_N; k++) begin
-      gate_valid[k]  = gate_on[k];
-      gate_set_in[k] = gate_set[k];
     end
   end
 
@@ -1478,7 +1400,6 @@ module tb_fel_pipe_random;
     way_mask  = '1;
     held      = '0;
     for (int k = 0; k < WAIT_N; k++) held_since[k] = 0;
-    for (int k = 0; k < WAIT_N; k++) gate_on[k] = 1'b0;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
     pressure  = 1'b0;
@@ -1659,7 +1580,6 @@ module tb_fel_pipe_random;
              stat_announce, stat_flush_behind);
     $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d",
              stat_masked_miss, stat_one_way_miss, stat_way_park);
-    $display("gate marks %0d, gated parks %0d", stat_gate_mark, stat_gate_park);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
@@ -1667,8 +1587,7 @@ module tb_fel_pipe_random;
         stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
         stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
-        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10 ||
-        stat_gate_mark < 2 || stat_gate_park < 2) begin
+        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
