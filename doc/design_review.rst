@@ -19,9 +19,10 @@ documents by a reviewer who had only the requirements and those two
 documents. Rows 56 to 59 come from a second review of that text, rows 60
 and 61 from building and testing the DMA units, and rows 62 to 65 from a
 review of the text as the unit designers changed it. Rows 66 to 70 come
-from the review of the plan for way partitioning, and rows 71 to 81 from a
+from the review of the plan for way partitioning, rows 71 to 81 from a
 review of its interface and design text by a reviewer who had only the
-requirements and that text.
+requirements and that text, and rows 82 to 88 from a second such review of
+the text as changed after the first.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
@@ -687,8 +688,9 @@ the state of the runs they name.
        locked, so the class's miss to another line of the set is never
        woken.
      - high
-     - The end of a write pass is a way release, and a set whose waiter is
-       blocked only by locks of resident lines is gated (row 69).
+     - The end of a write pass is a way release, and the oldest woken way
+       waiter waits at P0 for its set's write passes while no new
+       read-modify-write issues, as a woken flush operation does.
      - test_partition_w2_amo_stream
    * - 68
      - A miss in P0 at a WAY_MASK write chooses with the old mask (way 0,
@@ -728,9 +730,10 @@ the state of the runs they name.
        line and opens an UPDATE, before the holder replays. With writers
        taking turns the holder never gets the way.
      - high
-     - Transactions of resident lines count like write passes for the set
-       gate, which parks every write, SC, CAS, AMO, DMA write and scrub of
-       the set at P2 until the gated miss has taken its way.
+     - New writes are stopped while the woken waiter waits at P0, and a
+       write waiting on the line's transaction is woken by the completion
+       that releases the way, so only writes older than the waiter can
+       re-lock it. The interface states it.
      - test_partition_update_stream
    * - 73
      - A miss in P0 two cycles before a mask write parks in the write's
@@ -740,25 +743,26 @@ the state of the runs they name.
        with the current one.
      - test_partition_w3_mask_write_in_flight
    * - 74
-     - A gate at P0 either let a RD overtake a held WR from the same L1 to
-       one line, or stalled every request behind the held write at the
-       head of the request queue.
+     - A gate at P0 from a waiter's park until its replay either let a RD
+       overtake a held WR from the same L1 to one line, or stalled every
+       request behind the held write for as long as the waiter waited.
      - high
-     - Gated operations park at P2 in their own wait class, so later
-       requests to their line park behind them and other traffic passes.
+     - No gate from the park. Writes are stopped only while the woken
+       waiter waits at P0 for its set's write passes, at most nine cycles,
+       and requests queued behind a stopped write wait with it in order.
      - test_partition_gate_order
    * - 75
      - A gate that lasts until the gated miss passes P2 holds the set's
        writes for a whole fill when an older waiter takes the released way.
      - medium
-     - Accepted. The gate costs only the writes of the gated set, which
-       wait at most as long as the gated miss, and the interface says so.
+     - As row 74, the stop lasts at most nine cycles per woken waiter.
      - test_partition_w2_amo_stream
    * - 76
      - Scrubs and DMA writes also lock a way by write passes and were not
-       gated.
+       held back.
      - medium
-     - The gate parks every WR, SC, CAS, AMO, DMA write and scrub of the set.
+     - The stop covers every read-modify-write: WR, SC, CAS, AMO, partial
+       DMA write and scrub.
      - test_partition_random
    * - 77
      - Twenty misses of a one-way class to twenty lines of one set are
@@ -806,6 +810,66 @@ the state of the runs they name.
        model was extended.
      - test_partition_two_classes_one_line; test_partition_registers;
        make model
+   * - 82
+     - A class-0 miss is between P1 and its recorded park when class 1's
+       mask is written. The write cancels the hold of a way the class-0
+       miss could use, the miss's own mask is unchanged so the mask compare
+       does not wake it, and the way stays free.
+     - high
+     - The mask write pulse counts as an event on every way for the check
+       of parkers between P1 and their recorded park.
+     - wait buffer unit test; test_partition_random
+   * - 83
+     - The waiter that a set gate protected was itself a write of the gated
+       set, so it either parked behind its own gate or ended the gate
+       before taking the way.
+     - high
+     - The gate was removed. The woken waiter is the operation that the
+       stop lets through, whatever its kind.
+     - test_partition_write_waiter
+   * - 84
+     - A woken way waiter found the miss tracker full, parked for an entry
+       and passed its way on. When the entry was held for it, the way was
+       locked again, and the two alternated without end.
+     - high
+     - The owner keeps its way hold while it waits for a miss tracker
+       entry, write-back line, coherence table entry or the FULL_INVAL
+       slot.
+     - test_partition_hold_across_mshr
+   * - 85
+     - Gated writes of one set, one every six cycles for a coherence round
+       trip or a fill, filled the 16 wait slots and stopped every request
+       of the slice.
+     - medium
+     - No gate. Writes are stopped at most nine cycles per woken way
+       waiter.
+     - test_partition_w2_amo_stream
+   * - 86
+     - A scrub of a gated set had no wait slot to park in.
+     - medium
+     - No gate. A scrub waits in the scrub queue while the write stop lasts.
+     - ingress unit test
+   * - 87
+     - The delay a gate caused to writes of another class could not be
+       seen at the ports or bounded from the text.
+     - medium
+     - The stop lasts at most nine cycles per woken way waiter, and the
+       interface says which requests it delays and that the hit latency
+       figure does not cover a read accepted behind a stopped write.
+     - test_partition_w2_amo_stream
+   * - 88
+     - The interface said a mask write holds released ways for waiters
+       while the design said it wakes them without a hold. Also unclear:
+       reads that start a FULL_INVAL during a wait, the list of hand-off
+       outcomes, and register details of the counters and of a write of an
+       unchanged mask.
+     - low
+     - The interface now says a mask write holds no way. A FULL_INVAL is a
+       transaction of a resident line and runs one at a time. The design
+       lists every outcome that passes a hold on. The register map gives
+       the counters' width and clear, and every accepted WAY_MASK write,
+       even of the same value, wakes the waiters.
+     - test_partition_w1_mask_write_hold; test_partition_registers
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
