@@ -870,10 +870,45 @@ Tests
        with 200 random operations each on 22 hot lines at threshold 2, hops
        up to 64 cycles and memory up to 200, and a DMA master on ARIDs and
        AWIDs 0 and 1 (two bursts per ID) sending line reads, line writes and
-       one-beat writes in turn.
+       one-beat writes in turn. It prints the latency histograms of L1
+       requests, DMA reads and DMA writes.
      - No L1 request and no DMA burst over 4,000 cycles
      - passes (seed 151: longest L1 request 475 cycles, DMA read 487 and
        write 878)
+   * - test_dma_contention_latency +EVERY_ID=1
+     - The same run with all 16 ARIDs and all 16 AWIDs kept at two bursts
+       queued or owed while the L1 programs run, line reads on the read side
+       and line writes and one-beat writes in turn on the write side. The
+       read buffer holds all 32 reads and the write buffer is full, so
+       writes also wait for their AW handshake, which the bound does not
+       count. Every ID must have at least 4 bursts of each direction served.
+     - No L1 request and no DMA burst over 4,000 cycles from its address
+       handshake
+     - passes (seed 162: longest L1 request 638 cycles, DMA read 2,603 and
+       write 1,124 over 340 reads and 237 writes, longest wait for an
+       address handshake 2,478 cycles)
+   * - test_dma_partial_write_cost
+     - Six L1s stream stores to eight lines each and, one in eight, to four
+       lines that two reader L1s hold (UPDATE transactions at threshold 4),
+       while four L1s run AMOADDs on lines of their own and, one in four, on
+       counters in those shared lines. The run is made once alone and once
+       beside a stream of one-beat DMA writes with random strobes on all 16
+       AWIDs, two AWs always queued, to lines without copies. Seed 171 uses
+       hops of 1 to 2 cycles, so the request port is offered a request in
+       99% of the cycles and the slice sets the pace. Seed 172 uses the hops
+       and memory of the contention test.
+     - Write ack within 4 cycles of the last UPDATE ack and no L1 request
+       over 4,000 cycles in both runs, no partial DMA write over 4,000
+       cycles from AW to B, and the exact AMOADD sums. The test prints the
+       store and AMOADD throughput (answers per cycle over the middle 60%)
+       and latency (acceptance to the answer at the L1) of both runs, and
+       the share of cycles in which the request port takes a request.
+     - passes. Seed 171: stores 0.381 per cycle alone and 0.341 beside
+       0.043 partial DMA writes per cycle (10.5% fewer), the request port
+       taking a request in 47% and 41% of the cycles, AMOADDs 0.097 in
+       both, mean latencies unchanged within a cycle. Write ack at most 4
+       cycles in both runs. Seed 172: no loss, the L1s being limited by
+       their hops, longest request 1,447 cycles.
    * - test_dma_poison_read
      - Line, narrow and WRAP reads of a line with an uncorrectable word must
        carry SLVERR on exactly the beats with an active lane in it and be
@@ -890,6 +925,68 @@ Tests
        write of its line until it is written whole.
      - Poison never laundered
      - passes
+   * - test_dma_ecc_merge_log
+     - Partial DMA writes into words with errors, each followed by a DMA or
+       L1 read of the line: two bytes and then all 8 bytes (one 8-byte beat)
+       of a word with a double-bit error, three bytes and then all 8 bytes
+       (two 4-byte beats) of words with a single-bit error, and one beat
+       beside a double-bit and a single-bit error in other words of the
+       line. A partial write merges into the line it reads, so we expect
+       every word with an error in the line to be logged once per write, as
+       for any operation that reads the line. Whether a whole-line write
+       reads its line is not stated, so no whole-line write is counted here.
+     - After every step, all ECC registers (counts, last corrected address
+       and syndrome, first uncorrectable address and syndrome, overflow,
+       scrub drop count) and the two ECC bits of IRQ_STATUS against the log
+       model. The poison stays until all 8 bytes are written (SLVERR on the
+       word's beat), and a corrected word is written back within 32 cycles
+       of the B. The data read back is checked by the reference model.
+     - passes (seed 170). A copy of the RTL with mutant M32 or M33 fails it,
+       and so does the test with the event of the 8-byte write left out of
+       the expectation.
+   * - test_dma_scrub_bound
+     - On an idle slice, a single-bit error is injected into one word of a
+       line and the line is read by DMA in one of seven shapes: a line read,
+       an 8-byte read of the word, a WRAP from the word, a read of beat 0
+       with the word in beat 3, a line read with RREADY high in 30% of the
+       cycles, a FIXED one-byte read and two 8-byte beats ending in the
+       word. The stored codeword is watched between clock edges.
+     - The line is rewritten within 10 cycles of the burst's last R beat
+       (Data errors and poison). The word is counted and logged once, and a
+       DMA read after the rewrite reports no event.
+     - passes on seeds 173 to 177. A one-beat read is rewritten exactly 10
+       cycles after its R beat, a line read 6, and the rewrite comes 20
+       cycles before the last beat when RREADY holds the beats back. With
+       the limit set to 9 the test fails.
+   * - test_dma_wait_bound
+     - Both DMA sides saturated with two bursts always queued: line reads on
+       ARID 0 and line or one-beat writes on AWIDs 0 to 3, all hits on lines
+       without copies, each write line used again only after the write
+       buffer has moved on. Beside them, eight rounds in which six L1s read
+       30 lines each from four sets of 24 tags (a miss stream with fills),
+       three L1s queue AMOADDs and one L1 stores behind UPDATE transactions
+       of two hot lines whose holders ack 60 cycles late (woken requests
+       replayed at each completion), and 120 cycles in every L1 drops a line
+       per cycle for 48 cycles (cleanup floods). With +LONE_READS=1 a read
+       is sent only when the last one has been answered, and at most eight
+       direct requests are in the slice at once (three flood L1s, two AMOADD
+       L1s, one outstanding request each), so that a place is always free.
+     - What we measure at the ports is the time from the later of the
+       burst's ready point (AR handshake, or last W beat) and the previous
+       operation of its side showing (first RVALID, or BVALID), less the
+       idle latency of its kind measured at the start, to its own showing.
+       Because a side offers one operation at a time, this is an upper
+       bound on the wait. It must stay within 159 cycles (DMA slave port,
+       Entry into the pipeline). For a lone read, whose offer starts within
+       the idle latency of its AR, ``o_dreq_ready`` must be low from 32
+       cycles after that point (2 cycles allowed for the port's register)
+       until the entry.
+     - Seed 178 passes: longest wait 91 cycles for reads and 73 for writes
+       over 1,270 and 1,221 operations, beside 1,153 cleanups and 500
+       memory reads. Seed 191 with lone reads fails (listed as a known
+       issue): longest wait 64 cycles, but the request port was open 47
+       cycles after a lone read's AR, one cycle past the 46 allowed. With
+       the bound set to 90 seed 178 fails.
    * - test_dma_dir_parity
      - Bad directory parity met by DMA line reads, a line write and a
        partial write, on lines with two and four copies at threshold 2. Each
