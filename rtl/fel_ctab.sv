@@ -75,6 +75,7 @@ module fel_ctab
     // Entry freed
     output logic  o_free_valid,
     output line_t o_free_line,
+    output way_t  o_free_way,
     output logic  o_free_full,
     output logic  o_full_open,
 
@@ -301,6 +302,7 @@ module fel_ctab
   assign o_dma_b_slot = entry_r[grant_idx].dma_b.slot;
   assign o_free_valid = retire;
   assign o_free_line = entry_r[grant_idx].line;
+  assign o_free_way = entry_r[grant_idx].way;
   assign o_free_full = retire && (entry_r[grant_idx].type_ == TX_FULL_INVAL);
 
   always_comb begin

@@ -69,6 +69,7 @@ module fel_data
     output way_t [WPASS_N-1:0] o_wpass_way,
     output logic               o_wpass_done_valid,
     output set_t               o_wpass_done_set,
+    output way_t               o_wpass_done_way,
 
     // ECC events of one cycle: counts, and the first word of each kind
     output logic  [ECC_EVENT_W-1:0] o_ecc_corr_count,
@@ -629,6 +630,7 @@ module fel_data
 
   assign o_wpass_done_valid = stage_valid[LAST_STAGE] && op_writes_back(stage[LAST_STAGE].op);
   assign o_wpass_done_set   = stage[LAST_STAGE].set;
+  assign o_wpass_done_way   = stage[LAST_STAGE].way;
 
   // ---------------------------------------------------------------------
   // ECC events and scrub requests

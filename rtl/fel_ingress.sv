@@ -77,18 +77,30 @@ module fel_ingress
     // Wake-up events
     input logic                   i_ctab_free_valid,
     input line_t                  i_ctab_free_line,
+    input way_t                   i_ctab_free_way,
     input logic                   i_ctab_free_full,
     input logic                   i_mshr_free_valid,
     input line_t                  i_mshr_free_line,
+    input way_t                   i_mshr_free_way,
     input logic                   i_wb_free,
     input logic                   i_wpass_done_valid,
     input set_t                   i_wpass_done_set,
+    input way_t                   i_wpass_done_way,
     input fel_pipe_pkg::set_way_t i_filled,
 
-    // Resources held for woken waiters, and ways kept out of victim choice
+    // Victim taken in P3, and the class masks
+    input logic         i_victim_valid,
+    input way_t         i_victim_way,
+    input class_masks_t i_way_mask,
+    input logic         i_way_mask_write,
+
+    // Resources held for woken waiters, ways kept out of victim choice, and gated sets
     output hold_t                               o_hold,
     output set_t                                o_hold_set,
+    output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
+    output logic                   [WAIT_N-1:0] o_gate_valid,
+    output set_t                   [WAIT_N-1:0] o_gate_set,
 
     output logic o_idle
 );
@@ -466,16 +478,26 @@ module fel_ingress
       .i_p2              (i_p2),
       .i_ctab_free_valid (i_ctab_free_valid),
       .i_ctab_free_line  (i_ctab_free_line),
+      .i_ctab_free_way   (i_ctab_free_way),
       .i_ctab_free_full  (i_ctab_free_full),
       .i_mshr_free_valid (i_mshr_free_valid),
       .i_mshr_free_line  (i_mshr_free_line),
+      .i_mshr_free_way   (i_mshr_free_way),
       .i_wb_free         (i_wb_free),
       .i_wpass_done_valid(i_wpass_done_valid),
       .i_wpass_done_set  (i_wpass_done_set),
+      .i_wpass_done_way  (i_wpass_done_way),
       .i_filled          (i_filled),
+      .i_victim_valid    (i_victim_valid),
+      .i_victim_way      (i_victim_way),
+      .i_way_mask        (i_way_mask),
+      .i_way_mask_write  (i_way_mask_write),
       .o_hold            (o_hold),
       .o_hold_set        (o_hold_set),
+      .o_held            (o_held),
       .o_kept            (o_kept),
+      .o_gate_valid      (o_gate_valid),
+      .o_gate_set        (o_gate_set),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),
       .o_used            (wait_used),

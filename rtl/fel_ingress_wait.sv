@@ -47,18 +47,34 @@ module fel_ingress_wait
     // Wake-up events
     input logic     i_ctab_free_valid,
     input line_t    i_ctab_free_line,
+    input way_t     i_ctab_free_way,
     input logic     i_ctab_free_full,
     input logic     i_mshr_free_valid,
     input line_t    i_mshr_free_line,
+    input way_t     i_mshr_free_way,
     input logic     i_wb_free,
     input logic     i_wpass_done_valid,
     input set_t     i_wpass_done_set,
+    input way_t     i_wpass_done_way,
     input set_way_t i_filled,
+
+    // Victim taken in P3 by the operation whose outcome is acted on
+    input logic i_victim_valid,
+    input way_t i_victim_way,
+
+    // Ways each class may fill, and the first cycle of a written mask
+    input class_masks_t i_way_mask,
+    input logic         i_way_mask_write,
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                 o_hold,
     output set_t                  o_hold_set,
+    output set_way_t [WAIT_N-1:0] o_held,
     output set_way_t [WAIT_N-1:0] o_kept,
+
+    // Sets gated for read-modify-writes, one entry per slot
+    output logic [WAIT_N-1:0] o_gate_valid,
+    output set_t [WAIT_N-1:0] o_gate_set,
 
     // Slots holding DMA reads and writes, and every slot in use, for the ingress's DMA rules
     output logic [WAIT_N-1:0] o_dma_rd_slots,
@@ -94,22 +110,21 @@ module fel_ingress_wait
     SLOT_READY  = 2'd3
   } slot_state_e;
 
-  // Everything that can end a wait, as seen in one cycle
+  // Everything that can end a wait, as seen in one cycle. A way handed on to nobody is a release
+  // of the pass-on source.
   typedef struct packed {
-    logic     ctab_valid;
-    line_t    ctab_line;
-    logic     ctab_way_valid;
-    set_t     ctab_way_set;
-    logic     full_valid;
-    logic     mshr_valid;
-    line_t    mshr_line;
-    logic     wb_valid;
-    logic     wpass_valid;
-    set_t     wpass_set;
-    logic     keep_valid;
-    set_way_t fill;
-    hold_t    drop;
-    set_t     out_set;
+    logic                     ctab_valid;
+    line_t                    ctab_line;
+    logic                     full_valid;
+    logic                     mshr_valid;
+    line_t                    mshr_line;
+    logic                     wb_valid;
+    set_way_t [WAY_SRC_N-1:0] freed;
+    set_way_t                 fill;
+    hold_t                    drop;
+    logic                     gate_end_valid;
+    set_t                     gate_end_set;
+    logic                     mask_write;
   } wake_event_t;
 
   typedef logic [WAIT_N-1:0] slot_mask_t;
@@ -129,6 +144,10 @@ module fel_ingress_wait
   line_t       [WAIT_N-1:0] key_nxt;
   hold_t       [WAIT_N-1:0] token_r;
   hold_t       [WAIT_N-1:0] token_nxt;
+  way_t        [WAIT_N-1:0] token_way_r;
+  way_t        [WAIT_N-1:0] token_way_nxt;
+  logic        [WAIT_N-1:0] gate_r;
+  logic        [WAIT_N-1:0] gate_nxt;
   // A slot is neither older than nor a predecessor of itself, so both diagonals stay zero
   slot_mask_t  [WAIT_N-1:0] older_r;
   slot_mask_t  [WAIT_N-1:0] older_nxt;
@@ -173,29 +192,24 @@ module fel_ingress_wait
     return index;
   endfunction
 
-  // Would this event have freed a way of the key's set. It reads the way fields of the event.
+  // Would this event have freed a way of the key's set that the mask holds. It reads the way
+  // fields of the event.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic event_frees_way(wake_event_t seen, line_t key);
+  function automatic logic event_frees_way(wake_event_t seen, line_t key, way_mask_t mask);
     // verilator lint_on UNUSEDSIGNAL
-    return (seen.ctab_way_valid && seen.ctab_way_set == line_set(
-        key
-    )) || (seen.mshr_valid && line_set(
-        seen.mshr_line
-    ) == line_set(
-        key
-    )) || (seen.wpass_valid && seen.wpass_set == line_set(
-        key
-    )) || (seen.keep_valid && seen.out_set == line_set(
-        key
-    )) || (seen.drop.way && seen.out_set == line_set(
-        key
-    ));
+    logic freed;
+    freed = 1'b0;
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      freed = freed || (seen.freed[w].valid && seen.freed[w].set == line_set(key) &&
+                        mask[seen.freed[w].way]);
+    end
+    return freed;
   endfunction
 
   // Would this event have ended a wait of this class and key. A set-and-way operation waits for a
   // way only until a fill into its own way.
   function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key,
-                                         logic by_way, way_t way);
+                                         logic by_way, way_t way, way_mask_t mask);
     logic line_hit;
     logic way_hit;
     logic matched;
@@ -204,7 +218,7 @@ module fel_ingress_wait
     if (by_way) begin
       way_hit = seen.fill.valid && seen.fill.set == line_set(key) && seen.fill.way == way;
     end else begin
-      way_hit = event_frees_way(seen, key);
+      way_hit = event_frees_way(seen, key, mask);
     end
     case (wclass)
       WAIT_LINE: matched = line_hit;
@@ -213,6 +227,7 @@ module fel_ingress_wait
       WAIT_WB:   matched = seen.wb_valid || seen.drop.wb;
       WAIT_WAY:  matched = way_hit;
       WAIT_FULL: matched = seen.full_valid || seen.drop.full;
+      WAIT_GATE: matched = seen.gate_end_valid && seen.gate_end_set == line_set(key);
       default:   matched = 1'b1;
     endcase
     return matched;
@@ -318,6 +333,11 @@ module fel_ingress_wait
   hold_t token_back;
   hold_t pass;
   hold_t hold_any;
+  way_t  out_way;
+  way_t  out_keep_way;
+  way_mask_t out_mask_now;
+  logic  took_other;
+  logic  gate_end;
 
   assign out_mask  = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
   assign out_token = out_valid_r ? token_r[out_r.slot] : '0;
@@ -327,16 +347,29 @@ module fel_ingress_wait
   assign out_set    = line_set(key_r[out_r.slot]);
   assign out_by_way = by_way_r[out_r.slot];
   assign keep_end   = out_leave && out_by_way;
+  assign out_way      = token_way_r[out_r.slot];
+  assign out_keep_way = maint_way_r[out_r.slot];
+  assign out_mask_now = i_way_mask[req_r[out_r.slot].req_class];
+
+  // A holder that took a way other than the one held for it hands the held one on
+  assign took_other = out_leave && out_token.way && i_victim_valid && i_victim_way != out_way;
+
+  // The set gate of a marked way waiter ends when its next outcome is acted on, unless that one
+  // is marked again
+  assign gate_end = out_valid_r && gate_r[out_r.slot] && !gate_nxt[out_r.slot];
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
-  // a waiter sleeps. A holder that parks again for the same class found every resource taken, so
-  // its token is dropped instead. The pipeline keeps one resource of each class back for holders.
+  // a waiter sleeps. A holder that parks again for the same table class found every entry taken,
+  // so its token is dropped instead. A way token names one way, and every holder that does not
+  // take that way passes it on, even when it parks for a way again, because its mask may lack the
+  // ways that the next waiter can use. The pipeline keeps one resource of each class back for
+  // holders.
   assign token_back = out_r.hold_unused & out_token;
   assign pass.ctab  = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
   assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
   assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
-  assign pass.way   = token_back.way && !(out_park && out_r.wclass == WAIT_WAY);
+  assign pass.way   = token_back.way || took_other;
   assign pass.full  = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
@@ -391,6 +424,7 @@ module fel_ingress_wait
   // the way wake-up and the hold set.
   logic ctab_way_valid_r;
   set_t ctab_way_set_r;
+  way_t ctab_way_way_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,17 +437,23 @@ module fel_ingress_wait
   always_ff @(posedge i_clk) begin
     if (i_ctab_free_valid) begin
       ctab_way_set_r <= line_set(i_ctab_free_line);
+      ctab_way_way_r <= i_ctab_free_way;
     end
   end
 
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
+  way_t       [WAY_SRC_N-1:0] way_way;
+  logic       [WAY_SRC_N-1:0] way_owned;
   slot_mask_t [WAY_SRC_N-1:0] way_mask;
   slot_mask_t [WAY_SRC_N-1:0] way_first;
   slot_mask_t [WAY_SRC_N-1:0] way_second;
+  slot_mask_t [WAY_SRC_N-1:0] way_lead;
+  slot_mask_t [WAY_SRC_N-1:0] way_give;
   slot_mask_t [WAY_SRC_N-1:0] way_wake;
   logic       [          1:0] way_rank   [WAY_SRC_N];
   slot_mask_t                 way_grant;
+  slot_mask_t                 mask_wake;
   logic                       way_drop;
 
   assign way_event[W_CTAB]  = ctab_way_valid_r;
@@ -426,14 +466,27 @@ module fel_ingress_wait
   assign way_set[W_WPASS]   = i_wpass_done_set;
   assign way_set[W_PASS]    = out_set;
   assign way_set[W_KEEP]    = out_set;
+  assign way_way[W_CTAB]    = ctab_way_way_r;
+  assign way_way[W_MSHR]    = i_mshr_free_way;
+  assign way_way[W_WPASS]   = i_wpass_done_way;
+  assign way_way[W_PASS]    = out_way;
+  assign way_way[W_KEEP]    = out_keep_way;
 
-  // Several releases in one set wake that many waiters; past two we wake every waiter of the
-  // set rather than chain more age picks. Set-and-way operations take no way token.
+  // A released way goes to the oldest head waiter of its set whose class mask holds it. A way
+  // that another slot already holds, apart from the slot being acted on, keeps its owner, and a
+  // second release of one way in one cycle gives nothing.
   always_comb begin
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      way_owned[w] = 1'b0;
+      for (int unsigned v = 0; v < w; v++) begin
+        way_owned[w] = way_owned[w] ||
+            (way_event[v] && way_set[v] == way_set[w] && way_way[v] == way_way[w]);
+      end
       for (int unsigned i = 0; i < WAIT_N; i++) begin
         way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
-            line_set(key_r[i]) == way_set[w];
+            line_set(key_r[i]) == way_set[w] && i_way_mask[req_r[i].req_class][way_way[w]];
+        way_owned[w] = way_owned[w] || (token_r[i].way && !out_mask[i] &&
+            line_set(key_r[i]) == way_set[w] && token_way_r[i] == way_way[w]);
       end
       way_rank[w] = '0;
       for (int unsigned v = 0; v < w; v++) begin
@@ -444,23 +497,61 @@ module fel_ingress_wait
     end
   end
 
+  // Releases in one set skip the waiter the first one took. The second release of a set takes
+  // its oldest candidate unless the first took that one, and then its second oldest. Past two we
+  // wake every candidate without a hold rather than chain more age picks, so the way is released
+  // with every waiter that can use it awake. Set-and-way operations take no way token.
   for (genvar w = 0; w < WAY_SRC_N; w++) begin : g_way
-    assign way_first[w] = pick_first(way_mask[w], older_r);
+    assign way_first[w]  = pick_first(way_mask[w], older_r);
     assign way_second[w] = pick_second(way_mask[w], older_r);
-    assign way_wake[w]   = !way_event[w]         ? '0
-                         : (way_rank[w] == 2'd0) ? way_first[w]
-                         : (way_rank[w] == 2'd1) ? way_second[w]
-                         :                         way_mask[w];
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      way_lead[w] = '0;
+      for (int unsigned v = 0; v < w; v++) begin
+        if (way_event[v] && !way_owned[v] && way_rank[v] == 2'd0 && way_set[v] == way_set[w]) begin
+          way_lead[w] = way_lead[w] | way_first[v];
+        end
+      end
+      if (!way_event[w] || way_owned[w] || way_rank[w] == 2'd2) begin
+        way_give[w] = '0;
+      end else if (way_rank[w] == 2'd1 && (way_first[w] & way_lead[w]) != '0) begin
+        way_give[w] = way_second[w];
+      end else begin
+        way_give[w] = way_first[w];
+      end
+      way_wake[w] = (way_event[w] && !way_owned[w] && way_rank[w] == 2'd2) ? way_mask[w]
+                                                                          : way_give[w];
+    end
   end
 
   always_comb begin
     way_grant = '0;
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
-      way_grant = way_grant | way_wake[w];
+      way_grant = way_grant | way_give[w];
     end
   end
 
-  assign way_drop = pass.way && (way_mask[W_PASS] == '0);
+  // A mask write wakes every request waiting for a way, since the new mask may hold ways that
+  // are free already and will not be released again
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      mask_wake[i] = i_way_mask_write && parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i];
+    end
+  end
+
+  assign way_drop = pass.way && !way_owned[W_PASS] && (way_mask[W_PASS] == '0);
+
+  // The end of a set gate wakes every gated operation of the set
+  slot_mask_t gate_wake;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      gate_wake[i] = parked_head[i] && wclass_r[i] == WAIT_GATE && gate_end
+                  && line_set(key_r[i]) == out_set;
+    end
+  end
 
   // A fill into the way of a waiting set-and-way operation wakes it, without a token
   slot_mask_t fill_wake;
@@ -495,63 +586,106 @@ module fel_ingress_wait
 
   // This cycle's events for the history
   always_comb begin
-    event_now.ctab_valid     = i_ctab_free_valid;
-    event_now.ctab_line      = i_ctab_free_line;
-    event_now.ctab_way_valid = ctab_way_valid_r;
-    event_now.ctab_way_set   = ctab_way_set_r;
-    event_now.full_valid     = i_ctab_free_full;
-    event_now.mshr_valid     = i_mshr_free_valid;
-    event_now.mshr_line      = i_mshr_free_line;
-    event_now.wb_valid       = i_wb_free;
-    event_now.wpass_valid    = i_wpass_done_valid;
-    event_now.wpass_set      = i_wpass_done_set;
-    event_now.keep_valid     = keep_end;
-    event_now.fill           = i_filled;
-    event_now.drop.ctab      = table_drop[T_CTAB];
-    event_now.drop.mshr      = table_drop[T_MSHR];
-    event_now.drop.wb        = table_drop[T_WB];
-    event_now.drop.full      = table_drop[T_FULL];
-    event_now.drop.way       = way_drop;
-    event_now.out_set        = out_set;
+    event_now.ctab_valid                = i_ctab_free_valid;
+    event_now.ctab_line                 = i_ctab_free_line;
+    event_now.full_valid                = i_ctab_free_full;
+    event_now.mshr_valid                = i_mshr_free_valid;
+    event_now.mshr_line                 = i_mshr_free_line;
+    event_now.wb_valid                  = i_wb_free;
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      event_now.freed[w].valid = way_event[w];
+      event_now.freed[w].set   = way_set[w];
+      event_now.freed[w].way   = way_way[w];
+    end
+    event_now.freed[W_PASS].valid       = way_drop;
+    event_now.fill                      = i_filled;
+    event_now.drop.ctab                 = table_drop[T_CTAB];
+    event_now.drop.mshr                 = table_drop[T_MSHR];
+    event_now.drop.wb                   = table_drop[T_WB];
+    event_now.drop.full                 = table_drop[T_FULL];
+    event_now.drop.way                  = way_drop;
+    event_now.gate_end_valid            = gate_end;
+    event_now.gate_end_set              = out_set;
+    event_now.mask_write                = i_way_mask_write;
   end
 
-  // Park check against every event since the operation entered P0
+  // Park check against every event since the operation entered P0. A way park that chose with a
+  // mask other than its class's current one is woken too, because a mask write came after its
+  // P0 and the wake-all of that write may have gone by.
   logic  park_woken;
+  logic  stale_mask;
   hold_t claim;
 
+  assign stale_mask = out_park && out_r.wclass == WAIT_WAY && !out_by_way &&
+      out_r.mask_used != out_mask_now;
+
   always_comb begin
-    park_woken =
-        event_matches(event_now, out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
+    park_woken = event_matches(event_now, out_r.wclass, out_r.line, out_by_way,
+                               maint_way_r[out_r.slot], out_mask_now);
     for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
-      park_woken = park_woken ||
-          event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
+      park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way,
+                                               maint_way_r[out_r.slot], out_mask_now);
     end
-    park_woken = park_woken && out_park;
+    park_woken = (park_woken || stale_mask) && out_park;
   end
 
-  // A parker woken by an event of its own flight holds a token like any woken waiter. The way
-  // claim is worked out from the way events alone, so the hold set does not wait for the line
-  // compares of the other classes.
-  logic park_way_woken;
+  // A parker woken by a way release of its own flight claims that way, the latest one first,
+  // unless another slot holds it or an event of this cycle gives it away. Then it replays
+  // without a hold. The claim is worked out from the way events alone, so the hold set does not
+  // wait for the line compares of the other classes.
+  logic     park_way_woken;
+  set_t     claim_set;
+  way_t     claim_way;
+  logic     claim_taken;
 
   always_comb begin
-    park_way_woken = event_frees_way(event_now, out_r.line);
-    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
-      park_way_woken = park_way_woken || event_frees_way(event_r[d], out_r.line);
+    park_way_woken = 1'b0;
+    claim_set      = '0;
+    claim_way      = '0;
+    for (int d = EVENT_DEPTH - 1; d >= 0; d--) begin
+      for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
+        if (event_r[d].freed[w].valid && event_r[d].freed[w].set == line_set(out_r.line) &&
+            out_mask_now[event_r[d].freed[w].way]) begin
+          park_way_woken = 1'b1;
+          claim_set      = event_r[d].freed[w].set;
+          claim_way      = event_r[d].freed[w].way;
+        end
+      end
+    end
+    for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
+      if (event_now.freed[w].valid && event_now.freed[w].set == line_set(out_r.line) &&
+          out_mask_now[event_now.freed[w].way]) begin
+        park_way_woken = 1'b1;
+        claim_set      = event_now.freed[w].set;
+        claim_way      = event_now.freed[w].way;
+      end
+    end
+  end
+
+  always_comb begin
+    claim_taken = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      claim_taken = claim_taken || (token_r[i].way && !out_mask[i] &&
+          line_set(key_r[i]) == claim_set && token_way_r[i] == claim_way);
+    end
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      claim_taken = claim_taken || (way_give[w] != '0 && way_set[w] == claim_set &&
+                                    way_way[w] == claim_way);
     end
   end
 
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
-  assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken;
+  assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken &&
+      !claim_taken;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
   slot_mask_t wake;
 
   always_comb begin
-    wake = line_wake | promote | fill_wake;
+    wake = line_wake | promote | fill_wake | mask_wake | gate_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       wake = wake | table_wake[t];
     end
@@ -568,6 +702,8 @@ module fel_ingress_wait
     wclass_nxt     = wclass_r;
     key_nxt        = key_r;
     token_nxt      = token_r;
+    token_way_nxt  = token_way_r;
+    gate_nxt       = gate_r;
     older_nxt      = older_r;
     pred_nxt       = pred_r;
 
@@ -586,6 +722,7 @@ module fel_ingress_wait
       // Registered P2 outcome
       if (out_mask[i]) begin
         token_nxt[i] = '0;
+        gate_nxt[i]  = out_r.park && out_r.wclass == WAIT_WAY && out_r.gate && !by_way_r[i];
         if (out_r.park) begin
           state_nxt[i]      = park_woken ? SLOT_READY : SLOT_PARKED;
           wclass_nxt[i]     = out_r.wclass;
@@ -603,9 +740,22 @@ module fel_ingress_wait
         token_nxt[i].wb   = table_wake[T_WB][i];
         token_nxt[i].full = table_wake[T_FULL][i];
         token_nxt[i].way  = way_grant[i];
+        for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+          if (way_give[w][i]) begin
+            token_way_nxt[i] = way_way[w];
+          end
+        end
       end
       if (out_mask[i] && park_woken) begin
         token_nxt[i] = claim;
+        if (claim.way) begin
+          token_way_nxt[i] = claim_way;
+        end
+      end
+
+      // A mask write cancels every way hold
+      if (i_way_mask_write) begin
+        token_nxt[i].way = 1'b0;
       end
 
       // Leaving slots drop out of every follower chain
@@ -620,6 +770,7 @@ module fel_ingress_wait
         wclass_nxt[i]     = WAIT_LINE;
         key_nxt[i]        = i_alloc_req.line;
         token_nxt[i]      = '0;
+        gate_nxt[i]       = 1'b0;
         older_nxt[i]      = used;
         pred_nxt[i]       = i_alloc_park ? new_match : '0;
       end
@@ -648,6 +799,7 @@ module fel_ingress_wait
       end else begin
         way_holder[i] = token_r[i].way;
       end
+      way_holder[i] = way_holder[i] && !i_way_mask_write;
       holder_set[i] = (out_mask[i] && out_r.park) ? line_set(out_r.line) : line_set(key_r[i]);
     end
   end
@@ -666,6 +818,8 @@ module fel_ingress_wait
       line_keyed_r <= '0;
       key_r        <= '0;
       token_r      <= '0;
+      token_way_r  <= '0;
+      gate_r       <= '0;
       older_r      <= '0;
       pred_r       <= '0;
       hold_set_r   <= '0;
@@ -680,6 +834,8 @@ module fel_ingress_wait
       wclass_r     <= wclass_nxt;
       key_r        <= key_nxt;
       token_r      <= token_nxt;
+      token_way_r  <= token_way_nxt;
+      gate_r       <= gate_nxt;
       older_r      <= older_nxt;
       pred_r       <= pred_nxt;
       hold_set_r   <= holder_set[encode(way_oldest)];
@@ -706,6 +862,17 @@ module fel_ingress_wait
 
   assign o_hold     = hold_any;
   assign o_hold_set = hold_set_r;
+
+  // Way holds by slot, and set gates from the cycle a marked park is acted on
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      o_held[i].valid = token_r[i].way;
+      o_held[i].set   = line_set(key_r[i]);
+      o_held[i].way   = token_way_r[i];
+      o_gate_valid[i] = out_mask[i] ? gate_nxt[i] : gate_r[i];
+      o_gate_set[i]   = line_set(req_r[i].line);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Checks only
@@ -750,7 +917,7 @@ module fel_ingress_wait
   a_outcome_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_p2_valid && i_p2.park
-    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL})
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL, WAIT_GATE})
   else $error("fel_ingress_wait: park with an unknown class");
 
   a_alloc_slot_free :
@@ -787,10 +954,58 @@ module fel_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_off == '0)
   else $error("fel_ingress_wait: way holder or its set apart from the next state");
 
+  // A mask write may have cancelled the way hold of an operation in flight
+  hold_t unused_unowned;
+  logic  mask_write_seen;
+
+  always_comb begin
+    mask_write_seen = 1'b0;
+    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
+      mask_write_seen = mask_write_seen || event_r[d].mask_write;
+    end
+    unused_unowned = out_r.hold_unused & ~token_r[out_r.slot];
+    unused_unowned.way = unused_unowned.way && !mask_write_seen;
+  end
+
   a_hold_unused_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r |-> (out_r.hold_unused & ~token_r[out_r.slot]) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> unused_unowned == '0)
   else $error("fel_ingress_wait: hold reported unused by a slot that did not hold it");
+
+  // Way holds: one owner a way, in the owner's class mask
+  logic hold_owner_ok;
+  logic hold_mask_ok;
+
+  always_comb begin
+    hold_owner_ok = 1'b1;
+    hold_mask_ok  = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (token_r[i].way) begin
+        hold_mask_ok = hold_mask_ok && i_way_mask[req_r[i].req_class][token_way_r[i]];
+        for (int unsigned j = i + 1; j < WAIT_N; j++) begin
+          hold_owner_ok = hold_owner_ok && !(token_r[j].way &&
+              line_set(key_r[j]) == line_set(key_r[i]) && token_way_r[j] == token_way_r[i]);
+        end
+      end
+    end
+  end
+
+  a_hold_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_owner_ok)
+  else $error("fel_ingress_wait: one way held for two waiters");
+
+  a_hold_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> hold_mask_ok)
+  else $error("fel_ingress_wait: way held for a waiter whose mask lacks it");
+
+  a_victim_of_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid |-> out_valid_r && !out_r.park)
+  else $error("fel_ingress_wait: victim taken in P3 by no leaving slotted operation");
+
+  a_gate_of_way_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r && out_r.gate |-> out_r.park && out_r.wclass == WAIT_WAY)
+  else $error("fel_ingress_wait: set gate marked on an outcome that is not a way park");
 
   // Invariants of the induction proof
   logic age_order_ok;

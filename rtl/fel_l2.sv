@@ -147,11 +147,48 @@ module fel_l2
   logic         [      CNT_W-1:0] l1_present;
   epoch_t                         epoch;
 
+  // Way partitioning registers
+  l1_class_map_t                  l1_class;
+  dma_class_map_t                 dma_rd_class;
+  dma_class_map_t                 dma_wr_class;
+  class_masks_t                   way_mask;
+  logic                           way_mask_write;
+  logic                           class_miss_valid;
+  req_class_t                     class_miss_class;
+
+  // Stand-in for the class registers
+  // verilator lint_off UNUSEDSIGNAL
+  l1_class_map_t                  unused_l1_class;
+  dma_class_map_t                 unused_dma_rd_class;
+  dma_class_map_t                 unused_dma_wr_class;
+  logic                           unused_class_miss_valid;
+  req_class_t                     unused_class_miss_class;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign l1_class                = '0;
+  assign dma_rd_class            = '0;
+  assign dma_wr_class            = '0;
+  assign way_mask                = '1;
+  assign way_mask_write          = 1'b0;
+  assign class_miss_valid        = 1'b0;
+  assign class_miss_class        = '0;
+  assign unused_l1_class         = l1_class;
+  assign unused_dma_rd_class     = dma_rd_class;
+  assign unused_dma_wr_class     = dma_wr_class;
+  assign unused_class_miss_valid = class_miss_valid;
+  assign unused_class_miss_class = class_miss_class;
+
   logic                           op_valid;
   pipe_op_t                       op;
   hold_t                          hold;
   set_t                           hold_set;
   set_way_t     [     WAIT_N-1:0] kept;
+  // The per-way holds and the set gates are not read by the pipeline yet
+  // verilator lint_off UNUSEDSIGNAL
+  set_way_t     [     WAIT_N-1:0] held;
+  logic         [     WAIT_N-1:0] gate_valid;
+  set_t         [     WAIT_N-1:0] gate_set;
+  // verilator lint_on UNUSEDSIGNAL
   set_way_t                       filled;
   logic                           ingress_idle;
   logic                           p2_valid;
@@ -206,6 +243,7 @@ module fel_l2
   mshr_idx_t                      mshr_notify_idx;
   logic                           ctab_free_valid;
   line_t                          ctab_free_line;
+  way_t                           ctab_free_way;
   logic                           ctab_free_full;
   logic                           ctab_full_open;
   line_t                          full_line;
@@ -235,6 +273,7 @@ module fel_l2
   poison_t                        fill_rd_poison;
   logic                           mshr_free_valid;
   line_t                          mshr_free_line;
+  way_t                           mshr_free_way;
 
   logic         [       WB_N-1:0] wb_free_lb;
   logic         [      PWL_N-1:0] wb_free_pwl;
@@ -279,6 +318,7 @@ module fel_l2
   way_t         [    WPASS_N-1:0] wpass_way;
   logic                           wpass_done_valid;
   set_t                           wpass_done_set;
+  way_t                           wpass_done_way;
   logic         [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                          ecc_corr_addr;
   logic         [      ECC_W-1:0] ecc_corr_synd;
@@ -435,16 +475,26 @@ module fel_l2
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_way   (ctab_free_way),
       .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
+      .i_mshr_free_way   (mshr_free_way),
       .i_wb_free         (wb_free_pulse),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (mshr_alloc_valid),
+      .i_victim_way      (mshr_alloc.way),
+      .i_way_mask        (way_mask),
+      .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
       .o_hold_set        (hold_set),
+      .o_held            (held),
       .o_kept            (kept),
+      .o_gate_valid      (gate_valid),
+      .o_gate_set        (gate_set),
       .o_idle            (ingress_idle)
   );
 
@@ -608,6 +658,7 @@ module fel_l2
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
+      .o_wpass_done_way  (wpass_done_way),
       .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
@@ -649,6 +700,7 @@ module fel_l2
       .i_ctab_notify_idx  (mshr_notify_idx),
       .o_free_valid       (mshr_free_valid),
       .o_free_line        (mshr_free_line),
+      .o_free_way         (mshr_free_way),
       .o_wb_lookup_line   (wb_lookup_line),
       .i_wb_lookup_lb_hit (wb_lookup_lb_hit),
       .i_wb_lookup_lb_idx (wb_lookup_lb_idx),
@@ -778,6 +830,7 @@ module fel_l2
       .o_dma_b_slot       (ctab_dma_b_slot),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
+      .o_free_way         (ctab_free_way),
       .o_free_full        (ctab_free_full),
       .o_full_open        (ctab_full_open),
       .o_full_line        (full_line),

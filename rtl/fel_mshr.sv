@@ -51,6 +51,7 @@ module fel_mshr
     // Entry handed back
     output logic  o_free_valid,
     output line_t o_free_line,
+    output way_t  o_free_way,
 
     // Write-back buffer
     output line_t                o_wb_lookup_line,
@@ -206,6 +207,7 @@ module fel_mshr
   logic                           release_valid_r;
   mshr_idx_t                      release_idx_r;
   line_t                          release_line_r;
+  way_t                           release_way_r;
 
   // Allocation against the write-back buffer
   phase_e                         alloc_phase;
@@ -713,17 +715,20 @@ module fel_mshr
       release_valid_r <= 1'b0;
       release_idx_r   <= '0;
       release_line_r  <= '0;
+      release_way_r   <= '0;
     end else begin
       release_valid_r <= o_fill_valid && i_fill_ready;
       if (o_fill_valid && i_fill_ready) begin
         release_idx_r  <= fill_r.idx;
         release_line_r <= fill_r.line;
+        release_way_r  <= fill_r.way;
       end
     end
   end
 
   assign o_free_valid = release_valid_r;
   assign o_free_line  = release_line_r;
+  assign o_free_way   = release_way_r;
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
