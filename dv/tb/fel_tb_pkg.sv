@@ -69,7 +69,6 @@ package fel_tb_pkg;
   localparam bit [1:0] AXI_BURST_FIXED = 2'd0;
   localparam bit [1:0] AXI_BURST_WRAP = 2'd2;
   localparam bit [1:0] AXI_BURST_RESERVED = 2'd3;
-  localparam int unsigned DMA_IDS = 1 << DMA_ID_W;
 
   typedef bit [511:0] line_data_t;
   typedef bit [WORDS_PER_LINE-1:0] line_poison_t;
