@@ -351,8 +351,9 @@ module fel_ingress_wait
   assign out_keep_way = maint_way_r[out_r.slot];
   assign out_mask_now = i_way_mask[req_r[out_r.slot].req_class];
 
-  // A holder that took a way other than the one held for it hands the held one on
-  assign took_other = out_leave && out_token.way && i_victim_valid && i_victim_way != out_way;
+  // A holder that took a way other than the one held for it hands the held one on. A write that
+  // misses takes its victim and parks for the fill, so this covers parks too.
+  assign took_other = out_token.way && i_victim_valid && i_victim_way != out_way;
 
   // The set gate of a marked way waiter ends when its next outcome is acted on, unless that one
   // is marked again
@@ -999,8 +1000,8 @@ module fel_ingress_wait
 
   a_victim_of_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid |-> out_valid_r && !out_r.park)
-  else $error("fel_ingress_wait: victim taken in P3 by no leaving slotted operation");
+    i_victim_valid |-> out_valid_r)
+  else $error("fel_ingress_wait: victim taken in P3 by no slotted operation");
 
   a_gate_of_way_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

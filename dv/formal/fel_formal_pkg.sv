@@ -114,6 +114,15 @@ package fel_formal_pkg;
     logic        filled_valid;
     set_t        filled_set;
     way_t        filled_way;
+    way_t        ctab_free_way;
+    way_t        mshr_free_way;
+    way_t        wpass_done_way;
+    logic        victim_valid;
+    way_t        victim_way;
+    req_class_t  new_class;
+    logic        mask_write;
+    class_masks_t mask;
+    logic        gate;
   } wait_free_t;
 
   // Miss tracker and write-back buffer, with the pipeline's P1 to P3 as a free choice

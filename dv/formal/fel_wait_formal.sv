@@ -71,10 +71,27 @@ module fel_wait_formal
   line_t                    p2_line_r;
   hold_t                    p1_holder_r;
   hold_t                    p2_holder_r;
+  way_mask_t                p1_mask_r;
+  way_mask_t                p2_mask_r;
+
+  // Class masks: a new value shows in the cycle of its write and stays until the next one
+  class_masks_t             mask_r;
+  class_masks_t             way_mask;
+
+  assign way_mask = i_free.mask_write ? i_free.mask : mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else begin
+      mask_r <= way_mask;
+    end
+  end
 
   always_comb begin
     alloc_req = '0;
     alloc_req.line = small_line(i_free.new_line);
+    alloc_req.req_class = i_free.new_class;
   end
 
   // A fill into any set and way, as the pipeline reports in P3
@@ -103,6 +120,8 @@ module fel_wait_formal
     p2_line_r   <= p1_line_r;
     p1_holder_r <= replay_issue ? replay_holder : '0;
     p2_holder_r <= p1_holder_r;
+    p1_mask_r   <= way_mask[replay_issue ? replay_req.req_class : alloc_req.req_class];
+    p2_mask_r   <= p1_mask_r;
   end
 
   // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
@@ -120,7 +139,14 @@ module fel_wait_formal
       p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     end
     p2.hold_unused = i_free.hold_unused & p2_holder_r;
+    p2.mask_used = p2_mask_r;
+    p2.gate = i_free.gate && i_free.park && p2.wclass == WAIT_WAY;
   end
+
+  // A victim in P3 belongs to the slotted operation whose outcome is acted on
+  logic victim_valid;
+
+  assign victim_valid = i_free.victim_valid && u_wait.out_valid_r;
 
   fel_ingress_wait u_wait (
       .i_clk             (i_clk),
@@ -150,21 +176,38 @@ module fel_wait_formal
       .i_p2              (p2),
       .i_ctab_free_valid (i_free.ctab_free_valid),
       .i_ctab_free_line  (small_line(i_free.ctab_free_line)),
+      .i_ctab_free_way   (i_free.ctab_free_way),
       .i_ctab_free_full  (i_free.ctab_free_full),
       .i_mshr_free_valid (i_free.mshr_free_valid),
       .i_mshr_free_line  (small_line(i_free.mshr_free_line)),
+      .i_mshr_free_way   (i_free.mshr_free_way),
       .i_wb_free         (i_free.wb_free),
       .i_wpass_done_valid(i_free.wpass_done_valid),
       .i_wpass_done_set  (i_free.wpass_done_set),
+      .i_wpass_done_way  (i_free.wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (victim_valid),
+      .i_victim_way      (i_free.victim_way),
+      .i_way_mask        (way_mask),
+      .i_way_mask_write  (i_free.mask_write),
       .o_hold            (),
       .o_hold_set        (),
+      .o_held            (),
       .o_kept            (kept),
+      .o_gate_valid      (),
+      .o_gate_set        (),
       .o_dma_rd_slots    (),
       .o_dma_wr_slots    (),
       .o_used            (),
       .o_busy            (busy)
   );
+
+  function automatic logic same_holds(hold_t carried, hold_t token);
+    hold_t cancelled;
+    cancelled = carried;
+    cancelled.way = 1'b0;
+    return token == carried || token == cancelled;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Accounting of operations
@@ -196,10 +239,11 @@ module fel_wait_formal
           p1_line_r == u_wait.req_r[i].line;
       flight_right[i] = flight_right[i] &&
           (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_line_r == u_wait.req_r[i].line);
-      // and the holds it was replayed with, which stay the slot's own until its outcome
+      // and the holds it was replayed with, which stay the slot's own until its outcome, but for
+      // a way hold that a mask write cancelled
       flight_right[i] = flight_right[i] &&
-          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || p1_holder_r == u_wait.token_r[i]) &&
-          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_holder_r == u_wait.token_r[i]);
+          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || same_holds(p1_holder_r, u_wait.token_r[i])) &&
+          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || same_holds(p2_holder_r, u_wait.token_r[i]));
       // A follower waits behind used slots of its own line that are older than it
       follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
           (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
@@ -368,6 +412,100 @@ module fel_wait_formal
   assign flush_left = u_wait.out_valid_r && !u_wait.out_r.park && by_way_r[u_wait.out_r.slot];
   assign flush_left_set = line_set(u_wait.key_r[u_wait.out_r.slot]);
 
+  // A kept way that a request already holds stays with that request
+  logic keep_way_owned;
+
+  always_comb begin
+    keep_way_owned = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      keep_way_owned = keep_way_owned || (u_wait.token_r[i].way &&
+          line_set(u_wait.key_r[i]) == flush_left_set &&
+          u_wait.token_way_r[i] == own_way_r[u_wait.out_r.slot].way);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Way holds
+  // ---------------------------------------------------------------------
+  // One owner a way, in the owner's class mask. A way released alone in its set, or handed on,
+  // that no slot holds and that a head waiter of the set may use, is held in the next cycle by
+  // a woken waiter whose mask holds it, unless a mask write cancels every hold.
+  logic hold_owner_right;
+  logic hold_mask_right;
+
+  always_comb begin
+    hold_owner_right = 1'b1;
+    hold_mask_right  = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (u_wait.token_r[i].way) begin
+        hold_mask_right = hold_mask_right &&
+            way_mask[u_wait.req_r[i].req_class][u_wait.token_way_r[i]];
+        for (int unsigned j = 0; j < WAIT_N; j++) begin
+          if (j != i) begin
+            hold_owner_right = hold_owner_right && !(u_wait.token_r[j].way &&
+                line_set(u_wait.key_r[j]) == line_set(u_wait.key_r[i]) &&
+                u_wait.token_way_r[j] == u_wait.token_way_r[i]);
+          end
+        end
+      end
+    end
+  end
+
+  localparam int unsigned WAY_SRC_N = 5;
+
+  logic [WAY_SRC_N-1:0] release_due;
+  logic [WAY_SRC_N-1:0] release_due_r;
+  set_t [WAY_SRC_N-1:0] release_set_r;
+  way_t [WAY_SRC_N-1:0] release_way_r;
+  logic [WAY_SRC_N-1:0] release_held;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      logic alone;
+      logic owned;
+      logic wanted;
+      alone  = 1'b1;
+      owned  = 1'b0;
+      wanted = 1'b0;
+      for (int unsigned v = 0; v < WAY_SRC_N; v++) begin
+        if (v != w && u_wait.way_event[v] && u_wait.way_set[v] == u_wait.way_set[w]) begin
+          alone = 1'b0;
+        end
+      end
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        owned = owned || (u_wait.token_r[i].way && !u_wait.out_mask[i] &&
+            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
+            u_wait.token_way_r[i] == u_wait.way_way[w]);
+        wanted = wanted || (u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
+            u_wait.wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
+            way_mask[u_wait.req_r[i].req_class][u_wait.way_way[w]]);
+      end
+      release_due[w] = u_wait.way_event[w] && alone && !owned && wanted && !i_free.mask_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_due_r <= '0;
+    end else begin
+      release_due_r <= release_due;
+    end
+    release_set_r <= u_wait.way_set;
+    release_way_r <= u_wait.way_way;
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      release_held[w] = 1'b0;
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        release_held[w] = release_held[w] || (u_wait.token_r[i].way &&
+            u_wait.state_r[i] == SLOT_READY && line_set(u_wait.key_r[i]) == release_set_r[w] &&
+            u_wait.token_way_r[i] == release_way_r[w]);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       logic head_way_waiter;
@@ -376,8 +514,9 @@ module fel_wait_formal
                                               u_wait.out_r.slot == wait_idx_t'(i));
       fill_waiters[i] = head_way_waiter && by_way_r[i] && filled.valid &&
           filled.set == own_way_r[i].set && filled.way == own_way_r[i].way;
-      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left &&
-          line_set(u_wait.key_r[i]) == flush_left_set;
+      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left && !keep_way_owned &&
+          line_set(u_wait.key_r[i]) == flush_left_set &&
+          way_mask[u_wait.req_r[i].req_class][own_way_r[u_wait.out_r.slot].way];
     end
   end
 
@@ -413,6 +552,9 @@ module fel_wait_formal
       a_wait_fill_wake_bound : assert ((fill_waiters_r & ~u_wait.ready) == '0);
       a_wait_keep_wake_bound :
       assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
+      a_wait_hold_one_owner : assert (hold_owner_right);
+      a_wait_hold_in_mask : assert (i_free.mask_write || hold_mask_right);
+      a_wait_hold_not_lost : assert ((release_due_r & ~release_held) == '0);
     end
   end
 
@@ -429,6 +571,12 @@ module fel_wait_formal
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
       c_wait_fill_waiter : cover (fill_waiters != '0);
+      c_wait_hold_passed : cover (u_wait.pass.way && u_wait.way_give[4] != '0);
+      c_wait_took_other : cover (u_wait.took_other);
+      c_wait_stale_mask : cover (u_wait.stale_mask);
+      c_wait_gate_wake : cover (u_wait.gate_wake != '0);
+      c_wait_two_releases : cover (u_wait.way_give[1] != '0 && u_wait.way_give[2] != '0 &&
+                                   u_wait.way_set[1] == u_wait.way_set[2]);
     end
   end
 `else
@@ -493,6 +641,18 @@ module fel_wait_formal
   assert property (@(posedge i_clk) disable iff (!checking)
     keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0)
   else $error("flush operation left with a way waiter of its set asleep in the next cycle");
+
+  a_wait_hold_one_owner :
+  assert property (@(posedge i_clk) disable iff (!checking) hold_owner_right)
+  else $error("one way held for two waiters");
+
+  a_wait_hold_in_mask :
+  assert property (@(posedge i_clk) disable iff (!checking) i_free.mask_write || hold_mask_right)
+  else $error("way held for a waiter whose class mask lacks it");
+
+  a_wait_hold_not_lost :
+  assert property (@(posedge i_clk) disable iff (!checking) (release_due_r & ~release_held) == '0)
+  else $error("released or handed-on way not held by a waiter that may use it in the next cycle");
 `endif
 
 endmodule

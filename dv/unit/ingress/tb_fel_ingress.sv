@@ -46,18 +46,30 @@ module tb_fel_ingress;
     line_t    ctab_line;
     bit       ctab_way_valid;
     set_t     ctab_way_set;
+    way_t     ctab_way_way;
     bit       full_valid;
     bit       mshr_valid;
     line_t    mshr_line;
+    way_t     mshr_way;
     bit       wb_valid;
     bit       wpass_valid;
     set_t     wpass_set;
+    way_t     wpass_way;
     bit       keep_valid;
     set_t     keep_set;
+    way_t     keep_way;
     set_way_t fill;
     hold_t    drop;
     set_t     drop_set;
+    way_t     drop_way;
   } tb_event_t;
+
+  // A way hold given to a request
+  typedef struct {
+    int   uid;
+    way_t way;
+    set_t set;
+  } way_give_t;
 
   // Scheduled resource releases
   typedef struct {
@@ -113,6 +125,9 @@ module tb_fel_ingress;
   logic                     wb_free;
   logic                     wpass_done_valid;
   set_t                     wpass_done_set;
+  way_t                     ctab_free_way;
+  way_t                     mshr_free_way;
+  way_t                     wpass_done_way;
   hold_t                    hold;
   set_t                     hold_set;
   set_way_t    [WAIT_N-1:0] kept;
@@ -168,16 +183,26 @@ module tb_fel_ingress;
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_way   (ctab_free_way),
       .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
+      .i_mshr_free_way   (mshr_free_way),
       .i_wb_free         (wb_free),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (1'b0),
+      .i_victim_way      ('0),
+      .i_way_mask        ('1),
+      .i_way_mask_write  (1'b0),
       .o_hold            (hold),
       .o_hold_set        (hold_set),
+      .o_held            (),
       .o_kept            (kept),
+      .o_gate_valid      (),
+      .o_gate_set        (),
       .o_idle            (idle)
   );
 
@@ -303,6 +328,7 @@ module tb_fel_ingress;
   wait_class_e wcls             [     UID_N];
   line_t       key              [     UID_N];
   hold_t       tok              [     UID_N];
+  way_t        tok_way          [     UID_N];
   int          age              [     UID_N];
   longint      ready_since      [     UID_N];
   int          slot_of          [     UID_N];
@@ -316,6 +342,7 @@ module tb_fel_ingress;
   // A way freed by the coherence table counts one cycle after the free
   bit          ctab_way_valid_q;
   set_t        ctab_way_set_q;
+  way_t        ctab_way_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -618,12 +645,18 @@ module tb_fel_ingress;
     lock_count[line]--;
   endfunction
 
+  // Release ways follow their own sequence, which keeps the stimulus of the main generator as
+  // it was before releases named a way
+  int unsigned release_count;
+
   function automatic void schedule(ref release_t queue[$], input line_t line, input set_t set);
     release_t item;
     item.due  = cycle + 2 + longint'(rnd(release_spread));
     item.line = line;
     item.set  = set;
+    item.way  = way_t'(release_count * 7);
     item.full = 1'b0;
+    release_count++;
     queue.push_back(item);
   endfunction
 
@@ -801,6 +834,8 @@ module tb_fel_ingress;
     p2.wclass      <= wclass;
     p2.line        <= key_line;
     p2.hold_unused <= item.holder & ~used;
+    p2.mask_used   <= '1;
+    p2.gate        <= 1'b0;
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
       slot_free_due.push_back(cycle + 1 + longint'(rnd(rsp_spread)));
@@ -1100,7 +1135,15 @@ module tb_fel_ingress;
     int          second;
     bit          way_valid     [5];
     set_t        way_set       [5];
+    way_t        way_way       [5];
+    bit          way_owned     [5];
+    int          way_took      [5];
     int          way_first     [5];
+    way_give_t   way_gives     [$];
+    int          lead;
+    bit          claim_found;
+    bit          claim_taken;
+    set_way_t    claim;
     int          rank;
     int          leaving;
     bit          woken;
@@ -1148,7 +1191,8 @@ module tb_fel_ingress;
     pass.ctab = out.hold_unused.ctab && out_token.ctab && !(out_park && out.wclass == WAIT_CTAB);
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
-    pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    // A way hold is handed on whenever its holder does not take it, even when it parks for a way
+    pass.way  = out.hold_unused.way && out_token.way;
     pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
@@ -1159,17 +1203,22 @@ module tb_fel_ingress;
         ctab_line: ctab_free_line,
         ctab_way_valid: ctab_way_valid_q,
         ctab_way_set: ctab_way_set_q,
+        ctab_way_way: ctab_way_way_q,
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
+        mshr_way: mshr_free_way,
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
+        wpass_way: wpass_done_way,
         keep_valid: leaving >= 0 && by_way_of[leaving],
         keep_set: out_set,
+        keep_way: (leaving >= 0) ? way_of[leaving] : '0,
         fill: filled,
         drop: '0,
-        drop_set: out_set
+        drop_set: out_set,
+        drop_way: out_valid ? tok_way[out_uid] : '0
     };
 
     // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
@@ -1195,26 +1244,45 @@ module tb_fel_ingress;
       end
     end
 
-    // Ways: coherence free a cycle late, miss free, write pass, pass-on, end of a keep
+    // Ways: coherence free a cycle late, miss free, write pass, pass-on, end of a keep. Each
+    // way has one owner: a release of a way that another request holds, or a second release of
+    // one way in a cycle, gives nothing. The second release of a set skips the request the first
+    // one took, and past two every request of the set that may use the way wakes without a hold.
     way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
     way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
+    way_way   = '{ctab_way_way_q, mshr_free_way, wpass_done_way, now.drop_way, now.keep_way};
+    way_gives.delete();
     for (int w = 0; w < 5; w++) begin
+      way_owned[w] = 1'b0;
+      way_took[w]  = -1;
       way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
       if (!way_valid[w]) continue;
       rank = 0;
+      lead = -1;
       for (int v = 0; v < w; v++) begin
-        if (way_valid[v] && way_set[v] == way_set[w]) rank++;
+        if (way_valid[v] && way_set[v] == way_set[w]) begin
+          if (rank == 0) lead = v;
+          rank++;
+          if (way_way[v] == way_way[w]) way_owned[w] = 1'b1;
+        end
+      end
+      foreach (buffer[k]) begin
+        if (buffer[k] != out_uid && tok[buffer[k]].way && line_set(key[buffer[k]]) == way_set[w] &&
+            tok_way[buffer[k]] == way_way[w]) begin
+          way_owned[w] = 1'b1;
+        end
       end
       if (rank > 0) cov_way_dup++;
+      if (way_owned[w]) continue;
       if (rank == 0) begin
-        if (way_first[w] >= 0) class_wake[4].push_back(way_first[w]);
+        way_took[w] = way_first[w];
       end else if (rank == 1) begin
-        if (way_first[w] >= 0) begin
-          second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
-          if (second >= 0) begin
-            class_wake[4].push_back(second);
-            cov_way_second++;
-          end
+        if (lead >= 0 && !way_owned[lead] && way_took[lead] >= 0 && way_took[lead] == way_first[w])
+        begin
+          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
+          if (way_took[w] >= 0) cov_way_second++;
+        end else begin
+          way_took[w] = way_first[w];
         end
       end else begin
         foreach (buffer[k]) begin
@@ -1223,12 +1291,13 @@ module tb_fel_ingress;
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
               ) == way_set[w] && !by_way_of[buffer[k]]) begin
-            class_wake[4].push_back(buffer[k]);
+            wake.push_back(buffer[k]);
           end
         end
       end
+      if (way_took[w] >= 0) way_gives.push_back('{way_took[w], way_way[w], way_set[w]});
     end
-    if (pass.way && way_first[3] < 0) begin
+    if (pass.way && !way_owned[3] && way_first[3] < 0) begin
       now.drop.way = 1'b1;
       cov_token_drop++;
     end
@@ -1278,6 +1347,40 @@ module tb_fel_ingress;
             event_hit(history[d], out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
       end
       if (woken) cov_window_wake++;
+    end
+
+    // A way parker claims the latest way freed in its set during its flight, unless another
+    // request holds it or this cycle gives it away
+    claim_found = 1'b0;
+    claim_taken = 1'b0;
+    if (out_park && out.wclass == WAIT_WAY && !by_way_of[out_uid]) begin
+      for (int d = 2; d >= -1; d--) begin
+        tb_event_t seen;
+        set_way_t  freed[5];
+        seen = (d < 0) ? now : history[d];
+        freed = '{
+            '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
+            '{seen.mshr_valid, line_set(seen.mshr_line), seen.mshr_way},
+            '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
+            '{seen.drop.way, seen.drop_set, seen.drop_way},
+            '{seen.keep_valid, seen.keep_set, seen.keep_way}
+        };
+        for (int w = 4; w >= 0; w--) begin
+          if (freed[w].valid && freed[w].set == line_set(out.line)) begin
+            claim_found = 1'b1;
+            claim       = freed[w];
+          end
+        end
+      end
+      foreach (buffer[k]) begin
+        if (buffer[k] != out_uid && tok[buffer[k]].way && line_set(key[buffer[k]]) == claim.set &&
+            tok_way[buffer[k]] == claim.way) begin
+          claim_taken = 1'b1;
+        end
+      end
+      foreach (way_gives[k]) begin
+        if (way_gives[k].set == claim.set && way_gives[k].way == claim.way) claim_taken = 1'b1;
+      end
     end
 
     // Replay issued this cycle
@@ -1529,9 +1632,19 @@ module tb_fel_ingress;
               tok[uid].full = 1'b1;
               cov_full_wake++;
             end
-            default: tok[uid].way = 1'b1;
+            default: ;
           endcase
         end
+      end
+    end
+    foreach (way_gives[k]) begin
+      int uid;
+      uid = way_gives[k].uid;
+      if (st[uid] == M_PARKED) begin
+        st[uid]          = M_READY;
+        ready_since[uid] = cycle;
+        tok[uid].way     = 1'b1;
+        tok_way[uid]     = way_gives[k].way;
       end
     end
     // Other wake-ups
@@ -1548,7 +1661,12 @@ module tb_fel_ingress;
         WAIT_CTAB: tok[out_uid].ctab = 1'b1;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
-        WAIT_WAY:  tok[out_uid].way = !by_way_of[out_uid];
+        WAIT_WAY: begin
+          if (!by_way_of[out_uid] && claim_found && !claim_taken) begin
+            tok[out_uid].way = 1'b1;
+            tok_way[out_uid] = claim.way;
+          end
+        end
         WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
@@ -1582,7 +1700,10 @@ module tb_fel_ingress;
     history[1] = history[0];
     history[0] = now;
     ctab_way_valid_q = ctab_free_valid;
-    if (ctab_free_valid) ctab_way_set_q = line_set(ctab_free_line);
+    if (ctab_free_valid) begin
+      ctab_way_set_q = line_set(ctab_free_line);
+      ctab_way_way_q = ctab_free_way;
+    end
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -2079,6 +2200,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       ctab_free_valid <= 1'b1;
       ctab_free_line  <= ctab_release[index].line;
+      ctab_free_way   <= ctab_release[index].way;
       ctab_free_full  <= ctab_release[index].full;
       apply_ctab      = 1'b1;
       apply_full      = ctab_release[index].full;
@@ -2089,6 +2211,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       mshr_free_valid <= 1'b1;
       mshr_free_line  <= mshr_release[index].line;
+      mshr_free_way   <= mshr_release[index].way;
       apply_mshr      = 1'b1;
       apply_mshr_line = mshr_release[index].line;
       mshr_release.delete(index);
@@ -2111,6 +2234,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       wpass_done_valid <= 1'b1;
       wpass_done_set   <= wpass_release[index].set;
+      wpass_done_way   <= wpass_release[index].way;
       apply_wpass     = 1'b1;
       apply_wpass_set = wpass_release[index].set;
       wpass_release.delete(index);
@@ -2303,6 +2427,9 @@ module tb_fel_ingress;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
     wpass_done_set   <= '0;
+    ctab_free_way    <= '0;
+    mshr_free_way    <= '0;
+    wpass_done_way   <= '0;
     filled           <= '0;
     dma_rd_valid     <= 1'b0;
     dma_rd_line      <= '0;
