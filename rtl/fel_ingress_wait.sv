@@ -200,8 +200,8 @@ module fel_ingress_wait
     logic freed;
     freed = 1'b0;
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
-      freed = freed || (seen.freed[w].valid && seen.freed[w].set == line_set(key) &&
-                        mask[seen.freed[w].way]);
+      freed = freed ||
+          (seen.freed[w].valid && seen.freed[w].set == line_set(key) && mask[seen.freed[w].way]);
     end
     return freed;
   endfunction
@@ -325,39 +325,39 @@ module fel_ingress_wait
 
   // Outcome being acted on
   hold_t out_token;
-  logic  out_park;
-  logic  out_leave;
-  logic  out_by_way;
-  logic  keep_end;
-  set_t  out_set;
+  logic out_park;
+  logic out_leave;
+  logic out_by_way;
+  logic keep_end;
+  set_t out_set;
   hold_t token_back;
   hold_t pass;
   hold_t hold_any;
-  way_t  out_way;
-  way_t  out_keep_way;
+  way_t out_way;
+  way_t out_keep_way;
   way_mask_t out_mask_now;
-  logic  took_other;
-  logic  gate_end;
+  logic took_other;
+  logic gate_end;
 
-  assign out_mask  = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
-  assign out_token = out_valid_r ? token_r[out_r.slot] : '0;
-  assign out_park  = out_valid_r && out_r.park;
-  assign out_leave = out_valid_r && !out_r.park;
-  assign leave_mask = out_leave ? out_mask : '0;
-  assign out_set    = line_set(key_r[out_r.slot]);
-  assign out_by_way = by_way_r[out_r.slot];
-  assign keep_end   = out_leave && out_by_way;
+  assign out_mask     = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
+  assign out_token    = out_valid_r ? token_r[out_r.slot] : '0;
+  assign out_park     = out_valid_r && out_r.park;
+  assign out_leave    = out_valid_r && !out_r.park;
+  assign leave_mask   = out_leave ? out_mask : '0;
+  assign out_set      = line_set(key_r[out_r.slot]);
+  assign out_by_way   = by_way_r[out_r.slot];
+  assign keep_end     = out_leave && out_by_way;
   assign out_way      = token_way_r[out_r.slot];
   assign out_keep_way = maint_way_r[out_r.slot];
   assign out_mask_now = i_way_mask[req_r[out_r.slot].req_class];
 
   // A holder that took a way other than the one held for it hands the held one on. A write that
   // misses takes its victim and parks for the fill, so this covers parks too.
-  assign took_other = out_token.way && i_victim_valid && i_victim_way != out_way;
+  assign took_other   = out_token.way && i_victim_valid && i_victim_way != out_way;
 
   // The set gate of a marked way waiter ends when its next outcome is acted on, unless that one
   // is marked again
-  assign gate_end = out_valid_r && gate_r[out_r.slot] && !gate_nxt[out_r.slot];
+  assign gate_end     = out_valid_r && gate_r[out_r.slot] && !gate_nxt[out_r.slot];
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
@@ -366,12 +366,12 @@ module fel_ingress_wait
   // take that way passes it on, even when it parks for a way again, because its mask may lack the
   // ways that the next waiter can use. The pipeline keeps one resource of each class back for
   // holders.
-  assign token_back = out_r.hold_unused & out_token;
-  assign pass.ctab  = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
-  assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
-  assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
-  assign pass.way   = token_back.way || took_other;
-  assign pass.full  = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
+  assign token_back   = out_r.hold_unused & out_token;
+  assign pass.ctab    = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
+  assign pass.mshr    = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
+  assign pass.wb      = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
+  assign pass.way     = token_back.way || took_other;
+  assign pass.full    = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
     hold_any = '0;
@@ -486,8 +486,8 @@ module fel_ingress_wait
       for (int unsigned i = 0; i < WAIT_N; i++) begin
         way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
             line_set(key_r[i]) == way_set[w] && i_way_mask[req_r[i].req_class][way_way[w]];
-        way_owned[w] = way_owned[w] || (token_r[i].way && !out_mask[i] &&
-            line_set(key_r[i]) == way_set[w] && token_way_r[i] == way_way[w]);
+        way_owned[w] = way_owned[w] || (token_r[i].way && !out_mask[i] && line_set(key_r[i]) ==
+                                        way_set[w] && token_way_r[i] == way_way[w]);
       end
       way_rank[w] = '0;
       for (int unsigned v = 0; v < w; v++) begin
@@ -549,8 +549,8 @@ module fel_ingress_wait
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      gate_wake[i] = parked_head[i] && wclass_r[i] == WAIT_GATE && gate_end
-                  && line_set(key_r[i]) == out_set;
+      gate_wake[i] = parked_head[i] && wclass_r[i] == WAIT_GATE && gate_end &&
+          line_set(key_r[i]) == out_set;
     end
   end
 
@@ -587,27 +587,27 @@ module fel_ingress_wait
 
   // This cycle's events for the history
   always_comb begin
-    event_now.ctab_valid                = i_ctab_free_valid;
-    event_now.ctab_line                 = i_ctab_free_line;
-    event_now.full_valid                = i_ctab_free_full;
-    event_now.mshr_valid                = i_mshr_free_valid;
-    event_now.mshr_line                 = i_mshr_free_line;
-    event_now.wb_valid                  = i_wb_free;
+    event_now.ctab_valid = i_ctab_free_valid;
+    event_now.ctab_line  = i_ctab_free_line;
+    event_now.full_valid = i_ctab_free_full;
+    event_now.mshr_valid = i_mshr_free_valid;
+    event_now.mshr_line  = i_mshr_free_line;
+    event_now.wb_valid   = i_wb_free;
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
       event_now.freed[w].valid = way_event[w];
       event_now.freed[w].set   = way_set[w];
       event_now.freed[w].way   = way_way[w];
     end
-    event_now.freed[W_PASS].valid       = way_drop;
-    event_now.fill                      = i_filled;
-    event_now.drop.ctab                 = table_drop[T_CTAB];
-    event_now.drop.mshr                 = table_drop[T_MSHR];
-    event_now.drop.wb                   = table_drop[T_WB];
-    event_now.drop.full                 = table_drop[T_FULL];
-    event_now.drop.way                  = way_drop;
-    event_now.gate_end_valid            = gate_end;
-    event_now.gate_end_set              = out_set;
-    event_now.mask_write                = i_way_mask_write;
+    event_now.freed[W_PASS].valid = way_drop;
+    event_now.fill                = i_filled;
+    event_now.drop.ctab           = table_drop[T_CTAB];
+    event_now.drop.mshr           = table_drop[T_MSHR];
+    event_now.drop.wb             = table_drop[T_WB];
+    event_now.drop.full           = table_drop[T_FULL];
+    event_now.drop.way            = way_drop;
+    event_now.gate_end_valid      = gate_end;
+    event_now.gate_end_set        = out_set;
+    event_now.mask_write          = i_way_mask_write;
   end
 
   // Park check against every event since the operation entered P0. A way park that chose with a
@@ -634,10 +634,10 @@ module fel_ingress_wait
   // unless another slot holds it or an event of this cycle gives it away. Then it replays
   // without a hold. The claim is worked out from the way events alone, so the hold set does not
   // wait for the line compares of the other classes.
-  logic     park_way_woken;
-  set_t     claim_set;
-  way_t     claim_way;
-  logic     claim_taken;
+  logic park_way_woken;
+  set_t claim_set;
+  way_t claim_way;
+  logic claim_taken;
 
   always_comb begin
     park_way_woken = 1'b0;
@@ -645,8 +645,9 @@ module fel_ingress_wait
     claim_way      = '0;
     for (int d = EVENT_DEPTH - 1; d >= 0; d--) begin
       for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
-        if (event_r[d].freed[w].valid && event_r[d].freed[w].set == line_set(out_r.line) &&
-            out_mask_now[event_r[d].freed[w].way]) begin
+        if (event_r[d].freed[w].valid && event_r[d].freed[w].set == line_set(
+                out_r.line
+            ) && out_mask_now[event_r[d].freed[w].way]) begin
           park_way_woken = 1'b1;
           claim_set      = event_r[d].freed[w].set;
           claim_way      = event_r[d].freed[w].way;
@@ -654,8 +655,9 @@ module fel_ingress_wait
       end
     end
     for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
-      if (event_now.freed[w].valid && event_now.freed[w].set == line_set(out_r.line) &&
-          out_mask_now[event_now.freed[w].way]) begin
+      if (event_now.freed[w].valid && event_now.freed[w].set == line_set(
+              out_r.line
+          ) && out_mask_now[event_now.freed[w].way]) begin
         park_way_woken = 1'b1;
         claim_set      = event_now.freed[w].set;
         claim_way      = event_now.freed[w].way;
@@ -667,7 +669,7 @@ module fel_ingress_wait
     claim_taken = 1'b0;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       claim_taken = claim_taken || (token_r[i].way && !out_mask[i] &&
-          line_set(key_r[i]) == claim_set && token_way_r[i] == claim_way);
+                                    line_set(key_r[i]) == claim_set && token_way_r[i] == claim_way);
     end
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
       claim_taken = claim_taken || (way_give[w] != '0 && way_set[w] == claim_set &&
@@ -677,7 +679,7 @@ module fel_ingress_wait
 
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
-  assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
+  assign claim.wb = park_woken && out_r.wclass == WAIT_WB;
   assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken &&
       !claim_taken;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
@@ -983,8 +985,8 @@ module fel_ingress_wait
       if (token_r[i].way) begin
         hold_mask_ok = hold_mask_ok && i_way_mask[req_r[i].req_class][token_way_r[i]];
         for (int unsigned j = i + 1; j < WAIT_N; j++) begin
-          hold_owner_ok = hold_owner_ok && !(token_r[j].way &&
-              line_set(key_r[j]) == line_set(key_r[i]) && token_way_r[j] == token_way_r[i]);
+          hold_owner_ok = hold_owner_ok && !(token_r[j].way && line_set(key_r[j]) == line_set(
+                                             key_r[i]) && token_way_r[j] == token_way_r[i]);
         end
       end
     end
@@ -999,8 +1001,7 @@ module fel_ingress_wait
   else $error("fel_ingress_wait: way held for a waiter whose mask lacks it");
 
   a_victim_of_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid |-> out_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_valid |-> out_valid_r)
   else $error("fel_ingress_wait: victim taken in P3 by no slotted operation");
 
   a_gate_of_way_waiter :

@@ -147,37 +147,6 @@ module fel_l2
   logic         [      CNT_W-1:0] l1_present;
   epoch_t                         epoch;
 
-  // Way partitioning registers
-  l1_class_map_t                  l1_class;
-  dma_class_map_t                 dma_rd_class;
-  dma_class_map_t                 dma_wr_class;
-  class_masks_t                   way_mask;
-  logic                           way_mask_write;
-  logic                           class_miss_valid;
-  req_class_t                     class_miss_class;
-
-  // Stand-in for the class registers
-  // verilator lint_off UNUSEDSIGNAL
-  l1_class_map_t                  unused_l1_class;
-  dma_class_map_t                 unused_dma_rd_class;
-  dma_class_map_t                 unused_dma_wr_class;
-  logic                           unused_class_miss_valid;
-  req_class_t                     unused_class_miss_class;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign l1_class                = '0;
-  assign dma_rd_class            = '0;
-  assign dma_wr_class            = '0;
-  assign way_mask                = '1;
-  assign way_mask_write          = 1'b0;
-  assign class_miss_valid        = 1'b0;
-  assign class_miss_class        = '0;
-  assign unused_l1_class         = l1_class;
-  assign unused_dma_rd_class     = dma_rd_class;
-  assign unused_dma_wr_class     = dma_wr_class;
-  assign unused_class_miss_valid = class_miss_valid;
-  assign unused_class_miss_class = class_miss_class;
-
   logic                           op_valid;
   pipe_op_t                       op;
   hold_t                          hold;
@@ -433,6 +402,37 @@ module fel_l2
       .o_wb_track       (flush_wb_track),
       .i_wb_wait        (wb_flush_wait)
   );
+
+  // Way partitioning registers
+  l1_class_map_t  l1_class;
+  dma_class_map_t dma_rd_class;
+  dma_class_map_t dma_wr_class;
+  class_masks_t   way_mask;
+  logic           way_mask_write;
+  logic           class_miss_valid;
+  req_class_t     class_miss_class;
+
+  // Stand-in for the class registers
+  // verilator lint_off UNUSEDSIGNAL
+  l1_class_map_t  unused_l1_class;
+  dma_class_map_t unused_dma_rd_class;
+  dma_class_map_t unused_dma_wr_class;
+  logic           unused_class_miss_valid;
+  req_class_t     unused_class_miss_class;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign l1_class                = '0;
+  assign dma_rd_class            = '0;
+  assign dma_wr_class            = '0;
+  assign way_mask                = '1;
+  assign way_mask_write          = 1'b0;
+  assign class_miss_valid        = 1'b0;
+  assign class_miss_class        = '0;
+  assign unused_l1_class         = l1_class;
+  assign unused_dma_rd_class     = dma_rd_class;
+  assign unused_dma_wr_class     = dma_wr_class;
+  assign unused_class_miss_valid = class_miss_valid;
+  assign unused_class_miss_class = class_miss_class;
 
   // Ingress
   fel_ingress u_ingress (
