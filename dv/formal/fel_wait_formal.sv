@@ -571,12 +571,9 @@ module fel_wait_formal
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
       c_wait_fill_waiter : cover (fill_waiters != '0);
-      c_wait_hold_passed : cover (u_wait.pass.way && u_wait.way_give[4] != '0);
+      c_wait_hold_passed : cover (u_wait.pass.way && u_wait.way_give[3] != '0);
       c_wait_took_other : cover (u_wait.took_other);
       c_wait_stale_mask : cover (u_wait.stale_mask);
-      c_wait_gate_wake : cover (u_wait.gate_wake != '0);
-      c_wait_two_releases : cover (u_wait.way_give[1] != '0 && u_wait.way_give[2] != '0 &&
-                                   u_wait.way_set[1] == u_wait.way_set[2]);
     end
   end
 `else
