@@ -3,6 +3,7 @@ rtl/fel_pipe_pkg.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
+rtl/fel_dma_admit.sv
 rtl/fel_ingress.sv
 rtl/fel_ram_1r1w.sv
 rtl/fel_plru.sv
@@ -27,6 +28,10 @@ rtl/fel_ctab.sv
 rtl/fel_creq.sv
 rtl/fel_sink.sv
 rtl/fel_rsp.sv
+rtl/fel_csr_pkg.sv
+rtl/fel_error_counters.sv
+rtl/fel_ecc_log.sv
+rtl/fel_dma_error_log.sv
 rtl/fel_csr.sv
 rtl/fel_flush.sv
 rtl/fel_dma_check.sv
