@@ -93,13 +93,11 @@ module fel_ingress
     input class_masks_t i_way_mask,
     input logic         i_way_mask_write,
 
-    // Resources held for woken waiters, ways kept out of victim choice, and gated sets
+    // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                               o_hold,
     output set_t                                o_hold_set,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
-    output logic                   [WAIT_N-1:0] o_gate_valid,
-    output set_t                   [WAIT_N-1:0] o_gate_set,
 
     output logic o_idle
 );
@@ -396,6 +394,7 @@ module fel_ingress
   way_t                   replay_maint_way;
   logic                   replay_by_way;
   hold_t                  replay_holder;
+  logic                   replay_way;
   logic                   replay_issue;
   logic                   wait_busy;
   logic      [WAIT_N-1:0] dma_rd_slots;
@@ -425,6 +424,7 @@ module fel_ingress
       .o_replay_maint_way(replay_maint_way),
       .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
+      .o_replay_way      (replay_way),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
       .i_p2              (i_p2),
@@ -448,8 +448,6 @@ module fel_ingress
       .o_hold_set        (o_hold_set),
       .o_held            (o_held),
       .o_kept            (o_kept),
-      .o_gate_valid      (o_gate_valid),
-      .o_gate_set        (o_gate_set),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),
       .o_used            (wait_used),
@@ -604,7 +602,7 @@ module fel_ingress
   assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
   assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
   assign replay_held = line_held(
-      replay_req.line, replay_by_way, issued_rmw_r, issued_line_r
+      replay_req.line, replay_by_way || replay_way, issued_rmw_r, issued_line_r
   ) || late_held(
       replay_req.line, late_r, late_line_r
   );
@@ -627,8 +625,10 @@ module fel_ingress
   // A by-way operation that waits at P0 for the write passes of its set closes the other port to
   // every read-modify-write until it issues. Otherwise a stream of RMWs to one set keeps the
   // window open for ever. This applies to the oldest woken waiter and to a maintenance
-  // operation past its patience. The write passes always drain, so the wait is bounded.
-  assign replay_way_wait = replay_valid && replay_by_way && replay_held;
+  // operation past its patience. The write passes always drain, so the wait is bounded. A woken
+  // way waiter or way holder waits out the write passes of its set the same way, so that a
+  // stream of RMWs to a line in its class's ways cannot lock them again before every replay.
+  assign replay_way_wait = replay_valid && (replay_by_way || replay_way) && replay_held;
   assign new_way_wait = new_is_maint && maint_urgent && new_by_way && new_held;
   assign replay_fenced = new_way_wait && is_rmw(
       replay_kind, replay_req.op, replay_req.err, replay_req.dma.full

@@ -38,6 +38,7 @@ module fel_ingress_wait
     output way_t      o_replay_maint_way,
     output logic      o_replay_by_way,
     output hold_t     o_replay_holder,
+    output logic      o_replay_way,
     input  logic      i_replay_issue,
 
     // P2 outcome of slotted operations
@@ -71,10 +72,6 @@ module fel_ingress_wait
     output set_t                  o_hold_set,
     output set_way_t [WAIT_N-1:0] o_held,
     output set_way_t [WAIT_N-1:0] o_kept,
-
-    // Sets gated for read-modify-writes, one entry per slot
-    output logic [WAIT_N-1:0] o_gate_valid,
-    output set_t [WAIT_N-1:0] o_gate_set,
 
     // Slots holding DMA reads and writes, and every slot in use, for the ingress's DMA rules
     output logic [WAIT_N-1:0] o_dma_rd_slots,
@@ -122,8 +119,6 @@ module fel_ingress_wait
     set_way_t [WAY_SRC_N-1:0] freed;
     set_way_t                 fill;
     hold_t                    drop;
-    logic                     gate_end_valid;
-    set_t                     gate_end_set;
     logic                     mask_write;
   } wake_event_t;
 
@@ -146,8 +141,6 @@ module fel_ingress_wait
   hold_t       [WAIT_N-1:0] token_nxt;
   way_t        [WAIT_N-1:0] token_way_r;
   way_t        [WAIT_N-1:0] token_way_nxt;
-  logic        [WAIT_N-1:0] gate_r;
-  logic        [WAIT_N-1:0] gate_nxt;
   // A slot is neither older than nor a predecessor of itself, so both diagonals stay zero
   slot_mask_t  [WAIT_N-1:0] older_r;
   slot_mask_t  [WAIT_N-1:0] older_nxt;
@@ -198,7 +191,7 @@ module fel_ingress_wait
   function automatic logic event_frees_way(wake_event_t seen, line_t key, way_mask_t mask);
     // verilator lint_on UNUSEDSIGNAL
     logic freed;
-    freed = 1'b0;
+    freed = seen.mask_write;
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
       freed = freed ||
           (seen.freed[w].valid && seen.freed[w].set == line_set(key) && mask[seen.freed[w].way]);
@@ -227,7 +220,6 @@ module fel_ingress_wait
       WAIT_WB:   matched = seen.wb_valid || seen.drop.wb;
       WAIT_WAY:  matched = way_hit;
       WAIT_FULL: matched = seen.full_valid || seen.drop.full;
-      WAIT_GATE: matched = seen.gate_end_valid && seen.gate_end_set == line_set(key);
       default:   matched = 1'b1;
     endcase
     return matched;
@@ -307,21 +299,23 @@ module fel_ingress_wait
     end
   end
 
-  assign o_free_valid       = (free_first != '0);
-  assign o_free_slot        = encode(free_first);
-  assign o_new_follow       = (new_match != '0);
-  assign alloc_mask         = i_alloc_valid ? free_first : '0;
+  assign o_free_valid = (free_first != '0);
+  assign o_free_slot = encode(free_first);
+  assign o_new_follow = (new_match != '0);
+  assign alloc_mask = i_alloc_valid ? free_first : '0;
 
   // Replay candidate
-  assign replay_pick        = pick_first(ready, older_r);
-  assign o_replay_valid     = (ready != '0);
-  assign o_replay_slot      = encode(replay_pick);
-  assign o_replay_kind      = kind_r[o_replay_slot];
-  assign o_replay_req       = req_r[o_replay_slot];
+  assign replay_pick = pick_first(ready, older_r);
+  assign o_replay_valid = (ready != '0);
+  assign o_replay_slot = encode(replay_pick);
+  assign o_replay_kind = kind_r[o_replay_slot];
+  assign o_replay_req = req_r[o_replay_slot];
   assign o_replay_maint_way = maint_way_r[o_replay_slot];
-  assign o_replay_by_way    = by_way_r[o_replay_slot];
-  assign o_replay_holder    = token_r[o_replay_slot];
-  assign issue_mask         = i_replay_issue ? replay_pick : '0;
+  assign o_replay_by_way = by_way_r[o_replay_slot];
+  assign o_replay_holder = token_r[o_replay_slot];
+  assign o_replay_way       = token_r[o_replay_slot].way ||
+      (wclass_r[o_replay_slot] == WAIT_WAY && !by_way_r[o_replay_slot]);
+  assign issue_mask = i_replay_issue ? replay_pick : '0;
 
   // Outcome being acted on
   hold_t out_token;
@@ -337,7 +331,7 @@ module fel_ingress_wait
   way_t out_keep_way;
   way_mask_t out_mask_now;
   logic took_other;
-  logic gate_end;
+  logic keeps_way;
 
   assign out_mask     = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
   assign out_token    = out_valid_r ? token_r[out_r.slot] : '0;
@@ -355,9 +349,9 @@ module fel_ingress_wait
   // misses takes its victim and parks for the fill, so this covers parks too.
   assign took_other   = out_token.way && i_victim_valid && i_victim_way != out_way;
 
-  // The set gate of a marked way waiter ends when its next outcome is acted on, unless that one
-  // is marked again
-  assign gate_end     = out_valid_r && gate_r[out_r.slot] && !gate_nxt[out_r.slot];
+  // A holder that parks again for a table entry keeps its way, since the entry frees without
+  // help from the set, and it could otherwise lose the way and the entry in turn for ever
+  assign keeps_way    = out_park && out_r.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
@@ -370,7 +364,7 @@ module fel_ingress_wait
   assign pass.ctab    = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
   assign pass.mshr    = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
   assign pass.wb      = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
-  assign pass.way     = token_back.way || took_other;
+  assign pass.way     = (token_back.way && !keeps_way) || took_other;
   assign pass.full    = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
@@ -486,8 +480,8 @@ module fel_ingress_wait
       for (int unsigned i = 0; i < WAIT_N; i++) begin
         way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
             line_set(key_r[i]) == way_set[w] && i_way_mask[req_r[i].req_class][way_way[w]];
-        way_owned[w] = way_owned[w] || (token_r[i].way && !out_mask[i] && line_set(key_r[i]) ==
-                                        way_set[w] && token_way_r[i] == way_way[w]);
+        way_owned[w] = way_owned[w] || (token_r[i].way && (!out_mask[i] || keeps_way) && line_set(
+                                        key_r[i]) == way_set[w] && token_way_r[i] == way_way[w]);
       end
       way_rank[w] = '0;
       for (int unsigned v = 0; v < w; v++) begin
@@ -544,16 +538,6 @@ module fel_ingress_wait
 
   assign way_drop = pass.way && !way_owned[W_PASS] && (way_mask[W_PASS] == '0);
 
-  // The end of a set gate wakes every gated operation of the set
-  slot_mask_t gate_wake;
-
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      gate_wake[i] = parked_head[i] && wclass_r[i] == WAIT_GATE && gate_end &&
-          line_set(key_r[i]) == out_set;
-    end
-  end
-
   // A fill into the way of a waiting set-and-way operation wakes it, without a token
   slot_mask_t fill_wake;
 
@@ -605,8 +589,6 @@ module fel_ingress_wait
     event_now.drop.wb             = table_drop[T_WB];
     event_now.drop.full           = table_drop[T_FULL];
     event_now.drop.way            = way_drop;
-    event_now.gate_end_valid      = gate_end;
-    event_now.gate_end_set        = out_set;
     event_now.mask_write          = i_way_mask_write;
   end
 
@@ -668,7 +650,7 @@ module fel_ingress_wait
   always_comb begin
     claim_taken = 1'b0;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      claim_taken = claim_taken || (token_r[i].way && !out_mask[i] &&
+      claim_taken = claim_taken || (token_r[i].way && (!out_mask[i] || keeps_way) &&
                                     line_set(key_r[i]) == claim_set && token_way_r[i] == claim_way);
     end
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
@@ -688,7 +670,7 @@ module fel_ingress_wait
   slot_mask_t wake;
 
   always_comb begin
-    wake = line_wake | promote | fill_wake | mask_wake | gate_wake;
+    wake = line_wake | promote | fill_wake | mask_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       wake = wake | table_wake[t];
     end
@@ -706,7 +688,6 @@ module fel_ingress_wait
     key_nxt        = key_r;
     token_nxt      = token_r;
     token_way_nxt  = token_way_r;
-    gate_nxt       = gate_r;
     older_nxt      = older_r;
     pred_nxt       = pred_r;
 
@@ -724,8 +705,8 @@ module fel_ingress_wait
 
       // Registered P2 outcome
       if (out_mask[i]) begin
-        token_nxt[i] = '0;
-        gate_nxt[i]  = out_r.park && out_r.wclass == WAIT_WAY && out_r.gate && !by_way_r[i];
+        token_nxt[i]     = '0;
+        token_nxt[i].way = out_token.way && keeps_way;
         if (out_r.park) begin
           state_nxt[i]      = park_woken ? SLOT_READY : SLOT_PARKED;
           wclass_nxt[i]     = out_r.wclass;
@@ -742,7 +723,7 @@ module fel_ingress_wait
         token_nxt[i].mshr = table_wake[T_MSHR][i];
         token_nxt[i].wb   = table_wake[T_WB][i];
         token_nxt[i].full = table_wake[T_FULL][i];
-        token_nxt[i].way  = way_grant[i];
+        token_nxt[i].way  = token_r[i].way || way_grant[i];
         for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
           if (way_give[w][i]) begin
             token_way_nxt[i] = way_way[w];
@@ -750,7 +731,8 @@ module fel_ingress_wait
         end
       end
       if (out_mask[i] && park_woken) begin
-        token_nxt[i] = claim;
+        token_nxt[i]     = claim;
+        token_nxt[i].way = claim.way || (out_token.way && keeps_way);
         if (claim.way) begin
           token_way_nxt[i] = claim_way;
         end
@@ -773,7 +755,6 @@ module fel_ingress_wait
         wclass_nxt[i]     = WAIT_LINE;
         key_nxt[i]        = i_alloc_req.line;
         token_nxt[i]      = '0;
-        gate_nxt[i]       = 1'b0;
         older_nxt[i]      = used;
         pred_nxt[i]       = i_alloc_park ? new_match : '0;
       end
@@ -796,9 +777,9 @@ module fel_ingress_wait
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       if (out_mask[i]) begin
-        way_holder[i] = claim.way;
+        way_holder[i] = claim.way || (out_token.way && keeps_way);
       end else if (state_r[i] == SLOT_PARKED) begin
-        way_holder[i] = way_grant[i];
+        way_holder[i] = token_r[i].way || way_grant[i];
       end else begin
         way_holder[i] = token_r[i].way;
       end
@@ -822,7 +803,6 @@ module fel_ingress_wait
       key_r        <= '0;
       token_r      <= '0;
       token_way_r  <= '0;
-      gate_r       <= '0;
       older_r      <= '0;
       pred_r       <= '0;
       hold_set_r   <= '0;
@@ -838,7 +818,6 @@ module fel_ingress_wait
       key_r        <= key_nxt;
       token_r      <= token_nxt;
       token_way_r  <= token_way_nxt;
-      gate_r       <= gate_nxt;
       older_r      <= older_nxt;
       pred_r       <= pred_nxt;
       hold_set_r   <= holder_set[encode(way_oldest)];
@@ -866,19 +845,18 @@ module fel_ingress_wait
   assign o_hold     = hold_any;
   assign o_hold_set = hold_set_r;
 
-  // Way holds by slot, and set gates from the cycle a marked park is acted on
+  // Way holds by slot
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       o_held[i].valid = token_r[i].way;
       o_held[i].set   = line_set(key_r[i]);
       o_held[i].way   = token_way_r[i];
-      o_gate_valid[i] = out_mask[i] ? gate_nxt[i] : gate_r[i];
-      o_gate_set[i]   = line_set(req_r[i].line);
     end
   end
 
 `ifndef SYNTHESIS
   // Checks only
+  localparam hold_t kept_token = '{way: 1'b1, default: 1'b0};
   logic [WAIT_N-1:0] token_misplaced;
   logic [WAIT_N-1:0] head_with_pred;
   logic [WAIT_N-1:0] way_token_by_way;
@@ -895,7 +873,9 @@ module fel_ingress_wait
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       token_misplaced[i] = (token_r[i] != '0)
-                        && !(state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT);
+                        && !(state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT)
+                        && !(state_r[i] == SLOT_PARKED && token_r[i] == kept_token
+                          && wclass_r[i] inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL});
       head_with_pred[i]  = (state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT
                          || (state_r[i] == SLOT_PARKED && !follow_r[i]))
                         && (pred_r[i] != '0);
@@ -920,7 +900,7 @@ module fel_ingress_wait
   a_outcome_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_p2_valid && i_p2.park
-    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL, WAIT_GATE})
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL})
   else $error("fel_ingress_wait: park with an unknown class");
 
   a_alloc_slot_free :
@@ -934,7 +914,7 @@ module fel_ingress_wait
 
   a_token_placement :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) token_misplaced == '0)
-  else $error("fel_ingress_wait: a token on a slot that is neither woken nor in flight");
+  else $error("fel_ingress_wait: a token on a slot that is neither woken, in flight nor kept");
 
   a_only_heads_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
@@ -1003,11 +983,6 @@ module fel_ingress_wait
   a_victim_of_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_valid |-> out_valid_r)
   else $error("fel_ingress_wait: victim taken in P3 by no slotted operation");
-
-  a_gate_of_way_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r && out_r.gate |-> out_r.park && out_r.wclass == WAIT_WAY)
-  else $error("fel_ingress_wait: set gate marked on an outcome that is not a way park");
 
   // Invariants of the induction proof
   logic age_order_ok;

@@ -152,11 +152,9 @@ module fel_l2
   hold_t                          hold;
   set_t                           hold_set;
   set_way_t     [     WAIT_N-1:0] kept;
-  // The per-way holds and the set gates are not read by the pipeline yet
+  // The per-way holds are not read by the pipeline yet
   // verilator lint_off UNUSEDSIGNAL
   set_way_t     [     WAIT_N-1:0] held;
-  logic         [     WAIT_N-1:0] gate_valid;
-  set_t         [     WAIT_N-1:0] gate_set;
   // verilator lint_on UNUSEDSIGNAL
   set_way_t                       filled;
   logic                           ingress_idle;
@@ -493,8 +491,6 @@ module fel_l2
       .o_hold_set        (hold_set),
       .o_held            (held),
       .o_kept            (kept),
-      .o_gate_valid      (gate_valid),
-      .o_gate_set        (gate_set),
       .o_idle            (ingress_idle)
   );
 

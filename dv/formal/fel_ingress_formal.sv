@@ -410,8 +410,6 @@ module fel_ingress_formal
       .o_hold_set        (),
       .o_held            (),
       .o_kept            (),
-      .o_gate_valid      (),
-      .o_gate_set        (),
       .o_idle            ()
   );
 

@@ -147,8 +147,6 @@ module fel_issue_formal
       .o_hold_set        (),
       .o_held            (),
       .o_kept            (),
-      .o_gate_valid      (),
-      .o_gate_set        (),
       .o_idle            ()
   );
 

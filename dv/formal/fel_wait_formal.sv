@@ -140,7 +140,6 @@ module fel_wait_formal
     end
     p2.hold_unused = i_free.hold_unused & p2_holder_r;
     p2.mask_used = p2_mask_r;
-    p2.gate = i_free.gate && i_free.park && p2.wclass == WAIT_WAY;
   end
 
   // A victim in P3 belongs to the slotted operation whose outcome is acted on
@@ -171,6 +170,7 @@ module fel_wait_formal
       .o_replay_maint_way(),
       .o_replay_by_way   (),
       .o_replay_holder   (replay_holder),
+      .o_replay_way      (),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (p2_valid),
       .i_p2              (p2),
@@ -194,8 +194,6 @@ module fel_wait_formal
       .o_hold_set        (),
       .o_held            (),
       .o_kept            (kept),
-      .o_gate_valid      (),
-      .o_gate_set        (),
       .o_dma_rd_slots    (),
       .o_dma_wr_slots    (),
       .o_used            (),
@@ -473,7 +471,7 @@ module fel_wait_formal
         end
       end
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        owned = owned || (u_wait.token_r[i].way && !u_wait.out_mask[i] &&
+        owned = owned || (u_wait.token_r[i].way && (!u_wait.out_mask[i] || u_wait.keeps_way) &&
             line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
             u_wait.token_way_r[i] == u_wait.way_way[w]);
         wanted = wanted || (u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
@@ -574,6 +572,8 @@ module fel_wait_formal
       c_wait_hold_passed : cover (u_wait.pass.way && u_wait.way_give[3] != '0);
       c_wait_took_other : cover (u_wait.took_other);
       c_wait_stale_mask : cover (u_wait.stale_mask);
+      c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.keeps_way &&
+                                u_wait.token_r[u_wait.out_r.slot].way);
     end
   end
 `else

@@ -201,8 +201,6 @@ module tb_fel_ingress;
       .o_hold_set        (hold_set),
       .o_held            (),
       .o_kept            (kept),
-      .o_gate_valid      (),
-      .o_gate_set        (),
       .o_idle            (idle)
   );
 
@@ -835,7 +833,6 @@ module tb_fel_ingress;
     p2.line        <= key_line;
     p2.hold_unused <= item.holder & ~used;
     p2.mask_used   <= '1;
-    p2.gate        <= 1'b0;
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
       slot_free_due.push_back(cycle + 1 + longint'(rnd(rsp_spread)));
@@ -972,6 +969,12 @@ module tb_fel_ingress;
   endfunction
 
   // An operation that names a set and way is held by any write pass of its set
+  // A woken set-and-way operation, way waiter or way holder waits out the write passes of its
+  // whole set
+  function automatic bit set_wait(int uid);
+    return by_way_of[uid] || tok[uid].way || wcls[uid] == WAIT_WAY;
+  endfunction
+
   function automatic bit held_line(line_t line, bit by_way);
     for (int k = 0; k < WAY_HOLD; k++) begin
       if (rmw_hist[k] && by_way && line_set(line_hist[k]) == line_set(line)) return 1'b1;
@@ -1142,6 +1145,7 @@ module tb_fel_ingress;
     way_give_t   way_gives     [$];
     int          lead;
     bit          claim_found;
+    bit          keeps_way;
     bit          claim_taken;
     set_way_t    claim;
     int          rank;
@@ -1191,8 +1195,10 @@ module tb_fel_ingress;
     pass.ctab = out.hold_unused.ctab && out_token.ctab && !(out_park && out.wclass == WAIT_CTAB);
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
-    // A way hold is handed on whenever its holder does not take it, even when it parks for a way
-    pass.way  = out.hold_unused.way && out_token.way;
+    // A way hold is handed on whenever its holder does not take it, even when it parks for a way,
+    // but a holder that parks for a table entry keeps it
+    keeps_way = out_park && out.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
+    pass.way  = out.hold_unused.way && out_token.way && !keeps_way;
     pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
@@ -1267,7 +1273,8 @@ module tb_fel_ingress;
         end
       end
       foreach (buffer[k]) begin
-        if (buffer[k] != out_uid && tok[buffer[k]].way && line_set(key[buffer[k]]) == way_set[w] &&
+        if ((buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
+            line_set(key[buffer[k]]) == way_set[w] &&
             tok_way[buffer[k]] == way_way[w]) begin
           way_owned[w] = 1'b1;
         end
@@ -1427,7 +1434,7 @@ module tb_fel_ingress;
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
           ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
-              exp_req[best].line, by_way_of[best]
+              exp_req[best].line, set_wait(best)
           ) && !late_held(
               exp_req[best].line
           ) && !(rmw_uid(
@@ -1443,7 +1450,7 @@ module tb_fel_ingress;
 
       // A woken set-and-way operation behind the write passes of its set lets no RMW past it, so
       // it waits at most WAY_HOLD cycles for them.
-      if (best >= 0 && by_way_of[best] && held_line(exp_req[best].line, 1'b1)) begin
+      if (best >= 0 && set_wait(best) && held_line(exp_req[best].line, 1'b1)) begin
         if (op_valid && op.has_slot && dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
             && rmw_op(
                 op
@@ -1581,7 +1588,8 @@ module tb_fel_ingress;
 
     // Apply the outcome
     if (out_valid) begin
-      tok[out_uid] = '0;
+      tok[out_uid]     = '0;
+      tok[out_uid].way = out_token.way && keeps_way;
       if (out.park) begin
         st[out_uid]   = woken ? M_READY : M_PARKED;
         wcls[out_uid] = out.wclass;
