@@ -275,9 +275,8 @@ module fel_ingress_formal
     if (i_free.wclass > WAIT_FULL) begin
       p2.wclass = WAIT_LINE;
     end
-    if (u_ingress.u_wait.by_way_r[p2_slot_r]) begin
-      p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
-    end
+    // Every key stays in the operation's own set, which a way hold names
+    p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     p2.hold_unused = i_free.hold_unused & u_ingress.u_wait.token_r[p2_slot_r];
 `endif
   end

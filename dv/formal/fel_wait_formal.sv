@@ -124,8 +124,9 @@ module fel_wait_formal
     p2_mask_r   <= p1_mask_r;
   end
 
-  // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
-  // keyed to the line it found in its way, but a flush operation's key stays in its own set. The
+  // P2 decision: leave, or park with any class. The key's tag is free, because a flush operation
+  // parks keyed to the line it found in its way, but every key stays in the operation's own set,
+  // which a way hold names. The
   // holds reported unused are among those the operation carried from its replay.
   assign p2_valid = p2_valid_r;
 
@@ -135,9 +136,7 @@ module fel_wait_formal
     p2.park = i_free.park;
     p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
     p2.line = small_line(i_free.park_line);
-    if (u_wait.by_way_r[p2_slot_r]) begin
-      p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
-    end
+    p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     p2.hold_unused = i_free.hold_unused & p2_holder_r;
     p2.mask_used = p2_mask_r;
   end
@@ -430,11 +429,25 @@ module fel_wait_formal
   // a woken waiter whose mask holds it, unless a mask write cancels every hold.
   logic hold_owner_right;
   logic hold_mask_right;
+  logic token_place_right;
 
   always_comb begin
-    hold_owner_right = 1'b1;
-    hold_mask_right  = 1'b1;
+    hold_owner_right  = 1'b1;
+    hold_mask_right   = 1'b1;
+    token_place_right = 1'b1;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
+      // Every key lies in the slot's own set, so a hold names its owner's set
+      token_place_right = token_place_right && (!u_wait.used[i] ||
+          line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
+      // Only a parked slot follows another
+      token_place_right = token_place_right &&
+          (!u_wait.follow_r[i] || u_wait.state_r[i] == SLOT_PARKED);
+      // Holds sit on woken or flying slots, and a way hold also on a slot parked for a table entry
+      if (u_wait.token_r[i] != '0 && !(u_wait.state_r[i] inside {SLOT_READY, SLOT_FLIGHT})) begin
+        token_place_right = token_place_right && u_wait.state_r[i] == SLOT_PARKED &&
+            !u_wait.follow_r[i] && u_wait.token_r[i] == hold_t'{way: 1'b1, default: 1'b0} &&
+            u_wait.wclass_r[i] inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
+      end
       if (u_wait.token_r[i].way) begin
         hold_mask_right = hold_mask_right &&
             way_mask[u_wait.req_r[i].req_class][u_wait.token_way_r[i]];
@@ -551,6 +564,7 @@ module fel_wait_formal
       a_wait_keep_wake_bound :
       assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
       a_wait_hold_one_owner : assert (hold_owner_right);
+      a_wait_token_place : assert (token_place_right);
       a_wait_hold_in_mask : assert (i_free.mask_write || hold_mask_right);
       a_wait_hold_not_lost : assert ((release_due_r & ~release_held) == '0);
     end
@@ -642,6 +656,10 @@ module fel_wait_formal
   a_wait_hold_one_owner :
   assert property (@(posedge i_clk) disable iff (!checking) hold_owner_right)
   else $error("one way held for two waiters");
+
+  a_wait_token_place :
+  assert property (@(posedge i_clk) disable iff (!checking) token_place_right)
+  else $error("hold on a slot that is neither woken, in flight nor parked for a table entry");
 
   a_wait_hold_in_mask :
   assert property (@(posedge i_clk) disable iff (!checking) i_free.mask_write || hold_mask_right)
