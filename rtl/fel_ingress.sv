@@ -83,17 +83,27 @@ module fel_ingress
     // Wake-up events
     input logic                   i_ctab_free_valid,
     input line_t                  i_ctab_free_line,
+    input way_t                   i_ctab_free_way,
     input logic                   i_ctab_free_full,
     input logic                   i_mshr_free_valid,
     input line_t                  i_mshr_free_line,
+    input way_t                   i_mshr_free_way,
     input logic                   i_wb_free,
     input logic                   i_wpass_done_valid,
     input set_t                   i_wpass_done_set,
+    input way_t                   i_wpass_done_way,
     input fel_pipe_pkg::set_way_t i_filled,
+
+    // Victim taken in P3, and the class masks
+    input logic         i_victim_valid,
+    input way_t         i_victim_way,
+    input class_masks_t i_way_mask,
+    input logic         i_way_mask_write,
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                               o_hold,
     output set_t                                o_hold_set,
+    output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
 
     output logic o_idle
@@ -458,6 +468,7 @@ module fel_ingress
   way_t                   replay_maint_way;
   logic                   replay_by_way;
   hold_t                  replay_holder;
+  logic                   replay_way;
   logic                   replay_issue;
   logic                   wait_busy;
   logic      [WAIT_N-1:0] dma_rd_slots;
@@ -487,20 +498,29 @@ module fel_ingress
       .o_replay_maint_way(replay_maint_way),
       .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
+      .o_replay_way      (replay_way),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
       .i_p2              (i_p2),
       .i_ctab_free_valid (i_ctab_free_valid),
       .i_ctab_free_line  (i_ctab_free_line),
+      .i_ctab_free_way   (i_ctab_free_way),
       .i_ctab_free_full  (i_ctab_free_full),
       .i_mshr_free_valid (i_mshr_free_valid),
       .i_mshr_free_line  (i_mshr_free_line),
+      .i_mshr_free_way   (i_mshr_free_way),
       .i_wb_free         (i_wb_free),
       .i_wpass_done_valid(i_wpass_done_valid),
       .i_wpass_done_set  (i_wpass_done_set),
+      .i_wpass_done_way  (i_wpass_done_way),
       .i_filled          (i_filled),
+      .i_victim_valid    (i_victim_valid),
+      .i_victim_way      (i_victim_way),
+      .i_way_mask        (i_way_mask),
+      .i_way_mask_write  (i_way_mask_write),
       .o_hold            (o_hold),
       .o_hold_set        (o_hold_set),
+      .o_held            (o_held),
       .o_kept            (o_kept),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),
@@ -659,7 +679,7 @@ module fel_ingress
   assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
   assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
   assign replay_held = line_held(
-      replay_req.line, replay_by_way, issued_rmw_r, issued_line_r
+      replay_req.line, replay_by_way || replay_way, issued_rmw_r, issued_line_r
   ) || late_held(
       replay_req.line, late_r, late_line_r
   );
@@ -682,8 +702,10 @@ module fel_ingress
   // A by-way operation that waits at P0 for the write passes of its set closes the other port to
   // every read-modify-write until it issues. Otherwise a stream of RMWs to one set keeps the
   // window open for ever. This applies to the oldest woken waiter and to a maintenance
-  // operation past its patience. The write passes always drain, so the wait is bounded.
-  assign replay_way_wait = replay_valid && replay_by_way && replay_held;
+  // operation past its patience. The write passes always drain, so the wait is bounded. A woken
+  // way waiter or way holder waits out the write passes of its set the same way, so that a
+  // stream of RMWs to a line in its class's ways cannot lock them again before every replay.
+  assign replay_way_wait = replay_valid && (replay_by_way || replay_way) && replay_held;
   assign new_way_wait = new_is_maint && maint_urgent && new_by_way && new_held;
   assign replay_fenced = new_way_wait && is_rmw(
       replay_kind, replay_req.op, replay_req.err, replay_req.dma.full
