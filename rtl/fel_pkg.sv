@@ -132,6 +132,12 @@ package fel_pkg;
                                                                          : DMA_WBUF_IDX_W;
   parameter int unsigned LINE_BYTES = BEATS * BE_W;
 
+  // Way partitioning: requester classes, the class maps of the L1s and of the DMA IDs, and the
+  // ways each class may fill
+  parameter int unsigned CLASS_N = 4;
+  parameter int unsigned CLASS_W = 2;
+  parameter int unsigned DMA_IDS = 1 << DMA_ID_W;
+
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -157,6 +163,10 @@ package fel_pkg;
   typedef logic [DMA_RBUF_IDX_W-1:0] rbuf_idx_t;
   typedef logic [DMA_WBUF_IDX_W-1:0] wbuf_idx_t;
   typedef logic [DMA_RBUF_N-1:0] rbuf_mask_t;
+  typedef logic [CLASS_W-1:0] req_class_t;
+  typedef way_mask_t [CLASS_N-1:0] class_masks_t;
+  typedef req_class_t [L1_COUNT-1:0] l1_class_map_t;
+  typedef req_class_t [DMA_IDS-1:0] dma_class_map_t;
 
   // Line address fields
   function automatic set_t line_set(line_t line);
@@ -369,6 +379,7 @@ package fel_pkg;
     logic      two;
     req_part_t [1:0] part;
     dma_op_t   dma;
+    req_class_t req_class;
   } req_t;
 
   typedef struct packed {
