@@ -448,6 +448,7 @@ package fel_pkg;
     wait_class_e wclass;
     line_t       line;
     hold_t       hold_unused;
+    logic        wpass_only;
   } p2_outcome_t;
 
   // ---------------------------------------------------------------------
