@@ -3,8 +3,8 @@
 // The APB setup phase decodes the address, checks the write and captures the read data, so
 // PRDATA and PSLVERR come from flops in the access phase. Writes take effect at the end of the
 // access phase. Every event input is registered once, here or in the ECC log, before it reaches
-// the interrupt status and the counters, which sit in three units of their own (error counters,
-// ECC log and DMA error log).
+// the interrupt status and the counters, which sit in units of their own (error counters, ECC
+// log, DMA error log). The way-partitioning registers decode their own window.
 module fel_csr
   import fel_pkg::*;
   import fel_csr_pkg::*;
@@ -64,12 +64,20 @@ module fel_csr
     input logic  [DMA_ID_W-1:0] i_dma_wr_err_id,
     input logic                 i_dma_wr_err_slverr,
 
+    // Way partitioning
+    output l1_class_map_t  o_l1_class,
+    output dma_class_map_t o_dma_rd_class,
+    output dma_class_map_t o_dma_wr_class,
+    output class_masks_t   o_way_mask,
+    output logic           o_way_mask_write,
+    input  logic           i_class_miss_valid,
+    input  req_class_t     i_class_miss_class,
+
     output logic o_irq
 );
 
   // Field geometry
   localparam int unsigned THRESHOLD_W = $bits(threshold_t);
-  localparam int unsigned WORD_OFFSET_W = 2;
   localparam int unsigned LINE_LO_W = APB_DATA_W - OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_W - LINE_LO_W;
   localparam int unsigned ECC_ADDR_LSB = 3;
@@ -102,7 +110,8 @@ module fel_csr
   localparam int unsigned WR_FLUSH_LIMIT_HI = 8;
   localparam int unsigned WR_ECC_CLEAR = 9;
   localparam int unsigned WR_DMA_ERR_CLEAR = 10;
-  localparam int unsigned WR_N = 11;
+  localparam int unsigned WR_CLASS = 11;
+  localparam int unsigned WR_N = 12;
 
   // Registers
   threshold_t                   threshold_r;
@@ -183,6 +192,10 @@ module fel_csr
   logic                         flush_busy;
   logic                         ecc_clear;
   logic                         dma_err_clear;
+  logic                         class_hit;
+  logic                         class_read_only;
+  logic                         class_range_error;
+  word_t                        class_read_value;
 
   assign setup = i_apb_psel & ~i_apb_penable;
   assign access = i_apb_psel & i_apb_penable;
@@ -347,7 +360,11 @@ module fel_csr
         write_sel_nxt[WR_DMA_ERR_CLEAR] = 1'b1;
       end
       default: begin
-        mapped = 1'b0;
+        mapped = class_hit;
+        read_only = class_read_only;
+        range_error = class_range_error;
+        read_value = class_read_value;
+        write_sel_nxt[WR_CLASS] = class_hit;
       end
     endcase
   end
@@ -594,6 +611,27 @@ module fel_csr
       .o_id       (dma_err_id),
       .o_write    (dma_err_write),
       .o_slverr   (dma_err_slverr)
+  );
+
+  // Way partitioning
+  fel_class_regs u_class_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_addr            (addr),
+      .i_wdata           (wdata),
+      .i_wstrb           (wstrb),
+      .i_write           (write_en[WR_CLASS]),
+      .o_hit             (class_hit),
+      .o_read_only       (class_read_only),
+      .o_range_error     (class_range_error),
+      .o_read_value      (class_read_value),
+      .o_l1_class        (o_l1_class),
+      .o_dma_rd_class    (o_dma_rd_class),
+      .o_dma_wr_class    (o_dma_wr_class),
+      .o_way_mask        (o_way_mask),
+      .o_way_mask_write  (o_way_mask_write),
+      .i_class_miss_valid(i_class_miss_valid),
+      .i_class_miss_class(i_class_miss_class)
   );
 
 `ifndef SYNTHESIS

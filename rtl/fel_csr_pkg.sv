@@ -37,6 +37,11 @@ package fel_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_LO = 12'h088;
   localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_ADDR_HI = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_CLEAR = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLASS_MAP = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_RD_CLASS = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DMA_WR_CLASS = 12'h184;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WAY_MASK = 12'h190;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLASS_MISS_COUNT = 12'h1A0;
 
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h464C_3201;
 
@@ -52,7 +57,12 @@ package fel_csr_pkg;
   localparam int unsigned DMA_ERR_VALID = 31;
   localparam int unsigned DMA_ERR_ADDR_HI_W = ADDR_W - APB_DATA_W;
 
+  // Class map, 16 L1s to a register, 32 registers for the largest build
+  localparam int unsigned CLASS_MAP_PER_WORD = APB_DATA_W / CLASS_W;
+  localparam int unsigned CLASS_MAP_N = 32;
+
   localparam int unsigned STRB_W = APB_DATA_W / 8;
+  localparam int unsigned WORD_OFFSET_W = 2;
 
   typedef logic [APB_DATA_W-1:0] word_t;
   typedef logic [STRB_W-1:0] strb_t;

@@ -857,6 +857,21 @@ module fel_l2
       .o_slot_free   (rsp_slot_free)
   );
 
+  // Way partitioning. The class maps and masks have no reader in the slice yet.
+  // verilator lint_off UNUSEDSIGNAL
+  l1_class_map_t  l1_class;
+  dma_class_map_t dma_rd_class;
+  dma_class_map_t dma_wr_class;
+  class_masks_t   way_mask;
+  logic           way_mask_write;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           class_miss_valid;
+  req_class_t     class_miss_class;
+
+  // Tied off until the pipeline drives the count of victim ways taken per class
+  assign class_miss_valid = 1'b0;
+  assign class_miss_class = '0;
+
   // Control registers
   fel_csr u_csr (
       .i_clk              (i_clk),
@@ -903,6 +918,13 @@ module fel_l2
       .i_dma_wr_err_addr  (dma_wr_err_addr),
       .i_dma_wr_err_id    (dma_wr_err_id),
       .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_l1_class         (l1_class),
+      .o_dma_rd_class     (dma_rd_class),
+      .o_dma_wr_class     (dma_wr_class),
+      .o_way_mask         (way_mask),
+      .o_way_mask_write   (way_mask_write),
+      .i_class_miss_valid (class_miss_valid),
+      .i_class_miss_class (class_miss_class),
       .o_irq              (o_irq)
   );
 

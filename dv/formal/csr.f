@@ -5,6 +5,7 @@ rtl/fel_csr_pkg.sv
 rtl/fel_error_counters.sv
 rtl/fel_ecc_log.sv
 rtl/fel_dma_error_log.sv
+rtl/fel_class_regs.sv
 rtl/fel_csr.sv
 dv/formal/fel_formal_reset_start.sv
 dv/formal/fel_csr_formal.sv
