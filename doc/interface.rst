@@ -1356,8 +1356,9 @@ APB4 slave
    * - ``o_apb_pslverr``
      - 1
      - Set on an access to an unmapped address, a write to a read-only
-       register, and a write of an out-of-range value to THRESHOLD or
-       L1_PRESENT. The access has no effect and a read returns 0.
+       register, a write of an out-of-range value to THRESHOLD or
+       L1_PRESENT, and a write that leaves a WAY_MASK with no way set. The
+       access has no effect and a read returns 0.
 
 Registers
 ---------
@@ -1547,6 +1548,34 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
        registers in the cycle after its AR or AW handshake, and one that
        reaches them in the cycle of the clear is counted and captured after
        it. Reads 0.
+   * - 0x100 + 4n
+     - CLASS_MAP n, n = 0 to 31
+     - RW
+     - 0
+     - Class of L1 16n + k in bits [2k+1:2k]. The bits of L1s at or above
+       the build's L1 count read 0 and ignore writes.
+   * - 0x180
+     - DMA_RD_CLASS
+     - RW
+     - 0
+     - Class of ARID i in bits [2i+1:2i].
+   * - 0x184
+     - DMA_WR_CLASS
+     - RW
+     - 0
+     - Class of AWID i in bits [2i+1:2i].
+   * - 0x190 + 4c
+     - WAY_MASK c, c = 0 to 3
+     - RW
+     - 0xFFFF
+     - [15:0] ways that class c may fill, one bit per way (a build with
+       fewer ways has fewer bits, all set at reset). A write that leaves no
+       way set gives PSLVERR and the register keeps its value.
+   * - 0x1A0 + 4c
+     - CLASS_MISS_COUNT c, c = 0 to 3
+     - RO
+     - 0
+     - Misses and installs of class c that took a victim way.
 
 Writing ECC_CLEAR or DMA_ERR_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.

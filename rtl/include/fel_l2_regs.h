@@ -37,6 +37,11 @@
 #define FEL_L2_DMA_ERR_ADDR_LO     0x088u
 #define FEL_L2_DMA_ERR_ADDR_HI     0x08Cu
 #define FEL_L2_DMA_ERR_CLEAR       0x090u
+#define FEL_L2_CLASS_MAP(n)        (0x100u + 4u * (n))
+#define FEL_L2_DMA_RD_CLASS        0x180u
+#define FEL_L2_DMA_WR_CLASS        0x184u
+#define FEL_L2_WAY_MASK(c)         (0x190u + 4u * (c))
+#define FEL_L2_CLASS_MISS_COUNT(c) (0x1A0u + 4u * (c))
 
 /* Reset values */
 #define FEL_L2_ID_VALUE            0x464C3201u
@@ -143,6 +148,17 @@
 /* DMA_ERR_CLEAR, clears DMA_ERR_COUNT and the capture */
 #define FEL_L2_DMA_ERR_CLEAR_SHIFT  0u
 #define FEL_L2_DMA_ERR_CLEAR_MASK   0x00000001u
+
+/* Way partitioning: four classes, a 2-bit class per L1 (16 to a CLASS_MAP register) and per
+   DMA ID, and a mask of the ways each class may fill. A WAY_MASK write with no way set is refused. */
+#define FEL_L2_CLASS_COUNT          4u
+#define FEL_L2_CLASS_MAP_COUNT      32u
+#define FEL_L2_CLASS_PER_REG        16u
+#define FEL_L2_CLASS_WIDTH          2u
+#define FEL_L2_CLASS_MASK           0x3u
+#define FEL_L2_CLASS_SHIFT(i)       (2u * ((i) % 16u))
+#define FEL_L2_CLASS_MAP_OF_L1(l1)  FEL_L2_CLASS_MAP((l1) / 16u)
+#define FEL_L2_WAY_MASK_MASK        0x0000FFFFu
 
 /* EPOCH */
 #define FEL_L2_EPOCH_SHIFT         0u
