@@ -40,6 +40,13 @@ module tb_fel_csr;
   localparam bit [11:0] REG_DMA_ERR_ADDR_LO = 12'h088;
   localparam bit [11:0] REG_DMA_ERR_ADDR_HI = 12'h08C;
   localparam bit [11:0] REG_DMA_ERR_CLEAR = 12'h090;
+  localparam bit [11:0] REG_CLASS_MAP = 12'h100;
+  localparam bit [11:0] REG_DMA_RD_CLASS = 12'h180;
+  localparam bit [11:0] REG_DMA_WR_CLASS = 12'h184;
+  localparam bit [11:0] REG_WAY_MASK = 12'h190;
+  localparam bit [11:0] REG_CLASS_MISS_COUNT = 12'h1A0;
+  localparam int unsigned MAP_REGS = 32;
+  localparam int unsigned CLASSES = 4;
 
   localparam int unsigned REG_COUNT = 34;
   localparam bit [11:0] REG_LIST[REG_COUNT] = '{
@@ -81,53 +88,64 @@ module tb_fel_csr;
 
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
   localparam bit [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam bit [31:0] ALL_WAYS = 32'((64'd1 << WAYS) - 1);
+
+  // Way-partitioning registers, appended to the list at start
+  bit             [           11:0] class_regs        [$];
 
   // DUT signals
-  logic                         clk;
-  logic                         rst_n;
-  slice_t                       slice_id;
-  logic                         ready;
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic       [ APB_ADDR_W-1:0] paddr;
-  logic       [ APB_DATA_W-1:0] pwdata;
-  logic       [            3:0] pstrb;
-  logic       [            2:0] pprot;
-  logic                         pready;
-  logic       [ APB_DATA_W-1:0] prdata;
-  logic                         pslverr;
-  threshold_t                   threshold;
-  logic       [      CNT_W-1:0] l1_present;
-  logic                         flush_start;
-  logic                         flush_range;
-  line_t                        flush_base;
-  line_t                        flush_limit;
-  logic                         flush_busy;
-  logic                         flush_done;
-  logic       [PROTO_SRC_N-1:0] proto_err;
-  logic       [ CTAB_ERR_W-1:0] proto_err_count;
-  logic       [ECC_EVENT_W-1:0] ecc_corr_count;
-  addr_t                        ecc_corr_addr;
-  logic       [      ECC_W-1:0] ecc_corr_synd;
-  logic       [ECC_EVENT_W-1:0] ecc_uncorr_count;
-  addr_t                        ecc_uncorr_addr;
-  logic       [      ECC_W-1:0] ecc_uncorr_synd;
-  logic                         scrub_drop;
-  logic                         axi_rerr;
-  logic                         axi_berr;
-  logic                         dir_parity;
-  line_t                        dir_parity_line;
-  epoch_t                       epoch;
-  logic                         dma_rd_err_valid;
-  addr_t                        dma_rd_err_addr;
-  logic       [   DMA_ID_W-1:0] dma_rd_err_id;
-  logic                         dma_rd_err_slverr;
-  logic                         dma_wr_err_valid;
-  addr_t                        dma_wr_err_addr;
-  logic       [   DMA_ID_W-1:0] dma_wr_err_id;
-  logic                         dma_wr_err_slverr;
-  logic                         irq;
+  logic                             clk;
+  logic                             rst_n;
+  slice_t                           slice_id;
+  logic                             ready;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic           [ APB_ADDR_W-1:0] paddr;
+  logic           [ APB_DATA_W-1:0] pwdata;
+  logic           [            3:0] pstrb;
+  logic           [            2:0] pprot;
+  logic                             pready;
+  logic           [ APB_DATA_W-1:0] prdata;
+  logic                             pslverr;
+  threshold_t                       threshold;
+  logic           [      CNT_W-1:0] l1_present;
+  logic                             flush_start;
+  logic                             flush_range;
+  line_t                            flush_base;
+  line_t                            flush_limit;
+  logic                             flush_busy;
+  logic                             flush_done;
+  logic           [PROTO_SRC_N-1:0] proto_err;
+  logic           [ CTAB_ERR_W-1:0] proto_err_count;
+  logic           [ECC_EVENT_W-1:0] ecc_corr_count;
+  addr_t                            ecc_corr_addr;
+  logic           [      ECC_W-1:0] ecc_corr_synd;
+  logic           [ECC_EVENT_W-1:0] ecc_uncorr_count;
+  addr_t                            ecc_uncorr_addr;
+  logic           [      ECC_W-1:0] ecc_uncorr_synd;
+  logic                             scrub_drop;
+  logic                             axi_rerr;
+  logic                             axi_berr;
+  logic                             dir_parity;
+  line_t                            dir_parity_line;
+  epoch_t                           epoch;
+  logic                             dma_rd_err_valid;
+  addr_t                            dma_rd_err_addr;
+  logic           [   DMA_ID_W-1:0] dma_rd_err_id;
+  logic                             dma_rd_err_slverr;
+  logic                             dma_wr_err_valid;
+  addr_t                            dma_wr_err_addr;
+  logic           [   DMA_ID_W-1:0] dma_wr_err_id;
+  logic                             dma_wr_err_slverr;
+  logic                             irq;
+  l1_class_map_t                    l1_class;
+  dma_class_map_t                   dma_rd_class;
+  dma_class_map_t                   dma_wr_class;
+  class_masks_t                     way_mask;
+  logic                             way_mask_write;
+  logic                             class_miss_valid;
+  req_class_t                       class_miss_class;
 
   fel_csr u_dut (
       .i_clk              (clk),
@@ -174,6 +192,13 @@ module tb_fel_csr;
       .i_dma_wr_err_addr  (dma_wr_err_addr),
       .i_dma_wr_err_id    (dma_wr_err_id),
       .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_l1_class         (l1_class),
+      .o_dma_rd_class     (dma_rd_class),
+      .o_dma_wr_class     (dma_wr_class),
+      .o_way_mask         (way_mask),
+      .o_way_mask_write   (way_mask_write),
+      .i_class_miss_valid (class_miss_valid),
+      .i_class_miss_class (class_miss_class),
       .o_irq              (irq)
   );
 
@@ -182,44 +207,153 @@ module tb_fel_csr;
     forever #(CLOCK_HALF) clk = ~clk;
   end
 
-  // Reference model of the register map
-  bit [ 2:0] m_threshold;
-  bit [ 9:0] m_l1_present;
-  bit [ 7:0] m_irq_status;
-  bit [ 7:0] m_irq_enable;
-  bit [31:0] m_proto_count;
-  bit        m_range;
-  bit [33:0] m_base;
-  bit [33:0] m_limit;
-  bit [31:0] m_corr_count;
-  bit [39:0] m_corr_addr;
-  bit [ 7:0] m_corr_synd;
-  bit [31:0] m_uncorr_count;
-  bit [39:0] m_uncorr_addr;
-  bit [ 7:0] m_uncorr_synd;
-  bit        m_uncorr_armed;
-  bit        m_uncorr_overflow;
-  bit [31:0] m_scrub_drop_count;
-  bit [31:0] m_rerr_count;
-  bit [31:0] m_berr_count;
-  bit [31:0] m_parity_count;
-  bit [33:0] m_parity_line;
-  bit [31:0] m_dma_count;
-  bit        m_dma_valid;
-  bit [39:0] m_dma_addr;
-  bit [ 3:0] m_dma_id;
-  bit        m_dma_write;
-  bit        m_dma_slverr;
-  int        m_flush_starts;
-  int        dma_both_captured;
+  // Model of the way-partitioning registers. It is a class because Verilator inlines module
+  // functions at every call, and with this model in them the build took minutes.
+  class partition_model;
+    bit [MAP_REGS*32-1:0] map_bits;
+    bit [31:0] dma_rd;
+    bit [31:0] dma_wr;
+    bit [31:0] mask[CLASSES];
+    bit [31:0] miss[CLASSES];
+    int mask_writes;
 
-  int        errors;
-  int        checks;
-  int        flush_pulses;
+    function void reset();
+      map_bits = '0;
+      dma_rd   = '0;
+      dma_wr   = '0;
+      foreach (mask[c]) mask[c] = ALL_WAYS;
+      foreach (miss[c]) miss[c] = '0;
+    endfunction
+
+    function bit [31:0] merge(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] strb);
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) old_value[8*b+:8] = new_value[8*b+:8];
+      end
+      return old_value;
+    endfunction
+
+    // Bits of the map register of addr that belong to L1s of this build
+    function bit [31:0] present(bit [11:0] addr);
+      int first = 16 * int'((addr - REG_CLASS_MAP) >> 2);
+      if (L1_COUNT >= first + 16) return '1;
+      if (L1_COUNT <= first) return '0;
+      return 32'((64'd1 << (2 * (L1_COUNT - first))) - 1);
+    endfunction
+
+    function bit is_map(bit [11:0] addr);
+      return addr >= REG_CLASS_MAP && addr < REG_CLASS_MAP + 12'(4 * MAP_REGS);
+    endfunction
+
+    // Class of a WAY_MASK or CLASS_MISS_COUNT address, -1 for another
+    function int class_of(bit [11:0] addr, bit [11:0] base);
+      if (addr >= base && addr < base + 12'(4 * CLASSES)) return int'((addr - base) >> 2);
+      return -1;
+    endfunction
+
+    function bit [31:0] read(bit [11:0] addr);
+      int c;
+      if (is_map(addr)) return map_bits[32*int'((addr-REG_CLASS_MAP)>>2)+:32] & present(addr);
+      if (addr == REG_DMA_RD_CLASS) return dma_rd;
+      if (addr == REG_DMA_WR_CLASS) return dma_wr;
+      c = class_of(addr, REG_WAY_MASK);
+      if (c >= 0) return mask[c];
+      c = class_of(addr, REG_CLASS_MISS_COUNT);
+      if (c >= 0) return miss[c];
+      return '0;
+    endfunction
+
+    // Applies a write and returns the expected PSLVERR
+    function bit write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] merged;
+      int c;
+      if (is_map(addr)) begin
+        merged = merge(read(addr), data, strb) & present(addr);
+        map_bits[32*int'((addr-REG_CLASS_MAP)>>2)+:32] = merged;
+        return 1'b0;
+      end
+      if (addr == REG_DMA_RD_CLASS) begin
+        dma_rd = merge(dma_rd, data, strb);
+        return 1'b0;
+      end
+      if (addr == REG_DMA_WR_CLASS) begin
+        dma_wr = merge(dma_wr, data, strb);
+        return 1'b0;
+      end
+      c = class_of(addr, REG_WAY_MASK);
+      if (c < 0) return 1'b1;
+      merged = merge(mask[c], data, strb) & ALL_WAYS;
+      if (merged == '0) return 1'b1;
+      mask[c] = merged;
+      mask_writes++;
+      return 1'b0;
+    endfunction
+
+    function void count_miss(int c);
+      if (miss[c] != COUNT_MAX) miss[c]++;
+    endfunction
+
+    // Empty when the outputs match the model
+    function string compare(l1_class_map_t l1_class, dma_class_map_t rd_class,
+                            dma_class_map_t wr_class, class_masks_t masks, int pulses);
+      if (l1_class !== map_bits[2*L1_COUNT-1:0]) return "L1 classes differ from the model";
+      if (32'(rd_class) !== dma_rd || 32'(wr_class) !== dma_wr) begin
+        return $sformatf("DMA classes 0x%08h 0x%08h, expected 0x%08h 0x%08h", rd_class, wr_class,
+                         dma_rd, dma_wr);
+      end
+      foreach (mask[c]) begin
+        if (32'(masks[c]) !== mask[c]) begin
+          return $sformatf("way mask of class %0d: 0x%08h, expected 0x%08h", c, masks[c], mask[c]);
+        end
+      end
+      if (pulses != mask_writes) begin
+        return $sformatf("%0d WAY_MASK write pulses for %0d writes", pulses, mask_writes);
+      end
+      return "";
+    endfunction
+  endclass
+
+  partition_model        m_part = new();
+
+  // Reference model of the register map
+  bit             [ 2:0] m_threshold;
+  bit             [ 9:0] m_l1_present;
+  bit             [ 7:0] m_irq_status;
+  bit             [ 7:0] m_irq_enable;
+  bit             [31:0] m_proto_count;
+  bit                    m_range;
+  bit             [33:0] m_base;
+  bit             [33:0] m_limit;
+  bit             [31:0] m_corr_count;
+  bit             [39:0] m_corr_addr;
+  bit             [ 7:0] m_corr_synd;
+  bit             [31:0] m_uncorr_count;
+  bit             [39:0] m_uncorr_addr;
+  bit             [ 7:0] m_uncorr_synd;
+  bit                    m_uncorr_armed;
+  bit                    m_uncorr_overflow;
+  bit             [31:0] m_scrub_drop_count;
+  bit             [31:0] m_rerr_count;
+  bit             [31:0] m_berr_count;
+  bit             [31:0] m_parity_count;
+  bit             [33:0] m_parity_line;
+  bit             [31:0] m_dma_count;
+  bit                    m_dma_valid;
+  bit             [39:0] m_dma_addr;
+  bit             [ 3:0] m_dma_id;
+  bit                    m_dma_write;
+  bit                    m_dma_slverr;
+  int                    mask_pulses;
+  int                    m_flush_starts;
+  int                    dma_both_captured;
+
+  int                    errors;
+  int                    checks;
+  int                    flush_pulses;
 
   function automatic void model_reset();
-    m_threshold = 3'd4;
-    m_l1_present = 10'd512;
+    m_threshold  = 3'd4;
+    m_l1_present = 10'(L1_COUNT);
+    m_part.reset();
     m_irq_status = '0;
     m_irq_enable = '0;
     m_proto_count = '0;
@@ -268,6 +402,9 @@ module tb_fel_csr;
     foreach (REG_LIST[k]) begin
       if (REG_LIST[k] == addr) return 1'b1;
     end
+    foreach (class_regs[k]) begin
+      if (class_regs[k] == addr) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -309,9 +446,10 @@ module tb_fel_csr;
       REG_DMA_ERR_ADDR_HI:
       return {m_dma_valid, 11'd0, m_dma_id, 6'd0, m_dma_slverr, m_dma_write, m_dma_addr[39:32]};
       REG_DMA_ERR_CLEAR: return '0;
-      default: return '0;
+      default: return m_part.read(addr);
     endcase
   endfunction
+
 
   // Applies a write to the model and returns the expected PSLVERR
   function automatic bit model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -325,7 +463,7 @@ module tb_fel_csr;
       end
       REG_L1_PRESENT: begin
         merged = strobe(32'(m_l1_present), data, strb);
-        if (merged[9:0] == 0 || merged[9:0] > 512) return 1'b1;
+        if (merged[9:0] == 0 || merged[9:0] > L1_COUNT) return 1'b1;
         m_l1_present = merged[9:0];
       end
       REG_IRQ_STATUS: m_irq_status &= ~8'(strobe('0, data, strb));
@@ -357,7 +495,7 @@ module tb_fel_csr;
       REG_DMA_ERR_CLEAR: begin
         if (strb[0] && data[0]) dma_err_clear();
       end
-      default: return 1'b1;
+      default: return m_part.write(addr, data, strb);
     endcase
     return 1'b0;
   endfunction
@@ -435,6 +573,7 @@ module tb_fel_csr;
   task automatic check_outputs();
     bit expected_irq;
     expected_irq = |(m_irq_status & m_irq_enable);
+    check_class_outputs();
     checks++;
     if (threshold !== m_threshold || l1_present !== m_l1_present || flush_range !== m_range ||
         flush_base !== m_base || flush_limit !== m_limit || irq !== expected_irq) begin
@@ -452,8 +591,18 @@ module tb_fel_csr;
     end
   endtask
 
+  task automatic check_class_outputs();
+    string what;
+    checks++;
+    // A pulse still high is counted at the next edge
+    what = m_part.compare(l1_class, dma_rd_class, dma_wr_class, way_mask,
+                          mask_pulses + int'(way_mask_write === 1'b1));
+    if (what != "") fail(what);
+  endtask
+
   task automatic read_all();
     foreach (REG_LIST[k]) check_read(REG_LIST[k]);
+    foreach (class_regs[k]) check_read(class_regs[k]);
     check_outputs();
   endtask
 
@@ -470,6 +619,7 @@ module tb_fel_csr;
     flush_done = 1'b0;
     dma_rd_err_valid = 1'b0;
     dma_wr_err_valid = 1'b0;
+    class_miss_valid = 1'b0;
   endtask
 
   // One random cycle of events, applied to the model; the DUT shows it within two cycles
@@ -496,6 +646,8 @@ module tb_fel_csr;
     dma_rd_err_valid = ($urandom_range(99) < percent);
     dma_wr_err_valid = ($urandom_range(99) < percent);
     random_dma_fields();
+    class_miss_valid = ($urandom_range(99) < percent);
+    class_miss_class = 2'($urandom);
 
     m_proto_count = sat(m_proto_count, $countones(proto_err) + int'(proto_err_count));
     if (|proto_err || proto_err_count != '0) m_irq_status[0] = 1'b1;
@@ -515,6 +667,9 @@ module tb_fel_csr;
       m_irq_status[6] = 1'b1;
     end
     model_dma_events();
+    if (class_miss_valid) begin
+      m_part.count_miss(class_miss_class);
+    end
     @(negedge clk);
     idle_inputs();
     @(negedge clk);
@@ -924,6 +1079,11 @@ module tb_fel_csr;
     `PRESET_COUNT(u_error_counters.u_dir_parity_count, 32'h00FF_FFFE)
     `PRESET_COUNT(u_ecc_log.u_ecc_scrub_drop_count, 32'hABCD_FFFF)
     `PRESET_COUNT(u_dma_error_log.u_dma_err_count, 32'h0002_FFFE)
+    `PRESET_COUNT(u_class_regs.g_miss_count[0].u_miss_count, 32'h0000_FFFF)
+    `PRESET_COUNT(u_class_regs.g_miss_count[1].u_miss_count, 32'h00FF_FFFE)
+    `PRESET_COUNT(u_class_regs.g_miss_count[2].u_miss_count, 32'hFFFE_FFFF)
+    `PRESET_COUNT(u_class_regs.g_miss_count[3].u_miss_count, 32'h1234_FFFD)
+    m_part.miss = '{32'h0000_FFFF, 32'h00FF_FFFE, 32'hFFFE_FFFF, 32'h1234_FFFD};
     m_dma_count = 32'h0002_FFFE;
     m_proto_count = 32'h0000_FFFD;
     m_corr_count = 32'h1234_FFFE;
@@ -949,6 +1109,11 @@ module tb_fel_csr;
     `PRESET_COUNT(u_error_counters.u_dir_parity_count, COUNT_MAX - 32'd3)
     `PRESET_COUNT(u_ecc_log.u_ecc_scrub_drop_count, COUNT_MAX - 32'd1)
     `PRESET_COUNT(u_dma_error_log.u_dma_err_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_class_regs.g_miss_count[0].u_miss_count, COUNT_MAX - 32'd1)
+    `PRESET_COUNT(u_class_regs.g_miss_count[1].u_miss_count, COUNT_MAX)
+    `PRESET_COUNT(u_class_regs.g_miss_count[2].u_miss_count, COUNT_MAX - 32'd2)
+    `PRESET_COUNT(u_class_regs.g_miss_count[3].u_miss_count, COUNT_MAX - 32'd1)
+    m_part.miss = '{COUNT_MAX - 32'd1, COUNT_MAX, COUNT_MAX - 32'd2, COUNT_MAX - 32'd1};
     m_dma_count = COUNT_MAX - 32'd1;
     m_scrub_drop_count = COUNT_MAX - 32'd1;
     m_proto_count = COUNT_MAX - 32'd2;
@@ -962,6 +1127,72 @@ module tb_fel_csr;
     read_all();
   endtask
 
+  // A changed mask shows first in the cycle of its write pulse, and every accepted write pulses
+  class_masks_t mask_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && way_mask_write === 1'b1) mask_pulses++;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && way_mask !== mask_seen && way_mask_write !== 1'b1) begin
+      fail("WAY_MASK changed without its write pulse");
+    end
+    mask_seen = way_mask;
+  end
+
+  task automatic test_class_regs();
+    bit [31:0] data;
+    // Every register written and read back, strobes included
+    for (int n = 0; n < MAP_REGS; n++) begin
+      check_write(REG_CLASS_MAP + 12'(4 * n), $urandom, 4'hF);
+      check_read(REG_CLASS_MAP + 12'(4 * n));
+      check_write(REG_CLASS_MAP + 12'(4 * n), $urandom, 4'($urandom));
+      check_read(REG_CLASS_MAP + 12'(4 * n));
+    end
+    // Map bits of absent L1s read 0
+    for (int n = 0; n < MAP_REGS; n++) check_write(REG_CLASS_MAP + 12'(4 * n), '1, 4'hF);
+    for (int n = 0; n < MAP_REGS; n++) check_read(REG_CLASS_MAP + 12'(4 * n));
+    check_class_outputs();
+    for (int k = 0; k < 4; k++) begin
+      check_write(REG_DMA_RD_CLASS, $urandom, 4'($urandom));
+      check_read(REG_DMA_RD_CLASS);
+      check_write(REG_DMA_WR_CLASS, $urandom, 4'($urandom));
+      check_read(REG_DMA_WR_CLASS);
+    end
+    // An empty mask is refused and changes nothing, upper bits read 0
+    for (int c = 0; c < CLASSES; c++) begin
+      check_write(REG_WAY_MASK + 12'(4 * c), 32'h0, 4'hF);
+      check_read(REG_WAY_MASK + 12'(4 * c));
+      check_write(REG_WAY_MASK + 12'(4 * c), ~ALL_WAYS, 4'hF);
+      check_read(REG_WAY_MASK + 12'(4 * c));
+      data = 32'(1 << (c % WAYS));
+      check_write(REG_WAY_MASK + 12'(4 * c), data, 4'hF);
+      check_read(REG_WAY_MASK + 12'(4 * c));
+      // The same value again still pulses
+      check_write(REG_WAY_MASK + 12'(4 * c), data, 4'hF);
+      // Strobing away the only set byte empties the mask
+      check_write(REG_WAY_MASK + 12'(4 * c), 32'h0, 4'h1 << ((c % WAYS) / 8));
+      check_write(REG_WAY_MASK + 12'(4 * c), $urandom | 32'h1, 4'($urandom));
+      check_read(REG_WAY_MASK + 12'(4 * c));
+    end
+    check_class_outputs();
+    // Miss counts are read-only and count one per cycle for the class given
+    for (int c = 0; c < CLASSES; c++) begin
+      check_write(REG_CLASS_MISS_COUNT + 12'(4 * c), 32'h0, 4'hF);
+    end
+    for (int k = 0; k < 40; k++) begin
+      @(negedge clk);
+      class_miss_valid = 1'b1;
+      class_miss_class = 2'($urandom);
+      m_part.count_miss(class_miss_class);
+    end
+    @(negedge clk);
+    class_miss_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    read_all();
+  endtask
+
   task automatic test_random();
     bit [11:0] addr;
     bit [31:0] data;
@@ -972,8 +1203,12 @@ module tb_fel_csr;
       ))
         0: addr = 12'($urandom) & 12'hFFC;
         1, 2: addr = REG_THRESHOLD + 12'(4 * $urandom_range(1));
+        3, 4: addr = class_regs[$urandom_range(class_regs.size()-1)];
         default: addr = REG_LIST[$urandom_range(REG_COUNT-1)];
       endcase
+      if (addr >= REG_WAY_MASK && addr < REG_CLASS_MISS_COUNT && $urandom_range(3) == 0) begin
+        data = '0;
+      end
       data = $urandom;
       if ($urandom_range(3) == 0) data = 32'($urandom_range(8));
       if (addr == REG_L1_PRESENT && $urandom_range(1) == 1) data = 32'($urandom_range(600));
@@ -998,8 +1233,15 @@ module tb_fel_csr;
   endtask
 
   initial begin
+    for (int n = 0; n < MAP_REGS; n++) class_regs.push_back(REG_CLASS_MAP + 12'(4 * n));
+    class_regs.push_back(REG_DMA_RD_CLASS);
+    class_regs.push_back(REG_DMA_WR_CLASS);
+    for (int c = 0; c < CLASSES; c++) class_regs.push_back(REG_WAY_MASK + 12'(4 * c));
+    for (int c = 0; c < CLASSES; c++) class_regs.push_back(REG_CLASS_MISS_COUNT + 12'(4 * c));
     errors = 0;
     checks = 0;
+    mask_pulses = 0;
+    class_miss_class = '0;
     flush_pulses = 0;
     m_flush_starts = 0;
     rst_n = 1'b0;
@@ -1032,6 +1274,7 @@ module tb_fel_csr;
     test_ecc_log();
     test_ecc_collision();
     test_dma_err();
+    test_class_regs();
     test_half_carry();
     test_saturation();
 

@@ -1,0 +1,2 @@
++define+FEL_L1_COUNT=20
+-f dv/unit/csr/csr.f
