@@ -388,22 +388,13 @@ module fel_l2
   dma_class_map_t dma_rd_class;
   dma_class_map_t dma_wr_class;
   class_masks_t   way_mask;
-  // verilator lint_off UNUSEDSIGNAL
   logic           way_mask_write;
   logic           class_miss_valid;
   req_class_t     class_miss_class;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Classes of the DMA offers
   req_class_t     dma_rd_op_class;
   req_class_t     dma_wr_op_class;
-
-  // Stand-in for the class registers
-  assign l1_class       = '0;
-  assign dma_rd_class   = '0;
-  assign dma_wr_class   = '0;
-  assign way_mask       = '1;
-  assign way_mask_write = 1'b0;
 
   // Flush walker
   fel_flush u_flush (
@@ -950,6 +941,13 @@ module fel_l2
       .i_dma_wr_err_addr  (dma_wr_err_addr),
       .i_dma_wr_err_id    (dma_wr_err_id),
       .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_l1_class         (l1_class),
+      .o_dma_rd_class     (dma_rd_class),
+      .o_dma_wr_class     (dma_wr_class),
+      .o_way_mask         (way_mask),
+      .o_way_mask_write   (way_mask_write),
+      .i_class_miss_valid (class_miss_valid),
+      .i_class_miss_class (class_miss_class),
       .o_irq              (o_irq)
   );
 
