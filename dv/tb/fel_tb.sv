@@ -505,6 +505,25 @@ module fel_tb;
   end
 `endif
 
+  // Victim check: the tag arrays of the sets with requests that may take a way, read after
+  // every edge
+  always @(negedge clk) begin
+    if (env != null && env.victim_check && rst_n && !finished) begin
+`ifndef FEL_GATE_LEVEL
+      int unsigned sets[$];
+      env.watched_sets(sets);
+      foreach (sets[i]) begin
+        bit [WAYS-1:0] valid;
+        logic [WAYS-1:0][TAG_W-1:0] tags;
+        backdoor_tag_set(set_t'(sets[i]), valid, tags);
+        env.tags_scanned(set_t'(sets[i]), valid, tags);
+      end
+`else
+      tb_log::error("the victim check reads the tag array, which a netlist does not have");
+`endif
+    end
+  end
+
 `ifdef FEL_GATE_LEVEL
   // A netlist starts from unknown register values, and every control output must be known once
   // the reset has been released
@@ -565,6 +584,11 @@ module fel_tb;
       sample.dma_rdata = o_dma_rdata;
       sample.dma_rresp = o_dma_rresp;
       sample.dma_rlast = o_dma_rlast;
+      sample.apb_done = apb_psel && apb_penable && o_apb_pready === 1'b1;
+      sample.apb_write = apb_pwrite;
+      sample.apb_addr = apb_paddr;
+      sample.apb_wdata = apb_pwdata;
+      sample.apb_pslverr = o_apb_pslverr === 1'b1;
       drive_q <= env.step(sample, !rst_n);
       if (tb_log::errors != 0) finish_test();
       if (env.now >= cycle_limit) begin

@@ -246,6 +246,25 @@ function automatic dir_entry_t backdoor_dir(set_t set, way_t way);
   return entry;
 endfunction
 
+// Valid bits and tags of a whole set, six macro words instead of one read a bit
+function automatic void backdoor_tag_set(set_t set, output bit [WAYS-1:0] valid,
+                                         output logic [WAYS-1:0][TAG_W-1:0] tags);
+  int unsigned row = set / REGFILE_DEPTH;
+  int unsigned addr = set % REGFILE_DEPTH;
+  logic [TAG_COLS*REGFILE_WIDTH-1:0] flat;
+  for (int col = 0; col < TAG_COLS; col++) begin
+    case (row)
+      0: flat[REGFILE_WIDTH*col+:REGFILE_WIDTH] = g_tag_view[0].peek(col, addr);
+      default: flat[REGFILE_WIDTH*col+:REGFILE_WIDTH] = g_tag_view[1].peek(col, addr);
+    endcase
+  end
+  for (int w = 0; w < WAYS; w++) begin
+    tag_entry_t entry = flat[TAG_ENTRY_W*w+:TAG_ENTRY_W];
+    valid[w] = entry.valid === 1'b1;
+    tags[w]  = entry.tag;
+  end
+endfunction
+
 function automatic bit backdoor_find(line_key_t line, output way_t way);
   set_t set = line_set(line);
   for (int w = 0; w < WAYS; w++) begin

@@ -44,6 +44,16 @@ package fel_tb_pkg;
   localparam bit [11:0] REG_DMA_ERR_ADDR_HI = 12'h08C;
   localparam bit [11:0] REG_DMA_ERR_CLEAR = 12'h090;
 
+  // Way partitioning: 32 CLASS_MAP registers of 16 L1s each, one class map per DMA direction and
+  // one WAY_MASK and CLASS_MISS_COUNT per class
+  localparam bit [11:0] REG_CLASS_MAP = 12'h100;
+  localparam bit [11:0] REG_DMA_RD_CLASS = 12'h180;
+  localparam bit [11:0] REG_DMA_WR_CLASS = 12'h184;
+  localparam bit [11:0] REG_WAY_MASK = 12'h190;
+  localparam bit [11:0] REG_CLASS_MISS_COUNT = 12'h1A0;
+  localparam int unsigned CLASS_MAP_REGS = L1_COUNT / 16;
+  localparam int unsigned CLASSES_PER_REG = 16;
+
   localparam bit [31:0] ID_VALUE = 32'h464C_3201;
   localparam int unsigned THRESHOLD_RESET = 4;
 
@@ -69,7 +79,6 @@ package fel_tb_pkg;
   localparam bit [1:0] AXI_BURST_FIXED = 2'd0;
   localparam bit [1:0] AXI_BURST_WRAP = 2'd2;
   localparam bit [1:0] AXI_BURST_RESERVED = 2'd3;
-  localparam int unsigned DMA_IDS = 1 << DMA_ID_W;
 
   typedef bit [511:0] line_data_t;
   typedef bit [WORDS_PER_LINE-1:0] line_poison_t;
@@ -145,6 +154,11 @@ package fel_tb_pkg;
     data_t dma_rdata;
     logic [1:0] dma_rresp;
     logic dma_rlast;
+    logic apb_done;
+    logic apb_write;
+    logic [APB_ADDR_W-1:0] apb_addr;
+    logic [APB_DATA_W-1:0] apb_wdata;
+    logic apb_pslverr;
   } dut_out_t;
 
   // One DMA address channel as driven by the master

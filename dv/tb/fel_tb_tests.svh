@@ -13,6 +13,7 @@
 `include "fel_tb_tests_dma.svh"
 `include "fel_tb_tests_dma_perf.svh"
 `include "fel_tb_tests_dma_errors.svh"
+`include "fel_tb_tests_partition.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -125,6 +126,7 @@ task automatic run_test(string name);
     "test_dma_flush_under_write_miss_stream": test_dma_flush_under_write_miss_stream();
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
+    "test_partition_isolation": test_partition_isolation();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

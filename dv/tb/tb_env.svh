@@ -48,6 +48,16 @@ class tb_answer_record;
   int unsigned idx;
 endclass
 
+// A request that may take a way, from the acceptance that gave it its class to its answer
+class tb_install_watch;
+  line_key_t line;
+  bit [CLASS_N-1:0] classes;
+  longint accept;
+  longint closed = -1;
+  tb_dma_burst burst;
+  string what;
+endclass
+
 class tb_env;
   tb_cfg cfg;
   tb_rng rng;
@@ -117,6 +127,15 @@ class tb_env;
   longint first_accept;
   int unsigned full_inval_seen;
 
+  // Victim check: requests that may take a way, and the tag array of their sets as last scanned
+  bit victim_check;
+  tb_install_watch watches[$];
+  tb_install_watch direct_watch[longint unsigned];
+  bit set_known[SETS];
+  bit [WAYS-1:0] set_valid[SETS];
+  logic [WAYS-1:0][TAG_W-1:0] set_tags[SETS];
+  int unsigned victims_checked;
+
   // Cover points
   int unsigned cover_count[string];
   int unsigned open_writes;
@@ -181,6 +200,9 @@ class tb_env;
     dreq_busy = 0;
     dreq_second = 0;
     drsp_tracking = 0;
+    watches.delete();
+    direct_watch.delete();
+    foreach (set_known[i]) set_known[i] = 0;
     ready_seen = 0;
     clear_done = 0;
     first_accept = -1;
@@ -299,6 +321,112 @@ class tb_env;
     if (cycles > latency_max) latency_max = cycles;
   endfunction
 
+  // Victim check. A way taken shows as a line newly valid in the tag array. Only a request open
+  // to that line can have taken it, so each install is matched against the classes and masks
+  // those requests may have used. Closed requests stay for a few cycles, because the scan runs
+  // after the edge that answered them.
+  localparam int unsigned WATCH_LINGER = 4;
+
+  // An SC that misses fails without a way, so it is not watched
+  function void watch_direct(dreq_flit_t flit);
+    tb_install_watch watch;
+    longint unsigned key = {flit.src, flit.tid};
+    if (flit.op == DREQ_SC) return;
+    watch = new();
+    watch.line = flit.addr[ADDR_W-1:OFFSET_W];
+    watch.classes = ref_model.partition.classes_of(flit.src, now);
+    watch.accept = now;
+    watch.what = $sformatf("%s of L1 %0d tid %0d", flit.op.name(), flit.src, flit.tid);
+    watches.push_back(watch);
+    direct_watch[key] = watch;
+  endfunction
+
+  function void watch_dma();
+    foreach (dma.reads_out[id])
+      foreach (dma.reads_out[id][i]) watch_burst(dma.reads_out[id][i], tb_partition::RD_KEY + id);
+    foreach (dma.writes_out[id])
+      foreach (dma.writes_out[id][i]) watch_burst(dma.writes_out[id][i], tb_partition::WR_KEY + id);
+    foreach (watches[i])
+      if (watches[i].burst != null && watches[i].closed < 0 && watches[i].burst.done)
+        watches[i].closed = now;
+    for (int i = 0; i < watches.size();) begin
+      if (watches[i].closed >= 0 && now - watches[i].closed > WATCH_LINGER) watches.delete(i);
+      else i++;
+    end
+  endfunction
+
+  function void watch_burst(tb_dma_burst burst, int unsigned key);
+    tb_install_watch watch;
+    if (burst.addr_cycle != now || burst.refusal != AXI_RESP_OKAY) return;
+    watch = new();
+    watch.line = burst.line();
+    watch.classes = ref_model.partition.classes_of(key, now);
+    watch.accept = now;
+    watch.burst = burst;
+    watch.what = burst.describe();
+    watches.push_back(watch);
+  endfunction
+
+  // Sets with a watched request; a set that has none is scanned afresh when it gets one
+  function void watched_sets(output int unsigned sets[$]);
+    bit wanted[SETS];
+    sets.delete();
+    foreach (watches[i]) wanted[line_set(watches[i].line)] = 1;
+    for (int s = 0; s < SETS; s++) begin
+      if (wanted[s]) sets.push_back(s);
+      else set_known[s] = 0;
+    end
+  endfunction
+
+  function void tags_scanned(set_t set, bit [WAYS-1:0] valid, logic [WAYS-1:0][TAG_W-1:0] tags);
+    if (set_known[set]) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (valid[w] && (!set_valid[set][w] || set_tags[set][w] != tags[w]))
+          way_taken(make_line(tag_t'(tags[w]), set, cfg.slice_id), way_t'(w));
+      end
+    end
+    set_known[set] = 1;
+    set_valid[set] = valid;
+    set_tags[set]  = tags;
+  endfunction
+
+  function void way_taken(line_key_t line, way_t way);
+    tb_install_t install;
+    bit [CLASS_N-1:0] open_classes = '0;
+    string who = "";
+    victims_checked++;
+    install.cycle = now;
+    install.line = line;
+    install.way = way;
+    install.classes = '0;
+    foreach (watches[i]) begin
+      tb_install_watch watch = watches[i];
+      if (watch.line != line) continue;
+      open_classes |= watch.classes;
+      who = {who, $sformatf(" %s accepted %0d classes %b;", watch.what, watch.accept, watch.classes)};
+      for (int c = 0; c < CLASS_N; c++)
+        if (watch.classes[c] && ref_model.partition.masks_of(c, watch.accept, now)[way])
+          install.classes[c] = 1;
+    end
+    if (trace) $display("%0d install line %h set %0d way %0d classes %b", now, line,
+                        line_set(line), way, install.classes);
+    if (open_classes == 0) begin
+      tb_log::error($sformatf("line %h filled way %0d of set %0d at cycle %0d with no request to it open",
+                              line, way, line_set(line), now));
+      return;
+    end
+    if (install.classes == 0) begin
+      string masks = "";
+      for (int c = 0; c < CLASS_N; c++)
+        if (open_classes[c]) masks = {masks, " ", ref_model.partition.describe_class(c)};
+      tb_log::error($sformatf(
+                    "line %h took way %0d of set %0d at cycle %0d, outside the mask of every class that can have taken it:%s; requests:%s",
+                    line, way, line_set(line), now, masks, who));
+      return;
+    end
+    ref_model.partition.count_install(install);
+  endfunction
+
   // Start a measurement window
   function void clear_figures();
     foreach (latency_histogram[i]) latency_histogram[i] = 0;
@@ -353,6 +481,8 @@ class tb_env;
           flit.data
       );
     if (first_accept < 0) first_accept = now;
+    if (!flit.last || !first_part.exists(flit.src) || first_part[flit.src].tid != flit.tid)
+      watch_direct(flit);
     if (flit.last && l1_index.exists(flit.src)) l1s[l1_index[flit.src]].note_accept(flit.tid, now);
     if (!flit.last) begin
       first_part[flit.src] = flit;
@@ -627,6 +757,10 @@ class tb_env;
     end
     info.beats++;
     if (flit.last) begin
+      if (direct_watch.exists(key)) begin
+        direct_watch[key].closed = now;
+        direct_watch.delete(key);
+      end
       record_latency(valid_since - info.accept_cycle);
       responses_out++;
       if (flit.op == DRSP_LINE) served_epochs[info.line].push_back(info.epoch);
@@ -1064,8 +1198,10 @@ class tb_env;
         (drive.arready && s.arvalid === 1'b1) || (drive.awready && s.awvalid === 1'b1) ||
         (drive.wready && s.wvalid === 1'b1))
       last_progress = now;
+    if (s.apb_done && s.apb_write) ref_model.partition.apb_written(s.apb_addr, s.apb_wdata, now);
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
+    watch_dma();
     foreach (dma.b_answered[i]) check_copies_at_b(dma.b_answered[i]);
     foreach (dma.r_answered[i]) begin
       tb_dma_burst burst = dma.r_answered[i];

@@ -40,8 +40,162 @@ class tb_copy_snapshot;
   string what;
 endclass
 
+// A value of a partition register and the cycle in which its APB write completed
+typedef struct packed {
+  longint cycle;
+  bit [15:0] value;
+} tb_setting_t;
+
+// One way taken by a miss or install, as the tag array showed it
+typedef struct packed {
+  longint cycle;
+  line_key_t line;
+  way_t way;
+  bit [CLASS_N-1:0] classes;
+} tb_install_t;
+
+// Way partitioning as software set it up: the class maps and masks with the history of their
+// writes, and the ways taken by each class
+class tb_partition;
+  // Requester keys: L1 id, then 512 + ARID, then 528 + AWID
+  localparam int unsigned RD_KEY = L1_COUNT;
+  localparam int unsigned WR_KEY = L1_COUNT + DMA_IDS;
+  localparam int unsigned KEYS = L1_COUNT + 2 * DMA_IDS;
+
+  // A class write reaches requests accepted more than 2 cycles later, a mask write reaches
+  // victim choices of requests accepted more than 4 cycles later
+  localparam int unsigned CLASS_SETTLE = 2;
+  localparam int unsigned MASK_SETTLE = 4;
+
+  bit [CLASS_W-1:0] class_of[KEYS];
+  way_mask_t mask[CLASS_N];
+  tb_setting_t class_history[int][$];
+  tb_setting_t mask_history[CLASS_N][$];
+
+  // Ways taken: exactly attributed per class, and those that more than one class can explain
+  int unsigned taken[CLASS_N];
+  int unsigned taken_shared[CLASS_N];
+  int unsigned taken_total;
+  tb_install_t installs[$];
+  int unsigned writes_seen;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (class_of[k]) class_of[k] = 0;
+    foreach (mask[c]) mask[c] = '1;
+    class_history.delete();
+    foreach (mask_history[c]) mask_history[c].delete();
+    foreach (taken[c]) begin
+      taken[c] = 0;
+      taken_shared[c] = 0;
+    end
+    taken_total = 0;
+    installs.delete();
+  endfunction
+
+  static function bit partition_register(bit [11:0] addr);
+    bit [11:0] word = {addr[11:2], 2'b00};
+    return (word >= REG_CLASS_MAP && word < REG_CLASS_MAP + 4 * CLASS_MAP_REGS) ||
+        word == REG_DMA_RD_CLASS || word == REG_DMA_WR_CLASS ||
+        (word >= REG_WAY_MASK && word < REG_WAY_MASK + 4 * CLASS_N) ||
+        (word >= REG_CLASS_MISS_COUNT && word < REG_CLASS_MISS_COUNT + 4 * CLASS_N);
+  endfunction
+
+  // Response the interface gives to a write, and its effect
+  function bit write_refused(bit [11:0] addr, bit [31:0] data);
+    bit [11:0] word = {addr[11:2], 2'b00};
+    if (word >= REG_CLASS_MISS_COUNT && word < REG_CLASS_MISS_COUNT + 4 * CLASS_N) return 1;
+    if (word >= REG_WAY_MASK && word < REG_WAY_MASK + 4 * CLASS_N) return data[WAYS-1:0] == 0;
+    return 0;
+  endfunction
+
+  function void set_class(int unsigned key, bit [CLASS_W-1:0] value, longint cycle);
+    tb_setting_t setting;
+    if (class_of[key] == value) return;
+    setting.cycle = cycle;
+    setting.value = 16'(value);
+    class_of[key] = value;
+    class_history[key].push_back(setting);
+  endfunction
+
+  function void apb_written(bit [11:0] addr, bit [31:0] data, longint cycle);
+    bit [11:0] word = {addr[11:2], 2'b00};
+    if (!partition_register(addr) || write_refused(addr, data)) return;
+    writes_seen++;
+    if (word >= REG_CLASS_MAP && word < REG_CLASS_MAP + 4 * CLASS_MAP_REGS) begin
+      int unsigned first = CLASSES_PER_REG * ((word - REG_CLASS_MAP) / 4);
+      for (int i = 0; i < CLASSES_PER_REG; i++)
+        set_class(first + i, data[CLASS_W*i+:CLASS_W], cycle);
+    end else if (word == REG_DMA_RD_CLASS || word == REG_DMA_WR_CLASS) begin
+      int unsigned first = (word == REG_DMA_RD_CLASS) ? RD_KEY : WR_KEY;
+      for (int i = 0; i < DMA_IDS; i++) set_class(first + i, data[CLASS_W*i+:CLASS_W], cycle);
+    end else if (word >= REG_WAY_MASK && word < REG_WAY_MASK + 4 * CLASS_N) begin
+      int unsigned c = (word - REG_WAY_MASK) / 4;
+      tb_setting_t setting;
+      setting.cycle = cycle;
+      setting.value = data[WAYS-1:0];
+      mask[c] = data[WAYS-1:0];
+      mask_history[c].push_back(setting);
+    end
+  endfunction
+
+  // Register values as software sees them
+  function bit [31:0] class_map_word(int unsigned first);
+    bit [31:0] value = '0;
+    for (int i = 0; i < CLASSES_PER_REG; i++) value[CLASS_W*i+:CLASS_W] = class_of[first+i];
+    return value;
+  endfunction
+
+  // Classes a request accepted in the given cycle may carry
+  function bit [CLASS_N-1:0] classes_of(int unsigned key, longint accept);
+    bit [CLASS_N-1:0] choices = '0;
+    bit [CLASS_W-1:0] settled = 0;
+    tb_setting_t changes[$];
+    if (class_history.exists(key)) changes = class_history[key];
+    foreach (changes[i]) begin
+      if (accept - changes[i].cycle > CLASS_SETTLE) settled = CLASS_W'(changes[i].value);
+      else if (changes[i].cycle <= accept) choices[changes[i].value] = 1;
+    end
+    choices[settled] = 1;
+    return choices;
+  endfunction
+
+  // Ways a request of a class accepted in one cycle may take up to another cycle: the mask it met
+  // and every mask written while it was in the slice
+  function way_mask_t masks_of(int unsigned c, longint accept, longint latest);
+    way_mask_t ways = '0;
+    way_mask_t settled = '1;
+    for (int i = 0; i < mask_history[c].size(); i++) begin
+      tb_setting_t setting = mask_history[c][i];
+      if (accept - setting.cycle > MASK_SETTLE) settled = setting.value;
+      else if (setting.cycle <= latest) ways |= setting.value;
+    end
+    return ways | settled;
+  endfunction
+
+  // One way taken, explained by the classes that may have taken it
+  function void count_install(tb_install_t install);
+    int unsigned count = $countones(install.classes);
+    installs.push_back(install);
+    taken_total++;
+    for (int c = 0; c < CLASS_N; c++) begin
+      if (!install.classes[c]) continue;
+      if (count == 1) taken[c]++;
+      else taken_shared[c]++;
+    end
+  endfunction
+
+  function string describe_class(int unsigned c);
+    return $sformatf("class %0d (mask %h)", c, mask[c]);
+  endfunction
+endclass
+
 class tb_ref_model;
   tb_dram dram;
+  tb_partition partition;
 
   line_data_t base[line_key_t];
   line_poison_t injected_poison[line_key_t];
@@ -82,6 +236,7 @@ class tb_ref_model;
 
   function new(tb_dram dram);
     this.dram = dram;
+    partition = new();
   endfunction
 
   // Forget every write; the memory side now holds the image
@@ -101,6 +256,7 @@ class tb_ref_model;
     reserved_since.delete();
     dma_err_clear();
     dma_err_irq = 0;
+    partition.reset();
   endfunction
 
   function void touch(line_key_t line);
