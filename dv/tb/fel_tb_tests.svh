@@ -127,6 +127,17 @@ task automatic run_test(string name);
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
     "test_partition_isolation": test_partition_isolation();
+    "test_partition_random":
+    test_partition_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
+    "test_partition_w1_mask_write_hold": test_partition_w1_mask_write_hold();
+    "test_partition_w2_amo_stream": test_partition_w2_amo_stream();
+    "test_partition_w3_mask_write_in_flight": test_partition_w3_mask_write_in_flight();
+    "test_partition_w4_miss_throughput": test_partition_w4_miss_throughput();
+    "test_partition_w5_dma_install": test_partition_w5_dma_install();
+    "test_partition_update_stream": test_partition_update_stream();
+    "test_partition_gate_order": test_partition_gate_order();
+    "test_partition_update_release": test_partition_update_release();
+    "test_partition_two_classes_one_line": test_partition_two_classes_one_line();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

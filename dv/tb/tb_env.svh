@@ -136,6 +136,9 @@ class tb_env;
   logic [WAYS-1:0][TAG_W-1:0] set_tags[SETS];
   int unsigned victims_checked;
 
+  // Last line value the slice sent to each L1 for each line, as it left the port
+  line_data_t served_line[longint unsigned];
+
   // Cover points
   int unsigned cover_count[string];
   int unsigned open_writes;
@@ -748,6 +751,7 @@ class tb_env;
     end
     info = requests[key];
     check_response_fields(flit, info);
+    if (flit.op == DRSP_LINE) served_line[{flit.dst, info.line}][128*flit.beat+:128] = flit.data;
     if (info.beats == 0) begin
       if (info.op == DREQ_RD) begin
         last_first_beat = valid_since - info.accept_cycle;
