@@ -70,6 +70,27 @@ The backdoor reaches each macro by its full hierarchical path, because a
 function in a generate block that calls a function of a nested generate
 block stops Verilator 5.052 with an internal fault.
 
+The reference model learns CLASS_MAP, DMA_RD_CLASS, DMA_WR_CLASS and the
+four WAY_MASKs from the testbench's own APB writes, with the cycle in which
+each write completed. A direct request gets its class when its first flit
+is accepted and a DMA burst at its AR or AW handshake. Accepted more than 2
+cycles after a map write, it must carry the new class, and earlier it may
+carry either. Its victim may lie in the mask it met more than 4 cycles
+after the last mask write of its class, or in any mask written after that
+until the way shows up as taken.
+
+The victim check reads the tag array through the backdoor after every
+edge, for each set that has a request open, so every way taken is seen
+when its line turns valid. Only a request open to that line (an SC
+excepted) can have taken it, and the way must lie in a mask allowed to
+one of their classes. A line filled with no request to it open is an
+error too. The ways taken are counted per class, and CLASS_MISS_COUNT must
+equal that count at the end of a test. When two classes could have taken
+one way (two classes on one line, or a request in a class map's window),
+the register may take either, and the sum must still be exact. The check
+is switched on by the partition tests and off elsewhere, because reading
+the tag array every cycle costs simulation time.
+
 Tests
 =====
 
@@ -911,6 +932,87 @@ Tests
        correctly, and a partial write and reads back by DMA and an L1 follow.
      - Reset rules
      - passes
+   * - test_partition_isolation
+     - Class A (four L1s, ways 0 to 3) reads a four-line working set in
+       each of eight sets, then works on it with loads and stores while
+       class B (eight L1s and every DMA ID, ways 4 to 15) streams 960 line
+       reads and stores and 200 DMA bursts to new lines of the same sets.
+       After the first pass class A must read none of its lines from
+       memory, take no way, and leave its CLASS_MISS_COUNT unchanged.
+     - Isolation target
+     - fails, way partitioning not built (known issue)
+   * - test_partition_random
+     - Random class maps for the L1s and both DMA maps, random masks that
+       overlap (one in five has a single way), 200 random operations per L1
+       on two sets of twelve lines (one set of twenty on seed 212) and 150
+       DMA bursts, while a map or mask is rewritten every 20 to 400 cycles.
+       Seeds 201 (threshold 2), 202 (threshold 4, 10% atomics) and 212
+       (threshold 1, eight L1s). The end checks of test_shared_random
+       apply.
+     - Victim check, CLASS_MISS_COUNT, all three invariants
+     - fails, way partitioning not built (known issue)
+   * - test_partition_w1_mask_write_hold
+     - Class A and the DMA reads share way 0, and a held fill keeps way 8
+       locked. Way 0 is released to a waiting class-A miss while a DMA read
+       also waits for it, and class A's mask moves to way 8 from 0 to 19
+       cycles after the release, one offset in each of 24 sets. The DMA
+       read must finish within 3,000 cycles into way 0.
+     - No held way lost
+     - fails, way partitioning not built (known issue)
+   * - test_partition_w2_amo_stream
+     - Class A has way 0 alone, where it brought a counter. Eight L1s of
+       another class send 480 AMOADDs to the counter, and class A misses on
+       another line of the set in the middle of the stream. Four sets.
+     - Miss within 4,000 cycles, every AMO returns a distinct step
+     - fails, way partitioning not built (known issue)
+   * - test_partition_w3_mask_write_in_flight
+     - Way 0, class A's only way, holds a line with four sharers whose acks
+       to an UPDATE are held back 1,500 cycles. Class A's mask moves to
+       the free ways 8 to 15 while a class-A miss is sent from 8 cycles
+       before to 8 cycles after the write, one offset in each of 17 sets.
+     - Miss within 600 cycles of the later of the two, before the UPDATE ends
+     - fails, way partitioning not built (known issue)
+   * - test_partition_w4_miss_throughput
+     - test_miss_throughput at 80 cycles with whole bursts, with four
+       classes of two L1s on masks of four ways each. Every class first
+       fills its ways of 128 sets with dirty lines and then reads 512 new
+       lines that evict them.
+     - Miss throughput, at least 0.25 lines per cycle
+     - fails, way partitioning not built (known issue)
+   * - test_partition_w5_dma_install
+     - Whole-line DMA writes with AWIDs 0 to 3 in the consumers' class
+       (ways 0 to 3) install 32 packets in eight sets while DMA reads of the
+       other ARIDs (ways 4 to 15) stream 320 lines through the same sets.
+       Each packet must be in ways 0 to 3 at its B, and the consumers must
+       then read every packet without a memory read.
+     - Install into the writer's class
+     - fails, way partitioning not built (known issue)
+   * - test_partition_update_stream
+     - Class A has way 0 alone, holding a line with four sharers. Four L1s
+       of another class send 160 writes to it, each an UPDATE, and class A
+       misses on another line of the set. Four sets.
+     - Miss within 4,000 cycles
+     - fails, way partitioning not built (known issue)
+   * - test_partition_gate_order
+     - While a class-A miss waits behind an AMO stream in its only way,
+       another L1 sends a WR of a whole beat and then a RD of a line of the
+       same set, six pairs in each of four sets. The RD must return the
+       written beat as it leaves the slice.
+     - Per-line arrival order under the set gate
+     - fails, way partitioning not built (known issue)
+   * - test_partition_update_release
+     - Way 0, class A's only way, is locked by an UPDATE whose acks come
+       600 cycles late, and a class-A miss waits for it. The UPDATE's
+       completion is the only release of the way. Four sets.
+     - Miss within 400 cycles of the WACK
+     - fails, way partitioning not built (known issue)
+   * - test_partition_two_classes_one_line
+     - A held fill locks way 0, class A's only way. A class-A read and then
+       a class-B read of one missing line arrive. For 300 cycles neither
+       may finish or reach memory, and after the release the line must be
+       read once and go into way 0. Four sets.
+     - Arrival order, the older request's class
+     - fails, way partitioning not built (known issue)
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one
@@ -2274,6 +2376,28 @@ indications only; that run's own counts are in its summary.
    * - Reset with every DMA channel in flight
      - test_dma_reset_mid_burst
      - hit twice
+   * - A way taken by a DMA read, and by a DMA write
+     - test_partition_isolation, test_partition_w5_dma_install,
+       test_partition_random
+     - not hit, way partitioning not built
+   * - A way taken by a class whose mask has one way
+     - the W1, W2, W3 and order tests, test_partition_random
+     - not hit, way partitioning not built
+   * - A way taken that two classes' masks share, but not all four
+     - test_partition_random, test_partition_w1_mask_write_hold
+     - not hit, way partitioning not built
+   * - A way taken by a request accepted within 2 cycles of a change of its
+       class
+     - test_partition_random
+     - not hit, way partitioning not built
+   * - A line requested by two classes when it was filled
+     - test_partition_two_classes_one_line, test_partition_random
+     - not hit, way partitioning not built
+   * - A WAY_MASK written while a request of its class is open, and a class
+       map written while requests are open
+     - test_partition_random, test_partition_w1_mask_write_hold,
+       test_partition_w3_mask_write_in_flight
+     - not hit, way partitioning not built
 
 The counts of the DMA cover points are sums over the DMA tests of
 ``dv/tests.txt``, each run once on its seed in the simulator of ``make

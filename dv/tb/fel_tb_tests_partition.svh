@@ -198,7 +198,7 @@ task automatic random_partition_write();
 endtask
 
 task automatic test_partition_random(int unsigned count, int unsigned threshold, int unsigned ops);
-  line_list_t pool = pool_of_sets(120, plus_value("SETS", 3), plus_value("TAGS", 8));
+  line_list_t pool = pool_of_sets(120, plus_value("SETS", 2), plus_value("TAGS", 12));
   int unsigned bursts = plus_value("BURSTS", 150);
   int unsigned rewrites = 0;
   longint started;

@@ -330,6 +330,26 @@ class tb_env;
   // after the edge that answered them.
   localparam int unsigned WATCH_LINGER = 4;
 
+  function void partition_written(bit [11:0] addr, bit [31:0] data);
+    bit [11:0] word = {addr[11:2], 2'b00};
+    bit open[CLASS_N];
+    bit any_open = 0;
+    foreach (watches[i]) begin
+      if (watches[i].closed >= 0) continue;
+      any_open = 1;
+      for (int c = 0; c < CLASS_N; c++) if (watches[i].classes[c]) open[c] = 1;
+    end
+    if (tb_partition::partition_register(addr) &&
+        !ref_model.partition.write_refused(addr, data) && any_open) begin
+      if (word >= REG_WAY_MASK && word < REG_WAY_MASK + 4 * CLASS_N) begin
+        if (open[(word-REG_WAY_MASK)/4]) cover_hit("WAY_MASK written with a request of its class open");
+      end else if (word < REG_WAY_MASK) begin
+        cover_hit("class map written with requests open");
+      end
+    end
+    ref_model.partition.apb_written(addr, data, now);
+  endfunction
+
   // An SC that misses fails without a way, so it is not watched
   function void watch_direct(dreq_flit_t flit);
     tb_install_watch watch;
@@ -405,6 +425,9 @@ class tb_env;
     foreach (watches[i]) begin
       tb_install_watch watch = watches[i];
       if (watch.line != line) continue;
+      if ($countones(watch.classes) > 1) cover_hit("way taken by a request inside a class map write's window");
+      if (watch.burst != null)
+        cover_hit(watch.burst.write ? "way taken by a DMA write" : "way taken by a DMA read");
       open_classes |= watch.classes;
       who = {who, $sformatf(" %s accepted %0d classes %b;", watch.what, watch.accept, watch.classes)};
       for (int c = 0; c < CLASS_N; c++)
@@ -428,6 +451,18 @@ class tb_env;
       return;
     end
     ref_model.partition.count_install(install);
+    note_install_cover(install, open_classes);
+  endfunction
+
+  function void note_install_cover(tb_install_t install, bit [CLASS_N-1:0] open_classes);
+    int unsigned sharing = 0;
+    for (int c = 0; c < CLASS_N; c++) if (ref_model.partition.mask[c][install.way]) sharing++;
+    if (sharing > 1 && sharing < CLASS_N)
+      cover_hit("way taken in a way that two masks share");
+    if ($countones(open_classes) > 1) cover_hit("line requested by two classes when it was filled");
+    for (int c = 0; c < CLASS_N; c++)
+      if (install.classes[c] && $countones(ref_model.partition.mask[c]) == 1)
+        cover_hit("way taken by a one-way class");
   endfunction
 
   // Start a measurement window
@@ -1202,7 +1237,7 @@ class tb_env;
         (drive.arready && s.arvalid === 1'b1) || (drive.awready && s.awvalid === 1'b1) ||
         (drive.wready && s.wvalid === 1'b1))
       last_progress = now;
-    if (s.apb_done && s.apb_write) ref_model.partition.apb_written(s.apb_addr, s.apb_wdata, now);
+    if (s.apb_done && s.apb_write) partition_written(s.apb_addr, s.apb_wdata);
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
     watch_dma();
