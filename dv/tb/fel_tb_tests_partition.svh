@@ -1,32 +1,32 @@
 // Way partitioning: classes, masks and victim choice
 
 // Partition registers, kept in step with the model, which learns every write from the APB port
-task automatic set_l1_class_id(int unsigned id, int unsigned value);
+task automatic set_l1_class_id(int unsigned id, int unsigned class_index);
   int unsigned first = CLASSES_PER_REG * (id / CLASSES_PER_REG);
   bit [31:0] word = env.ref_model.partition.class_map_word(first);
-  word[CLASS_W*(id%CLASSES_PER_REG)+:CLASS_W] = CLASS_W'(value);
+  word[CLASS_W*(id%CLASSES_PER_REG)+:CLASS_W] = CLASS_W'(class_index);
   apb_write(REG_CLASS_MAP + 12'(4 * (id / CLASSES_PER_REG)), word);
 endtask
 
-task automatic set_l1_class(int unsigned l1, int unsigned value);
-  set_l1_class_id(env.l1s[l1].id, value);
+task automatic set_l1_class(int unsigned l1, int unsigned class_index);
+  set_l1_class_id(env.l1s[l1].id, class_index);
 endtask
 
-task automatic set_dma_class(bit write, int unsigned id, int unsigned value);
+task automatic set_dma_class(bit write, int unsigned id, int unsigned class_index);
   int unsigned first = write ? tb_partition::WR_KEY : tb_partition::RD_KEY;
   bit [31:0] word = env.ref_model.partition.class_map_word(first);
-  word[CLASS_W*id+:CLASS_W] = CLASS_W'(value);
+  word[CLASS_W*id+:CLASS_W] = CLASS_W'(class_index);
   apb_write(write ? REG_DMA_WR_CLASS : REG_DMA_RD_CLASS, word);
 endtask
 
-task automatic set_dma_classes(bit write, int unsigned value);
+task automatic set_dma_classes(bit write, int unsigned class_index);
   bit [31:0] word = '0;
-  for (int id = 0; id < DMA_IDS; id++) word[CLASS_W*id+:CLASS_W] = CLASS_W'(value);
+  for (int id = 0; id < DMA_IDS; id++) word[CLASS_W*id+:CLASS_W] = CLASS_W'(class_index);
   apb_write(write ? REG_DMA_WR_CLASS : REG_DMA_RD_CLASS, word);
 endtask
 
-task automatic set_way_mask(int unsigned value, way_mask_t ways);
-  apb_write(REG_WAY_MASK + 12'(4 * value), 32'(ways), ways == 0);
+task automatic set_way_mask(int unsigned class_index, way_mask_t ways);
+  apb_write(REG_WAY_MASK + 12'(4 * class_index), 32'(ways), ways == 0);
 endtask
 
 task automatic read_class_miss_counts(output int unsigned counts[CLASS_N]);
@@ -68,18 +68,18 @@ task automatic partition_end_checks(bit probe_directory = 1);
   check_class_miss_counts("at the end");
 endtask
 
-// Ways a line occupies now, or -1
+// Way a line occupies now, or -1
 function automatic int line_way(line_key_t line);
   way_t way;
   if (!backdoor_find(line, way)) return -1;
   return int'(way);
 endfunction
 
-function automatic int unsigned class_installs(int unsigned value, longint since = 0);
+function automatic int unsigned class_installs(int unsigned class_index, longint since = 0);
   int unsigned count = 0;
   foreach (env.ref_model.partition.installs[i])
     if (env.ref_model.partition.installs[i].cycle >= since &&
-        env.ref_model.partition.installs[i].classes[value])
+        env.ref_model.partition.installs[i].classes[class_index])
       count++;
   return count;
 endfunction
@@ -419,6 +419,7 @@ task automatic test_partition_w2_amo_stream();
     end
 
     // Every AMO returned a distinct step of the counter
+    if (tb_log::errors != 0) break;
     foreach (amos[i]) olds.push_back(amos[i].value);
     olds.sort();
     foreach (olds[i])
