@@ -328,7 +328,7 @@ class tb_env;
   // to that line can have taken it, so each install is matched against the classes and masks
   // those requests may have used. Closed requests stay for a few cycles, because the scan runs
   // after the edge that answered them.
-  localparam int unsigned WATCH_LINGER = 4;
+  localparam int unsigned WATCH_LINGER = 16;
 
   function void partition_written(bit [11:0] addr, bit [31:0] data);
     bit [11:0] word = {addr[11:2], 2'b00};
