@@ -326,8 +326,8 @@ class tb_env;
 
   // Victim check. A way taken shows as a line newly valid in the tag array. Only a request open
   // to that line can have taken it, so each install is matched against the classes and masks
-  // those requests may have used. Closed requests stay for a few cycles, because the scan runs
-  // after the edge that answered them.
+  // those requests may have used. Answered requests stay candidates for a few cycles, because the
+  // scan runs after the edge that answered them and the tag write may trail the answer.
   localparam int unsigned WATCH_LINGER = 16;
 
   function void partition_written(bit [11:0] addr, bit [31:0] data);
