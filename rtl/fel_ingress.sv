@@ -20,6 +20,9 @@ module fel_ingress
     output logic       o_dreq_ready,
     input  dreq_flit_t i_dreq_flit,
 
+    // Class of each L1
+    input l1_class_map_t i_l1_class,
+
     // Cleanups not counted by the sink
     input  logic   i_clnup_valid,
     output logic   o_clnup_ready,
@@ -60,6 +63,10 @@ module fel_ingress
     input  line_t     i_dma_wr_line,
     input  wbuf_idx_t i_dma_wr_slot,
     input  logic      i_dma_wr_full,
+
+    // Classes of the DMA offers, taken at their AR and AW
+    input req_class_t i_dma_rd_class,
+    input req_class_t i_dma_wr_class,
 
     // Pipeline P0
     output logic     o_op_valid,
@@ -270,7 +277,74 @@ module fel_ingress
       .o_entries (dreq_entries)
   );
 
-  assign dreq_head = req_t'(dreq_head_bits);
+  // Class of a direct request. We read the map in the cycle after the first flit, from its
+  // registered id, to keep the 512-to-1 mux off the port. By then a one-flit request is already
+  // queued, so the classes follow the requests one cycle late in a queue of their own, and the
+  // head takes the late class directly when its own has not arrived yet.
+  l1_id_t                                   class_src_r;
+  logic                                     class_due_r;
+  req_class_t                               class_now;
+  req_class_t                               first_class_r;
+  logic                                     class_late_r;
+  logic                                     class_late_two_r;
+  req_class_t                               class_late;
+  logic                                     class_valid;
+  req_class_t                               class_head;
+  logic                                     class_push;
+  logic                                     class_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                     class_full;
+  logic       [DREQ_DEPTH-1:0]              class_occupied;
+  logic       [DREQ_DEPTH-1:0][CLASS_W-1:0] class_entries;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_due_r      <= 1'b0;
+      class_late_r     <= 1'b0;
+      class_late_two_r <= 1'b0;
+    end else begin
+      class_due_r      <= dreq_fire && !first_valid_r;
+      class_late_r     <= dreq_push;
+      class_late_two_r <= first_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dreq_fire && !first_valid_r) begin
+      class_src_r <= i_dreq_flit.src;
+    end
+    if (class_due_r) begin
+      first_class_r <= class_now;
+    end
+  end
+
+  // Reduced builds have fewer L1s than ids, and an id past the last one takes class 0
+  assign class_now  = (32'(class_src_r) < L1_COUNT) ? i_l1_class[class_src_r] : '0;
+  assign class_late = class_late_two_r ? first_class_r : class_now;
+  assign class_pop  = dreq_pop && class_valid;
+  assign class_push = class_late_r && !(dreq_pop && !class_valid);
+
+  fel_ingress_queue #(
+      .WIDTH(CLASS_W),
+      .DEPTH(DREQ_DEPTH)
+  ) u_class_queue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (class_push),
+      .i_data    (class_late),
+      .o_full    (class_full),
+      .i_pop     (class_pop),
+      .o_valid   (class_valid),
+      .o_data    (class_head),
+      .o_occupied(class_occupied),
+      .o_entries (class_entries)
+  );
+
+  always_comb begin
+    dreq_head           = req_t'(dreq_head_bits);
+    dreq_head.req_class = class_valid ? class_head : class_late;
+  end
 
   // Cleanup queue
   logic                                  clnup_full;
@@ -487,6 +561,7 @@ module fel_ingress
   logic     replay_is_dma;
   logic     replay_dma_held;
   logic     partial_recent;
+  logic     dma_urgent;
 
   fel_dma_admit #(
       .PATIENCE(MAINT_PATIENCE)
@@ -523,7 +598,8 @@ module fel_ingress
       .i_replay_grant  (replay_issue),
       .o_replay_held   (replay_dma_held),
       .o_partial_recent(partial_recent),
-      .o_dreq_closed   (dreq_closed)
+      .o_dreq_closed   (dreq_closed),
+      .o_offer_urgent  (dma_urgent)
   );
 
   assign replay_is_dma = replay_valid && is_dma(replay_kind);
@@ -540,7 +616,7 @@ module fel_ingress
   logic                  maint_grant;
 
   assign maint_urgent = (patience_r == PATIENCE_LIMIT);
-  assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand));
+  assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand && !dma_urgent));
   assign new_is_dma   = !new_is_maint && dma_cand && dma_pass;
   assign new_urgent   = new_is_maint && maint_urgent;
   assign new_valid    = new_is_maint || new_is_dma || dreq_valid;
@@ -557,7 +633,8 @@ module fel_ingress
       new_by_way    = maint_by_way;
     end else if (new_is_dma) begin
       new_kind = dma_kind;
-      new_req  = dma_req;
+      new_req = dma_req;
+      new_req.req_class = (dma_kind == OPK_DMA_WR) ? i_dma_wr_class : i_dma_rd_class;
     end
   end
 
@@ -639,7 +716,7 @@ module fel_ingress
                 && !(|fill_gap_r);
   assign clnup_ok = run && clnup_valid && !clnup_held;
   assign replay_ok = run && replay_valid && replay_credit && !slot_reserved && !replay_held
-                  && !replay_fenced && !replay_dma_held && !replay_partial_held;
+                  && !replay_fenced && !replay_dma_held && !replay_partial_held && !dma_urgent;
   assign new_park = run && new_valid && slot_free && new_ordered && new_follow;
   assign new_ok    = run && new_valid && slot_free && !(new_ordered && new_follow) && new_credit
                   && !slot_reserved && !new_held && !new_fenced && !new_partial_held;
@@ -882,6 +959,15 @@ module fel_ingress
     dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
   else $error("fel_ingress: second flit of a write from another request");
 
+  // Every queued request has its class queued, or arriving in this cycle
+  a_class_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      dreq_occupied
+  ) == $countones(
+      class_occupied
+  ) + int'(class_late_r) && !(class_push && class_full))
+  else $error("fel_ingress: request classes out of step with the request queue");
+
   a_rmw_after_partial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_rmw(
       o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
@@ -891,6 +977,10 @@ module fel_ingress
   a_dreq_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dreq_closed |-> !o_dreq_ready)
   else $error("fel_ingress: request port open while a DMA operation is urgent");
+
+  a_dma_urgent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_urgent |-> !grant_replay)
+  else $error("fel_ingress: woken waiter replayed ahead of an urgent DMA offer");
 
   a_maint_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)

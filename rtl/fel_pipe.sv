@@ -13,6 +13,11 @@ module fel_pipe
     input  threshold_t i_threshold,
     input  epoch_t     i_epoch,
 
+    // Ways each requester class may fill, and one count per miss or install that took a way
+    input  class_masks_t i_way_mask,
+    output logic         o_class_miss_valid,
+    output req_class_t   o_class_miss_class,
+
     // Flush range, stable while a flush runs
     input logic  i_flush_range,
     input line_t i_flush_base,
@@ -24,6 +29,9 @@ module fel_pipe
     input hold_t                 i_hold,
     input set_t                  i_hold_set,
     input set_way_t [WAIT_N-1:0] i_kept,
+
+    // Ways held for woken waiters, by wait slot
+    input set_way_t [WAIT_N-1:0] i_held,
 
     // To the ingress
     output logic        o_p2_valid,
@@ -119,6 +127,7 @@ module fel_pipe
   logic       p1_valid_r;
   pipe_op_t   p1_op_r;
   line_t      p1_line_r;
+  way_mask_t  p1_mask_r;
   set_t       p1_set;
   line_t      p0_line;
 
@@ -147,6 +156,7 @@ module fel_pipe
 
   way_mask_t  way_lock;
   way_mask_t  kept;
+  way_mask_t  victim_block;
   logic       lookup_mshr_hit;
   mshr_idx_t  lookup_mshr_idx;
   logic       lookup_mshr_mergeable;
@@ -180,6 +190,7 @@ module fel_pipe
     if (i_op_valid) begin
       p1_op_r   <= i_op;
       p1_line_r <= p0_line;
+      p1_mask_r <= i_way_mask[i_op.req.req_class];
     end
   end
 
@@ -262,6 +273,22 @@ module fel_pipe
     end
   end
 
+  // Ways held for woken waiters other than this operation
+  way_mask_t held_other;
+
+  always_comb begin
+    held_other = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_held[k].valid && i_held[k].set == p1_set &&
+          !(p1_op_r.has_slot && p1_op_r.slot == wait_idx_t'(k))) begin
+        held_other[i_held[k].way] = 1'b1;
+      end
+    end
+  end
+
+  // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
+  assign victim_block = way_lock | kept | held_other | ~p1_mask_r;
+
   // Directory of a fill with every reader registered
   always_comb begin
     int unsigned readers;
@@ -309,7 +336,7 @@ module fel_pipe
       .i_tag       (line_tag(p1_line_r)),
       .i_select    (maint_select),
       .i_select_way(p1_op_r.maint_way),
-      .i_lock      (way_lock | kept),
+      .i_lock      (victim_block),
       .o_hit       (tagdir_hit),
       .o_hit_view  (tagdir_hit_view),
       .o_first     (tagdir_first),
@@ -354,6 +381,7 @@ module fel_pipe
     p2_nxt.maint_in_range = maint_in_range;
     p2_nxt.full_busy      = full_busy;
     p2_nxt.rsv_live       = lookup_rsv_live;
+    p2_nxt.class_mask     = p1_mask_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -423,6 +451,9 @@ module fel_pipe
 
   // P3 commands
   assign p3_set                 = line_set(p3_r.line);
+
+  assign o_class_miss_valid     = p3_valid_r && p3_r.mshr_alloc_valid;
+  assign o_class_miss_class     = p3_r.req_class;
 
   assign o_ctab_open_valid      = p3_valid_r && p3_r.ctab_open_valid;
   assign o_ctab_open_idx        = p3_r.ctab_idx;

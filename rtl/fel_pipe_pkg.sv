@@ -57,6 +57,7 @@ package fel_pipe_pkg;
     logic       maint_in_range;
     logic       full_busy;
     logic       rsv_live;
+    way_mask_t  class_mask;
   } p2_state_t;
 
   // What an operation in P3 writes and sends
@@ -101,6 +102,7 @@ package fel_pipe_pkg;
     l1_id_t      rsv_src;
     line_t       rsv_clear_line;
     dma_wr_done_t dma_wr_done;
+    req_class_t  req_class;
   } p3_state_t;
 
   // Lowest free entry, and whether a second one is free

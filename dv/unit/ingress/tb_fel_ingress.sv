@@ -22,10 +22,13 @@ module tb_fel_ingress;
   localparam int MAINT_PATIENCE = 32;
   localparam longint OFFER_LIMIT = 3000;
   localparam int DREQ_DEPTH = 2;
-  // Cycles from the request port closing to the DMA operation's entry. Under a cleanup storm the
-  // port stays closed while cleanups take four cycles of five and woken waiters replay ahead of
-  // new operations, so this is a margin over the longest wait seen rather than a derived bound.
+  // Cycles from the request port closing to the DMA operation's entry. A woken DMA operation has
+  // no derived bound, so this is a margin over the longest wait seen.
   localparam longint CLOSED_LIMIT = 4 * MAINT_PATIENCE;
+  // Derived bounds of an offer that stays below its caps with a wait slot free: its patience, and
+  // then the closed port while the history at the close runs out and other new operations enter
+  localparam longint OFFER_CLOSED_LIMIT = 127;
+  localparam longint OFFER_WAIT_LIMIT = MAINT_PATIENCE + OFFER_CLOSED_LIMIT;
   // The same with only direct requests to drain: the queue, and the write waves they reserve
   localparam longint DRAIN_LIMIT = 8;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
@@ -127,6 +130,9 @@ module tb_fel_ingress;
   line_t                    dma_wr_line;
   wbuf_idx_t                dma_wr_slot;
   logic                     dma_wr_full;
+  l1_class_map_t            l1_class;
+  req_class_t               dma_rd_class;
+  req_class_t               dma_wr_class;
 
   fel_ingress dut (
       .i_clk             (clk),
@@ -136,6 +142,7 @@ module tb_fel_ingress;
       .i_dreq_valid      (dreq_valid),
       .o_dreq_ready      (dreq_ready),
       .i_dreq_flit       (dreq_flit),
+      .i_l1_class        (l1_class),
       .i_clnup_valid     (clnup_valid),
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
@@ -160,6 +167,8 @@ module tb_fel_ingress;
       .i_dma_wr_line     (dma_wr_line),
       .i_dma_wr_slot     (dma_wr_slot),
       .i_dma_wr_full     (dma_wr_full),
+      .i_dma_rd_class    (dma_rd_class),
+      .i_dma_wr_class    (dma_wr_class),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -528,6 +537,7 @@ module tb_fel_ingress;
     req.line = pool_line((line_index >= 0) ? line_index : dma_line_base + rnd(dma_line_n));
     req.dma.slot = DMA_SLOT_W'(slot);
     req.dma.full = write && chance(full_percent);
+    req.req_class = class_hash(uid, 1);
     exp_req[uid] = req;
     is_maint[uid] = 1'b0;
     is_dma_op[uid] = 1'b1;
@@ -966,15 +976,19 @@ module tb_fel_ingress;
   bit m_alloc_last;
   bit m_free_two;
   bit partial_dma_hist[WAY_HOLD];
-  // Urgency: cycles each DMA offer and the oldest woken DMA operation were kept out by a ready
-  // direct head while below their caps, and whether the request port is closed for them. The
-  // woken operation counts while it is the oldest woken waiter, and its count holds while a
-  // direct waiter is ahead of it.
+  // Urgency: cycles each DMA offer waited below its caps with a wait slot free, cycles the oldest
+  // woken DMA operation was kept out by a ready direct head, and whether the request port is
+  // closed for them. The woken operation counts while it is the oldest woken waiter, and its count
+  // holds while a direct waiter is ahead of it. An urgent offer that could enter stops replays.
   int m_rd_wait;
   int m_wr_wait;
   int m_replay_wait;
   int m_replay_best;
   bit m_port_closed;
+  bit m_offer_urgent;
+  bit offer_clean[UID_N];
+  longint max_clean_wait;
+  longint max_offer_close_to_take;
   bit m_rd_taken_last;
   bit m_wr_taken_last;
   bit half_write;
@@ -1038,6 +1052,9 @@ module tb_fel_ingress;
       if (is_dma_op[buffer[k]] && !dma_write_of[buffer[k]]) m_rd_count++;
       if (is_dma_op[buffer[k]] && dma_write_of[buffer[k]]) m_wr_count++;
     end
+    m_offer_urgent = free_slot &&
+        ((m_rd_wait == MAINT_PATIENCE && dma_rd_valid && below_caps(1'b0)) ||
+         (m_wr_wait == MAINT_PATIENCE && dma_wr_valid && below_caps(1'b1)));
   endfunction
 
   // May a DMA operation enter P0 ahead of the direct head by the rules alone
@@ -1319,7 +1336,10 @@ module tb_fel_ingress;
       foreach (buffer[k]) begin
         if (st[buffer[k]] == M_READY && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
       end
-      if (best >= 0 && op_valid && op.has_slot && dut.u_wait.i_alloc_valid
+      if (issue_uid >= 0 && m_offer_urgent) begin
+        fail($sformatf("request %0d replayed ahead of an urgent DMA offer", issue_uid));
+      end
+      if (best >= 0 && !m_offer_urgent && op_valid && op.has_slot && dut.u_wait.i_alloc_valid
           && !dut.u_wait.i_alloc_park && dut.u_wait.i_alloc_kind == OPK_REQ
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
@@ -1432,6 +1452,9 @@ module tb_fel_ingress;
       if (expected_uid >= 0) begin
         alloc_uid = expected_uid;
         if (is_maint[alloc_uid]) accept_cycle[alloc_uid] = cycle;
+        if (!is_maint[alloc_uid] && !is_dma_op[alloc_uid]) begin
+          exp_req[alloc_uid].req_class = expected_class(alloc_uid);
+        end
         if (alloc_req !== exp_req[alloc_uid]) begin
           fail($sformatf("request %0d reassembled or classified wrongly", alloc_uid));
         end
@@ -1764,6 +1787,16 @@ module tb_fel_ingress;
       if (offer_since[uid] >= 0 && cycle - offer_since[uid] > max_offer_wait) begin
         max_offer_wait = cycle - offer_since[uid];
       end
+      if (offer_since[uid] >= 0 && offer_clean[uid]) begin
+        if (cycle - offer_since[uid] > max_clean_wait) max_clean_wait = cycle - offer_since[uid];
+        if (cycle - offer_since[uid] > OFFER_WAIT_LIMIT) begin
+          fail($sformatf(
+               "DMA offer %0d entered %0d cycles after its offer below its caps",
+               uid,
+               cycle - offer_since[uid]
+               ));
+        end
+      end
       last_dma_kind = wr_take ? 1 : 0;
       last_dma_take = cycle;
     end
@@ -1832,19 +1865,29 @@ module tb_fel_ingress;
         if (cycle - port_closed_since > max_close_to_take) begin
           max_close_to_take = cycle - port_closed_since;
         end
+        if (((rd_take && m_rd_wait == MAINT_PATIENCE) || (wr_take && m_wr_wait == MAINT_PATIENCE))
+            && cycle - port_closed_since > max_offer_close_to_take) begin
+          max_offer_close_to_take = cycle - port_closed_since;
+        end
+      end
+      if (dma_rd_valid && dma_rd_q.size() > 0 && !(below_caps(1'b0) && m_free_now > 0)) begin
+        offer_clean[dma_rd_q[0]] = 1'b0;
+      end
+      if (dma_wr_valid && dma_wr_q.size() > 0 && !(below_caps(1'b1) && m_free_now > 0)) begin
+        offer_clean[dma_wr_q[0]] = 1'b0;
       end
       if (rd_take) begin
         m_rd_wait = 0;
       end else if (dma_rd_valid && below_caps(
               1'b0
-          ) && m_head_ready && m_rd_wait < MAINT_PATIENCE) begin
+          ) && m_free_now > 0 && m_rd_wait < MAINT_PATIENCE) begin
         m_rd_wait++;
       end
       if (wr_take) begin
         m_wr_wait = 0;
       end else if (dma_wr_valid && below_caps(
               1'b1
-          ) && m_head_ready && m_wr_wait < MAINT_PATIENCE) begin
+          ) && m_free_now > 0 && m_wr_wait < MAINT_PATIENCE) begin
         m_wr_wait++;
       end
       if (m_replay_best >= 0 && is_dma_op[m_replay_best]) begin
@@ -1912,6 +1955,35 @@ module tb_fel_ingress;
   bit full_expected;
   int cov_full_queued;
 
+  // L1 class maps. A new map is drawn every 64 cycles, and a direct request must carry the class
+  // of its L1 in the map of the cycle after its first flit. Classes come from a hash, to leave
+  // the random stream of the stimulus alone.
+  l1_class_map_t class_maps  [$];
+  int            map_version;
+  int            map_version_at[longint];
+  longint        first_flit_cycle;
+  longint        class_cycle [int];
+  int            cov_class_change;
+
+  initial begin
+    class_maps.push_back('0);
+    map_version = 0;
+    l1_class    = '0;
+  end
+
+  function automatic req_class_t class_hash(int unsigned a, int unsigned b);
+    logic [31:0] x;
+    x = a * 32'h9E37_79B1 ^ b * 32'h85EB_CA6B;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 13);
+    return req_class_t'(x[7:0]);
+  endfunction
+
+  function automatic req_class_t expected_class(int uid);
+    return class_maps[map_version_at[class_cycle[uid]]][exp_req[uid].src];
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       full_expected = 1'b0;
@@ -1933,12 +2005,16 @@ module tb_fel_ingress;
         fail("idle while requests or cleanups are held");
       end
 
+      map_version_at[cycle] = map_version;
+
       scrub_taken = 1'b0;
       if (dma_rd_valid && dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] < 0) begin
         offer_since[dma_rd_q[0]] = cycle;
+        offer_clean[dma_rd_q[0]] = 1'b1;
       end
       if (dma_wr_valid && dma_wr_q.size() > 0 && offer_since[dma_wr_q[0]] < 0) begin
         offer_since[dma_wr_q[0]] = cycle;
+        offer_clean[dma_wr_q[0]] = 1'b1;
       end
       if ((maint_valid || scrub_model.size() > 0) && maint_since < 0) maint_since = cycle;
       dma_view();
@@ -1953,12 +2029,14 @@ module tb_fel_ingress;
       // Handshakes of this cycle
       if (dreq_valid && dreq_ready) begin
         int uid;
+        if (!half_write) first_flit_cycle = cycle;
         half_write = !dreq_flit.last && !half_write;
         uid = flit_uid_q.pop_front();
         void'(flit_q.pop_front());
         if (uid >= 0) begin
           accepted.push_back(uid);
           accept_cycle[uid] = cycle;
+          class_cycle[uid]  = first_flit_cycle + 1;
         end
       end
       if (clnup_valid && clnup_ready) begin
@@ -2031,6 +2109,7 @@ module tb_fel_ingress;
 
   task automatic drive();
     int index;
+    int flight_way;
 
     // Releases of the last cycle take effect
     if (apply_ctab) begin
@@ -2099,11 +2178,19 @@ module tb_fel_ingress;
       apply_wb = 1'b1;
       wb_release.delete(index);
     end
-    // Fills: the ones flush operations wait for, and now and then a fill into another way
+    // Fills: the ones flush operations wait for, now and then a fill into another way, and now and
+    // then one into the way of a set-and-way operation in flight, in its set or another, which
+    // meets the operation's park in the wake-up window
     index = due_index(fill_release);
+    flight_way = -1;
+    foreach (buffer[k]) begin
+      if (st[buffer[k]] == M_FLIGHT && by_way_of[buffer[k]]) flight_way = int'(way_of[buffer[k]]);
+    end
     if (index >= 0 && chance(fire_percent)) begin
       filled <= '{valid: 1'b1, set: fill_release[index].set, way: fill_release[index].way};
       fill_release.delete(index);
+    end else if (flight_way >= 0 && chance(10)) begin
+      filled <= '{valid: 1'b1, set: set_t'(1 + rnd(SET_N)), way: way_t'(flight_way)};
     end else if (chance(2)) begin
       filled <= '{valid: 1'b1, set: set_t'(1 + rnd(SET_N)), way: way_t'(rnd(WAYS))};
     end
@@ -2139,6 +2226,16 @@ module tb_fel_ingress;
       if (dma_wr_q.size() < 2 && chance(rate_dma_wr)) make_dma(1'b1, full_write_percent);
     end
 
+    // A new L1 class map now and then, in force from the next cycle
+    if (cycle % 64 == 0) begin
+      l1_class_map_t map;
+      for (int k = 0; k < L1_COUNT; k++) map[k] = class_hash(k, int'(cycle));
+      class_maps.push_back(map);
+      map_version = class_maps.size() - 1;
+      l1_class <= map;
+      cov_class_change++;
+    end
+
     // Port drivers keep valid and data until the handshake
     if (flit_q.size() > 0 && (dreq_valid || chance(port_percent))) begin
       dreq_valid <= 1'b1;
@@ -2164,6 +2261,7 @@ module tb_fel_ingress;
       dma_rd_valid <= 1'b1;
       dma_rd_line  <= exp_req[dma_rd_q[0]].line;
       dma_rd_slot  <= rbuf_idx_t'(exp_req[dma_rd_q[0]].dma.slot);
+      dma_rd_class <= exp_req[dma_rd_q[0]].req_class;
     end else begin
       dma_rd_valid <= 1'b0;
     end
@@ -2172,6 +2270,7 @@ module tb_fel_ingress;
       dma_wr_line  <= exp_req[dma_wr_q[0]].line;
       dma_wr_slot  <= wbuf_idx_t'(exp_req[dma_wr_q[0]].dma.slot);
       dma_wr_full  <= exp_req[dma_wr_q[0]].dma.full;
+      dma_wr_class <= exp_req[dma_wr_q[0]].req_class;
     end else begin
       dma_wr_valid <= 1'b0;
     end
@@ -2311,6 +2410,8 @@ module tb_fel_ingress;
     dma_wr_line      <= '0;
     dma_wr_slot      <= '0;
     dma_wr_full      <= 1'b0;
+    dma_rd_class     <= '0;
+    dma_wr_class     <= '0;
   endtask
 
   // Reset, then the array clear with i_ready low
@@ -2490,25 +2591,31 @@ module tb_fel_ingress;
   // Cleanups take every first cycle of a direct head, so only patience lets DMA offers in
   task automatic directed_patience(int requests);
     int urgent;
-    p2_mode           = P2_LEAVE;
-    reads_only        = 1'b1;
-    rate_request      = 95;
-    rate_cleanup      = 95;
-    rate_fill         = 0;
-    rate_maint        = 0;
-    rate_scrub        = 0;
-    rate_dma_rd       = 20;
-    rate_dma_wr       = 20;
-    offer_percent     = 100;
-    urgent            = cov_dma_urgent;
-    max_offer_wait    = 0;
-    max_close_to_take = 0;
+    p2_mode                 = P2_LEAVE;
+    reads_only              = 1'b1;
+    rate_request            = 95;
+    rate_cleanup            = 95;
+    rate_fill               = 0;
+    rate_maint              = 0;
+    rate_scrub              = 0;
+    rate_dma_rd             = 20;
+    rate_dma_wr             = 20;
+    offer_percent           = 100;
+    urgent                  = cov_dma_urgent;
+    max_offer_wait          = 0;
+    max_close_to_take       = 0;
+    max_offer_close_to_take = 0;
     run_traffic(requests);
     drain("patience");
     reads_only = 1'b0;
     $display(
         "MEASURED ingress: cleanup storm, DMA offer waited %0d cycles, %0d with the port closed",
         max_offer_wait, max_close_to_take);
+    if (max_offer_close_to_take > OFFER_CLOSED_LIMIT) begin
+      fail($sformatf(
+           "patience: a DMA offer entered %0d cycles after the port closed", max_offer_close_to_take
+           ));
+    end
     if (cov_dma_urgent == urgent) fail("patience: no DMA offer closed the request port");
     if (max_close_to_take > CLOSED_LIMIT) begin
       fail($sformatf(
@@ -2949,6 +3056,9 @@ module tb_fel_ingress;
              cov_port_closed, cov_closed_mid_write);
     $display("MEASURED ingress: direct read head to P0 beside DMA at most %0d cycles (%0d at two)",
              max_head_latency, cov_head_latency_two);
+    $display(
+        "MEASURED ingress: DMA offer below its caps entered at most %0d cycles after its offer (limit %0d)",
+        max_clean_wait, OFFER_WAIT_LIMIT);
 
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");

@@ -22,6 +22,7 @@ module tb_fel_pipe_random;
   hold_t                     hold;
   set_t                      hold_set;
   set_way_t   [ WAIT_N-1:0] kept;
+  set_way_t   [ WAIT_N-1:0] held;
   logic                      op_valid;
   pipe_op_t                  op;
   logic                      p2_valid;
@@ -77,6 +78,9 @@ module tb_fel_pipe_random;
   dma_wslot_t                data_wbuf_p1;
   dma_wslot_t                data_wbuf_p2;
   dma_wr_done_t              dma_wr_done;
+  class_masks_t              way_mask;
+  logic                      class_miss_valid;
+  req_class_t                class_miss_class;
 
   fel_pipe u_dut (
       .i_clk                  (i_clk),
@@ -84,6 +88,9 @@ module tb_fel_pipe_random;
       .o_ready                (ready),
       .i_threshold            (threshold),
       .i_epoch                (8'd0),
+      .i_way_mask             (way_mask),
+      .o_class_miss_valid     (class_miss_valid),
+      .o_class_miss_class     (class_miss_class),
       .i_flush_range          (1'b0),
       .i_flush_base           ('0),
       .i_flush_limit          ('0),
@@ -92,6 +99,7 @@ module tb_fel_pipe_random;
       .i_hold                 (hold),
       .i_hold_set             (hold_set),
       .i_kept                 (kept),
+      .i_held                 (held),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -336,10 +344,26 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
-  function automatic int free_ways(int s);
+  // Ways held for woken waiters of the upper slots, and since when
+  int held_since[WAIT_N];
+
+  function automatic bit way_held(int s, int w, int slot, int since);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && int'(held[k].set) == s + FIRST_SET && int'(held[k].way) == w &&
+          k != slot && held_since[k] <= since) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int free_ways(int s, way_mask_t mask, int slot);
     int n;
     n = 0;
-    for (int w = 0; w < WAYS; w++) if (!way_locked(s, w) && !way_kept(s, w, cycle)) n++;
+    for (int w = 0; w < WAYS; w++) begin
+      if (mask[w] && !way_locked(s, w) && !way_kept(s, w, cycle) && !way_held(s, w, slot, cycle))
+        n++;
+    end
     return n;
   endfunction
 
@@ -354,6 +378,7 @@ module tb_fel_pipe_random;
   // Operations in flight and their results
   // ------------------------------------------------------------------
   pipe_op_t    ops                 [MAX_OPS];
+  way_mask_t   op_mask             [MAX_OPS];
   int          op_thr              [MAX_OPS];
   bit          r_p2_valid          [MAX_OPS];
   p2_outcome_t r_p2                [MAX_OPS];
@@ -397,6 +422,8 @@ module tb_fel_pipe_random;
   logic        s_tag_dirty;
   dma_target_t s_mshr_merge_dma;
   dma_wr_done_t s_dma_wr_done;
+  logic        s_class_miss_valid;
+  req_class_t  s_class_miss_class;
 
   pipe_op_t    replay_op           [      $];
   int          replay_at           [      $];
@@ -431,6 +458,9 @@ module tb_fel_pipe_random;
   int          stat_dma_fill;
   int          stat_dma_full_own;
   int          stat_flush_behind;
+  int          stat_masked_miss;
+  int          stat_one_way_miss;
+  int          stat_way_park;
   int          flush_next_s;
   int          flush_next_w;
   int          flush_next_at;
@@ -527,6 +557,9 @@ module tb_fel_pipe_random;
     s_tag_dirty         = u_dut.p3_r.tag.dirty;
     s_mshr_merge_dma    = mshr_merge_dma;
     s_dma_wr_done       = dma_wr_done;
+    s_class_miss_valid  = class_miss_valid;
+    s_class_miss_class  = class_miss_class;
+    if (i_rst_n && class_miss_valid != mshr_alloc_valid) fail("class miss count without a miss");
     if (i_rst_n && done_id < 0 && (ctab_open_valid || ctab_dec_valid || mshr_alloc_valid ||
                         mshr_merge_valid || mshr_fill_done_valid || wb_alloc_valid ||
                         data_cmd_valid || rsp_cmd_valid || proto_err || dma_wr_done.valid)) begin
@@ -546,7 +579,17 @@ module tb_fel_pipe_random;
     if (m_present[li]) fail("miss allocation for a present line");
     if (line_locked(li)) fail("miss allocation for a locked line");
     if (way_locked(s, v)) fail($sformatf("victim way %0d is locked", v));
+    if (!op_mask[done_id][v]) begin
+      fail($sformatf("victim way %0d outside the mask %h of class %0d", v, op_mask[done_id],
+                     o.req.req_class));
+    end
+    if (!s_class_miss_valid || s_class_miss_class != o.req.req_class) fail("class miss count");
+    if (op_mask[done_id] != '1) stat_masked_miss++;
+    if ($countones(op_mask[done_id]) == 1) stat_one_way_miss++;
     if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
+    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - SLACK)) begin
+      fail($sformatf("victim way %0d is held for another waiter", v));
+    end
     for (int w = 0; w < WAYS; w++) begin
       if (w != v && way_kept(s, w, cycle - SLACK) && !way_locked(s, w)) begin
         stat_kept_skip++;
@@ -681,11 +724,16 @@ module tb_fel_pipe_random;
         if (r_p2[done_id].line != line_of(li)) fail("line wait keyed by another line");
       end
       WAIT_WAY: begin
-        if (!(r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
-              !o.holder.way) && free_ways(
-                s
-            ) > 1 && cycle - set_release[s] > SLACK)
+        bit hold_blocked;
+        hold_blocked = r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
+            !o.holder.way;
+        if (!hold_blocked && free_ways(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1) > 1 &&
+            cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
+        if (o.kind != OPK_FLUSH) stat_way_park++;
+        if (r_p2[done_id].mask_used != op_mask[done_id] && o.kind != OPK_FLUSH) begin
+          fail("way wait with another mask than its class had at P0");
+        end
       end
       WAIT_MSHR: begin
         if (count_free(e_valid, MSHR_N) > 1 && cycle - mshr_release > SLACK)
@@ -1210,6 +1258,9 @@ module tb_fel_pipe_random;
       o.req.op         = (kind < 78) ? DREQ_RD : DREQ_WR;
       o.req.part[0].be = 16'hFFFF;
       o.holder         = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
+      o.req.req_class  = req_class_t'($urandom_range(0, CLASS_N - 1));
+      // Requests take a slot of the upper half, where ways are held per slot
+      o.slot           = wait_idx_t'($urandom_range(FLUSH_SLOTS, WAIT_N - 1));
       if (kind >= 97) o.req.err = ERR_ALIGN;
       // A quarter of the requests become DMA operations, each with a buffer slot that no other
       // operation in flight holds
@@ -1261,6 +1312,23 @@ module tb_fel_pipe_random;
     end
   end
 
+  // A few ways are held for waiters of the upper slots now and then, at most one per slot
+  always @(negedge i_clk) begin
+    if (i_rst_n && ready && $urandom_range(0, 99) < 3) begin
+      int k;
+      k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
+      if (held[k].valid) begin
+        held[k].valid = 1'b0;
+        set_release[int'(held[k].set) - FIRST_SET] = cycle;
+      end else begin
+        held[k].valid = 1'b1;
+        held[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
+        held[k].way   = way_t'($urandom_range(0, WAYS - 1));
+        held_since[k] = cycle;
+      end
+    end
+  end
+
   `include "tb_pipe_dir_flip.svh"
 
   // Flip the low count bit of a present line's directory entry in the array model
@@ -1277,6 +1345,36 @@ module tb_fel_pipe_random;
     if (o.kind == OPK_FLUSH) return cycle < set_hold[set_index(o.req.line)];
     li = index_of(o.kind == OPK_FILL ? o.fill.line : o.req.line);
     return li >= 0 && cycle < line_hold[li];
+  endfunction
+
+  // Masks of the classes: disjoint, overlapping, or one class on a single way beside the others.
+  // Every mask holds at least one way.
+  function automatic class_masks_t draw_masks();
+    class_masks_t masks;
+    int           cut[CLASS_N + 1];
+    case ($urandom_range(0, 3))
+      0: masks = '1;
+      1: begin
+        cut[0] = 0;
+        cut[CLASS_N] = WAYS;
+        for (int c = 1; c < CLASS_N; c++) cut[c] = $urandom_range(cut[c-1] + 1, WAYS - CLASS_N + c);
+        for (int c = 0; c < CLASS_N; c++) begin
+          masks[c] = '0;
+          for (int w = cut[c]; w < cut[c+1]; w++) masks[c][w] = 1'b1;
+        end
+      end
+      2: begin
+        for (int c = 0; c < CLASS_N; c++) begin
+          masks[c] = way_mask_t'($urandom) & way_mask_t'($urandom);
+          if (masks[c] == '0) masks[c][$urandom_range(0, WAYS - 1)] = 1'b1;
+        end
+      end
+      default: begin
+        masks = '1;
+        masks[$urandom_range(0, CLASS_N - 1)] = way_mask_t'(1) << $urandom_range(0, WAYS - 1);
+      end
+    endcase
+    return masks;
   endfunction
 
   initial begin
@@ -1299,6 +1397,9 @@ module tb_fel_pipe_random;
     hold      = '0;
     hold_set  = '0;
     kept      = '0;
+    way_mask  = '1;
+    held      = '0;
+    for (int k = 0; k < WAIT_N; k++) held_since[k] = 0;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
     pressure  = 1'b0;
@@ -1407,6 +1508,9 @@ module tb_fel_pipe_random;
         ctab_release = cycle;
       end
 
+      // Masks change under traffic after the first phase, which keeps every mask full
+      if (c >= 8000 && c % 1500 == 0) way_mask = draw_masks();
+
       // Holds change now and then
       if (c % 64 == 0) begin
         hold     = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
@@ -1432,6 +1536,7 @@ module tb_fel_pipe_random;
         op    = o;
         id_p0 = next_id;
         ops[next_id]    = o;
+        op_mask[next_id] = way_mask[o.req.req_class];
         op_thr[next_id] = int'(threshold);
         r_p2_valid[next_id] = 1'b0;
         next_id = (next_id + 1) % MAX_OPS;
@@ -1473,6 +1578,8 @@ module tb_fel_pipe_random;
              stat_dma_wr_install, stat_install_fill, stat_dma_wr_part_miss, stat_dma_full_own);
     $display("write buffer reads announced %0d, flushes right behind a whole-line write %0d",
              stat_announce, stat_flush_behind);
+    $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d",
+             stat_masked_miss, stat_one_way_miss, stat_way_park);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
@@ -1480,7 +1587,7 @@ module tb_fel_pipe_random;
         stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
         stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
-        stat_flush_behind < 10) begin
+        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
