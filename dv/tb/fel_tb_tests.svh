@@ -14,6 +14,7 @@
 `include "fel_tb_tests_dma_perf.svh"
 `include "fel_tb_tests_dma_errors.svh"
 `include "fel_tb_tests_partition.svh"
+`include "fel_tb_tests_partition_limits.svh"
 `include "fel_tb_tests_dma_closure.svh"
 
 task automatic run_test(string name);
@@ -139,6 +140,16 @@ task automatic run_test(string name);
     "test_partition_gate_order": test_partition_gate_order();
     "test_partition_update_release": test_partition_update_release();
     "test_partition_two_classes_one_line": test_partition_two_classes_one_line();
+    "test_partition_registers": test_partition_registers();
+    "test_partition_flush": test_partition_flush();
+    "test_partition_parity": test_partition_parity();
+    "test_partition_reset": test_partition_reset();
+    "test_partition_hit_latency": test_partition_hit_latency();
+    "test_partition_group_miss_throughput": test_partition_group_miss_throughput();
+    "test_partition_contention_one_way": test_partition_contention(0);
+    "test_partition_contention_amo": test_partition_contention(1);
+    "test_partition_write_waiter": test_partition_write_waiter(plus_value("ATOMIC_WAITER", 0));
+    "test_partition_hold_across_mshr": test_partition_hold_across_mshr();
     "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
     "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
     "test_dma_scrub_bound": test_dma_scrub_bound();
