@@ -275,9 +275,8 @@ module fel_ingress_formal
     if (i_free.wclass > WAIT_FULL) begin
       p2.wclass = WAIT_LINE;
     end
-    if (u_ingress.u_wait.by_way_r[p2_slot_r]) begin
-      p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
-    end
+    // Every key stays in the operation's own set, which a way hold names
+    p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     p2.hold_unused = i_free.hold_unused & u_ingress.u_wait.token_r[p2_slot_r];
 `endif
   end
@@ -395,15 +394,23 @@ module fel_ingress_formal
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (i_free.ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_way   ('0),
       .i_ctab_free_full  (i_free.ctab_free_full),
       .i_mshr_free_valid (i_free.mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
+      .i_mshr_free_way   ('0),
       .i_wb_free         (i_free.wb_free),
       .i_wpass_done_valid(i_free.wpass_done_valid),
       .i_wpass_done_set  (i_free.wpass_done_set),
+      .i_wpass_done_way  ('0),
       .i_filled          (filled),
+      .i_victim_valid    (1'b0),
+      .i_victim_way      ('0),
+      .i_way_mask        ('1),
+      .i_way_mask_write  (1'b0),
       .o_hold            (),
       .o_hold_set        (),
+      .o_held            (),
       .o_kept            (),
       .o_idle            ()
   );

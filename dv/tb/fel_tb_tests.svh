@@ -13,9 +13,9 @@
 `include "fel_tb_tests_dma.svh"
 `include "fel_tb_tests_dma_perf.svh"
 `include "fel_tb_tests_dma_errors.svh"
+`include "fel_tb_tests_dma_closure.svh"
 `include "fel_tb_tests_partition.svh"
 `include "fel_tb_tests_partition_limits.svh"
-`include "fel_tb_tests_dma_closure.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -128,6 +128,10 @@ task automatic run_test(string name);
     "test_dma_flush_under_write_miss_stream": test_dma_flush_under_write_miss_stream();
     "test_dma_reset_mid_burst": test_dma_reset_mid_burst();
     "test_dma_first_cycle_after_clear": test_dma_first_cycle_after_clear();
+    "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
+    "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
+    "test_dma_scrub_bound": test_dma_scrub_bound();
+    "test_dma_wait_bound": test_dma_wait_bound(plus_value("LONE_READS", 0));
     "test_partition_isolation": test_partition_isolation();
     "test_partition_random":
     test_partition_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
@@ -150,10 +154,6 @@ task automatic run_test(string name);
     "test_partition_contention_amo": test_partition_contention(1);
     "test_partition_write_waiter": test_partition_write_waiter(plus_value("ATOMIC_WAITER", 0));
     "test_partition_hold_across_mshr": test_partition_hold_across_mshr();
-    "test_dma_ecc_merge_log": test_dma_ecc_merge_log();
-    "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
-    "test_dma_scrub_bound": test_dma_scrub_bound();
-    "test_dma_wait_bound": test_dma_wait_bound(plus_value("LONE_READS", 0));
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
