@@ -88,6 +88,9 @@ class tb_ecc_log;
     uncorr_synd = 0;
     uncorr_overflow = 0;
     scrub_drops = 0;
+  endfunction
+endclass
+
 // A value of a partition register and the cycle in which its APB write completed
 typedef struct packed {
   longint cycle;
