@@ -123,49 +123,49 @@ task automatic test_partition_registers();
   for (int c = 0; c < CLASS_N; c++) set_way_mask(c, way_mask_t'(16'h000F) << (4 * c));
 
   // Counted: every kind of miss and install. Not counted: a hit, a merge, a failed SC and a DMA
-  // write to a present line.
+  // write to a present line. Each line has a set of its own, so no miss evicts another.
   for (int c = 0; c < CLASS_N; c++) begin
-    int unsigned set = 100 + 9 * c;
     int unsigned other = (c + 1) % CLASS_N;
-    line_key_t merged = pool_line(set, 7);
+    int unsigned writer_id = (c + CLASS_N - 1) % CLASS_N;
+    line_key_t lines[10];
     tb_op first;
     tb_op second;
-    run_op(c, readline_op(pool_line(set, 1)));
-    run_op(c + 4, store_op(pool_line(set, 2), 1, 16'h0FF0, random_data()));
-    run_op(c, atomic_op(OP_AMO, pool_line(set, 3), 8, 1, AMO_ADD, 3));
-    run_op(c + 4, atomic_op(OP_LL, pool_line(set, 4), 0, 1, AMO_ADD, 0));
-    run_op(c, atomic_op(OP_CAS, pool_line(set, 5), 4, 0, AMO_ADD, 9, 0));
+    foreach (lines[k]) lines[k] = pool_line(100 + 16 * c + k, 1);
+    run_op(c, readline_op(lines[0]));
+    run_op(c + 4, store_op(lines[1], 1, 16'h0FF0, random_data()));
+    run_op(c, atomic_op(OP_AMO, lines[2], 8, 1, AMO_ADD, 3));
+    run_op(c + 4, atomic_op(OP_LL, lines[3], 0, 1, AMO_ADD, 0));
+    run_op(c, atomic_op(OP_CAS, lines[4], 4, 0, AMO_ADD, 9, 0));
     expected[c] += 5;
-    run_op(c + 4, atomic_op(OP_SC, pool_line(set, 6), 0, 1, AMO_ADD, 1));
-    run_op(other, load_op(pool_line(set, 1), 2));
-    run_op(other + 4, store_op(pool_line(set, 2), 3, '1, random_data()));
+    run_op(c + 4, atomic_op(OP_SC, lines[5], 0, 1, AMO_ADD, 1));
+    run_op(other, load_op(lines[0], 2));
+    run_op(other + 4, store_op(lines[1], 3, '1, random_data()));
     expect_class_miss_counts(expected, $sformatf("after the L1 operations of class %0d", c));
 
     // A read of another class merges into the miss under way
-    env.dram.read_held[merged] = 1;
-    first = readline_op(merged);
-    second = readline_op(merged);
+    env.dram.read_held[lines[6]] = 1;
+    first = readline_op(lines[6]);
+    second = readline_op(lines[6]);
     env.l1s[c].workload.push_back(first);
-    wait_memory_read(merged, 0);
+    wait_memory_read(lines[6], 0);
     env.l1s[other].workload.push_back(second);
     wait_accepted(second);
     wait_cycles(20);
-    env.dram.read_held.delete(merged);
+    env.dram.read_held.delete(lines[6]);
     wait_op(first);
     wait_op(second);
     expected[c]++;
-    tb_log::check(memory_reads(merged) == 1, $sformatf("%0d memory reads of the merged line %h",
-                                                       memory_reads(merged), merged));
-    check_line_way(merged, way_mask_t'(16'h000F) << (4 * c), "merged read");
+    tb_log::check(memory_reads(lines[6]) == 1, $sformatf(
+                  "%0d memory reads of the merged line %h", memory_reads(lines[6]), lines[6]));
+    check_line_way(lines[6], way_mask_t'(16'h000F) << (4 * c), "merged read");
 
     // DMA: a read miss, a whole-line install and a partial write that misses
-    dma_run(dma_line_read(pool_line(set, 8), c));
-    dma_run(dma_line_write(pool_line(set, 9), (c + CLASS_N - 1) % CLASS_N));
-    dma_run(dma_burst(1, line_addr(pool_line(set, 10)) | 'h10, 1, 4, AXI_BURST_INCR,
-                      (c + CLASS_N - 1) % CLASS_N));
+    dma_run(dma_line_read(lines[7], c));
+    dma_run(dma_line_write(lines[8], writer_id));
+    dma_run(dma_burst(1, line_addr(lines[9]) | 'h10, 1, 4, AXI_BURST_INCR, writer_id));
     expected[c] += 3;
-    dma_run(dma_line_write(pool_line(set, 1), (c + CLASS_N - 1) % CLASS_N));
-    dma_run(dma_line_read(pool_line(set, 2), (c + 1) % CLASS_N));
+    dma_run(dma_line_write(lines[0], writer_id));
+    dma_run(dma_line_read(lines[1], other));
     wait_quiet();
     expect_class_miss_counts(expected, $sformatf("after the operations of class %0d", c));
   end
