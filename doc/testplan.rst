@@ -1121,7 +1121,7 @@ Tests
        present lines, and CLASS_MISS_COUNT must equal the count of the
        first kind after every class.
      - Register map, CLASS_MISS_COUNT rules
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_flush
      - Twelve L1s and both DMA maps in four classes (one class with way 12
        alone, two sharing way 0). Lines of the range are made dirty by every
@@ -1132,7 +1132,7 @@ Tests
      - Use case 7 at FLUSH_DONE for the lines not requested since START
        (memory, no L1 copy, not in the slice, every earlier AW answered),
        victim check
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_parity
      - The one-way class misses in a set where its only way holds a line
        with three copies and a flipped directory bit, so the victim's entry
@@ -1142,7 +1142,7 @@ Tests
      - One FULL_INVAL of the victim and no other message, the miss in way
        12, DIR_PARITY_ADDR, DIR_PARITY_COUNT and EPOCH, the repaired line
        still in its class's ways, victim check
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_reset
      - Reset under L1 and DMA traffic with every class on narrow masks (L1
        0, ARID 0 and class 0 with one way each). Four reads from L1 0 and a
@@ -1152,14 +1152,14 @@ Tests
        taken in the first cycle after the clear and the request one cycle
        later, all five lines in the slice at once, CLASS_MISS_COUNT of
        class 0 equal to 5
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_hit_latency
      - Four classes on disjoint masks of four ways, two L1s each. Each class
        fills 16 lines into its ways, then 128 reads one at a time hit lines
        of another class and of their own.
      - Hit latency target, no memory read, every line still in its filler's
        ways
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_group_miss_throughput
      - test_miss_throughput at 80 cycles with whole bursts, one class per
        pair of L1s on disjoint masks. Each class fills its ways of 128 sets
@@ -1167,27 +1167,27 @@ Tests
        and the owners then read 2,048 new lines.
      - Miss throughput, at least 0.25 lines per cycle, lines stay in their
        filler's ways, ways taken per class
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_contention_one_way
      - test_contention_latency's traffic with L1s 0 and 1 in a class that
        has way 0 alone, beside classes of 7 and 8 ways. The two L1s use 4
        lines of set 150 and 8 of set 151, so the class never has more than
        8 misses in one set, and the test prints the most it had.
      - Latency bound, histogram printed, victim check
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_contention_amo
      - As test_partition_contention_one_way, and three more L1s of the
        one-way class send 300 AMOADDs to a counter in set 151, which the
        class keeps bringing back into way 0.
      - Latency bound, histogram printed, every AMO returns a distinct step
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_write_waiter
      - Class A has way 0 alone, where a counter receives 480 AMOADDs from
        eight L1s of another class, and class A misses on another line of the
        set with a WR (seed 228) or an AMO (seed 229). Four sets.
      - Waiter within 4,000 cycles of acceptance while the stream still
        runs, its line in way 0, every AMO returns a distinct step
-     - fails, way partitioning not built (known issue)
+     - fails, the AMOs to the counter that wait when the waiter evicts it are never answered (known issue)
    * - test_partition_hold_across_mshr
      - As test_partition_write_waiter with a RD, while six L1s keep the miss
        tracker full with reads of other sets from 200-cycle memory. The
@@ -1195,7 +1195,7 @@ Tests
        every entry is taken. Three sets.
      - Miss within 4,000 cycles of acceptance while the AMO stream still
        runs, its line in way 0, every AMO returns a distinct step
-     - fails, way partitioning not built (known issue)
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one
