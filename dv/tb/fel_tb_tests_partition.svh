@@ -1,9 +1,14 @@
 // Way partitioning: classes, masks and victim choice
 
-// Partition registers, kept in step with the model, which learns every write from the APB port
+// Partition registers, kept in step with the model, which learns every write from the APB port.
+// The model sees a write at the edge that ends the transfer, in no fixed order with the test
+// thread. A helper that merges into the model's copy waits for the falling edge first, which does
+// not delay its transfer.
 task automatic set_l1_class_id(int unsigned id, int unsigned class_index);
   int unsigned first = CLASSES_PER_REG * (id / CLASSES_PER_REG);
-  bit [31:0] word = env.ref_model.partition.class_map_word(first);
+  bit [31:0] word;
+  @(negedge clk);
+  word = env.ref_model.partition.class_map_word(first);
   word[CLASS_W*(id%CLASSES_PER_REG)+:CLASS_W] = CLASS_W'(class_index);
   apb_write(REG_CLASS_MAP + 12'(4 * (id / CLASSES_PER_REG)), word);
 endtask
@@ -14,7 +19,9 @@ endtask
 
 task automatic set_dma_class(bit write, int unsigned id, int unsigned class_index);
   int unsigned first = write ? tb_partition::WR_KEY : tb_partition::RD_KEY;
-  bit [31:0] word = env.ref_model.partition.class_map_word(first);
+  bit [31:0] word;
+  @(negedge clk);
+  word = env.ref_model.partition.class_map_word(first);
   word[CLASS_W*id+:CLASS_W] = CLASS_W'(class_index);
   apb_write(write ? REG_DMA_WR_CLASS : REG_DMA_RD_CLASS, word);
 endtask
