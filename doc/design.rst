@@ -239,7 +239,8 @@ Wake-up follows the resource that frees.
 * If the woken waiter passes P2 without taking the held entry or way (it
   now hits, or parks on a line lock), the hold passes to the next waiter of
   that resource class and wakes it. Without this the entry stays held and
-  the next waiter sleeps.
+  the next waiter sleeps. A way hold passes one cycle later than the
+  others (see Waiting for a way).
 
 Data array
 ==========
@@ -601,9 +602,10 @@ and then again after that miss's fill, for as long as misses to the set keep
 coming. So a flush operation keeps its way out of victim choice while it is
 in the slice. The wait buffer reports the set and way of every slot that
 holds a flush operation, from the cycle after the operation first enters P0
-until its slot is freed after the pass that ends it. In P1 the ways of the
-looked-up set that these slots name are added to the locked ways that victim
-choice steers around, for both the first and the second choice. The lock
+until the cycle after its slot is freed by the pass that ends it. In P1 the
+ways of the looked-up set that these slots name are added to the locked ways
+that victim choice steers around, for both the first and the second choice.
+The lock
 checks of requests and the flush operation's own read of its way do not see
 these ways.
 
@@ -632,11 +634,11 @@ a freed way.
 
 A request woken with the token by the release of a kept way cannot use it.
 It parks again in the way class and drops the token, as every holder does
-that parks again in its own class. When a flush operation's slot is freed,
-the ingress treats that as a way release in its set, which wakes the oldest
-request waiting for a way there. This release also counts in the in-flight
-check of a request that parks at the same time, so a miss that met the
-kept way in its P1 is woken as it parks.
+that parks again in its own class. In the cycle after a flush operation's
+slot is freed, the ingress treats that as a way release in its set, which
+wakes the oldest request waiting for a way there. This release also counts
+in the in-flight check of a request that parks in that cycle, so a miss
+that met the kept way in its P1 is woken as it parks.
 
 A flush operation that parks in the line class is keyed by the line in its
 way. From then until it leaves, the wait buffer chains new requests to that
@@ -656,8 +658,8 @@ all locked. When X has been filled into way 3, the fill wakes the flush
 operation, which replays, finds X valid and unlocked, and evicts it. The
 same fill also woke B with the token, and B parked again because way 3 was
 still kept. The flush operation's slot is freed two cycles after its pass,
-and that release wakes B, which may now take way 3 (once the invalidation
-of X has completed, if X had copies).
+and the release in the next cycle wakes B, which may now take way 3 (once
+the invalidation of X has completed, if X had copies).
 
 The walker counts the operations it has handed over and not yet seen leave
 P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these
@@ -1659,7 +1661,7 @@ its way, and a hold passed on. The rules are these.
   parked in the way or line class) passes the hold to the oldest other
   waiter of the set whose mask holds the way and that holds no way yet. If
   there is none, the way is released. A hold is never dropped without
-  either.
+  either. The hand-off happens one cycle after the outcome (see below).
 * A way event between a parker's P1 and the cycle its park is recorded is
   matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The
@@ -1667,6 +1669,33 @@ its way, and a hold passed on. The rules are these.
 * A WAY_MASK write cancels every way hold and wakes every waiter in the way
   class, because the new mask may hold ways that are already free and will
   never be released again. The flush keeps are not touched.
+
+A hold that its owner gives up, and the way of a flush operation that
+leaves, are handed off through a register. The outcome's cycle only
+records the set and way, and in the next cycle they count as a way release
+of the set like the others. We do this for timing, because picking the next
+owner in the outcome's own cycle put the registered outcome, the age picks
+of every way release and the park claim in one path to the hold set. In
+the cycle in between, the wait buffer reports the way as kept on the slot
+that gave it, so no P1 can choose it and the hold stays reserved. The new
+holder is therefore woken, and replays, one cycle later than it used to.
+
+Two details follow from the delay.
+
+* The giver may already be parked again in the way class when its hand-off
+  is made. It is skipped unless no other waiter of the set can use the way,
+  and then it gets the way back. A giver that parks with a way event of
+  its own flight does not claim the way it is handing off.
+* A hand-off that no waiter takes is a way event for parkers, as is a
+  hand-off in the same cycle as another release of its set, where the age
+  picks may leave the way unheld. The end of a keep is always such an
+  event.
+
+For example, request A of class 0 holds way 2 of set 9, replays and now
+hits. Its outcome is acted on in cycle t, which registers the hand-off of
+way 2. In cycle t + 1 way 2 is reported as kept on A's slot, and the
+hand-off gives it to B, the oldest waiter of set 9 whose mask holds way 2.
+From cycle t + 2 on B holds it, and B may replay in that cycle.
 
 Write passes and transactions of resident lines
 -----------------------------------------------

@@ -85,7 +85,7 @@ module fel_ingress_wait
   // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
   localparam int unsigned EVENT_DEPTH = 3;
   localparam int unsigned TABLE_N = 4;
-  localparam int unsigned WAY_SRC_N = 5;
+  localparam int unsigned WAY_SRC_N = 4;
 
   // Table classes, in this order
   localparam int unsigned T_CTAB = 0;
@@ -97,8 +97,7 @@ module fel_ingress_wait
   localparam int unsigned W_CTAB = 0;
   localparam int unsigned W_MSHR = 1;
   localparam int unsigned W_WPASS = 2;
-  localparam int unsigned W_PASS = 3;
-  localparam int unsigned W_KEEP = 4;
+  localparam int unsigned W_HANDOFF = 3;
 
   typedef enum logic [1:0] {
     SLOT_FREE   = 2'd0,
@@ -108,7 +107,7 @@ module fel_ingress_wait
   } slot_state_e;
 
   // Everything that can end a wait, as seen in one cycle. A way handed on to nobody is a release
-  // of the pass-on source.
+  // of the hand-off source.
   typedef struct packed {
     logic                     ctab_valid;
     line_t                    ctab_line;
@@ -277,15 +276,6 @@ module fel_ingress_wait
     end
   end
 
-  // Ways kept for set-and-way operations, from the cycle after allocation until the slot is free
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      o_kept[i].valid = used[i] && by_way_r[i];
-      o_kept[i].set   = line_set(req_r[i].line);
-      o_kept[i].way   = maint_way_r[i];
-    end
-  end
-
   // Free slot, lowest index first
   always_comb begin
     logic found;
@@ -436,36 +426,105 @@ module fel_ingress_wait
     end
   end
 
+  // Hand-off of the outcome of the cycle before. A way token that its holder passes on, or the
+  // way of a set-and-way operation that leaves, is registered here and released as a way event
+  // one cycle later. The outcome path then stops at this register instead of running through the
+  // age picks into the hold set. The way stays reported as kept meanwhile, so no P1 can choose it
+  // before its next holder is known.
+  logic       handoff_valid_r;
+  logic       handoff_keep_r;
+  wait_idx_t  handoff_slot_r;
+  set_t       handoff_set_r;
+  way_t       handoff_way_r;
+  way_t       handoff_way;
+  slot_mask_t handoff_fit;
+  slot_mask_t handoff_fit_r;
+
+  assign handoff_way = keep_end ? out_keep_way : out_way;
+
+  // Slots of the hand-off's set whose class mask holds its way, worked out a cycle ahead. A slot
+  // that can be a parked head next cycle keeps its key's set and class, and a mask write then
+  // cancels every hold anyway.
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      handoff_fit[i] = line_set(key_r[i]) == out_set && i_way_mask[req_r[i].req_class][handoff_way];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handoff_valid_r <= 1'b0;
+    end else begin
+      handoff_valid_r <= pass.way || keep_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    handoff_keep_r <= keep_end;
+    handoff_slot_r <= out_r.slot;
+    handoff_set_r  <= out_set;
+    handoff_way_r  <= handoff_way;
+    handoff_fit_r  <= handoff_fit;
+  end
+
+  // Class mask of every slot, a cycle late. Only a parked head uses it, and a slot is never one in
+  // the cycle after its allocation. In the cycle of a mask write it is stale, but that write
+  // cancels the holds it would give.
+  way_mask_t [WAIT_N-1:0] class_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      class_mask_r[i] <= i_way_mask[req_r[i].req_class];
+    end
+  end
+
+  // Ways kept for set-and-way operations, from the cycle after allocation until the cycle after
+  // the slot is freed, and a way in hand-off on the slot that gave it
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (handoff_valid_r && handoff_slot_r == wait_idx_t'(i)) begin
+        o_kept[i].valid = 1'b1;
+        o_kept[i].set   = handoff_set_r;
+        o_kept[i].way   = handoff_way_r;
+      end else begin
+        o_kept[i].valid = used[i] && by_way_r[i];
+        o_kept[i].set   = line_set(req_r[i].line);
+        o_kept[i].way   = maint_way_r[i];
+      end
+    end
+  end
+
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
   way_t       [WAY_SRC_N-1:0] way_way;
   logic       [WAY_SRC_N-1:0] way_owned;
+  slot_mask_t [WAY_SRC_N-1:0] way_candidate;
   slot_mask_t [WAY_SRC_N-1:0] way_mask;
   slot_mask_t [WAY_SRC_N-1:0] way_first;
   slot_mask_t [WAY_SRC_N-1:0] way_second;
   slot_mask_t [WAY_SRC_N-1:0] way_lead;
   slot_mask_t [WAY_SRC_N-1:0] way_give;
   slot_mask_t [WAY_SRC_N-1:0] way_wake;
-  logic       [          1:0] way_rank   [WAY_SRC_N];
+  logic       [          1:0] way_rank       [WAY_SRC_N];
   slot_mask_t                 way_grant;
   slot_mask_t                 mask_wake;
+  slot_mask_t                 handoff_giver;
+  slot_mask_t                 handoff_others;
   logic                       way_drop;
+  logic                       handoff_free;
 
-  assign way_event[W_CTAB]  = ctab_way_valid_r;
-  assign way_event[W_MSHR]  = i_mshr_free_valid;
-  assign way_event[W_WPASS] = i_wpass_done_valid;
-  assign way_event[W_PASS]  = pass.way;
-  assign way_event[W_KEEP]  = keep_end;
-  assign way_set[W_CTAB]    = ctab_way_set_r;
-  assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
-  assign way_set[W_WPASS]   = i_wpass_done_set;
-  assign way_set[W_PASS]    = out_set;
-  assign way_set[W_KEEP]    = out_set;
-  assign way_way[W_CTAB]    = ctab_way_way_r;
-  assign way_way[W_MSHR]    = i_mshr_free_way;
-  assign way_way[W_WPASS]   = i_wpass_done_way;
-  assign way_way[W_PASS]    = out_way;
-  assign way_way[W_KEEP]    = out_keep_way;
+  assign way_event[W_CTAB]    = ctab_way_valid_r;
+  assign way_event[W_MSHR]    = i_mshr_free_valid;
+  assign way_event[W_WPASS]   = i_wpass_done_valid;
+  assign way_event[W_HANDOFF] = handoff_valid_r;
+  assign way_set[W_CTAB]      = ctab_way_set_r;
+  assign way_set[W_MSHR]      = line_set(i_mshr_free_line);
+  assign way_set[W_WPASS]     = i_wpass_done_set;
+  assign way_set[W_HANDOFF]   = handoff_set_r;
+  assign way_way[W_CTAB]      = ctab_way_way_r;
+  assign way_way[W_MSHR]      = i_mshr_free_way;
+  assign way_way[W_WPASS]     = i_wpass_done_way;
+  assign way_way[W_HANDOFF]   = handoff_way_r;
 
   // A released way goes to the oldest head waiter of its set whose class mask holds it. A way
   // that another slot already holds, apart from the slot being acted on, keeps its owner, and a
@@ -478,8 +537,13 @@ module fel_ingress_wait
             (way_event[v] && way_set[v] == way_set[w] && way_way[v] == way_way[w]);
       end
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
-            line_set(key_r[i]) == way_set[w] && i_way_mask[req_r[i].req_class][way_way[w]];
+        if (w == W_HANDOFF) begin
+          way_candidate[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+              handoff_fit_r[i];
+        end else begin
+          way_candidate[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+              line_set(key_r[i]) == way_set[w] && class_mask_r[i][way_way[w]];
+        end
         way_owned[w] = way_owned[w] || (token_r[i].way && (!out_mask[i] || keeps_way) && line_set(
                                         key_r[i]) == way_set[w] && token_way_r[i] == way_way[w]);
       end
@@ -489,6 +553,18 @@ module fel_ingress_wait
           way_rank[w] = way_rank[w] + 1'b1;
         end
       end
+    end
+  end
+
+  // A holder that parked for a way again gets its own way back only when no other waiter of the
+  // set can use it
+  assign handoff_giver  = slot_mask_t'(1) << handoff_slot_r;
+  assign handoff_others = way_candidate[W_HANDOFF] & ~handoff_giver;
+
+  always_comb begin
+    way_mask = way_candidate;
+    if (handoff_others != '0) begin
+      way_mask[W_HANDOFF] = handoff_others;
     end
   end
 
@@ -536,7 +612,13 @@ module fel_ingress_wait
     end
   end
 
-  assign way_drop = pass.way && !way_owned[W_PASS] && (way_mask[W_PASS] == '0);
+  // A hand-off that no waiter takes frees the way for parkers in flight. That includes a
+  // same-set release that left no second candidate, or woke them all, because otherwise a
+  // parker whose P1 saw the hold would sleep beside a free way. The end of a keep frees its way
+  // in every case.
+  assign way_drop = handoff_valid_r && !handoff_keep_r && !way_owned[W_HANDOFF] &&
+      (way_mask[W_HANDOFF] == '0 || way_rank[W_HANDOFF] != 2'd0);
+  assign handoff_free = way_drop || (handoff_valid_r && handoff_keep_r);
 
   // A fill into the way of a waiting set-and-way operation wakes it, without a token
   slot_mask_t fill_wake;
@@ -582,14 +664,14 @@ module fel_ingress_wait
       event_now.freed[w].set   = way_set[w];
       event_now.freed[w].way   = way_way[w];
     end
-    event_now.freed[W_PASS].valid = way_drop;
-    event_now.fill                = i_filled;
-    event_now.drop.ctab           = table_drop[T_CTAB];
-    event_now.drop.mshr           = table_drop[T_MSHR];
-    event_now.drop.wb             = table_drop[T_WB];
-    event_now.drop.full           = table_drop[T_FULL];
-    event_now.drop.way            = way_drop;
-    event_now.mask_write          = i_way_mask_write;
+    event_now.freed[W_HANDOFF].valid = handoff_free;
+    event_now.fill                   = i_filled;
+    event_now.drop.ctab              = table_drop[T_CTAB];
+    event_now.drop.mshr              = table_drop[T_MSHR];
+    event_now.drop.wb                = table_drop[T_WB];
+    event_now.drop.full              = table_drop[T_FULL];
+    event_now.drop.way               = way_drop;
+    event_now.mask_write             = i_way_mask_write;
   end
 
   // Park check against every event since the operation entered P0. A way park that chose with a
@@ -657,6 +739,7 @@ module fel_ingress_wait
       claim_taken = claim_taken || (way_give[w] != '0 && way_set[w] == claim_set &&
                                     way_way[w] == claim_way);
     end
+    claim_taken = claim_taken || (pass.way && out_set == claim_set && out_way == claim_way);
   end
 
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
@@ -979,6 +1062,27 @@ module fel_ingress_wait
   a_hold_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> hold_mask_ok)
   else $error("fel_ingress_wait: way held for a waiter whose mask lacks it");
+
+  // A way token and a set-and-way keep never end in one outcome, so one hand-off register is enough
+  a_handoff_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass.way && keep_end))
+  else $error("fel_ingress_wait: a way handed on and a keep ended by one outcome");
+
+  // The hand-off's fit and the class masks worked out a cycle ahead hold for every parked head
+  logic [WAIT_N-1:0] fit_stale;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      fit_stale[i] = parked_head[i] && !by_way_r[i] &&
+          (class_mask_r[i] != i_way_mask[req_r[i].req_class] ||
+           (handoff_valid_r && handoff_fit_r[i] != (line_set(key_r[i]) == handoff_set_r &&
+          i_way_mask[req_r[i].req_class][handoff_way_r])));
+    end
+  end
+
+  a_early_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> fit_stale == '0)
+  else $error("fel_ingress_wait: class mask or hand-off fit worked out early went stale");
 
   a_victim_of_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_valid |-> out_valid_r)

@@ -293,12 +293,15 @@ module fel_wait_formal
   // Ways kept for flush operations
   // ---------------------------------------------------------------------
   // Each slot's use and its operation's set and way as given at allocation. The way is kept
-  // exactly while a flush operation holds the slot, and such an operation never takes a way token.
+  // while a flush operation holds the slot and in the cycle after it leaves, and such an operation
+  // never takes a way token. A way token handed on is kept on the slot that gave it for one cycle.
   logic     [WAIT_N-1:0] held_r;
   logic     [WAIT_N-1:0] by_way_r;
   set_way_t [WAIT_N-1:0] own_way_r;
   logic     [WAIT_N-1:0] kept_right;
   logic     [WAIT_N-1:0] way_token_free;
+  logic     [WAIT_N-1:0] tail_r;
+  set_way_t              tail_way_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,10 +325,32 @@ module fel_wait_formal
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        tail_r[i] <= u_wait.out_valid_r && u_wait.out_r.slot == wait_idx_t'(i) &&
+            ((!u_wait.out_r.park && by_way_r[i]) || u_wait.pass.way);
+      end
+    end
+    tail_way_r.valid <= 1'b1;
+    tail_way_r.set   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].set :
+        line_set(u_wait.key_r[u_wait.out_r.slot]);
+    tail_way_r.way   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].way :
+        u_wait.token_way_r[u_wait.out_r.slot];
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      kept_right[i] = kept[i].valid == (held_r[i] && by_way_r[i]) &&
-          (!kept[i].valid || kept[i] == own_way_r[i]);
+      if (tail_r[i]) begin
+        kept_right[i] = kept[i] == tail_way_r;
+      end else begin
+        kept_right[i] = kept[i].valid == (held_r[i] && by_way_r[i]) &&
+            (!kept[i].valid || kept[i] == own_way_r[i]);
+      end
+      // and while a tail hides the kept report, the slot is still of its kind
+      kept_right[i] = kept_right[i] && (!held_r[i] || by_way_r[i] == u_wait.by_way_r[i]);
       way_token_free[i] = !(held_r[i] && by_way_r[i] && u_wait.token_r[i].way);
     end
   end
@@ -397,17 +422,44 @@ module fel_wait_formal
   end
 
   // A flush operation parked in the way class as a head waiter is ready in the cycle after a fill
-  // into its own way, and a flush operation that leaves wakes a way waiter of its set, if any
-  // waits, in the next cycle.
+  // into its own way. A flush operation that leaves frees its way one cycle later, and that wakes
+  // a way waiter of its set, if any waits then, in the cycle after.
   logic [WAIT_N-1:0] fill_waiters;
   logic [WAIT_N-1:0] fill_waiters_r;
   logic [WAIT_N-1:0] keep_waiters;
   logic [WAIT_N-1:0] keep_waiters_r;
   logic              flush_left;
-  set_t              flush_left_set;
+  logic              flush_left_r;
+  set_t              flush_left_set_r;
+  way_t              flush_left_way_r;
 
   assign flush_left = u_wait.out_valid_r && !u_wait.out_r.park && by_way_r[u_wait.out_r.slot];
-  assign flush_left_set = line_set(u_wait.key_r[u_wait.out_r.slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_left_r <= 1'b0;
+    end else begin
+      flush_left_r <= flush_left;
+    end
+    flush_left_set_r <= line_set(u_wait.key_r[u_wait.out_r.slot]);
+    flush_left_way_r <= own_way_r[u_wait.out_r.slot].way;
+  end
+
+  // The tails above are the wait buffer's one hand-off register
+  logic handoff_right;
+
+  always_comb begin
+    handoff_right = tail_r == (u_wait.handoff_valid_r ? WAIT_N'(1) << u_wait.handoff_slot_r : '0)
+        && flush_left_r == (u_wait.handoff_valid_r && u_wait.handoff_keep_r);
+    if (u_wait.handoff_valid_r) begin
+      handoff_right = handoff_right && tail_way_r.set == u_wait.handoff_set_r &&
+          tail_way_r.way == u_wait.handoff_way_r;
+    end
+    if (flush_left_r) begin
+      handoff_right = handoff_right && flush_left_set_r == u_wait.handoff_set_r &&
+          flush_left_way_r == u_wait.handoff_way_r && !held_r[u_wait.handoff_slot_r];
+    end
+  end
 
   // A kept way that a request already holds stays with that request
   logic keep_way_owned;
@@ -416,8 +468,8 @@ module fel_wait_formal
     keep_way_owned = 1'b0;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       keep_way_owned = keep_way_owned || (u_wait.token_r[i].way &&
-          line_set(u_wait.key_r[i]) == flush_left_set &&
-          u_wait.token_way_r[i] == own_way_r[u_wait.out_r.slot].way);
+          line_set(u_wait.key_r[i]) == flush_left_set_r &&
+          u_wait.token_way_r[i] == flush_left_way_r);
     end
   end
 
@@ -462,7 +514,7 @@ module fel_wait_formal
     end
   end
 
-  localparam int unsigned WAY_SRC_N = 5;
+  localparam int unsigned WAY_SRC_N = 4;
 
   logic [WAY_SRC_N-1:0] release_due;
   logic [WAY_SRC_N-1:0] release_due_r;
@@ -525,9 +577,9 @@ module fel_wait_formal
                                               u_wait.out_r.slot == wait_idx_t'(i));
       fill_waiters[i] = head_way_waiter && by_way_r[i] && filled.valid &&
           filled.set == own_way_r[i].set && filled.way == own_way_r[i].way;
-      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left && !keep_way_owned &&
-          line_set(u_wait.key_r[i]) == flush_left_set &&
-          way_mask[u_wait.req_r[i].req_class][own_way_r[u_wait.out_r.slot].way];
+      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left_r && !keep_way_owned &&
+          line_set(u_wait.key_r[i]) == flush_left_set_r &&
+          way_mask[u_wait.req_r[i].req_class][flush_left_way_r];
     end
   end
 
@@ -559,6 +611,7 @@ module fel_wait_formal
       a_wait_chain_by_key : assert (chain_key_right == '1);
       a_wait_slot_held : assert (held_r == u_wait.used);
       a_wait_kept_way : assert (kept_right == '1);
+      a_wait_handoff : assert (handoff_right);
       a_wait_flush_no_way_token : assert (way_token_free == '1);
       a_wait_fill_wake_bound : assert ((fill_waiters_r & ~u_wait.ready) == '0);
       a_wait_keep_wake_bound :
@@ -583,7 +636,8 @@ module fel_wait_formal
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
       c_wait_fill_waiter : cover (fill_waiters != '0);
-      c_wait_hold_passed : cover (u_wait.pass.way && u_wait.way_give[3] != '0);
+      c_wait_hold_passed : cover (u_wait.handoff_valid_r && !u_wait.handoff_keep_r &&
+                                  u_wait.way_give[3] != '0);
       c_wait_took_other : cover (u_wait.took_other);
       c_wait_stale_mask : cover (u_wait.stale_mask);
       c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.keeps_way &&
@@ -639,6 +693,10 @@ module fel_wait_formal
   a_wait_kept_way :
   assert property (@(posedge i_clk) disable iff (!checking) kept_right == '1)
   else $error("kept way reported apart from a flush operation's slot, or with another set or way");
+
+  a_wait_handoff :
+  assert property (@(posedge i_clk) disable iff (!checking) handoff_right)
+  else $error("way in hand-off apart from the outcome of the cycle before");
 
   a_wait_flush_no_way_token :
   assert property (@(posedge i_clk) disable iff (!checking) way_token_free == '1)

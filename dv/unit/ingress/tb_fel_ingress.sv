@@ -350,6 +350,14 @@ module tb_fel_ingress;
   bit          ctab_way_valid_q;
   set_t        ctab_way_set_q;
   way_t        ctab_way_way_q;
+  // A way handed on, or freed by a set-and-way operation that left, counts one cycle later and
+  // stays kept on the slot that gave it until then
+  bit          handoff_valid_q;
+  bit          handoff_keep_q;
+  int          handoff_uid_q;
+  int          handoff_slot_q;
+  set_t        handoff_set_q;
+  way_t        handoff_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -856,13 +864,14 @@ module tb_fel_ingress;
     return st[uid] == M_PARKED && !follow[uid];
   endfunction
 
-  function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip);
+  function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip,
+                                int skip_also = -1);
     int best;
     best = -1;
     foreach (buffer[k]) begin
       int uid;
       uid = buffer[k];
-      if (uid != skip && parked_head(
+      if (uid != skip && uid != skip_also && parked_head(
               uid
           ) && wcls[uid] == wclass && (!by_set || line_set(
               key[uid]
@@ -1153,12 +1162,15 @@ module tb_fel_ingress;
     wait_class_e class_table   [4];
     int          first;
     int          second;
-    bit          way_valid     [5];
-    set_t        way_set       [5];
-    way_t        way_way       [5];
-    bit          way_owned     [5];
-    int          way_took      [5];
-    int          way_first     [5];
+    bit          way_valid     [4];
+    set_t        way_set       [4];
+    way_t        way_way       [4];
+    bit          way_owned     [4];
+    int          way_took      [4];
+    int          way_first     [4];
+    int          way_rank      [4];
+    bit          keep_end;
+    way_t        out_way;
     way_give_t   way_gives     [$];
     int          lead;
     bit          claim_found;
@@ -1174,7 +1186,7 @@ module tb_fel_ingress;
     bit          slot_reserved;
 
     // Ways kept for set-and-way operations: every slot that holds one, from the cycle after its
-    // allocation until the cycle after its outcome frees the slot
+    // allocation until two cycles after its outcome frees the slot, and a way in hand-off
     for (int k = 0; k < WAIT_N; k++) begin
       bit   expect_kept;
       set_t expect_set;
@@ -1182,6 +1194,11 @@ module tb_fel_ingress;
       expect_kept = slot_owner[k] >= 0 && by_way_of[slot_owner[k]];
       expect_set  = expect_kept ? line_set(exp_req[slot_owner[k]].line) : '0;
       expect_way  = expect_kept ? way_of[slot_owner[k]] : '0;
+      if (handoff_valid_q && handoff_slot_q == k) begin
+        expect_kept = 1'b1;
+        expect_set  = handoff_set_q;
+        expect_way  = handoff_way_q;
+      end
       if (kept[k].valid !== expect_kept ||
           (expect_kept && (kept[k].set !== expect_set || kept[k].way !== expect_way))) begin
         fail($sformatf(
@@ -1219,7 +1236,9 @@ module tb_fel_ingress;
     pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
+    out_way = out_valid ? tok_way[out_uid] : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
+    keep_end = leaving >= 0 && by_way_of[leaving];
 
     now = '{
         ctab_valid: ctab_free_valid,
@@ -1235,13 +1254,13 @@ module tb_fel_ingress;
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
         wpass_way: wpass_done_way,
-        keep_valid: leaving >= 0 && by_way_of[leaving],
-        keep_set: out_set,
-        keep_way: (leaving >= 0) ? way_of[leaving] : '0,
+        keep_valid: handoff_valid_q && handoff_keep_q,
+        keep_set: handoff_set_q,
+        keep_way: handoff_way_q,
         fill: filled,
         drop: '0,
-        drop_set: out_set,
-        drop_way: out_valid ? tok_way[out_uid] : '0
+        drop_set: handoff_set_q,
+        drop_way: handoff_way_q
     };
 
     // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
@@ -1267,18 +1286,27 @@ module tb_fel_ingress;
       end
     end
 
-    // Ways: coherence free a cycle late, miss free, write pass, pass-on, end of a keep. Each
-    // way has one owner: a release of a way that another request holds, or a second release of
-    // one way in a cycle, gives nothing. The second release of a set skips the request the first
-    // one took, and past two every request of the set that may use the way wakes without a hold.
-    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
-    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
-    way_way   = '{ctab_way_way_q, mshr_free_way, wpass_done_way, now.drop_way, now.keep_way};
+    // Ways: coherence free a cycle late, miss free, write pass, and the hand-off of the cycle
+    // before (a pass-on or the end of a keep). Each way has one owner: a release of a way that
+    // another request holds, or a second release of one way in a cycle, gives nothing. The second
+    // release of a set skips the request the first one took, and past two every request of the
+    // set that may use the way wakes without a hold. A hand-off skips the request that gave it,
+    // unless no other request of the set waits for a way.
+    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, handoff_valid_q};
+    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, handoff_set_q};
+    way_way   = '{ctab_way_way_q, mshr_free_way, wpass_done_way, handoff_way_q};
     way_gives.delete();
-    for (int w = 0; w < 5; w++) begin
+    for (int w = 0; w < 4; w++) begin
+      int skip;
       way_owned[w] = 1'b0;
       way_took[w]  = -1;
-      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
+      way_rank[w]  = 0;
+      skip         = -1;
+      if (w == 3 && handoff_valid_q &&
+          oldest(WAIT_WAY, 1'b1, way_set[w], handoff_uid_q) >= 0) begin
+        skip = handoff_uid_q;
+      end
+      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], skip);
       if (!way_valid[w]) continue;
       rank = 0;
       lead = -1;
@@ -1289,6 +1317,7 @@ module tb_fel_ingress;
           if (way_way[v] == way_way[w]) way_owned[w] = 1'b1;
         end
       end
+      way_rank[w] = rank;
       foreach (buffer[k]) begin
         if ((buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
             line_set(key[buffer[k]]) == way_set[w] &&
@@ -1303,7 +1332,7 @@ module tb_fel_ingress;
       end else if (rank == 1) begin
         if (lead >= 0 && !way_owned[lead] && way_took[lead] >= 0 && way_took[lead] == way_first[w])
         begin
-          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
+          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w], skip);
           if (way_took[w] >= 0) cov_way_second++;
         end else begin
           way_took[w] = way_first[w];
@@ -1314,16 +1343,19 @@ module tb_fel_ingress;
                   buffer[k]
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
-              ) == way_set[w] && !by_way_of[buffer[k]]) begin
+              ) == way_set[w] && !by_way_of[buffer[k]] && buffer[k] != skip) begin
             wake.push_back(buffer[k]);
           end
         end
       end
       if (way_took[w] >= 0) way_gives.push_back('{way_took[w], way_way[w], way_set[w]});
     end
-    if (pass.way && !way_owned[3] && way_first[3] < 0) begin
+    // A hand-off that nobody takes frees the way for parkers in flight, and so does one beside
+    // another release of its set
+    if (handoff_valid_q && !handoff_keep_q && !way_owned[3] &&
+        (way_first[3] < 0 || way_rank[3] > 0)) begin
       now.drop.way = 1'b1;
-      cov_token_drop++;
+      if (way_first[3] < 0) cov_token_drop++;
     end
 
     // A set-and-way operation waiting for a way wakes, without a token, at a fill into its way
@@ -1380,16 +1412,15 @@ module tb_fel_ingress;
     if (out_park && out.wclass == WAIT_WAY && !by_way_of[out_uid]) begin
       for (int d = 2; d >= -1; d--) begin
         tb_event_t seen;
-        set_way_t  freed[5];
+        set_way_t  freed[4];
         seen = (d < 0) ? now : history[d];
         freed = '{
             '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
             '{seen.mshr_valid, line_set(seen.mshr_line), seen.mshr_way},
             '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
-            '{seen.drop.way, seen.drop_set, seen.drop_way},
-            '{seen.keep_valid, seen.keep_set, seen.keep_way}
+            '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
         };
-        for (int w = 4; w >= 0; w--) begin
+        for (int w = 3; w >= 0; w--) begin
           if (freed[w].valid && freed[w].set == line_set(out.line)) begin
             claim_found = 1'b1;
             claim       = freed[w];
@@ -1405,6 +1436,8 @@ module tb_fel_ingress;
       foreach (way_gives[k]) begin
         if (way_gives[k].set == claim.set && way_gives[k].way == claim.way) claim_taken = 1'b1;
       end
+      // nor the way it hands on itself
+      if (pass.way && out_set == claim.set && out_way == claim.way) claim_taken = 1'b1;
     end
 
     // Replay issued this cycle
@@ -1735,6 +1768,12 @@ module tb_fel_ingress;
       ctab_way_set_q = line_set(ctab_free_line);
       ctab_way_way_q = ctab_free_way;
     end
+    handoff_valid_q = pass.way || keep_end;
+    handoff_keep_q  = keep_end;
+    handoff_uid_q   = out_valid ? out_uid : -1;
+    handoff_slot_q  = out_valid ? slot_of[out_uid] : -1;
+    handoff_set_q   = out_set;
+    handoff_way_q   = keep_end ? way_of[leaving] : out_way;
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -2494,6 +2533,7 @@ module tb_fel_ingress;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     ctab_way_valid_q = 1'b0;
+    handoff_valid_q = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
