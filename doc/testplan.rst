@@ -1615,11 +1615,13 @@ not need the three simulation-only folds, which the solver does not see.
    * - a_wait_chain_by_key
      - A new request chains behind a set-and-way operation only while that
        operation is parked in the line class on the request's line.
-   * - a_wait_slot_held, a_wait_kept_way
+   * - a_wait_slot_held, a_wait_kept_way, a_wait_handoff
      - A slot is used exactly from its allocation to its leave at P2, as
-       the harness counts them, and the buffer reports a kept way for a
-       slot exactly while a set-and-way operation holds it, with the set
-       and way the operation was given.
+       the harness counts them. The buffer reports a kept way for a slot
+       exactly while a set-and-way operation holds it and in the cycle
+       after it leaves, with the set and way the operation was given, and
+       in the cycle after the slot hands a way hold on, with that way. The
+       buffer's hand-off register agrees with these tails.
    * - a_wait_flush_no_way_token
      - A set-and-way operation never holds a way token.
    * - a_pipe_request_answered_once, a_pipe_parked_unanswered
@@ -1763,10 +1765,10 @@ not need the three simulation-only folds, which the solver does not see.
        waiter of its class ready in the next cycle whenever one waits.
    * - a_wait_fill_wake_bound, a_wait_keep_wake_bound
      - Progress: a set-and-way operation parked as a head waiter in the
-       way class is ready in the cycle after a fill into its own way, and
-       a set-and-way operation that leaves at P2 leaves a head waiter of
-       the way class in its set ready in the next cycle whenever one
-       waits.
+       way class is ready in the cycle after a fill into its own way. The
+       way of a set-and-way operation that leaves at P2 is released in the
+       next cycle, and that leaves a head waiter of the way class in its
+       set ready one cycle later whenever one waits then.
 
 Chain of assumptions
 --------------------
@@ -2078,7 +2080,7 @@ miss tracker entry, line buffer or FULL_INVAL slot leaves a head waiter
 of its class ready in the next cycle, whenever one waits (a_wait_line_wake_bound and
 a_wait_class_wake_bound, unbounded). In the way class, a flush operation
 is ready in the cycle after a fill into its own way, and a flush
-operation's leave wakes a way waiter of its set in the next cycle
+operation's leave wakes a way waiter of its set two cycles later
 (a_wait_fill_wake_bound and a_wait_keep_wake_bound, unbounded). A way
 waiter behind a set's write passes, a freed miss or a table entry's way
 lock is not covered by these properties.
