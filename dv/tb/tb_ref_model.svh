@@ -114,9 +114,10 @@ class tb_partition;
   localparam int unsigned KEYS = L1_COUNT + 2 * DMA_IDS;
 
   // A class write reaches requests accepted more than 2 cycles later, a mask write reaches
-  // victim choices of requests accepted more than 4 cycles later
-  localparam int unsigned CLASS_SETTLE = 2;
-  localparam int unsigned MASK_SETTLE = 4;
+  // victim choices of requests accepted more than 4 cycles later. Both are signed, because a
+  // write after the acceptance gives a negative age, which an unsigned compare reads as settled.
+  localparam int CLASS_SETTLE = 2;
+  localparam int MASK_SETTLE = 4;
 
   bit [CLASS_W-1:0] class_of[KEYS];
   way_mask_t mask[CLASS_N];
