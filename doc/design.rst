@@ -1616,6 +1616,13 @@ the choice inside a mask follows the shared tree. The second choice is drawn
 from the same masked candidates, and P2 uses it exactly as before when the
 operation directly ahead took the first.
 
+P2 looks at the ways held for other waiters once more, because a hold can
+be raised after P1 has looked, and refuses the chosen way only if it is one
+of them. The refused miss parks for a way, and its park check sees the
+release behind that hold, so it replays at once. We do not refuse every way
+of a set that has a hold, because a miss whose mask lacks the held way would
+then sleep through the holder's fill and wait for a release it never sees.
+
 A mask write therefore applies to operations that enter P0 after the
 register has changed. An operation already in P0, P1 or P2 chooses with the
 old mask. That is at most three cycles of operations, and the wait buffer

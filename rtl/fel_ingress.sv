@@ -102,7 +102,6 @@ module fel_ingress
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                               o_hold,
-    output set_t                                o_hold_set,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
 
@@ -519,7 +518,6 @@ module fel_ingress
       .i_way_mask        (i_way_mask),
       .i_way_mask_write  (i_way_mask_write),
       .o_hold            (o_hold),
-      .o_hold_set        (o_hold_set),
       .o_held            (o_held),
       .o_kept            (o_kept),
       .o_dma_rd_slots    (dma_rd_slots),

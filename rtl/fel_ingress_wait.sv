@@ -69,7 +69,6 @@ module fel_ingress_wait
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                 o_hold,
-    output set_t                  o_hold_set,
     output set_way_t [WAIT_N-1:0] o_held,
     output set_way_t [WAIT_N-1:0] o_kept,
 
@@ -146,7 +145,6 @@ module fel_ingress_wait
   slot_mask_t  [WAIT_N-1:0] older_nxt;
   slot_mask_t  [WAIT_N-1:0] pred_r;
   slot_mask_t  [WAIT_N-1:0] pred_nxt;
-  set_t                     hold_set_r;
 
   // Slot payload
   op_kind_e    [WAIT_N-1:0] kind_r;
@@ -767,29 +765,6 @@ module fel_ingress_wait
     end
   end
 
-  // The pipeline protects a way in the set of the oldest way holder. The holders and their sets
-  // are those of the next state, but for the slot being allocated: it is free now, so it holds no
-  // token, and leaving it out keeps the ingress's pick out of this path.
-  slot_mask_t              way_holder;
-  slot_mask_t              way_oldest;
-  set_t       [WAIT_N-1:0] holder_set;
-
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      if (out_mask[i]) begin
-        way_holder[i] = claim.way || (out_token.way && keeps_way);
-      end else if (state_r[i] == SLOT_PARKED) begin
-        way_holder[i] = token_r[i].way || way_grant[i];
-      end else begin
-        way_holder[i] = token_r[i].way;
-      end
-      way_holder[i] = way_holder[i] && !i_way_mask_write;
-      holder_set[i] = (out_mask[i] && out_r.park) ? line_set(out_r.line) : line_set(key_r[i]);
-    end
-  end
-
-  assign way_oldest = pick_first(way_holder, older_r);
-
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -805,7 +780,6 @@ module fel_ingress_wait
       token_way_r  <= '0;
       older_r      <= '0;
       pred_r       <= '0;
-      hold_set_r   <= '0;
       out_valid_r  <= 1'b0;
       out_r        <= '0;
       event_r      <= '0;
@@ -820,7 +794,6 @@ module fel_ingress_wait
       token_way_r  <= token_way_nxt;
       older_r      <= older_nxt;
       pred_r       <= pred_nxt;
-      hold_set_r   <= holder_set[encode(way_oldest)];
       out_valid_r  <= i_p2_valid;
       out_r        <= i_p2;
       event_r[0]   <= event_now;
@@ -842,8 +815,7 @@ module fel_ingress_wait
     end
   end
 
-  assign o_hold     = hold_any;
-  assign o_hold_set = hold_set_r;
+  assign o_hold = hold_any;
 
   // Way holds by slot
   always_comb begin
@@ -860,15 +832,6 @@ module fel_ingress_wait
   logic [WAIT_N-1:0] token_misplaced;
   logic [WAIT_N-1:0] head_with_pred;
   logic [WAIT_N-1:0] way_token_by_way;
-  logic [WAIT_N-1:0] holder_off;
-
-  // The hold set's short form of the next way holders and their keys
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      holder_off[i] = way_holder[i] != token_nxt[i].way
-                   || (way_holder[i] && holder_set[i] != line_set(key_nxt[i]));
-    end
-  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -932,10 +895,6 @@ module fel_ingress_wait
       i_ctab_free_valid
   )))
   else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
-
-  a_way_holder_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_off == '0)
-  else $error("fel_ingress_wait: way holder or its set apart from the next state");
 
   // A mask write may have cancelled the way hold of an operation in flight
   hold_t unused_unowned;

@@ -150,12 +150,8 @@ module fel_l2
   logic                           op_valid;
   pipe_op_t                       op;
   hold_t                          hold;
-  set_t                           hold_set;
   set_way_t     [     WAIT_N-1:0] kept;
-  // The per-way holds are not read by the pipeline yet
-  // verilator lint_off UNUSEDSIGNAL
   set_way_t     [     WAIT_N-1:0] held;
-  // verilator lint_on UNUSEDSIGNAL
   set_way_t                       filled;
   logic                           ingress_idle;
   logic                           p2_valid;
@@ -473,7 +469,6 @@ module fel_l2
       .i_way_mask        (way_mask),
       .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
-      .o_hold_set        (hold_set),
       .o_held            (held),
       .o_kept            (kept),
       .o_idle            (ingress_idle)
@@ -532,7 +527,6 @@ module fel_l2
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
-      .i_hold_set             (hold_set),
       .i_kept                 (kept),
       .i_held                 (held),
       .o_p2_valid             (p2_valid),

@@ -27,7 +27,6 @@ module fel_pipe
     input logic                  i_op_valid,
     input pipe_op_t              i_op,
     input hold_t                 i_hold,
-    input set_t                  i_hold_set,
     input set_way_t [WAIT_N-1:0] i_kept,
 
     // Ways held for woken waiters, by wait slot
@@ -286,6 +285,20 @@ module fel_pipe
     end
   end
 
+  // Ways held for other waiters as P2 sees them, which covers a hold raised after P1 looked
+  way_mask_t held_p2;
+
+  always_comb begin
+    held_p2 = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_held[k].valid && i_held[k].set == line_set(
+              p2_r.line
+          ) && !(p2_r.op.has_slot && p2_r.op.slot == wait_idx_t'(k))) begin
+        held_p2[i_held[k].way] = 1'b1;
+      end
+    end
+  end
+
   // Ways outside the class mask are no candidates, so the mask adds one gate to the victim path
   assign victim_block = way_lock | kept | held_other | ~p1_mask_r;
 
@@ -417,7 +430,7 @@ module fel_pipe
       .i_wb_free_lb     (i_wb_free_lb),
       .i_wb_free_pwl    (i_wb_free_pwl),
       .i_hold           (i_hold),
-      .i_hold_set       (i_hold_set),
+      .i_held_ways      (held_p2),
       .o_touch_row      (touch_row),
       .o_touch_way      (touch_way),
       .i_touched_row    (touched_row),

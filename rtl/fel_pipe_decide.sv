@@ -17,12 +17,15 @@ module fel_pipe_decide
     input logic       i_rsv_set_granted,
 
     // Free entries and holds
-    input logic  [CTAB_N-1:0] i_ctab_free,
-    input logic  [MSHR_N-1:0] i_mshr_free,
-    input logic  [  WB_N-1:0] i_wb_free_lb,
-    input logic  [ PWL_N-1:0] i_wb_free_pwl,
-    input hold_t              i_hold,
-    input set_t               i_hold_set,
+    input logic      [CTAB_N-1:0] i_ctab_free,
+    input logic      [MSHR_N-1:0] i_mshr_free,
+    input logic      [  WB_N-1:0] i_wb_free_lb,
+    input logic      [ PWL_N-1:0] i_wb_free_pwl,
+    // The way hold is read from i_held_ways instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hold_t                  i_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input way_mask_t              i_held_ways,
 
     // PLRU touch
     output plru_row_t o_touch_row,
@@ -104,6 +107,7 @@ module fel_pipe_decide
   logic                     first_taken;
   logic                     first_kept;
   way_view_t                first_view;
+  logic                     use_first;
   way_view_t                victim;
   logic                     way_blocked;
   logic                     victim_ok;
@@ -284,8 +288,12 @@ module fel_pipe_decide
     end
   end
 
-  assign victim = (i_op.first.valid && (!first_taken || first_kept)) ? first_view : i_op.second;
-  assign way_blocked = i_hold.way && i_hold_set == set && !op.holder.way;
+  assign use_first = i_op.first.valid && (!first_taken || first_kept);
+  assign victim = use_first ? first_view : i_op.second;
+
+  // Only the held way itself is refused. A miss that waited on every way of a hold's set would
+  // sleep through the holder's fill whenever its own mask lacks the held way.
+  assign way_blocked = use_first ? i_held_ways[i_op.first.way] : i_held_ways[i_op.second.way];
   assign victim_ok = victim.valid && !way_blocked;
   assign victim_dirty = victim.tag.valid && victim.tag.dirty;
   assign victim_parity = victim.tag.valid && victim.parity_err;

@@ -409,7 +409,6 @@ module fel_ingress_formal
       .i_way_mask        ('1),
       .i_way_mask_write  (1'b0),
       .o_hold            (),
-      .o_hold_set        (),
       .o_held            (),
       .o_kept            (),
       .o_idle            ()

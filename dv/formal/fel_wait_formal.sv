@@ -190,7 +190,6 @@ module fel_wait_formal
       .i_way_mask        (way_mask),
       .i_way_mask_write  (i_free.mask_write),
       .o_hold            (),
-      .o_hold_set        (),
       .o_held            (),
       .o_kept            (kept),
       .o_dma_rd_slots    (),

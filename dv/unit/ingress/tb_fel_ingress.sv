@@ -132,7 +132,7 @@ module tb_fel_ingress;
   way_t                     mshr_free_way;
   way_t                     wpass_done_way;
   hold_t                    hold;
-  set_t                     hold_set;
+  set_way_t    [WAIT_N-1:0] held;
   set_way_t    [WAIT_N-1:0] kept;
   set_way_t                 filled;
   logic                     idle;
@@ -207,8 +207,7 @@ module tb_fel_ingress;
       .i_way_mask        ('1),
       .i_way_mask_write  (1'b0),
       .o_hold            (hold),
-      .o_hold_set        (hold_set),
-      .o_held            (),
+      .o_held            (held),
       .o_kept            (kept),
       .o_idle            (idle)
   );
@@ -344,7 +343,6 @@ module tb_fel_ingress;
   int          slot_owner       [    WAIT_N];
   int          buffer           [         $];
   int          accepted         [         $];
-  set_t        hold_set_model;
   tb_event_t   history          [         3];
   // A way freed by the coherence table counts one cycle after the free
   bit          ctab_way_valid_q;
@@ -683,6 +681,16 @@ module tb_fel_ingress;
     return free - ((held && !holder) ? 1 : 0) > 0;
   endfunction
 
+  // Ways of a set held for waiters in other slots, which a miss must leave to them
+  function automatic int held_ways(set_t set, int slot);
+    int n;
+    n = 0;
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && held[k].set == set && k != slot) n++;
+    end
+    return n;
+  endfunction
+
   // How P2 decides: at random, every operation leaves, DMA operations park under a lock held
   // until hold_until while direct ones leave, or only DMA operations decide at random
   typedef enum int {
@@ -796,9 +804,7 @@ module tb_fel_ingress;
         if (!can_take(pool_mshr, hold.mshr, item.holder.mshr)) begin
           park   = 1'b1;
           wclass = WAIT_MSHR;
-        end else if (!can_take(
-                pool_way[set_slot], hold.way && hold_set == set, item.holder.way
-            )) begin
+        end else if (pool_way[set_slot] <= held_ways(set, int'(item.slot))) begin
           park   = 1'b1;
           wclass = WAIT_WAY;
         end else if (need >= need_miss - 10 && !can_take(pool_wb, hold.wb, item.holder.wb)) begin
@@ -819,7 +825,7 @@ module tb_fel_ingress;
           deferred = 1'b1;
         end
       end else begin
-        if (can_take(pool_way[set_slot], hold.way && hold_set == set, item.holder.way)) begin
+        if (pool_way[set_slot] > held_ways(set, int'(item.slot))) begin
           pool_way[set_slot]--;
           used.way = 1'b1;
           schedule(wpass_release, item.req.line, set);
@@ -1202,8 +1208,18 @@ module tb_fel_ingress;
     any_token = '0;
     foreach (buffer[k]) any_token |= tok[buffer[k]];
     if (hold !== any_token) fail($sformatf("o_hold %b, model %b", hold, any_token));
-    if (any_token.way && hold_set !== hold_set_model) begin
-      fail($sformatf("o_hold_set %0d, model %0d", hold_set, hold_set_model));
+    foreach (buffer[k]) begin
+      int uid;
+      int slot;
+      uid  = buffer[k];
+      slot = slot_of[uid];
+      if (held[slot].valid !== tok[uid].way || (tok[uid].way && (held[slot].set !== line_set(
+              key[uid]
+          ) || held[slot].way !== tok_way[uid]))) begin
+        fail($sformatf("o_held of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d", slot,
+                       held[slot].valid, held[slot].set, held[slot].way, tok[uid].way,
+                       line_set(key[uid]), tok_way[uid]));
+      end
     end
 
     // Outcome acted on this cycle
@@ -1714,16 +1730,6 @@ module tb_fel_ingress;
       slot_of[alloc_uid]             = int'(dut.u_wait.o_free_slot);
       slot_owner[slot_of[alloc_uid]] = alloc_uid;
       buffer.push_back(alloc_uid);
-    end
-
-    // Protected way set
-    begin
-      int best;
-      best = -1;
-      foreach (buffer[k]) begin
-        if (tok[buffer[k]].way && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
-      end
-      if (best >= 0) hold_set_model = line_set(key[best]);
     end
 
     // History of events for later park checks
@@ -2499,7 +2505,6 @@ module tb_fel_ingress;
     pool_wb          = size_wb;
     pool_full        = 1;
     credits_out      = 0;
-    hold_set_model   = '0;
     out_valid        = 1'b0;
     out              = '0;
     out_uid          = -1;

@@ -16,7 +16,7 @@ module tb_fel_pipe;
   logic                      op_valid;
   pipe_op_t                  op;
   hold_t                     hold;
-  set_t                      hold_set;
+  set_way_t   [ WAIT_N-1:0] held;
   set_way_t   [ WAIT_N-1:0] kept;
   logic                      p2_valid;
   p2_outcome_t               p2;
@@ -87,9 +87,8 @@ module tb_fel_pipe;
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
-      .i_hold_set             (hold_set),
       .i_kept                 (kept),
-      .i_held                 ('0),
+      .i_held                 (held),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -605,7 +604,7 @@ module tb_fel_pipe;
     op_valid    = 1'b0;
     op          = '0;
     hold        = '0;
-    hold_set    = '0;
+    held        = '0;
     kept        = '0;
     threshold   = 3'd2;
     epoch       = 8'h5A;
@@ -772,6 +771,24 @@ module tb_fel_pipe;
     one(rd(mk_line(703, 11), 1, 45), r);
     check(r.mshr_alloc_valid && r.mshr_alloc.way == '0, "way taken once no longer kept");
     kept = '0;
+    for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+
+    // A way held for another waiter is passed over for the other free way of the set, a miss
+    // waits while the held way is the only one free, and takes it once the hold is gone
+    for (int w = 2; w < WAYS; w++) begin
+      m_valid[w] = 1'b1;
+      m_line[w] = mk_line(600 + w, 14);
+      m_way[w] = way_t'(w);
+      m_targets[w] = MSHR_TARGETS;
+    end
+    held[3] = '{valid: 1'b1, set: set_t'(14), way: '0};
+    one(rd(mk_line(705, 14), 1, 46), r);
+    check(r.mshr_alloc_valid && r.mshr_alloc.way == way_t'(1), "held way passed over");
+    one(rd(mk_line(706, 14), 1, 47), r);
+    check(r.p2.park && r.p2.wclass == WAIT_WAY && !r.mshr_alloc_valid, "only the held way free");
+    held[3] = '0;
+    one(rd(mk_line(706, 14), 1, 47), r);
+    check(r.mshr_alloc_valid && r.mshr_alloc.way == '0, "way taken once no longer held");
     for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
 
     // No free miss entry

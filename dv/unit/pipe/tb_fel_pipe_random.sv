@@ -20,7 +20,6 @@ module tb_fel_pipe_random;
   logic                      ready;
   threshold_t                threshold;
   hold_t                     hold;
-  set_t                      hold_set;
   set_way_t   [ WAIT_N-1:0] kept;
   set_way_t   [ WAIT_N-1:0] held;
   logic                      op_valid;
@@ -97,7 +96,6 @@ module tb_fel_pipe_random;
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
-      .i_hold_set             (hold_set),
       .i_kept                 (kept),
       .i_held                 (held),
       .o_p2_valid             (p2_valid),
@@ -357,6 +355,17 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
+  // A hold raised on a way of the mask after P1 looked sends a miss back to wait
+  function automatic bit hold_raised(int s, way_mask_t mask, int slot);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && int'(held[k].set) == s + FIRST_SET && mask[held[k].way] && k != slot &&
+          held_since[k] > cycle - SLACK) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int free_ways(int s, way_mask_t mask, int slot);
     int n;
     n = 0;
@@ -384,7 +393,6 @@ module tb_fel_pipe_random;
   p2_outcome_t r_p2                [MAX_OPS];
   bit          r_rsp_return        [MAX_OPS];
   hold_t       r_hold              [MAX_OPS];
-  set_t        r_hold_set          [MAX_OPS];
   int          id_p0;
   int          id_p1;
   int          id_p2;
@@ -523,7 +531,6 @@ module tb_fel_pipe_random;
     if (id_p2 >= 0) begin
       r_p2_valid[id_p2]   = p2_valid;
       r_hold[id_p2]       = hold;
-      r_hold_set[id_p2]   = hold_set;
       r_p2[id_p2]         = p2;
       r_rsp_return[id_p2] = rsp_return;
     end
@@ -587,7 +594,7 @@ module tb_fel_pipe_random;
     if (op_mask[done_id] != '1) stat_masked_miss++;
     if ($countones(op_mask[done_id]) == 1) stat_one_way_miss++;
     if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
-    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - SLACK)) begin
+    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - 2)) begin
       fail($sformatf("victim way %0d is held for another waiter", v));
     end
     for (int w = 0; w < WAYS; w++) begin
@@ -682,7 +689,7 @@ module tb_fel_pipe_random;
     c_close_at[s_ctab_open_idx] = cycle + 10 + $urandom_range(0, pressure ? 600 : 80);
   endtask
 
-  // A non-holder never takes the last free entry of a held class, nor a way of the held set
+  // A non-holder never takes the last free entry of a held class
   task automatic check_holds(pipe_op_t o, int id, int s);
     hold_t h;
     hold_t used;
@@ -707,9 +714,6 @@ module tb_fel_pipe_random;
         ) < 2)) begin
       fail("held write-back entry taken");
     end
-    if (h.way && !o.holder.way && used.way && int'(r_hold_set[id]) == s + FIRST_SET) begin
-      fail("way of the held set taken");
-    end
     if (r_p2_valid[id] && r_p2[id].hold_unused != (o.holder & ~used)) fail("unused holds");
   endtask
 
@@ -725,8 +729,7 @@ module tb_fel_pipe_random;
       end
       WAIT_WAY: begin
         bit hold_blocked;
-        hold_blocked = r_hold[done_id].way && int'(r_hold_set[done_id]) == s + FIRST_SET &&
-            !o.holder.way;
+        hold_blocked = hold_raised(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1);
         if (!hold_blocked && free_ways(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1) > 1 &&
             cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
@@ -1395,7 +1398,6 @@ module tb_fel_pipe_random;
     op        = '0;
     threshold = 3'd2;
     hold      = '0;
-    hold_set  = '0;
     kept      = '0;
     way_mask  = '1;
     held      = '0;
@@ -1512,10 +1514,7 @@ module tb_fel_pipe_random;
       if (c >= 8000 && c % 1500 == 0) way_mask = draw_masks();
 
       // Holds change now and then
-      if (c % 64 == 0) begin
-        hold     = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
-        hold_set = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
-      end
+      if (c % 64 == 0) hold = hold_t'($urandom_range(0, 31) & $urandom_range(0, 31));
 
       // Replays, then new operations
       for (int k = 0; k < replay_op.size() && !have; k++) begin
