@@ -1306,7 +1306,7 @@ module tb_fel_ingress;
         end
       end
       foreach (buffer[k]) begin
-        if ((buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
+        if ((!out_valid || buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
             line_set(key[buffer[k]]) == way_set[w] &&
             tok_way[buffer[k]] == way_way[w]) begin
           way_owned[w] = 1'b1;
