@@ -229,7 +229,11 @@ Wake-up follows the resource that frees.
   coherence table releases does so a cycle after the entry frees: P1 sees
   the way unlocked only from the cycle after the free, so the hold still
   stands before a P2 could take the way, and the table's retirement pick
-  stays out of the wait buffer's way wake-up. A completed
+  stays out of the wait buffer's way wake-up. A way that the miss tracker
+  frees also counts a cycle after its report. The report comes as the fill
+  enters P1 and the way stays locked until the fill leaves P3, so an
+  operation that entered P0 just after the report would otherwise park on
+  that lock and never see its release. A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
 * A woken flush operation that waits at P0 for the write passes of its set

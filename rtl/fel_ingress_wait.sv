@@ -434,6 +434,28 @@ module fel_ingress_wait
     end
   end
 
+  // A way freed by the miss tracker counts one cycle after its report. The report comes as the
+  // fill enters P1 and the way stays locked until the fill leaves P3, so an operation entering P0
+  // right after the report would otherwise park on the lock without seeing its release.
+  logic mshr_way_valid_r;
+  set_t mshr_way_set_r;
+  way_t mshr_way_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mshr_way_valid_r <= 1'b0;
+    end else begin
+      mshr_way_valid_r <= i_mshr_free_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mshr_free_valid) begin
+      mshr_way_set_r <= line_set(i_mshr_free_line);
+      mshr_way_way_r <= i_mshr_free_way;
+    end
+  end
+
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
   way_t       [WAY_SRC_N-1:0] way_way;
@@ -450,17 +472,17 @@ module fel_ingress_wait
   logic                       way_drop;
 
   assign way_event[W_CTAB]  = ctab_way_valid_r;
-  assign way_event[W_MSHR]  = i_mshr_free_valid;
+  assign way_event[W_MSHR]  = mshr_way_valid_r;
   assign way_event[W_WPASS] = i_wpass_done_valid;
   assign way_event[W_PASS]  = pass.way;
   assign way_event[W_KEEP]  = keep_end;
   assign way_set[W_CTAB]    = ctab_way_set_r;
-  assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
+  assign way_set[W_MSHR]    = mshr_way_set_r;
   assign way_set[W_WPASS]   = i_wpass_done_set;
   assign way_set[W_PASS]    = out_set;
   assign way_set[W_KEEP]    = out_set;
   assign way_way[W_CTAB]    = ctab_way_way_r;
-  assign way_way[W_MSHR]    = i_mshr_free_way;
+  assign way_way[W_MSHR]    = mshr_way_way_r;
   assign way_way[W_WPASS]   = i_wpass_done_way;
   assign way_way[W_PASS]    = out_way;
   assign way_way[W_KEEP]    = out_keep_way;
@@ -895,6 +917,14 @@ module fel_ingress_wait
       i_ctab_free_valid
   )))
   else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
+
+  a_mshr_way_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_way_valid_r == ($past(
+      i_rst_n
+  ) && $past(
+      i_mshr_free_valid
+  )))
+  else $error("fel_ingress_wait: miss tracker way event apart from the free of the cycle before");
 
   // A mask write may have cancelled the way hold of an operation in flight
   hold_t unused_unowned;

@@ -53,6 +53,8 @@ module tb_fel_ingress;
     bit       full_valid;
     bit       mshr_valid;
     line_t    mshr_line;
+    bit       mshr_way_valid;
+    set_t     mshr_way_set;
     way_t     mshr_way;
     bit       wb_valid;
     bit       wpass_valid;
@@ -348,6 +350,10 @@ module tb_fel_ingress;
   bit          ctab_way_valid_q;
   set_t        ctab_way_set_q;
   way_t        ctab_way_way_q;
+  // So does a way freed by the miss tracker
+  bit          mshr_way_valid_q;
+  set_t        mshr_way_set_q;
+  way_t        mshr_way_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -895,9 +901,9 @@ module tb_fel_ingress;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
-      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) || (seen.mshr_valid && line_set(
-          seen.mshr_line
-      ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
+      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) ||
+          (seen.mshr_way_valid && seen.mshr_way_set == wait_set) ||
+          (seen.wpass_valid && seen.wpass_set == wait_set) ||
           (seen.keep_valid && seen.keep_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
       default: return 1'b1;
@@ -1246,7 +1252,9 @@ module tb_fel_ingress;
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
-        mshr_way: mshr_free_way,
+        mshr_way_valid: mshr_way_valid_q,
+        mshr_way_set: mshr_way_set_q,
+        mshr_way: mshr_way_way_q,
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
@@ -1287,9 +1295,9 @@ module tb_fel_ingress;
     // way has one owner: a release of a way that another request holds, or a second release of
     // one way in a cycle, gives nothing. The second release of a set skips the request the first
     // one took, and past two every request of the set that may use the way wakes without a hold.
-    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
-    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
-    way_way   = '{ctab_way_way_q, mshr_free_way, wpass_done_way, now.drop_way, now.keep_way};
+    way_valid = '{ctab_way_valid_q, mshr_way_valid_q, wpass_done_valid, pass.way, now.keep_valid};
+    way_set   = '{ctab_way_set_q, mshr_way_set_q, wpass_done_set, out_set, out_set};
+    way_way   = '{ctab_way_way_q, mshr_way_way_q, wpass_done_way, now.drop_way, now.keep_way};
     way_gives.delete();
     for (int w = 0; w < 5; w++) begin
       way_owned[w] = 1'b0;
@@ -1400,7 +1408,7 @@ module tb_fel_ingress;
         seen = (d < 0) ? now : history[d];
         freed = '{
             '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
-            '{seen.mshr_valid, line_set(seen.mshr_line), seen.mshr_way},
+            '{seen.mshr_way_valid, seen.mshr_way_set, seen.mshr_way},
             '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
             '{seen.drop.way, seen.drop_set, seen.drop_way},
             '{seen.keep_valid, seen.keep_set, seen.keep_way}
@@ -1740,6 +1748,11 @@ module tb_fel_ingress;
     if (ctab_free_valid) begin
       ctab_way_set_q = line_set(ctab_free_line);
       ctab_way_way_q = ctab_free_way;
+    end
+    mshr_way_valid_q = mshr_free_valid;
+    if (mshr_free_valid) begin
+      mshr_way_set_q = line_set(mshr_free_line);
+      mshr_way_way_q = mshr_free_way;
     end
   endtask
 
@@ -2500,6 +2513,7 @@ module tb_fel_ingress;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     ctab_way_valid_q = 1'b0;
+    mshr_way_valid_q = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
