@@ -359,7 +359,7 @@ module tb_fel_pipe_random;
   function automatic bit hold_raised(int s, way_mask_t mask, int slot);
     for (int k = 0; k < WAIT_N; k++) begin
       if (held[k].valid && int'(held[k].set) == s + FIRST_SET && mask[held[k].way] && k != slot &&
-          held_since[k] > cycle - SLACK) begin
+          held_since[k] + SLACK > cycle) begin
         return 1'b1;
       end
     end
@@ -1315,8 +1315,11 @@ module tb_fel_pipe_random;
     end
   end
 
-  // A few ways are held for waiters of the upper slots now and then, at most one per slot
-  always @(negedge i_clk) begin
+  // A few ways are held for waiters of the upper slots now and then, at most one per slot. The
+  // holds change just after the edge, after the checks, because P2 reads them as they stand and
+  // the stage records are sampled at the falling edge.
+  always @(posedge i_clk) begin
+    #2;
     if (i_rst_n && ready && $urandom_range(0, 99) < 3) begin
       int k;
       k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
