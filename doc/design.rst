@@ -229,7 +229,11 @@ Wake-up follows the resource that frees.
   coherence table releases does so a cycle after the entry frees: P1 sees
   the way unlocked only from the cycle after the free, so the hold still
   stands before a P2 could take the way, and the table's retirement pick
-  stays out of the wait buffer's way wake-up. A completed
+  stays out of the wait buffer's way wake-up. A way that the miss tracker
+  frees also counts a cycle after its report. The report comes as the fill
+  enters P1 and the way stays locked until the fill leaves P3, so an
+  operation that entered P0 just after the report would otherwise park on
+  that lock and never see its release. A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
 * A woken flush operation that waits at P0 for the write passes of its set
@@ -1617,6 +1621,13 @@ preferred. The tree walk already steers past subtrees with no candidate, so
 the choice inside a mask follows the shared tree. The second choice is drawn
 from the same masked candidates, and P2 uses it exactly as before when the
 operation directly ahead took the first.
+
+P2 looks at the ways held for other waiters once more, because a hold can
+be raised after P1 has looked, and refuses the chosen way only if it is one
+of them. The refused miss parks for a way, and its park check sees the
+release behind that hold, so it replays at once. We do not refuse every way
+of a set that has a hold, because a miss whose mask lacks the held way would
+then sleep through the holder's fill and wait for a release it never sees.
 
 A mask write therefore applies to operations that enter P0 after the
 register has changed. An operation already in P0, P1 or P2 chooses with the

@@ -53,6 +53,8 @@ module tb_fel_ingress;
     bit       full_valid;
     bit       mshr_valid;
     line_t    mshr_line;
+    bit       mshr_way_valid;
+    set_t     mshr_way_set;
     way_t     mshr_way;
     bit       wb_valid;
     bit       wpass_valid;
@@ -132,7 +134,7 @@ module tb_fel_ingress;
   way_t                     mshr_free_way;
   way_t                     wpass_done_way;
   hold_t                    hold;
-  set_t                     hold_set;
+  set_way_t    [WAIT_N-1:0] held;
   set_way_t    [WAIT_N-1:0] kept;
   set_way_t                 filled;
   logic                     idle;
@@ -207,8 +209,7 @@ module tb_fel_ingress;
       .i_way_mask        ('1),
       .i_way_mask_write  (1'b0),
       .o_hold            (hold),
-      .o_hold_set        (hold_set),
-      .o_held            (),
+      .o_held            (held),
       .o_kept            (kept),
       .o_idle            (idle)
   );
@@ -344,7 +345,6 @@ module tb_fel_ingress;
   int          slot_owner       [    WAIT_N];
   int          buffer           [         $];
   int          accepted         [         $];
-  set_t        hold_set_model;
   tb_event_t   history          [         3];
   // A way freed by the coherence table counts one cycle after the free
   bit          ctab_way_valid_q;
@@ -358,6 +358,10 @@ module tb_fel_ingress;
   int          handoff_slot_q;
   set_t        handoff_set_q;
   way_t        handoff_way_q;
+  // A way freed by the miss tracker counts one cycle after its report
+  bit          mshr_way_valid_q;
+  set_t        mshr_way_set_q;
+  way_t        mshr_way_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -691,6 +695,16 @@ module tb_fel_ingress;
     return free - ((held && !holder) ? 1 : 0) > 0;
   endfunction
 
+  // Ways of a set held for waiters in other slots, which a miss must leave to them
+  function automatic int held_ways(set_t set, int slot);
+    int n;
+    n = 0;
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && held[k].set == set && k != slot) n++;
+    end
+    return n;
+  endfunction
+
   // How P2 decides: at random, every operation leaves, DMA operations park under a lock held
   // until hold_until while direct ones leave, or only DMA operations decide at random
   typedef enum int {
@@ -804,9 +818,7 @@ module tb_fel_ingress;
         if (!can_take(pool_mshr, hold.mshr, item.holder.mshr)) begin
           park   = 1'b1;
           wclass = WAIT_MSHR;
-        end else if (!can_take(
-                pool_way[set_slot], hold.way && hold_set == set, item.holder.way
-            )) begin
+        end else if (pool_way[set_slot] <= held_ways(set, int'(item.slot))) begin
           park   = 1'b1;
           wclass = WAIT_WAY;
         end else if (need >= need_miss - 10 && !can_take(pool_wb, hold.wb, item.holder.wb)) begin
@@ -827,7 +839,7 @@ module tb_fel_ingress;
           deferred = 1'b1;
         end
       end else begin
-        if (can_take(pool_way[set_slot], hold.way && hold_set == set, item.holder.way)) begin
+        if (pool_way[set_slot] > held_ways(set, int'(item.slot))) begin
           pool_way[set_slot]--;
           used.way = 1'b1;
           schedule(wpass_release, item.req.line, set);
@@ -898,9 +910,9 @@ module tb_fel_ingress;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
-      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) || (seen.mshr_valid && line_set(
-          seen.mshr_line
-      ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
+      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) ||
+          (seen.mshr_way_valid && seen.mshr_way_set == wait_set) ||
+          (seen.wpass_valid && seen.wpass_set == wait_set) ||
           (seen.keep_valid && seen.keep_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
       default: return 1'b1;
@@ -1219,8 +1231,18 @@ module tb_fel_ingress;
     any_token = '0;
     foreach (buffer[k]) any_token |= tok[buffer[k]];
     if (hold !== any_token) fail($sformatf("o_hold %b, model %b", hold, any_token));
-    if (any_token.way && hold_set !== hold_set_model) begin
-      fail($sformatf("o_hold_set %0d, model %0d", hold_set, hold_set_model));
+    foreach (buffer[k]) begin
+      int uid;
+      int slot;
+      uid  = buffer[k];
+      slot = slot_of[uid];
+      if (held[slot].valid !== tok[uid].way || (tok[uid].way && (held[slot].set !== line_set(
+              key[uid]
+          ) || held[slot].way !== tok_way[uid]))) begin
+        fail($sformatf("o_held of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d", slot,
+                       held[slot].valid, held[slot].set, held[slot].way, tok[uid].way,
+                       line_set(key[uid]), tok_way[uid]));
+      end
     end
 
     // Outcome acted on this cycle
@@ -1249,7 +1271,9 @@ module tb_fel_ingress;
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
-        mshr_way: mshr_free_way,
+        mshr_way_valid: mshr_way_valid_q,
+        mshr_way_set: mshr_way_set_q,
+        mshr_way: mshr_way_way_q,
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
@@ -1286,15 +1310,15 @@ module tb_fel_ingress;
       end
     end
 
-    // Ways: coherence free a cycle late, miss free, write pass, and the hand-off of the cycle
+    // Ways: coherence free and miss free a cycle late, write pass, and the hand-off of the cycle
     // before (a pass-on or the end of a keep). Each way has one owner: a release of a way that
     // another request holds, or a second release of one way in a cycle, gives nothing. The second
     // release of a set skips the request the first one took, and past two every request of the
     // set that may use the way wakes without a hold. A hand-off skips the request that gave it,
     // unless no other request of the set waits for a way.
-    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, handoff_valid_q};
-    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, handoff_set_q};
-    way_way   = '{ctab_way_way_q, mshr_free_way, wpass_done_way, handoff_way_q};
+    way_valid = '{ctab_way_valid_q, mshr_way_valid_q, wpass_done_valid, handoff_valid_q};
+    way_set   = '{ctab_way_set_q, mshr_way_set_q, wpass_done_set, handoff_set_q};
+    way_way   = '{ctab_way_way_q, mshr_way_way_q, wpass_done_way, handoff_way_q};
     way_gives.delete();
     for (int w = 0; w < 4; w++) begin
       int skip;
@@ -1319,7 +1343,7 @@ module tb_fel_ingress;
       end
       way_rank[w] = rank;
       foreach (buffer[k]) begin
-        if ((buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
+        if ((!out_valid || buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
             line_set(key[buffer[k]]) == way_set[w] &&
             tok_way[buffer[k]] == way_way[w]) begin
           way_owned[w] = 1'b1;
@@ -1416,7 +1440,7 @@ module tb_fel_ingress;
         seen = (d < 0) ? now : history[d];
         freed = '{
             '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
-            '{seen.mshr_valid, line_set(seen.mshr_line), seen.mshr_way},
+            '{seen.mshr_way_valid, seen.mshr_way_set, seen.mshr_way},
             '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
             '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
         };
@@ -1749,16 +1773,6 @@ module tb_fel_ingress;
       buffer.push_back(alloc_uid);
     end
 
-    // Protected way set
-    begin
-      int best;
-      best = -1;
-      foreach (buffer[k]) begin
-        if (tok[buffer[k]].way && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
-      end
-      if (best >= 0) hold_set_model = line_set(key[best]);
-    end
-
     // History of events for later park checks
     history[2] = history[1];
     history[1] = history[0];
@@ -1774,6 +1788,11 @@ module tb_fel_ingress;
     handoff_slot_q  = out_valid ? slot_of[out_uid] : -1;
     handoff_set_q   = out_set;
     handoff_way_q   = keep_end ? way_of[leaving] : out_way;
+    mshr_way_valid_q = mshr_free_valid;
+    if (mshr_free_valid) begin
+      mshr_way_set_q = line_set(mshr_free_line);
+      mshr_way_way_q = mshr_free_way;
+    end
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -2540,12 +2559,12 @@ module tb_fel_ingress;
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     ctab_way_valid_q = 1'b0;
     handoff_valid_q = 1'b0;
+    mshr_way_valid_q = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
     pool_full        = 1;
     credits_out      = 0;
-    hold_set_model   = '0;
     out_valid        = 1'b0;
     out              = '0;
     out_uid          = -1;
