@@ -72,12 +72,13 @@ Units
    * - Unit
      - Job
    * - Ingress
-     - Reassembles two-flit writes, arbitrates new requests, DMA
-       operations, replays, cleanups, fills and maintenance operations into
-       P0, holds the
-       16-entry wait buffer and the credits for response slots and data
+     - Reassembles two-flit writes, gives each request its class,
+       arbitrates new requests, DMA operations, replays, cleanups, fills and
+       maintenance operations into P0, holds the 16-entry wait buffer
+       (``fel_ingress_wait``) and the credits for response slots and data
        slots, and reserves the write-wave slot of read-modify-write
-       operations.
+       operations. The DMA admission rules and their patience counts sit in
+       ``fel_dma_admit``.
    * - Tag and directory
      - The 16-way lookup, directory parity check, tree pseudo-LRU victim
        choice that steers around locked ways, the directory update and the
@@ -112,8 +113,11 @@ Units
      - Eight response slots and the completion queue, which drive the
        direct response port.
    * - Control registers
-     - The APB block: threshold, L1 count, flush control, ECC log, error
-       counters and interrupt.
+     - The APB block (``fel_csr``): threshold, L1 count, flush control and
+       interrupt, with the error counters (``fel_error_counters``), the ECC
+       log (``fel_ecc_log``), the DMA error log (``fel_dma_error_log``) and
+       the class maps, way masks and class miss counts of way partitioning
+       (``fel_class_regs``) in units of their own.
    * - Flush walker
      - Offers one flush operation per set and way to the ingress and tells
        the registers when the flush has drained.
@@ -1621,6 +1625,14 @@ preferred. The tree walk already steers past subtrees with no candidate, so
 the choice inside a mask follows the shared tree. The second choice is drawn
 from the same masked candidates, and P2 uses it exactly as before when the
 operation directly ahead took the first.
+
+With a small mask there is often no second choice. When the operation
+directly ahead only wrote the first choice's tag or directory entry without
+locking the way (a read that registered a sharer, for example), P2 keeps the
+first choice and folds the ahead's writes into the victim's entry. Parking
+instead would wait for a release that never comes, because nothing locked
+the way. With all 16 ways eligible this differs from the old rule only when
+every other way was locked.
 
 P2 looks at the ways held for other waiters once more, because a hold can
 be raised after P1 has looked, and refuses the chosen way only if it is one
