@@ -22,7 +22,9 @@ review of the text as the unit designers changed it. Rows 66 to 70 come
 from the review of the plan for way partitioning, rows 71 to 81 from a
 review of its interface and design text by a reviewer who had only the
 requirements and that text, and rows 82 to 88 from a second such review of
-the text as changed after the first.
+the text as changed after the first. Rows 89 to 91 come from building and
+testing way partitioning, and rows 92 and 93 from closing the DMA port's
+wait bound and the layout's hold buffers.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
@@ -870,6 +872,53 @@ the state of the runs they name.
        the counters' width and clear, and every accepted WAY_MASK write,
        even of the same value, wakes the waiters.
      - test_partition_w1_mask_write_hold; test_partition_registers
+   * - 89
+     - P2 refused every victim in the set of the oldest way holder. A class-2
+       AMO to a counter (mask 0xFFFE) missed while class 1 held way 0 of the
+       set, parked for a way although ways 1 to 15 were free, and no later
+       release fell in its mask, so every AMO to the counter waited behind it.
+     - high
+     - P2 refuses a victim only if that exact way is held for another slot.
+     - test_partition_write_waiter; test_partition_w2_amo_stream
+   * - 90
+     - The miss tracker reported a freed way when the fill entered P1, but the
+       way stayed locked until the fill left P3. A DMA read that entered P0
+       right after the report parked on the lock and never saw the release.
+     - high
+     - The wait buffer counts the miss tracker's way release one cycle later,
+       as it already did for the coherence table.
+     - test_partition_w1_mask_write_hold
+   * - 91
+     - With a one-way mask, P2 dropped the first choice because the operation
+       directly ahead, a read registering a sharer, had written its directory
+       entry. There was no second choice, so the miss parked for a way that
+       nothing had locked and nothing would release.
+     - high
+     - P2 keeps the first choice when the operation ahead only wrote it
+       without a lock, and folds that write into the victim's entry.
+     - pipe_random; test_partition_random
+   * - 92
+     - A DMA offer that had waited out its patience closed the request port
+       but still waited behind woken waiters, maintenance and cleanup bursts,
+       whose wake-ups follow memory and L1 answers, so no bound followed from
+       the rules. The patience counted only cycles lost to a ready direct
+       request.
+     - medium
+     - Patience counts every cycle the offer waits below its caps with a wait
+       slot free, and an offer at its limit goes ahead of woken waiters and of
+       maintenance within its own patience. The interface gives 159 cycles.
+     - test_dma_wait_bound; ingress unit test
+   * - 93
+     - The layout's hold repair after global routing timed the ports against
+       the constraints' port clock while that step estimated the tree 100 to
+       140 ps later, so short paths from the request port seemed to miss WC
+       hold. It inserted 10,330 hold buffers, mostly into the request queue,
+       and 18 of them on the worst setup path.
+     - medium
+     - For that repair the port clock follows the tree's estimated mean, with
+       the output hold margin lowered by the same amount, and the constraints
+       are restored before detailed routing.
+     - make pnr
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
