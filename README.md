@@ -4,7 +4,9 @@ Felling-L2 is one slice of a shared, inclusive L2 cache for a many-core chip: 25
 line-interleaved share of memory, with a distributed directory for 512 write-through L1 caches. A write updates the
 registered copies by multicast while a line has few sharers and switches to a counted broadcast invalidation above a
 run-time threshold. Misses go to memory over a 128-bit AXI4 master port, DMA engines read and write the slice's lines
-coherently over a 128-bit AXI4 slave port, and software configures the slice over APB4.
+coherently over a 128-bit AXI4 slave port, and software configures the slice over APB4. Software can also limit the
+ways that each of four requester classes may fill, so that streaming or DMA traffic does not evict the working set of
+latency-critical cores.
 
 ```
             direct req     cleanup   coherence ack
@@ -179,15 +181,19 @@ the chain of unit assumptions):
 |---|---|
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
-| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
+| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle |
 | Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
 | Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0, fills and response credits in the form the wait buffer, pipeline, miss tracker and formatter proofs take |
-| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take; every victim that a miss or install takes lies in the mask its class had at P0 and was not locked, kept or held for another waiter, and every such victim is counted once for its class |
+| DMA write side (dma_wr_kind) | proved by k-induction: every B answers the oldest unanswered write of its AWID with the response the burst rules give, so each accepted AW gets one B in AW order per AWID; an offer to the ingress is of a write whose W beats are in and whose earlier writes of its AWID have completed; a slot is free exactly when its B is taken and the data unit's read window is over |
+| DMA read side (dma_rd_kind) | proved by k-induction: every R beat is the next beat of the oldest read of its ARID with RLAST on the last alone, so every AR gets AxLEN + 1 beats in AR order per ARID; refused bursts carry their error on every beat; a slot is in use exactly from its AR to its last beat |
 | Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
 | Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
 | Free environment, bounded model check (bmc) | every property holds to depth 14 |
 | One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
+| DMA master beside an L1 read on one line, bounded model check (dma_bmc) | every property holds to depth 20, with the master's R and B checks; an accepted burst first answers after step 20, so accepted bursts are reached only by the cover job |
+| DMA cover job (dma_cover) | a refused read and write answered (step 20), an accepted write's B (21) and an accepted read's last beat (26) |
 | Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a line response and an INVAL answered after a flush with free timing (flush_cover, step 28), and a retired FULL_INVAL (on the coherence unit only) |
 
 ## Release 1.0
