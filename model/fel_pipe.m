@@ -14,6 +14,13 @@ const
   VICTIM_STATE_CHECK: true;
   REPLAY_ORDER_CHECK: true;
   SAME_EDGE_WAKE: true;
+  CLASS_N: 1;
+  MASK_WRITES: false;
+  MASK_WRITES_IDLE: false;
+  WPASS_CYCLES: 0;
+  REPARK_BOUND: 2;
+  REPARK_CHECK: true;
+  WRITE_UPDATES: true;
 
 type
   Line: scalarset(LINE_N);
@@ -21,6 +28,9 @@ type
   MissIndex: 0..MSHR_N - 1;
   Slot: scalarset(WAIT_N);
   Age: 0..AGE_N - 1;
+  Requester: scalarset(CLASS_N);
+  Mask: array [Way] of boolean;
+  PassStage: 0..1;
 
   OpKind: enum { OP_RD, OP_WR, OP_FILL };
   Action: enum { ACT_HIT, ACT_WRITE_TXN, ACT_MISS, ACT_MERGE, ACT_FILL };
@@ -34,6 +44,9 @@ type
     slot: Slot;
     replay: boolean;
     entry: MissIndex;
+    requester: Requester;
+    mask: Mask;
+    way_event: boolean;
     -- lookup results
     hit: boolean;
     hit_way: Way;
@@ -54,6 +67,9 @@ type
     woken: boolean;
     inflight: boolean;
     replay: boolean;
+    requester: Requester;
+    way_waiter: boolean;
+    reparked: 0..REPARK_BOUND;
   end;
 
   TagEntry: record
@@ -96,6 +112,8 @@ var
   wb_hold: Slot;
   ctab_hold: Slot;
   way_hold: array [Way] of Slot;
+  way_mask: array [Requester] of Mask;
+  write_pass: array [Way] of array [PassStage] of boolean;
 
   incoming: Op;
   ctab_finish: boolean;
@@ -105,6 +123,13 @@ var
   -- resources released at this clock edge
   released_line: array [Line] of boolean;
   released_class: array [WaitClass] of boolean;
+  way_event: array [Way] of boolean;
+  mask_pulse: boolean;
+
+  -- WAY_MASK write that takes effect at this clock edge
+  mask_write: boolean;
+  mask_write_class: Requester;
+  mask_write_value: Mask;
 
 -- Helpers
 
@@ -138,6 +163,39 @@ begin
     end;
   end;
   return false;
+end;
+
+function PassInFlight(w: Way): boolean;
+begin
+  return exists t: PassStage do write_pass[w][t] end;
+end;
+
+function TransactionLocks(w: Way): boolean;
+begin
+  return ctab.valid & !ctab.victim & tag[w].valid & tag[w].line = ctab.line;
+end;
+
+-- A way is locked by a fill, a transaction of its line or a write pass
+function WayLocked(w: Way): boolean;
+begin
+  return WayReserved(w) | PassInFlight(w) | TransactionLocks(w);
+end;
+
+function HoldsEntry(s: Slot): boolean;
+begin
+  return exists k: MissIndex do !isundefined(mshr_hold[k]) & mshr_hold[k] = s end
+    | !isundefined(wb_hold) & wb_hold = s
+    | !isundefined(ctab_hold) & ctab_hold = s;
+end;
+
+function HoldsAnyWay(s: Slot): boolean;
+begin
+  return exists w: Way do !isundefined(way_hold[w]) & way_hold[w] = s end;
+end;
+
+function SameMask(a: Mask; b: Mask): boolean;
+begin
+  return forall w: Way do a[w] = b[w] end;
 end;
 
 function IsRequest(op: Op): boolean;
@@ -260,6 +318,36 @@ begin
   end;
 end;
 
+-- A released way goes to the oldest way waiter whose mask holds it and that
+-- holds no way yet. A way that is still locked is not handed on. Its last lock
+-- will release it, and handing it on now makes two waiters pass it back and
+-- forth until then.
+procedure WayRelease(w: Way);
+var
+  found: boolean;
+  best: Slot;
+begin
+  way_event[w] := true;
+  if !isundefined(way_hold[w]) | WayLocked(w) then
+    return;
+  end;
+  found := false;
+  for s: Slot do
+    if Parked(s, CL_WAY) & way_mask[waiting[s].requester][w] & !HoldsAnyWay(s) then
+      if !found then
+        found := true;
+        best := s;
+      elsif waiting[s].age < waiting[best].age then
+        best := s;
+      end;
+    end;
+  end;
+  if found then
+    waiting[best].woken := true;
+    way_hold[w] := best;
+  end;
+end;
+
 function HoldsFor(h: Slot; op: Op): boolean;
 begin
   if isundefined(h) then
@@ -273,8 +361,10 @@ begin
   return isundefined(h) | HoldsFor(h, op);
 end;
 
--- A woken waiter that did not take its held resource passes the hold on
-procedure PassHolds(op: Op);
+-- A woken waiter that did not take its held resource passes the hold on. The
+-- owner of a way hold keeps it while it parks for a table entry, because the
+-- entry frees on its own and losing the way meanwhile could repeat for ever.
+procedure PassHolds(op: Op; keep_way: boolean);
 begin
   if !op.replay then
     return;
@@ -293,10 +383,13 @@ begin
     undefine ctab_hold;
     WakeForHold(CL_CTAB, ctab_hold);
   end;
+  if keep_way then
+    return;
+  end;
   for w: Way do
     if HoldsFor(way_hold[w], op) then
       undefine way_hold[w];
-      WakeForHold(CL_WAY, way_hold[w]);
+      WayRelease(w);
     end;
   end;
 end;
@@ -314,6 +407,8 @@ end;
 -- Lookup in P1: tags after the P3 write of this cycle, table locks as registered
 
 procedure Lookup(var op: Op; locked: boolean; reserved: array [Way] of boolean);
+var
+  candidate: Mask;
 begin
   op.hit := false;
   undefine op.hit_way;
@@ -331,24 +426,29 @@ begin
     return;
   end;
 
-  -- invalid ways first, then the LRU way
+  -- invalid ways of the mask first, then the LRU way
+  for w: Way do
+    candidate[w] := op.mask[w] & !reserved[w];
+  end;
   undefine op.first;
   undefine op.second;
   for w: Way do
-    if !reserved[w] & !tag[w].valid & isundefined(op.first) then
+    if candidate[w] & !tag[w].valid & isundefined(op.first) then
       op.first := w;
     end;
   end;
-  if isundefined(op.first) & !reserved[lru] then
-    op.first := lru;
+  if isundefined(op.first) & !isundefined(lru) then
+    if candidate[lru] then
+      op.first := lru;
+    end;
   end;
   for w: Way do
-    if !reserved[w] & isundefined(op.first) then
+    if candidate[w] & isundefined(op.first) then
       op.first := w;
     end;
   end;
   for w: Way do
-    if !reserved[w] & !isundefined(op.first) then
+    if candidate[w] & !isundefined(op.first) then
       if w != op.first & isundefined(op.second) then
         op.second := w;
       end;
@@ -389,10 +489,14 @@ end;
 
 function Usable(w: Way; op: Op; ahead: Op): boolean;
 begin
-  if WayReserved(w) then
+  if !op.mask[w] | WayLocked(w) then
     return false;
   end;
   if ahead.valid & ahead.action = ACT_MISS & ahead.victim = w then
+    return false;
+  end;
+  if WPASS_CYCLES > 0 & ahead.valid & ahead.kind = OP_WR
+     & (ahead.action = ACT_HIT | ahead.action = ACT_WRITE_TXN) & ahead.hit_way = w then
     return false;
   end;
   return FreeFor(way_hold[w], op);
@@ -483,7 +587,7 @@ begin
         return;
       end;
     end;
-    if op.kind = OP_WR & tag[op.hit_way].sharers then
+    if WRITE_UPDATES & op.kind = OP_WR & tag[op.hit_way].sharers then
       if ctab.valid | !FreeFor(ctab_hold, op)
          | (ahead.valid & (ahead.action = ACT_WRITE_TXN
                            | (ahead.action = ACT_MISS & Shared(ahead.victim)))) then
@@ -551,6 +655,28 @@ begin
   end;
 end;
 
+procedure StartWritePass(w: Way);
+begin
+  if WPASS_CYCLES > 0 then
+    write_pass[w][WPASS_CYCLES - 1] := true;
+  end;
+end;
+
+-- Age the write passes
+procedure AgeWritePasses();
+var
+  ending: boolean;
+begin
+  for w: Way do
+    ending := write_pass[w][0];
+    write_pass[w][0] := write_pass[w][1];
+    write_pass[w][1] := false;
+    if ending then
+      WayRelease(w);
+    end;
+  end;
+end;
+
 procedure Commit(op: Op);
 var
   k: MissIndex;
@@ -565,6 +691,7 @@ begin
       tag[op.hit_way].sharers := true;
     else
       tag[op.hit_way].dirty := true;
+      StartWritePass(op.hit_way);
     end;
     if op.action = ACT_WRITE_TXN then
       if ctab.valid then
@@ -588,6 +715,12 @@ begin
     k := op.entry;
     if mshr[k].valid | WayReserved(op.victim) then
       error "miss entry or victim way taken twice";
+    end;
+    if PassInFlight(op.victim) | TransactionLocks(op.victim) then
+      error "victim way locked";
+    end;
+    if !isundefined(way_hold[op.victim]) then
+      error "victim way held for a waiter";
     end;
     if LineLocked(op.line) then
       error "two transactions or misses for one line";
@@ -638,7 +771,7 @@ begin
     mshr[k].valid := false;
     WakeLine(op.line);
     WakeForHold(CL_MSHR, mshr_hold[k]);
-    WakeForHold(CL_WAY, way_hold[op.victim]);
+    WayRelease(op.victim);
   end;
 end;
 
@@ -666,7 +799,20 @@ begin
   if op.action = ACT_WRITE_TXN & HoldsFor(ctab_hold, op) then
     undefine ctab_hold;
   end;
-  PassHolds(op);
+  PassHolds(op, false);
+end;
+
+-- Writes issued ahead of this cycle whose pass has not ended
+function WritePassesPending(): boolean;
+begin
+  if exists w: Way do PassInFlight(w) end then
+    return true;
+  end;
+  if IsRequest(p3) & p3.kind = OP_WR
+     & (p3.action = ACT_HIT | p3.action = ACT_WRITE_TXN) then
+    return true;
+  end;
+  return (IsRequest(p2) & p2.kind = OP_WR) | (IsRequest(p1) & p1.kind = OP_WR);
 end;
 
 -- P0 selection: fills, then the oldest woken waiter, then a new request
@@ -707,6 +853,11 @@ begin
     end;
   end;
   if found then
+    -- a way waiter or hold owner stays at P0 until the write passes issued
+    -- before it have ended, and nothing enters behind it meanwhile
+    if (waiting[best].class = CL_WAY | HoldsAnyWay(best)) & WritePassesPending() then
+      return;
+    end;
     waiting[best].inflight := true;
     waiting[best].replay := true;
     waiting[best].woken := false;
@@ -715,6 +866,7 @@ begin
     p0.kind := waiting[best].kind;
     p0.line := waiting[best].line;
     p0.age := waiting[best].age;
+    p0.requester := waiting[best].requester;
     p0.slot := best;
     p0.replay := true;
     return;
@@ -746,6 +898,9 @@ begin
   waiting[best].age := incoming.age;
   waiting[best].woken := false;
   waiting[best].replay := false;
+  waiting[best].requester := incoming.requester;
+  waiting[best].way_waiter := false;
+  waiting[best].reparked := 0;
   if parks then
     waiting[best].inflight := false;
     waiting[best].class := CL_LINE;
@@ -795,6 +950,21 @@ begin
   for c: WaitClass do
     released_class[c] := false;
   end;
+  for w: Way do
+    way_event[w] := false;
+    for t: PassStage do
+      write_pass[w][t] := false;
+    end;
+  end;
+  for c: Requester do
+    for w: Way do
+      way_mask[c][w] := true;
+    end;
+  end;
+  mask_pulse := false;
+  mask_write := false;
+  undefine mask_write_class;
+  undefine mask_write_value;
 end;
 
 procedure FinishWriteBack();
@@ -807,15 +977,25 @@ end;
 procedure FinishCoherence();
 var
   l: Line;
+  freed: array [Way] of boolean;
 begin
   l := ctab.line;
+  for w: Way do
+    freed[w] := TransactionLocks(w);
+  end;
   for k: MissIndex do
     if mshr[k].valid & mshr[k].inval_wait then
       mshr[k].inval_wait := false;
+      freed[mshr[k].way] := true;
     end;
   end;
   undefine ctab;
   ctab.valid := false;
+  for w: Way do
+    if freed[w] then
+      WayRelease(w);
+    end;
+  end;
   ctab_finish := false;
   WakeLine(l);
   WakeForHold(CL_CTAB, ctab_hold);
@@ -843,16 +1023,24 @@ var
   locked: boolean;
   reserved: array [Way] of boolean;
   allocation: Op;
+  chosen_mask: Mask;
+  woken: boolean;
 begin
   x := p1;
   y := p2;
   z := p3;
   ClearOp(allocation);
 
+  -- the op in P0 selects its mask before a write at this edge changes it
+  undefine chosen_mask;
+  if IsRequest(p0) then
+    chosen_mask := way_mask[p0.requester];
+  end;
+
   if x.valid then
     locked := LineLocked(x.line);
     for w: Way do
-      reserved[w] := WayReserved(w);
+      reserved[w] := WayLocked(w);
     end;
   end;
 
@@ -866,7 +1054,11 @@ begin
   for c: WaitClass do
     released_class[c] := false;
   end;
+  for w: Way do
+    way_event[w] := false;
+  end;
 
+  AgeWritePasses();
   if z.valid then
     Commit(z);
   end;
@@ -877,29 +1069,80 @@ begin
     FinishCoherence();
   end;
 
+  -- The write pulse comes in the first cycle with the new mask visible
+  if mask_pulse then
+    for w: Way do
+      undefine way_hold[w];
+    end;
+    for s: Slot do
+      if Parked(s, CL_WAY) then
+        waiting[s].woken := true;
+      end;
+      if waiting[s].valid then
+        waiting[s].reparked := 0;
+      end;
+    end;
+  end;
+
   -- P2 outcome
   if y.valid & y.kind != OP_FILL then
+    if isundefined(park) & y.action = ACT_MISS & !y.mask[y.victim] then
+      error "victim outside the mask of its class";
+    end;
     if y.kind = OP_WR & isundefined(park) & y.action = ACT_MISS then
       -- the write allocates the miss and waits for the fill
       allocation := y;
       park := CL_LINE;
       TakeHolds(y);
+      waiting[y.slot].way_waiter := false;
+      waiting[y.slot].reparked := 0;
     end;
     if !isundefined(park) then
+      -- the wake-up of this edge did not see this park, so it parks woken
+      woken := false;
+      if SAME_EDGE_WAKE then
+        if park = CL_LINE then
+          woken := released_line[y.line];
+        elsif park = CL_WAY then
+          woken := y.way_event | mask_pulse
+                   | exists w: Way do way_event[w] & y.mask[w] end;
+        else
+          woken := released_class[park];
+        end;
+      end;
+      if park = CL_WAY & !SameMask(y.mask, way_mask[y.requester]) then
+        woken := true;
+      end;
+      -- A hit whose way the op ahead has just taken as a victim replays at
+      -- once. Its line is leaving, and a release of that way would not wake it
+      -- when the way lies outside the mask of its class.
+      if park = CL_WAY & y.hit then
+        woken := true;
+      end;
+
+      -- A replay that was given a way, or that waited for a way before and
+      -- now holds a table entry, and parks for a way again has lost what it
+      -- was given. Each loss counts towards the bound.
+      if REPARK_CHECK & park = CL_WAY & !y.hit & y.replay
+         & (HoldsAnyWay(y.slot) | waiting[y.slot].way_waiter & HoldsEntry(y.slot)) then
+        if waiting[y.slot].reparked = REPARK_BOUND then
+          error "a way waiter loses its way without bound";
+        end;
+        waiting[y.slot].reparked := waiting[y.slot].reparked + 1;
+      end;
+
       if !allocation.valid then
-        PassHolds(y);
+        PassHolds(y, park = CL_MSHR | park = CL_WB | park = CL_CTAB);
       end;
       waiting[y.slot].inflight := false;
       waiting[y.slot].replay := false;
       waiting[y.slot].age := y.age;
-      waiting[y.slot].woken := false;
+      waiting[y.slot].woken := woken;
       waiting[y.slot].class := park;
-
-      -- the wake-up of this edge did not see this park, so it parks woken
-      if SAME_EDGE_WAKE then
-        if (park = CL_LINE & released_line[waiting[y.slot].line])
-           | (park != CL_LINE & released_class[park]) then
-          waiting[y.slot].woken := true;
+      if park = CL_WAY then
+        waiting[y.slot].way_waiter := !y.hit;
+        if y.hit then
+          waiting[y.slot].reparked := 0;
         end;
       end;
       y := allocation;
@@ -914,6 +1157,7 @@ begin
 
   if x.valid & x.kind != OP_FILL then
     Lookup(x, locked, reserved);
+    x.way_event := mask_pulse | exists w: Way do way_event[w] & x.mask[w] end;
   end;
 
   -- only the decision travels on to P3
@@ -924,6 +1168,9 @@ begin
     undefine y.second;
     undefine y.slot;
     undefine y.replay;
+    undefine y.requester;
+    undefine y.mask;
+    undefine y.way_event;
     if y.action != ACT_HIT & y.action != ACT_WRITE_TXN then
       undefine y.hit_way;
     end;
@@ -932,6 +1179,20 @@ begin
   p3 := y;
   p2 := x;
   p1 := p0;
+  if IsRequest(p1) then
+    p1.mask := chosen_mask;
+  end;
+
+  -- mask register now, write pulse at the next edge
+  mask_pulse := false;
+  if mask_write then
+    way_mask[mask_write_class] := mask_write_value;
+    mask_pulse := true;
+    mask_write := false;
+    undefine mask_write_class;
+    undefine mask_write_value;
+  end;
+
   Select();
   CompactAges();
 
@@ -941,6 +1202,9 @@ begin
   for c: WaitClass do
     released_class[c] := false;
   end;
+  for w: Way do
+    way_event[w] := false;
+  end;
   ForgetLru();
 end;
 
@@ -949,7 +1213,8 @@ end;
 function Active(): boolean;
 begin
   return p0.valid | p1.valid | p2.valid | p3.valid | incoming.valid | ctab_finish
-    | wb_finish
+    | wb_finish | mask_pulse
+    | exists w: Way do PassInFlight(w) end
     | exists s: Slot do waiting[s].valid & waiting[s].woken end
     | exists k: MissIndex do mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
                              & !mshr[k].inval_wait end;
@@ -962,7 +1227,7 @@ begin
   Clock();
 end;
 
-ruleset kind: OpKind; l: Line do
+ruleset kind: OpKind; l: Line; c: Requester do
   rule "request arrives"
     kind != OP_FILL & !incoming.valid & LiveRequests() < LIVE_MAX & !stopped
   ==>
@@ -971,6 +1236,7 @@ ruleset kind: OpKind; l: Line do
     incoming.kind := kind;
     incoming.line := l;
     incoming.age := AGE_N - 1;
+    incoming.requester := c;
     CompactAges();
     Clock();
   end;
@@ -1007,9 +1273,25 @@ end;
 function Drained(): boolean;
 begin
   return !incoming.valid & !p0.valid & !p1.valid & !p2.valid & !p3.valid
-    & !wb_busy & !ctab.valid
+    & !wb_busy & !ctab.valid & !mask_pulse
+    & forall w: Way do !PassInFlight(w) end
     & forall s: Slot do !waiting[s].valid end
     & forall k: MissIndex do !mshr[k].valid end;
+end;
+
+-- Every non-empty mask: one way, or that way and the other
+ruleset c: Requester; w: Way; both: boolean do
+  rule "WAY_MASK written"
+    (MASK_WRITES | MASK_WRITES_IDLE & Drained()) & !stopped
+  ==>
+  begin
+    mask_write := true;
+    mask_write_class := c;
+    for v: Way do
+      mask_write_value[v] := v = w | both;
+    end;
+    Clock();
+  end;
 end;
 
 rule "requests stop until the pipeline drains"
@@ -1047,3 +1329,47 @@ invariant "no write transaction and miss for one line"
   forall k: MissIndex do
     !mshr[k].valid | !ctab.valid | ctab.victim | ctab.line != mshr[k].line
   end;
+
+-- A mask write changes the register one edge before its pulse cancels the holds
+-- and wakes the way waiters, so the checks below skip that edge.
+
+function HeldForMask(w: Way): boolean;
+var
+  s: Slot;
+begin
+  if isundefined(way_hold[w]) | mask_pulse then
+    return true;
+  end;
+  s := way_hold[w];
+  if !waiting[s].valid | !way_mask[waiting[s].requester][w] then
+    return false;
+  end;
+  if !waiting[s].inflight & !waiting[s].woken
+     & (waiting[s].class = CL_WAY | waiting[s].class = CL_LINE) then
+    return false;
+  end;
+  return forall v: Way do v = w | isundefined(way_hold[v]) | way_hold[v] != s end;
+end;
+
+invariant "a held way is held for one waiter whose mask holds it"
+  forall w: Way do HeldForMask(w) end;
+
+function TakenAhead(w: Way): boolean;
+begin
+  if !IsRequest(p3) then
+    return false;
+  end;
+  if p3.action = ACT_MISS then
+    return p3.victim = w;
+  end;
+  return WPASS_CYCLES > 0 & p3.kind = OP_WR
+         & (p3.action = ACT_HIT | p3.action = ACT_WRITE_TXN) & p3.hit_way = w;
+end;
+
+invariant "no way waiter sleeps while a way of its mask is free"
+  mask_pulse
+  | forall s: Slot do forall w: Way do
+      !Parked(s, CL_WAY) | !waiting[s].way_waiter
+      | !way_mask[waiting[s].requester][w] | WayLocked(w)
+      | !isundefined(way_hold[w]) | TakenAhead(w)
+    end end;
