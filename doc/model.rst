@@ -356,6 +356,160 @@ tracker entries stay a plain range, because the fill pass and the entry choice
 take the lowest-numbered entry among entries that are not interchangeable (one may
 be held for a woken waiter), and renaming them would check a different choice.
 
+Requester classes and way masks
+-------------------------------
+
+With ``CLASS_N`` at 2 the pipeline model adds way partitioning. Every request
+arrives with one of two classes, and each class has a mask of one way or of both
+ways, so the masks of the two classes may be equal, overlap or be disjoint. The
+op in P0 reads the mask of its class and carries it to P1 and P2. P1 takes the
+first and second choice only among the ways of that mask that are not locked,
+invalid ways first. A way is locked while a fill is coming into it, while its
+line has an open write transaction, and for ``WPASS_CYCLES`` clock edges after a
+write hit leaves P3 (the write pass). P2 checks the choice again against the
+registered locks and the op directly ahead, including a write hit ahead on the
+same way.
+
+A WAY_MASK write is an environment event that takes a class and a new mask. The
+register changes at that edge, so the op then in P0 still carries the old mask.
+The write pulse follows one edge later. It cancels every way hold, wakes every
+way waiter and counts as a way event for the ops in P1 and P2. With
+``MASK_WRITES`` the write can come at any edge, and with ``MASK_WRITES_IDLE``
+only while the slice is empty, which sets up the masks for the traffic that
+follows without the cost of writes under traffic.
+
+A way is released when its last lock ends: a fill, the retirement of a
+coherence entry (also a victim invalidation) and the end of a write pass. The
+released way goes to the oldest way waiter whose mask holds it and that holds no
+way yet, and is held for it. A hold that its owner does not take is handed on by
+the same rule. The owner keeps it while it parks for a miss entry, the
+write-back entry or the coherence entry. A park in the way class is woken at
+once if a way event of its mask or a mask pulse came while it was in P1 or P2,
+and also if the mask it chose with is no longer the mask of its class. When the
+oldest woken waiter is a way waiter or owns a way hold, P0 takes nothing (except
+fills) until no write is left in P1 to P3 and no write pass is running.
+
+The model makes two choices that the design text does not, and has two
+switches of its own:
+
+- A hit whose way the op directly ahead has just taken as a victim parks woken
+  and replays at once. With masks, the release of that way goes only to waiters
+  whose mask holds it, so the hit could otherwise sleep with a free way beside
+  it (case 6 below).
+- A way that is still locked is not handed on. Handing it on made two way
+  waiters pass a way back and forth until its fill, each replay counting as a
+  lost way.
+- ``WRITE_UPDATES`` off turns off the transaction of a write to a shared line,
+  so that a write hit is a write pass only. The ``classes`` configuration runs
+  this way to check the other rules past the failure of case 7.
+- ``REPARK_CHECK`` turns the bound on lost ways off. The ``tiny`` and
+  ``tiny_drain`` configurations run without it, because case 7 fails it at one
+  class as well.
+
+The checks added are these.
+
+- A victim lies in the mask its op chose with, and it is not reserved, not
+  locked by a write pass or a transaction and not held for a waiter.
+- A held way is held for one waiter whose current mask holds it, and that waiter
+  is woken, replaying or parked for a table entry. The edge between a mask write
+  and its pulse is skipped.
+- No miss sleeps in the way class while a way of its mask is unlocked and not
+  held, unless the op in P3 is taking that way or writing to it. The edge between a mask write
+  and its pulse is skipped.
+- A replay that parks in the way class again although it owns a way hold, or
+  although it waited for a way before and owns a table entry hold, has lost what
+  it was given. More than ``REPARK_BOUND`` (2) such losses for one waiter is an
+  error, and a mask write starts the count again. ``classes`` was run at bound 2
+  only. A first version that counted only way holds passed it at bound 1.
+
+To see each rule matter, we took it out of a scratch copy of the model and ran
+the ``classes`` configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule taken out
+     - Failing check
+     - States
+     - Trace
+   * - A released way goes only to a waiter whose mask holds it
+     - A held way is held for a waiter whose mask holds it
+     - 520,338
+     - Class 1 has way 1 only. A class-1 read misses while way 1 waits for a
+       fill and way 0 runs a write pass. The pass ends and way 0 is held for
+       the class-1 read.
+   * - The oldest woken way waiter stops new writes at P0
+     - A way waiter loses its way without bound
+     - 945,675
+     - One class with both ways. A read misses while way 0 waits for a fill
+       and way 1 runs a write pass on line A. A write to A enters P0 as the
+       pass ends, and the read, woken with way 1 held, enters right behind it.
+       The write's new pass locks way 1 before the read's P2, and the read
+       parks again. The next write to A does the same.
+   * - The owner keeps its way hold while it parks for a table entry
+     - A way waiter loses its way without bound
+     - 4,452,108
+     - A write miss holds way 0 and finds the write-back entry busy. It parks
+       for the entry and drops the way. A younger write to the line in way 0
+       is not stopped, since the waiter no longer owns a way hold, and its
+       write pass locks way 0. The waiter is woken with the entry held, finds
+       way 0 locked and parks for a way again, and this repeats (82 steps).
+
+The first two rules were taken out of an earlier version of the bound that
+counted only losses of a way hold (bound 1), and the third of the final one
+(bound 2). The final model with the first two rules taken out was not run.
+
+Taking out the wake of a park whose mask has changed gave no counterexample,
+but that run is not complete. With mask writes at any edge, two classes, two
+live requests and no write passes, it stopped at our ten-minute limit for
+scratch runs. By reading, we expect none. A mask write moves the register one
+edge before its pulse, so every op that chose with the old mask is in P1 or P2
+at the pulse, and the pulse already counts as a way event for it. The compare
+matters only if the RTL puts the pulse a cycle later than the design text
+says.
+
+Counterexamples in the partitioning rules
+-----------------------------------------
+
+The model found two cases that the design text does not cover. Each must become
+a directed test.
+
+6. A hit parks for a way outside its mask and sleeps for ever (deadlock). Class
+   0 has way 1 only and class 1 way 0 only, way 0 is invalid, and way 1 holds
+   line A with a sharer. A class-0 read of line B misses and takes way 1 as its
+   victim. A class-1 read of A directly behind it hits way 1 in P1, sees the
+   victim ahead in P2 and parks in the way class. The victim invalidation and
+   the fill of B release way 1, which goes only to waiters whose mask holds way
+   1, so the class-1 read is never woken. Way 0 is free all along, but nothing
+   releases it. The model now makes such a hit replay at once, and the
+   specification should say what the RTL does.
+7. A way waiter loses its held way to younger writes for ever (``updates``,
+   one class with both ways, 33 steps). The write stop at P0 waits for the
+   writes ahead of the waiter but not for the transaction that a write to a
+   shared line opens, and it ends when the waiter enters P0.
+
+   a. Way 1 waits for the fill of line B, and way 0 holds line A with a sharer.
+      A write to A opens an UPDATE, and a read of line C that misses finds way
+      0 locked by it and parks for a way.
+   b. A second write to A arrives. The UPDATE completes while that write is in
+      P1, so way 0 is held for the C read, which waits at P0 for the write.
+   c. The write saw no lock in P1 and opens a new UPDATE. The C read then
+      enters P0, finds way 0 locked, parks again and drops its hold.
+   d. A third write to A arrives while the C read is in flight and is not
+      stopped. The UPDATE completes while it is in P1, and steps b and c
+      repeat.
+
+   The design text says that a transaction on the line of a held way is opened
+   only by a write older than the waiter, but these writes are younger. They
+   were neither stopped, because the waiter was parked or in flight when they
+   entered, nor line waiters, because the lock was gone by their P1. An earlier
+   version of the bound found the same case with two classes and write passes
+   (the ``classes`` settings with write transactions on, 26 steps). Partitioning makes it worse, because a
+   one-way class has no other way to take, but the case does not need it. The
+   old model did not find it because it did not lock a way for a transaction
+   of its line and let the miss wait for the coherence entry instead.
+   ``updates`` stays in ``make model`` and fails until the rule is changed.
+
 What the models leave out
 -------------------------
 
@@ -411,7 +565,10 @@ The message model leaves out:
 
 The pipeline model leaves out the data banks and the read-modify-write timing
 (rule 6), cleanups as pipeline operations, atomics, the response credits and more
-than one set. It runs in two configurations:
+than one set. Its write pass is two clock edges long, not nine cycles, so
+passes overlap only when writes leave P3 on consecutive edges, and flush
+operations, their kept ways and the FULL_INVAL class are not in it. It runs in
+four configurations:
 
 - ``tiny`` allows three live requests (at the door, in the pipeline or in the wait
   buffer) and checks the invariants and deadlock, but not that the pipeline
@@ -420,6 +577,16 @@ than one set. It runs in two configurations:
 - ``tiny_drain`` adds the drain check and allows two live requests. It leaves out
   a full wait buffer with a request waiting at the door, and any case that needs
   three requests at once. Every pipeline counterexample below needs only two.
+- ``classes`` has two classes, masks written while the slice is empty, write
+  passes and two live requests, without the drain check and without write
+  transactions. It leaves out mask writes under traffic, a third live request,
+  and any case with two way waiters on different missing lines, which needs
+  four lines. With mask writes at any edge and the drain check it had more
+  than 5.2 million states when it was stopped after 600 s, and with three live
+  requests it had 1.2 million states after 54 s with 390,000 still queued, so
+  we stopped it.
+- ``updates`` is ``tiny_drain`` with the bound on lost ways, and fails with
+  case 7.
 
 Deadlock detection in the pipeline model reports a stuttering state, one whose
 only moves lead back to itself, and not only a state with no move at all. We need
@@ -630,17 +797,35 @@ check.
      - tiny
      - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests,
        no drain check
-     - 1,724,600
-     - 5,985,703
-     - 113 s
+     - 1,842,861
+     - 6,417,055
+     - 120 s
      - pass
    * - fel_pipe
      - tiny_drain
      - as tiny with 2 live requests and the drain check
-     - 731,455
-     - 2,143,029
-     - 33 s
+     - 790,833
+     - 2,293,746
+     - 36 s
      - pass
+   * - fel_pipe
+     - classes
+     - as tiny with 2 classes, masks written when empty, 2-edge write passes,
+       2 live requests, no write transactions, no drain check
+     - 4,808,366
+     - 13,778,626
+     - 278 s
+     - pass
+   * - fel_pipe
+     - updates
+     - as tiny_drain with the bound on lost ways
+     - 756,577 at the error
+     - 2,129,213
+     - 33 s
+     - fail (case 7)
 
-Every run explores the whole state space. The two DMA configurations were
-measured in a later run of their own targets, at a load average near 11.
+Every passing run explores the whole state space. The two DMA configurations
+were measured in a later run of their own targets, at a load average near 11.
+The four pipeline configurations were measured after the partitioning changes,
+two targets at a time, so ``classes`` ran beside ``tiny``. It is the run closest
+to the limit.
