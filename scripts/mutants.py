@@ -241,6 +241,8 @@ def prove(args):
         row = rows[mutant]
         text = open(row["file"]).read().split("\n")
         places = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if int(row["line"]) - 1 in places:
+            places = [int(row["line"]) - 1]
         if len(places) != 1:
             return mutant, f"NOT PROVED, its line is not found once in {row['file']}"
         text[places[0]] = text[places[0]].replace(row["old"], row["new"])
