@@ -54,12 +54,20 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - SECDED per 64-bit word, corrected words scrubbed through a four-entry scrub queue, poison carried to memory on the
   AXI user signals.
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
+- Way partitioning by requester class: a 2-bit class per L1 and per DMA ARID and AWID, a WAY_MASK per class of the
+  four that limits the ways its misses and installs may fill, and a saturating miss count per class. Lookups are not
+  limited. A released way goes to the oldest waiting miss of its set whose mask holds it, and a woken way waiter waits
+  at most nine cycles at P0 for its set's write passes while new read-modify-writes are held, so a stream of atomics
+  to a line in a small mask does not keep it waiting (Known issues names a case that the pipeline model still finds
+  with writes to a shared line).
 - An I/O-coherent AXI4 DMA slave port with 4-bit IDs for bursts inside one line (INCR and FIXED, WRAP of 2 to 16
   beats, 1 to 16 bytes a beat). A DMA read registers no sharer and is served as a hit or through the miss path, up to
   four DMA reads on one miss. A DMA write invalidates every L1 copy before its B, so a B means the write is visible to
   every L1, and a whole-line write that misses installs the line without reading memory. R keeps per-ARID order and
   writes keep per-AWID order, through a 32-line read buffer and an 8-line write buffer. Bursts to another slice's line
   get DECERR and bursts that leave their line SLVERR, both counted in DMA_ERR_COUNT with the first address captured.
+  A DMA offer enters the pipeline within 159 cycles, and one that has waited 32 cycles closes the direct request port
+  and goes ahead of woken waiters until it has entered.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
   however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
@@ -117,14 +125,24 @@ specification's target only where the last column says so.
 | Miss entry lifetime, whole bursts (test_miss_throughput, seed 9) | AR 0, first R 86.1, last R 3.0, free 3.0, next allocation 4.0 cycles | | |
 | Write ack after the last coherence ack (test_write_ack_latency, test_message_counts) | 4 cycles | at most 4 | met |
 | Write ack after a crossing cleanup's P2 (test_crossing_cleanup_latency) | 4 cycles after the cleanup | at most 4 after its P2 | met |
-| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 489 cycles | at most 4,000 | met |
+| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 507 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
 | DMA line writes hitting lines without copies, one AWID (test_dma_write_hit_throughput, seed 142) | 0.200 lines per cycle | at least 0.15 | met |
 | DMA line writes hitting lines without copies, four AWIDs, W beats busy (test_dma_write_hit_throughput, seed 143) | 100% | at least 90% | met |
 | DMA line writes all missing, four AWIDs (test_dma_write_miss_throughput) | 0.250 lines per cycle, no memory read | at least 0.2, no AR | met |
 | L1 hit, first beat after acceptance, beside seven kinds of DMA stream (test_dma_hit_latency_beside_stream) | at most 8 cycles (8 beside read misses, write misses, partial writes and mixed traffic) | at most 8 | met |
-| Worst request, contention test with a DMA master (test_dma_contention_latency) | L1 request 475 cycles, DMA read 487 and DMA write 878 cycles | at most 4,000 | met |
+| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 526 cycles, DMA read 511 and DMA write 928 cycles | at most 4,000 | met |
+| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 522 cycles, DMA read 2,606 and DMA write 917 cycles, histograms printed | at most 4,000 | met |
+| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 57 cycles for reads and for writes, seen at the ports | at most 159 | met |
+| Scrub of a corrected word that a DMA read met, after the read's last R beat (test_dma_scrub_bound) | at most 10 cycles over seven burst shapes | at most 10 | met |
+| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 8.8% fewer per cycle, AMOADDs 3.1% more, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
+| Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,540 installs | no miss of class A after warm-up | met |
+| Hit, first beat after acceptance, four classes on disjoint masks (test_partition_hit_latency) | 6 cycles | at most 8 | met |
+| Lines per cycle, 80-cycle memory, four classes on disjoint masks (test_partition_w4_miss_throughput) | 0.250, peak 24 misses | 0.25 | met |
+| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,216 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
+| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,612 cycles, histogram printed | at most 4,000 | met |
+| Miss of a one-way class beside 480 AMOs from eight L1s to a line in its way (test_partition_w2_amo_stream, test_partition_write_waiter) | at most 102 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
