@@ -189,8 +189,10 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
 | Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 50 s | no error, no deadlock, message passing holds |
 | Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 44 s | no error, no deadlock, message passing holds |
-| Pipeline model, three live requests | 1,724,600 | 113 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
+| Pipeline model, three live requests, way locks by transactions of resident lines | 1,842,861 | 120 s | no error, no deadlock |
+| Pipeline model, two live requests, drain check | 790,833 | 36 s | no error, no deadlock, drains |
+| Pipeline model, two requester classes with masks of one or both ways, masks written while the slice is empty, write passes, two live requests, no write transactions | 4,808,366 | 278 s | no error, no deadlock, every victim in its mask, every held way owned once, no waiter asleep beside a free way of its mask, at most two re-parks after a held way |
+| Pipeline model, two live requests, drain check with the re-park bound (updates) | 756,577 at the error | 33 s | fails: a waiter loses its held way to a younger write to a shared line (see Known issues) |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
@@ -354,6 +356,32 @@ Targets and checks not met:
   ports when the array clear ends (the interface document states it).
 
 Weaknesses found by tests or reasoning and not fixed:
+
+- The pipeline model's updates configuration fails, and `make model` with it: a waiting miss that was given a way can
+  lose it for ever to writes to a shared line in that way. A write to the line enters P1 in the cycle its UPDATE
+  completes, sees no lock, and opens a new UPDATE before the woken miss, which waits at P0 only for write passes,
+  reaches P2. Another write arriving at the next completion repeats it. The design text's claim that only writes older
+  than the waiter can lock the held way again is therefore wrong for such writes. It needs adversarial timing, it was
+  not seen in a top-level test (test_partition_update_stream kept its miss under 264 cycles), and no directed test
+  drives it yet.
+- The pipeline model also parked a hit whose line the miss directly ahead had just evicted in the way class, where a
+  class whose mask lacks that way is never woken. The RTL does not park such a hit for a way: P2 turns it into a miss
+  that chooses in its own mask, or into a waiter of the victim's invalidation (read in fel_pipe_decide, not driven by a
+  directed test). The model replays it at once instead, so the model and the RTL differ there.
+- The model's classes configuration writes masks only while the slice is empty and leaves out write transactions,
+  three live requests, flush operations and the FULL_INVAL class, to stay within the five-minute limit (mask writes
+  at any cycle with the drain check passed 5.2 million states in 600 s and were stopped).
+- Every wake-up source reports each lock end on a way, not only its last one, so a hold can land on a way that is
+  still locked and pass between waiters until the last lock ends. That costs replays, and each replay of a way waiter
+  stops new read-modify-writes for up to nine cycles. A third or later way release in one set in one cycle wakes its
+  waiters without a hold.
+- The ingress proof ties the class maps to zero, so the class a request takes at acceptance is checked only by the
+  ingress unit test and the top-level tests. The slice formal jobs tie the held ways and masks to their reset values,
+  and the wait buffer's unit testbench does not draw random masks (the wait buffer proof takes them free).
+- The victim check of the top-level tests accepts any mask written up to the cycle in which the tag array shows the
+  new line, which is looser than the interface's rule, counted from acceptance.
+- A direct read accepted behind a read-modify-write that a woken way waiter holds back can miss the 8-cycle hit
+  latency. The interface states this exception.
 
 - When a DMA operation has waited 32 counted cycles behind direct requests, the ingress closes the direct request
   port until it enters P0, but it can still wait behind woken waiters and cleanup bursts. The ingress unit test saw
