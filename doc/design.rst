@@ -1740,8 +1740,13 @@ line that performs before the waiter. New writes are stopped while it waits
 at P0, and a write that waits for the line's previous transaction is a line
 waiter, woken by the same completion that releases the way. If it is older
 than the way waiter it replays first and may lock the way again, and if it
-is younger it replays after the waiter has taken the way. So the waiter is
-delayed at most once per older waiter of that line.
+is younger it replays after the waiter has taken the way. A new write that
+is in P1 in the cycle the transaction completes is not stopped, though: it
+sees no lock, opens a new transaction and locks the way before the woken
+waiter reaches P2. The pipeline model found this, and writes that arrive at
+each completion can repeat it without bound. Closing it needs the new
+write to respect the hold (park when it would lock a way held for another
+waiter), which is not built.
 
 Example: class A has way 0 only, and way 0 of set 5 holds a counter that
 L1s of every class update with AMOs. A class-A read misses on another line

@@ -1766,9 +1766,12 @@ a class. So a miss that holds a way, or that was woken for one, enters the
 pipeline only once the write passes of its set that began before it have
 ended, and while it waits for them, which takes at most 9 cycles, no new WR,
 SC, CAS, AMO, partial DMA write or scrub enters the pipeline. This is the
-rule that a waiting flush operation already follows. Transactions of the
-line in a held way are opened only by requests to that line older than the
-waiting miss, so they delay it a bounded number of times.
+rule that a waiting flush operation already follows. A transaction of the
+line in a held way can still be opened by a write to that line that is
+older than the waiting miss, or that reaches the pipeline in the cycle in
+which the line's previous transaction completes. The second kind is not
+bounded: writes that keep arriving at exactly those cycles can keep the miss
+waiting.
 
 CLASS_MISS_COUNT of a class counts the operations of the class that took a
 victim way (an invalid one included), once each, when the way is taken. A
