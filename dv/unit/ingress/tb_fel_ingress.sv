@@ -1765,6 +1765,9 @@ module tb_fel_ingress;
     if (alloc_uid >= 0) begin
       st[alloc_uid]                  = alloc_park ? M_PARKED : M_FLIGHT;
       follow[alloc_uid]              = alloc_park;
+      // A direct park waits for its line. Set the class here, because no outcome does it and the
+      // array starts random in some simulators, which could make a follower look like a way waiter.
+      wcls[alloc_uid]                = WAIT_LINE;
       tok[alloc_uid]                 = '0;
       key[alloc_uid]                 = exp_req[alloc_uid].line;
       age[alloc_uid]                 = age_next++;
