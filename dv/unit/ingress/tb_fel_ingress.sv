@@ -3188,6 +3188,9 @@ module tb_fel_ingress;
     traffic = 1'b1;
     repeat (300) @(posedge clk);
     reset_slice(3);
+    // Drive it at the falling edge, because the port driver runs in the same step as the end of
+    // the reset and the order of the two would decide the port and the random stream.
+    @(negedge clk);
     make_request();
     dreq_valid <= 1'b1;
     dreq_flit  <= flit_q[0];
