@@ -1765,6 +1765,9 @@ module tb_fel_ingress;
     if (alloc_uid >= 0) begin
       st[alloc_uid]                  = alloc_park ? M_PARKED : M_FLIGHT;
       follow[alloc_uid]              = alloc_park;
+      // A direct park waits for its line. Set the class here, because no outcome does it and the
+      // array starts random in some simulators, which could make a follower look like a way waiter.
+      wcls[alloc_uid]                = WAIT_LINE;
       tok[alloc_uid]                 = '0;
       key[alloc_uid]                 = exp_req[alloc_uid].line;
       age[alloc_uid]                 = age_next++;
@@ -3185,6 +3188,9 @@ module tb_fel_ingress;
     traffic = 1'b1;
     repeat (300) @(posedge clk);
     reset_slice(3);
+    // Drive it at the falling edge, because the port driver runs in the same step as the end of
+    // the reset and the order of the two would decide the port and the random stream.
+    @(negedge clk);
     make_request();
     dreq_valid <= 1'b1;
     dreq_flit  <= flit_q[0];
