@@ -17,7 +17,7 @@ set output_min [expr {0.05 * $clock_period}]
 # the routed slice (make pnr, clock tree figures of the sign-off report). It changes no budget,
 # period or uncertainty. At BC the tree is about half as deep, so the sign-off report times the
 # ports at BC a second time with the port clock at the BC mean.
-set tree_latency 570
+set tree_latency 520
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 create_clock -name clk_port -period $clock_period
