@@ -72,12 +72,13 @@ Units
    * - Unit
      - Job
    * - Ingress
-     - Reassembles two-flit writes, arbitrates new requests, DMA
-       operations, replays, cleanups, fills and maintenance operations into
-       P0, holds the
-       16-entry wait buffer and the credits for response slots and data
+     - Reassembles two-flit writes, gives each request its class,
+       arbitrates new requests, DMA operations, replays, cleanups, fills and
+       maintenance operations into P0, holds the 16-entry wait buffer
+       (``fel_ingress_wait``) and the credits for response slots and data
        slots, and reserves the write-wave slot of read-modify-write
-       operations.
+       operations. The DMA admission rules and their patience counts sit in
+       ``fel_dma_admit``.
    * - Tag and directory
      - The 16-way lookup, directory parity check, tree pseudo-LRU victim
        choice that steers around locked ways, the directory update and the
@@ -112,8 +113,11 @@ Units
      - Eight response slots and the completion queue, which drive the
        direct response port.
    * - Control registers
-     - The APB block: threshold, L1 count, flush control, ECC log, error
-       counters and interrupt.
+     - The APB block (``fel_csr``): threshold, L1 count, flush control and
+       interrupt, with the error counters (``fel_error_counters``), the ECC
+       log (``fel_ecc_log``), the DMA error log (``fel_dma_error_log``) and
+       the class maps, way masks and class miss counts of way partitioning
+       (``fel_class_regs``) in units of their own.
    * - Flush walker
      - Offers one flush operation per set and way to the ingress and tells
        the registers when the flush has drained.
@@ -229,7 +233,11 @@ Wake-up follows the resource that frees.
   coherence table releases does so a cycle after the entry frees: P1 sees
   the way unlocked only from the cycle after the free, so the hold still
   stands before a P2 could take the way, and the table's retirement pick
-  stays out of the wait buffer's way wake-up. A completed
+  stays out of the wait buffer's way wake-up. A way that the miss tracker
+  frees also counts a cycle after its report. The report comes as the fill
+  enters P1 and the way stays locked until the fill leaves P3, so an
+  operation that entered P0 just after the report would otherwise park on
+  that lock and never see its release. A completed
   FULL_INVAL also wakes the oldest waiter of the FULL_INVAL class, since it
   frees the slice's one FULL_INVAL slot.
 * A woken flush operation that waits at P0 for the write passes of its set
@@ -239,7 +247,8 @@ Wake-up follows the resource that frees.
 * If the woken waiter passes P2 without taking the held entry or way (it
   now hits, or parks on a line lock), the hold passes to the next waiter of
   that resource class and wakes it. Without this the entry stays held and
-  the next waiter sleeps.
+  the next waiter sleeps. A way hold passes one cycle later than the
+  others (see Waiting for a way).
 
 Data array
 ==========
@@ -601,9 +610,10 @@ and then again after that miss's fill, for as long as misses to the set keep
 coming. So a flush operation keeps its way out of victim choice while it is
 in the slice. The wait buffer reports the set and way of every slot that
 holds a flush operation, from the cycle after the operation first enters P0
-until its slot is freed after the pass that ends it. In P1 the ways of the
-looked-up set that these slots name are added to the locked ways that victim
-choice steers around, for both the first and the second choice. The lock
+until the cycle after its slot is freed by the pass that ends it. In P1 the
+ways of the looked-up set that these slots name are added to the locked ways
+that victim choice steers around, for both the first and the second choice.
+The lock
 checks of requests and the flush operation's own read of its way do not see
 these ways.
 
@@ -632,11 +642,11 @@ a freed way.
 
 A request woken with the token by the release of a kept way cannot use it.
 It parks again in the way class and drops the token, as every holder does
-that parks again in its own class. When a flush operation's slot is freed,
-the ingress treats that as a way release in its set, which wakes the oldest
-request waiting for a way there. This release also counts in the in-flight
-check of a request that parks at the same time, so a miss that met the
-kept way in its P1 is woken as it parks.
+that parks again in its own class. In the cycle after a flush operation's
+slot is freed, the ingress treats that as a way release in its set, which
+wakes the oldest request waiting for a way there. This release also counts
+in the in-flight check of a request that parks in that cycle, so a miss
+that met the kept way in its P1 is woken as it parks.
 
 A flush operation that parks in the line class is keyed by the line in its
 way. From then until it leaves, the wait buffer chains new requests to that
@@ -656,8 +666,8 @@ all locked. When X has been filled into way 3, the fill wakes the flush
 operation, which replays, finds X valid and unlocked, and evicts it. The
 same fill also woke B with the token, and B parked again because way 3 was
 still kept. The flush operation's slot is freed two cycles after its pass,
-and that release wakes B, which may now take way 3 (once the invalidation
-of X has completed, if X had copies).
+and the release in the next cycle wakes B, which may now take way 3 (once
+the invalidation of X has completed, if X had copies).
 
 The walker counts the operations it has handed over and not yet seen leave
 P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these
@@ -1574,6 +1584,178 @@ packages.
    * - Refusals of both units
      - DMA units, registers
      - DMA_ERR_COUNT, the capture and ``IRQ_STATUS.DMA_ERR``.
+
+Way partitioning
+================
+
+Way partitioning limits the ways that each requester class may fill. It
+touches three places: the ingress gives every operation its class, the
+pipeline masks the candidate ways of victim choice, and the wait buffer
+hands released ways only to waiters that may use them. The directory, the
+coherence messages and the order rules do not change, so the message model
+is unchanged.
+
+Classes and registers
+---------------------
+
+The register block holds a 2-bit class per L1 (CLASS_MAP, 1,024 flip-flops),
+a class per ARID and per AWID (DMA_RD_CLASS, DMA_WR_CLASS), a 16-bit WAY_MASK
+per class and a saturating CLASS_MISS_COUNT per class. Its outputs are
+registered. A WAY_MASK write also pulses ``way_mask_write`` in the first cycle
+in which the new mask is visible on ``way_mask``.
+
+A direct request looks up its class from the map by ``src`` during
+reassembly and carries it in ``req_t.req_class``. The DMA read and write
+sides look up the class by ID at the AR or AW handshake and keep it with the
+burst, and the ingress puts it into the operation it takes. From then on the
+class travels in ``req_t`` through the request queue, the wait buffer and
+every replay, so a map write never changes the class of an operation already
+accepted. Fills, cleanups, scrubs and flush operations leave the field at 0
+and never read it.
+
+Victim choice
+-------------
+
+In P0 the operation's class selects one of the four masks, and the 16-bit
+result is registered with the operation into P1. P1 ANDs it into the
+eligible ways (not locked, not kept, not held) before the pseudo-LRU choice,
+so the victim path gains one AND gate. Because the mask is applied before
+the invalid-way preference, an invalid way outside the mask is never
+preferred. The tree walk already steers past subtrees with no candidate, so
+the choice inside a mask follows the shared tree. The second choice is drawn
+from the same masked candidates, and P2 uses it exactly as before when the
+operation directly ahead took the first.
+
+With a small mask there is often no second choice. When the operation
+directly ahead only wrote the first choice's tag or directory entry without
+locking the way (a read that registered a sharer, for example), P2 keeps the
+first choice and folds the ahead's writes into the victim's entry. Parking
+instead would wait for a release that never comes, because nothing locked
+the way. With all 16 ways eligible this differs from the old rule only when
+every other way was locked.
+
+P2 looks at the ways held for other waiters once more, because a hold can
+be raised after P1 has looked, and refuses the chosen way only if it is one
+of them. The refused miss parks for a way, and its park check sees the
+release behind that hold, so it replays at once. We do not refuse every way
+of a set that has a hold, because a miss whose mask lacks the held way would
+then sleep through the holder's fill and wait for a release it never sees.
+
+A mask write therefore applies to operations that enter P0 after the
+register has changed. An operation already in P0, P1 or P2 chooses with the
+old mask. That is at most three cycles of operations, and the wait buffer
+handles them (see below). The interface allows 4 cycles.
+
+When an operation takes a victim way in P3 (a miss allocation or a no-read
+install), the pipeline sends one count with its class to the register block.
+At most one operation passes P3 a cycle, so one counter increment a cycle is
+enough.
+
+Waiting for a way
+-----------------
+
+A miss that finds no eligible way in its mask parks in the way class keyed
+by its set, as before, and its P2 outcome carries the mask it chose with
+(``p2_outcome_t.mask_used``). The wait buffer reads a waiter's mask from the
+current WAY_MASK of the class in its slot. If the mask in the outcome
+differs from the current one when the park is recorded, the waiter is woken
+at once, because it chose with a mask that a write has since replaced.
+
+Every way event carries the way it frees, and a way counts as released when
+its last lock ends. The sources are a coherence table entry that retires
+(any transaction of the line in the way, the victim invalidation of a miss
+included), a miss tracker entry that frees (the fill, also one that ends in
+an AXI error), the end of a write pass, a flush operation that stops keeping
+its way, and a hold passed on. The rules are these.
+
+* A released way wakes the oldest waiter of its set whose mask holds the
+  way and that holds no way yet, and the way is held for that waiter. Each
+  way has its own hold owner, so two ways released in one cycle go to two
+  waiters. Waking the oldest waiter of the set regardless of its mask would
+  hold the way for a waiter that cannot take it, while a younger waiter
+  that can sleeps.
+* The owner keeps the hold while it parks again for a miss tracker entry,
+  a write-back line, a coherence table entry or the FULL_INVAL slot, since
+  those free without any help from the set. Otherwise a holder could lose
+  the way while it waits for an entry and the entry while it waits for the
+  way, for ever.
+* Any other P2 outcome of the owner's replay that does not take the held
+  way (it took another way, hit, merged, was answered with an error, or
+  parked in the way or line class) passes the hold to the oldest other
+  waiter of the set whose mask holds the way and that holds no way yet. If
+  there is none, the way is released. A hold is never dropped without
+  either. The hand-off happens one cycle after the outcome (see below).
+* A way event between a parker's P1 and the cycle its park is recorded is
+  matched against the parker's mask, as the wait buffer already does for
+  parkers of every class, so a release in that window wakes it. The
+  ``way_mask_write`` pulse counts as an event on every way for this check.
+* A WAY_MASK write cancels every way hold and wakes every waiter in the way
+  class, because the new mask may hold ways that are already free and will
+  never be released again. The flush keeps are not touched.
+
+A hold that its owner gives up, and the way of a flush operation that
+leaves, are handed off through a register. The outcome's cycle only
+records the set and way, and in the next cycle they count as a way release
+of the set like the others. We do this for timing, because picking the next
+owner in the outcome's own cycle put the registered outcome, the age picks
+of every way release and the park claim in one path to the hold set. In
+the cycle in between, the wait buffer reports the way as kept on the slot
+that gave it, so no P1 can choose it and the hold stays reserved. The new
+holder is therefore woken, and replays, one cycle later than it used to.
+
+Two details follow from the delay.
+
+* The giver may already be parked again in the way class when its hand-off
+  is made. It is skipped unless no other waiter of the set can use the way,
+  and then it gets the way back. A giver that parks with a way event of
+  its own flight does not claim the way it is handing off.
+* A hand-off that no waiter takes is a way event for parkers, as is a
+  hand-off in the same cycle as another release of its set, where the age
+  picks may leave the way unheld. The end of a keep is always such an
+  event.
+
+For example, request A of class 0 holds way 2 of set 9, replays and now
+hits. Its outcome is acted on in cycle t, which registers the hand-off of
+way 2. In cycle t + 1 way 2 is reported as kept on A's slot, and the
+hand-off gives it to B, the oldest waiter of set 9 whose mask holds way 2.
+From cycle t + 2 on B holds it, and B may replay in that cycle.
+
+Write passes and transactions of resident lines
+-----------------------------------------------
+
+Write passes and the transactions of resident lines lock a way without
+choosing it as a victim, so a hold cannot keep them out. With a small mask a
+stream of them (AMOs from several L1s to a counter, one every six cycles)
+could lock the class's ways again before every replay of the waiter. We
+reuse the rule of the woken flush operation. When the oldest woken waiter is
+a way waiter or the owner of a way hold, the ingress keeps it at P0 until
+every read-modify-write of its set issued before it has left the data unit,
+and meanwhile the new-request port issues no read-modify-write. That is at
+most nine cycles (``RMW_WAVE_GAP`` + ``BEATS`` + 1), and younger replays
+wait behind the oldest woken waiter anyway. In P1 the waiter then sees no
+write pass in its set.
+
+A transaction on the line in a held way is opened only by a write to that
+line that performs before the waiter. New writes are stopped while it waits
+at P0, and a write that waits for the line's previous transaction is a line
+waiter, woken by the same completion that releases the way. If it is older
+than the way waiter it replays first and may lock the way again, and if it
+is younger it replays after the waiter has taken the way. A new write that
+is in P1 in the cycle the transaction completes is not stopped, though: it
+sees no lock, opens a new transaction and locks the way before the woken
+waiter reaches P2. The pipeline model found this, and writes that arrive at
+each completion can repeat it without bound. Closing it needs the new
+write to respect the hold (park when it would lock a way held for another
+waiter), which is not built.
+
+Example: class A has way 0 only, and way 0 of set 5 holds a counter that
+L1s of every class update with AMOs. A class-A read misses on another line
+of set 5 while an AMO's write pass is in flight, and parks. The write pass
+ends and releases way 0 to the read, which becomes the oldest woken waiter.
+The ingress keeps it at P0 while the AMOs already in the pipeline drain and
+stops new ones, so in P1 the read finds way 0 free and evicts the counter
+line. The next AMOs miss on the counter line and fetch it again, into a way
+of their own class's mask.
 
 Error handling
 ==============

@@ -18,7 +18,13 @@ text. Rows 47 to 50 come from the review of the DMA port's plan, and rows
 documents by a reviewer who had only the requirements and those two
 documents. Rows 56 to 59 come from a second review of that text, rows 60
 and 61 from building and testing the DMA units, and rows 62 to 65 from a
-review of the text as the unit designers changed it.
+review of the text as the unit designers changed it. Rows 66 to 70 come
+from the review of the plan for way partitioning, rows 71 to 81 from a
+review of its interface and design text by a reviewer who had only the
+requirements and that text, and rows 82 to 88 from a second such review of
+the text as changed after the first. Rows 89 to 91 come from building and
+testing way partitioning, and rows 92 and 93 from closing the DMA port's
+wait bound and the layout's hold buffers.
 Every finding below was fixed in the architecture, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
@@ -667,6 +673,253 @@ the state of the runs they name.
        tag writes, it does and the count bounds it, one per offer and one
        for the oldest woken DMA operation, and from its arrival at the head.
      - pipe (a flush behind a whole-line write)
+   * - 66
+     - Class A and the DMA class share way 0. Way 0 is released and held for
+       an older class-A waiter, then WAY_MASK[A] is rewritten to way 8,
+       which is locked. The A waiter parks again and drops the hold without
+       waking anyone, so way 0 stays free and the parked DMA read sleeps.
+     - high
+     - Every hand-off of a way hold goes to the oldest waiter of the set
+       whose mask holds the way, a dropped hold with no such waiter is a
+       release, and a WAY_MASK write cancels every hold and wakes every way
+       waiter.
+     - test_partition_w1_mask_write_hold
+   * - 67
+     - A one-way class has way 0, which holds a counter that L1s of every
+       class update by AMO every six cycles. Each write pass keeps way 0
+       locked, so the class's miss to another line of the set is never
+       woken.
+     - high
+     - The end of a write pass is a way release, and the oldest woken way
+       waiter waits at P0 for its set's write passes while no new
+       read-modify-write issues, as a woken flush operation does.
+     - test_partition_w2_amo_stream
+   * - 68
+     - A miss in P0 at a WAY_MASK write chooses with the old mask (way 0,
+       locked by a long invalidation) after the write's wake-all has run.
+       It parks, and the new ways 8 to 15 are free and never released.
+     - high
+     - The new mask applies to operations entering P0 after the write, and
+       a park whose chosen mask differs from the class's current mask is
+       woken at once.
+     - test_partition_w3_mask_write_in_flight
+   * - 69
+     - The plan asked for 0.2 lines per cycle with disjoint masks, below
+       the specified 0.25, although nothing in partitioning costs miss
+       throughput.
+     - medium
+     - Every specified target holds for any masks, 0.25 lines per cycle with
+       four disjoint masks.
+     - test_partition_w4_miss_throughput
+   * - 70
+     - A packet engine in class B installs a line by a whole-line DMA write
+       into a class-B way, class-A cores consume it, and class B's
+       streaming misses evict it first.
+     - low
+     - DMA classes are looked up by AXI ID, separately for reads and
+       writes, so writes can install into the consumers' ways.
+     - test_partition_w5_dma_install
+   * - 71
+     - A write pass ends between a miss's P1 lock check and the cycle its
+       park is recorded. The release finds no waiter, the miss sleeps, and
+       a set gate on it would hold the set's writes for ever.
+     - high
+     - A way event between a parker's P1 and its recorded park is matched
+       against the parker's mask and wakes it.
+     - wait buffer unit test; test_partition_random
+   * - 72
+     - A held way is locked again by a write with sharers that hits its
+       line and opens an UPDATE, before the holder replays. With writers
+       taking turns the holder never gets the way.
+     - high
+     - New writes are stopped while the woken waiter waits at P0, and a
+       write waiting on the line's transaction is woken by the completion
+       that releases the way, so only writes older than the waiter can
+       re-lock it. The interface states it.
+     - test_partition_update_stream
+   * - 73
+     - A miss in P0 two cycles before a mask write parks in the write's
+       cycle, after the wake-all, and no counted window catches it.
+     - high
+     - As row 68: the chosen mask travels with the park and is compared
+       with the current one.
+     - test_partition_w3_mask_write_in_flight
+   * - 74
+     - A gate at P0 from a waiter's park until its replay either let a RD
+       overtake a held WR from the same L1 to one line, or stalled every
+       request behind the held write for as long as the waiter waited.
+     - high
+     - No gate from the park. Writes are stopped only while the woken
+       waiter waits at P0 for its set's write passes, at most nine cycles,
+       and requests queued behind a stopped write wait with it in order.
+     - test_partition_gate_order
+   * - 75
+     - A gate that lasts until the gated miss passes P2 holds the set's
+       writes for a whole fill when an older waiter takes the released way.
+     - medium
+     - As row 74, the stop lasts at most nine cycles per woken waiter.
+     - test_partition_w2_amo_stream
+   * - 76
+     - Scrubs and DMA writes also lock a way by write passes and were not
+       held back.
+     - medium
+     - The stop covers every read-modify-write: WR, SC, CAS, AMO, partial
+       DMA write and scrub.
+     - test_partition_random
+   * - 77
+     - Twenty misses of a one-way class to twenty lines of one set are
+       served one fill at a time, so the last waits about 4,000 cycles of
+       memory latency alone.
+     - high
+     - No escape from the mask, because isolation is the feature. The
+       interface specifies the latency bound for a class with at most 8
+       outstanding misses per way of its mask in one set, and states the
+       cost beyond it.
+     - test_partition_contention_one_way
+   * - 78
+     - The list of way releases left out the completion of an UPDATE or a
+       write's invalidation, a FULL_INVAL and a fill that ended in an AXI
+       error, so a waiter slept while its way was free.
+     - medium
+     - A way is released by any event that ends its last lock, and every
+       source carries its way.
+     - test_partition_update_release
+   * - 79
+     - A fill and a write-pass end in one cycle released two ways to the same
+       oldest waiter, and the second hold had no owner.
+     - medium
+     - Each way has its own hold owner, and a release skips waiters already
+       woken.
+     - wait buffer unit test
+   * - 80
+     - The LL/SC sizing advice counted one critical section, but two L1s of
+       a one-way class looping on LL/SC to two lines of one set evict each
+       other's reservations for ever.
+     - medium
+     - The interface counts the lines of all concurrent critical sections of
+       a class and says that LL/SC progress is not guaranteed below that.
+     - none (documented limit)
+   * - 81
+     - Ambiguities: the class map's timing against the registered outputs,
+       the mask write's window in internal cycles, an SC that misses, two
+       classes on one missing line, a refused mask write, flush operations
+       and masks, and the pipeline model not rerun.
+     - low
+     - The interface gives the class and mask windows in cycles after the
+       APB write at acceptance, says a missing SC fails without a way,
+       gives the outcome of two classes on one line, says a refused write
+       does nothing, and that flush operations ignore classes. The pipeline
+       model was extended.
+     - test_partition_two_classes_one_line; test_partition_registers;
+       make model
+   * - 82
+     - A class-0 miss is between P1 and its recorded park when class 1's
+       mask is written. The write cancels the hold of a way the class-0
+       miss could use, the miss's own mask is unchanged so the mask compare
+       does not wake it, and the way stays free.
+     - high
+     - The mask write pulse counts as an event on every way for the check
+       of parkers between P1 and their recorded park.
+     - wait buffer unit test; test_partition_random
+   * - 83
+     - The waiter that a set gate protected was itself a write of the gated
+       set, so it either parked behind its own gate or ended the gate
+       before taking the way.
+     - high
+     - The gate was removed. The woken waiter is the operation that the
+       stop lets through, whatever its kind.
+     - test_partition_write_waiter
+   * - 84
+     - A woken way waiter found the miss tracker full, parked for an entry
+       and passed its way on. When the entry was held for it, the way was
+       locked again, and the two alternated without end.
+     - high
+     - The owner keeps its way hold while it waits for a miss tracker
+       entry, write-back line, coherence table entry or the FULL_INVAL
+       slot.
+     - test_partition_hold_across_mshr
+   * - 85
+     - Gated writes of one set, one every six cycles for a coherence round
+       trip or a fill, filled the 16 wait slots and stopped every request
+       of the slice.
+     - medium
+     - No gate. Writes are stopped at most nine cycles per woken way
+       waiter.
+     - test_partition_w2_amo_stream
+   * - 86
+     - A scrub of a gated set had no wait slot to park in.
+     - medium
+     - No gate. A scrub waits in the scrub queue while the write stop lasts.
+     - ingress unit test
+   * - 87
+     - The delay a gate caused to writes of another class could not be
+       seen at the ports or bounded from the text.
+     - medium
+     - The stop lasts at most nine cycles per woken way waiter, and the
+       interface says which requests it delays and that the hit latency
+       figure does not cover a read accepted behind a stopped write.
+     - test_partition_w2_amo_stream
+   * - 88
+     - The interface said a mask write holds released ways for waiters
+       while the design said it wakes them without a hold. Also unclear:
+       reads that start a FULL_INVAL during a wait, the list of hand-off
+       outcomes, and register details of the counters and of a write of an
+       unchanged mask.
+     - low
+     - The interface now says a mask write holds no way. A FULL_INVAL is a
+       transaction of a resident line and runs one at a time. The design
+       lists every outcome that passes a hold on. The register map gives
+       the counters' width and clear, and every accepted WAY_MASK write,
+       even of the same value, wakes the waiters.
+     - test_partition_w1_mask_write_hold; test_partition_registers
+   * - 89
+     - P2 refused every victim in the set of the oldest way holder. A class-2
+       AMO to a counter (mask 0xFFFE) missed while class 1 held way 0 of the
+       set, parked for a way although ways 1 to 15 were free, and no later
+       release fell in its mask, so every AMO to the counter waited behind it.
+     - high
+     - P2 refuses a victim only if that exact way is held for another slot.
+     - test_partition_write_waiter; test_partition_w2_amo_stream
+   * - 90
+     - The miss tracker reported a freed way when the fill entered P1, but the
+       way stayed locked until the fill left P3. A DMA read that entered P0
+       right after the report parked on the lock and never saw the release.
+     - high
+     - The wait buffer counts the miss tracker's way release one cycle later,
+       as it already did for the coherence table.
+     - test_partition_w1_mask_write_hold
+   * - 91
+     - With a one-way mask, P2 dropped the first choice because the operation
+       directly ahead, a read registering a sharer, had written its directory
+       entry. There was no second choice, so the miss parked for a way that
+       nothing had locked and nothing would release.
+     - high
+     - P2 keeps the first choice when the operation ahead only wrote it
+       without a lock, and folds that write into the victim's entry.
+     - pipe_random; test_partition_random
+   * - 92
+     - A DMA offer that had waited out its patience closed the request port
+       but still waited behind woken waiters, maintenance and cleanup bursts,
+       whose wake-ups follow memory and L1 answers, so no bound followed from
+       the rules. The patience counted only cycles lost to a ready direct
+       request.
+     - medium
+     - Patience counts every cycle the offer waits below its caps with a wait
+       slot free, and an offer at its limit goes ahead of woken waiters and of
+       maintenance within its own patience. The interface gives 159 cycles.
+     - test_dma_wait_bound; ingress unit test
+   * - 93
+     - The layout's hold repair after global routing timed the ports against
+       the constraints' port clock while that step estimated the tree 100 to
+       140 ps later, so short paths from the request port seemed to miss WC
+       hold. It inserted 10,330 hold buffers, mostly into the request queue,
+       and 18 of them on the worst setup path.
+     - medium
+     - For that repair the port clock follows the tree's estimated mean, with
+       the output hold margin lowered by the same amount, and the constraints
+       are restored before detailed routing.
+     - make pnr
+
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
 invalidations have started. Full invalidations happen only on directory

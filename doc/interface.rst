@@ -1378,8 +1378,9 @@ APB4 slave
    * - ``o_apb_pslverr``
      - 1
      - Set on an access to an unmapped address, a write to a read-only
-       register, and a write of an out-of-range value to THRESHOLD or
-       L1_PRESENT. The access has no effect and a read returns 0.
+       register, a write of an out-of-range value to THRESHOLD or
+       L1_PRESENT, and a write that leaves a WAY_MASK with no way set. The
+       access has no effect and a read returns 0.
 
 Registers
 ---------
@@ -1569,6 +1570,34 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
        registers in the cycle after its AR or AW handshake, and one that
        reaches them in the cycle of the clear is counted and captured after
        it. Reads 0.
+   * - 0x100 + 4n
+     - CLASS_MAP n, n = 0 to 31
+     - RW
+     - 0
+     - Class of L1 16n + k in bits [2k+1:2k]. The bits of L1s at or above
+       the build's L1 count read 0 and ignore writes.
+   * - 0x180
+     - DMA_RD_CLASS
+     - RW
+     - 0
+     - Class of ARID i in bits [2i+1:2i].
+   * - 0x184
+     - DMA_WR_CLASS
+     - RW
+     - 0
+     - Class of AWID i in bits [2i+1:2i].
+   * - 0x190 + 4c
+     - WAY_MASK c, c = 0 to 3
+     - RW
+     - 0xFFFF
+     - [15:0] ways that class c may fill, one bit per way (a build with
+       fewer ways has fewer bits, all set at reset). A write that leaves no
+       way set gives PSLVERR and the register keeps its value.
+   * - 0x1A0 + 4c
+     - CLASS_MISS_COUNT c, c = 0 to 3
+     - RO
+     - 0
+     - Misses and installs of class c that took a victim way.
 
 Writing ECC_CLEAR or DMA_ERR_CLEAR with [0] = 0 has no effect. A read of a WO register
 returns 0 without PSLVERR.
@@ -1679,6 +1708,142 @@ directory holds no entry in range. The exception is a line whose
 write-back received an error response, so power-down software also checks
 ``IRQ_STATUS.AXI_BERR``. Traffic outside the range may go on.
 
+Way partitioning
+================
+
+Software can limit the ways that each class of requester may fill, so that a
+streaming or DMA workload does not evict the working set of latency-critical
+cores. Every requester belongs to one of four classes (``CLASS_N``). An L1
+takes its class from CLASS_MAP by its L1 id, a DMA read from DMA_RD_CLASS by
+its ARID and a DMA write from DMA_WR_CLASS by its AWID. Each class has a
+WAY_MASK that names the ways its misses may fill. Lookups are not limited, so
+every requester hits in every way. At reset every requester is in class 0 and
+every mask holds all 16 ways, which is the behaviour of the slice without
+partitioning.
+
+Victim choice
+-------------
+
+A RD, WR, LL, CAS or AMO that misses, a DMA read or partial DMA write that
+misses, and a whole-line DMA write that installs its line take a victim way
+only among the ways of their class's mask that are not locked and not held
+for another request. Among those they take an invalid way first, and
+otherwise follow the pseudo-LRU tree, which every class shares and every hit
+touches. An invalid way outside the mask is never taken, because it belongs
+to another class. An SC that misses fails without taking a way (see
+Reservations). A RD or DMA read that merges into a miss already under way
+takes no way, so the first miss's class decides where the line goes. A line
+that one class filled stays in its way when another class hits it, and only
+a miss of a class whose mask holds that way can evict it. Flush operations,
+scrubs and cleanups choose no victim and have no class.
+
+A direct request takes its class when its first flit is accepted at
+``o_dreq_ready``, a DMA operation at its AR or AW handshake. It keeps that
+class while it waits and when it is replayed.
+
+A way is locked while a fill is coming into it, while the line it holds has
+an open coherence transaction (an UPDATE or an invalidation, including the
+victim invalidation of a miss), and while a write pass to it is in flight (a
+WR, SC, CAS, AMO, partial DMA write or scrub of its line, for up to 9 cycles
+after the operation enters the pipeline). A miss whose mask has no way that
+is free waits, as in the case of every way of a set locked. A way is
+released by any event that ends its last lock: a fill that completes, a
+coherence transaction of its line that completes, a write pass that ends,
+and a flush operation that stops keeping it. The released way is held for
+the oldest waiting miss of the set whose mask holds it, and no other miss
+can take it meanwhile. The miss keeps the held way while it also waits for a
+miss tracker entry, a write-back line, a coherence table entry or the
+FULL_INVAL slot, and takes it when it has them. If it no longer needs the
+way (it now hits, merges or takes another way), the way passes to the next
+such waiter, or is released when there is none. A WAY_MASK write cancels
+every held way and makes every waiting miss choose again with the new mask.
+So no miss waits while a way of its mask is free and not held.
+
+Write passes and the transactions of resident lines lock a way without
+choosing it as a victim, so a held way can still be locked by them, for
+example by a stream of AMOs from several L1s to a counter in the only way of
+a class. So a miss that holds a way, or that was woken for one, enters the
+pipeline only once the write passes of its set that began before it have
+ended, and while it waits for them, which takes at most 9 cycles, no new WR,
+SC, CAS, AMO, partial DMA write or scrub enters the pipeline. This is the
+rule that a waiting flush operation already follows. A transaction of the
+line in a held way can still be opened by a write to that line that is
+older than the waiting miss, or that reaches the pipeline in the cycle in
+which the line's previous transaction completes. The second kind is not
+bounded: writes that keep arriving at exactly those cycles can keep the miss
+waiting.
+
+CLASS_MISS_COUNT of a class counts the operations of the class that took a
+victim way (an invalid one included), once each, when the way is taken. A
+hit, a merge into a miss under way, a failed SC and a DMA write to a present
+line are not counted.
+
+Register writes under traffic
+-----------------------------
+
+.. list-table:: Where partitioning meets operations in flight
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - CLASS_MAP, DMA_RD_CLASS or DMA_WR_CLASS written while requests are in
+       flight
+     - A request whose first flit, AR or AW is accepted more than 2 cycles
+       after the APB write has completed takes the new class. One accepted
+       earlier takes either class, and keeps it through every wait and
+       replay.
+   * - WAY_MASK written while misses are in flight
+     - A request accepted more than 4 cycles after the APB write has
+       completed chooses its victim with the new mask. A request accepted
+       earlier, and a miss waiting for a way at the write, may choose with
+       either mask. A miss that chose with the old mask and found no free
+       way chooses again with the new one. A WAY_MASK write holds no way for
+       anyone, so a woken miss can find its new ways taken by a younger miss
+       and wait again.
+   * - WAY_MASK written to remove ways that hold a class's lines
+     - The lines stay where they are and keep being hit. They leave only
+       when a class whose mask holds their way evicts them, or by a flush.
+   * - WAY_MASK written with no way set
+     - PSLVERR, the register keeps its value, and nothing else happens.
+   * - Two classes with overlapping masks
+     - Both fill the shared ways. A released shared way goes to the oldest
+       waiting miss of either class.
+   * - Requests of two classes to one missing line
+     - Performed in arrival order. If the older request waits for a way of
+       its mask, the younger one waits behind it, even when its own class
+       has free ways, and the line goes to a way of the older request's
+       class.
+   * - A flush under partitioned traffic
+     - Flush operations name their way and ignore classes and masks.
+       A WAY_MASK write does not change what a flush operation waits for.
+   * - A write to a set in which a miss waits for a way
+     - When the miss is woken, every WR, SC, CAS, AMO, partial DMA write and
+       scrub, of any set, can be held for up to 9 cycles before it enters
+       the pipeline, and requests queued behind it wait with it. The hit
+       latency figure does not cover a direct read accepted behind such a
+       write.
+
+Sizing the masks
+----------------
+
+A class whose mask holds fewer ways than the lines its requesters use in one
+set thrashes within its ways. Each of its misses in that set evicts another of
+its own lines, although ways of other classes may be free. The slice stays
+correct, but the class's hit rate drops, and its misses to one set are
+served one fill per way at a time. The latency bound of the Performance
+section is specified for a class with at most 8 of its misses outstanding
+per way of its mask in one set, which the contention test respects. A miss
+beyond that waits one fill time (up to the memory latency plus the victim's
+write-back or invalidation) for each miss ahead of it in its class and set.
+
+Reservations die with their line, so LL/SC shares the risk. If the L1s of a
+class together keep more lines of one set between their LLs and SCs than the
+class has ways, each LL can evict another L1's reserved line, and the SCs can
+fail every time. Software should give a class at least as many ways as the
+lines that all its concurrent critical sections touch in one set. Below that,
+LL/SC forward progress is not guaranteed.
+
 Reset
 =====
 
@@ -1777,3 +1942,18 @@ tests named in the test plan and are not claimed here as met.
      - With any of the DMA streams above running, or partial DMA writes of
        any AWIDs, the hit latency figure holds for a direct read that has
        no other direct operation ahead of it.
+   * - Targets with way partitioning
+     - Every figure above holds for any class maps and masks, apart from
+       the thrash within a class that the section Way partitioning
+       describes. With four classes on disjoint masks, the hit latency and
+       the miss throughput figures are unchanged.
+   * - Isolation
+     - Class A (four L1s) with ways 0 to 3 and a working set of four lines
+       in each of several sets, class B (eight L1s and the DMA port on its
+       IDs) with ways 4 to 15 streaming misses over the same sets: after the
+       first pass over its working set class A takes no miss, and every
+       victim lies in its own class's mask.
+   * - Latency bound with a one-way class
+     - The contention test, with one class limited to one way beside
+       others, and again with a stream of AMOs to a line in that way: no
+       request over 4,000 cycles.

@@ -20,6 +20,9 @@ module fel_ingress
     output logic       o_dreq_ready,
     input  dreq_flit_t i_dreq_flit,
 
+    // Class of each L1
+    input l1_class_map_t i_l1_class,
+
     // Cleanups not counted by the sink
     input  logic   i_clnup_valid,
     output logic   o_clnup_ready,
@@ -61,6 +64,10 @@ module fel_ingress
     input  wbuf_idx_t i_dma_wr_slot,
     input  logic      i_dma_wr_full,
 
+    // Classes of the DMA offers, taken at their AR and AW
+    input req_class_t i_dma_rd_class,
+    input req_class_t i_dma_wr_class,
+
     // Pipeline P0
     output logic     o_op_valid,
     output pipe_op_t o_op,
@@ -76,17 +83,26 @@ module fel_ingress
     // Wake-up events
     input logic                   i_ctab_free_valid,
     input line_t                  i_ctab_free_line,
+    input way_t                   i_ctab_free_way,
     input logic                   i_ctab_free_full,
     input logic                   i_mshr_free_valid,
     input line_t                  i_mshr_free_line,
+    input way_t                   i_mshr_free_way,
     input logic                   i_wb_free,
     input logic                   i_wpass_done_valid,
     input set_t                   i_wpass_done_set,
+    input way_t                   i_wpass_done_way,
     input fel_pipe_pkg::set_way_t i_filled,
+
+    // Victim taken in P3, and the class masks
+    input logic         i_victim_valid,
+    input way_t         i_victim_way,
+    input class_masks_t i_way_mask,
+    input logic         i_way_mask_write,
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                               o_hold,
-    output set_t                                o_hold_set,
+    output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
 
     output logic o_idle
@@ -270,7 +286,74 @@ module fel_ingress
       .o_entries (dreq_entries)
   );
 
-  assign dreq_head = req_t'(dreq_head_bits);
+  // Class of a direct request. We read the map in the cycle after the first flit, from its
+  // registered id, to keep the 512-to-1 mux off the port. By then a one-flit request is already
+  // queued, so the classes follow the requests one cycle late in a queue of their own, and the
+  // head takes the late class directly when its own has not arrived yet.
+  l1_id_t                                   class_src_r;
+  logic                                     class_due_r;
+  req_class_t                               class_now;
+  req_class_t                               first_class_r;
+  logic                                     class_late_r;
+  logic                                     class_late_two_r;
+  req_class_t                               class_late;
+  logic                                     class_valid;
+  req_class_t                               class_head;
+  logic                                     class_push;
+  logic                                     class_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                     class_full;
+  logic       [DREQ_DEPTH-1:0]              class_occupied;
+  logic       [DREQ_DEPTH-1:0][CLASS_W-1:0] class_entries;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_due_r      <= 1'b0;
+      class_late_r     <= 1'b0;
+      class_late_two_r <= 1'b0;
+    end else begin
+      class_due_r      <= dreq_fire && !first_valid_r;
+      class_late_r     <= dreq_push;
+      class_late_two_r <= first_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dreq_fire && !first_valid_r) begin
+      class_src_r <= i_dreq_flit.src;
+    end
+    if (class_due_r) begin
+      first_class_r <= class_now;
+    end
+  end
+
+  // Reduced builds have fewer L1s than ids, and an id past the last one takes class 0
+  assign class_now  = (32'(class_src_r) < L1_COUNT) ? i_l1_class[class_src_r] : '0;
+  assign class_late = class_late_two_r ? first_class_r : class_now;
+  assign class_pop  = dreq_pop && class_valid;
+  assign class_push = class_late_r && !(dreq_pop && !class_valid);
+
+  fel_ingress_queue #(
+      .WIDTH(CLASS_W),
+      .DEPTH(DREQ_DEPTH)
+  ) u_class_queue (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (class_push),
+      .i_data    (class_late),
+      .o_full    (class_full),
+      .i_pop     (class_pop),
+      .o_valid   (class_valid),
+      .o_data    (class_head),
+      .o_occupied(class_occupied),
+      .o_entries (class_entries)
+  );
+
+  always_comb begin
+    dreq_head           = req_t'(dreq_head_bits);
+    dreq_head.req_class = class_valid ? class_head : class_late;
+  end
 
   // Cleanup queue
   logic                                  clnup_full;
@@ -384,6 +467,7 @@ module fel_ingress
   way_t                   replay_maint_way;
   logic                   replay_by_way;
   hold_t                  replay_holder;
+  logic                   replay_way;
   logic                   replay_issue;
   logic                   wait_busy;
   logic      [WAIT_N-1:0] dma_rd_slots;
@@ -413,20 +497,28 @@ module fel_ingress
       .o_replay_maint_way(replay_maint_way),
       .o_replay_by_way   (replay_by_way),
       .o_replay_holder   (replay_holder),
+      .o_replay_way      (replay_way),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (i_p2_valid),
       .i_p2              (i_p2),
       .i_ctab_free_valid (i_ctab_free_valid),
       .i_ctab_free_line  (i_ctab_free_line),
+      .i_ctab_free_way   (i_ctab_free_way),
       .i_ctab_free_full  (i_ctab_free_full),
       .i_mshr_free_valid (i_mshr_free_valid),
       .i_mshr_free_line  (i_mshr_free_line),
+      .i_mshr_free_way   (i_mshr_free_way),
       .i_wb_free         (i_wb_free),
       .i_wpass_done_valid(i_wpass_done_valid),
       .i_wpass_done_set  (i_wpass_done_set),
+      .i_wpass_done_way  (i_wpass_done_way),
       .i_filled          (i_filled),
+      .i_victim_valid    (i_victim_valid),
+      .i_victim_way      (i_victim_way),
+      .i_way_mask        (i_way_mask),
+      .i_way_mask_write  (i_way_mask_write),
       .o_hold            (o_hold),
-      .o_hold_set        (o_hold_set),
+      .o_held            (o_held),
       .o_kept            (o_kept),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),
@@ -559,7 +651,8 @@ module fel_ingress
       new_by_way    = maint_by_way;
     end else if (new_is_dma) begin
       new_kind = dma_kind;
-      new_req  = dma_req;
+      new_req = dma_req;
+      new_req.req_class = (dma_kind == OPK_DMA_WR) ? i_dma_wr_class : i_dma_rd_class;
     end
   end
 
@@ -584,7 +677,7 @@ module fel_ingress
   assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
   assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
   assign replay_held = line_held(
-      replay_req.line, replay_by_way, issued_rmw_r, issued_line_r
+      replay_req.line, replay_by_way || replay_way, issued_rmw_r, issued_line_r
   ) || late_held(
       replay_req.line, late_r, late_line_r
   );
@@ -607,8 +700,10 @@ module fel_ingress
   // A by-way operation that waits at P0 for the write passes of its set closes the other port to
   // every read-modify-write until it issues. Otherwise a stream of RMWs to one set keeps the
   // window open for ever. This applies to the oldest woken waiter and to a maintenance
-  // operation past its patience. The write passes always drain, so the wait is bounded.
-  assign replay_way_wait = replay_valid && replay_by_way && replay_held;
+  // operation past its patience. The write passes always drain, so the wait is bounded. A woken
+  // way waiter or way holder waits out the write passes of its set the same way, so that a
+  // stream of RMWs to a line in its class's ways cannot lock them again before every replay.
+  assign replay_way_wait = replay_valid && (replay_by_way || replay_way) && replay_held;
   assign new_way_wait = new_is_maint && maint_urgent && new_by_way && new_held;
   assign replay_fenced = new_way_wait && is_rmw(
       replay_kind, replay_req.op, replay_req.err, replay_req.dma.full
@@ -883,6 +978,15 @@ module fel_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
   else $error("fel_ingress: second flit of a write from another request");
+
+  // Every queued request has its class queued, or arriving in this cycle
+  a_class_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      dreq_occupied
+  ) == $countones(
+      class_occupied
+  ) + int'(class_late_r) && !(class_push && class_full))
+  else $error("fel_ingress: request classes out of step with the request queue");
 
   a_rmw_after_partial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_rmw(

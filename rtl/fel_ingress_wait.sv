@@ -38,6 +38,7 @@ module fel_ingress_wait
     output way_t      o_replay_maint_way,
     output logic      o_replay_by_way,
     output hold_t     o_replay_holder,
+    output logic      o_replay_way,
     input  logic      i_replay_issue,
 
     // P2 outcome of slotted operations
@@ -47,17 +48,28 @@ module fel_ingress_wait
     // Wake-up events
     input logic     i_ctab_free_valid,
     input line_t    i_ctab_free_line,
+    input way_t     i_ctab_free_way,
     input logic     i_ctab_free_full,
     input logic     i_mshr_free_valid,
     input line_t    i_mshr_free_line,
+    input way_t     i_mshr_free_way,
     input logic     i_wb_free,
     input logic     i_wpass_done_valid,
     input set_t     i_wpass_done_set,
+    input way_t     i_wpass_done_way,
     input set_way_t i_filled,
+
+    // Victim taken in P3 by the operation whose outcome is acted on
+    input logic i_victim_valid,
+    input way_t i_victim_way,
+
+    // Ways each class may fill, and the first cycle of a written mask
+    input class_masks_t i_way_mask,
+    input logic         i_way_mask_write,
 
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                 o_hold,
-    output set_t                  o_hold_set,
+    output set_way_t [WAIT_N-1:0] o_held,
     output set_way_t [WAIT_N-1:0] o_kept,
 
     // Slots holding DMA reads and writes, and every slot in use, for the ingress's DMA rules
@@ -72,7 +84,7 @@ module fel_ingress_wait
   // outcome in t+3. Events in cycles t to t+3 may have been missed by its lookups.
   localparam int unsigned EVENT_DEPTH = 3;
   localparam int unsigned TABLE_N = 4;
-  localparam int unsigned WAY_SRC_N = 5;
+  localparam int unsigned WAY_SRC_N = 4;
 
   // Table classes, in this order
   localparam int unsigned T_CTAB = 0;
@@ -84,8 +96,7 @@ module fel_ingress_wait
   localparam int unsigned W_CTAB = 0;
   localparam int unsigned W_MSHR = 1;
   localparam int unsigned W_WPASS = 2;
-  localparam int unsigned W_PASS = 3;
-  localparam int unsigned W_KEEP = 4;
+  localparam int unsigned W_HANDOFF = 3;
 
   typedef enum logic [1:0] {
     SLOT_FREE   = 2'd0,
@@ -94,22 +105,19 @@ module fel_ingress_wait
     SLOT_READY  = 2'd3
   } slot_state_e;
 
-  // Everything that can end a wait, as seen in one cycle
+  // Everything that can end a wait, as seen in one cycle. A way handed on to nobody is a release
+  // of the hand-off source.
   typedef struct packed {
-    logic     ctab_valid;
-    line_t    ctab_line;
-    logic     ctab_way_valid;
-    set_t     ctab_way_set;
-    logic     full_valid;
-    logic     mshr_valid;
-    line_t    mshr_line;
-    logic     wb_valid;
-    logic     wpass_valid;
-    set_t     wpass_set;
-    logic     keep_valid;
-    set_way_t fill;
-    hold_t    drop;
-    set_t     out_set;
+    logic                     ctab_valid;
+    line_t                    ctab_line;
+    logic                     full_valid;
+    logic                     mshr_valid;
+    line_t                    mshr_line;
+    logic                     wb_valid;
+    set_way_t [WAY_SRC_N-1:0] freed;
+    set_way_t                 fill;
+    hold_t                    drop;
+    logic                     mask_write;
   } wake_event_t;
 
   typedef logic [WAIT_N-1:0] slot_mask_t;
@@ -129,12 +137,13 @@ module fel_ingress_wait
   line_t       [WAIT_N-1:0] key_nxt;
   hold_t       [WAIT_N-1:0] token_r;
   hold_t       [WAIT_N-1:0] token_nxt;
+  way_t        [WAIT_N-1:0] token_way_r;
+  way_t        [WAIT_N-1:0] token_way_nxt;
   // A slot is neither older than nor a predecessor of itself, so both diagonals stay zero
   slot_mask_t  [WAIT_N-1:0] older_r;
   slot_mask_t  [WAIT_N-1:0] older_nxt;
   slot_mask_t  [WAIT_N-1:0] pred_r;
   slot_mask_t  [WAIT_N-1:0] pred_nxt;
-  set_t                     hold_set_r;
 
   // Slot payload
   op_kind_e    [WAIT_N-1:0] kind_r;
@@ -173,29 +182,24 @@ module fel_ingress_wait
     return index;
   endfunction
 
-  // Would this event have freed a way of the key's set. It reads the way fields of the event.
+  // Would this event have freed a way of the key's set that the mask holds. It reads the way
+  // fields of the event.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic event_frees_way(wake_event_t seen, line_t key);
+  function automatic logic event_frees_way(wake_event_t seen, line_t key, way_mask_t mask);
     // verilator lint_on UNUSEDSIGNAL
-    return (seen.ctab_way_valid && seen.ctab_way_set == line_set(
-        key
-    )) || (seen.mshr_valid && line_set(
-        seen.mshr_line
-    ) == line_set(
-        key
-    )) || (seen.wpass_valid && seen.wpass_set == line_set(
-        key
-    )) || (seen.keep_valid && seen.out_set == line_set(
-        key
-    )) || (seen.drop.way && seen.out_set == line_set(
-        key
-    ));
+    logic freed;
+    freed = seen.mask_write;
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      freed = freed ||
+          (seen.freed[w].valid && seen.freed[w].set == line_set(key) && mask[seen.freed[w].way]);
+    end
+    return freed;
   endfunction
 
   // Would this event have ended a wait of this class and key. A set-and-way operation waits for a
   // way only until a fill into its own way.
   function automatic logic event_matches(wake_event_t seen, wait_class_e wclass, line_t key,
-                                         logic by_way, way_t way);
+                                         logic by_way, way_t way, way_mask_t mask);
     logic line_hit;
     logic way_hit;
     logic matched;
@@ -204,7 +208,7 @@ module fel_ingress_wait
     if (by_way) begin
       way_hit = seen.fill.valid && seen.fill.set == line_set(key) && seen.fill.way == way;
     end else begin
-      way_hit = event_frees_way(seen, key);
+      way_hit = event_frees_way(seen, key, mask);
     end
     case (wclass)
       WAIT_LINE: matched = line_hit;
@@ -270,15 +274,6 @@ module fel_ingress_wait
     end
   end
 
-  // Ways kept for set-and-way operations, from the cycle after allocation until the slot is free
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      o_kept[i].valid = used[i] && by_way_r[i];
-      o_kept[i].set   = line_set(req_r[i].line);
-      o_kept[i].way   = maint_way_r[i];
-    end
-  end
-
   // Free slot, lowest index first
   always_comb begin
     logic found;
@@ -292,52 +287,73 @@ module fel_ingress_wait
     end
   end
 
-  assign o_free_valid       = (free_first != '0);
-  assign o_free_slot        = encode(free_first);
-  assign o_new_follow       = (new_match != '0);
-  assign alloc_mask         = i_alloc_valid ? free_first : '0;
+  assign o_free_valid = (free_first != '0);
+  assign o_free_slot = encode(free_first);
+  assign o_new_follow = (new_match != '0);
+  assign alloc_mask = i_alloc_valid ? free_first : '0;
 
   // Replay candidate
-  assign replay_pick        = pick_first(ready, older_r);
-  assign o_replay_valid     = (ready != '0);
-  assign o_replay_slot      = encode(replay_pick);
-  assign o_replay_kind      = kind_r[o_replay_slot];
-  assign o_replay_req       = req_r[o_replay_slot];
+  assign replay_pick = pick_first(ready, older_r);
+  assign o_replay_valid = (ready != '0);
+  assign o_replay_slot = encode(replay_pick);
+  assign o_replay_kind = kind_r[o_replay_slot];
+  assign o_replay_req = req_r[o_replay_slot];
   assign o_replay_maint_way = maint_way_r[o_replay_slot];
-  assign o_replay_by_way    = by_way_r[o_replay_slot];
-  assign o_replay_holder    = token_r[o_replay_slot];
-  assign issue_mask         = i_replay_issue ? replay_pick : '0;
+  assign o_replay_by_way = by_way_r[o_replay_slot];
+  assign o_replay_holder = token_r[o_replay_slot];
+  assign o_replay_way       = token_r[o_replay_slot].way ||
+      (wclass_r[o_replay_slot] == WAIT_WAY && !by_way_r[o_replay_slot]);
+  assign issue_mask = i_replay_issue ? replay_pick : '0;
 
   // Outcome being acted on
   hold_t out_token;
-  logic  out_park;
-  logic  out_leave;
-  logic  out_by_way;
-  logic  keep_end;
-  set_t  out_set;
+  logic out_park;
+  logic out_leave;
+  logic out_by_way;
+  logic keep_end;
+  set_t out_set;
   hold_t token_back;
   hold_t pass;
   hold_t hold_any;
+  way_t out_way;
+  way_t out_keep_way;
+  way_mask_t out_mask_now;
+  logic took_other;
+  logic keeps_way;
 
-  assign out_mask  = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
-  assign out_token = out_valid_r ? token_r[out_r.slot] : '0;
-  assign out_park  = out_valid_r && out_r.park;
-  assign out_leave = out_valid_r && !out_r.park;
-  assign leave_mask = out_leave ? out_mask : '0;
-  assign out_set    = line_set(key_r[out_r.slot]);
-  assign out_by_way = by_way_r[out_r.slot];
-  assign keep_end   = out_leave && out_by_way;
+  assign out_mask     = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
+  assign out_token    = out_valid_r ? token_r[out_r.slot] : '0;
+  assign out_park     = out_valid_r && out_r.park;
+  assign out_leave    = out_valid_r && !out_r.park;
+  assign leave_mask   = out_leave ? out_mask : '0;
+  assign out_set      = line_set(key_r[out_r.slot]);
+  assign out_by_way   = by_way_r[out_r.slot];
+  assign keep_end     = out_leave && out_by_way;
+  assign out_way      = token_way_r[out_r.slot];
+  assign out_keep_way = maint_way_r[out_r.slot];
+  assign out_mask_now = i_way_mask[req_r[out_r.slot].req_class];
+
+  // A holder that took a way other than the one held for it hands the held one on. A write that
+  // misses takes its victim and parks for the fill, so this covers parks too.
+  assign took_other   = out_token.way && i_victim_valid && i_victim_way != out_way;
+
+  // A holder that parks again for a table entry keeps its way, since the entry frees without
+  // help from the set, and it could otherwise lose the way and the entry in turn for ever
+  assign keeps_way    = out_park && out_r.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
-  // a waiter sleeps. A holder that parks again for the same class found every resource taken, so
-  // its token is dropped instead. The pipeline keeps one resource of each class back for holders.
-  assign token_back = out_r.hold_unused & out_token;
-  assign pass.ctab  = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
-  assign pass.mshr  = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
-  assign pass.wb    = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
-  assign pass.way   = token_back.way && !(out_park && out_r.wclass == WAIT_WAY);
-  assign pass.full  = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
+  // a waiter sleeps. A holder that parks again for the same table class found every entry taken,
+  // so its token is dropped instead. A way token names one way, and every holder that does not
+  // take that way passes it on, even when it parks for a way again, because its mask may lack the
+  // ways that the next waiter can use. The pipeline keeps one resource of each class back for
+  // holders.
+  assign token_back   = out_r.hold_unused & out_token;
+  assign pass.ctab    = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
+  assign pass.mshr    = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
+  assign pass.wb      = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
+  assign pass.way     = (token_back.way && !keeps_way) || took_other;
+  assign pass.full    = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
     hold_any = '0;
@@ -391,6 +407,7 @@ module fel_ingress_wait
   // the way wake-up and the hold set.
   logic ctab_way_valid_r;
   set_t ctab_way_set_r;
+  way_t ctab_way_way_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,37 +420,152 @@ module fel_ingress_wait
   always_ff @(posedge i_clk) begin
     if (i_ctab_free_valid) begin
       ctab_way_set_r <= line_set(i_ctab_free_line);
+      ctab_way_way_r <= i_ctab_free_way;
+    end
+  end
+
+  // Hand-off of the outcome of the cycle before. A way token that its holder passes on, or the
+  // way of a set-and-way operation that leaves, is registered here and released as a way event
+  // one cycle later. The outcome path then stops at this register instead of running through the
+  // age picks into the hold set. The way stays reported as kept meanwhile, so no P1 can choose it
+  // before its next holder is known.
+  logic       handoff_valid_r;
+  logic       handoff_keep_r;
+  wait_idx_t  handoff_slot_r;
+  set_t       handoff_set_r;
+  way_t       handoff_way_r;
+  way_t       handoff_way;
+  slot_mask_t handoff_fit;
+  slot_mask_t handoff_fit_r;
+
+  assign handoff_way = keep_end ? out_keep_way : out_way;
+
+  // Slots of the hand-off's set whose class mask holds its way, worked out a cycle ahead. A slot
+  // that can be a parked head next cycle keeps its key's set and class, and a mask write then
+  // cancels every hold anyway.
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      handoff_fit[i] = line_set(key_r[i]) == out_set && i_way_mask[req_r[i].req_class][handoff_way];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handoff_valid_r <= 1'b0;
+    end else begin
+      handoff_valid_r <= pass.way || keep_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    handoff_keep_r <= keep_end;
+    handoff_slot_r <= out_r.slot;
+    handoff_set_r  <= out_set;
+    handoff_way_r  <= handoff_way;
+    handoff_fit_r  <= handoff_fit;
+  end
+
+  // Class mask of every slot, a cycle late. Only a parked head uses it, and a slot is never one in
+  // the cycle after its allocation. In the cycle of a mask write it is stale, but that write
+  // cancels the holds it would give.
+  way_mask_t [WAIT_N-1:0] class_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      class_mask_r[i] <= i_way_mask[req_r[i].req_class];
+    end
+  end
+
+  // Ways kept for set-and-way operations, from the cycle after allocation until the cycle after
+  // the slot is freed, and a way in hand-off on the slot that gave it
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (handoff_valid_r && handoff_slot_r == wait_idx_t'(i)) begin
+        o_kept[i].valid = 1'b1;
+        o_kept[i].set   = handoff_set_r;
+        o_kept[i].way   = handoff_way_r;
+      end else begin
+        o_kept[i].valid = used[i] && by_way_r[i];
+        o_kept[i].set   = line_set(req_r[i].line);
+        o_kept[i].way   = maint_way_r[i];
+      end
+    end
+  end
+
+  // A way freed by the miss tracker counts one cycle after its report. The report comes as the
+  // fill enters P1 and the way stays locked until the fill leaves P3, so an operation entering P0
+  // right after the report would otherwise park on the lock without seeing its release.
+  logic mshr_way_valid_r;
+  set_t mshr_way_set_r;
+  way_t mshr_way_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mshr_way_valid_r <= 1'b0;
+    end else begin
+      mshr_way_valid_r <= i_mshr_free_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mshr_free_valid) begin
+      mshr_way_set_r <= line_set(i_mshr_free_line);
+      mshr_way_way_r <= i_mshr_free_way;
     end
   end
 
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
+  way_t       [WAY_SRC_N-1:0] way_way;
+  logic       [WAY_SRC_N-1:0] way_owned;
+  slot_mask_t [WAY_SRC_N-1:0] way_candidate;
   slot_mask_t [WAY_SRC_N-1:0] way_mask;
   slot_mask_t [WAY_SRC_N-1:0] way_first;
   slot_mask_t [WAY_SRC_N-1:0] way_second;
+  slot_mask_t [WAY_SRC_N-1:0] way_lead;
+  slot_mask_t [WAY_SRC_N-1:0] way_give;
   slot_mask_t [WAY_SRC_N-1:0] way_wake;
-  logic       [          1:0] way_rank   [WAY_SRC_N];
+  logic       [          1:0] way_rank       [WAY_SRC_N];
   slot_mask_t                 way_grant;
+  slot_mask_t                 mask_wake;
+  slot_mask_t                 handoff_giver;
+  slot_mask_t                 handoff_others;
   logic                       way_drop;
+  logic                       handoff_free;
 
-  assign way_event[W_CTAB]  = ctab_way_valid_r;
-  assign way_event[W_MSHR]  = i_mshr_free_valid;
-  assign way_event[W_WPASS] = i_wpass_done_valid;
-  assign way_event[W_PASS]  = pass.way;
-  assign way_event[W_KEEP]  = keep_end;
-  assign way_set[W_CTAB]    = ctab_way_set_r;
-  assign way_set[W_MSHR]    = line_set(i_mshr_free_line);
-  assign way_set[W_WPASS]   = i_wpass_done_set;
-  assign way_set[W_PASS]    = out_set;
-  assign way_set[W_KEEP]    = out_set;
+  assign way_event[W_CTAB]    = ctab_way_valid_r;
+  assign way_event[W_MSHR]    = mshr_way_valid_r;
+  assign way_event[W_WPASS]   = i_wpass_done_valid;
+  assign way_event[W_HANDOFF] = handoff_valid_r;
+  assign way_set[W_CTAB]      = ctab_way_set_r;
+  assign way_set[W_MSHR]      = mshr_way_set_r;
+  assign way_set[W_WPASS]     = i_wpass_done_set;
+  assign way_set[W_HANDOFF]   = handoff_set_r;
+  assign way_way[W_CTAB]      = ctab_way_way_r;
+  assign way_way[W_MSHR]      = mshr_way_way_r;
+  assign way_way[W_WPASS]     = i_wpass_done_way;
+  assign way_way[W_HANDOFF]   = handoff_way_r;
 
-  // Several releases in one set wake that many waiters; past two we wake every waiter of the
-  // set rather than chain more age picks. Set-and-way operations take no way token.
+  // A released way goes to the oldest head waiter of its set whose class mask holds it. A way
+  // that another slot already holds, apart from the slot being acted on, keeps its owner, and a
+  // second release of one way in one cycle gives nothing.
   always_comb begin
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      way_owned[w] = 1'b0;
+      for (int unsigned v = 0; v < w; v++) begin
+        way_owned[w] = way_owned[w] ||
+            (way_event[v] && way_set[v] == way_set[w] && way_way[v] == way_way[w]);
+      end
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        way_mask[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
-            line_set(key_r[i]) == way_set[w];
+        if (w == W_HANDOFF) begin
+          way_candidate[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+              handoff_fit_r[i];
+        end else begin
+          way_candidate[w][i] = parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+              line_set(key_r[i]) == way_set[w] && class_mask_r[i][way_way[w]];
+        end
+        way_owned[w] = way_owned[w] || (token_r[i].way && (!out_mask[i] || keeps_way) && line_set(
+                                        key_r[i]) == way_set[w] && token_way_r[i] == way_way[w]);
       end
       way_rank[w] = '0;
       for (int unsigned v = 0; v < w; v++) begin
@@ -444,23 +576,69 @@ module fel_ingress_wait
     end
   end
 
+  // A holder that parked for a way again gets its own way back only when no other waiter of the
+  // set can use it
+  assign handoff_giver  = slot_mask_t'(1) << handoff_slot_r;
+  assign handoff_others = way_candidate[W_HANDOFF] & ~handoff_giver;
+
+  always_comb begin
+    way_mask = way_candidate;
+    if (handoff_others != '0) begin
+      way_mask[W_HANDOFF] = handoff_others;
+    end
+  end
+
+  // Releases in one set skip the waiter the first one took. The second release of a set takes
+  // its oldest candidate unless the first took that one, and then its second oldest. Past two we
+  // wake every candidate without a hold rather than chain more age picks, so the way is released
+  // with every waiter that can use it awake. Set-and-way operations take no way token.
   for (genvar w = 0; w < WAY_SRC_N; w++) begin : g_way
-    assign way_first[w] = pick_first(way_mask[w], older_r);
+    assign way_first[w]  = pick_first(way_mask[w], older_r);
     assign way_second[w] = pick_second(way_mask[w], older_r);
-    assign way_wake[w]   = !way_event[w]         ? '0
-                         : (way_rank[w] == 2'd0) ? way_first[w]
-                         : (way_rank[w] == 2'd1) ? way_second[w]
-                         :                         way_mask[w];
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      way_lead[w] = '0;
+      for (int unsigned v = 0; v < w; v++) begin
+        if (way_event[v] && !way_owned[v] && way_rank[v] == 2'd0 && way_set[v] == way_set[w]) begin
+          way_lead[w] = way_lead[w] | way_first[v];
+        end
+      end
+      if (!way_event[w] || way_owned[w] || way_rank[w] == 2'd2) begin
+        way_give[w] = '0;
+      end else if (way_rank[w] == 2'd1 && (way_first[w] & way_lead[w]) != '0) begin
+        way_give[w] = way_second[w];
+      end else begin
+        way_give[w] = way_first[w];
+      end
+      way_wake[w] = (way_event[w] && !way_owned[w] && way_rank[w] == 2'd2) ? way_mask[w]
+                                                                          : way_give[w];
+    end
   end
 
   always_comb begin
     way_grant = '0;
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
-      way_grant = way_grant | way_wake[w];
+      way_grant = way_grant | way_give[w];
     end
   end
 
-  assign way_drop = pass.way && (way_mask[W_PASS] == '0);
+  // A mask write wakes every request waiting for a way, since the new mask may hold ways that
+  // are free already and will not be released again
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      mask_wake[i] = i_way_mask_write && parked_head[i] && wclass_r[i] == WAIT_WAY && !by_way_r[i];
+    end
+  end
+
+  // A hand-off that no waiter takes frees the way for parkers in flight. That includes a
+  // same-set release that left no second candidate, or woke them all, because otherwise a
+  // parker whose P1 saw the hold would sleep beside a free way. The end of a keep frees its way
+  // in every case.
+  assign way_drop = handoff_valid_r && !handoff_keep_r && !way_owned[W_HANDOFF] &&
+      (way_mask[W_HANDOFF] == '0 || way_rank[W_HANDOFF] != 2'd0);
+  assign handoff_free = way_drop || (handoff_valid_r && handoff_keep_r);
 
   // A fill into the way of a waiting set-and-way operation wakes it, without a token
   slot_mask_t fill_wake;
@@ -495,63 +673,107 @@ module fel_ingress_wait
 
   // This cycle's events for the history
   always_comb begin
-    event_now.ctab_valid     = i_ctab_free_valid;
-    event_now.ctab_line      = i_ctab_free_line;
-    event_now.ctab_way_valid = ctab_way_valid_r;
-    event_now.ctab_way_set   = ctab_way_set_r;
-    event_now.full_valid     = i_ctab_free_full;
-    event_now.mshr_valid     = i_mshr_free_valid;
-    event_now.mshr_line      = i_mshr_free_line;
-    event_now.wb_valid       = i_wb_free;
-    event_now.wpass_valid    = i_wpass_done_valid;
-    event_now.wpass_set      = i_wpass_done_set;
-    event_now.keep_valid     = keep_end;
-    event_now.fill           = i_filled;
-    event_now.drop.ctab      = table_drop[T_CTAB];
-    event_now.drop.mshr      = table_drop[T_MSHR];
-    event_now.drop.wb        = table_drop[T_WB];
-    event_now.drop.full      = table_drop[T_FULL];
-    event_now.drop.way       = way_drop;
-    event_now.out_set        = out_set;
+    event_now.ctab_valid = i_ctab_free_valid;
+    event_now.ctab_line  = i_ctab_free_line;
+    event_now.full_valid = i_ctab_free_full;
+    event_now.mshr_valid = i_mshr_free_valid;
+    event_now.mshr_line  = i_mshr_free_line;
+    event_now.wb_valid   = i_wb_free;
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      event_now.freed[w].valid = way_event[w];
+      event_now.freed[w].set   = way_set[w];
+      event_now.freed[w].way   = way_way[w];
+    end
+    event_now.freed[W_HANDOFF].valid = handoff_free;
+    event_now.fill                   = i_filled;
+    event_now.drop.ctab              = table_drop[T_CTAB];
+    event_now.drop.mshr              = table_drop[T_MSHR];
+    event_now.drop.wb                = table_drop[T_WB];
+    event_now.drop.full              = table_drop[T_FULL];
+    event_now.drop.way               = way_drop;
+    event_now.mask_write             = i_way_mask_write;
   end
 
-  // Park check against every event since the operation entered P0
+  // Park check against every event since the operation entered P0. A way park that chose with a
+  // mask other than its class's current one is woken too, because a mask write came after its
+  // P0 and the wake-all of that write may have gone by.
   logic  park_woken;
+  logic  stale_mask;
   hold_t claim;
 
+  assign stale_mask = out_park && out_r.wclass == WAIT_WAY && !out_by_way &&
+      out_r.mask_used != out_mask_now;
+
   always_comb begin
-    park_woken =
-        event_matches(event_now, out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
+    park_woken = event_matches(event_now, out_r.wclass, out_r.line, out_by_way,
+                               maint_way_r[out_r.slot], out_mask_now);
     for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
-      park_woken = park_woken ||
-          event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way, maint_way_r[out_r.slot]);
+      park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way,
+                                               maint_way_r[out_r.slot], out_mask_now);
     end
-    park_woken = park_woken && out_park;
+    park_woken = (park_woken || stale_mask) && out_park;
   end
 
-  // A parker woken by an event of its own flight holds a token like any woken waiter. The way
-  // claim is worked out from the way events alone, so the hold set does not wait for the line
-  // compares of the other classes.
+  // A parker woken by a way release of its own flight claims that way, the latest one first,
+  // unless another slot holds it or an event of this cycle gives it away. Then it replays
+  // without a hold. The claim is worked out from the way events alone, so the hold set does not
+  // wait for the line compares of the other classes.
   logic park_way_woken;
+  set_t claim_set;
+  way_t claim_way;
+  logic claim_taken;
 
   always_comb begin
-    park_way_woken = event_frees_way(event_now, out_r.line);
-    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
-      park_way_woken = park_way_woken || event_frees_way(event_r[d], out_r.line);
+    park_way_woken = 1'b0;
+    claim_set      = '0;
+    claim_way      = '0;
+    for (int d = EVENT_DEPTH - 1; d >= 0; d--) begin
+      for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
+        if (event_r[d].freed[w].valid && event_r[d].freed[w].set == line_set(
+                out_r.line
+            ) && out_mask_now[event_r[d].freed[w].way]) begin
+          park_way_woken = 1'b1;
+          claim_set      = event_r[d].freed[w].set;
+          claim_way      = event_r[d].freed[w].way;
+        end
+      end
     end
+    for (int w = WAY_SRC_N - 1; w >= 0; w--) begin
+      if (event_now.freed[w].valid && event_now.freed[w].set == line_set(
+              out_r.line
+          ) && out_mask_now[event_now.freed[w].way]) begin
+        park_way_woken = 1'b1;
+        claim_set      = event_now.freed[w].set;
+        claim_way      = event_now.freed[w].way;
+      end
+    end
+  end
+
+  always_comb begin
+    claim_taken = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      claim_taken = claim_taken || (token_r[i].way && (!out_mask[i] || keeps_way) &&
+                                    line_set(key_r[i]) == claim_set && token_way_r[i] == claim_way);
+    end
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      claim_taken = claim_taken || (way_give[w] != '0 && way_set[w] == claim_set &&
+                                    way_way[w] == claim_way);
+    end
+    claim_taken = claim_taken || (pass.way && out_set == claim_set && out_way == claim_way);
   end
 
   assign claim.ctab = park_woken && out_r.wclass == WAIT_CTAB;
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
-  assign claim.wb   = park_woken && out_r.wclass == WAIT_WB;
-  assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken;
+  assign claim.wb = park_woken && out_r.wclass == WAIT_WB;
+  assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken &&
+      !claim_taken;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state
   slot_mask_t wake;
 
   always_comb begin
-    wake = line_wake | promote | fill_wake;
+    wake = line_wake | promote | fill_wake | mask_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       wake = wake | table_wake[t];
     end
@@ -568,6 +790,7 @@ module fel_ingress_wait
     wclass_nxt     = wclass_r;
     key_nxt        = key_r;
     token_nxt      = token_r;
+    token_way_nxt  = token_way_r;
     older_nxt      = older_r;
     pred_nxt       = pred_r;
 
@@ -585,7 +808,8 @@ module fel_ingress_wait
 
       // Registered P2 outcome
       if (out_mask[i]) begin
-        token_nxt[i] = '0;
+        token_nxt[i]     = '0;
+        token_nxt[i].way = out_token.way && keeps_way;
         if (out_r.park) begin
           state_nxt[i]      = park_woken ? SLOT_READY : SLOT_PARKED;
           wclass_nxt[i]     = out_r.wclass;
@@ -602,10 +826,24 @@ module fel_ingress_wait
         token_nxt[i].mshr = table_wake[T_MSHR][i];
         token_nxt[i].wb   = table_wake[T_WB][i];
         token_nxt[i].full = table_wake[T_FULL][i];
-        token_nxt[i].way  = way_grant[i];
+        token_nxt[i].way  = token_r[i].way || way_grant[i];
+        for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+          if (way_give[w][i]) begin
+            token_way_nxt[i] = way_way[w];
+          end
+        end
       end
       if (out_mask[i] && park_woken) begin
-        token_nxt[i] = claim;
+        token_nxt[i]     = claim;
+        token_nxt[i].way = claim.way || (out_token.way && keeps_way);
+        if (claim.way) begin
+          token_way_nxt[i] = claim_way;
+        end
+      end
+
+      // A mask write cancels every way hold
+      if (i_way_mask_write) begin
+        token_nxt[i].way = 1'b0;
       end
 
       // Leaving slots drop out of every follower chain
@@ -632,28 +870,6 @@ module fel_ingress_wait
     end
   end
 
-  // The pipeline protects a way in the set of the oldest way holder. The holders and their sets
-  // are those of the next state, but for the slot being allocated: it is free now, so it holds no
-  // token, and leaving it out keeps the ingress's pick out of this path.
-  slot_mask_t              way_holder;
-  slot_mask_t              way_oldest;
-  set_t       [WAIT_N-1:0] holder_set;
-
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      if (out_mask[i]) begin
-        way_holder[i] = claim.way;
-      end else if (state_r[i] == SLOT_PARKED) begin
-        way_holder[i] = way_grant[i];
-      end else begin
-        way_holder[i] = token_r[i].way;
-      end
-      holder_set[i] = (out_mask[i] && out_r.park) ? line_set(out_r.line) : line_set(key_r[i]);
-    end
-  end
-
-  assign way_oldest = pick_first(way_holder, older_r);
-
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -666,9 +882,9 @@ module fel_ingress_wait
       line_keyed_r <= '0;
       key_r        <= '0;
       token_r      <= '0;
+      token_way_r  <= '0;
       older_r      <= '0;
       pred_r       <= '0;
-      hold_set_r   <= '0;
       out_valid_r  <= 1'b0;
       out_r        <= '0;
       event_r      <= '0;
@@ -680,9 +896,9 @@ module fel_ingress_wait
       wclass_r     <= wclass_nxt;
       key_r        <= key_nxt;
       token_r      <= token_nxt;
+      token_way_r  <= token_way_nxt;
       older_r      <= older_nxt;
       pred_r       <= pred_nxt;
-      hold_set_r   <= holder_set[encode(way_oldest)];
       out_valid_r  <= i_p2_valid;
       out_r        <= i_p2;
       event_r[0]   <= event_now;
@@ -704,28 +920,30 @@ module fel_ingress_wait
     end
   end
 
-  assign o_hold     = hold_any;
-  assign o_hold_set = hold_set_r;
+  assign o_hold = hold_any;
+
+  // Way holds by slot
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      o_held[i].valid = token_r[i].way;
+      o_held[i].set   = line_set(key_r[i]);
+      o_held[i].way   = token_way_r[i];
+    end
+  end
 
 `ifndef SYNTHESIS
   // Checks only
+  localparam hold_t kept_token = '{way: 1'b1, default: 1'b0};
   logic [WAIT_N-1:0] token_misplaced;
   logic [WAIT_N-1:0] head_with_pred;
   logic [WAIT_N-1:0] way_token_by_way;
-  logic [WAIT_N-1:0] holder_off;
-
-  // The hold set's short form of the next way holders and their keys
-  always_comb begin
-    for (int unsigned i = 0; i < WAIT_N; i++) begin
-      holder_off[i] = way_holder[i] != token_nxt[i].way
-                   || (way_holder[i] && holder_set[i] != line_set(key_nxt[i]));
-    end
-  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       token_misplaced[i] = (token_r[i] != '0)
-                        && !(state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT);
+                        && !(state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT)
+                        && !(state_r[i] == SLOT_PARKED && token_r[i] == kept_token
+                          && wclass_r[i] inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL});
       head_with_pred[i]  = (state_r[i] == SLOT_READY || state_r[i] == SLOT_FLIGHT
                          || (state_r[i] == SLOT_PARKED && !follow_r[i]))
                         && (pred_r[i] != '0);
@@ -764,7 +982,7 @@ module fel_ingress_wait
 
   a_token_placement :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) token_misplaced == '0)
-  else $error("fel_ingress_wait: a token on a slot that is neither woken nor in flight");
+  else $error("fel_ingress_wait: a token on a slot that is neither woken, in flight nor kept");
 
   a_only_heads_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_with_pred == '0)
@@ -783,14 +1001,81 @@ module fel_ingress_wait
   )))
   else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
 
-  a_way_holder_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) holder_off == '0)
-  else $error("fel_ingress_wait: way holder or its set apart from the next state");
+  a_mshr_way_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_way_valid_r == ($past(
+      i_rst_n
+  ) && $past(
+      i_mshr_free_valid
+  )))
+  else $error("fel_ingress_wait: miss tracker way event apart from the free of the cycle before");
+
+  // A mask write may have cancelled the way hold of an operation in flight
+  hold_t unused_unowned;
+  logic  mask_write_seen;
+
+  always_comb begin
+    mask_write_seen = 1'b0;
+    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
+      mask_write_seen = mask_write_seen || event_r[d].mask_write;
+    end
+    unused_unowned = out_r.hold_unused & ~token_r[out_r.slot];
+    unused_unowned.way = unused_unowned.way && !mask_write_seen;
+  end
 
   a_hold_unused_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r |-> (out_r.hold_unused & ~token_r[out_r.slot]) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> unused_unowned == '0)
   else $error("fel_ingress_wait: hold reported unused by a slot that did not hold it");
+
+  // Way holds: one owner a way, in the owner's class mask
+  logic hold_owner_ok;
+  logic hold_mask_ok;
+
+  always_comb begin
+    hold_owner_ok = 1'b1;
+    hold_mask_ok  = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (token_r[i].way) begin
+        hold_mask_ok = hold_mask_ok && i_way_mask[req_r[i].req_class][token_way_r[i]];
+        for (int unsigned j = i + 1; j < WAIT_N; j++) begin
+          hold_owner_ok = hold_owner_ok && !(token_r[j].way && line_set(key_r[j]) == line_set(
+                                             key_r[i]) && token_way_r[j] == token_way_r[i]);
+        end
+      end
+    end
+  end
+
+  a_hold_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_owner_ok)
+  else $error("fel_ingress_wait: one way held for two waiters");
+
+  a_hold_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> hold_mask_ok)
+  else $error("fel_ingress_wait: way held for a waiter whose mask lacks it");
+
+  // A way token and a set-and-way keep never end in one outcome, so one hand-off register is enough
+  a_handoff_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass.way && keep_end))
+  else $error("fel_ingress_wait: a way handed on and a keep ended by one outcome");
+
+  // The hand-off's fit and the class masks worked out a cycle ahead hold for every parked head
+  logic [WAIT_N-1:0] fit_stale;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      fit_stale[i] = parked_head[i] && !by_way_r[i] &&
+          (class_mask_r[i] != i_way_mask[req_r[i].req_class] ||
+           (handoff_valid_r && handoff_fit_r[i] != (line_set(key_r[i]) == handoff_set_r &&
+          i_way_mask[req_r[i].req_class][handoff_way_r])));
+    end
+  end
+
+  a_early_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> fit_stale == '0)
+  else $error("fel_ingress_wait: class mask or hand-off fit worked out early went stale");
+
+  a_victim_of_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_valid |-> out_valid_r)
+  else $error("fel_ingress_wait: victim taken in P3 by no slotted operation");
 
   // Invariants of the induction proof
   logic age_order_ok;

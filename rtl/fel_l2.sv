@@ -150,8 +150,8 @@ module fel_l2
   logic                           op_valid;
   pipe_op_t                       op;
   hold_t                          hold;
-  set_t                           hold_set;
   set_way_t     [     WAIT_N-1:0] kept;
+  set_way_t     [     WAIT_N-1:0] held;
   set_way_t                       filled;
   logic                           ingress_idle;
   logic                           p2_valid;
@@ -206,6 +206,7 @@ module fel_l2
   mshr_idx_t                      mshr_notify_idx;
   logic                           ctab_free_valid;
   line_t                          ctab_free_line;
+  way_t                           ctab_free_way;
   logic                           ctab_free_full;
   logic                           ctab_full_open;
   line_t                          full_line;
@@ -235,6 +236,7 @@ module fel_l2
   poison_t                        fill_rd_poison;
   logic                           mshr_free_valid;
   line_t                          mshr_free_line;
+  way_t                           mshr_free_way;
 
   logic         [       WB_N-1:0] wb_free_lb;
   logic         [      PWL_N-1:0] wb_free_pwl;
@@ -279,6 +281,7 @@ module fel_l2
   way_t         [    WPASS_N-1:0] wpass_way;
   logic                           wpass_done_valid;
   set_t                           wpass_done_set;
+  way_t                           wpass_done_way;
   logic         [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                          ecc_corr_addr;
   logic         [      ECC_W-1:0] ecc_corr_synd;
@@ -376,6 +379,19 @@ module fel_l2
   assign o_dma_arready = dma_arready & i_rst_n;
   assign o_dma_rvalid  = dma_rvalid & i_rst_n;
 
+  // Way partitioning registers
+  l1_class_map_t  l1_class;
+  dma_class_map_t dma_rd_class;
+  dma_class_map_t dma_wr_class;
+  class_masks_t   way_mask;
+  logic           way_mask_write;
+  logic           class_miss_valid;
+  req_class_t     class_miss_class;
+
+  // Classes of the DMA offers
+  req_class_t     dma_rd_op_class;
+  req_class_t     dma_wr_op_class;
+
   // Flush walker
   fel_flush u_flush (
       .i_clk            (i_clk),
@@ -403,6 +419,7 @@ module fel_l2
       .i_dreq_valid      (i_dreq_valid),
       .o_dreq_ready      (dreq_ready),
       .i_dreq_flit       (i_dreq_flit),
+      .i_l1_class        (l1_class),
       .i_clnup_valid     (clnup_valid),
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
@@ -427,6 +444,8 @@ module fel_l2
       .i_dma_wr_line     (dma_wr_op_line),
       .i_dma_wr_slot     (dma_wr_op_slot),
       .i_dma_wr_full     (dma_wr_op_full),
+      .i_dma_rd_class    (dma_rd_op_class),
+      .i_dma_wr_class    (dma_wr_op_class),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -435,15 +454,22 @@ module fel_l2
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_way   (ctab_free_way),
       .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
+      .i_mshr_free_way   (mshr_free_way),
       .i_wb_free         (wb_free_pulse),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (mshr_alloc_valid),
+      .i_victim_way      (mshr_alloc.way),
+      .i_way_mask        (way_mask),
+      .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
-      .o_hold_set        (hold_set),
+      .o_held            (held),
       .o_kept            (kept),
       .o_idle            (ingress_idle)
   );
@@ -492,14 +518,17 @@ module fel_l2
       .o_ready                (pipe_ready),
       .i_threshold            (threshold),
       .i_epoch                (epoch),
+      .i_way_mask             (way_mask),
+      .o_class_miss_valid     (class_miss_valid),
+      .o_class_miss_class     (class_miss_class),
       .i_flush_range          (flush_range),
       .i_flush_base           (flush_base),
       .i_flush_limit          (flush_limit),
       .i_op_valid             (op_valid),
       .i_op                   (op),
       .i_hold                 (hold),
-      .i_hold_set             (hold_set),
       .i_kept                 (kept),
+      .i_held                 (held),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -608,6 +637,7 @@ module fel_l2
       .o_wpass_way       (wpass_way),
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
+      .o_wpass_done_way  (wpass_done_way),
       .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),
@@ -649,6 +679,7 @@ module fel_l2
       .i_ctab_notify_idx  (mshr_notify_idx),
       .o_free_valid       (mshr_free_valid),
       .o_free_line        (mshr_free_line),
+      .o_free_way         (mshr_free_way),
       .o_wb_lookup_line   (wb_lookup_line),
       .i_wb_lookup_lb_hit (wb_lookup_lb_hit),
       .i_wb_lookup_lb_idx (wb_lookup_lb_idx),
@@ -778,6 +809,7 @@ module fel_l2
       .o_dma_b_slot       (ctab_dma_b_slot),
       .o_free_valid       (ctab_free_valid),
       .o_free_line        (ctab_free_line),
+      .o_free_way         (ctab_free_way),
       .o_free_full        (ctab_free_full),
       .o_full_open        (ctab_full_open),
       .o_full_line        (full_line),
@@ -903,6 +935,13 @@ module fel_l2
       .i_dma_wr_err_addr  (dma_wr_err_addr),
       .i_dma_wr_err_id    (dma_wr_err_id),
       .i_dma_wr_err_slverr(dma_wr_err_slverr),
+      .o_l1_class         (l1_class),
+      .o_dma_rd_class     (dma_rd_class),
+      .o_dma_wr_class     (dma_wr_class),
+      .o_way_mask         (way_mask),
+      .o_way_mask_write   (way_mask_write),
+      .i_class_miss_valid (class_miss_valid),
+      .i_class_miss_class (class_miss_class),
       .o_irq              (o_irq)
   );
 
@@ -929,6 +968,8 @@ module fel_l2
       .i_op_ready   (dma_rd_op_ready),
       .o_op_line    (dma_rd_op_line),
       .o_op_slot    (dma_rd_op_slot),
+      .o_op_class   (dma_rd_op_class),
+      .i_class_map  (dma_rd_class),
       .i_rbuf_we    (rbuf_we),
       .i_rbuf_rows  (rbuf_rows),
       .i_rbuf_data  (rbuf_data),
@@ -966,6 +1007,8 @@ module fel_l2
       .o_op_line     (dma_wr_op_line),
       .o_op_slot     (dma_wr_op_slot),
       .o_op_full     (dma_wr_op_full),
+      .o_op_class    (dma_wr_op_class),
+      .i_class_map   (dma_wr_class),
       .i_wbuf_re     (wbuf_re),
       .i_wbuf_slot   (wbuf_slot),
       .o_wbuf_data   (wbuf_data),

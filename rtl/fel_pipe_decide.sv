@@ -17,12 +17,15 @@ module fel_pipe_decide
     input logic       i_rsv_set_granted,
 
     // Free entries and holds
-    input logic  [CTAB_N-1:0] i_ctab_free,
-    input logic  [MSHR_N-1:0] i_mshr_free,
-    input logic  [  WB_N-1:0] i_wb_free_lb,
-    input logic  [ PWL_N-1:0] i_wb_free_pwl,
-    input hold_t              i_hold,
-    input set_t               i_hold_set,
+    input logic      [CTAB_N-1:0] i_ctab_free,
+    input logic      [MSHR_N-1:0] i_mshr_free,
+    input logic      [  WB_N-1:0] i_wb_free_lb,
+    input logic      [ PWL_N-1:0] i_wb_free_pwl,
+    // The way hold is read from i_held_ways instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hold_t                  i_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input way_mask_t              i_held_ways,
 
     // PLRU touch
     output plru_row_t o_touch_row,
@@ -102,6 +105,9 @@ module fel_pipe_decide
   logic                     parity_own;
 
   logic                     first_taken;
+  logic                     first_kept;
+  way_view_t                first_view;
+  logic                     use_first;
   way_view_t                victim;
   logic                     way_blocked;
   logic                     victim_ok;
@@ -264,10 +270,30 @@ module fel_pipe_decide
   assign parity_own = ((is_req && !is_err) || is_dma_rd || is_dma_wr) && hit &&
       line_view.parity_err && !ctab_hit && !mshr_hit;
 
-  // Victim: the second choice when the operation ahead touched the first
+  // Victim: the second choice when the operation ahead touched the first. When the operation
+  // ahead left that way unlocked and there is no second choice, we keep the first with its writes
+  // folded in. Parking would wait for a release that never comes, which a one-way mask would
+  // meet on every hit or cleanup ahead of a miss in its set.
   assign first_taken = ahead_touch && i_ahead.way == i_op.first.way;
-  assign victim = (i_op.first.valid && !first_taken) ? i_op.first : i_op.second;
-  assign way_blocked = i_hold.way && i_hold_set == set && !op.holder.way;
+  assign first_kept = first_taken && !i_ahead.lock && !i_op.second.valid;
+
+  always_comb begin
+    first_view = i_op.first;
+    if (first_kept && i_ahead.tag_we) begin
+      first_view.tag = i_ahead.tag;
+    end
+    if (first_kept && i_ahead.dir_we) begin
+      first_view.dir        = i_ahead.dir;
+      first_view.parity_err = 1'b0;
+    end
+  end
+
+  assign use_first = i_op.first.valid && (!first_taken || first_kept);
+  assign victim = use_first ? first_view : i_op.second;
+
+  // Only the held way itself is refused. A miss that waited on every way of a hold's set would
+  // sleep through the holder's fill whenever its own mask lacks the held way.
+  assign way_blocked = use_first ? i_held_ways[i_op.first.way] : i_held_ways[i_op.second.way];
   assign victim_ok = victim.valid && !way_blocked;
   assign victim_dirty = victim.tag.valid && victim.tag.dirty;
   assign victim_parity = victim.tag.valid && victim.parity_err;
@@ -390,6 +416,7 @@ module fel_pipe_decide
     o_p3.rsp_cmd.epoch     = i_epoch;
     o_p3.rsp_cmd.target[0] = '{dst: req.src, tid: req.tid};
     o_p3.rsv_src           = req.src;
+    o_p3.req_class         = req.req_class;
 
     // Errors
     if (is_err) begin
@@ -709,6 +736,7 @@ module fel_pipe_decide
     o_p2.wclass      = wclass;
     o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
     o_p2.hold_unused = op.holder & ~used;
+    o_p2.mask_used   = i_op.class_mask;
   end
 
 endmodule

@@ -71,10 +71,27 @@ module fel_wait_formal
   line_t                    p2_line_r;
   hold_t                    p1_holder_r;
   hold_t                    p2_holder_r;
+  way_mask_t                p1_mask_r;
+  way_mask_t                p2_mask_r;
+
+  // Class masks: a new value shows in the cycle of its write and stays until the next one
+  class_masks_t             mask_r;
+  class_masks_t             way_mask;
+
+  assign way_mask = i_free.mask_write ? i_free.mask : mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else begin
+      mask_r <= way_mask;
+    end
+  end
 
   always_comb begin
     alloc_req = '0;
     alloc_req.line = small_line(i_free.new_line);
+    alloc_req.req_class = i_free.new_class;
   end
 
   // A fill into any set and way, as the pipeline reports in P3
@@ -103,10 +120,13 @@ module fel_wait_formal
     p2_line_r   <= p1_line_r;
     p1_holder_r <= replay_issue ? replay_holder : '0;
     p2_holder_r <= p1_holder_r;
+    p1_mask_r   <= way_mask[replay_issue ? replay_req.req_class : alloc_req.req_class];
+    p2_mask_r   <= p1_mask_r;
   end
 
-  // P2 decision: leave, or park with any class. The key is free, because a flush operation parks
-  // keyed to the line it found in its way, but a flush operation's key stays in its own set. The
+  // P2 decision: leave, or park with any class. The key's tag is free, because a flush operation
+  // parks keyed to the line it found in its way, but every key stays in the operation's own set,
+  // which a way hold names. The
   // holds reported unused are among those the operation carried from its replay.
   assign p2_valid = p2_valid_r;
 
@@ -116,11 +136,15 @@ module fel_wait_formal
     p2.park = i_free.park;
     p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
     p2.line = small_line(i_free.park_line);
-    if (u_wait.by_way_r[p2_slot_r]) begin
-      p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
-    end
+    p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
     p2.hold_unused = i_free.hold_unused & p2_holder_r;
+    p2.mask_used = p2_mask_r;
   end
+
+  // A victim in P3 belongs to the slotted operation whose outcome is acted on
+  logic victim_valid;
+
+  assign victim_valid = i_free.victim_valid && u_wait.out_valid_r;
 
   fel_ingress_wait u_wait (
       .i_clk             (i_clk),
@@ -145,26 +169,41 @@ module fel_wait_formal
       .o_replay_maint_way(),
       .o_replay_by_way   (),
       .o_replay_holder   (replay_holder),
+      .o_replay_way      (),
       .i_replay_issue    (replay_issue),
       .i_p2_valid        (p2_valid),
       .i_p2              (p2),
       .i_ctab_free_valid (i_free.ctab_free_valid),
       .i_ctab_free_line  (small_line(i_free.ctab_free_line)),
+      .i_ctab_free_way   (i_free.ctab_free_way),
       .i_ctab_free_full  (i_free.ctab_free_full),
       .i_mshr_free_valid (i_free.mshr_free_valid),
       .i_mshr_free_line  (small_line(i_free.mshr_free_line)),
+      .i_mshr_free_way   (i_free.mshr_free_way),
       .i_wb_free         (i_free.wb_free),
       .i_wpass_done_valid(i_free.wpass_done_valid),
       .i_wpass_done_set  (i_free.wpass_done_set),
+      .i_wpass_done_way  (i_free.wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (victim_valid),
+      .i_victim_way      (i_free.victim_way),
+      .i_way_mask        (way_mask),
+      .i_way_mask_write  (i_free.mask_write),
       .o_hold            (),
-      .o_hold_set        (),
+      .o_held            (),
       .o_kept            (kept),
       .o_dma_rd_slots    (),
       .o_dma_wr_slots    (),
       .o_used            (),
       .o_busy            (busy)
   );
+
+  function automatic logic same_holds(hold_t carried, hold_t token);
+    hold_t cancelled;
+    cancelled = carried;
+    cancelled.way = 1'b0;
+    return token == carried || token == cancelled;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Accounting of operations
@@ -196,10 +235,11 @@ module fel_wait_formal
           p1_line_r == u_wait.req_r[i].line;
       flight_right[i] = flight_right[i] &&
           (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_line_r == u_wait.req_r[i].line);
-      // and the holds it was replayed with, which stay the slot's own until its outcome
+      // and the holds it was replayed with, which stay the slot's own until its outcome, but for
+      // a way hold that a mask write cancelled
       flight_right[i] = flight_right[i] &&
-          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || p1_holder_r == u_wait.token_r[i]) &&
-          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || p2_holder_r == u_wait.token_r[i]);
+          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || same_holds(p1_holder_r, u_wait.token_r[i])) &&
+          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || same_holds(p2_holder_r, u_wait.token_r[i]));
       // A follower waits behind used slots of its own line that are older than it
       follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
           (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
@@ -252,12 +292,15 @@ module fel_wait_formal
   // Ways kept for flush operations
   // ---------------------------------------------------------------------
   // Each slot's use and its operation's set and way as given at allocation. The way is kept
-  // exactly while a flush operation holds the slot, and such an operation never takes a way token.
+  // while a flush operation holds the slot and in the cycle after it leaves, and such an operation
+  // never takes a way token. A way token handed on is kept on the slot that gave it for one cycle.
   logic     [WAIT_N-1:0] held_r;
   logic     [WAIT_N-1:0] by_way_r;
   set_way_t [WAIT_N-1:0] own_way_r;
   logic     [WAIT_N-1:0] kept_right;
   logic     [WAIT_N-1:0] way_token_free;
+  logic     [WAIT_N-1:0] tail_r;
+  set_way_t              tail_way_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,10 +324,32 @@ module fel_wait_formal
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        tail_r[i] <= u_wait.out_valid_r && u_wait.out_r.slot == wait_idx_t'(i) &&
+            ((!u_wait.out_r.park && by_way_r[i]) || u_wait.pass.way);
+      end
+    end
+    tail_way_r.valid <= 1'b1;
+    tail_way_r.set   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].set :
+        line_set(u_wait.key_r[u_wait.out_r.slot]);
+    tail_way_r.way   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].way :
+        u_wait.token_way_r[u_wait.out_r.slot];
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      kept_right[i] = kept[i].valid == (held_r[i] && by_way_r[i]) &&
-          (!kept[i].valid || kept[i] == own_way_r[i]);
+      if (tail_r[i]) begin
+        kept_right[i] = kept[i] == tail_way_r;
+      end else begin
+        kept_right[i] = kept[i].valid == (held_r[i] && by_way_r[i]) &&
+            (!kept[i].valid || kept[i] == own_way_r[i]);
+      end
+      // and while a tail hides the kept report, the slot is still of its kind
+      kept_right[i] = kept_right[i] && (!held_r[i] || by_way_r[i] == u_wait.by_way_r[i]);
       way_token_free[i] = !(held_r[i] && by_way_r[i] && u_wait.token_r[i].way);
     end
   end
@@ -356,17 +421,152 @@ module fel_wait_formal
   end
 
   // A flush operation parked in the way class as a head waiter is ready in the cycle after a fill
-  // into its own way, and a flush operation that leaves wakes a way waiter of its set, if any
-  // waits, in the next cycle.
+  // into its own way. A flush operation that leaves frees its way one cycle later, and that wakes
+  // a way waiter of its set, if any waits then, in the cycle after.
   logic [WAIT_N-1:0] fill_waiters;
   logic [WAIT_N-1:0] fill_waiters_r;
   logic [WAIT_N-1:0] keep_waiters;
   logic [WAIT_N-1:0] keep_waiters_r;
   logic              flush_left;
-  set_t              flush_left_set;
+  logic              flush_left_r;
+  set_t              flush_left_set_r;
+  way_t              flush_left_way_r;
 
   assign flush_left = u_wait.out_valid_r && !u_wait.out_r.park && by_way_r[u_wait.out_r.slot];
-  assign flush_left_set = line_set(u_wait.key_r[u_wait.out_r.slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_left_r <= 1'b0;
+    end else begin
+      flush_left_r <= flush_left;
+    end
+    flush_left_set_r <= line_set(u_wait.key_r[u_wait.out_r.slot]);
+    flush_left_way_r <= own_way_r[u_wait.out_r.slot].way;
+  end
+
+  // The tails above are the wait buffer's one hand-off register
+  logic handoff_right;
+
+  always_comb begin
+    handoff_right = tail_r == (u_wait.handoff_valid_r ? WAIT_N'(1) << u_wait.handoff_slot_r : '0)
+        && flush_left_r == (u_wait.handoff_valid_r && u_wait.handoff_keep_r);
+    if (u_wait.handoff_valid_r) begin
+      handoff_right = handoff_right && tail_way_r.set == u_wait.handoff_set_r &&
+          tail_way_r.way == u_wait.handoff_way_r;
+    end
+    if (flush_left_r) begin
+      handoff_right = handoff_right && flush_left_set_r == u_wait.handoff_set_r &&
+          flush_left_way_r == u_wait.handoff_way_r && !held_r[u_wait.handoff_slot_r];
+    end
+  end
+
+  // A kept way that a request already holds stays with that request
+  logic keep_way_owned;
+
+  always_comb begin
+    keep_way_owned = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      keep_way_owned = keep_way_owned || (u_wait.token_r[i].way &&
+          line_set(u_wait.key_r[i]) == flush_left_set_r &&
+          u_wait.token_way_r[i] == flush_left_way_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Way holds
+  // ---------------------------------------------------------------------
+  // One owner a way, in the owner's class mask. A way released alone in its set, or handed on,
+  // that no slot holds and that a head waiter of the set may use, is held in the next cycle by
+  // a woken waiter whose mask holds it, unless a mask write cancels every hold.
+  logic hold_owner_right;
+  logic hold_mask_right;
+  logic token_place_right;
+
+  always_comb begin
+    hold_owner_right  = 1'b1;
+    hold_mask_right   = 1'b1;
+    token_place_right = 1'b1;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      // Every key lies in the slot's own set, so a hold names its owner's set
+      token_place_right = token_place_right && (!u_wait.used[i] ||
+          line_set(u_wait.key_r[i]) == line_set(u_wait.req_r[i].line));
+      // Only a parked slot follows another
+      token_place_right = token_place_right &&
+          (!u_wait.follow_r[i] || u_wait.state_r[i] == SLOT_PARKED);
+      // Holds sit on woken or flying slots, and a way hold also on a slot parked for a table entry
+      if (u_wait.token_r[i] != '0 && !(u_wait.state_r[i] inside {SLOT_READY, SLOT_FLIGHT})) begin
+        token_place_right = token_place_right && u_wait.state_r[i] == SLOT_PARKED &&
+            !u_wait.follow_r[i] && u_wait.token_r[i] == hold_t'{way: 1'b1, default: 1'b0} &&
+            u_wait.wclass_r[i] inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
+      end
+      if (u_wait.token_r[i].way) begin
+        hold_mask_right = hold_mask_right &&
+            way_mask[u_wait.req_r[i].req_class][u_wait.token_way_r[i]];
+        for (int unsigned j = 0; j < WAIT_N; j++) begin
+          if (j != i) begin
+            hold_owner_right = hold_owner_right && !(u_wait.token_r[j].way &&
+                line_set(u_wait.key_r[j]) == line_set(u_wait.key_r[i]) &&
+                u_wait.token_way_r[j] == u_wait.token_way_r[i]);
+          end
+        end
+      end
+    end
+  end
+
+  localparam int unsigned WAY_SRC_N = 4;
+
+  logic [WAY_SRC_N-1:0] release_due;
+  logic [WAY_SRC_N-1:0] release_due_r;
+  set_t [WAY_SRC_N-1:0] release_set_r;
+  way_t [WAY_SRC_N-1:0] release_way_r;
+  logic [WAY_SRC_N-1:0] release_held;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      logic alone;
+      logic owned;
+      logic wanted;
+      alone  = 1'b1;
+      owned  = 1'b0;
+      wanted = 1'b0;
+      for (int unsigned v = 0; v < WAY_SRC_N; v++) begin
+        if (v != w && u_wait.way_event[v] && u_wait.way_set[v] == u_wait.way_set[w]) begin
+          alone = 1'b0;
+        end
+      end
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        owned = owned || (u_wait.token_r[i].way && (!u_wait.out_mask[i] || u_wait.keeps_way) &&
+            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
+            u_wait.token_way_r[i] == u_wait.way_way[w]);
+        wanted = wanted || (u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
+            u_wait.wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
+            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
+            way_mask[u_wait.req_r[i].req_class][u_wait.way_way[w]]);
+      end
+      release_due[w] = u_wait.way_event[w] && alone && !owned && wanted && !i_free.mask_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_due_r <= '0;
+    end else begin
+      release_due_r <= release_due;
+    end
+    release_set_r <= u_wait.way_set;
+    release_way_r <= u_wait.way_way;
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+      release_held[w] = 1'b0;
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        release_held[w] = release_held[w] || (u_wait.token_r[i].way &&
+            u_wait.state_r[i] == SLOT_READY && line_set(u_wait.key_r[i]) == release_set_r[w] &&
+            u_wait.token_way_r[i] == release_way_r[w]);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -376,8 +576,9 @@ module fel_wait_formal
                                               u_wait.out_r.slot == wait_idx_t'(i));
       fill_waiters[i] = head_way_waiter && by_way_r[i] && filled.valid &&
           filled.set == own_way_r[i].set && filled.way == own_way_r[i].way;
-      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left &&
-          line_set(u_wait.key_r[i]) == flush_left_set;
+      keep_waiters[i] = head_way_waiter && !by_way_r[i] && flush_left_r && !keep_way_owned &&
+          line_set(u_wait.key_r[i]) == flush_left_set_r &&
+          way_mask[u_wait.req_r[i].req_class][flush_left_way_r];
     end
   end
 
@@ -409,10 +610,15 @@ module fel_wait_formal
       a_wait_chain_by_key : assert (chain_key_right == '1);
       a_wait_slot_held : assert (held_r == u_wait.used);
       a_wait_kept_way : assert (kept_right == '1);
+      a_wait_handoff : assert (handoff_right);
       a_wait_flush_no_way_token : assert (way_token_free == '1);
       a_wait_fill_wake_bound : assert ((fill_waiters_r & ~u_wait.ready) == '0);
       a_wait_keep_wake_bound :
       assert (keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0);
+      a_wait_hold_one_owner : assert (hold_owner_right);
+      a_wait_token_place : assert (token_place_right);
+      a_wait_hold_in_mask : assert (i_free.mask_write || hold_mask_right);
+      a_wait_hold_not_lost : assert ((release_due_r & ~release_held) == '0);
     end
   end
 
@@ -429,6 +635,12 @@ module fel_wait_formal
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
       c_wait_fill_waiter : cover (fill_waiters != '0);
+      c_wait_hold_passed : cover (u_wait.handoff_valid_r && !u_wait.handoff_keep_r &&
+                                  u_wait.way_give[3] != '0);
+      c_wait_took_other : cover (u_wait.took_other);
+      c_wait_stale_mask : cover (u_wait.stale_mask);
+      c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.keeps_way &&
+                                u_wait.token_r[u_wait.out_r.slot].way);
     end
   end
 `else
@@ -481,6 +693,10 @@ module fel_wait_formal
   assert property (@(posedge i_clk) disable iff (!checking) kept_right == '1)
   else $error("kept way reported apart from a flush operation's slot, or with another set or way");
 
+  a_wait_handoff :
+  assert property (@(posedge i_clk) disable iff (!checking) handoff_right)
+  else $error("way in hand-off apart from the outcome of the cycle before");
+
   a_wait_flush_no_way_token :
   assert property (@(posedge i_clk) disable iff (!checking) way_token_free == '1)
   else $error("flush operation holds a way token");
@@ -493,6 +709,22 @@ module fel_wait_formal
   assert property (@(posedge i_clk) disable iff (!checking)
     keep_waiters_r == '0 || (keep_waiters_r & u_wait.ready) != '0)
   else $error("flush operation left with a way waiter of its set asleep in the next cycle");
+
+  a_wait_hold_one_owner :
+  assert property (@(posedge i_clk) disable iff (!checking) hold_owner_right)
+  else $error("one way held for two waiters");
+
+  a_wait_token_place :
+  assert property (@(posedge i_clk) disable iff (!checking) token_place_right)
+  else $error("hold on a slot that is neither woken, in flight nor parked for a table entry");
+
+  a_wait_hold_in_mask :
+  assert property (@(posedge i_clk) disable iff (!checking) i_free.mask_write || hold_mask_right)
+  else $error("way held for a waiter whose class mask lacks it");
+
+  a_wait_hold_not_lost :
+  assert property (@(posedge i_clk) disable iff (!checking) (release_due_r & ~release_held) == '0)
+  else $error("released or handed-on way not held by a waiter that may use it in the next cycle");
 `endif
 
 endmodule

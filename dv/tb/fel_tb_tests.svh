@@ -14,6 +14,8 @@
 `include "fel_tb_tests_dma_perf.svh"
 `include "fel_tb_tests_dma_errors.svh"
 `include "fel_tb_tests_dma_closure.svh"
+`include "fel_tb_tests_partition.svh"
+`include "fel_tb_tests_partition_limits.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -130,6 +132,28 @@ task automatic run_test(string name);
     "test_dma_partial_write_cost": test_dma_partial_write_cost(plus_value("CONTENTION", 0));
     "test_dma_scrub_bound": test_dma_scrub_bound();
     "test_dma_wait_bound": test_dma_wait_bound(plus_value("LONE_READS", 0));
+    "test_partition_isolation": test_partition_isolation();
+    "test_partition_random":
+    test_partition_random(plus_value("L1S", 12), threshold, plus_value("OPS", 200));
+    "test_partition_w1_mask_write_hold": test_partition_w1_mask_write_hold();
+    "test_partition_w2_amo_stream": test_partition_w2_amo_stream();
+    "test_partition_w3_mask_write_in_flight": test_partition_w3_mask_write_in_flight();
+    "test_partition_w4_miss_throughput": test_partition_w4_miss_throughput();
+    "test_partition_w5_dma_install": test_partition_w5_dma_install();
+    "test_partition_update_stream": test_partition_update_stream();
+    "test_partition_gate_order": test_partition_gate_order();
+    "test_partition_update_release": test_partition_update_release();
+    "test_partition_two_classes_one_line": test_partition_two_classes_one_line();
+    "test_partition_registers": test_partition_registers();
+    "test_partition_flush": test_partition_flush();
+    "test_partition_parity": test_partition_parity();
+    "test_partition_reset": test_partition_reset();
+    "test_partition_hit_latency": test_partition_hit_latency();
+    "test_partition_group_miss_throughput": test_partition_group_miss_throughput();
+    "test_partition_contention_one_way": test_partition_contention(0);
+    "test_partition_contention_amo": test_partition_contention(1);
+    "test_partition_write_waiter": test_partition_write_waiter(plus_value("ATOMIC_WAITER", 0));
+    "test_partition_hold_across_mshr": test_partition_hold_across_mshr();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -49,18 +49,32 @@ module tb_fel_ingress;
     line_t    ctab_line;
     bit       ctab_way_valid;
     set_t     ctab_way_set;
+    way_t     ctab_way_way;
     bit       full_valid;
     bit       mshr_valid;
     line_t    mshr_line;
+    bit       mshr_way_valid;
+    set_t     mshr_way_set;
+    way_t     mshr_way;
     bit       wb_valid;
     bit       wpass_valid;
     set_t     wpass_set;
+    way_t     wpass_way;
     bit       keep_valid;
     set_t     keep_set;
+    way_t     keep_way;
     set_way_t fill;
     hold_t    drop;
     set_t     drop_set;
+    way_t     drop_way;
   } tb_event_t;
+
+  // A way hold given to a request
+  typedef struct {
+    int   uid;
+    way_t way;
+    set_t set;
+  } way_give_t;
 
   // Scheduled resource releases
   typedef struct {
@@ -116,8 +130,11 @@ module tb_fel_ingress;
   logic                     wb_free;
   logic                     wpass_done_valid;
   set_t                     wpass_done_set;
+  way_t                     ctab_free_way;
+  way_t                     mshr_free_way;
+  way_t                     wpass_done_way;
   hold_t                    hold;
-  set_t                     hold_set;
+  set_way_t    [WAIT_N-1:0] held;
   set_way_t    [WAIT_N-1:0] kept;
   set_way_t                 filled;
   logic                     idle;
@@ -130,6 +147,9 @@ module tb_fel_ingress;
   line_t                    dma_wr_line;
   wbuf_idx_t                dma_wr_slot;
   logic                     dma_wr_full;
+  l1_class_map_t            l1_class;
+  req_class_t               dma_rd_class;
+  req_class_t               dma_wr_class;
 
   fel_ingress dut (
       .i_clk             (clk),
@@ -139,6 +159,7 @@ module tb_fel_ingress;
       .i_dreq_valid      (dreq_valid),
       .o_dreq_ready      (dreq_ready),
       .i_dreq_flit       (dreq_flit),
+      .i_l1_class        (l1_class),
       .i_clnup_valid     (clnup_valid),
       .o_clnup_ready     (clnup_ready),
       .i_clnup_src       (clnup_src),
@@ -163,6 +184,8 @@ module tb_fel_ingress;
       .i_dma_wr_line     (dma_wr_line),
       .i_dma_wr_slot     (dma_wr_slot),
       .i_dma_wr_full     (dma_wr_full),
+      .i_dma_rd_class    (dma_rd_class),
+      .i_dma_wr_class    (dma_wr_class),
       .o_op_valid        (op_valid),
       .o_op              (op),
       .i_p2_valid        (p2_valid),
@@ -171,15 +194,22 @@ module tb_fel_ingress;
       .i_rsp_slot_free   (rsp_slot_free),
       .i_ctab_free_valid (ctab_free_valid),
       .i_ctab_free_line  (ctab_free_line),
+      .i_ctab_free_way   (ctab_free_way),
       .i_ctab_free_full  (ctab_free_full),
       .i_mshr_free_valid (mshr_free_valid),
       .i_mshr_free_line  (mshr_free_line),
+      .i_mshr_free_way   (mshr_free_way),
       .i_wb_free         (wb_free),
       .i_wpass_done_valid(wpass_done_valid),
       .i_wpass_done_set  (wpass_done_set),
+      .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_victim_valid    (1'b0),
+      .i_victim_way      ('0),
+      .i_way_mask        ('1),
+      .i_way_mask_write  (1'b0),
       .o_hold            (hold),
-      .o_hold_set        (hold_set),
+      .o_held            (held),
       .o_kept            (kept),
       .o_idle            (idle)
   );
@@ -306,6 +336,7 @@ module tb_fel_ingress;
   wait_class_e wcls             [     UID_N];
   line_t       key              [     UID_N];
   hold_t       tok              [     UID_N];
+  way_t        tok_way          [     UID_N];
   int          age              [     UID_N];
   longint      ready_since      [     UID_N];
   int          slot_of          [     UID_N];
@@ -314,11 +345,23 @@ module tb_fel_ingress;
   int          slot_owner       [    WAIT_N];
   int          buffer           [         $];
   int          accepted         [         $];
-  set_t        hold_set_model;
   tb_event_t   history          [         3];
   // A way freed by the coherence table counts one cycle after the free
   bit          ctab_way_valid_q;
   set_t        ctab_way_set_q;
+  way_t        ctab_way_way_q;
+  // A way handed on, or freed by a set-and-way operation that left, counts one cycle later and
+  // stays kept on the slot that gave it until then
+  bit          handoff_valid_q;
+  bit          handoff_keep_q;
+  int          handoff_uid_q;
+  int          handoff_slot_q;
+  set_t        handoff_set_q;
+  way_t        handoff_way_q;
+  // A way freed by the miss tracker counts one cycle after its report
+  bit          mshr_way_valid_q;
+  set_t        mshr_way_set_q;
+  way_t        mshr_way_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -531,6 +574,7 @@ module tb_fel_ingress;
     req.line = pool_line((line_index >= 0) ? line_index : dma_line_base + rnd(dma_line_n));
     req.dma.slot = DMA_SLOT_W'(slot);
     req.dma.full = write && chance(full_percent);
+    req.req_class = class_hash(uid, 1);
     exp_req[uid] = req;
     is_maint[uid] = 1'b0;
     is_dma_op[uid] = 1'b1;
@@ -621,12 +665,18 @@ module tb_fel_ingress;
     lock_count[line]--;
   endfunction
 
+  // Release ways follow their own sequence, which keeps the stimulus of the main generator as
+  // it was before releases named a way
+  int unsigned release_count;
+
   function automatic void schedule(ref release_t queue[$], input line_t line, input set_t set);
     release_t item;
     item.due  = cycle + 2 + longint'(rnd(release_spread));
     item.line = line;
     item.set  = set;
+    item.way  = way_t'(release_count * 7);
     item.full = 1'b0;
+    release_count++;
     queue.push_back(item);
   endfunction
 
@@ -643,6 +693,16 @@ module tb_fel_ingress;
   // A non-holder must leave the last free resource of a held class
   function automatic bit can_take(int free, bit held, bit holder);
     return free - ((held && !holder) ? 1 : 0) > 0;
+  endfunction
+
+  // Ways of a set held for waiters in other slots, which a miss must leave to them
+  function automatic int held_ways(set_t set, int slot);
+    int n;
+    n = 0;
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && held[k].set == set && k != slot) n++;
+    end
+    return n;
   endfunction
 
   // How P2 decides: at random, every operation leaves, DMA operations park under a lock held
@@ -758,9 +818,7 @@ module tb_fel_ingress;
         if (!can_take(pool_mshr, hold.mshr, item.holder.mshr)) begin
           park   = 1'b1;
           wclass = WAIT_MSHR;
-        end else if (!can_take(
-                pool_way[set_slot], hold.way && hold_set == set, item.holder.way
-            )) begin
+        end else if (pool_way[set_slot] <= held_ways(set, int'(item.slot))) begin
           park   = 1'b1;
           wclass = WAIT_WAY;
         end else if (need >= need_miss - 10 && !can_take(pool_wb, hold.wb, item.holder.wb)) begin
@@ -781,7 +839,7 @@ module tb_fel_ingress;
           deferred = 1'b1;
         end
       end else begin
-        if (can_take(pool_way[set_slot], hold.way && hold_set == set, item.holder.way)) begin
+        if (pool_way[set_slot] > held_ways(set, int'(item.slot))) begin
           pool_way[set_slot]--;
           used.way = 1'b1;
           schedule(wpass_release, item.req.line, set);
@@ -804,6 +862,7 @@ module tb_fel_ingress;
     p2.wclass      <= wclass;
     p2.line        <= key_line;
     p2.hold_unused <= item.holder & ~used;
+    p2.mask_used   <= '1;
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
       slot_free_due.push_back(cycle + 1 + longint'(rnd(rsp_spread)));
@@ -817,13 +876,14 @@ module tb_fel_ingress;
     return st[uid] == M_PARKED && !follow[uid];
   endfunction
 
-  function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip);
+  function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip,
+                                int skip_also = -1);
     int best;
     best = -1;
     foreach (buffer[k]) begin
       int uid;
       uid = buffer[k];
-      if (uid != skip && parked_head(
+      if (uid != skip && uid != skip_also && parked_head(
               uid
           ) && wcls[uid] == wclass && (!by_set || line_set(
               key[uid]
@@ -850,9 +910,9 @@ module tb_fel_ingress;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
-      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) || (seen.mshr_valid && line_set(
-          seen.mshr_line
-      ) == wait_set) || (seen.wpass_valid && seen.wpass_set == wait_set) ||
+      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) ||
+          (seen.mshr_way_valid && seen.mshr_way_set == wait_set) ||
+          (seen.wpass_valid && seen.wpass_set == wait_set) ||
           (seen.keep_valid && seen.keep_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
       default: return 1'b1;
@@ -940,6 +1000,12 @@ module tb_fel_ingress;
   endfunction
 
   // An operation that names a set and way is held by any write pass of its set
+  // A woken set-and-way operation, way waiter or way holder waits out the write passes of its
+  // whole set
+  function automatic bit set_wait(int uid);
+    return by_way_of[uid] || tok[uid].way || wcls[uid] == WAIT_WAY;
+  endfunction
+
   function automatic bit held_line(line_t line, bit by_way);
     for (int k = 0; k < WAY_HOLD; k++) begin
       if (rmw_hist[k] && by_way && line_set(line_hist[k]) == line_set(line)) return 1'b1;
@@ -1108,9 +1174,21 @@ module tb_fel_ingress;
     wait_class_e class_table   [4];
     int          first;
     int          second;
-    bit          way_valid     [5];
-    set_t        way_set       [5];
-    int          way_first     [5];
+    bit          way_valid     [4];
+    set_t        way_set       [4];
+    way_t        way_way       [4];
+    bit          way_owned     [4];
+    int          way_took      [4];
+    int          way_first     [4];
+    int          way_rank      [4];
+    bit          keep_end;
+    way_t        out_way;
+    way_give_t   way_gives     [$];
+    int          lead;
+    bit          claim_found;
+    bit          keeps_way;
+    bit          claim_taken;
+    set_way_t    claim;
     int          rank;
     int          leaving;
     bit          woken;
@@ -1120,7 +1198,7 @@ module tb_fel_ingress;
     bit          slot_reserved;
 
     // Ways kept for set-and-way operations: every slot that holds one, from the cycle after its
-    // allocation until the cycle after its outcome frees the slot
+    // allocation until two cycles after its outcome frees the slot, and a way in hand-off
     for (int k = 0; k < WAIT_N; k++) begin
       bit   expect_kept;
       set_t expect_set;
@@ -1128,6 +1206,11 @@ module tb_fel_ingress;
       expect_kept = slot_owner[k] >= 0 && by_way_of[slot_owner[k]];
       expect_set  = expect_kept ? line_set(exp_req[slot_owner[k]].line) : '0;
       expect_way  = expect_kept ? way_of[slot_owner[k]] : '0;
+      if (handoff_valid_q && handoff_slot_q == k) begin
+        expect_kept = 1'b1;
+        expect_set  = handoff_set_q;
+        expect_way  = handoff_way_q;
+      end
       if (kept[k].valid !== expect_kept ||
           (expect_kept && (kept[k].set !== expect_set || kept[k].way !== expect_way))) begin
         fail($sformatf(
@@ -1148,8 +1231,18 @@ module tb_fel_ingress;
     any_token = '0;
     foreach (buffer[k]) any_token |= tok[buffer[k]];
     if (hold !== any_token) fail($sformatf("o_hold %b, model %b", hold, any_token));
-    if (any_token.way && hold_set !== hold_set_model) begin
-      fail($sformatf("o_hold_set %0d, model %0d", hold_set, hold_set_model));
+    foreach (buffer[k]) begin
+      int uid;
+      int slot;
+      uid  = buffer[k];
+      slot = slot_of[uid];
+      if (held[slot].valid !== tok[uid].way || (tok[uid].way && (held[slot].set !== line_set(
+              key[uid]
+          ) || held[slot].way !== tok_way[uid]))) begin
+        fail($sformatf("o_held of slot %0d: %0b set %0d way %0d, model %0b set %0d way %0d", slot,
+                       held[slot].valid, held[slot].set, held[slot].way, tok[uid].way,
+                       line_set(key[uid]), tok_way[uid]));
+      end
     end
 
     // Outcome acted on this cycle
@@ -1158,28 +1251,40 @@ module tb_fel_ingress;
     pass.ctab = out.hold_unused.ctab && out_token.ctab && !(out_park && out.wclass == WAIT_CTAB);
     pass.mshr = out.hold_unused.mshr && out_token.mshr && !(out_park && out.wclass == WAIT_MSHR);
     pass.wb   = out.hold_unused.wb && out_token.wb && !(out_park && out.wclass == WAIT_WB);
-    pass.way  = out.hold_unused.way && out_token.way && !(out_park && out.wclass == WAIT_WAY);
+    // A way hold is handed on whenever its holder does not take it, even when it parks for a way,
+    // but a holder that parks for a table entry keeps it
+    keeps_way = out_park && out.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
+    pass.way  = out.hold_unused.way && out_token.way && !keeps_way;
     pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
     if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
+    out_way = out_valid ? tok_way[out_uid] : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
+    keep_end = leaving >= 0 && by_way_of[leaving];
 
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
         ctab_way_valid: ctab_way_valid_q,
         ctab_way_set: ctab_way_set_q,
+        ctab_way_way: ctab_way_way_q,
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
+        mshr_way_valid: mshr_way_valid_q,
+        mshr_way_set: mshr_way_set_q,
+        mshr_way: mshr_way_way_q,
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
-        keep_valid: leaving >= 0 && by_way_of[leaving],
-        keep_set: out_set,
+        wpass_way: wpass_done_way,
+        keep_valid: handoff_valid_q && handoff_keep_q,
+        keep_set: handoff_set_q,
+        keep_way: handoff_way_q,
         fill: filled,
         drop: '0,
-        drop_set: out_set
+        drop_set: handoff_set_q,
+        drop_way: handoff_way_q
     };
 
     // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
@@ -1205,26 +1310,56 @@ module tb_fel_ingress;
       end
     end
 
-    // Ways: coherence free a cycle late, miss free, write pass, pass-on, end of a keep
-    way_valid = '{ctab_way_valid_q, mshr_free_valid, wpass_done_valid, pass.way, now.keep_valid};
-    way_set   = '{ctab_way_set_q, line_set(mshr_free_line), wpass_done_set, out_set, out_set};
-    for (int w = 0; w < 5; w++) begin
-      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], -1);
+    // Ways: coherence free and miss free a cycle late, write pass, and the hand-off of the cycle
+    // before (a pass-on or the end of a keep). Each way has one owner: a release of a way that
+    // another request holds, or a second release of one way in a cycle, gives nothing. The second
+    // release of a set skips the request the first one took, and past two every request of the
+    // set that may use the way wakes without a hold. A hand-off skips the request that gave it,
+    // unless no other request of the set waits for a way.
+    way_valid = '{ctab_way_valid_q, mshr_way_valid_q, wpass_done_valid, handoff_valid_q};
+    way_set   = '{ctab_way_set_q, mshr_way_set_q, wpass_done_set, handoff_set_q};
+    way_way   = '{ctab_way_way_q, mshr_way_way_q, wpass_done_way, handoff_way_q};
+    way_gives.delete();
+    for (int w = 0; w < 4; w++) begin
+      int skip;
+      way_owned[w] = 1'b0;
+      way_took[w]  = -1;
+      way_rank[w]  = 0;
+      skip         = -1;
+      if (w == 3 && handoff_valid_q &&
+          oldest(WAIT_WAY, 1'b1, way_set[w], handoff_uid_q) >= 0) begin
+        skip = handoff_uid_q;
+      end
+      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], skip);
       if (!way_valid[w]) continue;
       rank = 0;
+      lead = -1;
       for (int v = 0; v < w; v++) begin
-        if (way_valid[v] && way_set[v] == way_set[w]) rank++;
+        if (way_valid[v] && way_set[v] == way_set[w]) begin
+          if (rank == 0) lead = v;
+          rank++;
+          if (way_way[v] == way_way[w]) way_owned[w] = 1'b1;
+        end
+      end
+      way_rank[w] = rank;
+      foreach (buffer[k]) begin
+        if ((!out_valid || buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
+            line_set(key[buffer[k]]) == way_set[w] &&
+            tok_way[buffer[k]] == way_way[w]) begin
+          way_owned[w] = 1'b1;
+        end
       end
       if (rank > 0) cov_way_dup++;
+      if (way_owned[w]) continue;
       if (rank == 0) begin
-        if (way_first[w] >= 0) class_wake[4].push_back(way_first[w]);
+        way_took[w] = way_first[w];
       end else if (rank == 1) begin
-        if (way_first[w] >= 0) begin
-          second = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w]);
-          if (second >= 0) begin
-            class_wake[4].push_back(second);
-            cov_way_second++;
-          end
+        if (lead >= 0 && !way_owned[lead] && way_took[lead] >= 0 && way_took[lead] == way_first[w])
+        begin
+          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w], skip);
+          if (way_took[w] >= 0) cov_way_second++;
+        end else begin
+          way_took[w] = way_first[w];
         end
       end else begin
         foreach (buffer[k]) begin
@@ -1232,15 +1367,19 @@ module tb_fel_ingress;
                   buffer[k]
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
-              ) == way_set[w] && !by_way_of[buffer[k]]) begin
-            class_wake[4].push_back(buffer[k]);
+              ) == way_set[w] && !by_way_of[buffer[k]] && buffer[k] != skip) begin
+            wake.push_back(buffer[k]);
           end
         end
       end
+      if (way_took[w] >= 0) way_gives.push_back('{way_took[w], way_way[w], way_set[w]});
     end
-    if (pass.way && way_first[3] < 0) begin
+    // A hand-off that nobody takes frees the way for parkers in flight, and so does one beside
+    // another release of its set
+    if (handoff_valid_q && !handoff_keep_q && !way_owned[3] &&
+        (way_first[3] < 0 || way_rank[3] > 0)) begin
       now.drop.way = 1'b1;
-      cov_token_drop++;
+      if (way_first[3] < 0) cov_token_drop++;
     end
 
     // A set-and-way operation waiting for a way wakes, without a token, at a fill into its way
@@ -1290,6 +1429,41 @@ module tb_fel_ingress;
       if (woken) cov_window_wake++;
     end
 
+    // A way parker claims the latest way freed in its set during its flight, unless another
+    // request holds it or this cycle gives it away
+    claim_found = 1'b0;
+    claim_taken = 1'b0;
+    if (out_park && out.wclass == WAIT_WAY && !by_way_of[out_uid]) begin
+      for (int d = 2; d >= -1; d--) begin
+        tb_event_t seen;
+        set_way_t  freed[4];
+        seen = (d < 0) ? now : history[d];
+        freed = '{
+            '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
+            '{seen.mshr_way_valid, seen.mshr_way_set, seen.mshr_way},
+            '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
+            '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
+        };
+        for (int w = 3; w >= 0; w--) begin
+          if (freed[w].valid && freed[w].set == line_set(out.line)) begin
+            claim_found = 1'b1;
+            claim       = freed[w];
+          end
+        end
+      end
+      foreach (buffer[k]) begin
+        if (buffer[k] != out_uid && tok[buffer[k]].way && line_set(key[buffer[k]]) == claim.set &&
+            tok_way[buffer[k]] == claim.way) begin
+          claim_taken = 1'b1;
+        end
+      end
+      foreach (way_gives[k]) begin
+        if (way_gives[k].set == claim.set && way_gives[k].way == claim.way) claim_taken = 1'b1;
+      end
+      // nor the way it hands on itself
+      if (pass.way && out_set == claim.set && out_way == claim.way) claim_taken = 1'b1;
+    end
+
     // Replay issued this cycle
     issue_uid = -1;
     slot_reserved = rmw_hist[RMW_WAVE_GAP-1];
@@ -1337,7 +1511,7 @@ module tb_fel_ingress;
           && (!credit_kind(
               is_maint[best] ? OPK_FLUSH : OPK_REQ
           ) || credits_out < RSP_SLOTS) && !slot_reserved && !held_line(
-              exp_req[best].line, by_way_of[best]
+              exp_req[best].line, set_wait(best)
           ) && !late_held(
               exp_req[best].line
           ) && !(rmw_uid(
@@ -1353,7 +1527,7 @@ module tb_fel_ingress;
 
       // A woken set-and-way operation behind the write passes of its set lets no RMW past it, so
       // it waits at most WAY_HOLD cycles for them.
-      if (best >= 0 && by_way_of[best] && held_line(exp_req[best].line, 1'b1)) begin
+      if (best >= 0 && set_wait(best) && held_line(exp_req[best].line, 1'b1)) begin
         if (op_valid && op.has_slot && dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park
             && rmw_op(
                 op
@@ -1445,6 +1619,9 @@ module tb_fel_ingress;
       if (expected_uid >= 0) begin
         alloc_uid = expected_uid;
         if (is_maint[alloc_uid]) accept_cycle[alloc_uid] = cycle;
+        if (!is_maint[alloc_uid] && !is_dma_op[alloc_uid]) begin
+          exp_req[alloc_uid].req_class = expected_class(alloc_uid);
+        end
         if (alloc_req !== exp_req[alloc_uid]) begin
           fail($sformatf("request %0d reassembled or classified wrongly", alloc_uid));
         end
@@ -1491,7 +1668,8 @@ module tb_fel_ingress;
 
     // Apply the outcome
     if (out_valid) begin
-      tok[out_uid] = '0;
+      tok[out_uid]     = '0;
+      tok[out_uid].way = out_token.way && keeps_way;
       if (out.park) begin
         st[out_uid]   = woken ? M_READY : M_PARKED;
         wcls[out_uid] = out.wclass;
@@ -1542,9 +1720,19 @@ module tb_fel_ingress;
               tok[uid].full = 1'b1;
               cov_full_wake++;
             end
-            default: tok[uid].way = 1'b1;
+            default: ;
           endcase
         end
+      end
+    end
+    foreach (way_gives[k]) begin
+      int uid;
+      uid = way_gives[k].uid;
+      if (st[uid] == M_PARKED) begin
+        st[uid]          = M_READY;
+        ready_since[uid] = cycle;
+        tok[uid].way     = 1'b1;
+        tok_way[uid]     = way_gives[k].way;
       end
     end
     // Other wake-ups
@@ -1561,7 +1749,12 @@ module tb_fel_ingress;
         WAIT_CTAB: tok[out_uid].ctab = 1'b1;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
-        WAIT_WAY:  tok[out_uid].way = !by_way_of[out_uid];
+        WAIT_WAY: begin
+          if (!by_way_of[out_uid] && claim_found && !claim_taken) begin
+            tok[out_uid].way = 1'b1;
+            tok_way[out_uid] = claim.way;
+          end
+        end
         WAIT_FULL: tok[out_uid].full = 1'b1;
         default:   ;
       endcase
@@ -1572,6 +1765,9 @@ module tb_fel_ingress;
     if (alloc_uid >= 0) begin
       st[alloc_uid]                  = alloc_park ? M_PARKED : M_FLIGHT;
       follow[alloc_uid]              = alloc_park;
+      // A direct park waits for its line. Set the class here, because no outcome does it and the
+      // array starts random in some simulators, which could make a follower look like a way waiter.
+      wcls[alloc_uid]                = WAIT_LINE;
       tok[alloc_uid]                 = '0;
       key[alloc_uid]                 = exp_req[alloc_uid].line;
       age[alloc_uid]                 = age_next++;
@@ -1580,22 +1776,26 @@ module tb_fel_ingress;
       buffer.push_back(alloc_uid);
     end
 
-    // Protected way set
-    begin
-      int best;
-      best = -1;
-      foreach (buffer[k]) begin
-        if (tok[buffer[k]].way && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
-      end
-      if (best >= 0) hold_set_model = line_set(key[best]);
-    end
-
     // History of events for later park checks
     history[2] = history[1];
     history[1] = history[0];
     history[0] = now;
     ctab_way_valid_q = ctab_free_valid;
-    if (ctab_free_valid) ctab_way_set_q = line_set(ctab_free_line);
+    if (ctab_free_valid) begin
+      ctab_way_set_q = line_set(ctab_free_line);
+      ctab_way_way_q = ctab_free_way;
+    end
+    handoff_valid_q = pass.way || keep_end;
+    handoff_keep_q  = keep_end;
+    handoff_uid_q   = out_valid ? out_uid : -1;
+    handoff_slot_q  = out_valid ? slot_of[out_uid] : -1;
+    handoff_set_q   = out_set;
+    handoff_way_q   = keep_end ? way_of[leaving] : out_way;
+    mshr_way_valid_q = mshr_free_valid;
+    if (mshr_free_valid) begin
+      mshr_way_set_q = line_set(mshr_free_line);
+      mshr_way_way_q = mshr_free_way;
+    end
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -1951,6 +2151,35 @@ module tb_fel_ingress;
   bit full_expected;
   int cov_full_queued;
 
+  // L1 class maps. A new map is drawn every 64 cycles, and a direct request must carry the class
+  // of its L1 in the map of the cycle after its first flit. Classes come from a hash, to leave
+  // the random stream of the stimulus alone.
+  l1_class_map_t class_maps  [$];
+  int            map_version;
+  int            map_version_at[longint];
+  longint        first_flit_cycle;
+  longint        class_cycle [int];
+  int            cov_class_change;
+
+  initial begin
+    class_maps.push_back('0);
+    map_version = 0;
+    l1_class    = '0;
+  end
+
+  function automatic req_class_t class_hash(int unsigned a, int unsigned b);
+    logic [31:0] x;
+    x = a * 32'h9E37_79B1 ^ b * 32'h85EB_CA6B;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 13);
+    return req_class_t'(x[7:0]);
+  endfunction
+
+  function automatic req_class_t expected_class(int uid);
+    return class_maps[map_version_at[class_cycle[uid]]][exp_req[uid].src];
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       full_expected = 1'b0;
@@ -1971,6 +2200,8 @@ module tb_fel_ingress;
       begin
         fail("idle while requests or cleanups are held");
       end
+
+      map_version_at[cycle] = map_version;
 
       scrub_taken = 1'b0;
       if (dma_rd_valid && dma_rd_q.size() > 0 && offer_since[dma_rd_q[0]] < 0) begin
@@ -1994,12 +2225,14 @@ module tb_fel_ingress;
       // Handshakes of this cycle
       if (dreq_valid && dreq_ready) begin
         int uid;
+        if (!half_write) first_flit_cycle = cycle;
         half_write = !dreq_flit.last && !half_write;
         uid = flit_uid_q.pop_front();
         void'(flit_q.pop_front());
         if (uid >= 0) begin
           accepted.push_back(uid);
           accept_cycle[uid] = cycle;
+          class_cycle[uid]  = first_flit_cycle + 1;
         end
       end
       if (clnup_valid && clnup_ready) begin
@@ -2121,6 +2354,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       ctab_free_valid <= 1'b1;
       ctab_free_line  <= ctab_release[index].line;
+      ctab_free_way   <= ctab_release[index].way;
       ctab_free_full  <= ctab_release[index].full;
       apply_ctab      = 1'b1;
       apply_full      = ctab_release[index].full;
@@ -2131,6 +2365,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       mshr_free_valid <= 1'b1;
       mshr_free_line  <= mshr_release[index].line;
+      mshr_free_way   <= mshr_release[index].way;
       apply_mshr      = 1'b1;
       apply_mshr_line = mshr_release[index].line;
       mshr_release.delete(index);
@@ -2161,6 +2396,7 @@ module tb_fel_ingress;
     if (index >= 0 && chance(fire_percent)) begin
       wpass_done_valid <= 1'b1;
       wpass_done_set   <= wpass_release[index].set;
+      wpass_done_way   <= wpass_release[index].way;
       apply_wpass     = 1'b1;
       apply_wpass_set = wpass_release[index].set;
       wpass_release.delete(index);
@@ -2189,6 +2425,16 @@ module tb_fel_ingress;
       if (dma_wr_q.size() < 2 && chance(rate_dma_wr)) make_dma(1'b1, full_write_percent);
     end
 
+    // A new L1 class map now and then, in force from the next cycle
+    if (cycle % 64 == 0) begin
+      l1_class_map_t map;
+      for (int k = 0; k < L1_COUNT; k++) map[k] = class_hash(k, int'(cycle));
+      class_maps.push_back(map);
+      map_version = class_maps.size() - 1;
+      l1_class <= map;
+      cov_class_change++;
+    end
+
     // Port drivers keep valid and data until the handshake
     if (flit_q.size() > 0 && (dreq_valid || chance(port_percent))) begin
       dreq_valid <= 1'b1;
@@ -2214,6 +2460,7 @@ module tb_fel_ingress;
       dma_rd_valid <= 1'b1;
       dma_rd_line  <= exp_req[dma_rd_q[0]].line;
       dma_rd_slot  <= rbuf_idx_t'(exp_req[dma_rd_q[0]].dma.slot);
+      dma_rd_class <= exp_req[dma_rd_q[0]].req_class;
     end else begin
       dma_rd_valid <= 1'b0;
     end
@@ -2222,6 +2469,7 @@ module tb_fel_ingress;
       dma_wr_line  <= exp_req[dma_wr_q[0]].line;
       dma_wr_slot  <= wbuf_idx_t'(exp_req[dma_wr_q[0]].dma.slot);
       dma_wr_full  <= exp_req[dma_wr_q[0]].dma.full;
+      dma_wr_class <= exp_req[dma_wr_q[0]].req_class;
     end else begin
       dma_wr_valid <= 1'b0;
     end
@@ -2313,12 +2561,13 @@ module tb_fel_ingress;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     ctab_way_valid_q = 1'b0;
+    handoff_valid_q = 1'b0;
+    mshr_way_valid_q = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
     pool_full        = 1;
     credits_out      = 0;
-    hold_set_model   = '0;
     out_valid        = 1'b0;
     out              = '0;
     out_uid          = -1;
@@ -2353,6 +2602,9 @@ module tb_fel_ingress;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
     wpass_done_set   <= '0;
+    ctab_free_way    <= '0;
+    mshr_free_way    <= '0;
+    wpass_done_way   <= '0;
     filled           <= '0;
     dma_rd_valid     <= 1'b0;
     dma_rd_line      <= '0;
@@ -2361,6 +2613,8 @@ module tb_fel_ingress;
     dma_wr_line      <= '0;
     dma_wr_slot      <= '0;
     dma_wr_full      <= 1'b0;
+    dma_rd_class     <= '0;
+    dma_wr_class     <= '0;
   endtask
 
   // Reset, then the array clear with i_ready low
@@ -2934,6 +3188,9 @@ module tb_fel_ingress;
     traffic = 1'b1;
     repeat (300) @(posedge clk);
     reset_slice(3);
+    // Drive it at the falling edge, because the port driver runs in the same step as the end of
+    // the reset and the order of the two would decide the port and the random stream.
+    @(negedge clk);
     make_request();
     dreq_valid <= 1'b1;
     dreq_flit  <= flit_q[0];

@@ -4,7 +4,9 @@ Felling-L2 is one slice of a shared, inclusive L2 cache for a many-core chip: 25
 line-interleaved share of memory, with a distributed directory for 512 write-through L1 caches. A write updates the
 registered copies by multicast while a line has few sharers and switches to a counted broadcast invalidation above a
 run-time threshold. Misses go to memory over a 128-bit AXI4 master port, DMA engines read and write the slice's lines
-coherently over a 128-bit AXI4 slave port, and software configures the slice over APB4.
+coherently over a 128-bit AXI4 slave port, and software configures the slice over APB4. Software can also limit the
+ways that each of four requester classes may fill, so that streaming or DMA traffic does not evict the working set of
+latency-critical cores.
 
 ```
             direct req     cleanup   coherence ack
@@ -52,12 +54,20 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - SECDED per 64-bit word, corrected words scrubbed through a four-entry scrub queue, poison carried to memory on the
   AXI user signals.
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
+- Way partitioning by requester class: a 2-bit class per L1 and per DMA ARID and AWID, a WAY_MASK per class of the
+  four that limits the ways its misses and installs may fill, and a saturating miss count per class. Lookups are not
+  limited. A released way goes to the oldest waiting miss of its set whose mask holds it, and a woken way waiter waits
+  at most nine cycles at P0 for its set's write passes while new read-modify-writes are held, so a stream of atomics
+  to a line in a small mask does not keep it waiting (Known issues names a case that the pipeline model still finds
+  with writes to a shared line).
 - An I/O-coherent AXI4 DMA slave port with 4-bit IDs for bursts inside one line (INCR and FIXED, WRAP of 2 to 16
   beats, 1 to 16 bytes a beat). A DMA read registers no sharer and is served as a hit or through the miss path, up to
   four DMA reads on one miss. A DMA write invalidates every L1 copy before its B, so a B means the write is visible to
   every L1, and a whole-line write that misses installs the line without reading memory. R keeps per-ARID order and
   writes keep per-AWID order, through a 32-line read buffer and an 8-line write buffer. Bursts to another slice's line
   get DECERR and bursts that leave their line SLVERR, both counted in DMA_ERR_COUNT with the first address captured.
+  A DMA offer enters the pipeline within 159 cycles, and one that has waited 32 cycles closes the direct request port
+  and goes ahead of woken waiters until it has entered.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
   however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
@@ -115,14 +125,24 @@ specification's target only where the last column says so.
 | Miss entry lifetime, whole bursts (test_miss_throughput, seed 9) | AR 0, first R 86.1, last R 3.0, free 3.0, next allocation 4.0 cycles | | |
 | Write ack after the last coherence ack (test_write_ack_latency, test_message_counts) | 4 cycles | at most 4 | met |
 | Write ack after a crossing cleanup's P2 (test_crossing_cleanup_latency) | 4 cycles after the cleanup | at most 4 after its P2 | met |
-| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 489 cycles | at most 4,000 | met |
+| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 507 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
 | DMA line writes hitting lines without copies, one AWID (test_dma_write_hit_throughput, seed 142) | 0.200 lines per cycle | at least 0.15 | met |
 | DMA line writes hitting lines without copies, four AWIDs, W beats busy (test_dma_write_hit_throughput, seed 143) | 100% | at least 90% | met |
 | DMA line writes all missing, four AWIDs (test_dma_write_miss_throughput) | 0.250 lines per cycle, no memory read | at least 0.2, no AR | met |
 | L1 hit, first beat after acceptance, beside seven kinds of DMA stream (test_dma_hit_latency_beside_stream) | at most 8 cycles (8 beside read misses, write misses, partial writes and mixed traffic) | at most 8 | met |
-| Worst request, contention test with a DMA master (test_dma_contention_latency) | L1 request 475 cycles, DMA read 487 and DMA write 878 cycles | at most 4,000 | met |
+| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 526 cycles, DMA read 511 and DMA write 928 cycles | at most 4,000 | met |
+| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 522 cycles, DMA read 2,606 and DMA write 917 cycles, histograms printed | at most 4,000 | met |
+| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 57 cycles for reads and for writes, seen at the ports | at most 159 | met |
+| Scrub of a corrected word that a DMA read met, after the read's last R beat (test_dma_scrub_bound) | at most 10 cycles over seven burst shapes | at most 10 | met |
+| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 8.8% fewer per cycle, AMOADDs 3.1% more, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
+| Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,540 installs | no miss of class A after warm-up | met |
+| Hit, first beat after acceptance, four classes on disjoint masks (test_partition_hit_latency) | 6 cycles | at most 8 | met |
+| Lines per cycle, 80-cycle memory, four classes on disjoint masks (test_partition_w4_miss_throughput) | 0.250, peak 24 misses | 0.25 | met |
+| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,216 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
+| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,612 cycles, histogram printed | at most 4,000 | met |
+| Miss of a one-way class beside 480 AMOs from eight L1s to a line in its way (test_partition_w2_amo_stream, test_partition_write_waiter) | at most 102 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
@@ -169,8 +189,10 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
 | Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 50 s | no error, no deadlock, message passing holds |
 | Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 44 s | no error, no deadlock, message passing holds |
-| Pipeline model, three live requests | 1,724,600 | 113 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 731,455 | 33 s | no error, no deadlock, drains |
+| Pipeline model, three live requests, way locks by transactions of resident lines | 1,842,861 | 120 s | no error, no deadlock |
+| Pipeline model, two live requests, drain check | 790,833 | 36 s | no error, no deadlock, drains |
+| Pipeline model, two requester classes with masks of one or both ways, masks written while the slice is empty, write passes, two live requests, no write transactions | 4,808,366 | 278 s | no error, no deadlock, every victim in its mask, every held way owned once, no waiter asleep beside a free way of its mask, at most two re-parks after a held way |
+| Pipeline model, two live requests, drain check with the re-park bound (updates) | 756,577 at the error | 33 s | fails: a waiter loses its held way to a younger write to a shared line (see Known issues) |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
@@ -179,15 +201,19 @@ the chain of unit assumptions):
 |---|---|
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
-| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits |
+| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle |
 | Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
 | Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0, fills and response credits in the form the wait buffer, pipeline, miss tracker and formatter proofs take |
-| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take; every victim that a miss or install takes lies in the mask its class had at P0 and was not locked, kept or held for another waiter, and every such victim is counted once for its class |
+| DMA write side (dma_wr_kind) | proved by k-induction: every B answers the oldest unanswered write of its AWID with the response the burst rules give, so each accepted AW gets one B in AW order per AWID; an offer to the ingress is of a write whose W beats are in and whose earlier writes of its AWID have completed; a slot is free exactly when its B is taken and the data unit's read window is over |
+| DMA read side (dma_rd_kind) | proved by k-induction: every R beat is the next beat of the oldest read of its ARID with RLAST on the last alone, so every AR gets AxLEN + 1 beats in AR order per ARID; refused bursts carry their error on every beat; a slot is in use exactly from its AR to its last beat |
 | Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
 | Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
 | Free environment, bounded model check (bmc) | every property holds to depth 14 |
 | One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
+| DMA master beside an L1 read on one line, bounded model check (dma_bmc) | every property holds to depth 20, with the master's R and B checks; an accepted burst first answers after step 20, so accepted bursts are reached only by the cover job |
+| DMA cover job (dma_cover) | a refused read and write answered (step 20), an accepted write's B (21) and an accepted read's last beat (26) |
 | Cover jobs (slice and units) | every cover point reached, among them a completed fill with its line response, an acked UPDATE with its write ack, a cleanup retiring a registration, an AMOADD that missed, a line response and an INVAL answered after a flush with free timing (flush_cover, step 28), and a retired FULL_INVAL (on the coherence unit only) |
 
 ## Release 1.0
@@ -334,6 +360,31 @@ Targets and checks not met:
 
 Weaknesses found by tests or reasoning and not fixed:
 
+- The pipeline model's updates configuration fails, and `make model` with it: a waiting miss that was given a way can
+  lose it for ever to writes to a shared line in that way. A write to the line enters P1 in the cycle its UPDATE
+  completes, sees no lock, and opens a new UPDATE before the woken miss, which waits at P0 only for write passes,
+  reaches P2. Another write arriving at the next completion repeats it. The design text's claim that only writes older
+  than the waiter can lock the held way again is therefore wrong for such writes. It needs adversarial timing, it was
+  not seen in a top-level test (test_partition_update_stream kept its miss under 264 cycles), and no directed test
+  drives it yet.
+- The pipeline model also parked a hit whose line the miss directly ahead had just evicted in the way class, where a
+  class whose mask lacks that way is never woken. The RTL does not park such a hit for a way: P2 turns it into a miss
+  that chooses in its own mask, or into a waiter of the victim's invalidation (read in fel_pipe_decide, not driven by a
+  directed test). The model replays it at once instead, so the model and the RTL differ there.
+- The model's classes configuration writes masks only while the slice is empty and leaves out write transactions,
+  three live requests, flush operations and the FULL_INVAL class, to stay within the five-minute limit (mask writes
+  at any cycle with the drain check passed 5.2 million states in 600 s and were stopped).
+- Every wake-up source reports each lock end on a way, not only its last one, so a hold can land on a way that is
+  still locked and pass between waiters until the last lock ends. That costs replays, and each replay of a way waiter
+  stops new read-modify-writes for up to nine cycles. A third or later way release in one set in one cycle wakes its
+  waiters without a hold.
+- The ingress proof ties the class maps to zero, so the class a request takes at acceptance is checked only by the
+  ingress unit test and the top-level tests. The slice formal jobs tie the held ways and masks to their reset values,
+  and the wait buffer's unit testbench does not draw random masks (the wait buffer proof takes them free).
+- The victim check of the top-level tests accepts any mask written up to the cycle in which the tag array shows the
+  new line, which is looser than the interface's rule, counted from acceptance.
+- A direct read accepted behind a read-modify-write that a woken way waiter holds back can miss the 8-cycle hit
+  latency. The interface states this exception.
 - A DMA offer enters the pipeline within 159 cycles (the interface's section Entry into the pipeline), which the
   ingress asserts in every simulation. The bound counts from the offer's first cycle, which the ports do not show, so
   test_dma_wait_bound checks the port-visible consequence over every possible offer delay. A DMA operation that has
