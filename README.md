@@ -236,8 +236,9 @@ increment was narrowed to that counter's own width, which changes no count, and 
 constraints' port clock latency against the tree.
 
 After those commits main adds the I/O-coherent DMA slave port, the first item of the later work, as one feature with
-its specification, model, reviews, RTL, tests, coverage, mutants and layout. The figures in Measured results are
-those of the slice with the DMA port, and the table below keeps the release's own.
+its specification, model, reviews, RTL, tests, coverage, mutants and layout, then closes its proofs, wait bound and
+loose checks, and then adds way partitioning by requester class, the second item, in the same way. The figures in
+Measured results are those of the slice with both, and the table below keeps the release's own.
 
 | Figure | Release 1.0 | Specification | Measured by |
 |---|---|---|---|
