@@ -318,9 +318,9 @@ Targets and checks not met:
   from step 27 it had not answered after 10 minutes, so a change to the slice can make it time out. The replay of a
   woken waiter within the specification's bound is asserted in simulation only, because credit backpressure leaves no
   provable bound.
-- `make formal` runs its 21 jobs one per core (make's job count, the number of cores by default), the longest first.
-  flush_cover took 567 s in the CI run of this release, so it has a 20-minute time-out instead of the others' 10
-  minutes.
+- `make formal` runs its 27 jobs one per core (make's job count, the number of cores by default), the longest first.
+  flush_cover took 567 s in the CI run of the release, and dma_bmc took 536 s of wall time on a loaded machine, so
+  those two and dma_cover have a 20-minute time-out instead of the others' 10 minutes.
 - The models are cut down to fit the specification's five-minute limit on two threads (times from one `make model`
   run, one configuration at a time). Reservations, and with them the check that an SC finds its reservation exactly
   when its LL still stands, run only at two L1s. At 3/2/2 with reservations the atomics model took 475 s, so 3/2/2
