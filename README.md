@@ -148,8 +148,8 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,777 of 1,777), branches 100.0% (944 of 944), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 120 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 378,885 cells of which 89,941 registers, 445 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL) | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 120 ps to spare by the synthesis estimate, 378,885 cells of which 89,941 registers | 533 MHz | met by the estimate |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 57 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 394,184 cells of which 91,916 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one) | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 57 ps to spare by the synthesis estimate, 394,184 cells of which 91,916 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,511 s of layout on 4 cores of a machine shared with other runs | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup +63.1 ps at WC and +442.9 ps at BC, hold +47.8 ps at WC and +9.5 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
 | Clock tree after routing (make pnr) | 90,009 sinks, latency 481.1 to 599.5 ps at WC (mean 576.9 ps, 342.7 ps at BC), worst skew between a launching and a capturing register 143.6 ps; the constraints' port clock latency of 570 ps is 6.9 ps below the WC mean (at most 50 ps allowed) | | |
