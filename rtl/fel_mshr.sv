@@ -900,6 +900,15 @@ module fel_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     copy_valid_r |-> !(copy_pick_valid && copy_pick_idx == copy_idx_r))
   else $error("fel_mshr: one line copied twice");
+
+  // The line store never takes a line copy and an R beat for one entry in one cycle. This sits
+  // here rather than in the store, which has no reset: registers start random in some simulators,
+  // and the check must wait for the reset like every other.
+  a_store_no_double_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(copy_valid_r && r_valid_r && copy_idx_r == r_idx))
+  else $error("fel_mshr: line copy and R beat to one entry of the line store");
+
 `endif
 
 endmodule

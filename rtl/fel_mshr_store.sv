@@ -57,12 +57,4 @@ module fel_mshr_store
     end
   end
 
-`ifndef SYNTHESIS
-  a_no_double_write :
-  assert property (@(posedge i_clk)
-    !(i_line_we === 1'b1 && i_beat_we === 1'b1 && i_line_idx == i_beat_idx))
-  else $error("fel_mshr_store: line copy and R beat to one entry");
-
-`endif
-
 endmodule
