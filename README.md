@@ -150,12 +150,12 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 57 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 394,184 cells of which 91,916 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 57 ps to spare by the synthesis estimate, 394,184 cells of which 91,916 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,511 s of layout on 4 cores of a machine shared with other runs | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +63.1 ps at WC and +442.9 ps at BC, hold +47.8 ps at WC and +9.5 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 90,009 sinks, latency 481.1 to 599.5 ps at WC (mean 576.9 ps, 342.7 ps at BC), worst skew between a launching and a capturing register 143.6 ps; the constraints' port clock latency of 570 ps is 6.9 ps below the WC mean (at most 50 ps allowed) | | |
-| Hold buffers inserted by the layout (make pnr) | 4,501 (3,514 after the clock tree, 987 after global routing), counted by the register group of their final loads: 3,394 to output ports, 195 to the data array, 136 to the pipeline, 132 to other registers of the ingress, 93 to the register block, 90 to the ingress request queue and 461 to 20 other groups | | |
-| Size after routing (make pnr) | 435,478 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 179,090 um2 of cells and macros, 56.6% of a 316,396 um2 core (566.6 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 226 s | equivalent | met |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 958 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +122.1 ps at WC and +445.5 ps at BC, hold +45.7 ps at WC and +9.9 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 91,984 sinks, latency 447.8 to 551.4 ps at WC (mean 526.4 ps, 305.8 ps at BC), worst skew between a launching and a capturing register 135.1 ps; the constraints' port clock latency of 520 ps is 6.4 ps below the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 5,158 (3,717 after the clock tree, 1,441 after global routing); of the 5,152 in the routed netlist, counted by the register group of their final loads, 3,710 go to output ports, 508 to the data array, 263 to the coherence table, 184 to the miss tracker's line store, 111 to the rest of the miss tracker, 109 to the pipeline, 96 to the reservation table, 30 to one data bank and 141 to 17 other groups | | |
+| Size after routing (make pnr) | 443,626 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 180,312 um2 of cells and macros, 56.5% of a 319,227 um2 core (569.2 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 188 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
@@ -164,15 +164,15 @@ tree's mean, the last rows. A path that starts or ends at a macro counts in the 
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +63.1 ps | +106.0 ps | +388.7 ps | +183.4 ps | +123.1 ps |
-| WC hold | +104.9 ps | +47.8 ps | +379.2 ps | +435.1 ps | +123.8 ps |
-| BC setup | +492.9 ps | +943.3 ps | +1,063.2 ps | +442.9 ps | +689.2 ps |
-| BC hold | +294.0 ps | +11.1 ps | +9.5 ps | +298.9 ps | +26.1 ps |
-| BC setup, port clock at the BC tree | +720.2 ps | | +835.9 ps | +442.9 ps | |
-| BC hold, port clock at the BC tree | +66.7 ps | | +236.8 ps | +298.9 ps | |
+| WC setup | +133.0 ps | +122.1 ps | +479.0 ps | +203.6 ps | +169.8 ps |
+| WC hold | +108.4 ps | +45.7 ps | +410.4 ps | +478.3 ps | +159.6 ps |
+| BC setup | +509.5 ps | +981.2 ps | +1,099.1 ps | +445.5 ps | +615.9 ps |
+| BC hold | +283.8 ps | +9.9 ps | +38.7 ps | +320.1 ps | +33.4 ps |
+| BC setup, port clock at the BC tree | +723.7 ps | | +884.9 ps | +445.5 ps | |
+| BC hold, port clock at the BC tree | +69.6 ps | | +252.9 ps | +320.1 ps | |
 
-Every group has zero total negative slack and no failing end. The groups hold 25,201 input-to-register ends,
-96,563 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
+Every group has zero total negative slack and no failing end. The groups hold 26,807 input-to-register ends,
+98,538 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -264,8 +264,11 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on 4 cores with the files of commit 350bf34, the fourth layout of the slice with the DMA port. The commits after it
-  change only this README and the spacing of one line of the layout figures.
+  on 5 cores on a worktree of commit 92cda01, the second layout of the slice with way partitioning. The commits after
+  it change the README and the test lists, and in rtl/ only a simulation check of the miss tracker that synthesis does
+  not read. The first layout with way partitioning, with the port clock latency at 570 ps, met timing at both corners
+  but its tree's WC mean had fallen to 517.8 ps, 52.2 ps from the constraints, past the 50 ps that the layout figures
+  allow, and it inserted 9,782 hold buffers, 7,262 of them to the output ports. The constraints now say 520 ps.
 - The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
   input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
   now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
@@ -279,22 +282,23 @@ Targets and checks not met:
   tree, and inserts 987 hold buffers there. That repair still pads some ends after every end meets hold, and 18 of
   its buffers sit on the fourth layout's worst setup path (+63.1 ps, from i_dreq_valid into the request queue),
   whose end keeps 580 ps of WC hold slack.
-- The port clock keeps the slow corner's tree latency (570 ps) at both corners, which is pessimistic for output hold
+- The port clock keeps the slow corner's tree latency (520 ps) at both corners, which is pessimistic for output hold
   and optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
   ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The layout figures
-  fail when the constraints' latency is more than 50 ps off the tree's mean at WC. Raising it from 520 to 570 ps cost
-  the input paths about 50 ps of WC setup, and the worst of them has +63.1 ps left.
+  fail when the constraints' latency is more than 50 ps off the tree's mean at WC. The latency has followed the tree
+  from 520 to 570 ps with the DMA port and back to 520 ps with way partitioning, and the worst input path has +133.0
+  ps of WC setup left.
 - Between the global routing estimate and the extracted routed layout the output paths lost up to 41 ps of hold at
   BC in the release's layout and more than 60 ps in the slice with the DMA port, because the estimated clock wires are
   slower than the routed ones and an output's hold at BC depends on the tree's absolute latency. The layout repairs
   hold after the clock tree with 80 ps more uncertainty from the slice clock to the port clock. For the repair after
   global routing it moves the port clock to the mean WC latency that the clock tree step estimates (646 ps in the
-  fourth layout, 76 ps past the constraints) and lowers that uncertainty by the same amount, so the outputs' hold is
+  fourth layout with the DMA port, 76 ps past the constraints) and lowers that uncertainty by the same amount, so the outputs' hold is
   checked as before and the inputs are checked against the tree they will see. Both are taken back before detailed
   routing. The release's two layouts without such a margin failed BC hold at the outputs by
   38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths at BC (61,469 hold
   buffers after the clock tree) and that run was stopped.
-- The worst register-to-register hold slack at BC is +11.1 ps, and no hold margin was kept there beyond the repair's
+- The worst register-to-register hold slack at BC is +9.9 ps, and no hold margin was kept there beyond the repair's
   own zero.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
