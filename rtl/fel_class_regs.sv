@@ -161,10 +161,12 @@ module fel_class_regs
 
 `ifndef SYNTHESIS
   function automatic logic masks_filled(class_masks_t masks);
+    logic filled;
+    filled = 1'b1;
     for (int unsigned c = 0; c < CLASS_N; c++) begin
-      if (masks[c] == '0) return 1'b0;
+      filled = filled && masks[c] != '0;
     end
-    return 1'b1;
+    return filled;
   endfunction
 
   // Every class keeps at least one way
