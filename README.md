@@ -146,8 +146,8 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,777 of 1,777), branches 100.0% (944 of 944), 25 of 25 cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run) | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 119 of 123, one waived as an equivalent fault on a default arm that cannot run, three proved equivalent (make mutant-equivalence) | 30 drawn, at most two waived | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,914 of 1,914), branches 99.9% (1,053 of 1,054), 31 of 31 counted cover points (one more is listed as not hit, see Known issues); four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 364d4f2, before a simulation-only function of the class registers was rewritten to return once | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 129 of 134, two waived as equivalent faults (M61, a default arm that cannot run, and M147, extra loads of a register that nothing reads then), three proved equivalent (make mutant-equivalence); 16 drawn on the lines of way partitioning | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 57 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 394,184 cells of which 91,916 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one) | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 57 ps to spare by the synthesis estimate, 394,184 cells of which 91,916 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 958 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
@@ -365,6 +365,10 @@ Targets and checks not met:
 
 Weaknesses found by tests or reasoning and not fixed:
 
+- No test takes a way with a request accepted inside the two-cycle window of a class map write, so the cover point for
+  it is listed in dv/cover_points.txt as not counted, and that case of the interface's table is not exercised.
+- M147 survives its test and is waived as equivalent by reading, not by proof: Yosys's equivalence passes left two
+  wires of the class lookup unproven, because they differ in cycles in which nothing reads them.
 - The pipeline model's updates configuration fails, and `make model` with it: a waiting miss that was given a way can
   lose it for ever to writes to a shared line in that way. A write to the line enters P1 in the cycle its UPDATE
   completes, sees no lock, and opens a new UPDATE before the woken miss, which waits at P0 only for write passes,
