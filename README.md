@@ -104,9 +104,9 @@ L1s and two sets of two ways. `make mutants` runs every deliberate one-line faul
 test. `make test-open` runs the unit testbenches and a subset of the top-level tests in Verilator without coverage.
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
-equivalent) run outside CI. The README in tools/ names the tools behind each target. The whole CI
-run took 16 minutes on a clean clone with an empty HOME on 8 cores, with the slice's DMA port; the stages were
-not timed one by one.
+equivalent) run outside CI. The README in tools/ names the tools behind each target. The CI run on a
+clean clone with an empty HOME on 8 cores, with way partitioning, reached coverage after 14 minutes; the whole run
+with formal and mutants was not timed in one piece (make formal and make mutants were run on their own after it).
 
 ## Measured results
 
