@@ -430,4 +430,5 @@ Weaknesses found by tests or reasoning and not fixed:
 - test_flush_miss_ahead never met a line that a miss filled before the flush operation of its way came (0 on its
   three seeds), so that case of the Flush section is not exercised.
 
-No test is listed as failing in dv/known_issues.txt.
+One run is listed as failing in dv/known_issues.txt, in the open simulator only: test_partition_hold_across_mshr
+seed 230 misses its own setup condition (the miss tracker full at the miss's acceptance in two of three rounds) there.
