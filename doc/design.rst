@@ -217,8 +217,8 @@ order.
   of that miss. Other requests to the line park, and a read behind a parked
   write parks too.
 * A request parks with a class (line, miss tracker, write-back buffer,
-  coherence table, way, FULL_INVAL) and a key (its line, or its set for the
-  way class). Waiters replay oldest first and keep their age when they park
+  coherence table, way, FULL_INVAL, hold) and a key (its line, or its set
+  for the way class). Waiters replay oldest first and keep their age when they park
   again.
 
 Wake-up follows the resource that frees.
@@ -1634,6 +1634,12 @@ instead would wait for a release that never comes, because nothing locked
 the way. With all 16 ways eligible this differs from the old rule only when
 every other way was locked.
 
+A hit whose line the operation directly ahead has just evicted is a miss
+in P2. It takes a victim among the candidates of its own mask, or waits in
+the line class when the eviction opened an invalidation of its line, and
+misses when that completes. It never waits in the way class for the way it
+hit, because its mask may lack that way and no release would wake it.
+
 P2 looks at the ways held for other waiters once more, because a hold can
 be raised after P1 has looked, and refuses the chosen way only if it is one
 of them. The refused miss parks for a way, and its park check sees the
@@ -1735,18 +1741,49 @@ most nine cycles (``RMW_WAVE_GAP`` + ``BEATS`` + 1), and younger replays
 wait behind the oldest woken waiter anyway. In P1 the waiter then sees no
 write pass in its set.
 
-A transaction on the line in a held way is opened only by a write to that
-line that performs before the waiter. New writes are stopped while it waits
-at P0, and a write that waits for the line's previous transaction is a line
-waiter, woken by the same completion that releases the way. If it is older
-than the way waiter it replays first and may lock the way again, and if it
-is younger it replays after the waiter has taken the way. A new write that
-is in P1 in the cycle the transaction completes is not stopped, though: it
-sees no lock, opens a new transaction and locks the way before the woken
-waiter reaches P2. The pipeline model found this, and writes that arrive at
-each completion can repeat it without bound. Closing it needs the new
-write to respect the hold (park when it would lock a way held for another
-waiter), which is not built.
+The P0 stop covers write passes but not transactions. A write to a shared
+line in the held way that is in P1 in the cycle the line's last transaction
+completes sees no lock, so it would open a new transaction and lock the way
+before the woken waiter reaches P2. The pipeline model found this, and
+writes that arrive at each completion can repeat it without bound. So a
+write must also respect the hold itself.
+
+In P2, an operation that would lock the way it hits without choosing it as a
+victim parks if that way is held for another slot or is being handed on.
+These are a WR, a live SC, a CAS, an AMO, a partial DMA_WR, a whole-line
+DMA_WR to a line with copies, and a scrub. The check reads the same held
+ways as the victim check of P2 (``held_p2``), to which the wait buffer adds
+the way in its hand-off register, so a hold is visible without a gap while
+it passes from one owner to the next. The owner of the hold may write its
+own held way. A read, an LL and a failed SC lock nothing and are not
+checked, and neither is a FULL_INVAL opened for a parity error, which
+happens once per bad entry.
+
+Such a write parks in its own class, the hold class, keyed by its line
+with the way it hit (``p2_outcome_t.way``). It is woken in the first cycle
+in which no slot holds that way of its set and the hand-off register does
+not carry it. This is a level and not an event, so the park check needs no
+history for this class. A hold that ends between the write's P2 and its
+park record just wakes it at once. The waiter that held the way has by
+then evicted the line, handed the way on or given it up. On its replay the
+write sees what happened: it misses, waits as a line waiter for the
+victim's invalidation, parks for the next holder, or performs.
+
+A transaction or write pass on the line in a held way therefore comes
+only from an operation that passed P2 before the hold was raised, or from
+the hold's owner. The hold is raised at most two cycles after the release
+(the coherence table's release is a cycle late, and the grant is
+registered), so only the operations then in P2 and P3 can lock the way
+under the hold, and each waiter loses its hold to such writes at most a
+bounded number of times. A hold that moves to another waiter stays visible
+throughout, and the third and later releases of one set in one cycle, which
+wake their waiters without a hold, are the one exception, listed among the
+known issues.
+
+The write's wait costs at most the time until the holder's replay passes
+P2, or the holder's wait for a table entry when it keeps its hold there. A
+write that waits in the hold class keeps its place in its line's chain, so
+later requests to the line, reads included, wait behind it.
 
 Example: class A has way 0 only, and way 0 of set 5 holds a counter that
 L1s of every class update with AMOs. A class-A read misses on another line

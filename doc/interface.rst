@@ -1760,18 +1760,27 @@ every held way and makes every waiting miss choose again with the new mask.
 So no miss waits while a way of its mask is free and not held.
 
 Write passes and the transactions of resident lines lock a way without
-choosing it as a victim, so a held way can still be locked by them, for
-example by a stream of AMOs from several L1s to a counter in the only way of
-a class. So a miss that holds a way, or that was woken for one, enters the
-pipeline only once the write passes of its set that began before it have
-ended, and while it waits for them, which takes at most 9 cycles, no new WR,
-SC, CAS, AMO, partial DMA write or scrub enters the pipeline. This is the
-rule that a waiting flush operation already follows. A transaction of the
-line in a held way can still be opened by a write to that line that is
-older than the waiting miss, or that reaches the pipeline in the cycle in
-which the line's previous transaction completes. The second kind is not
-bounded: writes that keep arriving at exactly those cycles can keep the miss
-waiting.
+choosing it as a victim, for example a stream of AMOs from several L1s to a
+counter in the only way of a class. Two rules keep them from taking a held
+way away from its miss for ever.
+
+* A WR, SC holding its reservation, CAS, AMO, partial DMA write, whole-line
+  DMA write to a line with copies, or scrub whose line lies in a way that is
+  held for another request waits, and is not performed, until no request
+  holds that way. By then the miss has usually evicted the line, so the
+  write is then performed as a miss, after the eviction's invalidation if
+  L1s had copies. Requests to the line accepted after the write wait behind
+  it, in arrival order.
+* A miss that holds a way, or that was woken for one, enters the pipeline
+  only once the write passes of its set that began before it have ended, and
+  while it waits for them, which takes at most 9 cycles, no new WR, SC, CAS,
+  AMO, partial DMA write or scrub enters the pipeline. This is the rule that
+  a waiting flush operation already follows.
+
+A transaction or write pass of the line in a held way can then come only
+from a write that was already in the pipeline when the way was released, or
+from the miss that holds it. Each such write costs the miss one more wait for
+the way, and no stream of new writes can keep it waiting.
 
 CLASS_MISS_COUNT of a class counts the operations of the class that took a
 victim way (an invalid one included), once each, when the way is taken. A
@@ -1823,6 +1832,12 @@ Register writes under traffic
        the pipeline, and requests queued behind it wait with it. The hit
        latency figure does not cover a direct read accepted behind such a
        write.
+   * - A write to a line in a way held for a waiting miss
+     - The write waits until the miss has taken the way or the hold has
+       ended, then is performed as a hit, or as a miss when the line was
+       evicted meanwhile. Requests to the line accepted after it are
+       performed after it. The hold does not hold back a read of the line,
+       since a read locks no way.
 
 Sizing the masks
 ----------------
