@@ -1634,11 +1634,15 @@ instead would wait for a release that never comes, because nothing locked
 the way. With all 16 ways eligible this differs from the old rule only when
 every other way was locked.
 
-A hit whose line the operation directly ahead has just evicted is a miss
-in P2. It takes a victim among the candidates of its own mask, or waits in
-the line class when the eviction opened an invalidation of its line, and
-misses when that completes. It never waits in the way class for the way it
-hit, because its mask may lack that way and no release would wake it.
+A request or DMA operation whose hit line the operation directly ahead has
+just evicted is a miss in P2. When the eviction opened an invalidation of
+its line, it waits in the line class for it and misses when that completes.
+Otherwise it takes a victim among the candidates of its own mask, or parks
+in the way class keyed by its set when there is none, like any miss. It
+never waits for the way it hit as such, because its mask may lack that way.
+A cleanup in the same place is counted by the victim's invalidation as a
+crossing cleanup, a scrub finds its line gone and leaves, and a flush
+operation, which looks at its way and not at a line, sees the eviction.
 
 P2 looks at the ways held for other waiters once more, because a hold can
 be raised after P1 has looked, and refuses the chosen way only if it is one
@@ -1667,8 +1671,10 @@ current WAY_MASK of the class in its slot. If the mask in the outcome
 differs from the current one when the park is recorded, the waiter is woken
 at once, because it chose with a mask that a write has since replaced.
 
-Every way event carries the way it frees, and a way counts as released when
-its last lock ends. The sources are a coherence table entry that retires
+Every way event carries the way it frees. Every lock end counts as a
+release, even when another lock of the way remains, because the sources do
+not know of each other's locks. A waiter woken for a way that is still
+locked finds it locked and waits again (see the known issues). The sources are a coherence table entry that retires
 (any transaction of the line in the way, the victim invalidation of a miss
 included), a miss tracker entry that frees (the fill, also one that ends in
 an AXI error), the end of a write pass, a flush operation that stops keeping
@@ -1748,14 +1754,19 @@ before the woken waiter reaches P2. The pipeline model found this, and
 writes that arrive at each completion can repeat it without bound. So a
 write must also respect the hold itself.
 
-In P2, an operation that would lock the way it hits without choosing it as a
-victim parks if that way is held for another slot or is being handed on.
-These are a WR, a live SC, a CAS, an AMO, a partial DMA_WR, a whole-line
-DMA_WR to a line with copies, and a scrub. The check reads the same held
-ways as the victim check of P2 (``held_p2``), to which the wait buffer adds
-the way in its hand-off register, so a hold is visible without a gap while
-it passes from one owner to the next. The owner of the hold may write its
-own held way. A read, an LL and a failed SC lock nothing and are not
+In P2, a write that would open a transaction on the line it hits parks if
+the way it hits is held for another slot or is being handed on. These are
+a WR, a live SC, a CAS, an AMO and a DMA_WR, partial or whole-line, that
+hit a line with no line lock whose directory entry has copies, the same
+condition under which they open an UPDATE, INVAL or BCAST_INVAL. The check
+comes before the coherence entry check. It reads the same held ways as the
+victim check of P2 (``held_p2``), to which the wait buffer adds the way in
+its hand-off register, so a hold is visible without a gap while it passes
+from one owner to the next. The owner of the hold may write its own held
+way. Writes to lines without copies are left alone, because their write
+passes are what the P0 stop already drains, and parking them would turn
+each into a miss (an SC would then fail where it succeeded before). Reads,
+LLs, failed SCs and scrubs lock no way for a transaction and are not
 checked, and neither is a FULL_INVAL opened for a parity error, which
 happens once per bad entry.
 
@@ -1764,26 +1775,29 @@ with the way it hit (``p2_outcome_t.way``). It is woken in the first cycle
 in which no slot holds that way of its set and the hand-off register does
 not carry it. This is a level and not an event, so the park check needs no
 history for this class. A hold that ends between the write's P2 and its
-park record just wakes it at once. The waiter that held the way has by
-then evicted the line, handed the way on or given it up. On its replay the
-write sees what happened: it misses, waits as a line waiter for the
-victim's invalidation, parks for the next holder, or performs.
+park record just wakes it at once. On its replay the write sees what
+happened: it misses, waits as a line waiter for the victim's invalidation,
+parks again for the next holder, or performs.
 
-A transaction or write pass on the line in a held way therefore comes
-only from an operation that passed P2 before the hold was raised, or from
-the hold's owner. The hold is raised at most two cycles after the release
+A transaction on the line in a held way therefore comes only from a write
+that passed P2 before the hold was raised, from the hold's owner, or from
+a parity error. The hold is raised at most two cycles after the release
 (the coherence table's release is a cycle late, and the grant is
-registered), so only the operations then in P2 and P3 can lock the way
-under the hold, and each waiter loses its hold to such writes at most a
-bounded number of times. A hold that moves to another waiter stays visible
-throughout, and the third and later releases of one set in one cycle, which
-wake their waiters without a hold, are the one exception, listed among the
-known issues.
+registered), so only the writes then in P2 and P3 can lock the way under
+the hold. A hold that moves to another waiter stays visible throughout.
+The exception is a release that the age picks leave unheld: a third
+release of one set in one cycle, or a hand-off in the same cycle as
+another release of its set. The waiters are then woken without a hold,
+and a write can lock the way before them. This is listed among the known
+issues.
 
-The write's wait costs at most the time until the holder's replay passes
-P2, or the holder's wait for a table entry when it keeps its hold there. A
-write that waits in the hold class keeps its place in its line's chain, so
-later requests to the line, reads included, wait behind it.
+The write waits while the way passes from waiter to waiter. Its wait ends
+when a waiter takes the way, which evicts the line, or when no waiter that
+can use the way is left. Every waiter of the set whose mask holds the way
+can hold it once before that, and each waits for its own table entries
+while it holds. A write that waits in the hold class keeps its place in its
+line's chain, so later requests to the line, reads included, wait behind
+it.
 
 Example: class A has way 0 only, and way 0 of set 5 holds a counter that
 L1s of every class update with AMOs. A class-A read misses on another line

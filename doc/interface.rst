@@ -1747,9 +1747,10 @@ victim invalidation of a miss), and while a write pass to it is in flight (a
 WR, SC, CAS, AMO, partial DMA write or scrub of its line, for up to 9 cycles
 after the operation enters the pipeline). A miss whose mask has no way that
 is free waits, as in the case of every way of a set locked. A way is
-released by any event that ends its last lock: a fill that completes, a
-coherence transaction of its line that completes, a write pass that ends,
-and a flush operation that stops keeping it. The released way is held for
+released by every event that ends one of its locks, even when another lock
+remains: a fill that completes, a coherence transaction of its line that
+completes, a write pass that ends, and a flush operation that stops keeping
+it. The released way is held for
 the oldest waiting miss of the set whose mask holds it, and no other miss
 can take it meanwhile. The miss keeps the held way while it also waits for a
 miss tracker entry, a write-back line, a coherence table entry or the
@@ -1764,23 +1765,27 @@ choosing it as a victim, for example a stream of AMOs from several L1s to a
 counter in the only way of a class. Two rules keep them from taking a held
 way away from its miss for ever.
 
-* A WR, SC holding its reservation, CAS, AMO, partial DMA write, whole-line
-  DMA write to a line with copies, or scrub whose line lies in a way that is
-  held for another request waits, and is not performed, until no request
-  holds that way. By then the miss has usually evicted the line, so the
-  write is then performed as a miss, after the eviction's invalidation if
-  L1s had copies. Requests to the line accepted after the write wait behind
-  it, in arrival order.
+* A WR, SC holding its reservation, CAS, AMO or DMA write that would open
+  a coherence transaction (its line is present and has copies in L1s)
+  while its line lies in a way held for another request waits, and is not
+  performed, until no request holds that way. By then a miss has usually
+  evicted the line, so the write is then performed as a miss, after the
+  eviction's invalidation. Requests to the line accepted after the write
+  wait behind it, in arrival order. A write to a line without copies is not
+  held, because its write pass is covered by the next rule.
 * A miss that holds a way, or that was woken for one, enters the pipeline
   only once the write passes of its set that began before it have ended, and
   while it waits for them, which takes at most 9 cycles, no new WR, SC, CAS,
   AMO, partial DMA write or scrub enters the pipeline. This is the rule that
   a waiting flush operation already follows.
 
-A transaction or write pass of the line in a held way can then come only
-from a write that was already in the pipeline when the way was released, or
-from the miss that holds it. Each such write costs the miss one more wait for
-the way, and no stream of new writes can keep it waiting.
+A transaction of the line in a held way can then come only from a write
+that was already in the pipeline when the way was released, from the miss
+that holds it, or from a directory parity error on the line. Each such
+write costs the miss one more wait for the way, so a stream of new writes
+cannot keep it waiting. The exception is a way released in the same cycle
+as two other ways of its set, or as a hold passed on in its set, which
+wakes the waiting misses without holding the way for one of them.
 
 CLASS_MISS_COUNT of a class counts the operations of the class that took a
 victim way (an invalid one included), once each, when the way is taken. A
@@ -1827,15 +1832,15 @@ Register writes under traffic
      - Flush operations name their way and ignore classes and masks.
        A WAY_MASK write does not change what a flush operation waits for.
    * - A write to a set in which a miss waits for a way
-     - When the miss is woken, every WR, SC, CAS, AMO, partial DMA write and
-       scrub, of any set, can be held for up to 9 cycles before it enters
-       the pipeline, and requests queued behind it wait with it. The hit
+     - For each such miss woken ahead of it, every WR, SC, CAS, AMO, partial
+       DMA write and scrub, of any set, can be held for up to 9 cycles before
+       it enters the pipeline, and requests queued behind it wait with it. The hit
        latency figure does not cover a direct read accepted behind such a
        write.
-   * - A write to a line in a way held for a waiting miss
-     - The write waits until the miss has taken the way or the hold has
-       ended, then is performed as a hit, or as a miss when the line was
-       evicted meanwhile. Requests to the line accepted after it are
+   * - A write that would open a transaction on a line in a way held for
+       a waiting miss
+     - The write waits while any miss holds the way, then is performed as
+       a hit, or as a miss when the line was evicted meanwhile. Requests to the line accepted after it are
        performed after it. The hold does not hold back a read of the line,
        since a read locks no way.
 
