@@ -24,9 +24,13 @@ review of its interface and design text by a reviewer who had only the
 requirements and that text, and rows 82 to 88 from a second such review of
 the text as changed after the first. Rows 89 to 91 come from building and
 testing way partitioning, and rows 92 and 93 from closing the DMA port's
-wait bound and the layout's hold buffers.
-Every finding below was fixed in the architecture, and the interface and
-design documents describe the fixed version. The state after each test
+wait bound and the layout's hold buffers. Rows 94 and 95 are the two cases
+that the pipeline model found in way partitioning, and rows 96 to 102 come
+from a review of the rule that closes the first of them, by a reviewer who
+had only the requirements and the changed text.
+Every finding below was fixed in the architecture, except rows 96, 100 and
+102, whose fix column says why not, and the interface and design documents
+describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46, which give
 the state of the runs they name.
 
@@ -919,6 +923,84 @@ the state of the runs they name.
        the output hold margin lowered by the same amount, and the constraints
        are restored before detailed routing.
      - make pnr
+   * - 94
+     - A waiting miss that was given a way lost it to a write to a shared line
+       in that way, which entered P1 in the cycle the line's UPDATE completed,
+       saw no lock and opened a new UPDATE before the miss reached P2. Writes
+       arriving at each completion repeated this without bound (pipeline
+       model, updates).
+     - high
+     - A write that would open a transaction on a line in a way held for
+       another waiter parks in the hold class and is woken when no waiter
+       holds the way.
+     - test_partition_hold_write_stream; wait_kind; pipe_kind; make model
+   * - 95
+     - The pipeline model parked a hit whose line the miss directly ahead had
+       just evicted in the way class, where a class whose mask lacks that way
+       is never woken.
+     - high
+     - The specification now says what the RTL does: such a hit is a miss in
+       its own mask, or a line waiter of the victim's invalidation. The
+       model follows it.
+     - test_partition_evicted_hit; make model
+   * - 96
+     - Every lock end reports a release, so a hold can land on a way that is
+       still locked by a transaction opened just before the hold. The owner
+       then replays and parks again every few cycles until the transaction
+       ends, and each replay raises the P0 stop again.
+     - medium
+     - None. The hold stays visible throughout, so new writes still wait,
+       and the replays end with the transaction. Listed among the known
+       issues.
+     - test_partition_hold_write_stream
+   * - 97
+     - Write passes one every six cycles overlap, so the way's last lock
+       never ends and a waiter that needs the end of the last lock is never
+       woken.
+     - high
+     - None needed in the RTL, which reports the end of every write pass as
+       a release. The interface and design text said the last lock and now
+       say every lock end.
+     - test_partition_w2_amo_stream
+   * - 98
+     - The first version of the rule also held back writes to lines without
+       copies. Each then became a miss once the holder evicted the line, and
+       an SC that would have succeeded failed.
+     - medium
+     - Only writes that would open a transaction are held back. The P0 stop
+       already drains write passes.
+     - pipe unit test; test_partition_hold_write_stream
+   * - 99
+     - The text held back scrubs, which have no class and lock only for a
+       write pass, and worded the rule for a hit on an evicted line for every
+       operation, cleanups and flush operations included.
+     - low
+     - Scrubs are not held back. The rule for an evicted hit names requests
+       and DMA operations, and says what a cleanup, scrub and flush operation
+       do in its place.
+     - pipe unit test; test_partition_evicted_hit
+   * - 100
+     - A release that the age picks leave unheld (a third release of one set
+       in one cycle, or a hand-off with another release of its set) wakes the
+       waiters without a hold, so a write can lock the way again, while the
+       interface said no stream of writes could keep a miss waiting.
+     - medium
+     - The interface states the exception, and the known issues list it.
+     - none
+   * - 101
+     - The text bounded a held-back write's wait by one holder's replay, but
+       the hold passes from waiter to waiter, and the nine-cycle P0 stop
+       applies once per woken way waiter.
+     - low
+     - The text gives both per waiter.
+     - none (text)
+   * - 102
+     - A direct read queued behind a write that a woken way waiter holds
+       back can take 6 + 9 cycles, past the 8 cycles of use case 4.
+     - medium
+     - None in this change. The interface states the exception, and the
+       known issues list it.
+     - test_partition_hit_latency
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
