@@ -1697,6 +1697,13 @@ its way, and a hold passed on. The rules are these.
   waiter of the set whose mask holds the way and that holds no way yet. If
   there is none, the way is released. A hold is never dropped without
   either. The hand-off happens one cycle after the outcome (see below).
+* An owner that parks in the way class again and is woken at once, because
+  a way of its set and mask was released during its flight, keeps its hold
+  and replays with it. It is then not a parked head, so handing its hold on
+  would find nobody and release the way, and for that cycle a write to a
+  shared line in the way could pass P2 and lock it again. With the release
+  landing in the owner's flight at every completion of the line's UPDATE,
+  the owner lost its way to a stream of such writes for ever.
 * A way event between a parker's P1 and the cycle its park is recorded is
   matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The

@@ -27,7 +27,8 @@ testing way partitioning, and rows 92 and 93 from closing the DMA port's
 wait bound and the layout's hold buffers. Rows 94 and 95 are the two cases
 that the pipeline model found in way partitioning, and rows 96 to 102 come
 from a review of the rule that closes the first of them, by a reviewer who
-had only the requirements and the changed text.
+had only the requirements and the changed text. Row 103 comes from the
+top-level tests of that rule.
 Every finding below was fixed in the architecture, except rows 96, 100 and
 102, whose fix column says why not, and the interface and design documents
 describe the fixed version. The state after each test
@@ -1001,6 +1002,18 @@ the state of the runs they name.
      - None in this change. The interface states the exception, and the
        known issues list it.
      - test_partition_hit_latency
+   * - 103
+     - A way waiter holding a way replayed, parked for the way again because
+       a write's UPDATE still locked it, and was woken in the same outcome by
+       that UPDATE's completion. Its hold was handed on to nobody, since it
+       was no longer a parked head, so the way was free of holds for a cycle,
+       and the next write to the shared line passed P2 and opened a new
+       UPDATE. With writes timed to every completion the miss waited for the
+       whole stream.
+     - high
+     - An owner that parks in the way class and is woken at once by a way
+       release of its set and mask keeps its hold and replays with it.
+     - test_partition_hold_write_stream; test_partition_hold_line_order
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
