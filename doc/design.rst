@@ -1693,17 +1693,26 @@ its way, and a hold passed on. The rules are these.
   way, for ever.
 * Any other P2 outcome of the owner's replay that does not take the held
   way (it took another way, hit, merged, was answered with an error, or
-  parked in the way or line class) passes the hold to the oldest other
+  parked in the way, line or hold class) passes the hold to the oldest other
   waiter of the set whose mask holds the way and that holds no way yet. If
   there is none, the way is released. A hold is never dropped without
   either. The hand-off happens one cycle after the outcome (see below).
 * An owner that parks in the way class again and is woken at once, because
   a way of its set and mask was released during its flight, keeps its hold
-  and replays with it. It is then not a parked head, so handing its hold on
-  would find nobody and release the way, and for that cycle a write to a
-  shared line in the way could pass P2 and lock it again. With the release
-  landing in the owner's flight at every completion of the line's UPDATE,
-  the owner lost its way to a stream of such writes for ever.
+  and replays with it, as long as its current mask still holds the way. It
+  is then not a parked head, so handing its hold on would find nobody and
+  release the way, and for that cycle a write to a shared line in the way
+  could pass P2 and lock it again. With the release landing in the owner's
+  flight at every completion of the line's UPDATE, the owner lost its way
+  to a stream of such writes for ever. Only releases from the coherence
+  table, the miss tracker and the end of a write pass count for the keep,
+  and a hand-off that nobody takes in the cycle of the outcome does not.
+  That one comes out of the age picks of the same cycle, and the keep must
+  not wait for them, because it decides the hand-off register's enable. A
+  WAY_MASK write cancels the hold in any case.
+* A release of a way that already has an owner, the owner in flight
+  included, gives no hold and wakes nobody for it. It counts only as an
+  event for the park checks, so the owner, if it parks, is woken at once.
 * A way event between a parker's P1 and the cycle its park is recorded is
   matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The

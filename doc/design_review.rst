@@ -1012,7 +1012,11 @@ the state of the runs they name.
        whole stream.
      - high
      - An owner that parks in the way class and is woken at once by a way
-       release of its set and mask keeps its hold and replays with it.
+       release of its set and mask keeps its hold and replays with it. A
+       review of the rule added that the keep counts only the table, miss
+       tracker and write-pass releases (a hand-off of the same cycle would
+       put the age picks in front of the hand-off register), needs the
+       owner's current mask to hold the way, and yields to a WAY_MASK write.
      - test_partition_hold_write_stream; test_partition_hold_line_order
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
