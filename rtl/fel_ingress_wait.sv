@@ -405,22 +405,41 @@ module fel_ingress_wait
   // therefore wakes its waiter, and counts as a way event for parkers, one cycle after the free,
   // which still raises the hold before that P2. This keeps the table's retirement pick out of
   // the way wake-up and the hold set.
-  logic ctab_way_valid_r;
-  set_t ctab_way_set_r;
-  way_t ctab_way_way_r;
+  //
+  // The miss tracker's free counts a cycle late too. It is reported as the fill enters P1 and the
+  // way stays locked until the fill leaves P3, so an operation entering P0 right after the report
+  // would otherwise park on the lock without seeing its release. Both frees pass through one delay
+  // stage, indexed by their way source.
+  localparam int unsigned DELAYED_N = 2;
+
+  logic  [DELAYED_N-1:0] delayed_free;
+  line_t [DELAYED_N-1:0] delayed_line;
+  way_t  [DELAYED_N-1:0] delayed_way;
+  logic  [DELAYED_N-1:0] delayed_valid_r;
+  set_t  [DELAYED_N-1:0] delayed_set_r;
+  way_t  [DELAYED_N-1:0] delayed_way_r;
+
+  assign delayed_free[W_CTAB] = i_ctab_free_valid;
+  assign delayed_line[W_CTAB] = i_ctab_free_line;
+  assign delayed_way[W_CTAB]  = i_ctab_free_way;
+  assign delayed_free[W_MSHR] = i_mshr_free_valid;
+  assign delayed_line[W_MSHR] = i_mshr_free_line;
+  assign delayed_way[W_MSHR]  = i_mshr_free_way;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctab_way_valid_r <= 1'b0;
+      delayed_valid_r <= '0;
     end else begin
-      ctab_way_valid_r <= i_ctab_free_valid;
+      delayed_valid_r <= delayed_free;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ctab_free_valid) begin
-      ctab_way_set_r <= line_set(i_ctab_free_line);
-      ctab_way_way_r <= i_ctab_free_way;
+    for (int unsigned s = 0; s < DELAYED_N; s++) begin
+      if (delayed_free[s]) begin
+        delayed_set_r[s] <= line_set(delayed_line[s]);
+        delayed_way_r[s] <= delayed_way[s];
+      end
     end
   end
 
@@ -492,28 +511,6 @@ module fel_ingress_wait
     end
   end
 
-  // A way freed by the miss tracker counts one cycle after its report. The report comes as the
-  // fill enters P1 and the way stays locked until the fill leaves P3, so an operation entering P0
-  // right after the report would otherwise park on the lock without seeing its release.
-  logic mshr_way_valid_r;
-  set_t mshr_way_set_r;
-  way_t mshr_way_way_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mshr_way_valid_r <= 1'b0;
-    end else begin
-      mshr_way_valid_r <= i_mshr_free_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_mshr_free_valid) begin
-      mshr_way_set_r <= line_set(i_mshr_free_line);
-      mshr_way_way_r <= i_mshr_free_way;
-    end
-  end
-
   logic       [WAY_SRC_N-1:0] way_event;
   set_t       [WAY_SRC_N-1:0] way_set;
   way_t       [WAY_SRC_N-1:0] way_way;
@@ -533,16 +530,16 @@ module fel_ingress_wait
   logic                       way_drop;
   logic                       handoff_free;
 
-  assign way_event[W_CTAB]    = ctab_way_valid_r;
-  assign way_event[W_MSHR]    = mshr_way_valid_r;
+  assign way_event[W_CTAB]    = delayed_valid_r[W_CTAB];
+  assign way_event[W_MSHR]    = delayed_valid_r[W_MSHR];
   assign way_event[W_WPASS]   = i_wpass_done_valid;
   assign way_event[W_HANDOFF] = handoff_valid_r;
-  assign way_set[W_CTAB]      = ctab_way_set_r;
-  assign way_set[W_MSHR]      = mshr_way_set_r;
+  assign way_set[W_CTAB]      = delayed_set_r[W_CTAB];
+  assign way_set[W_MSHR]      = delayed_set_r[W_MSHR];
   assign way_set[W_WPASS]     = i_wpass_done_set;
   assign way_set[W_HANDOFF]   = handoff_set_r;
-  assign way_way[W_CTAB]      = ctab_way_way_r;
-  assign way_way[W_MSHR]      = mshr_way_way_r;
+  assign way_way[W_CTAB]      = delayed_way_r[W_CTAB];
+  assign way_way[W_MSHR]      = delayed_way_r[W_MSHR];
   assign way_way[W_WPASS]     = i_wpass_done_way;
   assign way_way[W_HANDOFF]   = handoff_way_r;
 
@@ -992,22 +989,14 @@ module fel_ingress_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) way_token_by_way == '0)
   else $error("fel_ingress_wait: a set-and-way operation holds a way token");
 
-  // The coherence table's way event is its free of the cycle before
-  a_ctab_way_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctab_way_valid_r == ($past(
+  // The coherence table's and the miss tracker's way events are their frees of the cycle before
+  a_delayed_way_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delayed_valid_r == ($past(
       i_rst_n
-  ) && $past(
-      i_ctab_free_valid
-  )))
-  else $error("fel_ingress_wait: coherence way event apart from the free of the cycle before");
-
-  a_mshr_way_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_way_valid_r == ($past(
-      i_rst_n
-  ) && $past(
-      i_mshr_free_valid
-  )))
-  else $error("fel_ingress_wait: miss tracker way event apart from the free of the cycle before");
+  ) ? $past(
+      delayed_free
+  ) : '0))
+  else $error("fel_ingress_wait: delayed way event apart from the free of the cycle before");
 
   // A mask write may have cancelled the way hold of an operation in flight
   hold_t unused_unowned;

@@ -33,6 +33,11 @@ module tb_fel_ingress;
   localparam longint DRAIN_LIMIT = 8;
   localparam logic [$clog2(RSP_SLOTS+1)-1:0] CREDIT_TOTAL = $clog2(RSP_SLOTS + 1)'(RSP_SLOTS);
 
+  // Way frees that count a cycle late: the coherence table's and the miss tracker's
+  localparam int DELAYED_N = 2;
+  localparam int DELAYED_CTAB = 0;
+  localparam int DELAYED_MSHR = 1;
+
   // Model states of a request
   typedef enum int {
     M_NONE,
@@ -47,15 +52,10 @@ module tb_fel_ingress;
   typedef struct {
     bit       ctab_valid;
     line_t    ctab_line;
-    bit       ctab_way_valid;
-    set_t     ctab_way_set;
-    way_t     ctab_way_way;
+    set_way_t [DELAYED_N-1:0] delayed_way;
     bit       full_valid;
     bit       mshr_valid;
     line_t    mshr_line;
-    bit       mshr_way_valid;
-    set_t     mshr_way_set;
-    way_t     mshr_way;
     bit       wb_valid;
     bit       wpass_valid;
     set_t     wpass_set;
@@ -346,10 +346,9 @@ module tb_fel_ingress;
   int          buffer           [         $];
   int          accepted         [         $];
   tb_event_t   history          [         3];
-  // A way freed by the coherence table counts one cycle after the free
-  bit          ctab_way_valid_q;
-  set_t        ctab_way_set_q;
-  way_t        ctab_way_way_q;
+  // A way freed by the coherence table counts one cycle after the free, and one freed by the miss
+  // tracker one cycle after its report
+  set_way_t    [DELAYED_N-1:0] delayed_way_q;
   // A way handed on, or freed by a set-and-way operation that left, counts one cycle later and
   // stays kept on the slot that gave it until then
   bit          handoff_valid_q;
@@ -358,10 +357,6 @@ module tb_fel_ingress;
   int          handoff_slot_q;
   set_t        handoff_set_q;
   way_t        handoff_way_q;
-  // A way freed by the miss tracker counts one cycle after its report
-  bit          mshr_way_valid_q;
-  set_t        mshr_way_set_q;
-  way_t        mshr_way_way_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -910,8 +905,10 @@ module tb_fel_ingress;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
       WAIT_WAY:
-      return (seen.ctab_way_valid && seen.ctab_way_set == wait_set) ||
-          (seen.mshr_way_valid && seen.mshr_way_set == wait_set) ||
+      return (seen.delayed_way[DELAYED_CTAB].valid &&
+              seen.delayed_way[DELAYED_CTAB].set == wait_set) ||
+          (seen.delayed_way[DELAYED_MSHR].valid &&
+           seen.delayed_way[DELAYED_MSHR].set == wait_set) ||
           (seen.wpass_valid && seen.wpass_set == wait_set) ||
           (seen.keep_valid && seen.keep_set == wait_set) ||
           (seen.drop.way && seen.drop_set == wait_set);
@@ -1196,6 +1193,9 @@ module tb_fel_ingress;
     bit          alloc_park;
     int          issue_uid;
     bit          slot_reserved;
+    bit          delayed_free     [DELAYED_N];
+    line_t       delayed_line     [DELAYED_N];
+    way_t        delayed_freed_way[DELAYED_N];
 
     // Ways kept for set-and-way operations: every slot that holds one, from the cycle after its
     // allocation until two cycles after its outcome frees the slot, and a way in hand-off
@@ -1265,15 +1265,10 @@ module tb_fel_ingress;
     now = '{
         ctab_valid: ctab_free_valid,
         ctab_line: ctab_free_line,
-        ctab_way_valid: ctab_way_valid_q,
-        ctab_way_set: ctab_way_set_q,
-        ctab_way_way: ctab_way_way_q,
+        delayed_way: delayed_way_q,
         full_valid: ctab_free_valid && ctab_free_full,
         mshr_valid: mshr_free_valid,
         mshr_line: mshr_free_line,
-        mshr_way_valid: mshr_way_valid_q,
-        mshr_way_set: mshr_way_set_q,
-        mshr_way: mshr_way_way_q,
         wb_valid: wb_free,
         wpass_valid: wpass_done_valid,
         wpass_set: wpass_done_set,
@@ -1316,9 +1311,17 @@ module tb_fel_ingress;
     // release of a set skips the request the first one took, and past two every request of the
     // set that may use the way wakes without a hold. A hand-off skips the request that gave it,
     // unless no other request of the set waits for a way.
-    way_valid = '{ctab_way_valid_q, mshr_way_valid_q, wpass_done_valid, handoff_valid_q};
-    way_set   = '{ctab_way_set_q, mshr_way_set_q, wpass_done_set, handoff_set_q};
-    way_way   = '{ctab_way_way_q, mshr_way_way_q, wpass_done_way, handoff_way_q};
+    for (int s = 0; s < DELAYED_N; s++) begin
+      way_valid[s] = delayed_way_q[s].valid;
+      way_set[s]   = delayed_way_q[s].set;
+      way_way[s]   = delayed_way_q[s].way;
+    end
+    way_valid[2] = wpass_done_valid;
+    way_set[2]   = wpass_done_set;
+    way_way[2]   = wpass_done_way;
+    way_valid[3] = handoff_valid_q;
+    way_set[3]   = handoff_set_q;
+    way_way[3]   = handoff_way_q;
     way_gives.delete();
     for (int w = 0; w < 4; w++) begin
       int skip;
@@ -1439,8 +1442,8 @@ module tb_fel_ingress;
         set_way_t  freed[4];
         seen = (d < 0) ? now : history[d];
         freed = '{
-            '{seen.ctab_way_valid, seen.ctab_way_set, seen.ctab_way_way},
-            '{seen.mshr_way_valid, seen.mshr_way_set, seen.mshr_way},
+            seen.delayed_way[DELAYED_CTAB],
+            seen.delayed_way[DELAYED_MSHR],
             '{seen.wpass_valid, seen.wpass_set, seen.wpass_way},
             '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
         };
@@ -1780,10 +1783,15 @@ module tb_fel_ingress;
     history[2] = history[1];
     history[1] = history[0];
     history[0] = now;
-    ctab_way_valid_q = ctab_free_valid;
-    if (ctab_free_valid) begin
-      ctab_way_set_q = line_set(ctab_free_line);
-      ctab_way_way_q = ctab_free_way;
+    delayed_free = '{ctab_free_valid, mshr_free_valid};
+    delayed_line = '{ctab_free_line, mshr_free_line};
+    delayed_freed_way = '{ctab_free_way, mshr_free_way};
+    for (int s = 0; s < DELAYED_N; s++) begin
+      delayed_way_q[s].valid = delayed_free[s];
+      if (delayed_free[s]) begin
+        delayed_way_q[s].set = line_set(delayed_line[s]);
+        delayed_way_q[s].way = delayed_freed_way[s];
+      end
     end
     handoff_valid_q = pass.way || keep_end;
     handoff_keep_q  = keep_end;
@@ -1791,11 +1799,6 @@ module tb_fel_ingress;
     handoff_slot_q  = out_valid ? slot_of[out_uid] : -1;
     handoff_set_q   = out_set;
     handoff_way_q   = keep_end ? way_of[leaving] : out_way;
-    mshr_way_valid_q = mshr_free_valid;
-    if (mshr_free_valid) begin
-      mshr_way_set_q = line_set(mshr_free_line);
-      mshr_way_way_q = mshr_free_way;
-    end
   endtask
 
   // Scrub requests merge with a queued line, or are dropped when all entries are taken and none
@@ -2560,9 +2563,8 @@ module tb_fel_ingress;
       late_line_hist[k] = '0;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
-    ctab_way_valid_q = 1'b0;
+    for (int s = 0; s < DELAYED_N; s++) delayed_way_q[s].valid = 1'b0;
     handoff_valid_q = 1'b0;
-    mshr_way_valid_q = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
