@@ -103,6 +103,7 @@ module fel_ingress
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                               o_hold,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_held,
+    output fel_pipe_pkg::set_way_t              o_handoff,
     output fel_pipe_pkg::set_way_t [WAIT_N-1:0] o_kept,
 
     output logic o_idle
@@ -519,6 +520,7 @@ module fel_ingress
       .i_way_mask_write  (i_way_mask_write),
       .o_hold            (o_hold),
       .o_held            (o_held),
+      .o_handoff         (o_handoff),
       .o_kept            (o_kept),
       .o_dma_rd_slots    (dma_rd_slots),
       .o_dma_wr_slots    (dma_wr_slots),

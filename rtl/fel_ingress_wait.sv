@@ -2,7 +2,8 @@
 //
 // Every new request, DMA operation or maintenance operation owns a slot from P0 until its P2
 // outcome says it leaves, which we act on in its P3. A slot that parks waits with a class and key
-// until a freed line lock, table entry, way or FULL_INVAL slot wakes it. An age matrix orders the
+// until a freed line lock, table entry, way or FULL_INVAL slot wakes it, or, for a write that met
+// a way held for another waiter, until no one holds that way. An age matrix orders the
 // slots and a predecessor matrix chains the slots of one line, so only the oldest slot of a line
 // ever replays. A maintenance operation that names a set and way is chained by both, apart from
 // every line, until it parks on the line it found in its way. A parking slot is also checked
@@ -70,6 +71,7 @@ module fel_ingress_wait
     // Resources held for woken waiters, and ways kept out of victim choice
     output hold_t                 o_hold,
     output set_way_t [WAIT_N-1:0] o_held,
+    output set_way_t              o_handoff,
     output set_way_t [WAIT_N-1:0] o_kept,
 
     // Slots holding DMA reads and writes, and every slot in use, for the ingress's DMA rules
@@ -137,6 +139,7 @@ module fel_ingress_wait
   line_t       [WAIT_N-1:0] key_nxt;
   hold_t       [WAIT_N-1:0] token_r;
   hold_t       [WAIT_N-1:0] token_nxt;
+  // The way of a slot's way token, or the way a hold-class waiter waits on, which has no token
   way_t        [WAIT_N-1:0] token_way_r;
   way_t        [WAIT_N-1:0] token_way_nxt;
   // A slot is neither older than nor a predecessor of itself, so both diagonals stay zero
@@ -217,6 +220,7 @@ module fel_ingress_wait
       WAIT_WB:   matched = seen.wb_valid || seen.drop.wb;
       WAIT_WAY:  matched = way_hit;
       WAIT_FULL: matched = seen.full_valid || seen.drop.full;
+      WAIT_HOLD: matched = 1'b0;
       default:   matched = 1'b1;
     endcase
     return matched;
@@ -668,6 +672,29 @@ module fel_ingress_wait
     end
   end
 
+  // A hold-class waiter wakes in any cycle in which no slot holds its way of its set and the
+  // hand-off register does not carry it. This is a level on registered state, so the park check
+  // only looks at the holds of its own cycle.
+  slot_mask_t hold_busy;
+  slot_mask_t hold_wake;
+  logic       out_hold_busy;
+
+  always_comb begin
+    out_hold_busy = handoff_valid_r && handoff_set_r == line_set(out_r.line) &&
+        handoff_way_r == out_r.way;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      hold_busy[i] = handoff_valid_r && handoff_set_r == line_set(key_r[i]) &&
+          handoff_way_r == token_way_r[i];
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        hold_busy[i] = hold_busy[i] || (token_r[j].way && line_set(key_r[j]) ==
+                                        line_set(key_r[i]) && token_way_r[j] == token_way_r[i]);
+      end
+      out_hold_busy = out_hold_busy || (token_r[i].way && line_set(key_r[i]) ==
+                                        line_set(out_r.line) && token_way_r[i] == out_r.way);
+      hold_wake[i] = parked_head[i] && wclass_r[i] == WAIT_HOLD && !hold_busy[i];
+    end
+  end
+
   // This cycle's events for the history
   always_comb begin
     event_now.ctab_valid = i_ctab_free_valid;
@@ -708,7 +735,8 @@ module fel_ingress_wait
       park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way,
                                                maint_way_r[out_r.slot], out_mask_now);
     end
-    park_woken = (park_woken || stale_mask) && out_park;
+    park_woken = (park_woken || stale_mask || (out_r.wclass == WAIT_HOLD && !out_hold_busy)) &&
+        out_park;
   end
 
   // A parker woken by a way release of its own flight claims that way, the latest one first,
@@ -770,7 +798,7 @@ module fel_ingress_wait
   slot_mask_t wake;
 
   always_comb begin
-    wake = line_wake | promote | fill_wake | mask_wake;
+    wake = line_wake | promote | fill_wake | mask_wake | hold_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       wake = wake | table_wake[t];
     end
@@ -812,6 +840,9 @@ module fel_ingress_wait
           wclass_nxt[i]     = out_r.wclass;
           key_nxt[i]        = out_r.line;
           line_keyed_nxt[i] = by_way_r[i] && out_r.wclass == WAIT_LINE;
+          if (out_r.wclass == WAIT_HOLD) begin
+            token_way_nxt[i] = out_r.way;
+          end
         end else begin
           state_nxt[i] = SLOT_FREE;
         end
@@ -919,7 +950,7 @@ module fel_ingress_wait
 
   assign o_hold = hold_any;
 
-  // Way holds by slot
+  // Way holds by slot, and the way in hand-off
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       o_held[i].valid = token_r[i].way;
@@ -927,6 +958,10 @@ module fel_ingress_wait
       o_held[i].way   = token_way_r[i];
     end
   end
+
+  assign o_handoff.valid = handoff_valid_r;
+  assign o_handoff.set   = handoff_set_r;
+  assign o_handoff.way   = handoff_way_r;
 
 `ifndef SYNTHESIS
   // Checks only
@@ -965,7 +1000,8 @@ module fel_ingress_wait
   a_outcome_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_p2_valid && i_p2.park
-    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL})
+    |-> i_p2.wclass inside {WAIT_LINE, WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_WAY, WAIT_FULL,
+                            WAIT_HOLD})
   else $error("fel_ingress_wait: park with an unknown class");
 
   a_alloc_slot_free :
@@ -1065,6 +1101,51 @@ module fel_ingress_wait
   a_victim_of_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_valid |-> out_valid_r)
   else $error("fel_ingress_wait: victim taken in P3 by no slotted operation");
+
+  // Hold-class waiters own no token, and are awake one cycle after the held and hand-off outputs
+  // show their way free, or after a park record that finds it free
+  function automatic logic way_busy(set_way_t [WAIT_N-1:0] held, set_way_t handoff, set_t set,
+                                    way_t way);
+    logic busy;
+    busy = handoff.valid && handoff.set == set && handoff.way == way;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      busy = busy || (held[k].valid && held[k].set == set && held[k].way == way);
+    end
+    return busy;
+  endfunction
+
+  logic [WAIT_N-1:0] hold_with_token;
+  logic [WAIT_N-1:0] hold_free;
+  logic [WAIT_N-1:0] hold_free_r;
+  logic [WAIT_N-1:0] asleep;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      hold_with_token[i] = state_r[i] != SLOT_FREE && wclass_r[i] == WAIT_HOLD && token_r[i] != '0;
+      hold_free[i] = state_r[i] == SLOT_PARKED && !follow_r[i] && wclass_r[i] == WAIT_HOLD &&
+          !way_busy(o_held, o_handoff, line_set(key_r[i]), token_way_r[i]);
+      asleep[i] = state_r[i] == SLOT_PARKED;
+    end
+    if (out_park && out_r.wclass == WAIT_HOLD) begin
+      hold_free[out_r.slot] = !way_busy(o_held, o_handoff, line_set(out_r.line), out_r.way);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_free_r <= '0;
+    end else begin
+      hold_free_r <= hold_free;
+    end
+  end
+
+  a_hold_no_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_with_token == '0)
+  else $error("fel_ingress_wait: a hold-class waiter owns a token");
+
+  a_hold_level_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_free_r & asleep) == '0)
+  else $error("fel_ingress_wait: a hold-class waiter asleep a cycle after its way was free");
 
   // Invariants of the induction proof
   logic age_order_ok;

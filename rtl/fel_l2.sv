@@ -152,6 +152,7 @@ module fel_l2
   hold_t                          hold;
   set_way_t     [     WAIT_N-1:0] kept;
   set_way_t     [     WAIT_N-1:0] held;
+  set_way_t                       handoff;
   set_way_t                       filled;
   logic                           ingress_idle;
   logic                           p2_valid;
@@ -470,6 +471,7 @@ module fel_l2
       .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
       .o_held            (held),
+      .o_handoff         (handoff),
       .o_kept            (kept),
       .o_idle            (ingress_idle)
   );
@@ -529,6 +531,7 @@ module fel_l2
       .i_hold                 (hold),
       .i_kept                 (kept),
       .i_held                 (held),
+      .i_handoff              (handoff),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),

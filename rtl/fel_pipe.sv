@@ -29,8 +29,9 @@ module fel_pipe
     input hold_t                 i_hold,
     input set_way_t [WAIT_N-1:0] i_kept,
 
-    // Ways held for woken waiters, by wait slot
+    // Ways held for woken waiters, by wait slot, and the way being handed on
     input set_way_t [WAIT_N-1:0] i_held,
+    input set_way_t              i_handoff,
 
     // To the ingress
     output logic        o_p2_valid,
@@ -285,7 +286,8 @@ module fel_pipe
     end
   end
 
-  // Ways held for other waiters as P2 sees them, which covers a hold raised after P1 looked
+  // Ways held for other waiters as P2 sees them, which covers a hold raised after P1 looked. The
+  // way in hand-off counts too, since no slot holds it in that cycle (P1 sees it as kept).
   way_mask_t held_p2;
 
   always_comb begin
@@ -296,6 +298,9 @@ module fel_pipe
           ) && !(p2_r.op.has_slot && p2_r.op.slot == wait_idx_t'(k))) begin
         held_p2[i_held[k].way] = 1'b1;
       end
+    end
+    if (i_handoff.valid && i_handoff.set == line_set(p2_r.line)) begin
+      held_p2[i_handoff.way] = 1'b1;
     end
   end
 

@@ -21,7 +21,7 @@ module fel_pipe_decide
     input logic      [MSHR_N-1:0] i_mshr_free,
     input logic      [  WB_N-1:0] i_wb_free_lb,
     input logic      [ PWL_N-1:0] i_wb_free_pwl,
-    // The way hold is read from i_held_ways instead
+    // The way hold is read from i_held_ways instead, which also holds the way in hand-off
     /* verilator lint_off UNUSEDSIGNAL */
     input hold_t                  i_hold,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -79,6 +79,7 @@ module fel_pipe_decide
   logic                     evicted;
   logic                     hit;
   dir_entry_t               line_dir;
+  logic                     hit_held;
 
   logic                     ahead_same;
   logic                     ahead_ctab_line;
@@ -212,6 +213,10 @@ module fel_pipe_decide
 
   // A directory entry with a parity error is used as empty
   assign line_dir = line_view.parity_err ? '0 : line_view.dir;
+
+  // A write that would open a transaction in a way held for another waiter parks instead. Its
+  // write pass alone is left to the holder's wait at P0.
+  assign hit_held = line_dir.count != '0 && i_held_ways[line_view.way];
 
   // Locks and lookups after the allocations of the operation ahead
   assign ahead_same = i_op.same_line && i_ahead.valid;
@@ -501,7 +506,10 @@ module fel_pipe_decide
       if (ctab_hit || mshr_hit) begin
         park = 1'b1;
       end else if (hit) begin
-        if (line_dir.count != '0 && !ctab_ok) begin
+        if (hit_held) begin
+          park   = 1'b1;
+          wclass = WAIT_HOLD;
+        end else if (line_dir.count != '0 && !ctab_ok) begin
           park   = 1'b1;
           wclass = WAIT_CTAB;
         end else begin
@@ -735,8 +743,22 @@ module fel_pipe_decide
     o_p2.park        = park;
     o_p2.wclass      = wclass;
     o_p2.line        = (is_flush && wclass == WAIT_LINE) ? flush_line : i_op.line;
+    o_p2.way         = line_view.way;
     o_p2.hold_unused = op.holder & ~used;
     o_p2.mask_used   = i_op.class_mask;
   end
+
+`ifndef SYNTHESIS
+  // A write opens no transaction in a way held for another waiter when it decides, so one that
+  // does so in P3 under a hold passed P2 before the hold was raised
+  always_comb begin
+    if (i_op.valid && (is_write || is_dma_wr) && o_p3.ctab_open_valid && !o_p3.ctab_victim &&
+        o_p3.ctab_open.type_ != TX_FULL_INVAL) begin
+      a_write_tx_not_held :
+      assert final (!i_held_ways[o_p3.way])
+      else $error("fel_pipe_decide: write transaction opened in a way held for another waiter");
+    end
+  end
+`endif
 
 endmodule

@@ -394,7 +394,8 @@ package fel_pkg;
     WAIT_WB   = 3'd2,
     WAIT_CTAB = 3'd3,
     WAIT_WAY  = 3'd4,
-    WAIT_FULL = 3'd5
+    WAIT_FULL = 3'd5,
+    WAIT_HOLD = 3'd6
   } wait_class_e;
 
   // Classes a woken waiter may hold a freed resource for
@@ -441,12 +442,14 @@ package fel_pkg;
     logic      by_way;
   } pipe_op_t;
 
-  // What P2 decided about an operation that owns a wait-buffer slot
+  // What P2 decided about an operation that owns a wait-buffer slot. A write parked in the hold
+  // class waits on the way it hit.
   typedef struct packed {
     wait_idx_t   slot;
     logic        park;
     wait_class_e wclass;
     line_t       line;
+    way_t        way;
     hold_t       hold_unused;
     way_mask_t   mask_used;
   } p2_outcome_t;

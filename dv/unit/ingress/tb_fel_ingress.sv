@@ -67,6 +67,7 @@ module tb_fel_ingress;
     hold_t    drop;
     set_t     drop_set;
     way_t     drop_way;
+    bit       mask_write;
   } tb_event_t;
 
   // A way hold given to a request
@@ -135,6 +136,8 @@ module tb_fel_ingress;
   way_t                     wpass_done_way;
   hold_t                    hold;
   set_way_t    [WAIT_N-1:0] held;
+  set_way_t                 handoff;
+  logic                     way_mask_write;
   set_way_t    [WAIT_N-1:0] kept;
   set_way_t                 filled;
   logic                     idle;
@@ -207,9 +210,10 @@ module tb_fel_ingress;
       .i_victim_valid    (1'b0),
       .i_victim_way      ('0),
       .i_way_mask        ('1),
-      .i_way_mask_write  (1'b0),
+      .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
       .o_held            (held),
+      .o_handoff         (handoff),
       .o_kept            (kept),
       .o_idle            (idle)
   );
@@ -249,6 +253,13 @@ module tb_fel_ingress;
 
   // Coverage of the interesting cases; every one must be seen
   int cov_window_wake;
+  int cov_hold_park;
+  int cov_hold_record_wake;
+  int cov_hold_token_passed;
+  int cov_hold_taken_wake;
+  int cov_hold_handed_wake;
+  int cov_hold_mask_wake;
+  int cov_mask_write;
   int cov_pass_on;
   int cov_kept;
   int cov_way_op_wake;
@@ -357,6 +368,14 @@ module tb_fel_ingress;
   int          handoff_slot_q;
   set_t        handoff_set_q;
   way_t        handoff_way_q;
+  // Hold-class waiters: the way each waits on, and whether a hand-off carried it meanwhile. A
+  // holder that took its way, and a mask write, in the cycle before.
+  way_t        hold_way         [     UID_N];
+  bit          hold_handed      [     UID_N];
+  bit          took_valid_q;
+  set_t        took_set_q;
+  way_t        took_way_q;
+  bit          mask_write_q;
 
   // DMA operations: which uids they are, the uid holding each buffer slot, and the offers that
   // wait for the ingress, head first
@@ -621,6 +640,8 @@ module tb_fel_ingress;
   int          pool_wb;
   int          pool_full;
   int          full_percent;
+  int          hold_percent;
+  int          mask_write_percent;
   int          pool_way        [ SET_N];
   int          lock_count      [line_t];
   release_t    ctab_release    [     $];
@@ -700,6 +721,23 @@ module tb_fel_ingress;
     return n;
   endfunction
 
+  // A way of the set held for a waiter in another slot, or in hand-off, which a write that would
+  // open a transaction there must wait on
+  function automatic bit held_way_of(set_t set, int slot, output way_t way);
+    if (handoff.valid && handoff.set == set) begin
+      way = handoff.way;
+      return 1'b1;
+    end
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && held[k].set == set && k != slot) begin
+        way = held[k].way;
+        return 1'b1;
+      end
+    end
+    way = '0;
+    return 1'b0;
+  endfunction
+
   // How P2 decides: at random, every operation leaves, DMA operations park under a lock held
   // until hold_until while direct ones leave, or only DMA operations decide at random
   typedef enum int {
@@ -729,9 +767,11 @@ module tb_fel_ingress;
     bit          credit_op;
     bit          deferred;
     line_t       key_line;
+    way_t        held_way;
 
     item      = stage.op;
     key_line  = item.req.line;
+    held_way  = '0;
     used      = '0;
     park      = 1'b0;
     wclass    = WAIT_LINE;
@@ -756,6 +796,12 @@ module tb_fel_ingress;
     end else if (stage.locked) begin
       park   = 1'b1;
       wclass = WAIT_LINE;
+    end else if (hold_percent > 0 && item.kind inside {OPK_REQ, OPK_DMA_WR} && held_way_of(
+            set, int'(item.slot), held_way
+        ) && chance(hold_percent)) begin
+      // A write that would open a transaction in a way held for another waiter
+      park   = 1'b1;
+      wclass = WAIT_HOLD;
     end else if (chance(full_percent)) begin
       // Bad directory parity: the FULL_INVAL takes the slice's one slot and a table entry, then
       // the operation waits under its line lock
@@ -856,6 +902,7 @@ module tb_fel_ingress;
     p2.park        <= park;
     p2.wclass      <= wclass;
     p2.line        <= key_line;
+    p2.way         <= held_way;
     p2.hold_unused <= item.holder & ~used;
     p2.mask_used   <= '1;
     rsp_return     <= credit_op && (park || deferred);
@@ -869,6 +916,17 @@ module tb_fel_ingress;
   // -------------------------------------------------------------------------
   function automatic bit parked_head(int uid);
     return st[uid] == M_PARKED && !follow[uid];
+  endfunction
+
+  // A way that a request holds, or that the hand-off register carries, at the start of the cycle
+  function automatic bit hold_busy(set_t set, way_t way);
+    if (handoff_valid_q && handoff_set_q == set && handoff_way_q == way) return 1'b1;
+    foreach (buffer[k]) begin
+      if (tok[buffer[k]].way && line_set(key[buffer[k]]) == set && tok_way[buffer[k]] == way) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip,
@@ -904,8 +962,9 @@ module tb_fel_ingress;
       WAIT_MSHR: return seen.mshr_valid || seen.drop.mshr;
       WAIT_WB: return seen.wb_valid || seen.drop.wb;
       WAIT_FULL: return seen.full_valid || seen.drop.full;
+      WAIT_HOLD: return 1'b0;
       WAIT_WAY:
-      return (seen.delayed_way[DELAYED_CTAB].valid &&
+      return seen.mask_write || (seen.delayed_way[DELAYED_CTAB].valid &&
               seen.delayed_way[DELAYED_CTAB].set == wait_set) ||
           (seen.delayed_way[DELAYED_MSHR].valid &&
            seen.delayed_way[DELAYED_MSHR].set == wait_set) ||
@@ -1227,6 +1286,13 @@ module tb_fel_ingress;
       if (expect_kept) cov_kept++;
     end
 
+    // Way in hand-off
+    if (handoff.valid !== handoff_valid_q ||
+        (handoff_valid_q && (handoff.set !== handoff_set_q || handoff.way !== handoff_way_q))) begin
+      fail($sformatf("o_handoff %0b set %0d way %0d, model %0b set %0d way %0d", handoff.valid,
+                     handoff.set, handoff.way, handoff_valid_q, handoff_set_q, handoff_way_q));
+    end
+
     // Tokens at the start of the cycle
     any_token = '0;
     foreach (buffer[k]) any_token |= tok[buffer[k]];
@@ -1279,7 +1345,8 @@ module tb_fel_ingress;
         fill: filled,
         drop: '0,
         drop_set: handoff_set_q,
-        drop_way: handoff_way_q
+        drop_way: handoff_way_q,
+        mask_write: way_mask_write
     };
 
     // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
@@ -1399,6 +1466,35 @@ module tb_fel_ingress;
       end
     end
 
+    // Hold-class waiters wake while no request holds their way and no hand-off carries it
+    foreach (buffer[k]) begin
+      int uid;
+      uid = buffer[k];
+      if (parked_head(uid) && wcls[uid] == WAIT_HOLD) begin
+        if (!hold_busy(line_set(key[uid]), hold_way[uid])) begin
+          wake.push_back(uid);
+          if (mask_write_q) cov_hold_mask_wake++;
+          if (took_valid_q && took_set_q == line_set(key[uid]) && took_way_q == hold_way[uid]) begin
+            cov_hold_taken_wake++;
+          end
+          if (hold_handed[uid]) cov_hold_handed_wake++;
+        end else if (handoff_valid_q && handoff_set_q == line_set(key[uid]) &&
+                     handoff_way_q == hold_way[uid]) begin
+          hold_handed[uid] = 1'b1;
+        end
+      end
+    end
+
+    // A mask write wakes every request waiting for a way
+    if (way_mask_write) begin
+      cov_mask_write++;
+      foreach (buffer[k]) begin
+        if (parked_head(buffer[k]) && wcls[buffer[k]] == WAIT_WAY && !by_way_of[buffer[k]]) begin
+          wake.push_back(buffer[k]);
+        end
+      end
+    end
+
     // Released line locks
     foreach (buffer[k]) begin
       int uid;
@@ -1430,6 +1526,8 @@ module tb_fel_ingress;
             event_hit(history[d], out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
       end
       if (woken) cov_window_wake++;
+      // A hold-class park finds its way free of holds at once
+      if (out.wclass == WAIT_HOLD) woken = !hold_busy(line_set(out.line), out.way);
     end
 
     // A way parker claims the latest way freed in its set during its flight, unless another
@@ -1692,6 +1790,13 @@ module tb_fel_ingress;
           end
         end
         if (woken) ready_since[out_uid] = cycle;
+        if (out.wclass == WAIT_HOLD) begin
+          hold_way[out_uid]    = out.way;
+          hold_handed[out_uid] = 1'b0;
+          cov_hold_park++;
+          if (woken) cov_hold_record_wake++;
+          if (out_token.way) cov_hold_token_passed++;
+        end
       end else begin
         // Per-line arrival order of performed requests
         if (ordered[out_uid] && older_in_line(out_uid, -1)) begin
@@ -1763,6 +1868,11 @@ module tb_fel_ingress;
       endcase
     end
 
+    // A mask write cancels every way hold
+    if (way_mask_write) begin
+      foreach (buffer[k]) tok[buffer[k]].way = 1'b0;
+    end
+
     // Issue
     if (issue_uid >= 0) st[issue_uid] = M_FLIGHT;
     if (alloc_uid >= 0) begin
@@ -1794,6 +1904,10 @@ module tb_fel_ingress;
       end
     end
     handoff_valid_q = pass.way || keep_end;
+    took_valid_q    = out_valid && out_token.way && !keeps_way && !pass.way;
+    took_set_q      = out_set;
+    took_way_q      = out_way;
+    mask_write_q    = way_mask_write;
     handoff_keep_q  = keep_end;
     handoff_uid_q   = out_valid ? out_uid : -1;
     handoff_slot_q  = out_valid ? slot_of[out_uid] : -1;
@@ -2330,6 +2444,7 @@ module tb_fel_ingress;
     apply_wpass = 1'b0;
 
     p2_valid         <= 1'b0;
+    way_mask_write   <= mask_write_percent > 0 && chance(mask_write_percent);
     rsp_return       <= 1'b0;
     rsp_slot_free    <= 1'b0;
     ctab_free_valid  <= 1'b0;
@@ -2565,6 +2680,8 @@ module tb_fel_ingress;
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
     for (int s = 0; s < DELAYED_N; s++) delayed_way_q[s].valid = 1'b0;
     handoff_valid_q = 1'b0;
+    took_valid_q    = 1'b0;
+    mask_write_q    = 1'b0;
     pool_ctab        = size_ctab;
     pool_mshr        = size_mshr;
     pool_wb          = size_wb;
@@ -3103,6 +3220,9 @@ module tb_fel_ingress;
     align_releases     = 1'b0;
     fire_percent       = 70;
     full_percent       = 4;
+    hold_percent       = 0;
+    mask_write_percent = 0;
+    way_mask_write     = 1'b0;
     req_line_base      = 0;
     req_line_n         = LINE_N;
     dma_line_base      = 0;
@@ -3173,6 +3293,14 @@ module tb_fel_ingress;
     fire_percent = 100;
     run_traffic(3000);
     drain("scarce ways");
+
+    // Writes meet ways held for waiters, and masks are written now and then
+    hold_percent       = 70;
+    mask_write_percent = 1;
+    run_traffic(3000);
+    drain("held ways");
+    hold_percent       = 0;
+    mask_write_percent = 0;
     align_releases = 1'b0;
     fire_percent   = 70;
     need_ctab = 55;
@@ -3236,6 +3364,12 @@ module tb_fel_ingress;
              cov_full_open, cov_full_park, cov_full_wake);
     $display("coverage: scrubs issued %0d, merged %0d, dropped %0d, beside a flush %0d",
              cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
+    $display("coverage: hold parks %0d, woken at the park %0d, passing a way token %0d",
+             cov_hold_park, cov_hold_record_wake, cov_hold_token_passed);
+    $display("coverage: hold waiters woken as the holder took the way %0d, after a hand-off %0d",
+             cov_hold_taken_wake, cov_hold_handed_wake);
+    $display("coverage: hold waiters woken by a mask write %0d, mask writes %0d",
+             cov_hold_mask_wake, cov_mask_write);
     $display("coverage: set-and-way operations apart from a line %0d, held by a set %0d",
              cov_key_apart, cov_set_block);
     $display(
@@ -3319,6 +3453,12 @@ module tb_fel_ingress;
     if (cov_dma_held_slots == 0) fail("no DMA offer was held for want of two free slots");
     if (cov_closed_mid_write == 0) fail("the request port never closed between two flits");
     if (cov_head_latency_two == 0) fail("no direct read at the head lost two cycles beside DMA");
+    if (cov_hold_park == 0 || cov_hold_record_wake == 0 || cov_hold_token_passed == 0) begin
+      fail("no write parked on a held way, found it free at once, or passed a way token on");
+    end
+    if (cov_hold_taken_wake == 0) fail("no hold waiter woken as the holder took its way");
+    if (cov_hold_handed_wake == 0) fail("no hold waiter woken after its way was handed on");
+    if (cov_hold_mask_wake == 0) fail("no hold waiter woken by a mask write");
     if (cov_way_wait_longest < RMW_WAVE_GAP + 2) begin
       fail("no set-and-way replay waited past the same-line window for its set");
     end

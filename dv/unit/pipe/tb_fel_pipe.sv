@@ -17,6 +17,7 @@ module tb_fel_pipe;
   pipe_op_t                  op;
   hold_t                     hold;
   set_way_t   [ WAIT_N-1:0] held;
+  set_way_t                  handoff;
   set_way_t   [ WAIT_N-1:0] kept;
   logic                      p2_valid;
   p2_outcome_t               p2;
@@ -89,6 +90,7 @@ module tb_fel_pipe;
       .i_hold                 (hold),
       .i_kept                 (kept),
       .i_held                 (held),
+      .i_handoff              (handoff),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -605,6 +607,7 @@ module tb_fel_pipe;
     op          = '0;
     hold        = '0;
     held        = '0;
+    handoff     = '0;
     kept        = '0;
     threshold   = 3'd2;
     epoch       = 8'h5A;
@@ -1374,6 +1377,151 @@ module tb_fel_pipe;
       one(dma_wr(lf, 6, 1'b1, 2), r);
       check(r.dma_wr_done == wr_done(6, 1'b1) && !r.parity_err,
             "DMA write after repair");
+    end
+
+    // Hold class: a write that would open a transaction on a hit in a way held for another
+    // waiter, or in hand-off, parks on that way. Slot 9 holds the way, and an operation's slot is
+    // its tid modulo 16.
+    begin
+      line_t    lh;
+      line_t    ln;
+      way_t     wh;
+      way_t     wn;
+      pipe_op_t writes[$];
+      string    names [$];
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      for (int k = 0; k < MSHR_N; k++) m_valid[k] = 1'b0;
+      lh = mk_line(1800, 40);
+      bring_in(lh, 1, 80, wh);
+      one(rd(lh, 2, 81), r);
+      check(r.rsp_valid && r.dir.count == 2, "held line has two copies");
+      held[9] = '{valid: 1'b1, set: set_t'(40), way: wh};
+
+      // Every kind of write that opens a transaction
+      o = wr(lh, 3, 82);
+      writes.push_back(o);
+      names.push_back("WR");
+      o = rd(lh, 3, 83);
+      o.req.op = DREQ_CAS;
+      writes.push_back(o);
+      names.push_back("CAS");
+      o = rd(lh, 3, 84);
+      o.req.op = DREQ_AMO;
+      writes.push_back(o);
+      names.push_back("AMO");
+      writes.push_back(dma_wr(lh, 1, 1'b0, 85));
+      names.push_back("partial DMA write");
+      writes.push_back(dma_wr(lh, 2, 1'b1, 86));
+      names.push_back("whole-line DMA write");
+      foreach (writes[k]) begin
+        one(writes[k], r);
+        check(r.p2_valid && r.p2.park && r.p2.wclass == WAIT_HOLD && r.p2.line == lh &&
+                r.p2.way == wh, {names[k], " on a held way parks in the hold class"});
+        check(!r.ctab_open_valid && !r.data_valid && !r.tag_we && !r.dir_we && !r.lock &&
+                !r.rsp_valid && !r.dma_wr_done.valid && !r.rsv_clear_line_valid,
+              {names[k], " parked on a held way writes nothing"});
+        check(r.rsp_return == (writes[k].kind == OPK_REQ), {names[k], " returns its credit"});
+      end
+
+      // A live SC, right behind the LL that set its reservation
+      o = rd(lh, 4, 87);
+      o.req.op = DREQ_LL;
+      writes = {o};
+      o.req.op = DREQ_SC;
+      o.req.tid = tid_t'(88);
+      o.slot = wait_idx_t'(88);
+      writes.push_back(o);
+      issue(writes, ids);
+      check(res[ids[0]].data_valid && res[ids[0]].data.op == DOP_LL, "LL of a held way is served");
+      check(res[ids[1]].p2.park && res[ids[1]].p2.wclass == WAIT_HOLD && res[ids[1]].p2.way == wh &&
+              !res[ids[1]].data_valid && !res[ids[1]].rsp_valid, "live SC parks on a held way");
+
+      // The hold check comes ahead of the table check
+      for (int k = 0; k < CTAB_N; k++) begin
+        c_valid[k] = 1'b1;
+        c_line[k]  = mk_line(3400 + k, 99);
+        c_way[k]   = '0;
+        c_type[k]  = TX_UPDATE;
+      end
+      one(wr(lh, 3, 108), r);
+      check(r.p2.park && r.p2.wclass == WAIT_HOLD, "full table and a held way: hold class");
+      held[9] = '0;
+      one(wr(lh, 3, 90), r);
+      check(r.p2.park && r.p2.wclass == WAIT_CTAB, "full table alone: table class");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // A line lock comes first
+      held[9]  = '{valid: 1'b1, set: set_t'(40), way: wh};
+      c_valid[0] = 1'b1;
+      c_line[0]  = lh;
+      c_way[0]   = wh;
+      c_type[0]  = TX_UPDATE;
+      one(wr(lh, 3, 91), r);
+      check(r.p2.park && r.p2.wclass == WAIT_LINE, "line lock ahead of the hold");
+      c_valid[0] = 1'b0;
+
+      // The way in hand-off counts as held, for one cycle
+      held[9] = '0;
+      handoff = '{valid: 1'b1, set: set_t'(40), way: wh};
+      one(wr(lh, 3, 96), r);
+      check(r.p2.park && r.p2.wclass == WAIT_HOLD && r.p2.way == wh,
+            "write on a way in hand-off parks in the hold class");
+      handoff = '0;
+
+      // A hold on another way of the set, or on this way of another set, refuses nothing
+      held[9] = '{valid: 1'b1, set: set_t'(40), way: wh + way_t'(1)};
+      held[7] = '{valid: 1'b1, set: set_t'(41), way: wh};
+      one(wr(lh, 3, 97), r);
+      check(!r.p2.park && r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.ctab_open.way ==
+              wh, "hold of another way or set leaves the write alone");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      held[7] = '0;
+
+      // The owner of the hold writes its own way
+      held[9] = '{valid: 1'b1, set: set_t'(40), way: wh};
+      o = rd(lh, 3, 105);
+      o.req.op = DREQ_AMO;
+      one(o, r);
+      check(!r.p2.park && r.ctab_open_valid && r.ctab_open.type_ == TX_UPDATE && r.data_valid &&
+              r.data.atomic && r.lock, "owner of the hold writes its own way");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+
+      // Reads, failed SCs and scrubs of a held way are served
+      one(rd(lh, 5, 92), r);
+      check(r.rsp_valid && r.data_valid && r.data.op == DOP_READ && !r.p2.park,
+            "read of a held way is served");
+      o = rd(lh, 6, 94);
+      o.req.op = DREQ_SC;
+      one(o, r);
+      check(r.rsp_valid && r.rsp.op == DRSP_SC && r.rsp.value[0] == SC_FAIL && !r.p2.park,
+            "failed SC on a held way answers at once");
+      one(scrub(lh, 95), r);
+      check(!r.p2.park && r.data_valid && r.data.op == DOP_SCRUB && r.data.way == wh,
+            "scrub of a held way rewrites it");
+
+      // A write to a line without copies is a write pass alone, and is performed
+      ln = mk_line(1801, 42);
+      bring_in(ln, 1, 98, wn);
+      one(clnup(ln, 1), r);
+      held[9] = '{valid: 1'b1, set: set_t'(42), way: wn};
+      one(wr(ln, 3, 99), r);
+      check(!r.p2.park && r.data_valid && r.data.op == DOP_RMW && r.lock && r.rsp_valid &&
+              r.rsp.op == DRSP_WACK && !r.ctab_open_valid, "write pass alone in a held way");
+      one(dma_wr(ln, 3, 1'b0, 100), r);
+      check(!r.p2.park && r.data_valid && r.dma_wr_done == wr_done(3, 1'b1),
+            "partial DMA write without copies in a held way");
+      one(dma_wr(ln, 4, 1'b1, 101), r);
+      check(!r.p2.park && !r.lock && r.dma_wr_done == wr_done(4, 1'b1),
+            "whole-line DMA write without copies in a held way");
+
+      // A bad directory entry in a held way opens its FULL_INVAL as before
+      held[9] = '{valid: 1'b1, set: set_t'(40), way: wh};
+      flip_dir_bit(40, int'(wh));
+      one(wr(lh, 3, 102), r);
+      check(r.ctab_open_valid && r.ctab_open.type_ == TX_FULL_INVAL && r.parity_err &&
+              r.p2.park && r.p2.wclass == WAIT_LINE, "parity override on a held way");
+      for (int k = 0; k < CTAB_N; k++) c_valid[k] = 1'b0;
+      held = '0;
     end
 
     if (errors == 0) begin

@@ -22,6 +22,7 @@ module tb_fel_pipe_random;
   hold_t                     hold;
   set_way_t   [ WAIT_N-1:0] kept;
   set_way_t   [ WAIT_N-1:0] held;
+  set_way_t                  handoff;
   logic                      op_valid;
   pipe_op_t                  op;
   logic                      p2_valid;
@@ -98,6 +99,7 @@ module tb_fel_pipe_random;
       .i_hold                 (hold),
       .i_kept                 (kept),
       .i_held                 (held),
+      .i_handoff              (handoff),
       .o_p2_valid             (p2_valid),
       .o_p2                   (p2),
       .o_rsp_return           (rsp_return),
@@ -366,6 +368,46 @@ module tb_fel_pipe_random;
     return 1'b0;
   endfunction
 
+  // Ways of an operation's set held for other waiters or in hand-off, as its P2 sees them
+  function automatic way_mask_t held_for_others(pipe_op_t o);
+    way_mask_t ways;
+    set_t      set;
+    ways = '0;
+    set  = line_set(o.kind == OPK_FILL ? o.fill.line : o.req.line);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (held[k].valid && held[k].set == set && !(o.has_slot && int'(o.slot) == k)) begin
+        ways[held[k].way] = 1'b1;
+      end
+    end
+    if (handoff.valid && handoff.set == set) ways[handoff.way] = 1'b1;
+    return ways;
+  endfunction
+
+  // The way held for the operation itself, in its set
+  function automatic way_mask_t held_for_self(pipe_op_t o);
+    way_mask_t ways;
+    ways = '0;
+    if (o.has_slot && held[o.slot].valid && held[o.slot].set == line_set(o.req.line)) begin
+      ways[held[o.slot].way] = 1'b1;
+    end
+    return ways;
+  endfunction
+
+  // A write hit that would open a transaction parks on a way held for another waiter
+  function automatic bit hold_due(int id, int li);
+    return m_present[li] && !m_bad[li] && m_count[li] != 0 && r_held[id][m_way[li]];
+  endfunction
+
+  // Hand-offs of the last cycles by set and way, which P2 refuses as victims
+  int handoff_at[SET_N][WAYS];
+
+  function automatic bit handoff_raised(int s, way_mask_t mask);
+    for (int w = 0; w < WAYS; w++) begin
+      if (mask[w] && handoff_at[s][w] + SLACK > cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int free_ways(int s, way_mask_t mask, int slot);
     int n;
     n = 0;
@@ -393,6 +435,9 @@ module tb_fel_pipe_random;
   p2_outcome_t r_p2                [MAX_OPS];
   bit          r_rsp_return        [MAX_OPS];
   hold_t       r_hold              [MAX_OPS];
+  way_mask_t   r_held              [MAX_OPS];
+  way_mask_t   r_held_own          [MAX_OPS];
+  set_way_t    r_handoff           [MAX_OPS];
   int          id_p0;
   int          id_p1;
   int          id_p2;
@@ -469,6 +514,11 @@ module tb_fel_pipe_random;
   int          stat_masked_miss;
   int          stat_one_way_miss;
   int          stat_way_park;
+  int          stat_hold_park;
+  int          stat_hold_pass;
+  int          stat_hold_own;
+  int          stat_hold_handoff;
+  int          stat_hold_read;
   int          flush_next_s;
   int          flush_next_w;
   int          flush_next_at;
@@ -531,6 +581,9 @@ module tb_fel_pipe_random;
     if (id_p2 >= 0) begin
       r_p2_valid[id_p2]   = p2_valid;
       r_hold[id_p2]       = hold;
+      r_held[id_p2]       = held_for_others(ops[id_p2]);
+      r_held_own[id_p2]   = held_for_self(ops[id_p2]);
+      r_handoff[id_p2]    = handoff;
       r_p2[id_p2]         = p2;
       r_rsp_return[id_p2] = rsp_return;
     end
@@ -594,8 +647,8 @@ module tb_fel_pipe_random;
     if (op_mask[done_id] != '1) stat_masked_miss++;
     if ($countones(op_mask[done_id]) == 1) stat_one_way_miss++;
     if (way_kept(s, v, cycle - SLACK)) fail($sformatf("victim way %0d is kept for a flush", v));
-    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - 2)) begin
-      fail($sformatf("victim way %0d is held for another waiter", v));
+    if (way_held(s, v, o.has_slot ? int'(o.slot) : -1, cycle - 2) || r_held[done_id][v]) begin
+      fail($sformatf("victim way %0d is held for another waiter or in hand-off", v));
     end
     for (int w = 0; w < WAYS; w++) begin
       if (w != v && way_kept(s, w, cycle - SLACK) && !way_locked(s, w)) begin
@@ -717,6 +770,13 @@ module tb_fel_pipe_random;
     if (r_p2_valid[id] && r_p2[id].hold_unused != (o.holder & ~used)) fail("unused holds");
   endtask
 
+  // A write hit performed in a way held for another waiter is a write pass alone
+  task automatic check_write_hold(int id, int li);
+    if (hold_due(id, li)) fail("write transaction opened in a way held for another waiter");
+    if (m_count[li] == 0 && r_held[id][m_way[li]]) stat_hold_pass++;
+    if (m_count[li] != 0 && r_held_own[id][m_way[li]]) stat_hold_own++;
+  endtask
+
   task automatic check_park(pipe_op_t o, int li, int s);
     stat_park++;
     if (!r_p2_valid[done_id] || !o.has_slot) fail("park without a slot");
@@ -729,7 +789,8 @@ module tb_fel_pipe_random;
       end
       WAIT_WAY: begin
         bit hold_blocked;
-        hold_blocked = hold_raised(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1);
+        hold_blocked = hold_raised(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1) ||
+            handoff_raised(s, op_mask[done_id]);
         if (!hold_blocked && free_ways(s, op_mask[done_id], o.has_slot ? int'(o.slot) : -1) > 1 &&
             cycle - set_release[s] > SLACK)
           fail("way wait with free ways");
@@ -745,6 +806,32 @@ module tb_fel_pipe_random;
       WAIT_CTAB: begin
         if (count_free(c_valid, CTAB_N) > 1 && cycle - ctab_release > SLACK && !ctab_hidden)
           fail("needless table wait");
+        if ((o.kind == OPK_DMA_WR || (o.kind == OPK_REQ && o.req.op == DREQ_WR)) &&
+            hold_due(done_id, li)) begin
+          fail("write waits for a table entry in a way held for another waiter");
+        end
+      end
+      WAIT_HOLD: begin
+        stat_hold_park++;
+        if (!(o.kind == OPK_DMA_WR || (o.kind == OPK_REQ && o.req.op == DREQ_WR))) begin
+          fail("hold wait of an operation that writes no line");
+        end
+        if (!hold_due(done_id, li) || line_locked(li)) begin
+          fail("hold wait without a transaction due in a way held for another waiter");
+        end
+        if (r_p2[done_id].line != line_of(li) || (m_present[li] && int'(r_p2[done_id].way) !=
+                                                   m_way[li])) begin
+          fail("hold wait keyed by another line or way");
+        end
+        if (s_data_valid || s_tag_we || s_ctab_open_valid || s_mshr_alloc_valid || s_rsp_valid ||
+            s_dma_wr_done.valid) begin
+          fail("write parked for a hold acted in P3");
+        end
+        if (r_handoff[done_id].valid && m_present[li] &&
+            int'(r_handoff[done_id].set) == s + FIRST_SET &&
+            int'(r_handoff[done_id].way) == m_way[li]) begin
+          stat_hold_handoff++;
+        end
       end
       WAIT_WB: begin
         if (count_free(
@@ -878,6 +965,7 @@ module tb_fel_pipe_random;
     end else if (o.kind == OPK_REQ && o.req.op == DREQ_RD) begin
       if (s_rsp_valid) begin
         stat_hit++;
+        if (m_present[li] && r_held[id][m_way[li]]) stat_hold_read++;
         if (!m_present[li] || line_locked(li)) fail("read served from an absent or locked line");
         if (!s_data_valid || s_data.op != DOP_READ || int'(s_data.way) != m_way[li])
           fail("read way");
@@ -907,6 +995,7 @@ module tb_fel_pipe_random;
     end else if (o.kind == OPK_REQ && o.req.op == DREQ_WR) begin
       if (s_data_valid && s_data.op == DOP_RMW) begin
         if (!m_present[li] || line_locked(li) || int'(s_data.way) != m_way[li]) fail("write hit");
+        check_write_hold(id, li);
         if (m_count[li] == 0) begin
           if (!s_rsp_valid || s_rsp.op != DRSP_WACK || s_ctab_open_valid) fail("write ack");
         end else begin
@@ -992,6 +1081,7 @@ module tb_fel_pipe_random;
         if (!m_present[li] || line_locked(li) || int'(s_data.way) != m_way[li] || parked) begin
           fail("DMA write hit");
         end
+        check_write_hold(id, li);
         if (s_data.from_wbuf != wslot || s_data.to_rsp || s_data.to_rbuf != '0 || s_data.atomic ||
             !s_tag_we || !s_tag_valid || !s_tag_dirty) begin
           fail("DMA write command");
@@ -1318,14 +1408,34 @@ module tb_fel_pipe_random;
   // A few ways are held for waiters of the upper slots now and then, at most one per slot. The
   // holds change just after the edge, after the checks, because P2 reads them as they stand and
   // the stage records are sampled at the falling edge.
+  // Half of the holds that end are handed on, which P2 sees for one cycle
   always @(posedge i_clk) begin
     #2;
+    handoff.valid = 1'b0;
+    // A hold handed on by a slot the test does not model, in the way of a shared line, often the
+    // line of the operation now in P2
+    if (i_rst_n && ready && $urandom_range(0, 99) < 3) begin
+      int li;
+      li = $urandom_range(0, LINE_N - 1);
+      if (id_p2 >= 0 && ops[id_p2].kind != OPK_FILL && ops[id_p2].kind != OPK_FLUSH &&
+          $urandom_range(0, 1) == 0) begin
+        li = index_of(ops[id_p2].req.line);
+      end
+      if (m_present[li] && m_count[li] != 0) begin
+        handoff = '{valid: 1'b1, set: set_t'(FIRST_SET + li / TAG_N), way: way_t'(m_way[li])};
+        handoff_at[li/TAG_N][m_way[li]] = cycle;
+      end
+    end
     if (i_rst_n && ready && $urandom_range(0, 99) < 3) begin
       int k;
       k = $urandom_range(FLUSH_SLOTS, WAIT_N - 1);
       if (held[k].valid) begin
         held[k].valid = 1'b0;
         set_release[int'(held[k].set) - FIRST_SET] = cycle;
+        if ($urandom_range(0, 1) == 0) begin
+          handoff = held[k];
+          handoff_at[int'(held[k].set) - FIRST_SET][held[k].way] = cycle;
+        end
       end else begin
         held[k].valid = 1'b1;
         held[k].set   = set_t'(FIRST_SET + $urandom_range(0, SET_N - 1));
@@ -1404,6 +1514,7 @@ module tb_fel_pipe_random;
     kept      = '0;
     way_mask  = '1;
     held      = '0;
+    handoff   = '0;
     for (int k = 0; k < WAIT_N; k++) held_since[k] = 0;
     for (int k = 0; k < WAIT_N; k++) kept_since[k] = 0;
     for (int s = 0; s < SET_N; s++) set_hold[s] = 0;
@@ -1419,6 +1530,7 @@ module tb_fel_pipe_random;
     for (int s = 0; s < SET_N; s++) begin
       set_release[s] = -100;
       for (int w = 0; w < WAYS; w++) owner[s][w] = -1;
+      for (int w = 0; w < WAYS; w++) handoff_at[s][w] = -100;
     end
     for (int k = 0; k < MSHR_N; k++) begin
       e_valid[k]   = 1'b0;
@@ -1582,6 +1694,10 @@ module tb_fel_pipe_random;
              stat_announce, stat_flush_behind);
     $display("misses under a partial mask %0d, under a one-way mask %0d, way parks %0d",
              stat_masked_miss, stat_one_way_miss, stat_way_park);
+    $display("hold parks %0d, of them on a hand-off %0d, write passes in a held way %0d",
+             stat_hold_park, stat_hold_handoff, stat_hold_pass);
+    $display("transactions of a holder in its own way %0d, reads of a held way %0d", stat_hold_own,
+             stat_hold_read);
     if (stat_hit < 100 || stat_evict < 20 || stat_update < 20 || stat_dec < 5 || stat_merge < 5 ||
         stat_full_own < 5 || stat_full_victim < 2 || stat_full_wait < 2 || stat_parity_clnup < 2 ||
         stat_flush < 20 || stat_flush_full < 2 || stat_kept_skip < 5 || stat_dma_rd_hit < 50 ||
@@ -1589,7 +1705,9 @@ module tb_fel_pipe_random;
         stat_dma_wr_full < 30 || stat_dma_wr_part < 30 || stat_dma_wr_inval < 10 ||
         stat_dma_wr_bcast < 5 || stat_dma_wr_install < 30 || stat_install_fill < 30 ||
         stat_dma_wr_part_miss < 20 || stat_dma_full_own < 2 || stat_announce < 100 ||
-        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10) begin
+        stat_flush_behind < 10 || stat_masked_miss < 100 || stat_one_way_miss < 10 ||
+        stat_hold_park < 20 || stat_hold_handoff < 10 || stat_hold_pass < 10 || stat_hold_own < 2 ||
+        stat_hold_read < 10) begin
       fail("too little traffic of some kind");
     end
     if (errors == 0) begin
