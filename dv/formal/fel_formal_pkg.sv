@@ -122,6 +122,7 @@ package fel_formal_pkg;
     req_class_t  new_class;
     logic        mask_write;
     class_masks_t mask;
+    way_t        park_way;
   } wait_free_t;
 
   // Miss tracker and write-back buffer, with the pipeline's P1 to P3 as a free choice

@@ -272,7 +272,7 @@ module fel_ingress_formal
     p2.line = narrowed(i_free.narrow, i_free.park_line, slice_r);
     p2.hold_unused = i_free.hold_unused;
 `ifndef FORMAL
-    if (i_free.wclass > WAIT_FULL) begin
+    if (i_free.wclass > WAIT_HOLD) begin
       p2.wclass = WAIT_LINE;
     end
     // Every key stays in the operation's own set, which a way hold names
@@ -410,6 +410,7 @@ module fel_ingress_formal
       .i_way_mask_write  (1'b0),
       .o_hold            (),
       .o_held            (),
+      .o_handoff         (),
       .o_kept            (),
       .o_idle            ()
   );

@@ -148,6 +148,7 @@ module fel_issue_formal
       .i_way_mask_write  (1'b0),
       .o_hold            (),
       .o_held            (),
+      .o_handoff         (),
       .o_kept            (),
       .o_idle            ()
   );
@@ -173,7 +174,7 @@ module fel_issue_formal
     p2 = '0;
     p2.slot = slot_r[1];
     p2.park = i_p2_park;
-    p2.wclass = (i_p2_wclass > WAIT_FULL) ? WAIT_LINE : i_p2_wclass;
+    p2.wclass = (i_p2_wclass > WAIT_HOLD) ? WAIT_LINE : i_p2_wclass;
     p2.line = i_p2_line;
     p2.hold_unused = i_p2_hold_unused & u_ingress.u_wait.token_r[slot_r[1]];
   end

@@ -1612,7 +1612,8 @@ module fel_l2_formal
     32'(pipe_needs_r) == 32'(pipe_return_r) + 32'(u_l2.u_pipe.p3_valid_r && u_l2.u_pipe.p3_r.rsp_valid))
   else $error("response credit neither used nor returned, or both");
 
-  // Twins of the pipeline proof's open placement, credit carry and P2 outcome form
+  // Twins of the pipeline proof's open placement, credit carry, P2 outcome form and write rule
+  // on held ways
   logic  [1:0] pipe_credit_in_r;
   logic  [1:0] pipe_by_way_in_r;
   line_t [1:0] pipe_line_in_r;
@@ -1633,15 +1634,39 @@ module fel_l2_formal
     pipe_holder_in_r <= {pipe_holder_in_r[0], u_l2.u_ingress.o_op.holder};
   end
 
+  // Ways of the set in P2 held for other waiters, or in hand-off
+  way_mask_t pipe_held_p2;
+  way_mask_t pipe_held_p2_r;
+
+  always_comb begin
+    pipe_held_p2 = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (u_l2.held[k].valid && u_l2.held[k].set == line_set(pipe_line_in_r[1]) &&
+          !(u_l2.u_pipe.p2_r.op.has_slot && u_l2.u_pipe.p2_r.op.slot == wait_idx_t'(k))) begin
+        pipe_held_p2[u_l2.held[k].way] = 1'b1;
+      end
+    end
+    if (u_l2.handoff.valid && u_l2.handoff.set == line_set(pipe_line_in_r[1])) begin
+      pipe_held_p2[u_l2.handoff.way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_held_p2_r <= pipe_held_p2;
+  end
+
   assign pipe_outcome_legal = !u_l2.u_ingress.i_p2_valid ||
-      (u_l2.u_ingress.i_p2.wclass <= WAIT_FULL &&
+      (u_l2.u_ingress.i_p2.wclass <= WAIT_HOLD &&
        (u_l2.u_ingress.i_p2.hold_unused & ~pipe_holder_in_r[1]) == '0 &&
        (!pipe_by_way_in_r[1] ||
         line_set(
       u_l2.u_ingress.i_p2.line
   ) == line_set(
       pipe_line_in_r[1]
-  )));
+  )) && (!(u_l2.u_ingress.i_p2.park && u_l2.u_ingress.i_p2.wclass == WAIT_HOLD) ||
+         (u_l2.u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_DMA_WR} &&
+          u_l2.u_ingress.i_p2.line == pipe_line_in_r[1] &&
+          pipe_held_p2[u_l2.u_ingress.i_p2.way])));
 
   a_pipe_open_placed :
   assert property (@(posedge i_clk) disable iff (!checking)
@@ -1658,6 +1683,12 @@ module fel_l2_formal
   a_pipe_outcome_legal :
   assert property (@(posedge i_clk) disable iff (!checking) pipe_outcome_legal)
   else $error("P2 outcome with an unknown class, a foreign hold or a key outside its set");
+
+  a_pipe_write_tx_not_held :
+  assert property (@(posedge i_clk) disable iff (!checking)
+    u_l2.ctab_open_valid && !u_l2.u_pipe.p3_r.ctab_victim && u_l2.ctab_open.type_ != TX_FULL_INVAL
+      |-> !pipe_held_p2_r[u_l2.ctab_open.way])
+  else $error("write transaction opened in a way held for another waiter at its P2");
 
   a_replay_in_bound :
   assert property (@(posedge i_clk) disable iff (!checking) !replay_late)

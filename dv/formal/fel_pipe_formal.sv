@@ -24,6 +24,7 @@ module fel_pipe_formal
     input hold_t                    i_hold,
     input set_way_t   [ WAIT_N-1:0] i_kept,
     input set_way_t   [ WAIT_N-1:0] i_held,
+    input set_way_t                 i_handoff,
     input logic                     i_ctab_lookup_hit,
     input ctab_idx_t                i_ctab_lookup_idx,
     input tx_type_e                 i_ctab_lookup_type,
@@ -122,6 +123,7 @@ module fel_pipe_formal
       .i_hold                 (i_hold),
       .i_kept                 (i_kept),
       .i_held                 (i_held),
+      .i_handoff              (i_handoff),
       .i_ctab_lookup_hit      (i_ctab_lookup_hit),
       .i_ctab_lookup_idx      (i_ctab_lookup_idx),
       .i_ctab_lookup_type     (i_ctab_lookup_type),
@@ -279,15 +281,46 @@ module fel_pipe_formal
   assign open_placed = !open_valid ||
       (ctab_free[open_idx] && !(open.type_ == TX_FULL_INVAL && ctab_full_open));
 
+  // Ways of the set of the operation in P2 held for other waiters, or in hand-off
+  way_mask_t held_at_p2;
+  way_mask_t held_at_p2_r;
+
+  always_comb begin
+    held_at_p2 = '0;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      if (i_held[k].valid && i_held[k].set == line_set(line_in_r[1]) &&
+          !(slotted_r[1] && slotted_slot_r[1] == wait_idx_t'(k))) begin
+        held_at_p2[i_held[k].way] = 1'b1;
+      end
+    end
+    if (i_handoff.valid && i_handoff.set == line_set(line_in_r[1])) begin
+      held_at_p2[i_handoff.way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_at_p2_r <= held_at_p2;
+  end
+
   // A P2 outcome has a known class, reports unused only holds its operation entered P0 with, and
-  // a set-and-way operation parks keyed to a line of its own set
+  // a set-and-way operation parks keyed to a line of its own set. A hold-class park is a request
+  // or DMA write keyed by its own line, on a way held for another waiter or in hand-off.
   assign outcome_legal = !p2_valid ||
-      (p2.wclass <= WAIT_FULL && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
+      (p2.wclass <= WAIT_HOLD && (p2.hold_unused & ~holder_in_r[1]) == '0 &&
        (!by_way_in_r[1] || line_set(
       p2.line
   ) == line_set(
       line_in_r[1]
-  )));
+  )) && (!(p2.park && p2.wclass == WAIT_HOLD) ||
+         (u_pipe.p2_r.op.kind inside {OPK_REQ, OPK_DMA_WR} && p2.line == line_in_r[1] &&
+          held_at_p2[p2.way])));
+
+  // A write that opens its transaction on a hit does so in no way held for another waiter, or in
+  // hand-off, at its P2
+  logic write_tx_right;
+
+  assign write_tx_right = !(open_valid && !u_pipe.p3_r.ctab_victim &&
+                            open.type_ != TX_FULL_INVAL && held_at_p2_r[open.way]);
 
   always_ff @(posedge i_clk) begin
     if (checking) begin
@@ -304,6 +337,7 @@ module fel_pipe_formal
       a_pipe_open_placed : assert (open_placed);
       a_pipe_credit_carried : assert (credit_at_p2 == credit_in_r[1]);
       a_pipe_outcome_legal : assert (outcome_legal);
+      a_pipe_write_tx_not_held : assert (write_tx_right);
     end
   end
 

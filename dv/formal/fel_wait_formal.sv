@@ -5,7 +5,7 @@
 // of every slotted operation, and new operations and replays are folded into the ingress rules
 // (a free slot, a direct park only behind an older slot of the line, one operation into P0 a
 // cycle). Operations name one of four lines in the two sets, and may name a set and way as
-// the flush walk's do.
+// the flush walk's do. A park in the hold class names any way.
 module fel_wait_formal
   import fel_pkg::*;
   import fel_pipe_pkg::*;
@@ -56,6 +56,8 @@ module fel_wait_formal
   logic                     p2_valid;
   p2_outcome_t              p2;
   logic                     busy;
+  set_way_t    [WAIT_N-1:0] held;
+  set_way_t                 handoff;
   set_way_t                 filled;
   set_way_t    [WAIT_N-1:0] kept;
 
@@ -134,9 +136,10 @@ module fel_wait_formal
     p2 = '0;
     p2.slot = p2_slot_r;
     p2.park = i_free.park;
-    p2.wclass = (i_free.wclass > WAIT_FULL) ? WAIT_LINE : i_free.wclass;
+    p2.wclass = (i_free.wclass > WAIT_HOLD) ? WAIT_LINE : i_free.wclass;
     p2.line = small_line(i_free.park_line);
     p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
+    p2.way = i_free.park_way;
     p2.hold_unused = i_free.hold_unused & p2_holder_r;
     p2.mask_used = p2_mask_r;
   end
@@ -190,7 +193,8 @@ module fel_wait_formal
       .i_way_mask        (way_mask),
       .i_way_mask_write  (i_free.mask_write),
       .o_hold            (),
-      .o_held            (),
+      .o_held            (held),
+      .o_handoff         (handoff),
       .o_kept            (kept),
       .o_dma_rd_slots    (),
       .o_dma_wr_slots    (),
@@ -593,6 +597,72 @@ module fel_wait_formal
   end
 
   // ---------------------------------------------------------------------
+  // Hold class
+  // ---------------------------------------------------------------------
+  // A write parked in the hold class waits on the way its outcome named, owns no token, and
+  // is ready exactly in the cycle after one in which the held and hand-off outputs show that way
+  // of its set free, or after a park record that finds it free.
+  way_t [WAIT_N-1:0] hold_way_r;
+  logic [WAIT_N-1:0] hold_waiter;
+  logic [WAIT_N-1:0] hold_free;
+  logic [WAIT_N-1:0] hold_busy;
+  logic [WAIT_N-1:0] hold_free_r;
+  logic [WAIT_N-1:0] hold_busy_r;
+  logic [WAIT_N-1:0] hold_right;
+  logic [WAIT_N-1:0] parked;
+  logic              record_hold;
+  logic              record_busy;
+
+  function automatic logic way_busy(set_way_t [WAIT_N-1:0] holds, set_way_t moving, set_t set,
+                                    way_t way);
+    logic busy;
+    busy = moving.valid && moving.set == set && moving.way == way;
+    for (int unsigned k = 0; k < WAIT_N; k++) begin
+      busy = busy || (holds[k].valid && holds[k].set == set && holds[k].way == way);
+    end
+    return busy;
+  endfunction
+
+  assign record_hold = u_wait.out_valid_r && u_wait.out_r.park && u_wait.out_r.wclass == WAIT_HOLD;
+  assign record_busy = way_busy(held, handoff, line_set(u_wait.out_r.line), u_wait.out_r.way);
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      if (record_hold && u_wait.out_r.slot == wait_idx_t'(i)) begin
+        hold_way_r[i] <= u_wait.out_r.way;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      logic busy;
+      busy = way_busy(held, handoff, line_set(u_wait.key_r[i]), hold_way_r[i]);
+      parked[i] = u_wait.state_r[i] == SLOT_PARKED;
+      hold_waiter[i] = parked[i] && !u_wait.follow_r[i] && u_wait.wclass_r[i] == WAIT_HOLD;
+      hold_free[i] = hold_waiter[i] && !busy;
+      hold_busy[i] = hold_waiter[i] && busy;
+      // The waiter's way is the one its outcome named, and it owns no token
+      hold_right[i] = !(u_wait.used[i] && u_wait.wclass_r[i] == WAIT_HOLD) ||
+          (u_wait.token_r[i] == '0 && u_wait.token_way_r[i] == hold_way_r[i]);
+    end
+    if (record_hold) begin
+      hold_free[u_wait.out_r.slot] = !record_busy;
+      hold_busy[u_wait.out_r.slot] = record_busy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_free_r <= '0;
+      hold_busy_r <= '0;
+    end else begin
+      hold_free_r <= hold_free;
+      hold_busy_r <= hold_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
 `ifdef FORMAL
@@ -619,6 +689,9 @@ module fel_wait_formal
       a_wait_token_place : assert (token_place_right);
       a_wait_hold_in_mask : assert (i_free.mask_write || hold_mask_right);
       a_wait_hold_not_lost : assert ((release_due_r & ~release_held) == '0);
+      a_wait_hold_class_right : assert (hold_right == '1);
+      a_wait_hold_free_wakes : assert ((hold_free_r & ~u_wait.ready) == '0);
+      a_wait_hold_busy_sleeps : assert ((hold_busy_r & ~parked) == '0);
     end
   end
 
@@ -641,6 +714,8 @@ module fel_wait_formal
       c_wait_stale_mask : cover (u_wait.stale_mask);
       c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.keeps_way &&
                                 u_wait.token_r[u_wait.out_r.slot].way);
+      c_wait_hold_class_woken : cover (u_wait.hold_wake != '0);
+      c_wait_hold_class_busy_record : cover (record_hold && record_busy);
     end
   end
 `else
@@ -725,6 +800,18 @@ module fel_wait_formal
   a_wait_hold_not_lost :
   assert property (@(posedge i_clk) disable iff (!checking) (release_due_r & ~release_held) == '0)
   else $error("released or handed-on way not held by a waiter that may use it in the next cycle");
+
+  a_wait_hold_class_right :
+  assert property (@(posedge i_clk) disable iff (!checking) hold_right == '1)
+  else $error("hold-class waiter with a token, or waiting on another way than its outcome named");
+
+  a_wait_hold_free_wakes :
+  assert property (@(posedge i_clk) disable iff (!checking) (hold_free_r & ~u_wait.ready) == '0)
+  else $error("hold-class waiter not ready in the cycle after its way was free of holds");
+
+  a_wait_hold_busy_sleeps :
+  assert property (@(posedge i_clk) disable iff (!checking) (hold_busy_r & ~parked) == '0)
+  else $error("hold-class waiter woken while its way was held");
 `endif
 
 endmodule
