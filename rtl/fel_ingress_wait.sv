@@ -675,20 +675,31 @@ module fel_ingress_wait
   // A hold-class waiter wakes in any cycle in which no slot holds its way of its set and the
   // hand-off register does not carry it. This is a level on registered state, so the park check
   // only looks at the holds of its own cycle.
-  slot_mask_t hold_busy;
-  slot_mask_t hold_wake;
-  logic       out_hold_busy;
+  slot_mask_t              hold_busy;
+  slot_mask_t              hold_wake;
+  slot_mask_t              way_token;
+  slot_mask_t [WAIT_N-1:0] same_way;
+  logic                    out_hold_busy;
+
+  // Pairs of slots whose keys share a set and whose ways agree, worked out once a pair
+  always_comb begin
+    same_way = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      way_token[i] = token_r[i].way;
+      for (int unsigned j = i + 1; j < WAIT_N; j++) begin
+        same_way[i][j] = line_set(key_r[i]) == line_set(key_r[j]) &&
+            token_way_r[i] == token_way_r[j];
+        same_way[j][i] = same_way[i][j];
+      end
+    end
+  end
 
   always_comb begin
     out_hold_busy = handoff_valid_r && handoff_set_r == line_set(out_r.line) &&
         handoff_way_r == out_r.way;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      hold_busy[i] = handoff_valid_r && handoff_set_r == line_set(key_r[i]) &&
-          handoff_way_r == token_way_r[i];
-      for (int unsigned j = 0; j < WAIT_N; j++) begin
-        hold_busy[i] = hold_busy[i] || (token_r[j].way && line_set(key_r[j]) ==
-                                        line_set(key_r[i]) && token_way_r[j] == token_way_r[i]);
-      end
+      hold_busy[i] = (handoff_valid_r && handoff_set_r == line_set(key_r[i]) &&
+                      handoff_way_r == token_way_r[i]) || (same_way[i] & way_token) != '0;
       out_hold_busy = out_hold_busy || (token_r[i].way && line_set(key_r[i]) ==
                                         line_set(out_r.line) && token_way_r[i] == out_r.way);
       hold_wake[i] = parked_head[i] && wclass_r[i] == WAIT_HOLD && !hold_busy[i];
