@@ -9,6 +9,7 @@ rtl/fel_ram_1r1w.sv
 rtl/fel_plru.sv
 rtl/fel_tagdir.sv
 rtl/fel_reservation_table.sv
+rtl/fel_pipe_ahead.sv
 rtl/fel_pipe_decide.sv
 rtl/fel_pipe.sv
 rtl/fel_secded_pkg.sv

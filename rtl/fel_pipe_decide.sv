@@ -1,6 +1,7 @@
 // P2 of the lookup pipeline: correction for the operation in P3, then the decision.
 // The operation directly ahead has made its choices but not yet written them, so we
-// first fold its tag, directory, lock and allocation effects into what P1 found.
+// first fold its tag, directory, lock and allocation effects into what P1 found (the
+// line's own view in fel_pipe_ahead, the free entries and the victim here).
 // The decision then yields every write and command of P3 and the outcome that the
 // ingress needs for the wait-buffer slot and the response credit.
 module fel_pipe_decide
@@ -74,15 +75,10 @@ module fel_pipe_decide
   dma_wslot_t               dma_wslot;
 
   logic                     ahead_touch;
-  logic                     hit_touched;
-  logic                     ahead_installs;
-  logic                     evicted;
   logic                     hit;
   dir_entry_t               line_dir;
   logic                     hit_held;
 
-  logic                     ahead_same;
-  logic                     ahead_ctab_line;
   logic                     ctab_hit;
   ctab_idx_t                ctab_idx;
   tx_type_e                 ctab_type;
@@ -152,20 +148,6 @@ module fel_pipe_decide
   assign is_ll = is_req && !is_err && req.op == DREQ_LL;
   assign is_sc = is_req && !is_err && req.op == DREQ_SC;
 
-  // Reservation after the update of the operation ahead; its set lands after its clears
-  always_comb begin
-    rsv_live = i_op.rsv_live;
-    if (i_ahead.valid && i_ahead.rsv_clear_line_valid && i_ahead.rsv_clear_line == i_op.line) begin
-      rsv_live = 1'b0;
-    end
-    if (i_ahead.valid && i_ahead.rsv_clear_own_valid && i_ahead.rsv_src == req.src) begin
-      rsv_live = 1'b0;
-    end
-    if (i_ahead.valid && i_ahead.rsv_set_valid && i_ahead.rsv_src == req.src) begin
-      rsv_live = i_rsv_set_granted && i_op.same_line;
-    end
-  end
-
   // An SC on a locked line waits like a write. Otherwise an SC without a reservation fails at
   // once, hit or miss. A live SC, a CAS and an AMO are writes whose word comes from the atomic
   // ALU, and their transaction does not depend on the outcome.
@@ -188,28 +170,22 @@ module fel_pipe_decide
     endcase
   end
 
-  // Our line after the writes of the operation ahead
-  assign ahead_touch = i_op.same_set && i_ahead.valid && (i_ahead.tag_we || i_ahead.dir_we);
-  assign hit_touched = ahead_touch && i_op.hit && i_ahead.way == i_op.hit_view.way;
-  // A flush line has no tag, so a flush sees the ahead by way only
-  assign ahead_installs = op.kind != OPK_FLUSH && i_op.same_line && i_ahead.valid &&
-      i_ahead.tag_we && i_ahead.tag.valid;
-  assign evicted = hit_touched && i_ahead.tag_we && !i_ahead.tag.valid;
-  assign hit = (i_op.hit && !evicted) || ahead_installs;
-
-  always_comb begin
-    line_view = i_op.hit_view;
-    if (ahead_installs) begin
-      line_view.way = i_ahead.way;
-    end
-    if ((hit_touched || ahead_installs) && i_ahead.tag_we) begin
-      line_view.tag = i_ahead.tag;
-    end
-    if ((hit_touched || ahead_installs) && i_ahead.dir_we) begin
-      line_view.dir        = i_ahead.dir;
-      line_view.parity_err = 1'b0;
-    end
-  end
+  // Our line, its locks and the reservation after the operation ahead
+  fel_pipe_ahead u_ahead (
+      .i_op             (i_op),
+      .i_ahead          (i_ahead),
+      .i_rsv_set_granted(i_rsv_set_granted),
+      .o_rsv_live       (rsv_live),
+      .o_ahead_touch    (ahead_touch),
+      .o_hit            (hit),
+      .o_line_view      (line_view),
+      .o_ctab_hit       (ctab_hit),
+      .o_ctab_idx       (ctab_idx),
+      .o_ctab_type      (ctab_type),
+      .o_mshr_hit       (mshr_hit),
+      .o_mshr_idx       (mshr_idx),
+      .o_mshr_mergeable (mshr_mergeable)
+  );
 
   // A directory entry with a parity error is used as empty
   assign line_dir = line_view.parity_err ? '0 : line_view.dir;
@@ -217,26 +193,6 @@ module fel_pipe_decide
   // A write that would open a transaction in a way held for another waiter parks instead. Its
   // write pass alone is left to the holder's wait at P0.
   assign hit_held = line_dir.count != '0 && i_held_ways[line_view.way];
-
-  // Locks and lookups after the allocations of the operation ahead
-  assign ahead_same = i_op.same_line && i_ahead.valid;
-  assign ahead_ctab_line = i_ahead.valid && i_ahead.ctab_open_valid &&
-                           ((i_op.same_line && !i_ahead.ctab_victim) ||
-                            (hit_touched && i_ahead.ctab_victim));
-  assign ctab_hit = i_op.ctab_hit || ahead_ctab_line;
-  assign ctab_idx = ahead_ctab_line ? i_ahead.ctab_idx : i_op.ctab_idx;
-  assign ctab_type = ahead_ctab_line ? i_ahead.ctab_open.type_ : i_op.ctab_type;
-
-  always_comb begin
-    mshr_hit       = i_op.mshr_hit && !(ahead_same && i_ahead.fill_done_valid);
-    mshr_idx       = i_op.mshr_idx;
-    mshr_mergeable = i_op.mshr_mergeable && !(ahead_same && i_ahead.mshr_merge_valid);
-    if (ahead_same && i_ahead.mshr_alloc_valid) begin
-      mshr_hit       = 1'b1;
-      mshr_idx       = i_ahead.mshr_idx;
-      mshr_mergeable = alloc_mergeable(i_ahead.mshr_alloc);
-    end
-  end
 
   // Free entries less what the operation ahead takes; a held class keeps its last entry
   always_comb begin
