@@ -149,6 +149,7 @@ class tb_env;
   longint latency_max;
   longint first_beat_max;
   longint last_first_beat;
+  longint first_beat_to[int];
   int unsigned first_beat_count;
   longint update_ack_latency_max;
   int unsigned update_ack_latency_count;
@@ -790,6 +791,7 @@ class tb_env;
     if (info.beats == 0) begin
       if (info.op == DREQ_RD) begin
         last_first_beat = valid_since - info.accept_cycle;
+        first_beat_to[flit.dst] = last_first_beat;
         if (last_first_beat > first_beat_max) first_beat_max = last_first_beat;
         first_beat_count++;
       end
@@ -1196,6 +1198,9 @@ class tb_env;
       ready_cycle = now;
     end
 
+    // A class map write completing at this edge already reaches a request accepted at it
+    if (s.apb_done && s.apb_write) partition_written(s.apb_addr, s.apb_wdata);
+
     // Handshakes into the slice
     if (drive.dreq_valid && s.dreq_ready === 1'b1) begin
       dreq_accepted(drive.dreq_flit);
@@ -1237,7 +1242,6 @@ class tb_env;
         (drive.arready && s.arvalid === 1'b1) || (drive.awready && s.awvalid === 1'b1) ||
         (drive.wready && s.wvalid === 1'b1))
       last_progress = now;
-    if (s.apb_done && s.apb_write) partition_written(s.apb_addr, s.apb_wdata);
     dram.sample(s, drive, now);
     if (dma.sample(s, now)) last_progress = now;
     watch_dma();
