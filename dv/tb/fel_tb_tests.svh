@@ -16,6 +16,7 @@
 `include "fel_tb_tests_dma_closure.svh"
 `include "fel_tb_tests_partition.svh"
 `include "fel_tb_tests_partition_limits.svh"
+`include "fel_tb_tests_partition_holds.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -154,6 +155,13 @@ task automatic run_test(string name);
     "test_partition_contention_amo": test_partition_contention(1);
     "test_partition_write_waiter": test_partition_write_waiter(plus_value("ATOMIC_WAITER", 0));
     "test_partition_hold_across_mshr": test_partition_hold_across_mshr();
+    "test_partition_hold_write_stream": test_partition_hold_write_stream();
+    "test_partition_evicted_hit": test_partition_evicted_hit();
+    "test_partition_model_handoff_mask": test_partition_model_handoff_mask();
+    "test_partition_model_write_stop": test_partition_model_write_stop();
+    "test_partition_model_hold_table_wait": test_partition_model_hold_table_wait();
+    "test_partition_hold_line_order": test_partition_hold_line_order();
+    "test_partition_map_window": test_partition_map_window();
     default: tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
