@@ -611,12 +611,14 @@ task automatic test_partition_model_hold_table_wait();
   partition_end_checks();
 endtask
 
-// A class-A read of line C holds way 0 of its set while it waits for a miss tracker entry, the
-// tracker being full of reads held at memory, and way 0 holds line A. L1 Y reads A, then L1 X
-// sends a WR and a RD of A. Y's read is a plain hit. The WR must wait until the read of C has
-// taken the way, and X's RD must return the written beat.
+// A class-A read of line C waits for way 0 of its set, locked by an UPDATE of line A, and the
+// miss tracker then fills with reads held at memory. Once the UPDATE completes, the read holds way
+// 0 while it waits for a tracker entry. L1 Y reads A, then L1 X sends a WR and a RD of A. Y's
+// read is a plain hit. The WR must wait until the read of C has taken the way, and X's RD must
+// return the written beat. The UPDATE's ack comes one cycle later in each round, so that the
+// release meets the waiting read at different points of its replays.
 task automatic test_partition_hold_line_order();
-  localparam int unsigned ROUNDS = 3;
+  localparam int unsigned ROUNDS = 5;
   localparam int unsigned READER = 0;
   localparam int unsigned SHARER = 1;
   localparam int unsigned LOCKER = 2;
@@ -624,7 +626,7 @@ task automatic test_partition_hold_line_order();
   localparam int unsigned HITTER = 4;
   localparam int unsigned FIRST_FEEDER = 5;
   localparam int unsigned FEEDERS = 6;
-  localparam int unsigned ACK_DELAY = 200;
+  localparam int unsigned ACK_DELAY = 400;
   localparam int unsigned HOLD_WAIT = 300;
   longint hit_max = 0;
   longint write_wait_min = -1;
@@ -647,6 +649,7 @@ task automatic test_partition_hold_line_order();
     data_t data = random_data();
     tb_op write = store_op(line, beat, '1, data);
     tb_op read = readline_op(line);
+    tb_op lock = store_op(line, 0, 16'h00FF, random_data());
     longint unsigned key = {env.l1s[WRITER].id, line};
     line_list_t feeds;
     int unsigned log_start;
@@ -658,31 +661,33 @@ task automatic test_partition_hold_line_order();
     check_line_way(line, 16'h0001, "line order, line A");
     run_op(SHARER, load_op(line, 0));
 
-    // Every miss tracker entry taken by reads held at memory
+    // An UPDATE with a late ack locks way 0, and the read of C parks for the way
+    log_start = env.creq_log.size();
+    acks_before = env.l1s[SHARER].acks_sent;
+    env.l1s[SHARER].answer_delay = ACK_DELAY + round;
+    env.l1s[LOCKER].workload.push_back(lock);
+    wait_updates(log_start, line, 1);
+    while (env.l1s[SHARER].acks_sent == acks_before && tb_log::errors == 0) wait_cycles(1);
+    env.l1s[SHARER].answer_delay = 0;
+    env.l1s[READER].workload.push_back(miss);
+    wait_accepted(miss);
+
+    // Every miss tracker entry taken by reads held at memory before the UPDATE completes, so that
+    // the read of C, handed way 0, keeps it while it waits for an entry
     for (int j = 0; j < MSHR_N; j++) begin
       line_key_t feed = pool_line(150 + j, 5 + round);
       feeds.push_back(feed);
       env.dram.read_held[feed] = 1;
       env.l1s[FIRST_FEEDER+j%FEEDERS].workload.push_back(readline_op(feed));
     end
-    while (env.dram.outstanding_reads() < MSHR_N && waited < 2000 && tb_log::errors == 0) begin
+    while (env.dram.outstanding_reads() < MSHR_N && waited < ACK_DELAY && tb_log::errors == 0) begin
       wait_cycles(1);
       waited++;
     end
-    tb_log::check(env.dram.outstanding_reads() == MSHR_N, $sformatf(
-                  "line order round %0d: %0d reads at memory, the tracker never filled", round,
+    tb_log::check(env.dram.outstanding_reads() == MSHR_N && !lock.done, $sformatf(
+                  "line order round %0d: %0d reads at memory when the UPDATE completed", round,
                   env.dram.outstanding_reads()));
-
-    // An UPDATE with a late ack locks way 0, the read of C parks for it and then holds it
-    log_start = env.creq_log.size();
-    acks_before = env.l1s[SHARER].acks_sent;
-    env.l1s[SHARER].answer_delay = ACK_DELAY;
-    env.l1s[LOCKER].workload.push_back(store_op(line, 0, 16'h00FF, random_data()));
-    wait_updates(log_start, line, 1);
-    env.l1s[READER].workload.push_back(miss);
-    wait_accepted(miss);
-    while (env.l1s[SHARER].acks_sent == acks_before && tb_log::errors == 0) wait_cycles(1);
-    env.l1s[SHARER].answer_delay = 0;
+    wait_op(lock, 2 * ACK_DELAY);
     wait_quiet_except(miss, feeds.size());
     wait_cycles(30);
 
