@@ -1196,6 +1196,71 @@ Tests
      - Miss within 4,000 cycles of acceptance while the AMO stream still
        runs, its line in way 0, every AMO returns a distinct step
      - passes
+   * - test_partition_hold_write_stream
+     - Class A has way 0 alone, where line A has one sharer whose acks come
+       30 cycles late. Four L1s of another class write A one at a time,
+       each write accepted a fixed delay after the sharer's ack of the
+       previous write's UPDATE, while a class-A read of another line of the
+       set waits for way 0. The delay runs from 6 cycles before the ack to
+       6 after it, with one stream of WRs and one of AMOs per delay, each
+       running 6,000 cycles past the read's acceptance. 26 sets.
+     - Read within 4,000 cycles of acceptance while the stream still runs,
+       its line in way 0, every AMO returns a distinct step
+     - fails at WRs 3 cycles after the ack (known issue), where the read
+       waits for the whole stream of 144 writes
+   * - test_partition_evicted_hit
+     - Class P has way 1 alone and class Q way 0 alone. Way 1 holds line A,
+       with a sharer or without, dirty or clean, and a class-P read of
+       another line evicts it while a class-Q read of A is accepted 0 to 3
+       cycles behind. The P2 stage is read inside the slice to count the
+       rounds in which the read of A came right behind the eviction. 32
+       sets.
+     - Both reads answered, A in way 0 with its latest data
+     - passes, the read of A right behind the eviction in 8 sets
+   * - test_partition_model_handoff_mask
+     - The pipeline model's trace for handing a released way only to a
+       waiter whose mask holds it. Class 1 has way 1 alone and class 2 ways
+       0 and 1. A fill into way 1 is held at memory for 1,500 cycles, and
+       way 0 is locked by an UPDATE whose ack comes 300 cycles late or by
+       an AMO stream. A class-1 read and then a class-2 read of the set
+       miss. Four sets.
+     - Class-2 read in way 0 before the fill is let go, class-1 read in way
+       1 after it and within 4,000 cycles, every AMO returns a distinct step
+     - passes
+   * - test_partition_model_write_stop
+     - The model's trace for the stop of new writes at P0. A class with ways
+       0 and 1 misses while way 0 waits for a fill held 2,500 cycles and
+       eight L1s of another class send 480 AMOs to a line in way 1. Four
+       sets.
+     - Miss in way 1 before the fill is let go, while the stream still
+       runs, every AMO returns a distinct step
+     - passes
+   * - test_partition_model_hold_table_wait
+     - The model's trace for a hold kept while its owner waits for a table
+       entry. 28 dirty lines are evicted with their B held back 1,500
+       cycles, which fills the pending-write list, and a class-A WR misses
+       on a set whose only class-A way holds a dirty line under an AMO
+       stream from four L1s. Three sets.
+     - Write miss within 4,000 cycles, after a B has freed an entry and
+       while the stream still runs, its line in way 0
+     - passes
+   * - test_partition_hold_line_order
+     - A class-A read waits for way 0, locked by an UPDATE of line A, and
+       the miss tracker fills with 24 reads held at memory before the
+       UPDATE completes. L1 Y then reads A, and L1 X sends a WR and a RD of
+       A. The UPDATE's ack comes one cycle later in each of five sets.
+     - Y's read is a hit within 8 cycles, the WR is answered only after the
+       waiting read's memory read, X's RD returns the written beat
+     - fails in the first two sets (known issue), where the WR is answered
+       while the read waits for a tracker entry
+   * - test_partition_map_window
+     - An L1 moves between a class with way 2 and one with way 9 by
+       CLASS_MAP writes, and its read of a missing line is accepted from 4
+       cycles before to 6 cycles after each write completes. 36 sets.
+     - Inside the window of 0 to 2 cycles either class's way, outside it
+       the class in force, the window's cover point counted for each read
+       inside it
+     - passes
    * - message model at 3/2/2
      - Message-level protocol model, three L1s, two addresses, threshold
        two, with a parity event. Two L1s, two addresses and threshold one
@@ -2820,8 +2885,8 @@ indications only; that run's own counts are in its summary.
      - not hit, way partitioning not built
    * - A way taken by a request accepted within 2 cycles of a change of its
        class
-     - test_partition_random
-     - not hit, way partitioning not built
+     - test_partition_map_window
+     - hit 9 times
    * - A line requested by two classes when it was filled
      - test_partition_two_classes_one_line, test_partition_random
      - not hit, way partitioning not built
