@@ -1,10 +1,10 @@
 // Way partitioning: writes against held ways, hits on evicted lines, the pipeline model's traces
 
+localparam longint HIT_LATENCY = 8;
+
 // Requests placed on exact cycles. The models step at the rising edge, so an operation queued at
 // the falling edge after step N is issued at N + 1 and, with one-cycle hops and the request port
 // free, accepted at N + 3. Callers must be at a falling edge or between edges.
-localparam int unsigned QUEUE_TO_ACCEPT = 3;
-localparam longint HIT_LATENCY = 8;
 
 task automatic queue_at(int unsigned l1, tb_op op, longint cycle);
   do @(negedge clk); while (env.now < cycle);
@@ -90,9 +90,8 @@ typedef struct {
 // The sharer's ack is held back STREAM_ACK_DELAY cycles, and its acceptance follows the UPDATE by
 // a fixed 3 + STREAM_ACK_DELAY cycles. We queue the next write from the UPDATE's cycle, so that
 // delays before the ack can be reached too, and measure the delay achieved afterwards. With acks
-// held back only 8 cycles, the read's own replays after a lost way still ran when the next UPDATE
-// completed and took the way within three writes. At 30 the read sleeps until the release, as in
-// the pipeline model's trace.
+// held back only 8 cycles, the read's own replays often met the UPDATE's completion first, and no
+// delay kept the read waiting past three writes as in the pipeline model's trace.
 task automatic hold_stream_round(bit atomic, int delay, int unsigned set,
                                  output stream_round_t figures);
   line_key_t shared = pool_line(set, 1);
@@ -182,7 +181,7 @@ endtask
 task automatic test_partition_hold_write_stream();
   stream_round_t figures;
   longint latency_max = 0;
-  int unsigned before_max = 0;
+  int unsigned earlier_max = 0;
   int unsigned rounds = 0;
   exact_timing();
   partition_start(STREAM_FIRST_WRITER + STREAM_WRITERS, 4);
@@ -198,11 +197,11 @@ task automatic test_partition_hold_write_stream();
       hold_stream_round(phase == 1, delay, 20 + 3 * rounds, figures);
       rounds++;
       if (figures.latency > latency_max) latency_max = figures.latency;
-      if (figures.earlier > before_max) before_max = figures.earlier;
+      if (figures.earlier > earlier_max) earlier_max = figures.earlier;
     end
   $display(
       "MEASURED write stream: %0d rounds of WRs and AMOs at delays %0d to %0d after the sharer's ack, worst read of C %0d cycles after acceptance (limit 4000), at most %0d writes answered before it",
-      rounds, STREAM_DELAY_FIRST, STREAM_DELAY_LAST, latency_max, before_max);
+      rounds, STREAM_DELAY_FIRST, STREAM_DELAY_LAST, latency_max, earlier_max);
   partition_end_checks();
 endtask
 
