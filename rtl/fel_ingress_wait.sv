@@ -324,6 +324,8 @@ module fel_ingress_wait
   way_mask_t out_mask_now;
   logic took_other;
   logic keeps_way;
+  logic flight_release;
+  logic rewoken_holder;
 
   assign out_mask     = out_valid_r ? slot_mask_t'(1) << out_r.slot : '0;
   assign out_token    = out_valid_r ? token_r[out_r.slot] : '0;
@@ -341,9 +343,34 @@ module fel_ingress_wait
   // misses takes its victim and parks for the fill, so this covers parks too.
   assign took_other   = out_token.way && i_victim_valid && i_victim_way != out_way;
 
+  // A way of the outcome's set and mask released during its flight by the table, the miss tracker
+  // or a write pass. This cycle's hand-off is left out, because it comes from this cycle's age
+  // picks and the hand-off register's enable must not wait for them.
+  always_comb begin
+    flight_release = 1'b0;
+    for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
+      for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
+        flight_release = flight_release || (event_r[d].freed[w].valid &&
+            event_r[d].freed[w].set == line_set(out_r.line) &&
+            out_mask_now[event_r[d].freed[w].way]);
+      end
+    end
+    for (int unsigned w = 0; w < W_HANDOFF; w++) begin
+      flight_release = flight_release || (event_now.freed[w].valid &&
+          event_now.freed[w].set == line_set(out_r.line) && out_mask_now[event_now.freed[w].way]);
+    end
+  end
+
+  // A holder that parks for a way again and is woken at once keeps its way and replays with it.
+  // It is no parked head then, so a hand-off would find nobody and leave the way free of holds
+  // for a cycle, in which a write to a shared line there could open a transaction again.
+  assign rewoken_holder = out_park && out_r.wclass == WAIT_WAY && !out_by_way && out_token.way &&
+      flight_release && out_mask_now[out_way];
+
   // A holder that parks again for a table entry keeps its way, since the entry frees without
   // help from the set, and it could otherwise lose the way and the entry in turn for ever
-  assign keeps_way    = out_park && out_r.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
+  assign keeps_way    = out_park && (out_r.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL} ||
+                                     rewoken_holder);
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
@@ -352,12 +379,12 @@ module fel_ingress_wait
   // take that way passes it on, even when it parks for a way again, because its mask may lack the
   // ways that the next waiter can use. The pipeline keeps one resource of each class back for
   // holders.
-  assign token_back   = out_r.hold_unused & out_token;
-  assign pass.ctab    = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
-  assign pass.mshr    = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
-  assign pass.wb      = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
-  assign pass.way     = (token_back.way && !keeps_way) || took_other;
-  assign pass.full    = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
+  assign token_back = out_r.hold_unused & out_token;
+  assign pass.ctab = token_back.ctab && !(out_park && out_r.wclass == WAIT_CTAB);
+  assign pass.mshr = token_back.mshr && !(out_park && out_r.wclass == WAIT_MSHR);
+  assign pass.wb = token_back.wb && !(out_park && out_r.wclass == WAIT_WB);
+  assign pass.way = (token_back.way && !keeps_way) || took_other;
+  assign pass.full = token_back.full && !(out_park && out_r.wclass == WAIT_FULL);
 
   always_comb begin
     hold_any = '0;
@@ -802,7 +829,7 @@ module fel_ingress_wait
   assign claim.mshr = park_woken && out_r.wclass == WAIT_MSHR;
   assign claim.wb = park_woken && out_r.wclass == WAIT_WB;
   assign claim.way  = out_park && out_r.wclass == WAIT_WAY && !out_by_way && park_way_woken &&
-      !claim_taken;
+      !claim_taken && !rewoken_holder;
   assign claim.full = park_woken && out_r.wclass == WAIT_FULL;
 
   // Next slot state

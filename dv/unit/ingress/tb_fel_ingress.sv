@@ -261,6 +261,7 @@ module tb_fel_ingress;
   int cov_hold_mask_wake;
   int cov_mask_write;
   int cov_pass_on;
+  int cov_rewoken_keep;
   int cov_kept;
   int cov_way_op_wake;
   int cov_line_keyed;
@@ -1322,7 +1323,6 @@ module tb_fel_ingress;
     keeps_way = out_park && out.wclass inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
     pass.way  = out.hold_unused.way && out_token.way && !keeps_way;
     pass.full = out.hold_unused.full && out_token.full && !(out_park && out.wclass == WAIT_FULL);
-    if (out_valid && (pass != '0)) cov_pass_on++;
     out_set = out_valid ? line_set(key[out_uid]) : '0;
     out_way = out_valid ? tok_way[out_uid] : '0;
     leaving = (out_valid && !out.park) ? out_uid : -1;
@@ -1348,6 +1348,38 @@ module tb_fel_ingress;
         drop_way: handoff_way_q,
         mask_write: way_mask_write
     };
+
+    // A holder that parks for a way again and is woken at once by a release in its set during its
+    // flight keeps its way. This cycle's hand-off does not count for that.
+    if (out_park && out.wclass == WAIT_WAY && !by_way_of[out_uid] && out_token.way) begin
+      bit flight_release;
+      flight_release = 1'b0;
+      for (int d = 0; d < 3; d++) begin
+        set_way_t freed[4];
+        freed = '{
+            history[d].delayed_way[DELAYED_CTAB],
+            history[d].delayed_way[DELAYED_MSHR],
+            '{history[d].wpass_valid, history[d].wpass_set, history[d].wpass_way},
+            '{history[d].drop.way || history[d].keep_valid, history[d].drop_set, history[d].drop_way}
+        };
+        foreach (freed[w]) begin
+          if (freed[w].valid && freed[w].set == line_set(out.line)) flight_release = 1'b1;
+        end
+      end
+      if ((now.delayed_way[DELAYED_CTAB].valid &&
+           now.delayed_way[DELAYED_CTAB].set == line_set(out.line)) ||
+          (now.delayed_way[DELAYED_MSHR].valid &&
+           now.delayed_way[DELAYED_MSHR].set == line_set(out.line)) ||
+          (now.wpass_valid && now.wpass_set == line_set(out.line))) begin
+        flight_release = 1'b1;
+      end
+      if (flight_release) begin
+        keeps_way = 1'b1;
+        pass.way  = 1'b0;
+        cov_rewoken_keep++;
+      end
+    end
+    if (out_valid && (pass != '0)) cov_pass_on++;
 
     // Table classes: 0 coherence table, 1 miss tracker, 2 write-back, 3 FULL_INVAL slot
     ev_table = '{ctab_free_valid, mshr_free_valid, wb_free, ctab_free_valid && ctab_free_full};
@@ -1858,7 +1890,7 @@ module tb_fel_ingress;
         WAIT_MSHR: tok[out_uid].mshr = 1'b1;
         WAIT_WB:   tok[out_uid].wb = 1'b1;
         WAIT_WAY: begin
-          if (!by_way_of[out_uid] && claim_found && !claim_taken) begin
+          if (!by_way_of[out_uid] && claim_found && !claim_taken && !keeps_way) begin
             tok[out_uid].way = 1'b1;
             tok_way[out_uid] = claim.way;
           end
@@ -3352,8 +3384,8 @@ module tb_fel_ingress;
     p2_mode       = P2_RANDOM;
     offer_percent = 80;
 
-    $display("coverage: window wakes %0d, pass-ons %0d, promotions %0d", cov_window_wake,
-             cov_pass_on, cov_promote);
+    $display("coverage: window wakes %0d, pass-ons %0d, promotions %0d, rewoken holders %0d",
+             cov_window_wake, cov_pass_on, cov_promote, cov_rewoken_keep);
     $display("coverage: second wakes %0d, same-set releases %0d/%0d, direct parks %0d, holders %0d",
              cov_second_wake, cov_way_dup, cov_way_second, cov_direct_park, cov_holder_issue);
     $display(
@@ -3407,6 +3439,7 @@ module tb_fel_ingress;
     // Every interesting case must have been seen
     if (cov_window_wake == 0) fail("no park met an event of its own flight (lost wake-up race)");
     if (cov_pass_on == 0) fail("no hold was passed on");
+    if (cov_rewoken_keep == 0) fail("no holder parked for its way again and kept it, woken at once");
     if (cov_kept == 0) fail("no way was kept for a set-and-way operation");
     if (cov_way_op_wake == 0) fail("no set-and-way operation was woken by a fill into its way");
     if (cov_line_follow == 0) fail("no request queued behind a set-and-way operation on its line");
