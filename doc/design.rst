@@ -85,7 +85,10 @@ Units
        threshold crossing. This is the pipeline P0 to P3.
    * - Data array
      - Four banks, SECDED per 64-bit word, byte-masked writes and the
-       scrub of corrected words.
+       scrub of corrected words. Each bank has a read-modify-write lane
+       (``fel_data_lane``) with its merge stage (``fel_data_merge``), and
+       the ECC events and scrub requests are collected in
+       ``fel_data_ecc_report``.
    * - Miss tracker
      - 24 entries with up to four targets each (readers and DMA reads), and
        the AXI read engine. An entry installing a whole-line DMA

@@ -92,8 +92,6 @@ module fel_data
   localparam int unsigned ATOMIC_STAGE = BEATS + 2;
   localparam int unsigned REQ_STAGE = ATOMIC_STAGE;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
-  localparam int unsigned WORD_IDX_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
-  localparam int unsigned BYTE_IDX_W = $clog2(WORD_W / 8);
 
   typedef logic [ROW_W-1:0] row_t;
 
@@ -133,9 +131,6 @@ module fel_data
   if (LAST_STAGE < ATOMIC_STAGE) begin : g_bad_atomic_stage
     $error("fel_data: the atomic answer leaves after the last command stage");
   end
-  if (BEAT_W + WORD_IDX_W + BYTE_IDX_W != OFFSET_W) begin : g_bad_offset
-    $error("fel_data: beat, word and byte do not make up the line offset");
-  end
 
   function automatic logic op_reads(data_op_e op);
     return op inside {DOP_READ, DOP_RMW, DOP_VICTIM, DOP_SCRUB, DOP_LL};
@@ -158,13 +153,6 @@ module fel_data
   // Read-modify-writes rewrite every word themselves, and a victim leaves the array
   function automatic logic op_queues_scrub(data_op_e op);
     return op_reads(op) && !op_writes_back(op) && op != DOP_VICTIM;
-  endfunction
-
-  // Address of a word without its byte bits, which are zero
-  typedef logic [ADDR_W-1:BYTE_IDX_W] word_addr_t;
-
-  function automatic word_addr_t word_addr(line_t line, beat_t beat, logic [WORD_IDX_W-1:0] word);
-    return {line, beat, word};
   endfunction
 
   // ---------------------------------------------------------------------
@@ -359,37 +347,17 @@ module fel_data
   check_t       [BEATS-1:0][WORDS_PER_BEAT-1:0] decoded_synd;
 
   for (genvar k = 0; k < BEATS; k++) begin : g_bank
-    logic                       ce;
-    logic                       we;
-    row_t                       addr;
-    logic      [    BANK_W-1:0] wdata;
-    logic      [    BANK_W-1:0] rdata;
-    data_t                      write_data;
-    poison_t                    write_poison;
+    logic                 ce;
+    logic                 we;
+    row_t                 addr;
+    logic    [BANK_W-1:0] wdata;
+    logic    [BANK_W-1:0] rdata;
+    data_t                write_data;
+    poison_t              write_poison;
 
-    logic                       lane_valid_r;
-    data_t                      lane_data_r;
-    poison_t                    lane_poison_r;
-    logic                       merge_valid;
-    data_t                      merge_data;
-    poison_t                    merge_poison;
-
-    // The lane reads the operand, offset and size fields of the request
-    // verilator lint_off UNUSEDSIGNAL
-    req_t                       lane_req;
-    // verilator lint_on UNUSEDSIGNAL
-    logic                       word_index;
-    logic      [    WORD_W-1:0] old_word;
-    logic                       old_poison;
-    logic      [    WORD_W-1:0] operand;
-    logic      [    WORD_W-1:0] compare;
-    logic      [    WORD_W-1:0] new_word;
-    logic                       word_write;
-    logic      [    WORD_W-1:0] old_value;
-    logic      [WORD_BYTES-1:0] word_bytes;
-    be_t                        word_be;
-    data_t                      word_data;
-    req_part_t [           1:0] write_part;
+    logic                 merge_valid;
+    data_t                merge_data;
+    poison_t              merge_poison;
 
     // Bank access
     assign bank_read[k] = stage_valid[k] && op_reads(stage[k].op);
@@ -460,101 +428,30 @@ module fel_data
     assign o_wb_data[k]     = decoded_data[k];
     assign o_wb_poison[k]   = decoded_uncorr[k];
 
-    // Decoded beat into the lane
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        lane_valid_r <= 1'b0;
-      end else begin
-        lane_valid_r <= out_read[k] && op_uses_lane(stage[k+1].op);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (out_read[k] && op_uses_lane(stage[k+1].op)) begin
-        lane_data_r   <= decoded_data[k];
-        lane_poison_r <= decoded_uncorr[k];
-      end
-    end
-
-    // Atomic ALU stage, in the lane of the word's beat
-    assign lane_req = stage_req_r[k+2];
-    assign word_here[k] = lane_valid_r && stage[k+2].atomic &&
-        lane_req.offset[OFFSET_W-1-:BEAT_W] == beat_t'(k);
-    assign word_index = lane_req.offset[3];
-    assign operand = (lane_req.op == DREQ_CAS) ? lane_req.part[0].data[FLIT_W-1:WORD_W]
-                                               : lane_req.part[0].data[WORD_W-1:0];
-    assign compare = lane_req.part[0].data[WORD_W-1:0];
-    assign old_word = word_index ? lane_data_r[FLIT_W-1:WORD_W] : lane_data_r[WORD_W-1:0];
-    assign old_poison = lane_poison_r[word_index];
-
-    fel_atomic_alu u_alu (
-        .i_op       (lane_req.op),
-        .i_amo      (lane_req.amo),
-        .i_size64   (lane_req.size64),
-        .i_upper    (lane_req.offset[2]),
-        .i_old      (old_word),
-        .i_poison   (old_poison),
-        .i_operand  (operand),
-        .i_compare  (compare),
-        .o_new      (new_word),
-        .o_write    (word_write),
-        .o_old_value(old_value)
-    );
-
-    always_comb begin
-      if (lane_req.size64) begin
-        word_bytes = '1;
-      end else if (lane_req.offset[2]) begin
-        word_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
-      end else begin
-        word_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
-      end
-      word_be   = '0;
-      word_data = '0;
-      if (word_here[k] && word_write) begin
-        word_be   = word_index ? {word_bytes, (WORD_BYTES)'(0)} : be_t'(word_bytes);
-        word_data = word_index ? {new_word, (WORD_W)'(0)} : data_t'(new_word);
-      end
-    end
-
-    // An SC answers with its flag, the others with the old word
-    always_comb begin
-      word_result[k].poison   = old_poison;
-      word_result[k].value    = old_value;
-      word_result[k].new_word = new_word;
-      word_result[k].write    = word_write;
-      if (lane_req.op == DREQ_SC) begin
-        word_result[k].value = WORD_W'(old_poison ? SC_FAIL : SC_SUCCESS);
-      end
-    end
-
-    // The flit of an atomic carries operands, never bytes to merge
-    always_comb begin
-      write_part = lane_req.part;
-      if (stage[k+2].atomic) begin
-        write_part = '0;
-      end
-    end
-
-    fel_data_merge #(
+    // Read-modify-write lane
+    fel_data_lane #(
         .BEAT(k)
-    ) u_merge (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_valid     (lane_valid_r && op_writes_back(stage[k+2].op)),
-        .i_op        (stage[k+2].op),
-        .i_from_wbuf (stage[k+2].from_wbuf.valid),
-        .i_wbuf_data (i_wbuf_data[k]),
-        .i_wbuf_be   (i_wbuf_be[k]),
-        .i_two       (lane_req.two),
-        .i_part      (write_part),
-        .i_old_data  (lane_data_r),
-        .i_old_poison(lane_poison_r),
-        .i_word_be   (word_be),
-        .i_word_data (word_data),
-        .o_valid     (merge_valid),
-        .o_data      (merge_data),
-        .o_poison    (merge_poison)
+    ) u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_valid       (out_read[k] && op_uses_lane(stage[k+1].op)),
+        .i_data        (decoded_data[k]),
+        .i_poison      (decoded_uncorr[k]),
+        .i_req         (stage_req_r[k+2]),
+        .i_op          (stage[k+2].op),
+        .i_atomic      (stage[k+2].atomic),
+        .i_writes_back (op_writes_back(stage[k+2].op)),
+        .i_from_wbuf   (stage[k+2].from_wbuf.valid),
+        .i_wbuf_data   (i_wbuf_data[k]),
+        .i_wbuf_be     (i_wbuf_be[k]),
+        .o_word_here   (word_here[k]),
+        .o_word_poison (word_result[k].poison),
+        .o_word_value  (word_result[k].value),
+        .o_word_new    (word_result[k].new_word),
+        .o_word_write  (word_result[k].write),
+        .o_merge_valid (merge_valid),
+        .o_merge_data  (merge_data),
+        .o_merge_poison(merge_poison)
     );
   end
 
@@ -635,121 +532,44 @@ module fel_data
   // ---------------------------------------------------------------------
   // ECC events and scrub requests
   // ---------------------------------------------------------------------
-  // The decode flags are registered before they are counted or selected, because the bank cycle
-  // already holds the RAM read and the SECDED decode. One cycle later the flags of bank k belong
-  // to the operation in stage k+2.
-  poison_t [BEATS-1:0]                     corr_r;
-  poison_t [BEATS-1:0]                     uncorr_r;
-  check_t  [BEATS-1:0][WORDS_PER_BEAT-1:0] synd_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_r   <= '0;
-      uncorr_r <= '0;
-    end else begin
-      for (int unsigned k = 0; k < BEATS; k++) begin
-        corr_r[k]   <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_corr[k] : '0;
-        uncorr_r[k] <= (out_read[k] && op_reports(stage[k+1].op)) ? decoded_uncorr[k] : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned k = 0; k < BEATS; k++) begin
-      if (out_read[k]) begin
-        synd_r[k] <= decoded_synd[k];
-      end
-    end
-  end
-
-  // Counts and the lowest bank and word of each kind
-  logic   [ECC_EVENT_W-1:0] corr_count;
-  logic   [ECC_EVENT_W-1:0] uncorr_count;
-  word_addr_t               corr_addr;
-  word_addr_t               uncorr_addr;
-  check_t                   corr_synd;
-  check_t                   uncorr_synd;
-
-  always_comb begin
-    corr_count   = '0;
-    uncorr_count = '0;
-    corr_addr    = '0;
-    uncorr_addr  = '0;
-    corr_synd    = '0;
-    uncorr_synd  = '0;
-    for (int k = BEATS - 1; k >= 0; k--) begin
-      for (int w = WORDS_PER_BEAT - 1; w >= 0; w--) begin
-        corr_count   = corr_count + ECC_EVENT_W'(corr_r[k][w]);
-        uncorr_count = uncorr_count + ECC_EVENT_W'(uncorr_r[k][w]);
-        if (corr_r[k][w]) begin
-          corr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
-          corr_synd = synd_r[k][w];
-        end
-        if (uncorr_r[k][w]) begin
-          uncorr_addr = word_addr(stage[k+2].line, beat_t'(k), w[WORD_IDX_W-1:0]);
-          uncorr_synd = synd_r[k][w];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_ecc_corr_count   <= '0;
-      o_ecc_uncorr_count <= '0;
-    end else begin
-      o_ecc_corr_count   <= corr_count;
-      o_ecc_uncorr_count <= uncorr_count;
-    end
-  end
-
-  // The log names a word, so the byte bits of its address are zero and not registered
-  word_addr_t ecc_corr_word_r;
-  word_addr_t ecc_uncorr_word_r;
-
-  always_ff @(posedge i_clk) begin
-    if (corr_r != '0) begin
-      ecc_corr_word_r <= corr_addr;
-      o_ecc_corr_synd <= corr_synd;
-    end
-    if (uncorr_r != '0) begin
-      ecc_uncorr_word_r <= uncorr_addr;
-      o_ecc_uncorr_synd <= uncorr_synd;
-    end
-  end
-
-  assign o_ecc_corr_addr   = {ecc_corr_word_r, BYTE_IDX_W'(0)};
-  assign o_ecc_uncorr_addr = {ecc_uncorr_word_r, BYTE_IDX_W'(0)};
-
-  // A read collects its corrections over the four banks and asks for one scrub of its line after
-  // the last bank, so at most one request leaves per cycle.
-  logic [BEATS-1:0] scrub_seen;
-  logic [BEATS-1:1] scrub_seen_r;
+  // One cycle after the decode, the flags of bank k belong to the operation in stage k+2
+  logic  [BEATS-1:0] ecc_bank_report;
+  logic  [BEATS-1:0] ecc_stage_valid;
+  logic  [BEATS-1:0] ecc_stage_report;
+  logic  [BEATS-1:0] ecc_stage_scrub;
+  line_t [BEATS-1:0] ecc_stage_line;
 
   always_comb begin
     for (int unsigned k = 0; k < BEATS; k++) begin
-      scrub_seen[k] = (corr_r[k] != '0) && op_queues_scrub(stage[k+2].op);
-      if (k > 0) begin
-        scrub_seen[k] = scrub_seen[k] || scrub_seen_r[k];
-      end
+      ecc_bank_report[k]  = out_read[k] && op_reports(stage[k+1].op);
+      ecc_stage_valid[k]  = stage_valid[k+2];
+      ecc_stage_report[k] = op_reports(stage[k+2].op);
+      ecc_stage_scrub[k]  = op_queues_scrub(stage[k+2].op);
+      ecc_stage_line[k]   = stage[k+2].line;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_seen_r  <= '0;
-      o_scrub_valid <= 1'b0;
-    end else begin
-      scrub_seen_r  <= scrub_seen[BEATS-2:0];
-      o_scrub_valid <= scrub_seen[BEATS-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (scrub_seen[BEATS-1]) begin
-      o_scrub_line <= stage[BEATS+1].line;
-    end
-  end
+  fel_data_ecc_report u_ecc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_bank_read       (out_read),
+      .i_bank_report     (ecc_bank_report),
+      .i_bank_corr       (decoded_corr),
+      .i_bank_uncorr     (decoded_uncorr),
+      .i_bank_synd       (decoded_synd),
+      .i_stage_valid     (ecc_stage_valid),
+      .i_stage_report    (ecc_stage_report),
+      .i_stage_scrub     (ecc_stage_scrub),
+      .i_stage_line      (ecc_stage_line),
+      .o_ecc_corr_count  (o_ecc_corr_count),
+      .o_ecc_corr_addr   (o_ecc_corr_addr),
+      .o_ecc_corr_synd   (o_ecc_corr_synd),
+      .o_ecc_uncorr_count(o_ecc_uncorr_count),
+      .o_ecc_uncorr_addr (o_ecc_uncorr_addr),
+      .o_ecc_uncorr_synd (o_ecc_uncorr_synd),
+      .o_scrub_valid     (o_scrub_valid),
+      .o_scrub_line      (o_scrub_line)
+  );
 
 `ifndef SYNTHESIS
   // One operation per bank and cycle
@@ -821,21 +641,6 @@ module fel_data
     (i_cmd_valid && i_cmd.to_rsp) |-> (i_cmd.op inside {DOP_READ, DOP_RMW, DOP_FILL})
   );
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_cmd_valid));
-
-  // Scrubs and victims never queue a scrub
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    scrub_seen[BEATS-1] |-> stage_valid[BEATS+1] && op_queues_scrub(
-      stage[BEATS+1].op
-  ));
-
-  // Event flags only in the stage of a reading operation
-  for (genvar k = 0; k < BEATS; k++) begin : g_event_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (corr_r[k] != '0 || uncorr_r[k] != '0) |-> stage_valid[k+2] && op_reports(
-        stage[k+2].op
-    ));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (corr_r[k] & uncorr_r[k]) == '0);
-  end
 `endif
 
 endmodule

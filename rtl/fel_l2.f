@@ -17,6 +17,8 @@ rtl/fel_secded_dec.sv
 rtl/fel_ram_1p.sv
 rtl/fel_atomic_alu.sv
 rtl/fel_data_merge.sv
+rtl/fel_data_lane.sv
+rtl/fel_data_ecc_report.sv
 rtl/fel_data.sv
 rtl/fel_rr_pick.sv
 rtl/fel_sat_counter.sv
