@@ -91,9 +91,10 @@ Units
        ``fel_data_ecc_report``.
    * - Miss tracker
      - 24 entries with up to four targets each (readers and DMA reads), and
-       the AXI read engine. An entry installing a whole-line DMA
+       the AXI read engine (``fel_mshr_read``). An entry installing a whole-line DMA
        write issues no read. It also takes a line from the write-back buffer when the
-       buffer still holds it.
+       buffer still holds it (``fel_mshr_copy``). The fill request to the ingress and
+       the release report sit in ``fel_mshr_fill``.
    * - Write-back buffer
      - Eight line buffers and the AXI write engine, plus the 28-entry
        pending-write list that holds each line address and flush-wait bit

@@ -24,6 +24,9 @@ rtl/fel_rr_pick.sv
 rtl/fel_sat_counter.sv
 rtl/fel_mshr_store.sv
 rtl/fel_wbuf_store.sv
+rtl/fel_mshr_read.sv
+rtl/fel_mshr_fill.sv
+rtl/fel_mshr_copy.sv
 rtl/fel_mshr.sv
 rtl/fel_wbuf.sv
 rtl/fel_ctab.sv

@@ -1,4 +1,4 @@
-// Miss tracker and AXI read engine
+// Miss tracker
 //
 // Each of the MSHR_N entries follows one missing line from its allocation in P3 to its fill pass. A
 // line still held in a write-back line buffer is copied from there, a line whose write awaits its B
@@ -90,12 +90,6 @@ module fel_mshr
     output logic o_rerr
 );
 
-  localparam logic [7:0] AXI_LEN = 8'(BEATS - 1);
-  localparam logic [2:0] AXI_SIZE = 3'($clog2(AXI_DATA_W / 8));
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [3:0] AXI_CACHE = 4'b0011;
-  localparam logic [2:0] AXI_PROT = 3'b000;
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam beat_t LAST_BEAT = beat_t'(BEATS - 1);
   localparam beat_t BEFORE_LAST_BEAT = beat_t'(BEATS - 2);
 
@@ -161,67 +155,49 @@ module fel_mshr
   logic        [      MSHR_N-1:0] r_staged;
   logic        [      MSHR_N-1:0] r_last_on_port;
 
-  // AR output stage
-  logic                           ar_valid_r;
-  mshr_idx_t                      ar_idx_r;
-  line_t                          ar_line_r;
+  // AR issue
   logic                           ar_load;
   logic                           ar_bypass;
-  logic                           ar_pick_valid;
   mshr_idx_t                      ar_pick_idx;
 
-  // R input stage
-  logic                           rready;
-  logic                           r_valid_r;
-  mshr_idx_t                      r_idx_r;
-  data_t                          r_data_r;
-  logic        [             1:0] r_resp_r;
-  logic        [  AXI_USER_W-1:0] r_user_r;
-  logic                           r_last_r;
+  // R beat from the read engine
+  logic                           r_valid;
   mshr_idx_t                      r_idx;
+  data_t                          r_data;
+  poison_t                        r_poison;
+  logic                           r_last;
   beat_t                          r_beat;
   logic                           r_final;
   logic                           r_error;
   logic                           rerr_r;
 
-  // Write-back copy stage
-  logic                           copy_valid_r;
-  mshr_idx_t                      copy_idx_r;
-  wb_idx_t                        copy_lb_r;
+  // Write-back copy
+  logic        [      MSHR_N-1:0] lb_held;
   logic                           copy_pick_valid;
   mshr_idx_t                      copy_pick_idx;
+  logic                           copy_valid;
+  mshr_idx_t                      copy_idx;
 
-  // Fill request stage
-  logic                           fill_valid_r;
-  // The DMA rows of fill_r stay zero, because they are decoded from fill_dma_r after the register
-  fill_req_t                      fill_r;
-  dma_target_t [MSHR_TARGETS-1:0] fill_dma_r;
+  // Fill request
   dma_target_t [MSHR_TARGETS-1:0] fill_dma_pick;
-  rbuf_mask_t                     fill_rows;
   logic        [MSHR_TARGETS-1:0] reader_nxt         [MSHR_N];
   logic                           fill_load;
-  logic                           fill_pick_valid;
   mshr_idx_t                      fill_pick_idx;
 
   // Release when the fill is in P1
-  logic                           release_valid_r;
-  mshr_idx_t                      release_idx_r;
-  line_t                          release_line_r;
-  way_t                           release_way_r;
+  logic                           release_valid;
+  mshr_idx_t                      release_idx;
 
   // Allocation against the write-back buffer
   phase_e                         alloc_phase;
   logic                           alloc_b_now;
   logic                           alloc_notify_now;
-  logic        [        WB_N-1:0] pin;
   logic                           slot_below;
 
   // Fields of the picked or addressed entries
   logic        [      MSHR_N-1:0] ar_grant;
-  logic        [      MSHR_N-1:0] copy_grant;
   logic        [      MSHR_N-1:0] fill_grant;
   line_t                          ar_pick_line;
-  wb_idx_t                        copy_pick_lb;
   fill_req_t                      fill_pick;
   logic        [MSHR_TARGETS-1:0] merge_target_valid;
   logic                           alloc_has_target;
@@ -273,21 +249,12 @@ module fel_mshr
     end
   end
 
-  // The pin covers the allocation cycle too, because the buffer may send its last W beat in that
-  // cycle. An install never reads the buffer, so it pins nothing.
+  // Line buffers held until their copy. An install never reads the buffer, so it pins nothing.
   always_comb begin
-    pin = '0;
     for (int unsigned e = 0; e < MSHR_N; e++) begin
-      if (valid_r[e] && (phase_r[e] == PH_WAIT_LB || phase_r[e] == PH_COPY)) begin
-        pin[lb_r[e]] = 1'b1;
-      end
-    end
-    if (i_alloc_valid && i_wb_lookup_lb_hit && !i_alloc.install.valid) begin
-      pin[i_wb_lookup_lb_idx] = 1'b1;
+      lb_held[e] = valid_r[e] && (phase_r[e] == PH_WAIT_LB || phase_r[e] == PH_COPY);
     end
   end
-
-  assign o_wb_lb_pin = pin;
 
   // The fill is offered as the last R beat arrives on the port, a cycle before it reaches the
   // input stage. The beat is in the store from the cycle after, and the data array reads beat 3
@@ -296,7 +263,7 @@ module fel_mshr
   // held, so the ready does not gate the offer.
   always_comb begin
     for (int unsigned e = 0; e < MSHR_N; e++) begin
-      r_staged[e] = r_valid_r && r_idx == mshr_idx_t'(e);
+      r_staged[e] = r_valid && r_idx == mshr_idx_t'(e);
       r_last_on_port[e] = i_axi_rvalid && i_axi_rid[MSHR_IDX_W-1:0] == mshr_idx_t'(e)
                        && beat_r[e] == (r_staged[e] ? BEFORE_LAST_BEAT : LAST_BEAT);
     end
@@ -308,65 +275,32 @@ module fel_mshr
       issue_ready[e] = valid_r[e] && phase_r[e] == PH_ISSUE;
       copy_ready[e] = valid_r[e] && phase_r[e] == PH_WAIT_LB && i_wb_lb_complete[lb_r[e]];
       line_in[e]     = phase_r[e] == PH_DONE || (r_final && r_idx == mshr_idx_t'(e))
-                    || (copy_valid_r && copy_idx_r == mshr_idx_t'(e)) || r_last_on_port[e];
+                    || (copy_valid && copy_idx == mshr_idx_t'(e)) || r_last_on_port[e];
       fill_ready[e]  = valid_r[e] && line_in[e] && ctab_done_r[e] && settle_r[e] == SETTLE_READY
                     && !fill_sent_r[e];
     end
   end
 
-  // Picks
-  fel_rr_pick #(
-      .N    (MSHR_N),
-      .IDX_W(MSHR_IDX_W)
-  ) u_ar_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(issue_ready),
-      .i_advance(ar_load),
-      .o_valid  (ar_pick_valid),
-      .o_grant  (ar_grant),
-      .o_idx    (ar_pick_idx)
+  // Write-back copy
+  fel_mshr_copy u_copy (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lb_held     (lb_held),
+      .i_lb_idx      (lb_r),
+      .i_alloc_pin   (i_alloc_valid && i_wb_lookup_lb_hit && !i_alloc.install.valid),
+      .i_alloc_lb_idx(i_wb_lookup_lb_idx),
+      .i_ready       (copy_ready),
+      .o_pick_valid  (copy_pick_valid),
+      .o_pick_idx    (copy_pick_idx),
+      .o_copy_valid  (copy_valid),
+      .o_copy_idx    (copy_idx),
+      .o_wb_lb_rd_idx(o_wb_lb_rd_idx),
+      .o_wb_lb_pin   (o_wb_lb_pin)
   );
-
-  fel_rr_pick #(
-      .N    (MSHR_N),
-      .IDX_W(MSHR_IDX_W)
-  ) u_copy_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(copy_ready),
-      .i_advance(copy_pick_valid),
-      .o_valid  (copy_pick_valid),
-      .o_grant  (copy_grant),
-      .o_idx    (copy_pick_idx)
-  );
-
-  fel_rr_pick #(
-      .N    (MSHR_N),
-      .IDX_W(MSHR_IDX_W)
-  ) u_fill_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(fill_ready),
-      .i_advance(fill_load),
-      .o_valid  (fill_pick_valid),
-      .o_grant  (fill_grant),
-      .o_idx    (fill_pick_idx)
-  );
-
-  assign ar_load = ar_pick_valid && (!ar_valid_r || i_axi_arready);
-
-  // A new miss with nothing ahead of it goes straight into the AR stage
-  assign ar_bypass = i_alloc_valid && alloc_phase == PH_ISSUE && !ar_pick_valid
-                  && (!ar_valid_r || i_axi_arready);
-  assign fill_load = fill_pick_valid && (!fill_valid_r || i_fill_ready);
 
   // Entry fields by one-hot or index compare, so an index past MSHR_N reads zero
-  assign r_idx = r_idx_r;
-
   always_comb begin
     ar_pick_line       = '0;
-    copy_pick_lb       = '0;
     r_beat             = '0;
     r_err_before       = 1'b0;
     merge_target_valid = '0;
@@ -374,9 +308,6 @@ module fel_mshr
     for (int unsigned e = 0; e < MSHR_N; e++) begin
       if (ar_grant[e]) begin
         ar_pick_line = ar_pick_line | line_r[e];
-      end
-      if (copy_grant[e]) begin
-        copy_pick_lb = copy_pick_lb | lb_r[e];
       end
       if (r_idx == mshr_idx_t'(e)) begin
         r_beat       = r_beat | beat_r[e];
@@ -392,8 +323,7 @@ module fel_mshr
   end
 
   // R beat in the input stage
-  assign r_final = r_valid_r && r_beat == LAST_BEAT;
-  assign r_error = r_resp_r != AXI_RESP_OKAY;
+  assign r_final = r_valid && r_beat == LAST_BEAT;
 
   assign alloc_has_target = i_alloc.target_valid || i_alloc.dma_target.valid;
 
@@ -427,7 +357,7 @@ module fel_mshr
       if (copy_pick_valid && copy_pick_idx == mshr_idx_t'(e)) begin
         phase_nxt[e] = PH_COPY;
       end
-      if (copy_valid_r && copy_idx_r == mshr_idx_t'(e)) begin
+      if (copy_valid && copy_idx == mshr_idx_t'(e)) begin
         phase_nxt[e]     = PH_DONE;
         rresp_err_nxt[e] = 1'b0;
       end
@@ -438,7 +368,7 @@ module fel_mshr
       end
 
       // R beat
-      if (r_valid_r && r_idx == mshr_idx_t'(e)) begin
+      if (r_valid && r_idx == mshr_idx_t'(e)) begin
         beat_nxt[e] = r_beat + beat_t'(1);
         rresp_err_nxt[e] = (r_beat != '0 && rresp_err_r[e]) || r_error;
         if (r_final) begin
@@ -455,7 +385,7 @@ module fel_mshr
       if (settle_r[e] == SETTLE_OPEN) begin
         if (valid_r[e] && ctab_done_r[e]
             && (phase_r[e] == PH_DONE || phase_r[e] == PH_COPY
-                || (r_valid_r && r_idx == mshr_idx_t'(e)))) begin
+                || (r_valid && r_idx == mshr_idx_t'(e)))) begin
           settle_nxt[e] = settle_r[e] + 1'b1;
         end
       end else if (settle_r[e] != SETTLE_READY) begin
@@ -468,7 +398,7 @@ module fel_mshr
       end
 
       // Fill in P1
-      if (release_valid_r && release_idx_r == mshr_idx_t'(e)) begin
+      if (release_valid && release_idx == mshr_idx_t'(e)) begin
         released_nxt[e] = 1'b1;
       end
     end
@@ -560,87 +490,64 @@ module fel_mshr
     end
   end
 
-  // AR output stage
+  // AXI read engine
+  fel_mshr_read u_read (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_issue_ready (issue_ready),
+      .o_ar_grant    (ar_grant),
+      .i_ar_line     (ar_pick_line),
+      .o_ar_load     (ar_load),
+      .o_ar_idx      (ar_pick_idx),
+      .i_alloc_issue (i_alloc_valid && alloc_phase == PH_ISSUE),
+      .i_alloc_idx   (i_alloc_idx),
+      .i_alloc_line  (i_alloc.line),
+      .o_alloc_bypass(ar_bypass),
+      .o_r_valid     (r_valid),
+      .o_r_idx       (r_idx),
+      .o_r_data      (r_data),
+      .o_r_poison    (r_poison),
+      .o_r_error     (r_error),
+      .o_r_last      (r_last),
+      .o_axi_arvalid (o_axi_arvalid),
+      .i_axi_arready (i_axi_arready),
+      .o_axi_arid    (o_axi_arid),
+      .o_axi_araddr  (o_axi_araddr),
+      .o_axi_arlen   (o_axi_arlen),
+      .o_axi_arsize  (o_axi_arsize),
+      .o_axi_arburst (o_axi_arburst),
+      .o_axi_arcache (o_axi_arcache),
+      .o_axi_arprot  (o_axi_arprot),
+      .i_axi_rvalid  (i_axi_rvalid),
+      .o_axi_rready  (o_axi_rready),
+      .i_axi_rid     (i_axi_rid),
+      .i_axi_rdata   (i_axi_rdata),
+      .i_axi_rresp   (i_axi_rresp),
+      .i_axi_rlast   (i_axi_rlast),
+      .i_axi_ruser   (i_axi_ruser)
+  );
+
+  // RRESP error of a line, reported with its last beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      ar_idx_r   <= '0;
-      ar_line_r  <= '0;
-    end else if (ar_load) begin
-      ar_valid_r <= 1'b1;
-      ar_idx_r   <= ar_pick_idx;
-      ar_line_r  <= ar_pick_line;
-    end else if (ar_bypass) begin
-      ar_valid_r <= 1'b1;
-      ar_idx_r   <= i_alloc_idx;
-      ar_line_r  <= i_alloc.line;
-    end else if (i_axi_arready) begin
-      ar_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_axi_arvalid = ar_valid_r;
-  assign o_axi_arid    = AXI_ID_W'(ar_idx_r);
-  assign o_axi_araddr  = {ar_line_r, OFFSET_W'(0)};
-  assign o_axi_arlen   = AXI_LEN;
-  assign o_axi_arsize  = AXI_SIZE;
-  assign o_axi_arburst = AXI_BURST_INCR;
-  assign o_axi_arcache = AXI_CACHE;
-  assign o_axi_arprot  = AXI_PROT;
-
-  // R input stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      rerr_r    <= 1'b0;
+      rerr_r <= 1'b0;
     end else begin
-      r_valid_r <= i_axi_rvalid && rready;
-      rerr_r    <= r_final && (r_error || r_err_before);
+      rerr_r <= r_final && (r_error || r_err_before);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_axi_rvalid && rready) begin
-      r_idx_r  <= i_axi_rid[MSHR_IDX_W-1:0];
-      r_data_r <= i_axi_rdata;
-      r_resp_r <= i_axi_rresp;
-      r_user_r <= i_axi_ruser;
-      r_last_r <= i_axi_rlast;
-    end
-  end
-
-  // Responses are always taken outside reset
-  assign rready       = i_rst_n;
-  assign o_axi_rready = rready;
-  assign o_rerr       = rerr_r;
-
-  // Write-back copy stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_valid_r <= 1'b0;
-      copy_idx_r   <= '0;
-      copy_lb_r    <= '0;
-    end else begin
-      copy_valid_r <= copy_pick_valid;
-      if (copy_pick_valid) begin
-        copy_idx_r <= copy_pick_idx;
-        copy_lb_r  <= copy_pick_lb;
-      end
-    end
-  end
-
-  assign o_wb_lb_rd_idx = copy_lb_r;
+  assign o_rerr = rerr_r;
 
   // Line storage
   fel_mshr_store u_store (
       .i_clk        (i_clk),
-      .i_beat_we    (r_valid_r),
+      .i_beat_we    (r_valid),
       .i_beat_idx   (r_idx),
       .i_beat_num   (r_beat),
-      .i_beat_data  (r_data_r),
-      .i_beat_poison(poison_t'(r_user_r)),
-      .i_line_we    (copy_valid_r),
-      .i_line_idx   (copy_idx_r),
+      .i_beat_data  (r_data),
+      .i_beat_poison(r_poison),
+      .i_line_we    (copy_valid),
+      .i_line_idx   (copy_idx),
       .i_line_data  (i_wb_lb_rd_data),
       .i_line_poison(i_wb_lb_rd_poison),
       .i_rd_idx     (i_fill_rd_idx),
@@ -654,8 +561,7 @@ module fel_mshr
   // entry then.
   assign o_fill_rd_poison = store_rd_poison | {WORDS_PER_BEAT{fill_rd_err}};
 
-  // Fill request stage, with a merge landing in the pick cycle. The DMA places are registered as
-  // slots and turned into the row mask behind the register, which keeps the decode off the pick.
+  // Fill request of the picked entry, with a merge landing in the pick cycle
   always_comb begin
     fill_pick     = '0;
     fill_dma_pick = '0;
@@ -677,77 +583,42 @@ module fel_mshr
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_valid_r <= 1'b0;
-      fill_r       <= '0;
-      fill_dma_r   <= '0;
-    end else if (fill_load) begin
-      fill_valid_r <= 1'b1;
-      fill_r       <= fill_pick;
-      fill_dma_r   <= fill_dma_pick;
-    end else if (i_fill_ready) begin
-      fill_valid_r <= 1'b0;
-    end
-  end
+  // Fill request stage and release
+  fel_mshr_fill u_fill (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ready        (fill_ready),
+      .o_grant        (fill_grant),
+      .i_pick         (fill_pick),
+      .i_pick_dma     (fill_dma_pick),
+      .o_load         (fill_load),
+      .o_load_idx     (fill_pick_idx),
+      .o_fill_valid   (o_fill_valid),
+      .i_fill_ready   (i_fill_ready),
+      .o_fill         (o_fill),
+      .o_release_valid(release_valid),
+      .o_release_idx  (release_idx),
+      .o_release_line (o_free_line),
+      .o_release_way  (o_free_way)
+  );
 
-  always_comb begin
-    fill_rows = '0;
-    for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
-      if (fill_dma_r[t].valid) begin
-        fill_rows[fill_dma_r[t].slot] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    o_fill          = fill_r;
-    o_fill.dma_rows = fill_rows;
-  end
-
-  assign o_fill_valid = fill_valid_r;
-
-  // The ingress takes a fill into P0, so the fill is in P1 one cycle after the handshake. A waiter
-  // woken by the report reaches P1 no earlier than the fill's P3, where the pipeline sees the new
-  // tag and drops the entry's line lock.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      release_valid_r <= 1'b0;
-      release_idx_r   <= '0;
-      release_line_r  <= '0;
-      release_way_r   <= '0;
-    end else begin
-      release_valid_r <= o_fill_valid && i_fill_ready;
-      if (o_fill_valid && i_fill_ready) begin
-        release_idx_r  <= fill_r.idx;
-        release_line_r <= fill_r.line;
-        release_way_r  <= fill_r.way;
-      end
-    end
-  end
-
-  assign o_free_valid = release_valid_r;
-  assign o_free_line  = release_line_r;
-  assign o_free_way   = release_way_r;
+  assign o_free_valid = release_valid;
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
-  logic        [MSHR_N-1:0] sva_ar_sent_r;
-  logic        [MSHR_N-1:0] sva_ar_done_r;
-  logic        [MSHR_N-1:0] sva_fill_taken_r;
-  logic        [ BEATS-4:0] sva_fill_done_hist_r[MSHR_N];
-  logic        [MSHR_N-1:0] sva_fill_reading;
-  logic                     sva_merge_slot_held;
-  int                       sva_fill_dma_count;
+  logic [MSHR_N-1:0] sva_ar_sent_r;
+  logic [MSHR_N-1:0] sva_ar_done_r;
+  logic [MSHR_N-1:0] sva_fill_taken_r;
+  logic [ BEATS-4:0] sva_fill_done_hist_r[MSHR_N];
+  logic [MSHR_N-1:0] sva_fill_reading;
+  logic              sva_merge_slot_held;
 
   always_comb begin
     sva_merge_slot_held = 1'b0;
-    sva_fill_dma_count  = 0;
     for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
       sva_merge_slot_held = sva_merge_slot_held
                          || (target_valid_r[i_merge_idx][t] && target_dma_r[i_merge_idx][t]
                              && dma_slot_r[i_merge_idx][t] == i_merge_dma.slot);
-      sva_fill_dma_count = sva_fill_dma_count + int'(fill_dma_r[t].valid);
     end
   end
 
@@ -778,10 +649,10 @@ module fel_mshr
         sva_ar_sent_r[ar_pick_idx] <= 1'b1;
       end
       if (o_axi_arvalid && i_axi_arready) begin
-        sva_ar_done_r[ar_idx_r] <= 1'b1;
+        sva_ar_done_r[o_axi_arid[MSHR_IDX_W-1:0]] <= 1'b1;
       end
       if (o_fill_valid && i_fill_ready) begin
-        sva_fill_taken_r[fill_r.idx] <= 1'b1;
+        sva_fill_taken_r[o_fill.idx] <= 1'b1;
       end
       if (i_alloc_valid) begin
         sva_ar_sent_r[i_alloc_idx]    <= ar_bypass;
@@ -792,15 +663,6 @@ module fel_mshr
   end
 
   // AXI read address
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
-      o_axi_arid
-  ) && $stable(
-      o_axi_araddr
-  ))
-  else $error("fel_mshr: AR changed before it was accepted");
-
   a_one_ar_per_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_load |-> !sva_ar_sent_r[ar_pick_idx] && valid_r[ar_pick_idx])
@@ -816,7 +678,7 @@ module fel_mshr
 
   a_r_in_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_valid_r |-> phase_r[r_idx] == PH_READ && r_last_r == r_final)
+    r_valid |-> phase_r[r_idx] == PH_READ && r_last == r_final)
   else $error("fel_mshr: R beat outside its burst or RLAST misplaced");
 
   // Commands
@@ -863,14 +725,6 @@ module fel_mshr
     i_ctab_notify_valid |-> valid_r[i_ctab_notify_idx] && !ctab_done_r[i_ctab_notify_idx])
   else $error("fel_mshr: victim notify for an entry not waiting for one");
 
-  // Fill request
-  a_fill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
-      o_fill
-  ))
-  else $error("fel_mshr: fill request changed before it was taken");
-
   // Invariants
   a_lookup_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_match))
@@ -879,34 +733,24 @@ module fel_mshr
   // The fill reads one beat a cycle from its P2 on, and a store write counts from the next cycle
   a_line_write_after_fill_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(copy_valid_r && sva_fill_reading[copy_idx_r]) && !(r_valid_r && sva_fill_reading[r_idx]))
+    !(copy_valid && sva_fill_reading[copy_idx]) && !(r_valid && sva_fill_reading[r_idx]))
   else $error("fel_mshr: line written while its fill is still being read");
 
   for (genvar e = 0; e < MSHR_N; e++) begin : g_install_checks
     a_install_no_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[e] && install_r[e].valid |-> phase_r[e] == PH_DONE
-                                          && !(ar_valid_r && ar_idx_r == mshr_idx_t'(e)))
+                                          && !(o_axi_arvalid
+                                               && o_axi_arid[MSHR_IDX_W-1:0] == mshr_idx_t'(e)))
     else $error("fel_mshr: install entry %0d reading its line", e);
   end
-
-  a_fill_rows_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> $countones(
-      o_fill.dma_rows
-  ) == sva_fill_dma_count)
-  else $error("fel_mshr: two DMA targets of one fill share a read buffer slot");
-
-  a_single_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    copy_valid_r |-> !(copy_pick_valid && copy_pick_idx == copy_idx_r))
-  else $error("fel_mshr: one line copied twice");
 
   // The line store never takes a line copy and an R beat for one entry in one cycle. This sits
   // here rather than in the store, which has no reset: registers start random in some simulators,
   // and the check must wait for the reset like every other.
   a_store_no_double_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(copy_valid_r && r_valid_r && copy_idx_r == r_idx))
+    !(copy_valid && r_valid && copy_idx == r_idx))
   else $error("fel_mshr: line copy and R beat to one entry of the line store");
 
 `endif

@@ -609,8 +609,8 @@ module fel_mshr_formal
         merges_r[e] <= '0;
       end
     end else begin
-      if (u_mshr.copy_valid_r && copies_r[u_mshr.copy_idx_r] != 2'd3) begin
-        copies_r[u_mshr.copy_idx_r] <= copies_r[u_mshr.copy_idx_r] + 2'd1;
+      if (u_mshr.u_copy.copy_valid_r && copies_r[u_mshr.u_copy.copy_idx_r] != 2'd3) begin
+        copies_r[u_mshr.u_copy.copy_idx_r] <= copies_r[u_mshr.u_copy.copy_idx_r] + 2'd1;
       end
       if (rvalid && beats_r[i_free.r_id] != 3'd7) begin
         beats_r[i_free.r_id] <= beats_r[i_free.r_id] + 3'd1;
@@ -680,9 +680,10 @@ module fel_mshr_formal
     end
   end
 
-  assign copy_right = !u_mshr.copy_valid_r || (from_lb_r[u_mshr.copy_idx_r] &&
-      lb_complete[u_mshr.copy_lb_r] && u_mshr.copy_lb_r == u_mshr.lb_r[u_mshr.copy_idx_r] &&
-      u_wbuf.lb_line_r[u_mshr.copy_lb_r] == u_mshr.line_r[u_mshr.copy_idx_r]);
+  assign copy_right = !u_mshr.u_copy.copy_valid_r || (from_lb_r[u_mshr.u_copy.copy_idx_r] &&
+      lb_complete[u_mshr.u_copy.copy_lb_r] &&
+      u_mshr.u_copy.copy_lb_r == u_mshr.lb_r[u_mshr.u_copy.copy_idx_r] &&
+      u_wbuf.lb_line_r[u_mshr.u_copy.copy_lb_r] == u_mshr.line_r[u_mshr.u_copy.copy_idx_r]);
 
   // A merge finds a slot in an entry whose fill is not yet taken
   assign merge_open = !merge_valid || (u_mshr.valid_r[p3_r.idx] &&
@@ -722,11 +723,11 @@ module fel_mshr_formal
       logic in_p3;
       logic staged;
       logic complete;
-      in_stage = u_mshr.fill_valid_r && fill.idx == mshr_idx_t'(e);
+      in_stage = u_mshr.u_fill.fill_valid_r && fill.idx == mshr_idx_t'(e);
       in_p1 = p1_r.valid && p1_r.fill && p1_r.fill_req.idx == mshr_idx_t'(e);
       in_p2 = p2_r.valid && p2_r.fill && p2_r.fill_req.idx == mshr_idx_t'(e);
       in_p3 = p3_r.valid && p3_r.fill && p3_r.fill_req.idx == mshr_idx_t'(e);
-      staged = u_mshr.r_valid_r && u_mshr.r_idx_r == mshr_idx_t'(e);
+      staged = u_mshr.u_read.r_valid_r && u_mshr.u_read.r_idx_r == mshr_idx_t'(e);
       if (from_install_r[e]) begin
         complete = copies_r[e] == '0 && beats_r[e] == '0;
       end else begin
@@ -761,8 +762,8 @@ module fel_mshr_formal
           !(u_mshr.phase_r[e] inside {PH_WAIT_LB, PH_COPY}) && copies_r[e] == '0 &&
           (u_mshr.phase_r[e] != PH_DONE || beats_r[e] == 3'(BEATS)));
       source_right[e] = source_right[e] && (!u_mshr.valid_r[e] ||
-          (u_mshr.phase_r[e] == PH_COPY) == (u_mshr.copy_valid_r &&
-                                            u_mshr.copy_idx_r == mshr_idx_t'(e)));
+          (u_mshr.phase_r[e] == PH_COPY) == (u_mshr.u_copy.copy_valid_r &&
+                                            u_mshr.u_copy.copy_idx_r == mshr_idx_t'(e)));
       source_right[e] = source_right[e] &&
           (!u_mshr.valid_r[e] || u_mshr.install_r[e].valid == from_install_r[e]);
 
@@ -772,7 +773,7 @@ module fel_mshr_formal
 
       // R beats owed, staged and counted add up to one burst from the AR handshake on
       if (u_mshr.valid_r[e] && u_mshr.phase_r[e] == PH_READ) begin
-        if (u_mshr.ar_valid_r && u_mshr.ar_idx_r == mshr_idx_t'(e)) begin
+        if (u_mshr.u_read.ar_valid_r && u_mshr.u_read.ar_idx_r == mshr_idx_t'(e)) begin
           beats_right[e] = r_owed_r[e] == '0 && u_mshr.beat_r[e] == '0 && !staged &&
               beats_r[e] == '0;
         end else begin
@@ -781,7 +782,7 @@ module fel_mshr_formal
         end
       end else begin
         beats_right[e] = r_owed_r[e] == '0 && !staged && u_mshr.beat_r[e] == '0 &&
-            !(u_mshr.ar_valid_r && u_mshr.ar_idx_r == mshr_idx_t'(e)) &&
+            !(u_mshr.u_read.ar_valid_r && u_mshr.u_read.ar_idx_r == mshr_idx_t'(e)) &&
             (u_mshr.phase_r[e] != PH_DONE || from_lb_r[e] || from_install_r[e] ||
              beats_r[e] == 3'(BEATS)) &&
             (u_mshr.phase_r[e] inside {PH_DONE, PH_READ} || beats_r[e] == '0);
@@ -809,8 +810,8 @@ module fel_mshr_formal
   end
 
   // The fill taken into P0 is in P1 when the tracker releases it
-  assign release_right = u_mshr.release_valid_r == (p1_r.valid && p1_r.fill) &&
-      (!u_mshr.release_valid_r || u_mshr.release_idx_r == p1_r.fill_req.idx);
+  assign release_right = u_mshr.u_fill.release_valid_r == (p1_r.valid && p1_r.fill) &&
+      (!u_mshr.u_fill.release_valid_r || u_mshr.u_fill.release_idx_r == p1_r.fill_req.idx);
 
   // What P2 holds of its P1 lookup, and what P3 commands, still stand against the entries
   always_comb begin

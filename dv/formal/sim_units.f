@@ -1,6 +1,9 @@
 -f dv/formal/units.f
 rtl/fel_rr_pick.sv
 rtl/fel_mshr_store.sv
+rtl/fel_mshr_read.sv
+rtl/fel_mshr_fill.sv
+rtl/fel_mshr_copy.sv
 rtl/fel_mshr.sv
 rtl/fel_wbuf_store.sv
 rtl/fel_wbuf.sv
