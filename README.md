@@ -56,10 +56,10 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - A directory parity error starts a FULL_INVAL of the line, one at a time, with an 8-bit epoch on every line response.
 - Way partitioning by requester class: a 2-bit class per L1 and per DMA ARID and AWID, a WAY_MASK per class of the
   four that limits the ways its misses and installs may fill, and a saturating miss count per class. Lookups are not
-  limited. A released way goes to the oldest waiting miss of its set whose mask holds it, and a woken way waiter waits
-  at most nine cycles at P0 for its set's write passes while new read-modify-writes are held, so a stream of atomics
-  to a line in a small mask does not keep it waiting (Known issues names a case that the pipeline model still finds
-  with writes to a shared line).
+  limited. A released way is held for the oldest waiting miss of its set whose mask holds it. A write that would open
+  a coherence transaction on a line in a held way waits until the miss has taken the way, and a woken way waiter
+  waits at most nine cycles at P0 for its set's write passes while new read-modify-writes are held, so neither a
+  stream of atomics nor a stream of writes to a shared line in a small mask keeps the miss waiting.
 - An I/O-coherent AXI4 DMA slave port with 4-bit IDs for bursts inside one line (INCR and FIXED, WRAP of 2 to 16
   beats, 1 to 16 bytes a beat). A DMA read registers no sharer and is served as a hit or through the miss path, up to
   four DMA reads on one miss. A DMA write invalidates every L1 copy before its B, so a B means the write is visible to
@@ -136,15 +136,15 @@ specification's target only where the last column says so.
 | Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 522 cycles, DMA read 2,606 and DMA write 917 cycles, histograms printed | at most 4,000 | met |
 | Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 57 cycles for reads and for writes, seen at the ports | at most 159 | met |
 | Scrub of a corrected word that a DMA read met, after the read's last R beat (test_dma_scrub_bound) | at most 10 cycles over seven burst shapes | at most 10 | met |
-| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 8.8% fewer per cycle, AMOADDs 3.1% more, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
+| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 8.9% fewer per cycle, AMOADDs 7.2% fewer, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
 | Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,540 installs | no miss of class A after warm-up | met |
 | Hit, first beat after acceptance, four classes on disjoint masks (test_partition_hit_latency) | 6 cycles | at most 8 | met |
 | Lines per cycle, 80-cycle memory, four classes on disjoint masks (test_partition_w4_miss_throughput) | 0.250, peak 24 misses | 0.25 | met |
-| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,216 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
-| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,612 cycles, histogram printed | at most 4,000 | met |
+| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,456 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
+| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,435 cycles, histogram printed | at most 4,000 | met |
 | Miss of a one-way class beside 480 AMOs from eight L1s to a line in its way (test_partition_w2_amo_stream, test_partition_write_waiter) | at most 102 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
-| AMOADD to eight different lines (test_amo_rate) | 0.477 per cycle | not specified | |
+| AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,914 of 1,914), branches 99.9% (1,053 of 1,054), 31 of 31 counted cover points (one more is listed as not hit, see Known issues); four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 364d4f2, before a simulation-only function of the class registers was rewritten to return once | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 129 of 134, two waived as equivalent faults (M61, a default arm that cannot run, and M147, extra loads of a register that nothing reads then), three proved equivalent (make mutant-equivalence); 16 drawn on the lines of way partitioning | 30 drawn, at most two waived | met |
@@ -365,28 +365,23 @@ Targets and checks not met:
 
 Weaknesses found by tests or reasoning and not fixed:
 
-- No test takes a way with a request accepted inside the two-cycle window of a class map write, so the cover point for
-  it is listed in dv/cover_points.txt as not counted, and that case of the interface's table is not exercised.
 - M147 survives its test and is waived as equivalent by reading, not by proof: Yosys's equivalence passes left two
   wires of the class lookup unproven, because they differ in cycles in which nothing reads them.
-- The pipeline model's updates configuration fails, and `make model` with it: a waiting miss that was given a way can
-  lose it for ever to writes to a shared line in that way. A write to the line enters P1 in the cycle its UPDATE
-  completes, sees no lock, and opens a new UPDATE before the woken miss, which waits at P0 only for write passes,
-  reaches P2. Another write arriving at the next completion repeats it. The design text's claim that only writes older
-  than the waiter can lock the held way again is therefore wrong for such writes. It needs adversarial timing, it was
-  not seen in a top-level test (test_partition_update_stream kept its miss under 264 cycles), and no directed test
-  drives it yet.
-- The pipeline model also parked a hit whose line the miss directly ahead had just evicted in the way class, where a
-  class whose mask lacks that way is never woken. The RTL does not park such a hit for a way: P2 turns it into a miss
-  that chooses in its own mask, or into a waiter of the victim's invalidation (read in fel_pipe_decide, not driven by a
-  directed test). The model replays it at once instead, so the model and the RTL differ there.
+- The pipeline model does not hand on a way that is still locked, so it cannot reach the case that the top-level test
+  test_partition_hold_write_stream found in the RTL (a way holder woken in the outcome in which it parked for the
+  way again lost its hold to nobody, and a write to the shared line in that way opened a new UPDATE at each
+  completion). The rule that fixed it, that such a holder keeps its hold, is checked by that test, by
+  test_partition_hold_line_order and by the ingress unit testbench's model, and not by the pipeline model or a proof.
 - The model's classes configuration writes masks only while the slice is empty and leaves out write transactions,
   three live requests, flush operations and the FULL_INVAL class, to stay within the five-minute limit (mask writes
   at any cycle with the drain check passed 5.2 million states in 600 s and were stopped).
 - Every wake-up source reports each lock end on a way, not only its last one, so a hold can land on a way that is
-  still locked and pass between waiters until the last lock ends. That costs replays, and each replay of a way waiter
-  stops new read-modify-writes for up to nine cycles. A third or later way release in one set in one cycle wakes its
-  waiters without a hold.
+  still locked, for example by an UPDATE that a write opened just before the hold was raised. The holder then
+  replays and parks again every few cycles until the lock ends, and each replay stops new read-modify-writes for up
+  to nine cycles. A third or later way release in one set in one cycle, or a hand-off in the same cycle as another
+  release of its set, wakes the waiters without a hold, and a write to a shared line in that way can then open a
+  transaction before them. Such coincidences would have to repeat at every release to keep a miss waiting; no test
+  drives them.
 - The ingress proof ties the class maps to zero, so the class a request takes at acceptance is checked only by the
   ingress unit test and the top-level tests. The slice formal jobs tie the held ways and masks to their reset values,
   and the wait buffer's unit testbench does not draw random masks (the wait buffer proof takes them free).
@@ -401,8 +396,8 @@ Weaknesses found by tests or reasoning and not fixed:
   can wait for one urgent DMA offer on top of its nine cycles. The bound was not proved formally, because a bounded
   proof would need more than 160 steps of the ingress.
 - A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles.
-  Beside 0.043 partial DMA writes a cycle, L1 stores fell from 0.381 to 0.341 a cycle (10.5%) with short hops, and
-  AMOADDs and the contention test's hops hid the cost (test_dma_partial_write_cost).
+  Beside a stream of partial DMA writes with short hops, L1 stores fell from 0.381 to 0.347 a cycle (8.9%) and
+  AMOADDs from 0.097 to 0.090 (7.2%), and the contention test's hops hid the cost (test_dma_partial_write_cost).
 - The interface's figure for direct traffic beside DMA does not exclude a read of a line that a partial DMA write has
   just entered the pipeline for, which waits out that write's same-line hold and can miss 8 cycles. The hit latency
   figure also does not say that it assumes no maintenance at the end of its patience.
