@@ -1721,6 +1721,10 @@ its way, and a hold passed on. The rules are these.
   matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The
   ``way_mask_write`` pulse counts as an event on every way for this check.
+  The woken parker also claims the latest such way, which is then held for
+  it, unless another slot holds that way or a release of the same cycle
+  gives it to another waiter. Without the claim it would replay without a
+  hold, and a younger write could lock the way before it.
 * A WAY_MASK write cancels every way hold and wakes every waiter in the way
   class, because the new mask may hold ways that are already free and will
   never be released again. The flush keeps are not touched.

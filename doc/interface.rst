@@ -1840,9 +1840,10 @@ Register writes under traffic
    * - A write that would open a transaction on a line in a way held for
        a waiting miss
      - The write waits while any miss holds the way, then is performed as
-       a hit, or as a miss when the line was evicted meanwhile. Requests to the line accepted after it are
-       performed after it. The hold does not hold back a read of the line,
-       since a read locks no way.
+       a hit, or as a miss when the line was evicted meanwhile. Requests to
+       the line accepted after it, reads included, are performed after it. A
+       read of the line accepted before the write is not held back, since a
+       read locks no way.
 
 Sizing the masks
 ----------------
