@@ -34,7 +34,7 @@ type
 
   OpKind: enum { OP_RD, OP_WR, OP_FILL };
   Action: enum { ACT_HIT, ACT_WRITE_TXN, ACT_MISS, ACT_MERGE, ACT_FILL };
-  WaitClass: enum { CL_LINE, CL_MSHR, CL_WB, CL_CTAB, CL_WAY };
+  WaitClass: enum { CL_LINE, CL_MSHR, CL_WB, CL_CTAB, CL_WAY, CL_HOLD };
 
   Op: record
     valid: boolean;
@@ -70,6 +70,7 @@ type
     requester: Requester;
     way_waiter: boolean;
     reparked: 0..REPARK_BOUND;
+    hold_way: Way;
   end;
 
   TagEntry: record
@@ -112,6 +113,8 @@ var
   wb_hold: Slot;
   ctab_hold: Slot;
   way_hold: array [Way] of Slot;
+  handoff_way: Way;
+  handoff_giver: Slot;
   way_mask: array [Requester] of Mask;
   write_pass: array [Way] of array [PassStage] of boolean;
 
@@ -318,23 +321,32 @@ begin
   end;
 end;
 
+function InHandoff(w: Way): boolean;
+begin
+  return !isundefined(handoff_way) & handoff_way = w;
+end;
+
 -- A released way goes to the oldest way waiter whose mask holds it and that
--- holds no way yet. A way that is still locked is not handed on. Its last lock
--- will release it, and handing it on now makes two waiters pass it back and
--- forth until then.
-procedure WayRelease(w: Way);
+-- holds no way yet, other than the skipped slot if another can take it. A way
+-- that is still locked is not handed on. Its last lock will release it, and
+-- handing it on now makes two waiters pass it back and forth until then.
+procedure GrantWay(w: Way; skip: boolean; skipped: Slot);
 var
   found: boolean;
   best: Slot;
+  fallback: boolean;
 begin
   way_event[w] := true;
   if !isundefined(way_hold[w]) | WayLocked(w) then
     return;
   end;
   found := false;
+  fallback := false;
   for s: Slot do
     if Parked(s, CL_WAY) & way_mask[waiting[s].requester][w] & !HoldsAnyWay(s) then
-      if !found then
+      if skip & s = skipped then
+        fallback := true;
+      elsif !found then
         found := true;
         best := s;
       elsif waiting[s].age < waiting[best].age then
@@ -342,10 +354,39 @@ begin
       end;
     end;
   end;
+  if !found & fallback then
+    found := true;
+    best := skipped;
+  end;
   if found then
     waiting[best].woken := true;
     way_hold[w] := best;
   end;
+end;
+
+procedure WayRelease(w: Way);
+var
+  none: Slot;
+begin
+  undefine none;
+  GrantWay(w, false, none);
+end;
+
+-- The hand-off registered at the last edge counts as a release now. Its giver
+-- gets the way back only if no other waiter can use it.
+procedure FinishHandoff();
+var
+  w: Way;
+  giver: Slot;
+begin
+  if isundefined(handoff_way) then
+    return;
+  end;
+  w := handoff_way;
+  giver := handoff_giver;
+  undefine handoff_way;
+  undefine handoff_giver;
+  GrantWay(w, true, giver);
 end;
 
 function HoldsFor(h: Slot; op: Op): boolean;
@@ -386,10 +427,13 @@ begin
   if keep_way then
     return;
   end;
+  -- a way hold is handed on through a register, so it counts as released at
+  -- the next edge and stays out of reach meanwhile
   for w: Way do
     if HoldsFor(way_hold[w], op) then
       undefine way_hold[w];
-      WayRelease(w);
+      handoff_way := w;
+      handoff_giver := op.slot;
     end;
   end;
 end;
@@ -422,11 +466,9 @@ begin
   if !RELEASE_CHECK then
     op.locked := locked;
   end;
-  if op.hit then
-    return;
-  end;
 
-  -- invalid ways of the mask first, then the LRU way
+  -- invalid ways of the mask first, then the LRU way. A hit keeps them for P2 in
+  -- case the op ahead evicts its line.
   for w: Way do
     candidate[w] := op.mask[w] & !reserved[w];
   end;
@@ -499,7 +541,7 @@ begin
      & (ahead.action = ACT_HIT | ahead.action = ACT_WRITE_TXN) & ahead.hit_way = w then
     return false;
   end;
-  return FreeFor(way_hold[w], op);
+  return FreeFor(way_hold[w], op) & !InHandoff(w);
 end;
 
 function FreeMissEntry(op: Op; ahead: Op): 0..MSHR_N;
@@ -512,6 +554,11 @@ begin
     end;
   end;
   return MSHR_N;
+end;
+
+function EvictedAhead(w: Way; ahead: Op): boolean;
+begin
+  return ahead.valid & ahead.action = ACT_MISS & ahead.victim = w;
 end;
 
 -- Returns the class to park on, or undefined when the op goes on
@@ -579,13 +626,23 @@ begin
     return;
   end;
 
+  -- A hit whose line the op ahead has just evicted is a miss. It waits for the
+  -- invalidation of its line if the eviction opened one.
+  if op.hit & HIT_WAY_CHECK & EvictedAhead(op.hit_way, ahead) then
+    if Shared(ahead.victim) then
+      park := CL_LINE;
+      return;
+    end;
+    op.hit := false;
+    undefine op.hit_way;
+  end;
+
   if op.hit then
-    if HIT_WAY_CHECK then
-      if WayReserved(op.hit_way)
-         | (ahead.valid & ahead.action = ACT_MISS & ahead.victim = op.hit_way) then
-        park := CL_WAY;
-        return;
-      end;
+    -- a write that would lock a way held for another waiter waits for the hold to end
+    if op.kind = OP_WR & (WPASS_CYCLES > 0 | WRITE_UPDATES & tag[op.hit_way].sharers)
+       & (!FreeFor(way_hold[op.hit_way], op) | InHandoff(op.hit_way)) then
+      park := CL_HOLD;
+      return;
     end;
     if WRITE_UPDATES & op.kind = OP_WR & tag[op.hit_way].sharers then
       if ctab.valid | !FreeFor(ctab_hold, op)
@@ -802,6 +859,19 @@ begin
   PassHolds(op, false);
 end;
 
+-- A hold waiter wakes in the first cycle in which its way is held for nobody. This
+-- is a level, so it needs no record of the releases during its flight.
+procedure WakeHoldWaiters();
+begin
+  for s: Slot do
+    if Parked(s, CL_HOLD) then
+      if isundefined(way_hold[waiting[s].hold_way]) & !InHandoff(waiting[s].hold_way) then
+        waiting[s].woken := true;
+      end;
+    end;
+  end;
+end;
+
 -- Writes issued ahead of this cycle whose pass has not ended
 function WritePassesPending(): boolean;
 begin
@@ -862,6 +932,7 @@ begin
     waiting[best].replay := true;
     waiting[best].woken := false;
     undefine waiting[best].class;
+    undefine waiting[best].hold_way;
     p0.valid := true;
     p0.kind := waiting[best].kind;
     p0.line := waiting[best].line;
@@ -927,6 +998,8 @@ begin
     tag[w].valid := false;
     undefine way_hold[w];
   end;
+  undefine handoff_way;
+  undefine handoff_giver;
   undefine lru;
   for k: MissIndex do
     undefine mshr[k];
@@ -1068,6 +1141,7 @@ begin
   if ctab_finish then
     FinishCoherence();
   end;
+  FinishHandoff();
 
   -- The write pulse comes in the first cycle with the new mask visible
   if mask_pulse then
@@ -1113,17 +1187,11 @@ begin
       if park = CL_WAY & !SameMask(y.mask, way_mask[y.requester]) then
         woken := true;
       end;
-      -- A hit whose way the op ahead has just taken as a victim replays at
-      -- once. Its line is leaving, and a release of that way would not wake it
-      -- when the way lies outside the mask of its class.
-      if park = CL_WAY & y.hit then
-        woken := true;
-      end;
 
       -- A replay that was given a way, or that waited for a way before and
       -- now holds a table entry, and parks for a way again has lost what it
       -- was given. Each loss counts towards the bound.
-      if REPARK_CHECK & park = CL_WAY & !y.hit & y.replay
+      if REPARK_CHECK & park = CL_WAY & y.replay
          & (HoldsAnyWay(y.slot) | waiting[y.slot].way_waiter & HoldsEntry(y.slot)) then
         if waiting[y.slot].reparked = REPARK_BOUND then
           error "a way waiter loses its way without bound";
@@ -1140,10 +1208,10 @@ begin
       waiting[y.slot].woken := woken;
       waiting[y.slot].class := park;
       if park = CL_WAY then
-        waiting[y.slot].way_waiter := !y.hit;
-        if y.hit then
-          waiting[y.slot].reparked := 0;
-        end;
+        waiting[y.slot].way_waiter := true;
+      end;
+      if park = CL_HOLD then
+        waiting[y.slot].hold_way := y.hit_way;
       end;
       y := allocation;
     else
@@ -1158,6 +1226,13 @@ begin
   if x.valid & x.kind != OP_FILL then
     Lookup(x, locked, reserved);
     x.way_event := mask_pulse | exists w: Way do way_event[w] & x.mask[w] end;
+    if x.hit & !EvictedAhead(x.hit_way, y) then
+      undefine x.first;
+      undefine x.second;
+      undefine x.mask;
+      undefine x.way_event;
+      undefine x.requester;
+    end;
   end;
 
   -- only the decision travels on to P3
@@ -1193,6 +1268,7 @@ begin
     undefine mask_write_value;
   end;
 
+  WakeHoldWaiters();
   Select();
   CompactAges();
 
@@ -1213,7 +1289,7 @@ end;
 function Active(): boolean;
 begin
   return p0.valid | p1.valid | p2.valid | p3.valid | incoming.valid | ctab_finish
-    | wb_finish | mask_pulse
+    | wb_finish | mask_pulse | !isundefined(handoff_way)
     | exists w: Way do PassInFlight(w) end
     | exists s: Slot do waiting[s].valid & waiting[s].woken end
     | exists k: MissIndex do mshr[k].valid & mshr[k].returned & !mshr[k].fill_sent
@@ -1273,7 +1349,7 @@ end;
 function Drained(): boolean;
 begin
   return !incoming.valid & !p0.valid & !p1.valid & !p2.valid & !p3.valid
-    & !wb_busy & !ctab.valid & !mask_pulse
+    & !wb_busy & !ctab.valid & !mask_pulse & isundefined(handoff_way)
     & forall w: Way do !PassInFlight(w) end
     & forall s: Slot do !waiting[s].valid end
     & forall k: MissIndex do !mshr[k].valid end;
@@ -1345,7 +1421,7 @@ begin
     return false;
   end;
   if !waiting[s].inflight & !waiting[s].woken
-     & (waiting[s].class = CL_WAY | waiting[s].class = CL_LINE) then
+     & (waiting[s].class = CL_WAY | waiting[s].class = CL_LINE | waiting[s].class = CL_HOLD) then
     return false;
   end;
   return forall v: Way do v = w | isundefined(way_hold[v]) | way_hold[v] != s end;
@@ -1369,7 +1445,12 @@ end;
 invariant "no way waiter sleeps while a way of its mask is free"
   mask_pulse
   | forall s: Slot do forall w: Way do
-      !Parked(s, CL_WAY) | !waiting[s].way_waiter
-      | !way_mask[waiting[s].requester][w] | WayLocked(w)
-      | !isundefined(way_hold[w]) | TakenAhead(w)
+      !Parked(s, CL_WAY) | !way_mask[waiting[s].requester][w] | WayLocked(w)
+      | !isundefined(way_hold[w]) | InHandoff(w) | TakenAhead(w)
     end end;
+
+invariant "a hold waiter sleeps only while its way is held"
+  forall s: Slot do
+    !Parked(s, CL_HOLD) | !isundefined(way_hold[waiting[s].hold_way])
+    | InHandoff(waiting[s].hold_way)
+  end;
