@@ -33,13 +33,13 @@ PIPE_DEADLOCK := stuttering
 MSG_FLAGS := --reorder-fields off
 PIPE_FLAGS :=
 
-# updates fails on the way waiter that loses its way to younger writes (case 7 of
-# the pipeline model in Protocol and pipeline models)
+# classes leaves out write transactions, which take it past the time limit at two
+# classes, and updates runs them beside write passes at one class
 PIPE_CONFIGS := tiny tiny_drain classes updates
-PIPE_SET_tiny := DRAIN_CHECK=false REPARK_CHECK=false
-PIPE_SET_tiny_drain := LIVE_MAX=2 REPARK_CHECK=false
+PIPE_SET_tiny := DRAIN_CHECK=false
+PIPE_SET_tiny_drain := LIVE_MAX=2
 PIPE_SET_classes := CLASS_N=2 MASK_WRITES_IDLE=true WPASS_CYCLES=2 DRAIN_CHECK=false LIVE_MAX=2 WRITE_UPDATES=false
-PIPE_SET_updates := LIVE_MAX=2
+PIPE_SET_updates := LIVE_MAX=2 WPASS_CYCLES=2
 
 model_sed = $(foreach kv,$(1),-e 's/^\(  $(word 1,$(subst =, ,$(kv))):\) .*;/\1 $(word 2,$(subst =, ,$(kv)));/')
 
