@@ -322,10 +322,11 @@ way and, if the victim needs it, the write-back entry and the coherence entry fo
 the victim's invalidation. A write that hits a shared line opens a coherence
 transaction. A write that misses allocates the miss and waits for the fill. The
 wait buffer keeps each request's age (its rank among live requests), its wait class
-(line, miss entry, write-back entry, coherence entry, way of the set) and whether
-it is woken. Every wake-up rule of the plan is present: the line lock release, the
-waiter that leaves, the freed entry or way held for the woken waiter, and the
-pass-on of a hold that the woken waiter did not take.
+(line, miss entry, write-back entry, coherence entry, way of the set, hold of a
+way) and whether it is woken. Every wake-up rule of the design is present: the
+line lock release, the waiter that leaves, the freed entry or way held for the
+woken waiter, the pass-on of a hold that the woken waiter did not take, and the
+end of the hold that a write waits for.
 
 The checks are: no two valid ways hold one line, no miss for a present line, no two
 misses or transactions for one line, no entry or way allocated twice, same-line
@@ -378,33 +379,92 @@ way waiter and counts as a way event for the ops in P1 and P2. With
 only while the slice is empty, which sets up the masks for the traffic that
 follows without the cost of writes under traffic.
 
-A way is released when its last lock ends: a fill, the retirement of a
-coherence entry (also a victim invalidation) and the end of a write pass. The
-released way goes to the oldest way waiter whose mask holds it and that holds no
-way yet, and is held for it. A hold that its owner does not take is handed on by
-the same rule. The owner keeps it while it parks for a miss entry, the
-write-back entry or the coherence entry. A park in the way class is woken at
-once if a way event of its mask or a mask pulse came while it was in P1 or P2,
-and also if the mask it chose with is no longer the mask of its class. When the
-oldest woken waiter is a way waiter or owns a way hold, P0 takes nothing (except
-fills) until no write is left in P1 to P3 and no write pass is running.
+A way is released when its last lock ends: a fill, the retirement of a coherence
+entry (also a victim invalidation) and the end of a write pass. The released way
+goes to the oldest way waiter whose mask holds it and that holds no way yet, and
+is held for it. The owner keeps its hold while it parks for a miss entry, the
+write-back entry or the coherence entry. A hold that its owner does not take
+otherwise goes into a hand-off register at the owner's P2 edge. For one cycle
+the way is then out of reach, so no miss takes it and no write in P2 locks it,
+and at the next edge it is released by the same rule. The giver is passed over
+there unless no other waiter can use the way. A park in the way class is woken
+at once if a way event of its mask or a mask pulse came while it was in P1 or
+P2, and also if the mask it chose with is no longer the mask of its class. When
+the oldest woken waiter is a way waiter or owns a way hold, P0 takes nothing
+(except fills) until no write is left in P1 to P3 and no write pass is running.
 
-The model makes two choices that the design text does not, and has two
+A write hit locks its way when it starts a write pass (every write hit, once
+``WPASS_CYCLES`` is set) or opens a transaction (a write to a shared line). If
+that way is held for another waiter or sits in the hand-off register, the write
+parks in the hold class instead, keyed by its line and the way it hit. The
+owner of the hold writes its own way as usual. A hold waiter is woken at the
+first edge after which its way is neither held nor in hand-off. This is a level
+taken from the state after the edge, so it needs no record of the releases
+during the write's flight, and a hold that ended before the park was recorded
+wakes the write at once. It keeps its place among the requests of its line, so
+younger ones wait behind it.
+
+A hit whose line the op directly ahead has just evicted is a miss in P2. If the
+eviction opened an invalidation of the line, the request parks in the line
+class and replays when the invalidation completes. Otherwise it goes on as a
+miss with the first and second choice that P1 made among the ways of its own
+mask, or parks for a way of its mask like any other miss. P1 therefore makes
+the victim choice for hits as well, and we keep it only when the op then in P2
+evicts the hit way.
+
+The RTL raises and moves holds with registers that the model partly leaves
+out. The table follows one release of each kind, in RTL cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Release
+     - Hold in the RTL
+     - Hold in the model
+     - Why the model may differ
+   * - Coherence entry retires in cycle t
+     - Way free for P1 from t + 1, hold from t + 2
+     - Entry, lock and hold change together in t + 1
+     - The RTL's P2 in t + 1 acts on the lookup that P1 made in t, which
+       still shows the lock, so it parks and is woken at once. The model's P2
+       repeats the lookup against the tables, so it needs the hold a cycle
+       sooner. In both, the first P2 that sees the way free also sees the
+       hold.
+   * - Write pass reported done in its last cycle t
+     - Hold from t + 1
+     - Hold from t + 1
+     - None. A write in P2 in cycle t sees no hold in either and may start a
+       new pass, which is the loss that the bound allows for.
+   * - Fill reported as it enters P1 in cycle t
+     - Hold from t + 2, while the fill is in P3
+     - Hold from t + 3, after the fill has left P3
+     - The way stays reserved, and the filled line stays out of the tag
+       array, until the fill leaves P3, so no P2 can see the difference.
+   * - Owner's replay leaves P2 in cycle t without taking its way
+     - Outcome register in t + 1, hand-off register in t + 2, new hold from
+       t + 3
+     - Hand-off register in t + 1, new hold from t + 2
+     - The model has no outcome register. The way is out of reach throughout
+       in both, so the new owner only replays a cycle sooner.
+
+The missing outcome register also moves every park record a cycle earlier, and
+the model checks a park against the way events of its own edge and of its
+flight through P1 and P2. A parker woken by such an event replays without a
+hold, where the RTL lets it claim the released way. A hold waiter that is woken
+may enter P0 in the same cycle. With two ways the third release of one set in
+a cycle, which the RTL wakes without a hold, cannot occur.
+
+The model makes one choice that the design text does not, and has two
 switches of its own:
 
-- A hit whose way the op directly ahead has just taken as a victim parks woken
-  and replays at once. With masks, the release of that way goes only to waiters
-  whose mask holds it, so the hit could otherwise sleep with a free way beside
-  it (case 6 below).
 - A way that is still locked is not handed on. Handing it on made two way
   waiters pass a way back and forth until its fill, each replay counting as a
   lost way.
 - ``WRITE_UPDATES`` off turns off the transaction of a write to a shared line,
   so that a write hit is a write pass only. The ``classes`` configuration runs
-  this way to check the other rules past the failure of case 7.
-- ``REPARK_CHECK`` turns the bound on lost ways off. The ``tiny`` and
-  ``tiny_drain`` configurations run without it, because case 7 fails it at one
-  class as well.
+  this way to stay within the time limit.
+- ``REPARK_CHECK`` turns the bound on lost ways off, which also keeps the loss
+  count out of the state. Every configuration now runs with it on.
 
 The checks added are these.
 
@@ -413,32 +473,58 @@ The checks added are these.
 - A held way is held for one waiter whose current mask holds it, and that waiter
   is woken, replaying or parked for a table entry. The edge between a mask write
   and its pulse is skipped.
-- No miss sleeps in the way class while a way of its mask is unlocked and not
-  held, unless the op in P3 is taking that way or writing to it. The edge between a mask write
-  and its pulse is skipped.
+- No miss sleeps in the way class while a way of its mask is unlocked, not
+  held and not in hand-off, unless the op in P3 is taking that way or writing
+  to it. The edge between a mask write and its pulse is skipped.
+- No write sleeps in the hold class while its way is neither held nor in
+  hand-off.
 - A replay that parks in the way class again although it owns a way hold, or
   although it waited for a way before and owns a table entry hold, has lost what
   it was given. More than ``REPARK_BOUND`` (2) such losses for one waiter is an
-  error, and a mask write starts the count again. ``classes`` was run at bound 2
-  only. A first version that counted only way holds passed it at bound 1.
+  error, and a mask write starts the count again.
+
+``tiny_drain`` and ``updates`` also pass at bound 1, with the same states, so no
+waiter loses twice there. At bound 0 both fail (643,801 and 659,816 states). In
+the trace a read whose line the miss ahead evicts becomes a miss. Its one
+candidate is the way just taken, because a transaction locks the other, so it
+parks for a way. That transaction completes at the same edge, which wakes the
+read at once but gives it no hold. It then parks for the write-back entry, and a
+younger write to the line in the free way opens a transaction before the read
+returns with the entry. The claim of the RTL would have given it a hold there.
+
+``classes`` fails at bound 1 (4,397,844 states, 49 steps), so it needs the
+bound of 2. A class-0 read whose mask holds way 1 only waits for a miss entry,
+having waited for a way before. The fill that frees the entry also releases
+way 1, but the read is not in the way class, so nobody gets a hold, and a
+younger write to the filled line passes P2 at that edge and starts a pass on
+way 1. The read finds the pass and parks for a way, its first loss. The end
+of the pass wakes it without a hold, it parks for the write-back entry, and
+another younger write to the same line starts a pass while it waits, which
+is the second loss. The first loss follows the design's rules as they are. The
+second would not happen with the claim, which would have given the read a
+hold that it keeps while it waits for the entry, and the second write would
+have parked in the hold class. Bound 1 was not run for ``tiny``.
 
 To see each rule matter, we took it out of a scratch copy of the model and ran
-the ``classes`` configuration.
+the configuration named in the table.
 
 .. list-table::
    :header-rows: 1
 
    * - Rule taken out
+     - Configuration
      - Failing check
      - States
      - Trace
    * - A released way goes only to a waiter whose mask holds it
+     - ``classes``
      - A held way is held for a waiter whose mask holds it
      - 520,338
      - Class 1 has way 1 only. A class-1 read misses while way 1 waits for a
        fill and way 0 runs a write pass. The pass ends and way 0 is held for
        the class-1 read.
    * - The oldest woken way waiter stops new writes at P0
+     - ``classes``
      - A way waiter loses its way without bound
      - 945,675
      - One class with both ways. A read misses while way 0 waits for a fill
@@ -447,6 +533,7 @@ the ``classes`` configuration.
        The write's new pass locks way 1 before the read's P2, and the read
        parks again. The next write to A does the same.
    * - The owner keeps its way hold while it parks for a table entry
+     - ``classes``
      - A way waiter loses its way without bound
      - 4,452,108
      - A write miss holds way 0 and finds the write-back entry busy. It parks
@@ -454,10 +541,39 @@ the ``classes`` configuration.
        is not stopped, since the waiter no longer owns a way hold, and its
        write pass locks way 0. The waiter is woken with the entry held, finds
        way 0 locked and parks for a way again, and this repeats (82 steps).
+   * - A write that would lock a way held for another waiter parks in the
+       hold class
+     - ``tiny_drain``
+     - A way waiter loses its way without bound
+     - 661,023
+     - Case 7 below, in 32 steps.
+   * - A hit whose line the op ahead has just evicted is a miss (taken out,
+       it parks for a way as the old text had it)
+     - ``tiny_drain``
+     - No way waiter sleeps while a way of its mask is free
+     - 31,584
+     - A read of B misses and takes way 1, whose line A is dirty and has no
+       sharer, while way 0 holds C with a sharer. A read of A right behind it
+       hits way 1 in P1 and parks for a way in P2, with way 0 free beside it
+       (18 steps). ``classes`` fails the same check after 122,048 states.
+   * - That miss first waits for the invalidation that the eviction opened
+     - ``tiny_drain``
+     - Two transactions or misses for one line
+     - 84,437
+     - A read of B misses and takes way 0, whose line A has a sharer, so its
+       miss opens the invalidation of A. A read of A right behind it becomes a
+       miss in P2 and allocates a miss entry for A while that invalidation is
+       open (19 steps).
 
 The first two rules were taken out of an earlier version of the bound that
-counted only losses of a way hold (bound 1), and the third of the final one
-(bound 2). The final model with the first two rules taken out was not run.
+counted only losses of a way hold (bound 1), and the third of the version
+before the hold class (bound 2). The final model with these three taken out
+was not run. The last three rows were run on the final model. Taken out of
+``classes``, which has write passes but no write transactions, the hold rule
+is not missed (4,660,602 states, pass). There the stop at P0 already keeps new
+writes back while a way waiter is woken, and a pass that slipped in before
+the stop ends on its own, so in the model the rule matters only for
+transactions.
 
 Taking out the wake of a park whose mask has changed gave no counterexample,
 but that run is not complete. With mask writes at any edge, two classes, two
@@ -471,8 +587,9 @@ says.
 Counterexamples in the partitioning rules
 -----------------------------------------
 
-The model found two cases that the design text does not cover. Each must become
-a directed test.
+The model found two cases that the design text did not cover. The
+specification now has a rule for each, the model follows it, and every
+configuration passes with it. Each case must become a directed test.
 
 6. A hit parks for a way outside its mask and sleeps for ever (deadlock). Class
    0 has way 1 only and class 1 way 0 only, way 0 is invalid, and way 1 holds
@@ -481,10 +598,16 @@ a directed test.
    victim ahead in P2 and parks in the way class. The victim invalidation and
    the fill of B release way 1, which goes only to waiters whose mask holds way
    1, so the class-1 read is never woken. Way 0 is free all along, but nothing
-   releases it. The model now makes such a hit replay at once, and the
-   specification should say what the RTL does.
-7. A way waiter loses its held way to younger writes for ever (``updates``,
-   one class with both ways, 33 steps). The write stop at P0 waits for the
+   releases it.
+
+   The specification now makes a hit whose line the op directly ahead has just
+   evicted a miss in P2 (Felling-L2 slice design, Victim choice). The
+   class-1 read waits in the line class for the invalidation of A, then
+   misses and takes way 0, the one way of its own mask. Had A no sharer, it
+   would take way 0 at once. The model first let such a hit replay at once,
+   and that choice is gone.
+7. A way waiter loses its held way to younger writes for ever (one class with
+   both ways, 32 steps). The write stop at P0 waits for the
    writes ahead of the waiter but not for the transaction that a write to a
    shared line opens, and it ends when the waiter enters P0.
 
@@ -499,16 +622,25 @@ a directed test.
       stopped. The UPDATE completes while it is in P1, and steps b and c
       repeat.
 
-   The design text says that a transaction on the line of a held way is opened
-   only by a write older than the waiter, but these writes are younger. They
-   were neither stopped, because the waiter was parked or in flight when they
-   entered, nor line waiters, because the lock was gone by their P1. An earlier
-   version of the bound found the same case with two classes and write passes
-   (the ``classes`` settings with write transactions on, 26 steps). Partitioning makes it worse, because a
-   one-way class has no other way to take, but the case does not need it. The
-   old model did not find it because it did not lock a way for a transaction
-   of its line and let the miss wait for the coherence entry instead.
-   ``updates`` stays in ``make model`` and fails until the rule is changed.
+   The design text then said that a transaction on the line of a held way is
+   opened only by a write older than the waiter, but these writes are younger.
+   They were neither stopped, because the waiter was parked or in flight when
+   they entered, nor line waiters, because the lock was gone by their P1. An
+   earlier version of the bound found the same case with two classes and write
+   passes (the ``classes`` settings with write transactions on, 26 steps).
+   Partitioning makes it worse, because a one-way class has no other way to
+   take, but the case does not need it. The model before partitioning did not
+   find it because it did not lock a way for a transaction of its line and let
+   the miss wait for the coherence entry instead.
+
+   The specification now makes such a write respect the hold (Felling-L2
+   slice design, Write passes and transactions of resident lines). In step c
+   the second write finds way 0 held for the C read and parks in the hold
+   class rather than open an UPDATE. The C read takes way 0 and evicts A,
+   which opens the invalidation of A and ends the hold, so the write is woken.
+   It now misses, waits as a line waiter for the invalidation and fetches A
+   again. The trace above is what ``tiny_drain`` reports with the hold rule
+   taken out.
 
 What the models leave out
 -------------------------
@@ -564,16 +696,19 @@ The message model leaves out:
   from other misses, because the model has no miss tracker and no memory.
 
 The pipeline model leaves out the data banks and the read-modify-write timing
-(rule 6), cleanups as pipeline operations, atomics, the response credits and more
-than one set. Its write pass is two clock edges long, not nine cycles, so
-passes overlap only when writes leave P3 on consecutive edges, and flush
-operations, their kept ways and the FULL_INVAL class are not in it. It runs in
-four configurations:
+(rule 6), cleanups as pipeline operations, atomics, DMA writes, scrubs, the
+response credits and more than one set. Its write pass is two clock edges long,
+not nine cycles, so passes overlap only when writes leave P3 on consecutive
+edges, and flush operations, their kept ways and the FULL_INVAL class are not in
+it. The outcome register and the claim of a way released during a park are left
+out as well (see Requester classes and way masks). It runs in four
+configurations, each with the bound on lost ways:
 
 - ``tiny`` allows three live requests (at the door, in the pipeline or in the wait
   buffer) and checks the invariants and deadlock, but not that the pipeline
   drains. With the drain check it had 3,450,491 states and took 261 s on two
-  threads in a run by hand, too close to the limit.
+  threads in a run by hand before the hold class was added, too close to the
+  limit.
 - ``tiny_drain`` adds the drain check and allows two live requests. It leaves out
   a full wait buffer with a request waiting at the door, and any case that needs
   three requests at once. Every pipeline counterexample below needs only two.
@@ -581,20 +716,24 @@ four configurations:
   passes and two live requests, without the drain check and without write
   transactions. It leaves out mask writes under traffic, a third live request,
   and any case with two way waiters on different missing lines, which needs
-  four lines. With mask writes at any edge and the drain check it had more
-  than 5.2 million states when it was stopped after 600 s, and with three live
-  requests it had 1.2 million states after 54 s with 390,000 still queued, so
-  we stopped it.
-- ``updates`` is ``tiny_drain`` with the bound on lost ways, and fails with
-  case 7.
+  four lines. Before the hold class, with mask writes at any edge and the
+  drain check it had more than 5.2 million states when it was stopped after
+  600 s, and with three live requests it had 1.2 million states after 54 s
+  with 390,000 still queued, so we stopped it. With write transactions on, the
+  final model had 4.86 million states after 300 s with about 190,000 still
+  queued, and it was stopped. Run again by hand without the limit, it passed
+  with 5,931,879 states in 334 s.
+- ``updates`` is ``tiny_drain`` with write passes beside the write
+  transactions, so both kinds of lock meet the hold rule under the drain
+  check. Write transactions at two classes are left out with ``classes``.
 
 Deadlock detection in the pipeline model reports a stuttering state, one whose
 only moves lead back to itself, and not only a state with no move at all. We need
 this because a request waiting at the door of a full wait buffer keeps the clock
 running without changing the state, so a state with no move at all never appears
-in ``tiny``. With
-``SAME_EDGE_WAKE`` off and stuck states only, ``tiny`` passed with 2,028,780
-states. With stuttering states it reports the deadlock of case 5 (131,190 states).
+in ``tiny``. Before way partitioning, with ``SAME_EDGE_WAKE`` off and stuck
+states only, ``tiny`` passed with 2,028,780 states, and with stuttering states
+it reported the deadlock of case 5 (131,190 states).
 
 Before these changes, the unbounded model had stored 10.5 million states after 214 s
 on two threads with 1.2 million still queued, and ``make model`` ran it only to a
@@ -619,8 +758,11 @@ specification should state them.
   fill is in P0 or P1.
 - P2 repeats the whole lock lookup against the registered tables and does not trust
   the lock bit from P1, because a lock can be released between the two stages.
-- A hit on a way that is reserved as a victim, including a reservation by the op
-  directly ahead, parks for a way of the set and replays after the fill.
+- A hit whose line the op directly ahead has just evicted is a miss in P2. It
+  first waits in the line class when the eviction opened an invalidation of its
+  line (case 6).
+- A write that would lock a way held for another waiter parks in the hold class
+  until no waiter holds the way (case 7).
 - A write that misses allocates the miss entry and parks on the line lock, and it
   replays as a hit after the fill.
 - A new request parks directly behind a parked waiter or an in-flight replay of its
@@ -665,9 +807,10 @@ test. In the pipeline model the constants ``VICTIM_STATE_CHECK``,
 ``REPLAY_ORDER_CHECK`` and ``SAME_EDGE_WAKE`` switch off the rules of cases 2, 4
 and 5 to reproduce them. With each switched off, and with the P2 target check of
 case 3 undone by hand, ``tiny_drain`` reports the case again: case 2 as a
-coherence entry taken twice (351,242 states), case 3 as a merge into a miss that
-cannot take it, case 4 as requests performed out of order and case 5 as a deadlock
-(each within 11,000 states).
+coherence entry taken twice (324,179 states), case 3 as a merge into a miss that
+cannot take it (8,587), case 4 as requests performed out of order (37,925) and
+case 5 as a way waiter asleep beside a free way (1,437). Before way
+partitioning brought that check, case 5 showed as a deadlock.
 
 1. A read joins a fill that a FULL_INVAL has already wiped (message model, two L1s
    and one line). L1 B reads, and its line response leaves with epoch 0. A request
@@ -796,36 +939,38 @@ check.
    * - fel_pipe
      - tiny
      - 1 set, 2 ways, 3 lines, 2 miss entries, wait buffer 2, 3 live requests,
+       at most 2 lost ways per waiter,
        no drain check
-     - 1,842,861
-     - 6,417,055
-     - 120 s
+     - 1,763,731
+     - 6,080,907
+     - 126 s
      - pass
    * - fel_pipe
      - tiny_drain
      - as tiny with 2 live requests and the drain check
-     - 790,833
-     - 2,293,746
-     - 36 s
+     - 766,915
+     - 2,210,873
+     - 39 s
      - pass
    * - fel_pipe
      - classes
      - as tiny with 2 classes, masks written when empty, 2-edge write passes,
        2 live requests, no write transactions, no drain check
-     - 4,808,366
-     - 13,778,626
-     - 278 s
+     - 4,617,978
+     - 13,204,449
+     - 276 s
      - pass
    * - fel_pipe
      - updates
-     - as tiny_drain with the bound on lost ways
-     - 756,577 at the error
-     - 2,129,213
-     - 33 s
-     - fail (case 7)
+     - as tiny_drain with 2-edge write passes
+     - 867,102
+     - 2,541,246
+     - 41 s
+     - pass
 
 Every passing run explores the whole state space. The two DMA configurations
 were measured in a later run of their own targets, at a load average near 11.
-The four pipeline configurations were measured after the partitioning changes,
-two targets at a time, so ``classes`` ran beside ``tiny``. It is the run closest
-to the limit.
+The four pipeline configurations were measured with the hold class, one at a
+time through their own targets (``make model-fel_pipe-tiny`` and so on), while
+other work kept the load average between 5 and 22. ``classes`` is the run
+closest to the limit.
