@@ -394,9 +394,11 @@ the oldest woken waiter is a way waiter or owns a way hold, P0 takes nothing
 (except fills) until no write is left in P1 to P3 and no write pass is running.
 
 A write hit locks its way when it starts a write pass (every write hit, once
-``WPASS_CYCLES`` is set) or opens a transaction (a write to a shared line). If
-that way is held for another waiter or sits in the hand-off register, the write
-parks in the hold class instead, keyed by its line and the way it hit. The
+``WPASS_CYCLES`` is set) or opens a transaction (a write to a shared line). A
+write that would open a transaction in a way held for another waiter, or in
+the way in the hand-off register, parks in the hold class instead, keyed by
+its line and the way it hit. A write that only starts a write pass is not
+checked, as in the RTL, because the stop at P0 drains write passes. The
 owner of the hold writes its own way as usual. A hold waiter is woken at the
 first edge after which its way is neither held nor in hand-off. This is a level
 taken from the state after the edge, so it needs no record of the releases
@@ -459,7 +461,10 @@ switches of its own:
 
 - A way that is still locked is not handed on. Handing it on made two way
   waiters pass a way back and forth until its fill, each replay counting as a
-  lost way.
+  lost way. The RTL does hand such a way on, and a holder that parks for its
+  way again and is woken in the same outcome keeps its hold there. The model
+  never reaches that outcome, so that rule is checked by the top-level tests
+  and the ingress unit testbench and not here.
 - ``WRITE_UPDATES`` off turns off the transaction of a write to a shared line,
   so that a write hit is a write pass only. The ``classes`` configuration runs
   this way to stay within the time limit.
@@ -541,8 +546,8 @@ the configuration named in the table.
        is not stopped, since the waiter no longer owns a way hold, and its
        write pass locks way 0. The waiter is woken with the entry held, finds
        way 0 locked and parks for a way again, and this repeats (82 steps).
-   * - A write that would lock a way held for another waiter parks in the
-       hold class
+   * - A write that would open a transaction in a way held for another
+       waiter parks in the hold class
      - ``tiny_drain``
      - A way waiter loses its way without bound
      - 661,023
@@ -761,8 +766,8 @@ specification should state them.
 - A hit whose line the op directly ahead has just evicted is a miss in P2. It
   first waits in the line class when the eviction opened an invalidation of its
   line (case 6).
-- A write that would lock a way held for another waiter parks in the hold class
-  until no waiter holds the way (case 7).
+- A write that would open a transaction in a way held for another waiter parks
+  in the hold class until no waiter holds the way (case 7).
 - A write that misses allocates the miss entry and parks on the line lock, and it
   replays as a hit after the fill.
 - A new request parks directly behind a parked waiter or an in-flight replay of its
@@ -943,14 +948,14 @@ check.
        no drain check
      - 1,763,731
      - 6,080,907
-     - 126 s
+     - 163 s
      - pass
    * - fel_pipe
      - tiny_drain
      - as tiny with 2 live requests and the drain check
      - 766,915
      - 2,210,873
-     - 39 s
+     - 45 s
      - pass
    * - fel_pipe
      - classes
@@ -963,9 +968,9 @@ check.
    * - fel_pipe
      - updates
      - as tiny_drain with 2-edge write passes
-     - 867,102
-     - 2,541,246
-     - 41 s
+     - 871,097
+     - 2,552,204
+     - 48 s
      - pass
 
 Every passing run explores the whole state space. The two DMA configurations

@@ -638,8 +638,9 @@ begin
   end;
 
   if op.hit then
-    -- a write that would lock a way held for another waiter waits for the hold to end
-    if op.kind = OP_WR & (WPASS_CYCLES > 0 | WRITE_UPDATES & tag[op.hit_way].sharers)
+    -- a write that would open a transaction in a way held for another waiter
+    -- waits for the hold to end; a write pass alone is left to the P0 stop
+    if op.kind = OP_WR & WRITE_UPDATES & tag[op.hit_way].sharers
        & (!FreeFor(way_hold[op.hit_way], op) | InHandoff(op.hit_way)) then
       park := CL_HOLD;
       return;
