@@ -146,16 +146,16 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,914 of 1,914), branches 99.9% (1,053 of 1,054), 31 of 31 counted cover points (one more is listed as not hit, see Known issues); four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 364d4f2, before a simulation-only function of the class registers was rewritten to return once | at least 90% | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,991 of 1,991), branches 100.0% (1,056 of 1,056), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From a run of commit 9979324 | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 129 of 134, two waived as equivalent faults (M61, a default arm that cannot run, and M147, extra loads of a register that nothing reads then), three proved equivalent (make mutant-equivalence); 16 drawn on the lines of way partitioning | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 57 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 394,184 cells of which 91,916 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one) | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 57 ps to spare by the synthesis estimate, 394,184 cells of which 91,916 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 958 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +122.1 ps at WC and +445.5 ps at BC, hold +45.7 ps at WC and +9.9 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 91,984 sinks, latency 447.8 to 551.4 ps at WC (mean 526.4 ps, 305.8 ps at BC), worst skew between a launching and a capturing register 135.1 ps; the constraints' port clock latency of 520 ps is 6.4 ps below the WC mean (at most 50 ps allowed) | | |
-| Hold buffers inserted by the layout (make pnr) | 5,158 (3,717 after the clock tree, 1,441 after global routing); of the 5,152 in the routed netlist, counted by the register group of their final loads, 3,710 go to output ports, 508 to the data array, 263 to the coherence table, 184 to the miss tracker's line store, 111 to the rest of the miss tracker, 109 to the pipeline, 96 to the reservation table, 30 to one data bank and 141 to 17 other groups | | |
-| Size after routing (make pnr) | 443,626 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 180,312 um2 of cells and macros, 56.5% of a 319,227 um2 core (569.2 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 188 s | equivalent | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 119 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r to u_pipe.p2_r (the pseudo-LRU read into P2); 395,799 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path that was latest before moves by about 50 ps with unrelated changes, so its margin is not a stable figure | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +77.5 ps at WC and +435.2 ps at BC, hold +46.3 ps at WC and +10.6 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 91,988 sinks, latency 387.9 to 502.3 ps at WC (mean 479.1 ps, 278.9 ps at BC), worst skew between a launching and a capturing register 132.3 ps; the constraints' port clock latency of 520 ps is 40.9 ps above the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 5,734 (4,948 after the clock tree, 786 after global routing); counted by the register group of their final loads, 4,905 go to output ports, 446 to the data array, 87 to the DMA write buffer, 46 to the pipeline, 42 to one data bank, 39 to the coherence table, 27 to the class registers, 25 to the ECC log and 117 to 16 other groups | | |
+| Size after routing (make pnr) | 448,251 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 180,962 um2 of cells and macros, 56.5% of a 320,357 um2 core (570.2 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 240 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
 Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
@@ -164,15 +164,15 @@ tree's mean, the last rows. A path that starts or ends at a macro counts in the 
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +133.0 ps | +122.1 ps | +479.0 ps | +203.6 ps | +169.8 ps |
-| WC hold | +108.4 ps | +45.7 ps | +410.4 ps | +478.3 ps | +159.6 ps |
-| BC setup | +509.5 ps | +981.2 ps | +1,099.1 ps | +445.5 ps | +615.9 ps |
-| BC hold | +283.8 ps | +9.9 ps | +38.7 ps | +320.1 ps | +33.4 ps |
-| BC setup, port clock at the BC tree | +723.7 ps | | +884.9 ps | +445.5 ps | |
-| BC hold, port clock at the BC tree | +69.6 ps | | +252.9 ps | +320.1 ps | |
+| WC setup | +77.5 ps | +142.9 ps | +425.4 ps | +157.5 ps | +169.3 ps |
+| WC hold | +158.7 ps | +46.3 ps | +429.3 ps | +465.6 ps | +122.0 ps |
+| BC setup | +492.3 ps | +953.9 ps | +1,091.7 ps | +435.2 ps | +606.1 ps |
+| BC hold | +311.4 ps | +10.6 ps | +43.6 ps | +326.4 ps | +28.5 ps |
+| BC setup, port clock at the BC tree | +733.4 ps | | +850.6 ps | +435.2 ps | |
+| BC hold, port clock at the BC tree | +70.3 ps | | +284.7 ps | +326.4 ps | |
 
-Every group has zero total negative slack and no failing end. The groups hold 26,807 input-to-register ends,
-98,538 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
+Every group has zero total negative slack and no failing end. The groups hold 26,811 input-to-register ends,
+98,542 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -189,10 +189,10 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 4/2/2 | 836,482 | 74 s | no error, no deadlock |
 | Message model, 3/2/2 with a DMA agent, both lines in the slice | 479,116 | 50 s | no error, no deadlock, message passing holds |
 | Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 44 s | no error, no deadlock, message passing holds |
-| Pipeline model, three live requests, way locks by transactions of resident lines | 1,842,861 | 120 s | no error, no deadlock |
-| Pipeline model, two live requests, drain check | 790,833 | 36 s | no error, no deadlock, drains |
+| Pipeline model, three live requests, way locks by transactions of resident lines, at most two lost ways per waiter (tiny) | 1,763,731 | 163 s | no error, no deadlock, no write asleep in the hold class beside a way free of holds |
+| Pipeline model, two live requests, drain check, at most two lost ways per waiter (tiny_drain) | 766,915 | 45 s | no error, no deadlock, drains |
 | Pipeline model, two requester classes with masks of one or both ways, masks written while the slice is empty, write passes, two live requests, no write transactions | 4,808,366 | 278 s | no error, no deadlock, every victim in its mask, every held way owned once, no waiter asleep beside a free way of its mask, at most two re-parks after a held way |
-| Pipeline model, two live requests, drain check with the re-park bound (updates) | 756,577 at the error | 33 s | fails: a waiter loses its held way to a younger write to a shared line (see Known issues) |
+| Pipeline model, two live requests, drain check, write transactions beside 2-edge write passes, at most two lost ways per waiter (updates) | 871,097 | 48 s | no error, no deadlock, drains, no waiter loses its held way to new writes more than twice |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
 the chain of unit assumptions):
