@@ -77,8 +77,11 @@ Units
        maintenance operations into P0, holds the 16-entry wait buffer
        (``fel_ingress_wait``) and the credits for response slots and data
        slots, and reserves the write-wave slot of read-modify-write
-       operations. The DMA admission rules and their patience counts sit in
-       ``fel_dma_admit``.
+       operations. Request reassembly and classes sit in
+       ``fel_ingress_request``, the flush and scrub candidate with its
+       patience in ``fel_ingress_maint``, and the issue history behind the
+       write-wave slot and the line holds in ``fel_ingress_history``. The DMA
+       admission rules and their patience counts sit in ``fel_dma_admit``.
    * - Tag and directory
      - The 16-way lookup, directory parity check, tree pseudo-LRU victim
        choice that steers around locked ways, the directory update and the

@@ -5,8 +5,8 @@
 // woken waiters of the wait buffer, new requests, DMA offers and maintenance (flush walk and
 // queued scrubs), and only when it holds the response credit, data-array slot and wait slot it
 // may need. A new operation to a line that already has a slot in the wait buffer parks there at
-// once, without a pipeline pass. The DMA candidate, its rules beside a direct head and the
-// request port close sit in fel_dma_admit.
+// once, without a pipeline pass. The request assembly, the maintenance candidate, the issue
+// history and the DMA candidate with its rules beside a direct head sit in units of their own.
 module fel_ingress
   import fel_pkg::*;
 (
@@ -110,28 +110,15 @@ module fel_ingress
 );
 
   // Queue depths and fairness limits
-  localparam int unsigned DREQ_DEPTH = 2;
   localparam int unsigned CLNUP_DEPTH = 4;
   localparam int unsigned CLNUP_BURST = 4;
   localparam int unsigned MAINT_PATIENCE = 32;
-  localparam int unsigned SCRUB_DEPTH = 4;
-  localparam int unsigned HISTORY_N = RMW_WAVE_GAP + 1;
-  // A by-way operation reads its way lock in P1, which includes every write pass in flight. We
-  // hold it at P0 until the last bank write of every read-modify-write of its set issued before
-  // it (P0 + 3 + RMW_WAVE_GAP + BEATS - 1) lies behind its P1.
-  localparam int unsigned WAY_HISTORY_N = RMW_WAVE_GAP + BEATS + 1;
-  // An SC or CAS clears reservations from the data array in D0+BEATS+2, and the clear lands one
-  // cycle later. A request to its line must look up in P1 after that.
-  localparam int unsigned LATE_HISTORY_N = BEATS + 4;
   localparam int unsigned CREDIT_W = $clog2(RSP_SLOTS + 1);
   localparam int unsigned BURST_W = $clog2(CLNUP_BURST + 1);
-  localparam int unsigned PATIENCE_W = $clog2(MAINT_PATIENCE + 1);
-  localparam int unsigned REQ_W = $bits(req_t);
   localparam int unsigned CLNUP_W = $bits(l1_id_t) + $bits(line_t);
 
   localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RSP_SLOTS);
   localparam logic [BURST_W-1:0] BURST_LIMIT = BURST_W'(CLNUP_BURST);
-  localparam logic [PATIENCE_W-1:0] PATIENCE_LIMIT = PATIENCE_W'(MAINT_PATIENCE);
 
   // Ops that write the data array in a second wave
   function automatic logic is_rmw(op_kind_e kind, dreq_op_e op, drsp_err_e err, logic full);
@@ -157,26 +144,6 @@ module fel_ingress
     return (kind == OPK_REQ) || (kind == OPK_FILL);
   endfunction
 
-  // Error classification, opcode first, then slice, then alignment
-  function automatic drsp_err_e classify(dreq_op_e op, amo_op_e amo, logic size64, slice_t slice,
-                                         logic [2:0] low, slice_t slice_id);
-    logic atomic;
-    logic misaligned;
-    drsp_err_e err;
-    atomic     = op inside {DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO};
-    misaligned = size64 ? (low != 3'd0) : (low[1:0] != 2'd0);
-    err        = ERR_NONE;
-    if (!(op inside {DREQ_RD, DREQ_WR, DREQ_LL, DREQ_SC, DREQ_CAS, DREQ_AMO})
-        || (op == DREQ_AMO && amo > AMO_MAXU)) begin
-      err = ERR_OPCODE;
-    end else if (slice != slice_id) begin
-      err = ERR_SLICE;
-    end else if (atomic && misaligned) begin
-      err = ERR_ALIGN;
-    end
-    return err;
-  endfunction
-
   // Array clear gate. The reset itself is left out of the gate and of the queue's push, and only
   // closes the request port and the issue into P0. A reset input on the queue's wide write enable
   // missed the clock after the layout's hold repair, and a push in a reset cycle is harmless,
@@ -194,167 +161,28 @@ module fel_ingress
 
   assign run = run_r;
 
-  // Request from one flit
-  req_t flit_req;
-
-  always_comb begin
-    flit_req = '0;
-    flit_req.src = i_dreq_flit.src;
-    flit_req.tid = i_dreq_flit.tid;
-    flit_req.op = i_dreq_flit.op;
-    flit_req.amo = i_dreq_flit.amo;
-    flit_req.size64 = i_dreq_flit.size64;
-    flit_req.line = i_dreq_flit.addr[ADDR_W-1:OFFSET_W];
-    flit_req.offset = i_dreq_flit.addr[OFFSET_W-1:0];
-    flit_req.err = classify(
-      i_dreq_flit.op,
-      i_dreq_flit.amo,
-      i_dreq_flit.size64,
-      i_dreq_flit.addr[OFFSET_W+:SLICE_W],
-      i_dreq_flit.addr[2:0],
-      i_slice_id
-    );
-    flit_req.part[0].beat = i_dreq_flit.beat;
-    flit_req.part[0].be = i_dreq_flit.be;
-    flit_req.part[0].data = i_dreq_flit.data;
-  end
-
-  // Two-flit write reassembly; the header and error come from the first flit
-  logic dreq_fire;
-  logic first_valid_r;
-  // The first flit's request; its second part and two-flit flag stay zero, since the second flit
-  // brings them, and so do its DMA fields, since a direct request has none
-  req_t first_r;
-  req_t dreq_in;
-  logic dreq_push;
-  logic dreq_full;
+  // Direct requests
+  logic dreq_valid;
+  logic dreq_pop;
+  req_t dreq_head;
+  logic first_valid;
   // Closed while a DMA operation has waited out its patience
   logic dreq_closed;
-  logic dreq_open;
 
-  assign dreq_open    = run && !dreq_full && !dreq_closed;
-  assign o_dreq_ready = dreq_open && i_rst_n;
-  assign dreq_fire    = i_dreq_valid && dreq_open;
-  assign dreq_push    = dreq_fire && (first_valid_r || i_dreq_flit.last);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      first_valid_r <= 1'b0;
-    end else if (dreq_fire) begin
-      first_valid_r <= !first_valid_r && !i_dreq_flit.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dreq_fire && !first_valid_r) begin
-      first_r <= flit_req;
-    end
-  end
-
-  always_comb begin
-    dreq_in = flit_req;
-    if (first_valid_r) begin
-      dreq_in         = first_r;
-      dreq_in.two     = 1'b1;
-      dreq_in.part[1] = flit_req.part[0];
-    end
-  end
-
-  // Request queue, never searched
-  logic                             dreq_valid;
-  logic                             dreq_pop;
-  req_t                             dreq_head;
-  logic [     REQ_W-1:0]            dreq_head_bits;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [DREQ_DEPTH-1:0]            dreq_occupied;
-  logic [DREQ_DEPTH-1:0][REQ_W-1:0] dreq_entries;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Direct requests, whose DMA fields are always zero in the queue
-  fel_ingress_queue #(
-      .WIDTH(REQ_W),
-      .DEPTH(DREQ_DEPTH)
-  ) u_dreq_queue (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (dreq_push),
-      .i_data    (dreq_in),
-      .o_full    (dreq_full),
-      .i_pop     (dreq_pop),
-      .o_valid   (dreq_valid),
-      .o_data    (dreq_head_bits),
-      .o_occupied(dreq_occupied),
-      .o_entries (dreq_entries)
+  fel_ingress_request u_request (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slice_id   (i_slice_id),
+      .i_open       (run && !dreq_closed),
+      .i_dreq_valid (i_dreq_valid),
+      .o_dreq_ready (o_dreq_ready),
+      .i_dreq_flit  (i_dreq_flit),
+      .i_l1_class   (i_l1_class),
+      .o_valid      (dreq_valid),
+      .o_head       (dreq_head),
+      .i_pop        (dreq_pop),
+      .o_first_valid(first_valid)
   );
-
-  // Class of a direct request. We read the map in the cycle after the first flit, from its
-  // registered id, to keep the 512-to-1 mux off the port. By then a one-flit request is already
-  // queued, so the classes follow the requests one cycle late in a queue of their own, and the
-  // head takes the late class directly when its own has not arrived yet.
-  l1_id_t                                   class_src_r;
-  logic                                     class_due_r;
-  req_class_t                               class_now;
-  req_class_t                               first_class_r;
-  logic                                     class_late_r;
-  logic                                     class_late_two_r;
-  req_class_t                               class_late;
-  logic                                     class_valid;
-  req_class_t                               class_head;
-  logic                                     class_push;
-  logic                                     class_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                                     class_full;
-  logic       [DREQ_DEPTH-1:0]              class_occupied;
-  logic       [DREQ_DEPTH-1:0][CLASS_W-1:0] class_entries;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      class_due_r      <= 1'b0;
-      class_late_r     <= 1'b0;
-      class_late_two_r <= 1'b0;
-    end else begin
-      class_due_r      <= dreq_fire && !first_valid_r;
-      class_late_r     <= dreq_push;
-      class_late_two_r <= first_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dreq_fire && !first_valid_r) begin
-      class_src_r <= i_dreq_flit.src;
-    end
-    if (class_due_r) begin
-      first_class_r <= class_now;
-    end
-  end
-
-  // Reduced builds have fewer L1s than ids, and an id past the last one takes class 0
-  assign class_now  = (32'(class_src_r) < L1_COUNT) ? i_l1_class[class_src_r] : '0;
-  assign class_late = class_late_two_r ? first_class_r : class_now;
-  assign class_pop  = dreq_pop && class_valid;
-  assign class_push = class_late_r && !(dreq_pop && !class_valid);
-
-  fel_ingress_queue #(
-      .WIDTH(CLASS_W),
-      .DEPTH(DREQ_DEPTH)
-  ) u_class_queue (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (class_push),
-      .i_data    (class_late),
-      .o_full    (class_full),
-      .i_pop     (class_pop),
-      .o_valid   (class_valid),
-      .o_data    (class_head),
-      .o_occupied(class_occupied),
-      .o_entries (class_entries)
-  );
-
-  always_comb begin
-    dreq_head           = req_t'(dreq_head_bits);
-    dreq_head.req_class = class_valid ? class_head : class_late;
-  end
 
   // Cleanup queue
   logic                                  clnup_full;
@@ -405,47 +233,14 @@ module fel_ingress
 
   assign o_full_queued = full_queued_r;
 
-  // Issue history: RMW data slots and same-line holds
-  logic  [    HISTORY_N-1:0] issued_r;
-  logic  [WAY_HISTORY_N-1:0] issued_rmw_r;
-  line_t [WAY_HISTORY_N-1:0] issued_line_r;
-  logic                      slot_reserved;
-
-  // The write wave of an RMW issued RMW_WAVE_GAP cycles ago owns the banks in this cycle's wave
-  assign slot_reserved = issued_rmw_r[RMW_WAVE_GAP-1];
-
-  // An operation that names a set and way is held behind every RMW of its set, because the line
-  // in its way is known only after P1, and for the longer window above.
-  function automatic logic line_held(line_t line, logic by_way, logic [WAY_HISTORY_N-1:0] rmw,
-                                     line_t [WAY_HISTORY_N-1:0] lines);
-    logic held;
-    held = 1'b0;
-    for (int unsigned k = 0; k < HISTORY_N; k++) begin
-      held = held || (rmw[k] && !by_way && lines[k] == line);
-    end
-    for (int unsigned k = 0; k < WAY_HISTORY_N; k++) begin
-      held = held || (rmw[k] && by_way && line_set(lines[k]) == line_set(line));
-    end
-    return held;
-  endfunction
-
-  function automatic logic late_held(line_t line, logic [LATE_HISTORY_N-1:0] late,
-                                     line_t [LATE_HISTORY_N-1:0] lines);
-    logic held;
-    held = 1'b0;
-    for (int unsigned k = 0; k < LATE_HISTORY_N; k++) begin
-      held = held || (late[k] && lines[k] == line);
-    end
-    return held;
-  endfunction
-
-  // Late reservation clears in flight
-  logic  [LATE_HISTORY_N-1:0] late_r;
-  line_t [LATE_HISTORY_N-1:0] late_line_r;
+  // Issue history
+  logic                    slot_reserved;
+  logic [RMW_WAVE_GAP-2:0] rmw_recent;
+  logic                    issued_busy;
 
   // Response credits
-  logic  [      CREDIT_W-1:0] credit_r;
-  logic                       credit_ok;
+  logic [    CREDIT_W-1:0] credit_r;
+  logic                    credit_ok;
 
   assign credit_ok = (credit_r != '0);
 
@@ -528,49 +323,36 @@ module fel_ingress
       .o_busy            (wait_busy)
   );
 
-  // Scrub queue
-  logic  scrub_valid;
-  line_t scrub_line;
-  logic  scrub_pop;
-
-  fel_ingress_scrub #(
-      .DEPTH(SCRUB_DEPTH)
-  ) u_scrub_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_scrub_valid),
-      .i_push_line (i_scrub_line),
-      .o_drop      (o_scrub_drop),
-      .o_valid     (scrub_valid),
-      .o_line      (scrub_line),
-      .i_pop       (scrub_pop)
-  );
-
-  // Maintenance source: flush walk and scrubs take turns while both wait
-  logic     scrub_turn_r;
+  // Maintenance: flush walk and scrubs
   logic     maint_valid;
-  logic     maint_is_scrub;
+  logic     maint_urgent;
   op_kind_e maint_kind;
   req_t     maint_req;
   way_t     maint_way;
   logic     maint_by_way;
+  logic     maint_grant;
+  logic     scrub_valid;
 
-  assign maint_valid    = i_maint_valid || scrub_valid;
-  assign maint_is_scrub = scrub_valid && (!i_maint_valid || scrub_turn_r);
-
-  always_comb begin
-    maint_kind = i_maint_op.kind;
-    maint_req  = i_maint_op.req;
-    maint_way    = i_maint_op.maint_way;
-    maint_by_way = i_maint_op.by_way;
-    if (maint_is_scrub) begin
-      maint_kind     = OPK_SCRUB;
-      maint_req      = '0;
-      maint_req.line = scrub_line;
-      maint_way      = '0;
-      maint_by_way   = 1'b0;
-    end
-  end
+  fel_ingress_maint #(
+      .PATIENCE(MAINT_PATIENCE)
+  ) u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_maint_valid(i_maint_valid),
+      .o_maint_ready(o_maint_ready),
+      .i_maint_op   (i_maint_op),
+      .i_scrub_valid(i_scrub_valid),
+      .i_scrub_line (i_scrub_line),
+      .o_scrub_drop (o_scrub_drop),
+      .o_valid      (maint_valid),
+      .o_urgent     (maint_urgent),
+      .o_kind       (maint_kind),
+      .o_req        (maint_req),
+      .o_way        (maint_way),
+      .o_by_way     (maint_by_way),
+      .i_grant      (maint_grant),
+      .o_scrub_valid(scrub_valid)
+  );
 
   // DMA candidate and its rules
   logic     dma_cand;
@@ -601,7 +383,7 @@ module fel_ingress
       .i_head_pop      (dreq_pop),
       .i_slot_free     (slot_free),
       .i_credit_ok     (credit_ok),
-      .i_rmw_issued    (issued_rmw_r[RMW_WAVE_GAP-2:0]),
+      .i_rmw_issued    (rmw_recent),
       .i_op_partial    (o_op_valid && is_partial_write(o_op.kind, o_op.req.dma.full)),
       .i_op_dma        (o_op_valid && is_dma(o_op.kind)),
       .i_dma_rd_slots  (dma_rd_slots),
@@ -627,15 +409,11 @@ module fel_ingress
   // New operation: maintenance takes the port when no request or DMA offer waits, a DMA offer
   // when its rules let it pass the direct head. Maintenance that has waited MAINT_PATIENCE cycles
   // becomes urgent and goes first.
-  logic [PATIENCE_W-1:0] patience_r;
-  logic                  maint_urgent;
-  logic                  new_is_maint;
-  logic                  new_is_dma;
-  logic                  new_urgent;
-  logic                  new_valid;
-  logic                  maint_grant;
+  logic new_is_maint;
+  logic new_is_dma;
+  logic new_urgent;
+  logic new_valid;
 
-  assign maint_urgent = (patience_r == PATIENCE_LIMIT);
   assign new_is_maint = maint_valid && (maint_urgent || (!dreq_valid && !dma_cand && !dma_urgent));
   assign new_is_dma   = !new_is_maint && dma_cand && dma_pass;
   assign new_urgent   = new_is_maint && maint_urgent;
@@ -676,18 +454,28 @@ module fel_ingress
   logic new_park;
   logic new_ok;
 
-  assign fill_held = line_held(i_fill.line, 1'b0, issued_rmw_r, issued_line_r);
-  assign clnup_held = line_held(clnup_line, 1'b0, issued_rmw_r, issued_line_r);
-  assign replay_held = line_held(
-      replay_req.line, replay_by_way || replay_way, issued_rmw_r, issued_line_r
-  ) || late_held(
-      replay_req.line, late_r, late_line_r
+  fel_ingress_history u_history (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_op_valid     (o_op_valid),
+      .i_op           (o_op),
+      .i_op_rmw       (is_rmw(o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full)),
+      .i_op_late_clear(is_late_clear(o_op.kind, o_op.req.op, o_op.req.err)),
+      .i_fill_line    (i_fill.line),
+      .i_clnup_line   (clnup_line),
+      .i_replay_line  (replay_req.line),
+      .i_replay_by_way(replay_by_way || replay_way),
+      .i_new_line     (new_line),
+      .i_new_by_way   (new_by_way),
+      .o_fill_held    (fill_held),
+      .o_clnup_held   (clnup_held),
+      .o_replay_held  (replay_held),
+      .o_new_held     (new_held),
+      .o_slot_reserved(slot_reserved),
+      .o_rmw_recent   (rmw_recent),
+      .o_busy         (issued_busy)
   );
-  assign new_held = line_held(
-      new_line, new_by_way, issued_rmw_r, issued_line_r
-  ) || late_held(
-      new_line, late_r, late_line_r
-  );
+
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
 
@@ -785,16 +573,14 @@ module fel_ingress
     end
   end
 
-  assign o_fill_ready  = grant_fill;
-  assign clnup_pop     = grant_clnup;
-  assign replay_issue  = grant_replay;
-  assign alloc_valid   = grant_new || new_park;
-  assign alloc_park    = new_park;
-  assign dreq_pop      = alloc_valid && !new_is_maint && !new_is_dma;
-  assign maint_grant   = alloc_valid && new_is_maint;
-  assign dma_grant     = alloc_valid && new_is_dma;
-  assign o_maint_ready = maint_grant && !maint_is_scrub;
-  assign scrub_pop     = maint_grant && maint_is_scrub;
+  assign o_fill_ready = grant_fill;
+  assign clnup_pop    = grant_clnup;
+  assign replay_issue = grant_replay;
+  assign alloc_valid  = grant_new || new_park;
+  assign alloc_park   = new_park;
+  assign dreq_pop     = alloc_valid && !new_is_maint && !new_is_dma;
+  assign maint_grant  = alloc_valid && new_is_maint;
+  assign dma_grant    = alloc_valid && new_is_dma;
 
   // Operation into P0
   always_comb begin
@@ -834,9 +620,8 @@ module fel_ingress
   assign credit_nxt  = credit_r - CREDIT_W'(take_credit)
                      + CREDIT_W'(i_rsp_return) + CREDIT_W'(i_rsp_slot_free);
 
-  // Fairness counters
-  logic [   BURST_W-1:0] burst_nxt;
-  logic [PATIENCE_W-1:0] patience_nxt;
+  // Cleanup burst count
+  logic [BURST_W-1:0] burst_nxt;
 
   always_comb begin
     burst_nxt = burst_r;
@@ -845,66 +630,22 @@ module fel_ingress
     end else if (grant_clnup && burst_r != BURST_LIMIT) begin
       burst_nxt = burst_r + 1'b1;
     end
-
-    patience_nxt = patience_r;
-    if (!maint_valid || maint_grant) begin
-      patience_nxt = '0;
-    end else if (!maint_urgent) begin
-      patience_nxt = patience_r + 1'b1;
-    end
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r      <= CREDIT_FULL;
-      burst_r       <= '0;
-      patience_r    <= '0;
-      scrub_turn_r  <= 1'b0;
-      issued_r      <= '0;
-      issued_rmw_r  <= '0;
-      issued_line_r <= '0;
+      credit_r <= CREDIT_FULL;
+      burst_r  <= '0;
     end else begin
       credit_r <= credit_nxt;
-      burst_r <= burst_nxt;
-      patience_r <= patience_nxt;
-      if (maint_grant) begin
-        scrub_turn_r <= !maint_is_scrub;
-      end
-      issued_r <= {issued_r[HISTORY_N-2:0], o_op_valid};
-      issued_rmw_r <= {
-        issued_rmw_r[WAY_HISTORY_N-2:0],
-        o_op_valid && is_rmw(o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full)
-      };
-      issued_line_r[0] <= o_op.req.line;
-      for (int unsigned k = 1; k < WAY_HISTORY_N; k++) begin
-        issued_line_r[k] <= issued_line_r[k-1];
-      end
-    end
-  end
-
-  // Late reservation clears in flight
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_r <= '0;
-    end else begin
-      late_r <= {
-        late_r[LATE_HISTORY_N-2:0],
-        o_op_valid && is_late_clear(o_op.kind, o_op.req.op, o_op.req.err)
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    late_line_r[0] <= o_op.req.line;
-    for (int unsigned k = 1; k < LATE_HISTORY_N; k++) begin
-      late_line_r[k] <= late_line_r[k-1];
+      burst_r  <= burst_nxt;
     end
   end
 
   // Nothing queued, parked or between P0 and the outcome
-  assign o_idle = !first_valid_r && !dreq_valid && !clnup_valid && !wait_busy
-               && !o_op_valid && (issued_r == '0) && !scrub_valid;
+  assign o_idle = !first_valid && !dreq_valid && !clnup_valid && !wait_busy
+               && !o_op_valid && !issued_busy && !scrub_valid;
 
 `ifndef SYNTHESIS
   logic [CREDIT_W:0] credit_sum;
@@ -931,12 +672,6 @@ module fel_ingress
     o_op_valid && slot_reserved |-> o_op.kind == OPK_CLNUP)
   else $error("fel_ingress: data-array op issued into a reserved write slot");
 
-  a_same_line_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !line_held(
-      o_op.req.line, o_op.by_way, issued_rmw_r, issued_line_r
-  ))
-  else $error("fel_ingress: op issued to a line with a write wave in flight");
-
   a_way_wait_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (grant_new && replay_way_wait) || (grant_replay && new_way_wait)
@@ -944,13 +679,6 @@ module fel_ingress
       o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
   ))
   else $error("fel_ingress: RMW issued while a way operation waits out its set's write passes");
-
-  a_late_clear_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (grant_new || grant_replay) |-> !late_held(
-      o_op.req.line, late_r, late_line_r
-  ))
-  else $error("fel_ingress: request issued before a reservation clear of its line landed");
 
   a_fill_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -971,25 +699,6 @@ module fel_ingress
   assert property (@(posedge i_clk) !run |-> !o_dreq_ready && !o_op_valid)
   else $error("fel_ingress: request accepted or op issued before the arrays were cleared");
 
-  a_second_flit_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dreq_fire && first_valid_r |-> i_dreq_flit.last)
-  else $error("fel_ingress: direct request longer than two flits");
-
-  a_second_flit_same_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dreq_fire && first_valid_r |-> flit_req.src == first_r.src && flit_req.tid == first_r.tid)
-  else $error("fel_ingress: second flit of a write from another request");
-
-  // Every queued request has its class queued, or arriving in this cycle
-  a_class_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      dreq_occupied
-  ) == $countones(
-      class_occupied
-  ) + int'(class_late_r) && !(class_push && class_full))
-  else $error("fel_ingress: request classes out of step with the request queue");
-
   a_rmw_after_partial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid && is_rmw(
       o_op.kind, o_op.req.op, o_op.req.err, o_op.req.dma.full
@@ -1003,10 +712,6 @@ module fel_ingress
   a_dma_urgent_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_urgent |-> !grant_replay)
   else $error("fel_ingress: woken waiter replayed ahead of an urgent DMA offer");
-
-  a_maint_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_ready |-> i_maint_valid)
-  else $error("fel_ingress: maintenance ready without an operation");
 `endif
 
 endmodule

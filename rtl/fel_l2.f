@@ -4,6 +4,9 @@ rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
 rtl/fel_dma_admit.sv
+rtl/fel_ingress_request.sv
+rtl/fel_ingress_maint.sv
+rtl/fel_ingress_history.sv
 rtl/fel_ingress.sv
 rtl/fel_ram_1r1w.sv
 rtl/fel_plru.sv

@@ -472,18 +472,20 @@ module fel_ingress_formal
   assign req_to_slot = !req_slotted || (u_ingress.slot_free && (u_ingress.alloc_park ||
       (op_valid && op.kind == OPK_REQ && op.has_slot && op.slot == u_ingress.free_slot &&
        op.req == u_ingress.new_req)));
-  assign first_right = pending_r == u_ingress.first_valid_r && (!pending_r ||
-      u_ingress.first_r == expected_request(
+  assign first_right = pending_r == u_ingress.u_request.first_valid_r && (!pending_r ||
+      u_ingress.u_request.first_r == expected_request(
       first_flit_r, 1'b0, first_flit_r, slice_r
   ));
 
   always_comb begin
     req_queue_right = req_count_r <= REQ_COUNT_W'(REQ_QUEUE_N) &&
-        req_count_r == u_ingress.u_dreq_queue.count_r &&
-        u_ingress.u_dreq_queue.tail_r == u_ingress.u_dreq_queue.head_r + 1'(req_count_r);
+        req_count_r == u_ingress.u_request.u_dreq_queue.count_r &&
+        u_ingress.u_request.u_dreq_queue.tail_r ==
+        u_ingress.u_request.u_dreq_queue.head_r + 1'(req_count_r);
     for (int unsigned k = 0; k < REQ_QUEUE_N; k++) begin
       req_queue_right = req_queue_right && (req_count_r <= REQ_COUNT_W'(k) ||
-          (req_t'(u_ingress.u_dreq_queue.store_r[u_ingress.u_dreq_queue.head_r + 1'(k)]) ==
+          (req_t'(u_ingress.u_request.u_dreq_queue.store_r[
+               u_ingress.u_request.u_dreq_queue.head_r + 1'(k)]) ==
            req_queue_r[k] && request_formed(OPK_REQ, req_queue_r[k])));
     end
   end
@@ -664,16 +666,17 @@ module fel_ingress_formal
   logic class_in_step;
 
   always_comb begin
-    class_in_step = $countones(u_ingress.dreq_occupied) ==
-        $countones(u_ingress.class_occupied) + int'(u_ingress.class_late_r) &&
-        (!((u_ingress.class_late_r && u_ingress.class_late_two_r) ||
-           (u_ingress.first_valid_r && !u_ingress.class_due_r)) || u_ingress.first_class_r == '0) &&
-        u_ingress.u_class_queue.count_r <= 2'(REQ_QUEUE_N) &&
-        u_ingress.u_class_queue.tail_r ==
-        u_ingress.u_class_queue.head_r + 1'(u_ingress.u_class_queue.count_r);
+    class_in_step = $countones(u_ingress.u_request.dreq_occupied) ==
+        $countones(u_ingress.u_request.class_occupied) + int'(u_ingress.u_request.class_late_r) &&
+        (!((u_ingress.u_request.class_late_r && u_ingress.u_request.class_late_two_r) ||
+           (u_ingress.u_request.first_valid_r && !u_ingress.u_request.class_due_r)) ||
+         u_ingress.u_request.first_class_r == '0) &&
+        u_ingress.u_request.u_class_queue.count_r <= 2'(REQ_QUEUE_N) &&
+        u_ingress.u_request.u_class_queue.tail_r ==
+        u_ingress.u_request.u_class_queue.head_r + 1'(u_ingress.u_request.u_class_queue.count_r);
     for (int unsigned k = 0; k < REQ_QUEUE_N; k++) begin
       class_in_step = class_in_step &&
-          (!u_ingress.class_occupied[k] || u_ingress.class_entries[k] == '0) &&
+          (!u_ingress.u_request.class_occupied[k] || u_ingress.u_request.class_entries[k] == '0) &&
           (req_count_r <= REQ_COUNT_W'(k) || req_queue_r[k].req_class == '0);
     end
   end
@@ -685,7 +688,7 @@ module fel_ingress_formal
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_ingress_req_once :
-      assert (req_in_r == req_slotted_r + account_t'(u_ingress.u_dreq_queue.count_r));
+      assert (req_in_r == req_slotted_r + account_t'(u_ingress.u_request.u_dreq_queue.count_r));
       a_ingress_req_in_order : assert (req_in_order);
       a_ingress_req_to_slot : assert (req_to_slot);
       a_ingress_first_flit : assert (first_right);
@@ -714,8 +717,8 @@ module fel_ingress_formal
       c_ingress_two_flit_parked :
       cover (req_slotted && u_ingress.alloc_park && u_ingress.new_req.two);
       c_ingress_clnup_issued : cover (clnup_issued && clnup_count_r > 3'd1);
-      c_ingress_req_queue_full : cover (u_ingress.u_dreq_queue.o_full);
-      c_ingress_first_flit_behind : cover (pending_r && u_ingress.u_dreq_queue.o_valid);
+      c_ingress_req_queue_full : cover (u_ingress.u_request.u_dreq_queue.o_full);
+      c_ingress_first_flit_behind : cover (pending_r && u_ingress.u_request.u_dreq_queue.o_valid);
       c_ingress_clnup_queue_full : cover (u_ingress.u_clnup_queue.o_full);
       c_ingress_full_queued : cover (full_queued);
       c_ingress_dma_rd_slotted : cover (dma_rd_take && !u_ingress.alloc_park);
@@ -727,7 +730,7 @@ module fel_ingress_formal
 `else
   a_ingress_req_once :
   assert property (@(posedge i_clk) disable iff (!checking)
-    req_in_r == req_slotted_r + account_t'(u_ingress.u_dreq_queue.count_r))
+    req_in_r == req_slotted_r + account_t'(u_ingress.u_request.u_dreq_queue.count_r))
   else $error("direct request lost or given a slot twice");
 
   a_ingress_req_in_order :

@@ -244,14 +244,14 @@ module fel_issue_formal
     flush_expected.by_way = 1'b1;
     flush_right = !maint_valid || maint_op == flush_expected;
 
-    first_right = !u_ingress.first_valid_r || classified(u_ingress.first_r);
-    queue_shape = u_ingress.u_dreq_queue.count_r <= 2'(DREQ_DEPTH) &&
-        u_ingress.u_dreq_queue.tail_r == u_ingress.u_dreq_queue.head_r +
-        1'(u_ingress.u_dreq_queue.count_r);
+    first_right = !u_ingress.u_request.first_valid_r || classified(u_ingress.u_request.first_r);
+    queue_shape = u_ingress.u_request.u_dreq_queue.count_r <= 2'(DREQ_DEPTH) &&
+        u_ingress.u_request.u_dreq_queue.tail_r == u_ingress.u_request.u_dreq_queue.head_r +
+        1'(u_ingress.u_request.u_dreq_queue.count_r);
     queue_right = 1'b1;
     for (int unsigned k = 0; k < DREQ_DEPTH; k++) begin
-      queue_right = queue_right &&
-          (!u_ingress.dreq_occupied[k] || classified(req_t'(u_ingress.dreq_entries[k])));
+      queue_right = queue_right && (!u_ingress.u_request.dreq_occupied[k] ||
+                                    classified(req_t'(u_ingress.u_request.dreq_entries[k])));
     end
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       slots_right[i] = !u_ingress.u_wait.used[i] ||

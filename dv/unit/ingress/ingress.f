@@ -4,5 +4,8 @@ rtl/fel_ingress_queue.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
 rtl/fel_dma_admit.sv
+rtl/fel_ingress_request.sv
+rtl/fel_ingress_maint.sv
+rtl/fel_ingress_history.sv
 rtl/fel_ingress.sv
 dv/unit/ingress/tb_fel_ingress.sv
