@@ -961,9 +961,9 @@ check.
      - classes
      - as tiny with 2 classes, masks written when empty, 2-edge write passes,
        2 live requests, no write transactions, no drain check
-     - 4,617,978
-     - 13,204,449
-     - 276 s
+     - 4,660,602
+     - 13,327,140
+     - 268 s
      - pass
    * - fel_pipe
      - updates
@@ -975,7 +975,9 @@ check.
 
 Every passing run explores the whole state space. The two DMA configurations
 were measured in a later run of their own targets, at a load average near 11.
-The four pipeline configurations were measured with the hold class, one at a
-time through their own targets (``make model-fel_pipe-tiny`` and so on), while
-other work kept the load average between 5 and 22. ``classes`` is the run
-closest to the limit.
+The four pipeline configurations were measured with the hold class as the RTL
+has it, one at a time through their own targets (``make model-fel_pipe-tiny``
+and so on). ``tiny``, ``tiny_drain`` and ``updates`` ran while other work kept
+the load average near 10, and ``classes`` at a load average near 3. ``classes``
+is the run closest to the limit: at a load average near 10 it was stopped by
+the five-minute limit, so ``make model`` can fail on a loaded machine.

@@ -191,7 +191,7 @@ Protocol models (`make model`, run outside CI; the document Protocol and pipelin
 | Message model, 3/2/2 with a DMA agent, the flag line homed in a second slice | 453,242 | 44 s | no error, no deadlock, message passing holds |
 | Pipeline model, three live requests, way locks by transactions of resident lines, at most two lost ways per waiter (tiny) | 1,763,731 | 163 s | no error, no deadlock, no write asleep in the hold class beside a way free of holds |
 | Pipeline model, two live requests, drain check, at most two lost ways per waiter (tiny_drain) | 766,915 | 45 s | no error, no deadlock, drains |
-| Pipeline model, two requester classes with masks of one or both ways, masks written while the slice is empty, write passes, two live requests, no write transactions | 4,808,366 | 278 s | no error, no deadlock, every victim in its mask, every held way owned once, no waiter asleep beside a free way of its mask, at most two re-parks after a held way |
+| Pipeline model, two requester classes with masks of one or both ways, masks written while the slice is empty, write passes, two live requests, no write transactions (classes) | 4,660,602 | 268 s | no error, no deadlock, every victim in its mask, every held way owned once, no waiter asleep beside a free way of its mask, at most two lost ways per waiter |
 | Pipeline model, two live requests, drain check, write transactions beside 2-edge write passes, at most two lost ways per waiter (updates) | 871,097 | 48 s | no error, no deadlock, drains, no waiter loses its held way to new writes more than twice |
 
 Formal jobs (`make formal`, three L1s, two sets of two ways; the test plan's Formal section gives the environments and
