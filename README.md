@@ -331,7 +331,8 @@ Targets and checks not met:
   runs atomics with every SC succeeding and checks no clearing rule. Atomics with a parity fault run only at two L1s
   (4,369,738 states in 233 s at three, too close to the limit), the parity fault is not run at 3/3/3 or 4/2/2, those
   two use one-deep coherence channels, and the pipeline model checks that it drains only with two live requests.
-  3/3/3 took 182 s, so under heavier load it can reach the limit and fail. The pipeline model does not include flush
+  3/3/3 took 182 s, so under heavier load it can reach the limit and fail. The pipeline model's classes configuration
+  took 268 s on a lightly loaded machine and was stopped by the limit at a load average near 10. The pipeline model does not include flush
   operations, so the flush wait bound is checked by the RTL's assertions, the unit proof of the wait buffer,
   test_flush_starve_set and test_flush_miss_ahead only.
 - A flush waits only for the write-backs that carry the flush-wait bit. The bit is checked against a model in the axi
