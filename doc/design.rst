@@ -75,10 +75,11 @@ Units
      - Reassembles two-flit writes, gives each request its class,
        arbitrates new requests, DMA operations, replays, cleanups, fills and
        maintenance operations into P0, holds the 16-entry wait buffer
-       (``fel_ingress_wait``) and the credits for response slots and data
-       slots, and reserves the write-wave slot of read-modify-write
-       operations. The DMA admission rules and their patience counts sit in
-       ``fel_dma_admit``.
+       (``fel_ingress_wait``, whose tokens, way holds and table entry
+       wake-ups sit in ``fel_wait_hold`` and ``fel_wait_table_wake``) and the
+       credits for response slots and data slots, and reserves the
+       write-wave slot of read-modify-write operations. The DMA admission
+       rules and their patience counts sit in ``fel_dma_admit``.
    * - Tag and directory
      - The 16-way lookup, directory parity check, tree pseudo-LRU victim
        choice that steers around locked ways, the directory update and the

@@ -217,4 +217,26 @@ package fel_pipe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Slots of the ingress wait buffer, and the oldest and second oldest of a set of them by the
+  // buffer's age matrix
+  typedef logic [WAIT_N-1:0] wait_mask_t;
+
+  function automatic wait_mask_t pick_first(wait_mask_t mask, wait_mask_t [WAIT_N-1:0] older);
+    wait_mask_t pick;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      pick[i] = mask[i] && ((older[i] & mask) == '0);
+    end
+    return pick;
+  endfunction
+
+  function automatic wait_mask_t pick_second(wait_mask_t mask, wait_mask_t [WAIT_N-1:0] older);
+    wait_mask_t pick;
+    wait_mask_t ahead;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      ahead   = older[i] & mask;
+      pick[i] = mask[i] && (ahead != '0) && ((ahead & (ahead - wait_mask_t'(1))) == '0);
+    end
+    return pick;
+  endfunction
+
 endpackage

@@ -277,7 +277,7 @@ module fel_ingress_formal
     end
     // Every key stays in the operation's own set, which a way hold names
     p2.line[SLICE_W+:SET_W] = line_set(p2_line_r);
-    p2.hold_unused = i_free.hold_unused & u_ingress.u_wait.token_r[p2_slot_r];
+    p2.hold_unused = i_free.hold_unused & u_ingress.u_wait.u_hold.token_r[p2_slot_r];
 `endif
   end
 

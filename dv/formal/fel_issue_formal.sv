@@ -176,7 +176,7 @@ module fel_issue_formal
     p2.park = i_p2_park;
     p2.wclass = (i_p2_wclass > WAIT_HOLD) ? WAIT_LINE : i_p2_wclass;
     p2.line = i_p2_line;
-    p2.hold_unused = i_p2_hold_unused & u_ingress.u_wait.token_r[slot_r[1]];
+    p2.hold_unused = i_p2_hold_unused & u_ingress.u_wait.u_hold.token_r[slot_r[1]];
   end
 
   // A slot is in flight exactly when one of P1, P2 or the wait buffer's registered outcome

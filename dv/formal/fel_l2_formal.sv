@@ -1248,7 +1248,7 @@ module fel_l2_formal
        !(u_l2.u_ingress.grant_new && u_l2.u_ingress.grant_replay));
   assign hold_unused_owned = !u_l2.u_ingress.u_wait.out_valid_r ||
       (u_l2.u_ingress.u_wait.out_r.hold_unused &
-       ~u_l2.u_ingress.u_wait.token_r[u_l2.u_ingress.u_wait.out_r.slot]) == '0;
+       ~u_l2.u_ingress.u_wait.u_hold.token_r[u_l2.u_ingress.u_wait.out_r.slot]) == '0;
   assign one_grant = 32'(u_l2.u_ingress.grant_fill) + 32'(u_l2.u_ingress.grant_clnup) +
       32'(u_l2.u_ingress.grant_replay) + 32'(u_l2.u_ingress.grant_new) <= 1;
 

@@ -242,8 +242,10 @@ module fel_wait_formal
       // and the holds it was replayed with, which stay the slot's own until its outcome, but for
       // a way hold that a mask write cancelled
       flight_right[i] = flight_right[i] &&
-          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) || same_holds(p1_holder_r, u_wait.token_r[i])) &&
-          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) || same_holds(p2_holder_r, u_wait.token_r[i]));
+          (!(p1_valid_r && p1_slot_r == wait_idx_t'(i)) ||
+           same_holds(p1_holder_r, u_wait.u_hold.token_r[i])) &&
+          (!(p2_valid_r && p2_slot_r == wait_idx_t'(i)) ||
+           same_holds(p2_holder_r, u_wait.u_hold.token_r[i]));
       // A follower waits behind used slots of its own line that are older than it
       follower_right[i] = (u_wait.pred_r[i] & ~u_wait.used) == '0 &&
           (u_wait.pred_r[i] & ~u_wait.older_r[i]) == '0 &&
@@ -334,14 +336,14 @@ module fel_wait_formal
     end else begin
       for (int unsigned i = 0; i < WAIT_N; i++) begin
         tail_r[i] <= u_wait.out_valid_r && u_wait.out_r.slot == wait_idx_t'(i) &&
-            ((!u_wait.out_r.park && by_way_r[i]) || u_wait.pass.way);
+            ((!u_wait.out_r.park && by_way_r[i]) || u_wait.u_hold.pass_way);
       end
     end
     tail_way_r.valid <= 1'b1;
     tail_way_r.set   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].set :
         line_set(u_wait.key_r[u_wait.out_r.slot]);
     tail_way_r.way   <= by_way_r[u_wait.out_r.slot] ? own_way_r[u_wait.out_r.slot].way :
-        u_wait.token_way_r[u_wait.out_r.slot];
+        u_wait.u_hold.token_way_r[u_wait.out_r.slot];
   end
 
   always_comb begin
@@ -354,7 +356,7 @@ module fel_wait_formal
       end
       // and while a tail hides the kept report, the slot is still of its kind
       kept_right[i] = kept_right[i] && (!held_r[i] || by_way_r[i] == u_wait.by_way_r[i]);
-      way_token_free[i] = !(held_r[i] && by_way_r[i] && u_wait.token_r[i].way);
+      way_token_free[i] = !(held_r[i] && by_way_r[i] && u_wait.u_hold.token_r[i].way);
     end
   end
 
@@ -452,15 +454,17 @@ module fel_wait_formal
   logic handoff_right;
 
   always_comb begin
-    handoff_right = tail_r == (u_wait.handoff_valid_r ? WAIT_N'(1) << u_wait.handoff_slot_r : '0)
-        && flush_left_r == (u_wait.handoff_valid_r && u_wait.handoff_keep_r);
-    if (u_wait.handoff_valid_r) begin
-      handoff_right = handoff_right && tail_way_r.set == u_wait.handoff_set_r &&
-          tail_way_r.way == u_wait.handoff_way_r;
+    handoff_right = tail_r == (u_wait.u_hold.handoff_valid_r ?
+        WAIT_N'(1) << u_wait.u_hold.handoff_slot_r : '0) &&
+        flush_left_r == (u_wait.u_hold.handoff_valid_r && u_wait.u_hold.handoff_keep_r);
+    if (u_wait.u_hold.handoff_valid_r) begin
+      handoff_right = handoff_right && tail_way_r.set == u_wait.u_hold.handoff_set_r &&
+          tail_way_r.way == u_wait.u_hold.handoff_way_r;
     end
     if (flush_left_r) begin
-      handoff_right = handoff_right && flush_left_set_r == u_wait.handoff_set_r &&
-          flush_left_way_r == u_wait.handoff_way_r && !held_r[u_wait.handoff_slot_r];
+      handoff_right = handoff_right && flush_left_set_r == u_wait.u_hold.handoff_set_r &&
+          flush_left_way_r == u_wait.u_hold.handoff_way_r &&
+          !held_r[u_wait.u_hold.handoff_slot_r];
     end
   end
 
@@ -470,9 +474,9 @@ module fel_wait_formal
   always_comb begin
     keep_way_owned = 1'b0;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
-      keep_way_owned = keep_way_owned || (u_wait.token_r[i].way &&
+      keep_way_owned = keep_way_owned || (u_wait.u_hold.token_r[i].way &&
           line_set(u_wait.key_r[i]) == flush_left_set_r &&
-          u_wait.token_way_r[i] == flush_left_way_r);
+          u_wait.u_hold.token_way_r[i] == flush_left_way_r);
     end
   end
 
@@ -498,19 +502,20 @@ module fel_wait_formal
       token_place_right = token_place_right &&
           (!u_wait.follow_r[i] || u_wait.state_r[i] == SLOT_PARKED);
       // Holds sit on woken or flying slots, and a way hold also on a slot parked for a table entry
-      if (u_wait.token_r[i] != '0 && !(u_wait.state_r[i] inside {SLOT_READY, SLOT_FLIGHT})) begin
+      if (u_wait.u_hold.token_r[i] != '0 &&
+          !(u_wait.state_r[i] inside {SLOT_READY, SLOT_FLIGHT})) begin
         token_place_right = token_place_right && u_wait.state_r[i] == SLOT_PARKED &&
-            !u_wait.follow_r[i] && u_wait.token_r[i] == hold_t'{way: 1'b1, default: 1'b0} &&
+            !u_wait.follow_r[i] && u_wait.u_hold.token_r[i] == hold_t'{way: 1'b1, default: 1'b0} &&
             u_wait.wclass_r[i] inside {WAIT_MSHR, WAIT_WB, WAIT_CTAB, WAIT_FULL};
       end
-      if (u_wait.token_r[i].way) begin
+      if (u_wait.u_hold.token_r[i].way) begin
         hold_mask_right = hold_mask_right &&
-            way_mask[u_wait.req_r[i].req_class][u_wait.token_way_r[i]];
+            way_mask[u_wait.req_r[i].req_class][u_wait.u_hold.token_way_r[i]];
         for (int unsigned j = 0; j < WAIT_N; j++) begin
           if (j != i) begin
-            hold_owner_right = hold_owner_right && !(u_wait.token_r[j].way &&
+            hold_owner_right = hold_owner_right && !(u_wait.u_hold.token_r[j].way &&
                 line_set(u_wait.key_r[j]) == line_set(u_wait.key_r[i]) &&
-                u_wait.token_way_r[j] == u_wait.token_way_r[i]);
+                u_wait.u_hold.token_way_r[j] == u_wait.u_hold.token_way_r[i]);
           end
         end
       end
@@ -534,20 +539,23 @@ module fel_wait_formal
       owned  = 1'b0;
       wanted = 1'b0;
       for (int unsigned v = 0; v < WAY_SRC_N; v++) begin
-        if (v != w && u_wait.way_event[v] && u_wait.way_set[v] == u_wait.way_set[w]) begin
+        if (v != w && u_wait.u_hold.way_event[v] &&
+            u_wait.u_hold.way_set[v] == u_wait.u_hold.way_set[w]) begin
           alone = 1'b0;
         end
       end
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        owned = owned || (u_wait.token_r[i].way && (!u_wait.out_mask[i] || u_wait.keeps_way) &&
-            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
-            u_wait.token_way_r[i] == u_wait.way_way[w]);
+        owned = owned || (u_wait.u_hold.token_r[i].way &&
+            (!u_wait.out_mask[i] || u_wait.u_hold.keeps_way) &&
+            line_set(u_wait.key_r[i]) == u_wait.u_hold.way_set[w] &&
+            u_wait.u_hold.token_way_r[i] == u_wait.u_hold.way_way[w]);
         wanted = wanted || (u_wait.state_r[i] == SLOT_PARKED && !u_wait.follow_r[i] &&
             u_wait.wclass_r[i] == WAIT_WAY && !by_way_r[i] &&
-            line_set(u_wait.key_r[i]) == u_wait.way_set[w] &&
-            way_mask[u_wait.req_r[i].req_class][u_wait.way_way[w]]);
+            line_set(u_wait.key_r[i]) == u_wait.u_hold.way_set[w] &&
+            way_mask[u_wait.req_r[i].req_class][u_wait.u_hold.way_way[w]]);
       end
-      release_due[w] = u_wait.way_event[w] && alone && !owned && wanted && !i_free.mask_write;
+      release_due[w] = u_wait.u_hold.way_event[w] && alone && !owned && wanted &&
+          !i_free.mask_write;
     end
   end
 
@@ -557,17 +565,17 @@ module fel_wait_formal
     end else begin
       release_due_r <= release_due;
     end
-    release_set_r <= u_wait.way_set;
-    release_way_r <= u_wait.way_way;
+    release_set_r <= u_wait.u_hold.way_set;
+    release_way_r <= u_wait.u_hold.way_way;
   end
 
   always_comb begin
     for (int unsigned w = 0; w < WAY_SRC_N; w++) begin
       release_held[w] = 1'b0;
       for (int unsigned i = 0; i < WAIT_N; i++) begin
-        release_held[w] = release_held[w] || (u_wait.token_r[i].way &&
+        release_held[w] = release_held[w] || (u_wait.u_hold.token_r[i].way &&
             u_wait.state_r[i] == SLOT_READY && line_set(u_wait.key_r[i]) == release_set_r[w] &&
-            u_wait.token_way_r[i] == release_way_r[w]);
+            u_wait.u_hold.token_way_r[i] == release_way_r[w]);
       end
     end
   end
@@ -644,7 +652,7 @@ module fel_wait_formal
       hold_busy[i] = hold_waiter[i] && busy;
       // The waiter's way is the one its outcome named, and it owns no token
       hold_right[i] = !(u_wait.used[i] && u_wait.wclass_r[i] == WAIT_HOLD) ||
-          (u_wait.token_r[i] == '0 && u_wait.token_way_r[i] == hold_way_r[i]);
+          (u_wait.u_hold.token_r[i] == '0 && u_wait.u_hold.token_way_r[i] == hold_way_r[i]);
     end
     if (record_hold) begin
       hold_free[u_wait.out_r.slot] = !record_busy;
@@ -708,13 +716,13 @@ module fel_wait_formal
       c_wait_fill_wake : cover (u_wait.fill_wake != '0);
       c_wait_keep_end_wake : cover (keep_waiters != '0);
       c_wait_fill_waiter : cover (fill_waiters != '0);
-      c_wait_hold_passed : cover (u_wait.handoff_valid_r && !u_wait.handoff_keep_r &&
-                                  u_wait.way_give[3] != '0);
-      c_wait_took_other : cover (u_wait.took_other);
+      c_wait_hold_passed : cover (u_wait.u_hold.handoff_valid_r &&
+                                  !u_wait.u_hold.handoff_keep_r && u_wait.u_hold.way_give[3] != '0);
+      c_wait_took_other : cover (u_wait.u_hold.took_other);
       c_wait_stale_mask : cover (u_wait.stale_mask);
-      c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.keeps_way &&
-                                u_wait.token_r[u_wait.out_r.slot].way);
-      c_wait_hold_class_woken : cover (u_wait.hold_wake != '0);
+      c_wait_hold_kept : cover (u_wait.out_valid_r && u_wait.u_hold.keeps_way &&
+                                u_wait.u_hold.token_r[u_wait.out_r.slot].way);
+      c_wait_hold_class_woken : cover (u_wait.u_hold.hold_wake != '0);
       c_wait_hold_class_busy_record : cover (record_hold && record_busy);
     end
   end

@@ -2,6 +2,8 @@
 rtl/fel_pkg.sv
 rtl/fel_pipe_pkg.sv
 rtl/fel_ingress_queue.sv
+rtl/fel_wait_table_wake.sv
+rtl/fel_wait_hold.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_scrub.sv
 rtl/fel_dma_admit.sv

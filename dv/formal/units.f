@@ -6,6 +6,8 @@ dv/formal/fel_formal_reset_start.sv
 rtl/fel_sink.sv
 rtl/fel_ctab.sv
 rtl/fel_rsp.sv
+rtl/fel_wait_table_wake.sv
+rtl/fel_wait_hold.sv
 rtl/fel_ingress_wait.sv
 rtl/fel_ingress_queue.sv
 rtl/fel_ingress_scrub.sv
