@@ -147,9 +147,9 @@ specification's target only where the last column says so.
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,991 of 1,991), branches 100.0% (1,056 of 1,056), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From a run of commit 9979324 | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 129 of 134, two waived as equivalent faults (M61, a default arm that cannot run, and M147, extra loads of a register that nothing reads then), three proved equivalent (make mutant-equivalence); 16 drawn on the lines of way partitioning | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 119 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r to u_pipe.p2_r (the pseudo-LRU read into P2); 395,799 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path that was latest before moves by about 50 ps with unrelated changes, so its margin is not a stable figure | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout with the same figures as make synth (make pnr) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
+| Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 84 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 400,201 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path moves by about 50 ps with unrelated changes (119 ps to spare on commit 9979324, before the ingress splits, with the pseudo-LRU read into P2 latest), so its margin is not a stable figure | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout (make pnr, commit 9979324) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup +77.5 ps at WC and +435.2 ps at BC, hold +46.3 ps at WC and +10.6 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
 | Clock tree after routing (make pnr) | 91,988 sinks, latency 387.9 to 502.3 ps at WC (mean 479.1 ps, 278.9 ps at BC), worst skew between a launching and a capturing register 132.3 ps; the constraints' port clock latency of 520 ps is 40.9 ps above the WC mean (at most 50 ps allowed) | | |
@@ -264,11 +264,13 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on 5 cores on a worktree of commit 92cda01, the second layout of the slice with way partitioning. The commits after
-  it change the README and the test lists, and in rtl/ only a simulation check of the miss tracker that synthesis does
-  not read. The first layout with way partitioning, with the port clock latency at 570 ps, met timing at both corners
-  but its tree's WC mean had fallen to 517.8 ps, 52.2 ps from the constraints, past the 50 ps that the layout figures
-  allow, and it inserted 9,782 hold buffers, 7,262 of them to the output ports. The constraints now say 520 ps.
+  on 5 cores on a worktree of commit 9979324, the slice with the hold rule. The commits after it split the ingress and
+  its wait buffer into units of their own, each proved equal to the unit before by Yosys's equivalence passes, and
+  change documents and tests. Synthesis of the split RTL gives 400,201 cells (4,402 more) and 84 ps to spare (make
+  synth); the layout was not rerun for it. The previous layout with way partitioning (commit 92cda01) met timing
+  with +122.1 ps of WC setup and 5,158 hold buffers, and the constraints' port clock latency (520 ps) was 6.4 ps
+  below its tree's WC mean; in the layout of commit 9979324 the tree's mean fell to 479.1 ps, 40.9 ps below the
+  constraints, within the 50 ps that the layout figures allow.
 - The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
   input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
   now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
@@ -366,8 +368,11 @@ Targets and checks not met:
 
 Weaknesses found by tests or reasoning and not fixed:
 
-- M147 survives its test and is waived as equivalent by reading, not by proof: Yosys's equivalence passes left two
-  wires of the class lookup unproven, because they differ in cycles in which nothing reads them.
+- M177 survives its test and is waived as equivalent by reading, not by proof: a set reset value of the class
+  lookup's due flag loads the first-flit class register once after reset, and every read of that register follows a
+  reload. M148 (the second-oldest pick of a second way release in one set) survived seed 1 of the ingress unit test
+  once the kept hold changed that test's stimulus, and only seed 3 killed it, before its line moved into the wait
+  buffer's hold unit and the row was retired.
 - The pipeline model does not hand on a way that is still locked, so it cannot reach the case that the top-level test
   test_partition_hold_write_stream found in the RTL (a way holder woken in the outcome in which it parked for the
   way again lost its hold to nobody, and a write to the shared line in that way opened a new UPDATE at each
@@ -411,10 +416,11 @@ Weaknesses found by tests or reasoning and not fixed:
   prints its bound and relies on the testbench's watchdog.
 - The interface does not say whether a whole-line DMA write reads its line, so the ECC events of such a write are not
   checked. Partial DMA writes into words with single-bit and double-bit errors are (test_dma_ecc_merge_log).
-- Two units are past the 600-line guideline for logic: the data unit (about 660 lines) and the P2 decision (605).
-  The register block was split into the counters, the ECC log and the DMA error log, and the ingress's DMA rules
-  moved into a unit of their own, each proved equal to the unit before by Yosys's equivalence passes. The ingress
-  still has about 630 lines of logic.
+- Counted as lines that are neither blank nor comments before a module's checks, every unit is below the 600-line
+  guideline except the top level (941 lines, nearly all of them instances and port connections); the largest units
+  are the P2 decision (591) and the register block (558). The data unit, the miss tracker, the ingress and its wait
+  buffer were split into units of their own and the P2 correction for the operation ahead moved out of the P2
+  decision, each proved equal to the unit before by Yosys's equivalence passes.
 
 - The flush wait bound in the interface document is stated in events inside the slice (a flush operation waits for at
   most one fill), so test_flush_starve_set and test_flush_miss_ahead read wait-buffer and pipeline state to check it
