@@ -962,7 +962,8 @@ Tests
        model. The poison stays until all 8 bytes are written (SLVERR on the
        word's beat), and a corrected word is written back within 32 cycles
        of the B. The data read back is checked by the reference model.
-     - passes (seed 170). A copy of the RTL with mutant M32 or M33 fails it,
+     - passes (seed 170). A copy of the RTL with mutant M32 or M33 (rows
+       since retired, when their lines moved into the ECC report unit) failed it,
        and so does the test with the event of the 8-byte write left out of
        the expectation.
    * - test_dma_scrub_bound
@@ -1002,12 +1003,10 @@ Tests
        the idle latency of its AR, ``o_dreq_ready`` must be low from 32
        cycles after that point (2 cycles allowed for the port's register)
        until the entry.
-     - Seed 178 passes: longest wait 91 cycles for reads and 73 for writes
-       over 1,270 and 1,221 operations, beside 1,153 cleanups and 500
-       memory reads. Seed 191 with lone reads fails (listed as a known
-       issue): longest wait 64 cycles, but the request port was open 47
-       cycles after a lone read's AR, one cycle past the 46 allowed. With
-       the bound set to 90 seed 178 fails.
+     - Seed 178 passes: longest wait 57 cycles for reads and for writes
+       over 1,269 and 1,208 operations, beside 1,156 cleanups and 498
+       memory reads. Seed 191 with lone reads passes (longest read wait 42
+       cycles).
    * - test_dma_dir_parity
      - Bad directory parity met by DMA line reads, a line write and a
        partial write, on lines with two and four copies at threshold 2. Each
@@ -1037,7 +1036,7 @@ Tests
        After the first pass class A must read none of its lines from
        memory, take no way, and leave its CLASS_MISS_COUNT unchanged.
      - Isolation target
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_random
      - Random class maps for the L1s and both DMA maps, random masks that
        overlap (one in five has a single way), 200 random operations per L1
@@ -1047,7 +1046,7 @@ Tests
        (threshold 1, eight L1s). The end checks of test_shared_random
        apply.
      - Victim check, CLASS_MISS_COUNT, all three invariants
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_w1_mask_write_hold
      - Class A and the DMA reads share way 0, and a held fill keeps way 8
        locked. Way 0 is released to a waiting class-A miss while a DMA read
@@ -1055,27 +1054,27 @@ Tests
        cycles after the release, one offset in each of 24 sets. The DMA
        read must finish within 3,000 cycles into way 0.
      - No held way lost
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_w2_amo_stream
      - Class A has way 0 alone, where it brought a counter. Eight L1s of
        another class send 480 AMOADDs to the counter, and class A misses on
        another line of the set in the middle of the stream. Four sets.
      - Miss within 4,000 cycles, every AMO returns a distinct step
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_w3_mask_write_in_flight
      - Way 0, class A's only way, holds a line with four sharers whose acks
        to an UPDATE are held back 1,500 cycles. Class A's mask moves to
        the free ways 8 to 15 while a class-A miss is sent from 8 cycles
        before to 8 cycles after the write, one offset in each of 17 sets.
      - Miss within 600 cycles of the later of the two, before the UPDATE ends
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_w4_miss_throughput
      - test_miss_throughput at 80 cycles with whole bursts, with four
        classes of two L1s on masks of four ways each. Every class first
        fills its ways of 128 sets with dirty lines and then reads 512 new
        lines that evict them.
      - Miss throughput, at least 0.25 lines per cycle
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_w5_dma_install
      - Whole-line DMA writes with AWIDs 0 to 3 in the consumers' class
        (ways 0 to 3) install 32 packets in eight sets while DMA reads of the
@@ -1083,33 +1082,33 @@ Tests
        Each packet must be in ways 0 to 3 at its B, and the consumers must
        then read every packet without a memory read.
      - Install into the writer's class
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_update_stream
      - Class A has way 0 alone, holding a line with four sharers. Four L1s
        of another class send 160 writes to it, each an UPDATE, and class A
        misses on another line of the set. Four sets.
      - Miss within 4,000 cycles
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_gate_order
      - While a class-A miss waits behind an AMO stream in its only way,
        another L1 sends a WR of a whole beat and then a RD of a line of the
        same set, six pairs in each of four sets. The RD must return the
        written beat as it leaves the slice.
      - Per-line arrival order under the set gate
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_update_release
      - Way 0, class A's only way, is locked by an UPDATE whose acks come
        600 cycles late, and a class-A miss waits for it. The UPDATE's
        completion is the only release of the way. Four sets.
      - Miss within 400 cycles of the WACK
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_two_classes_one_line
      - A held fill locks way 0, class A's only way. A class-A read and then
        a class-B read of one missing line arrive. For 300 cycles neither
        may finish or reach memory, and after the release the line must be
        read once and go into way 0. Four sets.
      - Arrival order, the older request's class
-     - fails, way partitioning not built (known issue)
+     - passes
    * - test_partition_registers
      - All 32 CLASS_MAP registers, both DMA maps and the four WAY_MASKs are
        read at reset, written with random values and read back twice, all
@@ -1187,7 +1186,7 @@ Tests
        set with a WR (seed 228) or an AMO (seed 229). Four sets.
      - Waiter within 4,000 cycles of acceptance while the stream still
        runs, its line in way 0, every AMO returns a distinct step
-     - fails, the AMOs to the counter that wait when the waiter evicts it are never answered (known issue)
+     - passes
    * - test_partition_hold_across_mshr
      - As test_partition_write_waiter with a RD, while six L1s keep the miss
        tracker full with reads of other sets from 200-cycle memory. The
