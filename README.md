@@ -201,10 +201,10 @@ the chain of unit assumptions):
 |---|---|
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
-| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle |
+| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle; a write parked in the hold class owns no token, waits on the way its outcome named, is woken in the cycle after no slot holds that way and no hand-off carries it, and is not woken while the way is held |
 | Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
 | Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0, fills and response credits in the form the wait buffer, pipeline, miss tracker and formatter proofs take |
-| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take; every victim that a miss or install takes lies in the mask its class had at P0 and was not locked, kept or held for another waiter, and every such victim is counted once for its class |
+| Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take; every victim that a miss or install takes lies in the mask its class had at P0 and was not locked, kept or held for another waiter, and every such victim is counted once for its class; no write opens a transaction in a way held for another waiter or in hand-off at its P2 |
 | DMA write side (dma_wr_kind) | proved by k-induction: every B answers the oldest unanswered write of its AWID with the response the burst rules give, so each accepted AW gets one B in AW order per AWID; an offer to the ingress is of a write whose W beats are in and whose earlier writes of its AWID have completed; a slot is free exactly when its B is taken and the data unit's read window is over |
 | DMA read side (dma_rd_kind) | proved by k-induction: every R beat is the next beat of the oldest read of its ARID with RLAST on the last alone, so every AR gets AxLEN + 1 beats in AR order per ARID; refused bursts carry their error on every beat; a slot is in use exactly from its AR to its last beat |
 | Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
