@@ -105,8 +105,8 @@ test. `make test-open` runs the unit testbenches and a subset of the top-level t
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
 equivalent) run outside CI. The README in tools/ names the tools behind each target. The CI run on a
-clean clone with an empty HOME on 8 cores, with way partitioning, reached coverage after 14 minutes; the whole run
-with formal and mutants was not timed in one piece (make formal and make mutants were run on their own after it).
+clean clone with an empty HOME on 8 cores (commit 399cace, lint, elab, test, coverage, formal and mutants) took 23.5
+minutes.
 
 ## Measured results
 
@@ -146,7 +146,7 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,991 of 1,991), branches 100.0% (1,056 of 1,056), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From a run of commit 9979324 | at least 90% | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,995 of 1,995), branches 100.0% (1,066 of 1,066), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 399cace | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 84 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 400,201 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path moves by about 50 ps with unrelated changes (119 ps to spare on commit 9979324, before the ingress splits, with the pseudo-LRU read into P2 latest), so its margin is not a stable figure | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout (make pnr, commit 9979324) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
