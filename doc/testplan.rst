@@ -2442,7 +2442,7 @@ wall times were ``flush_cover`` 361 s, ``story_cover`` 238 s, ``line_bmc``
 ``line_cover`` 142 s, ``story_bmc`` 71 s, ``ingress_kind`` 148 s and
 seconds for the others. ``pipe_kind``, ``issue_kind`` and ``csr_kind`` read
 none of the changed files and were not run again. The rows of the new jobs
-below come from the same session.
+below come from the same runs.
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
