@@ -267,7 +267,13 @@ Targets and checks not met:
   on 5 cores on a worktree of commit 9979324, the slice with the hold rule. The commits after it split the ingress and
   its wait buffer into units of their own, each proved equal to the unit before by Yosys's equivalence passes, and
   change documents and tests. Synthesis of the split RTL gives 400,201 cells (4,402 more) and 84 ps to spare (make
-  synth); the layout was not rerun for it. The previous layout with way partitioning (commit 92cda01) met timing
+  synth). Its layout was run twice and missed the layout figures' checks both times, so the last full pass is that of
+  commit 9979324. With the constraints' port clock latency at 520 ps it met timing at both corners (WC setup +38.9
+  ps, WC hold +39.5 ps, BC hold +10.1 ps, 6,791 hold buffers, 0 router violations) but its tree's WC mean was 459.1
+  ps, 60.9 ps off the constraints, past the 50 ps allowed. With the latency set to 460 ps it met timing (WC setup
+  +117.9 ps, WC hold +47.2 ps, BC hold +9.9 ps, 3,826 hold buffers) and the latency check (the tree's mean had grown
+  to 497.8 ps, 37.8 ps off), but left one maximum slew violation. The tree's mean moved by 39 ps between two runs of
+  the same RTL, so the 50 ps window is narrow. The constraints keep 520 ps. The previous layout with way partitioning (commit 92cda01) met timing
   with +122.1 ps of WC setup and 5,158 hold buffers, and the constraints' port clock latency (520 ps) was 6.4 ps
   below its tree's WC mean; in the layout of commit 9979324 the tree's mean fell to 479.1 ps, 40.9 ps below the
   constraints, within the 50 ps that the layout figures allow.
