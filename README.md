@@ -150,7 +150,7 @@ specification's target only where the last column says so.
 | Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 84 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 400,201 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path moves by about 50 ps with unrelated changes (119 ps to spare on commit 9979324, before the ingress splits, with the pseudo-LRU read into P2 latest), so its margin is not a stable figure | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout (make pnr, commit 9979324) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Layout of the whole slice at WC and BC (make pnr, commit 9979324, before the ingress splits; see Known issues) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup +77.5 ps at WC and +435.2 ps at BC, hold +46.3 ps at WC and +10.6 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
 | Clock tree after routing (make pnr) | 91,988 sinks, latency 387.9 to 502.3 ps at WC (mean 479.1 ps, 278.9 ps at BC), worst skew between a launching and a capturing register 132.3 ps; the constraints' port clock latency of 520 ps is 40.9 ps above the WC mean (at most 50 ps allowed) | | |
 | Hold buffers inserted by the layout (make pnr) | 5,734 (4,948 after the clock tree, 786 after global routing); counted by the register group of their final loads, 4,905 go to output ports, 446 to the data array, 87 to the DMA write buffer, 46 to the pipeline, 42 to one data bank, 39 to the coherence table, 27 to the class registers, 25 to the ECC log and 117 to 16 other groups | | |
@@ -158,7 +158,7 @@ specification's target only where the last column says so.
 | Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 240 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
-Timing of the routed slice by path group (`make pnr`, extracted parasitics, 1,876 ps). The ports are timed against a
+Timing of the routed slice by path group (`make pnr` on commit 9979324, extracted parasitics, 1,876 ps). The ports are timed against a
 virtual clock whose latency is the tree's mean at WC (the constraints say why), and at BC once more against the BC
 tree's mean, the last rows. A path that starts or ends at a macro counts in the macro group only.
 
