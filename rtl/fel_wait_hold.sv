@@ -130,6 +130,12 @@ module fel_wait_hold
   // misses takes its victim and parks for the fill, so this covers parks too.
   assign took_other = out_token.way && i_victim_valid && i_victim_way != out_way;
 
+  // A freed way of the outcome's set that its class mask holds
+  function automatic logic fits_outcome(set_way_t way_freed);
+    return way_freed.valid && way_freed.set == line_set(i_out_line) &&
+        i_out_class_mask[way_freed.way];
+  endfunction
+
   // A way of the outcome's set and mask released during its flight by the table, the miss tracker
   // or a write pass. This cycle's hand-off is left out, because it comes from this cycle's age
   // picks and the hand-off register's enable must not wait for them.
@@ -137,14 +143,11 @@ module fel_wait_hold
     flight_release = 1'b0;
     for (int unsigned d = 0; d < HISTORY_N; d++) begin
       for (int unsigned w = 0; w < SOURCE_N; w++) begin
-        flight_release = flight_release || (i_freed_history[d][w].valid &&
-            i_freed_history[d][w].set == line_set(i_out_line) &&
-            i_out_class_mask[i_freed_history[d][w].way]);
+        flight_release = flight_release || fits_outcome(i_freed_history[d][w]);
       end
     end
     for (int unsigned w = 0; w < W_HANDOFF; w++) begin
-      flight_release = flight_release || (freed[w].valid && freed[w].set == line_set(i_out_line) &&
-                                          i_out_class_mask[freed[w].way]);
+      flight_release = flight_release || fits_outcome(freed[w]);
     end
   end
 
@@ -470,28 +473,23 @@ module fel_wait_hold
   set_t claim_set;
   logic claim_taken;
 
+  assign park_way_woken = flight_release || fits_outcome(freed[W_HANDOFF]);
+
   always_comb begin
-    park_way_woken = 1'b0;
-    claim_set      = '0;
-    claim_way      = '0;
+    claim_set = '0;
+    claim_way = '0;
     for (int d = HISTORY_N - 1; d >= 0; d--) begin
       for (int w = SOURCE_N - 1; w >= 0; w--) begin
-        if (i_freed_history[d][w].valid && i_freed_history[d][w].set == line_set(
-                i_out_line
-            ) && i_out_class_mask[i_freed_history[d][w].way]) begin
-          park_way_woken = 1'b1;
-          claim_set      = i_freed_history[d][w].set;
-          claim_way      = i_freed_history[d][w].way;
+        if (fits_outcome(i_freed_history[d][w])) begin
+          claim_set = i_freed_history[d][w].set;
+          claim_way = i_freed_history[d][w].way;
         end
       end
     end
     for (int w = SOURCE_N - 1; w >= 0; w--) begin
-      if (freed[w].valid && freed[w].set == line_set(
-              i_out_line
-          ) && i_out_class_mask[freed[w].way]) begin
-        park_way_woken = 1'b1;
-        claim_set      = freed[w].set;
-        claim_way      = freed[w].way;
+      if (fits_outcome(freed[w])) begin
+        claim_set = freed[w].set;
+        claim_way = freed[w].way;
       end
     end
   end
