@@ -148,7 +148,7 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,995 of 1,995), branches 100.0% (1,066 of 1,066), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 399cace | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 84 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (the atomic ALU); 400,201 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The atomic ALU path moves by about 50 ps with unrelated changes (119 ps to spare on commit 9979324, before the ingress splits, with the pseudo-LRU read into P2 latest), so its margin is not a stable figure | 533 MHz | met by the estimate |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 114 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.out_r to u_ingress.u_wait.u_hold.token_way_r (the way claim of a parking outcome); 398,578 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal (84 ps to spare on the atomic ALU before the last rewrite of the claim, which was proved equal, and 119 ps on commit 9979324, before the ingress splits), so the margin is not a stable figure | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout (make pnr, commit 9979324) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr, commit 9979324, before the ingress splits; see Known issues) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
 | Worst slack after routing, extracted parasitics (make pnr) | setup +77.5 ps at WC and +435.2 ps at BC, hold +46.3 ps at WC and +10.6 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
@@ -266,7 +266,7 @@ Targets and checks not met:
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
   on 5 cores on a worktree of commit 9979324, the slice with the hold rule. The commits after it split the ingress and
   its wait buffer into units of their own, each proved equal to the unit before by Yosys's equivalence passes, and
-  change documents and tests. Synthesis of the split RTL gives 400,201 cells (4,402 more) and 84 ps to spare (make
+  change documents and tests. Synthesis of the split RTL gave 400,201 cells (4,402 more) and 84 ps to spare (make
   synth). Its layout was run twice and missed the layout figures' checks both times, so the last full pass is that of
   commit 9979324. With the constraints' port clock latency at 520 ps it met timing at both corners (WC setup +38.9
   ps, WC hold +39.5 ps, BC hold +10.1 ps, 6,791 hold buffers, 0 router violations) but its tree's WC mean was 459.1
