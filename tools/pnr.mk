@@ -35,8 +35,11 @@ PNR_GATE_SIM = poppy sim --cache $(SIM_CACHE) -nospecify +define+FEL_GATE_LEVEL 
   +TEST=$(PNR_GATE_TEST) +SEED=$(PNR_GATE_SEED)
 
 # Equivalence of the routed netlist against the RTL (eqcheck). eqcheck refuses inputs in its
-# working folder, so they lie one folder below it. golden_x is dont_care because the reference
-# leaves the default arm of unique cases as x, which synthesis fills as it likes.
+# working folder, so they lie one folder below it. golden_x is free, so an unknown of the
+# reference is a free input that the netlist must match for every value. The reference's only
+# unknowns are the default inputs of the multiplexers in front of registers with a hold arm
+# (if chains without a final else, case defaults that keep the value): gatesyn ref turns the
+# hold into a load enable that is off whenever no select of the multiplexer is on.
 PNR_LIB_LIST = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 comma := ,
 PNR_REFERENCE = gatesyn ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
@@ -50,7 +53,7 @@ verilog_design1_top: '$(TOP)'
 verilog_design2_top: '$(TOP)'
 liberty_files: [$(PNR_LIB_LIST)]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
