@@ -912,8 +912,9 @@ its own instance of one small unit, ``fel_dma_check``, because an AR and an
 AW can arrive in the same cycle. A refused burst takes a buffer
 line like an accepted one, so it keeps its place in the per-ID order, but it
 never reaches the ingress. Each unit reports a refusal to the registers in
-the cycle after its handshake, with its address, ID, kind and direction, and
-the registers count both in DMA_ERR_COUNT and capture the first.
+the cycle after its handshake, with its address, ID, kind and direction. The
+registers take the reports into flops first, so they count both in
+DMA_ERR_COUNT and capture the first in the second cycle after the handshake.
 
 Read side
 ---------

@@ -1415,14 +1415,16 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - THRESHOLD
      - RW
      - 4
-     - [2:0] multicast threshold, 1 to 4. Any other written value gives
-       PSLVERR and the register keeps its value.
+     - [2:0] multicast threshold, 1 to 4. Any other value of the field
+       gives PSLVERR and the register keeps its value.
    * - 0x00C
      - L1_PRESENT
      - RW
      - 512
      - [9:0] number of present L1s, 1 to 512, the answer count of a
-       FULL_INVAL. Any other written value gives PSLVERR.
+       FULL_INVAL. Any other value of the field gives PSLVERR. A build
+       with fewer L1s resets it to its L1 count and refuses a larger
+       value.
    * - 0x010
      - STATUS
      - RO
@@ -1435,7 +1437,8 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - 0
      - [0] PROTO_ERR, [1] ECC_CORR, [2] ECC_UNCORR, [3] AXI_RERR,
        [4] AXI_BERR, [5] FLUSH_DONE, [6] DIR_PARITY, [7] DMA_ERR. A bit is
-       set by each event of its kind and cleared by writing 1.
+       set by each event of its kind and cleared by writing 1. An event in
+       the cycle of the clear leaves the bit set.
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -1567,9 +1570,9 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - 0
      - Writing 1 to [0] clears DMA_ERR_COUNT, DMA_ERR_ADDR_LO and
        DMA_ERR_ADDR_HI and re-arms the capture. A refusal reaches the
-       registers in the cycle after its AR or AW handshake, and one that
-       reaches them in the cycle of the clear is counted and captured after
-       it. Reads 0.
+       registers in the second cycle after its AR or AW handshake, and one
+       that reaches them in the cycle of the clear is counted and captured
+       after it. Reads 0.
    * - 0x100 + 4n
      - CLASS_MAP n, n = 0 to 31
      - RW
