@@ -702,7 +702,7 @@ must see the B of that write before it is done. The bit is set in two ways:
   is zero, which is the first two conditions above.
 
 The bit clears when the entry frees at its B, whatever the response, so a
-write-back that receives SLVERR or DECERR ends the wait too. Its line is not
+write-back that receives an error response ends the wait too. Its line is not
 written again, and memory keeps older data for it at FLUSH_DONE, which
 software learns from IRQ_STATUS.AXI_BERR.
 

@@ -927,11 +927,11 @@ Poison travels with the data and is never laundered.
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
   without an error count.
-* A read burst with RRESP SLVERR or DECERR on any beat installs the whole
+* A read burst with an RRESP other than OKAY on any beat installs the whole
   line poisoned, increments AXI_RERR_COUNT once and sets
   ``IRQ_STATUS.AXI_RERR``. Readers get the line with every ``poison`` bit
   set.
-* A BRESP of SLVERR or DECERR increments AXI_BERR_COUNT and sets
+* A BRESP other than OKAY increments AXI_BERR_COUNT and sets
   ``IRQ_STATUS.AXI_BERR``. The line's data is not retried.
 
 The L1 copies a word's poison bit with its fill, and the reference model
@@ -1052,7 +1052,8 @@ AXI4 master
      - Bit ``w`` is the poison of 64-bit word ``w`` of the beat.
    * - ``i_axi_rresp``, ``i_axi_bresp``
      - 2
-     - Bit 1 set (SLVERR, DECERR) is an error. OKAY and EXOKAY are success.
+     - OKAY is success and any other response is an error. The slice
+       issues no exclusive access, so an AXI4 memory never returns EXOKAY.
 
 ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle outside reset,
 so R beats and B responses are always accepted. R beats of different IDs may
@@ -1641,8 +1642,8 @@ opened has completed, and the directory holds no entry in range except for
 such lines fetched again. A line fetched again may be dirty at FLUSH_DONE,
 and its write-back is not waited for. A line in range that was evicted
 dirty by a miss before the walk reached its way is included, whether the
-eviction came before or after START. A write-back whose B carries SLVERR or
-DECERR also ends the wait for it, but its line is not written again, so
+eviction came before or after START. A write-back whose B carries an error
+response also ends the wait for it, but its line is not written again, so
 memory may hold older data for that line (see `Data errors and poison`_).
 
 Whether a line was fetched again depends on events inside the slice. The
@@ -1658,7 +1659,7 @@ R beat or its B is the last flit of its answer.
 * Every line in range that had no request open at START and received no
   request accepted at or after the START write matches the reference
   image in memory, poison included, unless an AXI write of that line
-  received SLVERR or DECERR after START. The slice holds no registration
+  received an error response after START. The slice holds no registration
   of it, and no L1 holds a valid copy of it.
 
 Lines in range that were requested during the flush, and lines of other
