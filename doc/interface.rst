@@ -45,7 +45,9 @@ byte ``i`` is ``data[8i+7:8i]`` and 64-bit word ``w`` is
      - 20 bits.
 
 A line address (``line_t``, 34 bits) is ``addr[39:6]``. Its low six bits are
-the slice field.
+the slice field. A build with fewer sets takes its set from the low bits of
+the set field (``addr[12]`` with two sets) and gives the bits above them to
+the tag.
 
 Ports
 =====

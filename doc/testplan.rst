@@ -1328,6 +1328,9 @@ own file list. The product build sets none of them.
    * - Sets, ways
      - 2, 2
      - 256, 16
+   * - Set and tag bits
+     - ``addr[12]``, ``addr[39:13]``
+     - ``addr[19:12]``, ``addr[39:20]``
    * - Miss tracker, line buffers, pending writes
      - 2, 2, 2
      - 24, 8, 28
