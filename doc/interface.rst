@@ -127,6 +127,10 @@ arrives faster than that. No protocol state and no other port keeps it low, whic
 the deadlock argument needs.
 ``o_dreq_ready`` can be low at any time, and the slice makes no promise about
 when it returns high other than the latency bound in `Performance`_.
+While ``i_drsp_ready`` is low and every response slot is full, the slice
+performs no new write to a line with copies, so it sends no new coherence
+request until the direct response port drains. The coherence requests of
+writes already performed never wait for that port.
 
 Every port belongs to ``i_clk`` (533 MHz, 1,876 ps), and ``i_slice_id`` is a
 static strap. The port budgets count from the clock edge at the neighbouring
@@ -371,10 +375,11 @@ Coherence request
 Fields not listed for a message are zero. An UPDATE for a WR carries the same flits as the write (same ``beat``,
 ``be`` and ``data``), with ``last`` on the final one. An UPDATE for an SC,
 CAS or AMO is one flit: ``beat`` is ``addr[5:4]``, ``be`` covers the 4 or 8
-bytes of the word and the new value sits in those byte lanes. When the
-atomic writes nothing (a CAS that does not match, or a poisoned word), its
-UPDATE flit has ``be`` = 0 and ``data`` = 0 and is acked like any other. An
-L1 named twice by the directory gets two UPDATE messages and answers both.
+bytes of the word, the new value sits in those byte lanes and the other
+lanes carry no meaning. When the atomic writes nothing (a CAS that does not
+match, or a poisoned word), its UPDATE flit has ``be`` = 0 and ``data`` = 0
+and is acked like any other. An L1 named twice by the directory gets two
+UPDATE messages and answers both.
 
 Coherence acknowledgment and cleanup
 ------------------------------------
@@ -478,8 +483,8 @@ The network must keep these rules.
   destination in the order they were sent. There is no order between
   channels, or between different source and destination pairs.
 * The two flits of a WR are delivered back to back, with no other flit
-  between them on the slice's request port. The flits of one UPDATE reach
-  their L1 back to back.
+  between them on the slice's request port. Idle cycles may come between
+  them. The flits of one UPDATE reach their L1 back to back.
 * A flit with ``bcast`` = 1 is delivered exactly once to every present L1.
   The number of present L1s must equal the L1_PRESENT register.
 * Every flit is delivered within a bounded time, and the network never drops
@@ -1227,11 +1232,11 @@ Handshakes and order
 
 The slice takes an AR or AW when it has a free read buffer line or write
 buffer line for it (32 and 8 lines), whether or not the burst is accepted.
-It takes the W beats of a write only after the write's AW, in AW order. A
-master may offer W before or with its AW, as AXI4 allows, and those beats
-then wait until the AW has been taken, so AW must never wait for WREADY. An
-exclusive access (AxLOCK = 1) is performed like a normal one and answered
-OKAY.
+It takes the W beats of a write from the cycle after the write's AW
+handshake, in AW order. A master may offer W before or with its AW, as AXI4
+allows, and those beats then wait until the AW has been taken, so AW must
+never wait for WREADY. An exclusive access (AxLOCK = 1) is performed like a
+normal one and answered OKAY.
 
 Reads return their beats in AR order per ARID, and reads of different ARIDs
 may pass each other. The beats of one burst are sent back to back, and
