@@ -868,10 +868,14 @@ more than one error applies, the first in this table is reported.
 Data errors and poison
 ----------------------
 
-Data is protected by a SECDED (72,64) code per 64-bit word. Every operation
-that reads a line from the data array (a request, the eviction of a victim or
-a flushed line) decodes all four beats, and each word with an error is an
-event for the ECC log. The log gives the byte address of the word, which is
+Data is protected by a SECDED (72,64) code per 64-bit word. An operation
+that reads a line from the data array decodes all four beats, and each word
+with an error is an event for the ECC log. Every request and DMA operation
+performed on a line in the slice reads it, an SC without a reservation
+included, except a whole-line DMA write, which replaces the line. A line
+that leaves dirty (a victim or a flushed line) is read too. A line that
+leaves clean is not read, and neither is a reader served at the fill. The
+log gives the byte address of the word, which is
 ``{line, beat, word, 3'b000}``. For example, word 1 of beat 2 of the line at
 ``0x12_3456_7840`` is logged as ``0x12_3456_7868``.
 
@@ -899,8 +903,8 @@ with fresh check bits.
   not counted. A new line that finds the queue full is dropped and counted in
   ECC_SCRUB_DROP_COUNT, the word stays as it is, and the next read corrects
   it again and queues it again.
-* A victim or flushed line leaves the slice with its corrected data and is
-  not scrubbed.
+* A dirty victim or flushed line is written back with its corrected data
+  and is not scrubbed.
 * A scrub waits behind earlier requests to its line and for the line's open
   transaction or fetch, like a request. If the line has left the slice by
   then, the scrub does nothing. A word found uncorrectable is written back
@@ -928,8 +932,9 @@ Poison travels with the data and is never laundered.
   answers with ``poison[0]`` set and writes nothing, so the stored word
   keeps its poison. On a line with copies it still runs its transaction
   (see `Atomics`_). Such an SC also reports failure. An SC without a
-  reservation does not read its word and answers without poison. LL on a
-  poisoned word answers poisoned and sets its reservation as usual.
+  reservation answers without poison, although its read counts the line's
+  poisoned words. LL on a poisoned word answers poisoned and sets its
+  reservation as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
