@@ -520,9 +520,12 @@ beside the queue logic and stay off the sink's ready path.
 When a count reaches zero the held response goes to the completion queue.
 An ack completes at most one entry a cycle, and the path is ack register,
 count zero, formatter slot, flit out, which is how the write ack leaves
-within four cycles of the last coherence ack. A cleanup that went through
-the pipeline completes its entry at its own P2, and the four cycles are
-counted from there.
+within four cycles of the last coherence ack's handshake. A plain cleanup
+that an open invalidation counts takes the same path from the sink's port
+register. A cleanup that went through the pipeline completes its entry at
+its own P2, and the four cycles are counted from there. It reaches P2 five
+cycles after its handshake at the earliest: port register, sink queue,
+ingress cleanup queue (P0), P1 and P2.
 
 Invalidations are answered by plain cleanups and not by indexed acks. A late
 INVAL that reaches an L1 holding a newer copy of the line then acts as an

@@ -1941,13 +1941,19 @@ tests named in the test plan and are not claimed here as met.
        (four beats in consecutive cycles) 80 cycles after its AR and each B
        80 cycles after the last W beat.
    * - Write acknowledgment
-     - ``DRSP_WACK`` (or the SC or atomic answer) leaves within 4 cycles of
-       the last coherence ack. For a transaction completed by a cleanup that
-       passed through the pipeline, within 4 cycles of that cleanup's P2
-       stage.
+     - ``DRSP_WACK`` (or the SC or atomic answer) is offered at most 4
+       cycles after the handshake of the last coherence ack, or of the last
+       cleanup that an open INVAL or BCAST_INVAL counts. A cleanup whose
+       handshake came before its invalidation's first flit was sent may be
+       counted in the pipeline instead, which it reaches 5 cycles after the
+       handshake. The answer is then offered at most 9 cycles after that
+       handshake, plus each cycle in which the pipeline gives way to other
+       operations as `Ports`_ describes.
    * - Latency bound
      - No request over 4,000 cycles in the contention test, with network
-       hops up to 64 cycles and DRAM latency up to 200 cycles.
+       hops up to 64 cycles and DRAM latency up to 200 cycles. A request's
+       cycles count from the cycle the L1 sends the request to the cycle
+       the last flit of its answer reaches the L1, network hops included.
    * - DMA read bandwidth, hits
      - Line reads (INCR of four 16-byte beats from a line's start) with one
        ARID, every line present, ``i_dma_rready`` high: at least 90% of the
