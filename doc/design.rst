@@ -520,9 +520,12 @@ beside the queue logic and stay off the sink's ready path.
 When a count reaches zero the held response goes to the completion queue.
 An ack completes at most one entry a cycle, and the path is ack register,
 count zero, formatter slot, flit out, which is how the write ack leaves
-within four cycles of the last coherence ack. A cleanup that went through
-the pipeline completes its entry at its own P2, and the four cycles are
-counted from there.
+within four cycles of the last coherence ack's handshake. A plain cleanup
+that an open invalidation counts takes the same path from the sink's port
+register. A cleanup that went through the pipeline completes its entry at
+its own P2, and the four cycles are counted from there. It reaches P2 five
+cycles after its handshake at the earliest: port register, sink queue,
+ingress cleanup queue (P0), P1 and P2.
 
 Invalidations are answered by plain cleanups and not by indexed acks. A late
 INVAL that reaches an L1 holding a newer copy of the line then acts as an
@@ -702,7 +705,7 @@ must see the B of that write before it is done. The bit is set in two ways:
   is zero, which is the first two conditions above.
 
 The bit clears when the entry frees at its B, whatever the response, so a
-write-back that receives SLVERR or DECERR ends the wait too. Its line is not
+write-back that receives an error response ends the wait too. Its line is not
 written again, and memory keeps older data for it at FLUSH_DONE, which
 software learns from IRQ_STATUS.AXI_BERR.
 
@@ -912,8 +915,9 @@ its own instance of one small unit, ``fel_dma_check``, because an AR and an
 AW can arrive in the same cycle. A refused burst takes a buffer
 line like an accepted one, so it keeps its place in the per-ID order, but it
 never reaches the ingress. Each unit reports a refusal to the registers in
-the cycle after its handshake, with its address, ID, kind and direction, and
-the registers count both in DMA_ERR_COUNT and capture the first.
+the cycle after its handshake, with its address, ID, kind and direction. The
+registers take the reports into flops first, so they count both in
+DMA_ERR_COUNT and capture the first in the second cycle after the handshake.
 
 Read side
 ---------
