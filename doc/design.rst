@@ -534,8 +534,11 @@ Flush
 
 A START from the registers makes the walker offer one flush operation per
 way on the ingress maintenance port, set 0 way 0 first, way by way and then
-set by set, at up to one a cycle. Each operation takes a wait-buffer slot
-like a new request. The walker knows the set and the way but not the tag, so
+set by set, at up to one a cycle. The pipeline and the write-back buffer
+read RANGE and the range registers directly while the flush runs, so the
+register block ignores writes to FLUSH_CTRL and the four range registers
+from the START write until FLUSH_BUSY clears. Each operation takes a
+wait-buffer slot like a new request. The walker knows the set and the way but not the tag, so
 an operation names its set and way (``by_way`` set, the way in
 ``maint_way``, the set in the line field, whose tag is zero). The wait
 buffer chains operations by the key {``by_way``, line, way}, so a flush

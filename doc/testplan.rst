@@ -1954,6 +1954,10 @@ not need the three simulation-only folds, which the solver does not see.
        what P3 commands, still agree with the entries.
    * - a_csr_l1_present_range
      - L1_PRESENT stays between 1 and the L1 count.
+   * - a_csr_flush_range_held
+     - RANGE, FLUSH_BASE and FLUSH_LIMIT keep their values in every cycle
+       after one in which STATUS reads FLUSH_BUSY = 1, a START held by the
+       array clear included.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -2539,7 +2543,7 @@ means exactly that.
      - 5 s
    * - ``csr_kind``
      - smtbmc yices
-     - L1_PRESENT range proved
+     - L1_PRESENT range and the flush range held while busy proved
      - unbounded (induction, k = 3)
      - 1 s
    * - ``ingress_kind``
@@ -2649,7 +2653,9 @@ unfolded in ``fel_pipe_formal``, ``pipe_kind`` fails on
 opcode into ``ERR_OPCODE`` it fails on ``a_pipe_request_answered_once``,
 so the ingress's classification is really needed. With the APB data
 allowed to change between setup and access, ``csr_kind`` fails on
-``a_csr_l1_present_range``. On scratch copies of the RTL, a fill port
+``a_csr_l1_present_range``. On scratch copies of the RTL, flush registers
+that take writes while FLUSH_BUSY is set make ``csr_kind`` fail on
+``a_csr_flush_range_held``, a fill port
 that also signals ready while a cleanup is granted makes ``issue_kind``
 fail on ``a_issue_fill_into_p0``, a walker operation with a nonzero tag
 on ``a_issue_flush_formed``, and a scrub sent by set and way on

@@ -421,8 +421,12 @@ module fel_csr
   end
 
   // Flush control
+  logic flush_idle;
   logic flush_start_write;
 
+  // The pipeline and the write-back buffer read RANGE and the range live during the walk, so
+  // none of the flush registers takes a write while FLUSH_BUSY is set
+  assign flush_idle = ~flush_busy;
   assign flush_ctrl_merged = merge_strobe(word_t'(flush_range_r) << FLUSH_CTRL_RANGE, wdata, wstrb);
   assign flush_start_write = write_en[WR_FLUSH_CTRL] & wstrb[0] & wdata[FLUSH_CTRL_START];
   assign flush_base_lo_merged = merge_strobe(
@@ -446,24 +450,24 @@ module fel_csr
       flush_base_r <= '0;
       flush_limit_r <= '0;
     end else begin
-      if (write_en[WR_FLUSH_CTRL]) begin
+      if (write_en[WR_FLUSH_CTRL] && flush_idle) begin
         flush_range_r <= flush_ctrl_merged[FLUSH_CTRL_RANGE];
       end
-      if (flush_start_write && !flush_busy) begin
+      if (flush_start_write && flush_idle) begin
         flush_pending_r <= 1'b1;
       end else if (flush_pending_r && i_ready) begin
         flush_pending_r <= 1'b0;
       end
-      if (write_en[WR_FLUSH_BASE_LO]) begin
+      if (write_en[WR_FLUSH_BASE_LO] && flush_idle) begin
         flush_base_r[LINE_LO_W-1:0] <= flush_base_lo_merged[APB_DATA_W-1:OFFSET_W];
       end
-      if (write_en[WR_FLUSH_BASE_HI]) begin
+      if (write_en[WR_FLUSH_BASE_HI] && flush_idle) begin
         flush_base_r[LINE_W-1:LINE_LO_W] <= flush_base_hi_merged[LINE_HI_W-1:0];
       end
-      if (write_en[WR_FLUSH_LIMIT_LO]) begin
+      if (write_en[WR_FLUSH_LIMIT_LO] && flush_idle) begin
         flush_limit_r[LINE_LO_W-1:0] <= flush_limit_lo_merged[APB_DATA_W-1:OFFSET_W];
       end
-      if (write_en[WR_FLUSH_LIMIT_HI]) begin
+      if (write_en[WR_FLUSH_LIMIT_HI] && flush_idle) begin
         flush_limit_r[LINE_W-1:LINE_LO_W] <= flush_limit_hi_merged[LINE_HI_W-1:0];
       end
     end
@@ -698,6 +702,19 @@ module fel_csr
   a_flush_start_pulse :
   assert property (p_flush_start_pulse)
   else $error("flush start longer than one cycle");
+
+  property p_flush_range_held;
+    @(posedge i_clk) disable iff (!i_rst_n) flush_busy |=> $stable(
+        flush_range_r
+    ) && $stable(
+        flush_base_r
+    ) && $stable(
+        flush_limit_r
+    );
+  endproperty
+  a_flush_range_held :
+  assert property (p_flush_range_held)
+  else $error("RANGE or the flush range written while FLUSH_BUSY is set");
 
   property p_write_one_hot;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(

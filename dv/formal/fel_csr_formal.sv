@@ -1,4 +1,4 @@
-// Unit proof harness of the register block's L1_PRESENT range and DMA error capture
+// Unit proof harness of the register block's L1_PRESENT range, DMA error capture and flush range
 //
 // The APB port runs legal transfers from free inputs (a setup cycle, then one access cycle with
 // the same address, direction, data and strobes, since the block has no wait states). Every
@@ -77,7 +77,10 @@ module fel_csr_formal
     end
   end
 
-  logic [CNT_W-1:0] l1_present;
+  logic  [CNT_W-1:0] l1_present;
+  logic              flush_range;
+  line_t             flush_base;
+  line_t             flush_limit;
 
   fel_csr u_csr (
       .i_clk              (i_clk),
@@ -97,9 +100,9 @@ module fel_csr_formal
       .o_threshold        (),
       .o_l1_present       (l1_present),
       .o_flush_start      (),
-      .o_flush_range      (),
-      .o_flush_base       (),
-      .o_flush_limit      (),
+      .o_flush_range      (flush_range),
+      .o_flush_base       (flush_base),
+      .o_flush_limit      (flush_limit),
       .i_flush_busy       (i_flush_busy),
       .i_flush_done       (i_flush_done),
       .i_proto_err        (i_proto_err),
@@ -134,9 +137,25 @@ module fel_csr_formal
       .o_irq              ()
   );
 
+  // FLUSH_BUSY as STATUS reads it, and the flush registers, one cycle back
+  logic  busy_before_r;
+  logic  range_before_r;
+  line_t base_before_r;
+  line_t limit_before_r;
+
+  always_ff @(posedge i_clk) begin
+    busy_before_r  <= checking && u_csr.flush_busy;
+    range_before_r <= flush_range;
+    base_before_r  <= flush_base;
+    limit_before_r <= flush_limit;
+  end
+
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (checking) begin
+      a_csr_flush_range_held :
+      assert (!busy_before_r || (flush_range == range_before_r && flush_base == base_before_r &&
+          flush_limit == limit_before_r));
       a_csr_l1_present_range : assert (l1_present != '0 && l1_present <= CNT_W'(L1_COUNT));
       // A counted refusal is always captured, and a clear empties both
       a_csr_dma_err_held : assert ((u_csr.dma_err_count != '0) == u_csr.dma_err_valid);

@@ -344,6 +344,7 @@ module tb_fel_csr;
   bit                    m_dma_slverr;
   int                    mask_pulses;
   int                    m_flush_starts;
+  bit                    m_busy_at_access;
   int                    dma_both_captured;
 
   int                    errors;
@@ -415,7 +416,7 @@ module tb_fel_csr;
       REG_SLICE: return 32'(slice_id);
       REG_THRESHOLD: return 32'(m_threshold);
       REG_L1_PRESENT: return 32'(m_l1_present);
-      REG_STATUS: return {30'd0, flush_busy || (m_flush_starts != flush_pulses), ready};
+      REG_STATUS: return {30'd0, model_busy(), ready};
       REG_IRQ_STATUS: return 32'(m_irq_status);
       REG_IRQ_ENABLE: return 32'(m_irq_enable);
       REG_PROTO_ERR_COUNT: return m_proto_count;
@@ -451,7 +452,13 @@ module tb_fel_csr;
   endfunction
 
 
-  // Applies a write to the model and returns the expected PSLVERR
+  // FLUSH_BUSY: the flush block's busy or a START still held by the array clear
+  function automatic bit model_busy();
+    return flush_busy || (m_flush_starts != flush_pulses);
+  endfunction
+
+  // Applies a write to the model and returns the expected PSLVERR. The flush registers ignore
+  // writes while FLUSH_BUSY is set in the write's access phase.
   function automatic bit model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
     bit [31:0] merged;
     if (!is_mapped(addr)) return 1'b1;
@@ -469,16 +476,28 @@ module tb_fel_csr;
       REG_IRQ_STATUS: m_irq_status &= ~8'(strobe('0, data, strb));
       REG_IRQ_ENABLE: m_irq_enable = 8'(strobe(32'(m_irq_enable), data, strb));
       REG_FLUSH_CTRL: begin
-        merged  = strobe({30'd0, m_range, 1'b0}, data, strb);
-        m_range = merged[1];
-        if (strb[0] && data[0] && !flush_busy && m_flush_starts == flush_pulses) begin
-          m_flush_starts++;
+        if (!m_busy_at_access) begin
+          merged  = strobe({30'd0, m_range, 1'b0}, data, strb);
+          m_range = merged[1];
+          if (strb[0] && data[0]) m_flush_starts++;
         end
       end
-      REG_FLUSH_BASE_LO: m_base[25:0] = 26'(strobe({m_base[25:0], 6'd0}, data, strb) >> 6);
-      REG_FLUSH_BASE_HI: m_base[33:26] = 8'(strobe(32'(m_base[33:26]), data, strb));
-      REG_FLUSH_LIMIT_LO: m_limit[25:0] = 26'(strobe({m_limit[25:0], 6'd0}, data, strb) >> 6);
-      REG_FLUSH_LIMIT_HI: m_limit[33:26] = 8'(strobe(32'(m_limit[33:26]), data, strb));
+      REG_FLUSH_BASE_LO: begin
+        if (!m_busy_at_access) begin
+          m_base[25:0] = 26'(strobe({m_base[25:0], 6'd0}, data, strb) >> 6);
+        end
+      end
+      REG_FLUSH_BASE_HI: begin
+        if (!m_busy_at_access) m_base[33:26] = 8'(strobe(32'(m_base[33:26]), data, strb));
+      end
+      REG_FLUSH_LIMIT_LO: begin
+        if (!m_busy_at_access) begin
+          m_limit[25:0] = 26'(strobe({m_limit[25:0], 6'd0}, data, strb) >> 6);
+        end
+      end
+      REG_FLUSH_LIMIT_HI: begin
+        if (!m_busy_at_access) m_limit[33:26] = 8'(strobe(32'(m_limit[33:26]), data, strb));
+      end
       REG_ECC_CLEAR: begin
         if (strb[0] && data[0]) begin
           m_corr_count = '0;
@@ -519,6 +538,7 @@ module tb_fel_csr;
     @(negedge clk);
     penable = 1'b1;
     #1;
+    m_busy_at_access = model_busy();
     if (pready !== 1'b1) fail($sformatf("PREADY not 1 at 0x%03h", addr));
     rdata  = prdata;
     slverr = pslverr;
@@ -554,8 +574,8 @@ module tb_fel_csr;
     bit [31:0] rdata;
     bit        slverr;
     bit        expected_err;
-    expected_err = model_write(addr, data, strb);
     apb(1'b1, addr, data, strb, rdata, slverr);
+    expected_err = model_write(addr, data, strb);
     checks++;
     if (slverr !== expected_err || rdata !== '0) begin
       fail($sformatf(
@@ -766,9 +786,12 @@ module tb_fel_csr;
     end
   endtask
 
-  // Flush start pulses
+  // Flush start pulses, never more than the model's accepted STARTs
   always @(posedge clk) begin
-    if (rst_n && flush_start === 1'b1) flush_pulses++;
+    if (rst_n && flush_start === 1'b1) begin
+      flush_pulses++;
+      if (flush_pulses > m_flush_starts) fail("flush start without an accepted START");
+    end
   end
 
   // Directed cases
@@ -898,6 +921,64 @@ module tb_fel_csr;
     check_write(REG_FLUSH_CTRL, 32'h1, 4'hF);
     repeat (3) @(negedge clk);
     if (flush_pulses != m_flush_starts) fail("flush start count");
+    read_all();
+  endtask
+
+  // The five range writes of a running flush, each with STATUS read before and after
+  task automatic flush_range_writes(bit [31:0] ctrl);
+    check_read(REG_STATUS);
+    check_write(REG_FLUSH_BASE_LO, 32'hFFFF_FFC0, 4'hF);
+    check_read(REG_STATUS);
+    check_write(REG_FLUSH_BASE_HI, 32'h0000_00FF, 4'hF);
+    check_read(REG_STATUS);
+    check_write(REG_FLUSH_LIMIT_LO, 32'h0000_0040, 4'hF);
+    check_read(REG_STATUS);
+    check_write(REG_FLUSH_LIMIT_HI, 32'h0000_0001, 4'hF);
+    check_read(REG_STATUS);
+    check_write(REG_FLUSH_CTRL, ctrl, 4'hF);
+    check_read(REG_STATUS);
+    check_outputs();
+  endtask
+
+  task automatic set_flush_range(bit range);
+    check_write(REG_FLUSH_BASE_LO, 32'h00AB_CDC0, 4'hF);
+    check_write(REG_FLUSH_BASE_HI, 32'h0000_0005, 4'hF);
+    check_write(REG_FLUSH_LIMIT_LO, 32'h0FFF_FFC0, 4'hF);
+    check_write(REG_FLUSH_LIMIT_HI, 32'h0000_0007, 4'hF);
+    check_write(REG_FLUSH_CTRL, {30'd0, range, 1'b0}, 4'hF);
+    read_all();
+  endtask
+
+  // FLUSH_CTRL and the range registers ignore writes while FLUSH_BUSY is set
+  task automatic test_flush_busy_writes();
+    // Busy from the flush block, a range flush then a whole one
+    set_flush_range(1'b1);
+    flush_busy = 1'b1;
+    flush_range_writes(32'h0);
+    check_write(REG_FLUSH_BASE_LO, 32'h1234_5678, 4'h3);
+    check_write(REG_FLUSH_LIMIT_HI, 32'h0000_0003, 4'h1);
+    read_all();
+    flush_busy = 1'b0;
+    set_flush_range(1'b0);
+    flush_busy = 1'b1;
+    flush_range_writes(32'h2);
+    flush_range_writes(32'h3);
+    read_all();
+    flush_busy = 1'b0;
+    if (flush_pulses != m_flush_starts) fail("START accepted while busy");
+
+    // Busy from a START held during the array clear
+    set_flush_range(1'b1);
+    ready = 1'b0;
+    check_write(REG_FLUSH_CTRL, 32'h3, 4'hF);
+    flush_range_writes(32'h0);
+    read_all();
+    ready = 1'b1;
+    repeat (3) @(negedge clk);
+    if (flush_pulses != m_flush_starts) fail("held flush start not issued once");
+
+    // Idle again, so the same writes take effect
+    flush_range_writes(32'h0);
     read_all();
   endtask
 
@@ -1212,7 +1293,7 @@ module tb_fel_csr;
       data = $urandom;
       if ($urandom_range(3) == 0) data = 32'($urandom_range(8));
       if (addr == REG_L1_PRESENT && $urandom_range(1) == 1) data = 32'($urandom_range(600));
-      if (addr == REG_FLUSH_CTRL) data[0] = 1'b0;
+      if (addr == REG_FLUSH_CTRL && $urandom_range(7) != 0) data[0] = 1'b0;
       strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
       // Low address bits select nothing
       addr[1:0] = 2'($urandom);
@@ -1226,10 +1307,14 @@ module tb_fel_csr;
         ready = 1'($urandom_range(1));
         slice_id = 6'($urandom);
       end
+      if ($urandom_range(31) == 0) flush_busy = 1'($urandom_range(1));
       if ($urandom_range(31) == 0) check_outputs();
     end
     ready = 1'b1;
+    flush_busy = 1'b0;
     read_all();
+    repeat (3) @(negedge clk);
+    if (flush_pulses != m_flush_starts) fail("flush starts of the random run");
   endtask
 
   initial begin
@@ -1271,6 +1356,7 @@ module tb_fel_csr;
     test_irq();
     test_irq_collision();
     test_flush();
+    test_flush_busy_writes();
     test_ecc_log();
     test_ecc_collision();
     test_dma_err();
