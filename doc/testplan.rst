@@ -274,6 +274,19 @@ Tests
      - 24 misses in flight, 0.25 lines per cycle with whole bursts and
        80-cycle memory (checked); the other runs print their figure
      - passes
+   * - test_write_miss_throughput
+     - The miss figures on writes. Every way of 64 sets holds a dirty line,
+       then twelve L1s, each with up to 40 requests outstanding, send
+       one-flit WRs (beat 0, every strobe) to 2,048 new lines of those
+       sets, so every write misses and evicts a dirty line. Memory answers
+       as for test_miss_throughput on seed 9, and lines per cycle are
+       measured between the same completed reads.
+       Every line written back must match the reference model, and there
+       must be exactly one write-back per miss.
+     - 24 misses in flight, 0.25 lines per cycle (checked)
+     - fails (known issue) at 16 misses in flight and 0.156 lines per
+       cycle, because a missing write waits in the 16-place wait buffer
+       for its fill
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
        waiting write.

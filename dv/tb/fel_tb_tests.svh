@@ -30,6 +30,7 @@ task automatic run_test(string name);
     "test_hit_latency": test_hit_latency();
     "test_hit_stream_bandwidth": test_hit_stream_bandwidth();
     "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80), plus_value("WHOLE", 0));
+    "test_write_miss_throughput": test_write_miss_throughput();
     "test_merged_reads": test_merged_reads();
     "test_shared_random":
     test_shared_random(plus_value("L1S", 12), threshold, plus_value("OPS", 250));

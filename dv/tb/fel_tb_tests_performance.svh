@@ -172,6 +172,108 @@ task automatic test_miss_throughput(int unsigned latency, bit whole_bursts);
   end_checks(0);
 endtask
 
+// Write misses with dirty victims: the miss figures of the read test, measured on one-flit WRs
+task automatic test_write_miss_throughput();
+  localparam int unsigned SETS_USED = 64;
+  localparam int unsigned NEW_PER_SET = 2 * WAYS;
+  line_list_t dirty_lines;
+  line_list_t new_lines;
+  line_list_t victims;
+  line_key_t line;
+  longint started;
+  longint cycles;
+  longint steady;
+  int unsigned lines;
+  int unsigned first_done;
+  int unsigned reads_before;
+  int unsigned writes_before;
+  int unsigned written_back;
+  real rate;
+  cfg.sink_stall_percent = 0;
+  cfg.source_gap_percent = 0;
+  cfg.axi_ready_percent  = 100;
+  cfg.core_issue_percent = 100;
+  cfg.core_outstanding   = 40;
+  cfg.store_buffer_depth = 40;
+  cfg.dram_latency_min   = 80;
+  cfg.dram_latency_max   = 80;
+  cfg.dram_whole_bursts  = 1;
+  cfg.l1_drop_permille   = 0;
+  start(12, 4);
+  for (int t = 1; t <= WAYS; t++)
+    for (int s = 0; s < SETS_USED; s++) dirty_lines.push_back(pool_line(64 + s, t));
+  for (int t = 1; t <= NEW_PER_SET; t++)
+    for (int s = 0; s < SETS_USED; s++) new_lines.push_back(pool_line(64 + s, WAYS + t));
+  lines = new_lines.size();
+
+  // Every way of the sets dirty
+  foreach (dirty_lines[i])
+    env.l1s[i%12].workload.push_back(store_op(dirty_lines[i], i % 4, '1, random_data()));
+  run_programs();
+
+  // Whole-beat writes to new lines, sets taken in turn
+  env.clear_figures();
+  reads_before  = env.dram.reads_done;
+  writes_before = env.dram.writes_done;
+  started       = env.now;
+  foreach (new_lines[i])
+    env.l1s[i%12].workload.push_back(store_op(new_lines[i], 0, '1, random_data()));
+  run_programs();
+
+  // Figures
+  cycles = env.dram.last_read_done - started;
+  first_done = env.dram.read_done_cycles.size() - lines;
+  steady = env.dram.read_done_cycles[first_done+3*lines/4] -
+      env.dram.read_done_cycles[first_done+lines/4];
+  rate = real'(lines / 2) / real'(steady);
+  $display(
+      "MEASURED write-miss throughput, 80-cycle memory, whole-burst R beats: %0d lines read and %0d written in %0d cycles, %0.3f lines per cycle over the steady middle half (%0.3f over the whole run), peak %0d misses in flight (targets 0.25 and 24)",
+      env.dram.reads_done - reads_before, env.dram.writes_done - writes_before, cycles, rate,
+      real'(env.dram.reads_done - reads_before) / real'(cycles), env.dram.peak_reads);
+  tb_log::check(env.dram.reads_done - reads_before == lines, $sformatf(
+                "%0d memory reads for %0d missing writes", env.dram.reads_done - reads_before, lines
+                ));
+  tb_log::check(env.dram.peak_reads <= MSHR_N, $sformatf(
+                "%0d misses in flight, more than %0d", env.dram.peak_reads, MSHR_N));
+
+  // Write-backs
+  // Every line of the sets is dirty when it is chosen, so each miss must write exactly one victim
+  // back, and no line is written back twice because none is touched after its eviction.
+  tb_log::check(env.dram.writes_done - writes_before == lines, $sformatf(
+                "%0d write-backs for %0d misses into sets of dirty lines",
+                env.dram.writes_done - writes_before,
+                lines
+                ));
+  foreach (dirty_lines[i]) victims.push_back(dirty_lines[i]);
+  foreach (new_lines[i]) victims.push_back(new_lines[i]);
+  env.ref_model.process_checks(1);
+  foreach (victims[i]) begin
+    line = victims[i];
+    if (!env.dram.line_writes.exists(line)) continue;
+    tb_log::check(env.dram.line_writes[line] == 1, $sformatf(
+                  "line %h written back %0d times", line, env.dram.line_writes[line]));
+    void'(env.ref_model.check_line(
+        "write-back", line, env.dram.peek(line), env.dram.peek_poison(line), env.now
+    ));
+    written_back++;
+  end
+  tb_log::check(written_back == lines, $sformatf(
+                "%0d of the %0d lines of the sets written back, expected %0d",
+                written_back,
+                victims.size(),
+                lines
+                ));
+  end_checks(0);
+
+  // Targets
+  // These come after the data checks, because end_checks skips its readback once a check has
+  // failed and a figure short of its target must not hide a wrong line.
+  tb_log::check(env.dram.peak_reads >= 24, $sformatf(
+                "peak misses in flight %0d, target 24", env.dram.peak_reads));
+  tb_log::check(steady <= 4 * (lines / 2), $sformatf(
+                "%0.4f lines per cycle over the steady part, target 0.25", rate));
+endtask
+
 // Use case 5: hops up to 64 cycles, memory up to 200, many L1s on few lines
 task automatic test_contention_latency();
   line_list_t pool;
