@@ -472,6 +472,18 @@ With 24 entries that held the rate at 0.245 lines per cycle, and every
 waiting miss was parked for a pending-write entry. The eight line buffers
 are not a limit because they free at the last W beat.
 
+Write misses need more of P0 than read misses. A WR that misses passes P0
+once to open its miss and park on its line, the fill passes once, and the
+write replays once as a hit. Every WR pass also keeps the slot four cycles
+later clear for a write wave, whether it hits or not (see Data array). A
+write miss therefore takes five P0 cycles where a read miss takes two, and a
+stream of write misses cannot pass 0.2 lines per cycle whatever the buffer
+sizes. With 16 wait-buffer places the limit is lower still, because each
+missing write keeps its wait slot until its fill, so no more than 16 write
+misses are in flight. test_write_miss_throughput measures 16 misses in
+flight and 0.156 lines per cycle, short of the specification's 24 and 0.25,
+which the read misses of test_miss_throughput meet.
+
 Coherence table, engine and sink
 ================================
 
