@@ -80,6 +80,8 @@ class tb_env;
   int unsigned cleanup_stall_max;
   longint last_cleanup_offer;
   longint last_progress;
+  // Edge that ended the last APB write
+  longint apb_write_cycle = -1;
   bit unknown_reported;
 
   // Drive state
@@ -1199,7 +1201,10 @@ class tb_env;
     end
 
     // A class map write completing at this edge already reaches a request accepted at it
-    if (s.apb_done && s.apb_write) partition_written(s.apb_addr, s.apb_wdata);
+    if (s.apb_done && s.apb_write) begin
+      partition_written(s.apb_addr, s.apb_wdata);
+      apb_write_cycle = now;
+    end
 
     // Handshakes into the slice
     if (drive.dreq_valid && s.dreq_ready === 1'b1) begin
@@ -1271,8 +1276,9 @@ class tb_env;
     if (drive.dreq_valid && s.dreq_ready === 1'b0 && requests.size() >= WAIT_N)
       cover_hit("request port held with the wait buffer's worth of requests owed");
 
-    // Watchdog
-    if (!quiet() && now - last_progress > cfg.watchdog_cycles) begin
+    // Watchdog, counting only cycles with something outstanding
+    if (quiet()) last_progress = now;
+    else if (now - last_progress > cfg.watchdog_cycles) begin
       tb_log::error($sformatf(
                     "no progress for %0d cycles:%s", cfg.watchdog_cycles, outstanding_summary()));
       last_progress = now;
