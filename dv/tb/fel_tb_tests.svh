@@ -17,6 +17,7 @@
 `include "fel_tb_tests_partition.svh"
 `include "fel_tb_tests_partition_limits.svh"
 `include "fel_tb_tests_partition_holds.svh"
+`include "fel_tb_tests_flush_locks.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -76,6 +77,8 @@ task automatic run_test(string name);
     "test_flush_parked_request": test_flush_parked_request(plus_value("PARKED_READ", 0));
     "test_flush_writeback_chain": test_flush_writeback_chain();
     "test_flush_error_b": test_flush_error_b();
+    "test_flush_regs_locked": test_flush_regs_locked(plus_value("WHOLE", 0));
+    "test_flush_thrash_one_way": test_flush_thrash_one_way(plus_value("RANDOM", 0));
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
