@@ -728,6 +728,39 @@ Tests
        writes (mutant M28) fails it, and so does a run with the second line
        answered OKAY.
      - passes
+   * - test_flush_regs_locked
+     - Six L1s hold copies of 24 dirty lines spread over the sets, all inside
+       the range 0x05_00abcdc0 to 0x07_0fffffc0, and a range flush of it is
+       started. While STATUS reads FLUSH_BUSY before and after each write,
+       FLUSH_BASE_LO/HI and FLUSH_LIMIT_LO/HI are written with an empty
+       range and FLUSH_CTRL with 0. The second row (seed 251) starts a
+       whole flush instead, adds eight dirty lines outside the range and
+       writes FLUSH_CTRL with RANGE set.
+     - No PSLVERR, the five registers read back their values at START on
+       every poll until FLUSH_DONE, and at FLUSH_DONE every line of the
+       flush is in memory as the reference model has it, in no L1 and not
+       in the slice
+     - fails on both seeds at the first read-back, 33 cycles after START
+       (FLUSH_CTRL reads the value written while busy)
+   * - test_flush_thrash_one_way
+     - Slice 37 with memory answering 40 cycles late and every ready high.
+       WAY_MASK0 is 0x0001 and L1 0 writes lines 0x04_8000_9940 (A) and
+       0x04_8010_9940 (B) of set 9 in turn, at most two writes outstanding,
+       so each write misses and evicts the other line. After A is made
+       dirty, a stream of 40 writes begins 0 to 63 cycles later, and its
+       first WR A and WR B are accepted in the two cycles before the access
+       phase of a whole-flush START. Four rounds. The second row (seed
+       253) runs three L1s of random reads and writes on four lines of one
+       set, with a one-way class in the first round and a two-way class in
+       the second, and two whole flushes in each round while the L1s are
+       kept busy.
+     - Every write answered and FLUSH_DONE set before the watchdog sees
+       3,000 cycles without a handshake while anything is outstanding, then
+       a quiet whole flush leaves the lines in memory as the reference model
+       has them and in no L1, and the end checks pass
+     - fails on both seeds with the watchdog: on seed 252 in round 1, two
+       writes are left unanswered about 200 cycles after START, and on seed
+       253 in the first round
    * - test_dma_refused
      - Every refused kind of the interface's table, as a read and as a
        write, to a line with two copies. The answer and the DMA error
