@@ -13,7 +13,7 @@ include tools/tools.mk
 include tools/pnr.mk
 -include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-units test test-open coverage elab model synth mutants mutant-equivalence formal clean
+.PHONY: all lint lint-verilator lint-slang lint-units test test-open coverage elab model synth mutants mutant-relocate mutant-equivalence formal clean
 
 all: lint elab test
 
@@ -119,11 +119,19 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH) 2>&1 | tee $(BUILD)/synth/synth.log
 
-# Deliberate one-line faults, each run on a copy of the RTL against its test
+# Deliberate one-line faults, each run on a copy of the RTL against its test. MUTANTS=M13,M32
+# runs only those rows.
+MUTANTS ?=
+
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --tests dv/mutants/tests.txt \
-	  --waived dv/mutants/waived.txt --equivalent dv/mutants/equivalent.txt \
-	  --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300
+	  --waived dv/mutants/waived.txt --equivalent dv/mutants/equivalent.txt --rtl-list $(RTL_LIST) \
+	  --command "$(SIM_UNIT)" --out $(BUILD)/mutants --jobs $(JOBS) --timeout 300 --ids "$(MUTANTS)"
+
+# Point the table's rows at the lines that hold their text after an RTL change, across files
+mutant-relocate:
+	python3 scripts/mutants.py relocate --table dv/mutants/table.tsv --units dv/mutants/units.txt \
+	  --rtl-list $(RTL_LIST)
 
 # The proofs of the survivors listed as equivalent, with Yosys's equivalence passes, outside CI
 # (about ten minutes each)

@@ -70,21 +70,83 @@ def added_lines(path, since):
     return numbers
 
 
-def drawn_context(path, index, reach=3):
-    """Lines around a drawn line in the file as it stood when the table was first committed."""
-    first = subprocess.run(["git", "log", "--format=%H", "--diff-filter=A", "--", "dv/mutants/table.tsv"],
-                           stdout=subprocess.PIPE, text=True).stdout.split()
-    if not first:
-        return []
-    text = subprocess.run(["git", "show", first[-1] + ":" + path], stdout=subprocess.PIPE,
-                          stderr=subprocess.DEVNULL, text=True).stdout.split("\n")
-    return [(offset, text[index + offset].strip()) for offset in range(-reach, reach + 1)
-            if offset and 0 <= index + offset < len(text)]
+def read_table(path):
+    """Rows of the table as dicts, with its comment lines kept in place as strings."""
+    entries, header = [], None
+    for line in open(path).read().splitlines():
+        if line.startswith("#"):
+            entries.append(line)
+        elif header is None:
+            header = line.split("\t")
+        else:
+            entries.append(dict(zip(header, next(csv.reader([line], delimiter="\t")))))
+    return entries
 
 
-def context_score(lines, index, drawn):
-    return sum(1 for offset, text in drawn
-               if 0 <= index + offset < len(lines) and lines[index + offset].strip() == text)
+def write_table(path, entries):
+    """The header goes after the leading comment lines, the rest stay in their order."""
+    with open(path, "w") as handle:
+        writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        header = False
+        for entry in entries:
+            if isinstance(entry, dict) and not header:
+                writer.writerow(FIELDS)
+                header = True
+            if isinstance(entry, dict):
+                writer.writerow([entry[field] for field in FIELDS])
+            else:
+                handle.write(entry + "\n")
+        if not header:
+            writer.writerow(FIELDS)
+
+
+def table_rows(path):
+    return [entry for entry in read_table(path) if isinstance(entry, dict)]
+
+
+def shifted(path, number, since):
+    """Line number in the working tree of line number of path at revision since, or None if changed."""
+    offset = 0
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], stdout=subprocess.PIPE,
+                          text=True, check=True).stdout
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        start, old, new = int(match.group(1)), int(match.group(2) or 1), int(match.group(3) or 1)
+        if number < start or (old == 0 and number == start):
+            break
+        if old and number < start + old:
+            return None
+        offset += new - old
+    return number + offset
+
+
+def locate(row, files, since=None):
+    """File and line that hold the row's old text: its recorded line, that line followed through
+    the edits since the table's last commit, or else the one place in the design that holds it."""
+    def holds(path, number):
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        return number is not None and 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]
+
+    number = int(row["line"])
+    if holds(row["file"], number):
+        return row["file"], number
+    if since and holds(row["file"], shifted(row["file"], number, since)):
+        return row["file"], shifted(row["file"], number, since)
+    places = [(path, index) for path in files
+              for index, text in enumerate(open(path).read().split("\n"), 1) if text.strip() == row["old"]]
+    if len(places) > 1:
+        raise SystemExit(f"{row['id']}: its text is in {len(places)} places, set its file and line by hand: "
+                         + ", ".join(f"{path}:{index}" for path, index in places[:8]))
+    return places[0] if places else None
+
+
+def design_files(rtl_list):
+    return [line.strip() for line in open(rtl_list) if line.strip().startswith("rtl/")]
+
+
+def table_commit(table):
+    return subprocess.run(["git", "log", "-1", "--format=%H", "--", table], stdout=subprocess.PIPE,
+                          text=True).stdout.strip() or None
+
 
 def first_operator(text, rng_word):
     code = text.split("//", 1)[0]
@@ -106,18 +168,21 @@ def shuffled(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def draw(args):
+def read_units(path):
+    """Unit name to its RTL files and its test."""
     units = {}
-    with open(args.units) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if words:
-                units[words[0]] = (words[1].split(","), words[2])
-    rows = []
-    if os.path.exists(args.table):
-        with open(args.table) as handle:
-            rows = [row for row in csv.DictReader(filter(lambda l: not l.startswith("#"), handle),
-                                                   delimiter="\t")]
+    for line in open(path):
+        words = line.split("#", 1)[0].split()
+        if words:
+            units[words[0]] = (words[1].split(","), words[2])
+    return units
+
+
+def draw(args):
+    units = read_units(args.units)
+    entries = read_table(args.table) if os.path.exists(args.table) else [
+        "# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product."]
+    rows = [entry for entry in entries if isinstance(entry, dict)]
     taken = {(row["file"], row["line"]) for row in rows}
     pools = {"control": [], "data": []}
     for unit, (files, _) in units.items():
@@ -143,56 +208,50 @@ def draw(args):
             if fault is None:
                 continue
             name, mutated = fault
-            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
+            entries.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
                          "class": kind, "operator": name, "old": text.strip(), "new": mutated.strip(),
                          "test": units[unit][1]})
             next_id += 1
             wanted -= 1
-    with open(args.table, "w") as handle:
-        handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
-    print(f"{len(rows)} rows in {args.table}")
+    write_table(args.table, entries)
+    print(f"{sum(isinstance(entry, dict) for entry in entries)} rows in {args.table}")
     return 0
 
 
 def run(args):
-    with open(args.table) as handle:
-        rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), handle), delimiter="\t"))
+    rows = table_rows(args.table)
+    files = design_files(args.rtl_list)
+    since = table_commit(args.table)
     enabled = set(args.units.split(",")) if args.units else None
+    wanted = set(args.ids.split(",")) if args.ids else None
     tests = {}
     for line in open(args.tests):
         words = line.split("#", 1)[0].split()
         if words:
             tests[words[0]] = words[1:]
     def one(row):
+        place = places[row["id"]]
+        if place is None:
+            return row, "line gone, the row must leave the table"
         copy = os.path.join(args.out, row["id"])
         shutil.rmtree(copy, ignore_errors=True)
         shutil.copytree("rtl", os.path.join(copy, "rtl"))
         os.symlink(os.path.abspath("dv"), os.path.join(copy, "dv"))
-        target = os.path.join(copy, row["file"])
+        target, number = os.path.join(copy, place[0]), place[1]
         lines = open(target).read().split("\n")
-        # A line that moved since the draw is found by its text and, where the text repeats, by the
-        # lines around it in the file as drawn
-        recorded = int(row["line"]) - 1
-        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if not places:
-            return row, "line gone, the row must leave the table"
-        drawn = drawn_context(row["file"], recorded)
-        index = max(places, key=lambda i: (context_score(lines, i, drawn), -abs(i - recorded)))
-        lines[index] = lines[index].replace(row["old"], row["new"])
+        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
         open(target, "w").write("\n".join(lines))
+        moved = "" if place == (row["file"], int(row["line"])) else f" (run at {place[0]}:{number}, relocate the row)"
         command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
         log, code, _ = run_capped(command, cwd=copy, timeout=args.timeout)
         open(copy + ".log", "w").write(log)
         if "TEST PASSED" in log and code == 0:
-            return row, "SURVIVED"
+            return row, "SURVIVED" + moved
         # A failed check, a failed assertion or the cycle watchdog of the testbench is a kill;
         # a build error or a wall-clock time-out is not
         if "TEST FAILED" in log or (code != 0 and re.search(r"^\s*Time: \d+", log, re.M)):
-            return row, "killed"
-        return row, "no verdict (build error, crash or time-out), see " + copy + ".log"
+            return row, "killed" + moved
+        return row, "no verdict (build error, crash or time-out), see " + copy + ".log" + moved
 
     waived = {}
     if args.waived and os.path.exists(args.waived):
@@ -201,22 +260,28 @@ def run(args):
             if words:
                 waived[words[0]] = words[1].strip()
     equivalent = read_equivalent(args.equivalent) if args.equivalent else {}
-    selected = [row for row in rows if enabled is None or row["unit"] in enabled]
-    killed = survived = 0
+    selected = [row for row in rows if (enabled is None or row["unit"] in enabled)
+                and (wanted is None or row["id"] in wanted)]
+    # Every row is placed before any runs, so a row whose text repeats stops the whole run
+    places = {row["id"]: locate(row, files, since) for row in selected}
+    killed = survived = excused = proved = 0
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state in pool.map(one, selected):
-            if state == "killed":
+            if state.startswith("killed"):
                 killed += 1
-            elif state == "SURVIVED" and row["id"] in waived:
+            elif state.startswith("SURVIVED") and row["id"] in waived:
                 state = "survived, waived: " + waived[row["id"]]
-            elif state == "SURVIVED" and row["id"] in equivalent:
+                excused += 1
+            elif state.startswith("SURVIVED") and row["id"] in equivalent:
                 state = "survived, proved equivalent by make mutant-equivalence: " + equivalent[row["id"]][1]
+                proved += 1
             else:
                 failures.append(row["id"])
-                survived += state == "SURVIVED"
+                survived += state.startswith("SURVIVED")
             print(f"{row['id']} {row['unit']:8s} {row['operator']:18s} {state}", flush=True)
-    print(f"mutants: {killed} killed, {survived} survived, {len(failures) - survived} without verdict")
+    print(f"mutants: {len(selected)} rows, {killed} killed, {excused} waived, {proved} proved equivalent, "
+          f"{survived} survived, {len(failures) - survived} without verdict")
     print(f"{killed} passed, {len(failures)} failed")
     return 1 if failures else 0
 
@@ -233,19 +298,16 @@ def read_equivalent(path):
 
 def prove(args):
     """Prove each listed survivor equal to the RTL at every signal but the register it changes."""
-    rows = {row["id"]: row for row in csv.DictReader(
-        filter(lambda l: not l.startswith("#"), open(args.table)), delimiter="\t")}
-    files = [line.strip() for line in open(args.rtl_list) if line.strip().startswith("rtl/")]
+    rows = {row["id"]: row for row in table_rows(args.table)}
+    files = design_files(args.rtl_list)
+    since = table_commit(args.table)
     os.makedirs(args.out, exist_ok=True)
     def one(mutant, register):
-        row = rows[mutant]
-        text = open(row["file"]).read().split("\n")
-        places = [i for i, line in enumerate(text) if line.strip() == row["old"]]
-        if int(row["line"]) - 1 in places:
-            places = [int(row["line"]) - 1]
-        if len(places) != 1:
-            return mutant, f"NOT PROVED, its line is not found once in {row['file']}"
-        text[places[0]] = text[places[0]].replace(row["old"], row["new"])
+        place = locate(rows[mutant], files, since)
+        if place is None:
+            return mutant, "NOT PROVED, its line is gone"
+        text = open(place[0]).read().split("\n")
+        text[place[1] - 1] = text[place[1] - 1].replace(rows[mutant]["old"], rows[mutant]["new"])
         module = re.search(r"^module (\w+)", "\n".join(text), re.M).group(1)
         copy = os.path.join(args.out, mutant + ".sv")
         open(copy, "w").write(re.sub(r"^module " + module + r"\b", "module " + module + "_mutant",
@@ -269,6 +331,28 @@ def prove(args):
     return 1 if failed else 0
 
 
+def relocate(args):
+    """Point every row at the place that holds its text now, and name the rows whose text is gone."""
+    entries = read_table(args.table)
+    files = design_files(args.rtl_list)
+    since = table_commit(args.table)
+    owners = {path: (unit, test) for unit, (paths, test) in read_units(args.units).items() for path in paths}
+    gone = []
+    for row in [entry for entry in entries if isinstance(entry, dict)]:
+        place = locate(row, files, since)
+        if place is None:
+            gone.append(row["id"])
+        elif place != (row["file"], int(row["line"])):
+            print(f"{row['id']} {row['file']}:{row['line']} moved to {place[0]}:{place[1]}")
+            if place[0] != row["file"] and place[0] in owners:
+                row["unit"], row["test"] = owners[place[0]]
+            row["file"], row["line"] = place[0], str(place[1])
+    write_table(args.table, entries)
+    for mutant in gone:
+        print(f"{mutant} its text is gone from the design, retire the row with its reason")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="step", required=True)
@@ -283,6 +367,8 @@ def main():
     run_parser.add_argument("--tests", required=True, help="test name and simulator words per line")
     run_parser.add_argument("--command", required=True)
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="", help="run only these rows, comma separated")
+    run_parser.add_argument("--rtl-list", default="rtl/fel_l2.f")
     run_parser.add_argument("--waived", help="mutant id and the reason it may survive, per line")
     run_parser.add_argument("--equivalent", help="mutant id, register and reason of a proved survivor")
     run_parser.add_argument("--out", required=True)
@@ -294,8 +380,12 @@ def main():
     prove_parser.add_argument("--rtl-list", required=True)
     prove_parser.add_argument("--out", required=True)
     prove_parser.add_argument("--timeout", type=int, default=1800)
+    relocate_parser = sub.add_parser("relocate")
+    relocate_parser.add_argument("--table", required=True)
+    relocate_parser.add_argument("--units", required=True, help="unit, its files, its test per line")
+    relocate_parser.add_argument("--rtl-list", default="rtl/fel_l2.f")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "prove": prove}[args.step](args)
+    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate}[args.step](args)
 
 
 if __name__ == "__main__":
