@@ -962,10 +962,9 @@ Tests
        model. The poison stays until all 8 bytes are written (SLVERR on the
        word's beat), and a corrected word is written back within 32 cycles
        of the B. The data read back is checked by the reference model.
-     - passes (seed 170). A copy of the RTL with mutant M32 or M33 (rows
-       since retired, when their lines moved into the ECC report unit) failed it,
-       and so does the test with the event of the 8-byte write left out of
-       the expectation.
+     - passes (seed 170). A copy of the RTL with mutant M32 or M33 failed
+       it, and so does the test with the event of the 8-byte write left out
+       of the expectation.
    * - test_dma_scrub_bound
      - On an idle slice, a single-bit error is injected into one word of a
        line and the line is read by DMA in one of seven shapes: a line read,
