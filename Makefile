@@ -137,7 +137,7 @@ mutant-relocate:
 # (about ten minutes each)
 mutant-equivalence:
 	python3 scripts/mutants.py prove --table dv/mutants/table.tsv --equivalent dv/mutants/equivalent.txt \
-	  --rtl-list $(RTL_LIST) --out $(BUILD)/mutant_equivalence
+	  --rtl-list $(RTL_LIST) --out $(BUILD)/mutant_equivalence --jobs $(JOBS) --ids "$(MUTANTS)"
 
 # Release flow, outside CI: synthesis, layout at both corners, its figures, equivalence of the
 # routed netlist and the gate-level test. Each stage's wall time goes to $(BUILD)/pnr/times.txt.

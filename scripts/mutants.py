@@ -287,7 +287,7 @@ def run(args):
 
 
 def read_equivalent(path):
-    """Mutant id, the register it changes, and the reason, per line."""
+    """Mutant id, the registers it changes (comma separated), and the reason, per line."""
     equivalent = {}
     for line in open(path):
         words = line.split("#", 1)[0].split(None, 2)
@@ -297,7 +297,7 @@ def read_equivalent(path):
 
 
 def prove(args):
-    """Prove each listed survivor equal to the RTL at every signal but the register it changes."""
+    """Prove each listed survivor equal to the RTL at every signal but the registers it changes."""
     rows = {row["id"]: row for row in table_rows(args.table)}
     files = design_files(args.rtl_list)
     since = table_commit(args.table)
@@ -312,7 +312,7 @@ def prove(args):
         copy = os.path.join(args.out, mutant + ".sv")
         open(copy, "w").write(re.sub(r"^module " + module + r"\b", "module " + module + "_mutant",
                                      "\n".join(text), count=1, flags=re.M))
-        open(os.path.join(args.out, mutant + ".blacklist"), "w").write(register + "\n")
+        open(os.path.join(args.out, mutant + ".blacklist"), "w").write(register.replace(",", "\n") + "\n")
         script = (f"read_slang {' '.join(files)} {copy} -DSYNTHESIS --top {module} --top {module}_mutant; "
                   f"proc; setattr -mod -unset top; flatten {module} {module}_mutant; "
                   f"opt_clean {module} {module}_mutant; async2sync; "
@@ -322,9 +322,10 @@ def prove(args):
         open(os.path.join(args.out, mutant + ".log"), "w").write(log)
         return mutant, "proved equivalent" if code == 0 else "NOT PROVED, see " + args.out
 
-    listed = read_equivalent(args.equivalent)
+    listed = {mutant: entry for mutant, entry in read_equivalent(args.equivalent).items()
+              if not args.ids or mutant in args.ids.split(",")}
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(listed) or 1) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or len(listed) or 1) as pool:
         for mutant, state in pool.map(lambda item: one(item[0], item[1][0]), listed.items()):
             print(f"{mutant} {state}", flush=True)
             failed += state != "proved equivalent"
@@ -380,6 +381,8 @@ def main():
     prove_parser.add_argument("--rtl-list", required=True)
     prove_parser.add_argument("--out", required=True)
     prove_parser.add_argument("--timeout", type=int, default=1800)
+    prove_parser.add_argument("--ids", default="", help="prove only these rows, comma separated")
+    prove_parser.add_argument("--jobs", type=int, default=0, help="proofs side by side, all when 0")
     relocate_parser = sub.add_parser("relocate")
     relocate_parser.add_argument("--table", required=True)
     relocate_parser.add_argument("--units", required=True, help="unit, its files, its test per line")
