@@ -241,7 +241,7 @@ def run(args):
         lines = open(target).read().split("\n")
         lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
         open(target, "w").write("\n".join(lines))
-        moved = "" if place == (row["file"], int(row["line"])) else f" (run at {place[0]}:{number}, relocate the row)"
+        moved = "" if place == (row["file"], int(row["line"])) else f" (moved to {place[0]}:{number})"
         command = shlex.split(args.command) + tests[row["test"]] + ["+TEST=" + row["test"]]
         log, code, _ = run_capped(command, cwd=copy, timeout=args.timeout)
         open(copy + ".log", "w").write(log)
@@ -262,7 +262,7 @@ def run(args):
     equivalent = read_equivalent(args.equivalent) if args.equivalent else {}
     selected = [row for row in rows if (enabled is None or row["unit"] in enabled)
                 and (wanted is None or row["id"] in wanted)]
-    # Every row is placed before any runs, so a row whose text repeats stops the whole run
+    # Every row is placed before the first run starts, so a row whose text repeats stops them all
     places = {row["id"]: locate(row, files, since) for row in selected}
     killed = survived = excused = proved = 0
     failures = []
@@ -371,7 +371,7 @@ def main():
     run_parser.add_argument("--ids", default="", help="run only these rows, comma separated")
     run_parser.add_argument("--rtl-list", default="rtl/fel_l2.f")
     run_parser.add_argument("--waived", help="mutant id and the reason it may survive, per line")
-    run_parser.add_argument("--equivalent", help="mutant id, register and reason of a proved survivor")
+    run_parser.add_argument("--equivalent", help="mutant id, registers and reason of a proved survivor")
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
