@@ -134,7 +134,7 @@ mutant-relocate:
 	  --rtl-list $(RTL_LIST)
 
 # The proofs of the survivors listed as equivalent, with Yosys's equivalence passes, outside CI
-# (about ten minutes each)
+# (seconds each, since every proof is made on the module that holds its row)
 mutant-equivalence:
 	python3 scripts/mutants.py prove --table dv/mutants/table.tsv --equivalent dv/mutants/equivalent.txt \
 	  --rtl-list $(RTL_LIST) --out $(BUILD)/mutant_equivalence --jobs $(JOBS) --ids "$(MUTANTS)"
