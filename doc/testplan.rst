@@ -299,20 +299,35 @@ Tests
      - All three invariants
      - passes on every seed
    * - test_message_counts
-     - Shared writes in both modes at thresholds 1 to 4, message counts
-       compared with the reference model.
-     - Counting rules
-     - passes
+     - Shared writes in both modes at thresholds 1 to 4, one at a time and
+       with no cleanup crossing them, message counts compared with the
+       reference model. A write completed by UPDATE acks is timed from the
+       handshake of the last ack, and one completed by a BCAST_INVAL from
+       the handshake of the last cleanup of its line, each to the first
+       offer of its ``DRSP_WACK``.
+     - Counting rules, write ack within 4 cycles in both modes
+     - passes, 4 cycles in both modes at every threshold
    * - test_write_ack_latency
      - Cycles from the last coherence ack to the write ack for every shared
-       write.
+       write completed by UPDATE acks, under random traffic.
      - 4 cycles
      - passes
    * - test_crossing_cleanup_latency
-     - Transactions completed by a cleanup that went through the pipeline,
-       cycles from its P2 to the write ack.
-     - 4 cycles
-     - passes
+     - At thresholds 1 to 4, a sharer drops its copy 0 to 15 cycles after
+       the write leaves its L1. This is done in mode 0, in mode 1 with other
+       copies left to answer, and in mode 1 with the dropped copy the only
+       one left. A write completed by a cleanup counted on arrival is timed
+       from that cleanup's handshake. A cleanup that reached the slice
+       before the transaction opened goes through the pipeline and is
+       counted at its P2, which is read inside the slice, and the write is
+       then timed from that P2. Writes completed by UPDATE acks are timed
+       as in test_message_counts. The test fails unless both kinds of
+       cleanup completion occur.
+     - Write ack within 4 cycles of the last ack, of the last cleanup's
+       handshake, or of the P2 of a cleanup counted in the pipeline
+     - passes, 4 cycles for each kind at every threshold (5 writes a
+       threshold completed in the pipeline, acked 14 cycles after the
+       cleanup's handshake)
    * - test_lock_counter
      - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
        thresholds 4 and 1.

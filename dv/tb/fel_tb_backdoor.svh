@@ -408,6 +408,17 @@ function automatic bit p2_request(output line_key_t line);
 `endif
 endfunction
 
+// A cleanup at P2, read inside the slice, and its line
+function automatic bit p2_cleanup(output line_key_t line);
+`ifndef FEL_GATE_LEVEL
+  line = dut.u_pipe.p2_r.op.req.line;
+  return dut.u_pipe.p2_valid_r && dut.u_pipe.p2_r.op.kind == OPK_CLNUP;
+`else
+  $fatal(1, "no probe of the pipeline in a gate-level run");
+  return 0;
+`endif
+endfunction
+
 function automatic bit p2_flush(output set_t set, output way_t way);
 `ifndef FEL_GATE_LEVEL
   int unsigned slot = 32'(dut.u_pipe.p2_r.op.slot);

@@ -5,9 +5,6 @@ localparam int unsigned QUIET_HOLD = 64;
 localparam int unsigned PROBE_ID = 511;
 localparam int unsigned OP_WAIT_DEFAULT = 20000;
 
-// Cycles from a cleanup's acceptance to its P2 stage with an idle ingress
-localparam int unsigned CLEANUP_TO_P2 = 3;
-
 int unsigned probe;
 int unsigned directory_probes_mode0;
 int unsigned directory_probes_mode1;

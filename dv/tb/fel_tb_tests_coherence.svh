@@ -23,6 +23,9 @@ task automatic test_message_counts(int unsigned threshold);
   int unsigned writer;
   cfg.sink_stall_percent = 0;
   start(7, threshold);
+  fork
+    watch_cleanup_passes();
+  join_none
   for (int sharers = 1; sharers <= 6; sharers++) begin
     line_key_t line = pool_line(20 + sharers, 5);
     bit broadcast = sharers > threshold;
@@ -33,7 +36,7 @@ task automatic test_message_counts(int unsigned threshold);
       int unsigned bcasts = 0;
       int unsigned others = 0;
       int unsigned acks_before = env.update_ack_latency_count;
-      int unsigned bcasts_before = env.bcast_ack_latency_count;
+      int unsigned bcasts_before = env.bcast_acks.size();
       tb_op write;
 
       // Register the sharers one after another
@@ -74,7 +77,7 @@ task automatic test_message_counts(int unsigned threshold);
                           line
                       )
                       ));
-        tb_log::check(env.bcast_ack_latency_count == bcasts_before + 1,
+        tb_log::check(env.bcast_acks.size() == bcasts_before + 1,
                       "broadcast write completion not seen");
       end else begin
         tb_log::check(same_ids(updates, expected) && bcasts == 0 && others == 0, $sformatf(
@@ -94,17 +97,90 @@ task automatic test_message_counts(int unsigned threshold);
   $display(
       "MEASURED threshold %0d: write ack after the last UPDATE ack, worst %0d cycles (%0d writes)",
       threshold, env.update_ack_latency_max, env.update_ack_latency_count);
-  $display(
-      "MEASURED threshold %0d: write ack after the last cleanup of a broadcast, worst %0d cycles (%0d writes)",
-      threshold, env.bcast_ack_latency_max, env.bcast_ack_latency_count);
   tb_log::check(
       env.update_ack_latency_max <= 4, $sformatf(
       "write ack left %0d cycles after the last UPDATE ack, limit 4", env.update_ack_latency_max));
-  tb_log::check(env.bcast_ack_latency_max <= 7, $sformatf(
-                "write ack left %0d cycles after the last cleanup, limit 4 after its P2",
-                env.bcast_ack_latency_max
-                ));
+  time_broadcast_acks($sformatf("threshold %0d", threshold));
   end_checks();
+endtask
+
+// Cleanups at P2, read inside the slice and numbered as the ports' handshakes are. A cleanup
+// that finds no open transaction at the sink goes through the pipeline and is counted at its P2
+// if a transaction has opened by then. The specification times the write ack from that P2, which
+// the ports do not show.
+longint pass_cycles[$];
+line_key_t pass_lines[$];
+
+task automatic watch_cleanup_passes();
+  forever begin
+    line_key_t line;
+    @(negedge clk);
+    if (p2_cleanup(line)) begin
+      pass_cycles.push_back(env.now + 1);
+      pass_lines.push_back(line);
+    end
+  end
+endtask
+
+// Broadcast write acks. The ack is due 4 cycles after the last answer counted: the handshake of a
+// cleanup counted on arrival, or the P2 of one counted in the pipeline. Either kind is taken from
+// the write's acceptance to the ack's first offer. A cleanup that went through the pipeline ahead
+// of the write's own P2 counted nothing, but the answers that did count came after it, so the
+// latest event is still the one that completed the transaction.
+int unsigned arrival_count;
+int unsigned pass_count;
+longint arrival_worst;
+longint pass_worst;
+longint pass_worst_handshake;
+
+task automatic time_broadcast_acks(string what);
+  int unsigned unmatched = 0;
+  arrival_count = 0;
+  pass_count = 0;
+  arrival_worst = 0;
+  pass_worst = 0;
+  pass_worst_handshake = 0;
+  foreach (env.bcast_acks[k]) begin
+    tb_broadcast_ack ack = env.bcast_acks[k];
+    longint arrival = -1;
+    longint handshake = -1;
+    longint pass = -1;
+    foreach (env.answer_log[i]) begin
+      tb_answer_record answer = env.answer_log[i];
+      if (!answer.cleanup || answer.answer || answer.line != ack.line) continue;
+      if (answer.cycle <= ack.answered) handshake = answer.cycle;
+      if (answer.cycle >= ack.accept && answer.cycle <= ack.answered) arrival = answer.cycle;
+    end
+    foreach (pass_cycles[i])
+    if (pass_lines[i] == ack.line && pass_cycles[i] >= ack.accept && pass_cycles[i] <= ack.answered)
+      pass = pass_cycles[i];
+    if (pass > arrival) begin
+      pass_count++;
+      if (ack.answered - pass > pass_worst) pass_worst = ack.answered - pass;
+      if (ack.answered - handshake > pass_worst_handshake)
+        pass_worst_handshake = ack.answered - handshake;
+    end else if (arrival >= 0) begin
+      arrival_count++;
+      if (ack.answered - arrival > arrival_worst) arrival_worst = ack.answered - arrival;
+    end else begin
+      unmatched++;
+    end
+  end
+  $display(
+      "MEASURED %s: write ack after the last cleanup of a broadcast, counted on arrival: worst %0d cycles after its handshake (%0d writes)",
+      what, arrival_worst, arrival_count);
+  $display(
+      "MEASURED %s: write ack after the last cleanup of a broadcast, counted in the pipeline: worst %0d cycles after its P2, %0d after its handshake (%0d writes)",
+      what, pass_worst, pass_worst_handshake, pass_count);
+  tb_log::check(unmatched == 0, $sformatf(
+                "%0d broadcast writes answered with no cleanup of their line seen", unmatched));
+  tb_log::check(
+      arrival_worst <= 4, $sformatf(
+      "write ack offered %0d cycles after the handshake of the last cleanup, limit 4", arrival_worst
+      ));
+  tb_log::check(pass_worst <= 4, $sformatf(
+                "write ack offered %0d cycles after the P2 of the last cleanup, limit 4", pass_worst
+                ));
 endtask
 
 // Write ack timing under random traffic with the response port always ready
@@ -123,26 +199,64 @@ task automatic test_write_ack_latency(int unsigned threshold);
   end_checks();
 endtask
 
-// Writes completed by cleanups, one at a time: cycles from the last cleanup to the ack
-task automatic test_crossing_cleanup_latency();
+// Shared writes crossed by a sharer's own drop, swept over the cycles around the write. Group 0
+// is in mode 0, group 1 in mode 1 with other copies left to answer, and group 2 in mode 1 with
+// one copy left, whose cleanup is then the only answer.
+task automatic test_crossing_cleanup_latency(int unsigned threshold);
+  localparam int unsigned DELAYS = 16;
+  int unsigned round = 0;
+  int unsigned crossed = 0;
   cfg.sink_stall_percent = 0;
-  start(6, 1);
-  for (int round = 0; round < 8; round++) begin
-    line_key_t line = pool_line(225, 1 + round);
-    for (int i = 0; i < 1 + round % 5; i++) run_op(i, load_op(line, i));
-    wait_quiet();
-    run_op(5, random_store(line, 50));
-    wait_quiet();
+  cfg.source_gap_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.hop_min = 1;
+  cfg.hop_max = 1;
+  start(6, threshold);
+  fork
+    watch_cleanup_passes();
+  join_none
+  for (int group = 0; group < 3; group++) begin
+    int unsigned sharers = (group == 0) ? threshold : threshold + 1;
+    for (int delay = 0; delay < DELAYS; delay++) begin
+      line_key_t line = pool_line(225 + round % 8, 1 + round / 8);
+      int unsigned dropper = delay % sharers;
+      tb_op write = store_op(line, 1, '1, random_data());
+      for (int i = 0; i < sharers; i++) run_op(i, load_op(line, i));
+      if (group == 2) begin
+        for (int i = 0; i < sharers; i++) if (i != dropper) env.l1s[i].drop_line(line);
+      end
+      wait_quiet();
+
+      // Drop one copy a set number of cycles after the write leaves its L1
+      env.l1s[5].workload.push_back(write);
+      wait_cycles(delay);
+      if (env.l1s[dropper].holds(line)) begin
+        env.l1s[dropper].drop_line(line);
+        crossed++;
+      end
+      wait_op(write);
+      wait_quiet();
+      round++;
+    end
   end
+  $display("MEASURED threshold %0d: %0d of %0d writes crossed by a drop", threshold, crossed,
+           round);
   $display(
-      "MEASURED write ack after the last cleanup: worst %0d cycles over %0d writes (limit 4 after its P2)",
-      env.bcast_ack_latency_max, env.bcast_ack_latency_count);
-  tb_log::check(env.bcast_ack_latency_count >= 6, $sformatf(
-                "only %0d writes were completed by cleanups", env.bcast_ack_latency_count));
-  tb_log::check(env.bcast_ack_latency_max <= 4 + CLEANUP_TO_P2, $sformatf(
-                "write ack left %0d cycles after the last cleanup was accepted, limit %0d",
-                env.bcast_ack_latency_max,
-                4 + CLEANUP_TO_P2
+      "MEASURED threshold %0d: write ack after the last UPDATE ack, worst %0d cycles (%0d writes)",
+      threshold, env.update_ack_latency_max, env.update_ack_latency_count);
+  tb_log::check(
+      env.bcast_acks.size() >= DELAYS, $sformatf(
+      "%0d writes completed by a BCAST_INVAL, expected at least %0d", env.bcast_acks.size(), DELAYS
+      ));
+  tb_log::check(env.update_ack_latency_count != 0, "no write completed by UPDATE acks");
+  tb_log::check(
+      env.update_ack_latency_max <= 4, $sformatf(
+      "write ack left %0d cycles after the last UPDATE ack, limit 4", env.update_ack_latency_max));
+  time_broadcast_acks($sformatf("threshold %0d", threshold));
+  tb_log::check(arrival_count != 0 && pass_count != 0, $sformatf(
+                "the sweep completed %0d broadcast writes on a cleanup's arrival and %0d in the pipeline, expected both kinds",
+                arrival_count,
+                pass_count
                 ));
   end_checks();
 endtask

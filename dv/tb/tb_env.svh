@@ -38,6 +38,13 @@ class tb_creq_record;
   data_t data;
 endclass
 
+// A write completed by a BCAST_INVAL: its line, its acceptance and the first offer of its answer
+class tb_broadcast_ack;
+  line_key_t line;
+  longint accept;
+  longint answered;
+endclass
+
 // A cleanup or ack as accepted at the slice
 class tb_answer_record;
   longint cycle;
@@ -153,8 +160,7 @@ class tb_env;
   int unsigned first_beat_count;
   longint update_ack_latency_max;
   int unsigned update_ack_latency_count;
-  longint bcast_ack_latency_max;
-  int unsigned bcast_ack_latency_count;
+  tb_broadcast_ack bcast_acks[$];
 
   function new(tb_cfg cfg, bit [63:0] seed);
     this.cfg = cfg;
@@ -474,8 +480,7 @@ class tb_env;
     first_beat_count = 0;
     update_ack_latency_max = 0;
     update_ack_latency_count = 0;
-    bcast_ack_latency_max = 0;
-    bcast_ack_latency_count = 0;
+    bcast_acks.delete();
     drsp_beats = 0;
     window_first = -1;
     window_last = -1;
@@ -558,7 +563,7 @@ class tb_env;
     if (open_writes > peak_open_writes) peak_open_writes = open_writes;
   endfunction
 
-  function void close_tx(tb_coherence_tx tx, longint cycle);
+  function void close_tx(tb_coherence_tx tx, longint cycle, longint accept);
     tx.closed = 1;
     open_writes--;
     foreach (tx.candidates[i]) if (tx.candidates[i].tx == tx) tx.candidates[i].tx = null;
@@ -576,9 +581,11 @@ class tb_env;
         update_ack_latency_max = cycle - tx.last_answer_cycle;
       update_ack_latency_count++;
     end else begin
-      if (tx.answers != 0 && cycle - tx.last_answer_cycle > bcast_ack_latency_max)
-        bcast_ack_latency_max = cycle - tx.last_answer_cycle;
-      bcast_ack_latency_count++;
+      tb_broadcast_ack ack = new();
+      ack.line = tx.line;
+      ack.accept = accept;
+      ack.answered = cycle;
+      bcast_acks.push_back(ack);
     end
     if (line_tx.exists(tx.line) && line_tx[tx.line] == tx) line_tx.delete(tx.line);
   endfunction
@@ -649,7 +656,7 @@ class tb_env;
       end
     end
     if (wrote) begin
-      close_tx(tx, cycle);
+      close_tx(tx, cycle, info.accept_cycle);
       return;
     end
     info.tx = null;
