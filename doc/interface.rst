@@ -1948,7 +1948,10 @@ tests named in the test plan and are not claimed here as met.
        counted in the pipeline instead, which it reaches 5 cycles after the
        handshake. The answer is then offered at most 9 cycles after that
        handshake, plus each cycle in which the pipeline gives way to other
-       operations as `Ports`_ describes.
+       operations as `Ports`_ describes. These bounds hold while
+       ``i_drsp_ready`` is high. Completions go out one a cycle, ahead of
+       other responses, so each completion sent in the meantime delays the
+       answer by one more cycle.
    * - Latency bound
      - No request over 4,000 cycles in the contention test, with network
        hops up to 64 cycles and DRAM latency up to 200 cycles. A request's
