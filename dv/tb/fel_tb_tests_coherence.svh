@@ -183,19 +183,102 @@ task automatic time_broadcast_acks(string what);
                 ));
 endtask
 
+// Write ack timing under contention. A write is due 4 cycles after the handshake of the last
+// answer counted on arrival, plus one cycle for every completion answer that took the response
+// port in between. Writes whose last cleanup was counted in the pipeline are left to
+// test_crossing_cleanup_latency, and a window with the port not ready is skipped.
+task automatic time_write_acks(string what);
+  string names[2] = '{"mode 0 (UPDATE acks)", "mode 1 (BCAST_INVAL cleanups)"};
+  int unsigned checked[2] = '{0, 0};
+  int unsigned stalled[2] = '{0, 0};
+  int unsigned pipelined = 0;
+  int unsigned failures = 0;
+  longint worst_gap[2] = '{0, 0};
+  longint worst_excess[2] = '{0, 0};
+  int unsigned most_completions[2] = '{0, 0};
+
+  foreach (env.write_acks[k]) begin
+    tb_write_ack ack = env.write_acks[k];
+    int unsigned mode = ack.kind == CREQ_UPDATE ? 0 : 1;
+    int unsigned completions = 0;
+    longint gap;
+    longint excess;
+    bit in_pipeline = ack.last_answer < 0;
+
+    // Cleanups counted at P2 after the last arrival
+    if (mode == 1)
+      foreach (pass_cycles[i])
+      if (pass_lines[i] == ack.line && pass_cycles[i] >= ack.accept &&
+            pass_cycles[i] <= ack.answered && pass_cycles[i] > ack.last_answer)
+        in_pipeline = 1;
+    if (in_pipeline) begin
+      pipelined++;
+      continue;
+    end
+    if (ack.stalls != 0) begin
+      stalled[mode]++;
+      continue;
+    end
+
+    foreach (env.completion_cycles[i])
+    if (env.completion_cycles[i] > ack.last_answer && env.completion_cycles[i] < ack.answered)
+      completions++;
+    gap = ack.answered - ack.last_answer;
+    excess = gap - 4 - completions;
+    checked[mode]++;
+    if (gap > worst_gap[mode]) worst_gap[mode] = gap;
+    if (checked[mode] == 1 || excess > worst_excess[mode]) worst_excess[mode] = excess;
+    if (completions > most_completions[mode]) most_completions[mode] = completions;
+    if (excess > 0) begin
+      failures++;
+      if (failures <= 10)
+        $display(
+            "%s line %h: last answer at %0d, %0d completions sent before the write ack's first offer at %0d, due by %0d",
+            names[mode],
+            ack.line,
+            ack.last_answer,
+            completions,
+            ack.answered,
+            ack.last_answer + 4 + completions
+        );
+    end
+  end
+
+  foreach (names[mode])
+    $display(
+        "MEASURED %s, %s: worst gap %0d cycles, worst excess over the allowance %0d cycles, up to %0d completions in a window (%0d writes, %0d skipped with the port stalled)",
+        what,
+        names[mode],
+        worst_gap[mode],
+        worst_excess[mode],
+        most_completions[mode],
+        checked[mode],
+        stalled[mode]
+    );
+  $display("MEASURED %s: %0d broadcast writes completed in the pipeline, not timed here", what,
+           pipelined);
+  tb_log::check(
+      checked[0] != 0 && checked[1] != 0, $sformatf(
+      "%0d writes timed in mode 0 and %0d in mode 1, expected both modes", checked[0], checked[1]));
+  tb_log::check(
+      failures == 0, $sformatf(
+      "%0d write acks offered later than 4 cycles plus the completions sent ahead of them", failures
+      ));
+endtask
+
 // Write ack timing under random traffic with the response port always ready
 task automatic test_write_ack_latency(int unsigned threshold);
   line_list_t pool = pool_of_sets(220, 2, 6);
   cfg.sink_stall_percent = 0;
   start(12, threshold);
+  fork
+    watch_cleanup_passes();
+  join_none
   for (int i = 0; i < 12; i++) random_program(i, 150, pool, 40, 30);
   run_programs();
   $display("MEASURED write ack after the last UPDATE ack: worst %0d cycles over %0d shared writes",
            env.update_ack_latency_max, env.update_ack_latency_count);
-  tb_log::check(env.update_ack_latency_count != 0, "no shared write completed by UPDATE acks");
-  tb_log::check(
-      env.update_ack_latency_max <= 4, $sformatf(
-      "write ack left %0d cycles after the last UPDATE ack, limit 4", env.update_ack_latency_max));
+  time_write_acks($sformatf("threshold %0d", threshold));
   end_checks();
 endtask
 

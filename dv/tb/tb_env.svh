@@ -21,6 +21,7 @@ class tb_coherence_tx;
   int unsigned messages;
   int unsigned answers;
   longint last_answer_cycle;
+  longint last_answer_stalls;
   bit closed;
   tb_req_info candidates[$];
 endclass
@@ -43,6 +44,17 @@ class tb_broadcast_ack;
   line_key_t line;
   longint accept;
   longint answered;
+endclass
+
+// A write completed by a transaction of either kind. stalls counts the cycles with the response
+// port not ready from the last counted answer to the first offer of the write's own answer.
+class tb_write_ack;
+  creq_op_e kind;
+  line_key_t line;
+  longint accept;
+  longint last_answer;
+  longint answered;
+  longint stalls;
 endclass
 
 // A cleanup or ack as accepted at the slice
@@ -163,6 +175,12 @@ class tb_env;
   longint update_ack_latency_max;
   int unsigned update_ack_latency_count;
   tb_broadcast_ack bcast_acks[$];
+  tb_write_ack write_acks[$];
+
+  // Handshakes of completion answers, and cycles with the response port not ready
+  longint completion_cycles[$];
+  longint drsp_stalls;
+  longint drsp_stalls_at_offer;
 
   function new(tb_cfg cfg, bit [63:0] seed);
     this.cfg = cfg;
@@ -483,6 +501,8 @@ class tb_env;
     update_ack_latency_max = 0;
     update_ack_latency_count = 0;
     bcast_acks.delete();
+    write_acks.delete();
+    completion_cycles.delete();
     drsp_beats = 0;
     window_first = -1;
     window_last = -1;
@@ -566,6 +586,15 @@ class tb_env;
   endfunction
 
   function void close_tx(tb_coherence_tx tx, longint cycle, longint accept);
+    tb_write_ack write_ack = new();
+    write_ack.kind = tx.kind;
+    write_ack.line = tx.line;
+    write_ack.accept = accept;
+    write_ack.last_answer = tx.answers != 0 ? tx.last_answer_cycle : -1;
+    write_ack.answered = cycle;
+    write_ack.stalls = drsp_stalls_at_offer - tx.last_answer_stalls;
+    write_acks.push_back(write_ack);
+
     tx.closed = 1;
     open_writes--;
     foreach (tx.candidates[i]) if (tx.candidates[i].tx == tx) tx.candidates[i].tx = null;
@@ -636,11 +665,11 @@ class tb_env;
     return 1;
   endfunction
 
-  // A candidate's answer tells whether it opened the transaction
-  function void note_completion(tb_req_info info, drsp_flit_t answer, longint cycle);
+  // A candidate's answer tells whether it opened the transaction, and so completed it
+  function bit note_completion(tb_req_info info, drsp_flit_t answer, longint cycle);
     tb_coherence_tx tx = info.tx;
     bit wrote = 1;
-    if (tx == null) return;
+    if (tx == null) return 0;
     if (info.op != DREQ_WR) begin
       bit [63:0] value;
       bit opened = atomic_opened(info.part[0], answer);
@@ -659,7 +688,7 @@ class tb_env;
     end
     if (wrote) begin
       close_tx(tx, cycle, info.accept_cycle);
-      return;
+      return 1;
     end
     info.tx = null;
     foreach (tx.candidates[i]) begin
@@ -676,6 +705,7 @@ class tb_env;
       open_writes--;
       if (line_tx.exists(tx.line) && line_tx[tx.line] == tx) line_tx.delete(tx.line);
     end
+    return 0;
   endfunction
 
   function data_t expand_lanes(be_t be);
@@ -814,8 +844,11 @@ class tb_env;
       record_latency(valid_since - info.accept_cycle);
       responses_out++;
       if (flit.op == DRSP_LINE) served_epochs[info.line].push_back(info.epoch);
-      if (flit.op inside {DRSP_WACK, DRSP_SC, DRSP_ATOMIC, DRSP_ERROR})
-        note_completion(info, flit, valid_since);
+      if (flit.op inside {DRSP_WACK, DRSP_SC, DRSP_ATOMIC, DRSP_ERROR}) begin
+        bit completed = note_completion(info, flit, valid_since);
+        if (flit.op == DRSP_WACK || (completed && flit.op != DRSP_ERROR))
+          completion_cycles.push_back(now);
+      end
       if (flit.op == DRSP_WACK) note_answered(flit);
       requests.delete(key);
     end
@@ -1009,6 +1042,7 @@ class tb_env;
     if (idx_tx.exists(flit.idx)) begin
       idx_tx[flit.idx].answers++;
       idx_tx[flit.idx].last_answer_cycle = now;
+      idx_tx[flit.idx].last_answer_stalls = drsp_stalls;
     end
   endfunction
 
@@ -1044,6 +1078,7 @@ class tb_env;
     if (line_tx.exists(line) && line_tx[line].kind == CREQ_BCAST_INVAL) begin
       line_tx[line].answers++;
       line_tx[line].last_answer_cycle = now;
+      line_tx[line].last_answer_stalls = drsp_stalls;
     end
   endfunction
 
@@ -1213,6 +1248,8 @@ class tb_env;
       apb_write_cycle = now;
     end
 
+    if (clear_done && !drive.drsp_ready) drsp_stalls++;
+
     // Handshakes into the slice
     if (drive.dreq_valid && s.dreq_ready === 1'b1) begin
       dreq_accepted(drive.dreq_flit);
@@ -1239,6 +1276,7 @@ class tb_env;
       if (!drsp_tracking) begin
         drsp_tracking = 1;
         drsp_valid_since = now;
+        drsp_stalls_at_offer = drsp_stalls;
       end
       if (drive.drsp_ready) begin
         drsp_taken(s.drsp_flit, drsp_valid_since);
