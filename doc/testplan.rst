@@ -789,6 +789,26 @@ Tests
      - fails on both seeds with the watchdog: on seed 252 in round 1, two
        writes are left unanswered about 200 cycles after START, and on seed
        253 in the first round
+   * - test_flush_reread
+     - A dirty line of set 40 (tag 5) with a copy is evicted by 24 reads of
+       its set just after START, and the memory holds its B back 10,000
+       cycles, past the end of the walk. The first row (seed 254) flushes
+       an empty range (base above limit), the second (seed 255) the range
+       of tags 0 to 3 with eight dirty lines in it, and the third (seed
+       256) the whole slice. At FLUSH_DONE the probe L1 reads the line.
+     - The write-back began after START. Only the whole flush waits for
+       its B, so in the range rows the read is sent with the B still
+       outstanding. The read returns the reference model's data, and an AR
+       of the line, if any, comes after the B. Afterwards memory holds the
+       line as the reference model has it, and the flushed lines of the
+       range are fetched again when read.
+     - passes: in the range rows FLUSH_DONE 4,168 cycles after START and
+       the B 10,067, and the read was answered about 5,950 cycles after
+       FLUSH_DONE from an AR 3 cycles after the B. The whole flush saw
+       FLUSH_DONE 4 cycles after the B. A copy of the RTL with mutant M103
+       (every write-back counted as in range) fails all three rows, and
+       one with M105 (the range compare made an or) fails the two range
+       rows. No other flush test that passes on the RTL fails on either.
    * - test_dma_refused
      - Every refused kind of the interface's table, as a read and as a
        write, to a line with two copies. The answer and the DMA error

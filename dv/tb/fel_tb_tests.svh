@@ -18,6 +18,7 @@
 `include "fel_tb_tests_partition_limits.svh"
 `include "fel_tb_tests_partition_holds.svh"
 `include "fel_tb_tests_flush_locks.svh"
+`include "fel_tb_tests_flush_reread.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -80,6 +81,7 @@ task automatic run_test(string name);
     "test_flush_error_b": test_flush_error_b();
     "test_flush_regs_locked": test_flush_regs_locked(plus_value("WHOLE", 0));
     "test_flush_thrash_one_way": test_flush_thrash_one_way(plus_value("RANDOM", 0));
+    "test_flush_reread": test_flush_reread(plus_value("MODE", 0));
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
