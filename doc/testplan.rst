@@ -778,8 +778,7 @@ Tests
        every poll until FLUSH_DONE, and at FLUSH_DONE every line of the
        flush is in memory as the reference model has it, in no L1 and not
        in the slice
-     - fails on both seeds at the first read-back, 33 cycles after START
-       (FLUSH_CTRL reads the value written while busy)
+     - passes
    * - test_flush_thrash_one_way
      - Slice 37 with memory answering 40 cycles late and every ready high.
        WAY_MASK0 is 0x0001 and L1 0 writes lines 0x04_8000_9940 (A) and
