@@ -228,7 +228,8 @@ order.
 * A request parks with a class (line, miss tracker, write-back buffer,
   coherence table, way, FULL_INVAL, hold) and a key (its line, or its set
   for the way class). Waiters replay oldest first and keep their age when they park
-  again.
+  again. The one exception is a woken flush operation, which replays ahead
+  of every woken request (see Flush).
 
 Wake-up follows the resource that frees.
 
@@ -238,7 +239,8 @@ Wake-up follows the resource that frees.
   transaction, so the read behind it is not left asleep.
 * A freed table entry wakes the oldest waiter for that kind of entry, and a
   released way wakes the oldest waiter for a way of that set (flush
-  operations are woken differently, see Flush). A way that the
+  operations are woken differently, and a way that a flush operation keeps
+  wakes nobody, see Flush). A way that the
   coherence table releases does so a cycle after the entry frees: P1 sees
   the way unlocked only from the cycle after the free, so the hold still
   stands before a P2 could take the way, and the table's retirement pick
@@ -556,11 +558,18 @@ A hold by set alone would let a stream of writes to one set (for example
 AMOs from several L1s to one line, one every six cycles) keep the window
 open for ever, with the flush operation parking in the way class on every
 pass. So while a flush operation waits out this window, the other ingress
-port issues no read-modify-write. This applies to the oldest woken waiter
-when it is a flush operation, and to a new flush operation once it has
-waited the 32 cycles of maintenance patience. No write of the set can then
-enter behind it, and the flush operation issues at most nine cycles after
-the stop began (for a new operation, after its patience ran out). The stop
+port issues no read-modify-write. This applies to the replay candidate when
+it is a flush operation, and to a new flush operation once it has waited
+the 32 cycles of maintenance patience. A woken flush operation is always
+the replay candidate, because the wait buffer picks woken flush operations,
+oldest first, ahead of every woken request. Otherwise an older woken write
+of the set would be picked first each time it was woken again, and its
+replay would open the window anew. No write of the set can then enter
+behind the flush operation, and it issues at most nine cycles after the
+stop began (for a new operation, after its patience ran out), plus the
+wait for one urgent DMA offer. The pick takes this order from the age
+matrix, in which flush operations count as older than every request, so
+nothing is added behind the ready flags. The stop
 covers writes to every set, which keeps the rule a single gate on each port
 and costs at most nine cycles of write issue each time a flush operation
 waits on the window. A flush operation is woken only by events of its own
@@ -643,19 +652,32 @@ pipeline therefore reports every fill pass with its set and way in P3, and
 a fill into the way of a flush operation that waits in the way class wakes
 that operation, without a token. Way releases of the set wake requests
 only, the oldest with the token as before (a scrub counts as a request
-here). Like every waiter, a flush
+here), except that a kept way is held for nobody (see below). Like every
+waiter, a flush
 operation that parks is checked against the events since its P0, fills
 included, so a fill directly ahead of it or during its pass wakes it at
 once. A flush operation ignores request holds, which only keep misses off
 a freed way.
 
-A request woken with the token by the release of a kept way cannot use it.
-It parks again in the way class and drops the token, as every holder does
-that parks again in its own class. In the cycle after a flush operation's
-slot is freed, the ingress treats that as a way release in its set, which
-wakes the oldest request waiting for a way there. This release also counts
-in the in-flight check of a request that parks in that cycle, so a miss
-that met the kept way in its P1 is woken as it parks.
+A request cannot use a kept way, so a kept way is held for nobody. A
+release of it by the coherence table, the miss tracker or a write pass
+gives no token and wakes no waiter, like the release of a way that already
+has an owner, and counts only in the park checks. A request may still hold
+the way when the keep begins, or have claimed it just before. Its replay
+then parks in the way class and gives the hold up, the hand-off finds the
+way kept and gives it to nobody, and the kept-hold rule does not apply
+(see Waiting for a way). Otherwise the holder, often the only waiter of
+the set that can use the way, would get the way back through the hand-off
+register after each pass and replay every ten cycles as a read-modify-write
+of the set, which stops new writes each time and gains nothing while the
+flush operation waits for its fill.
+
+The free of the flush operation's slot is the release that hands the way
+on. In the cycle after it, the ingress treats the free as a way release in
+its set, which wakes the oldest request waiting for the way there and holds
+the way for it. This release also counts in the in-flight check of a
+request that parks in that cycle, so a miss that met the kept way in its P1
+is woken as it parks.
 
 A flush operation that parks in the line class is keyed by the line in its
 way. From then until it leaves, the wait buffer chains new requests to that
@@ -673,10 +695,10 @@ for set 5 way 3 enters P0 and parks in the way class. Misses B and C to set
 5 then choose among the other ways, and park in the way class if those are
 all locked. When X has been filled into way 3, the fill wakes the flush
 operation, which replays, finds X valid and unlocked, and evicts it. The
-same fill also woke B with the token, and B parked again because way 3 was
-still kept. The flush operation's slot is freed two cycles after its pass,
-and the release in the next cycle wakes B, which may now take way 3 (once
-the invalidation of X has completed, if X had copies).
+fill's release of way 3 gives B nothing, because way 3 is still kept, and B
+sleeps on. The flush operation's slot is freed two cycles after its pass,
+and the release in the next cycle wakes B with the token, so B may now take
+way 3 (once the invalidation of X has completed, if X had copies).
 
 The walker counts the operations it has handed over and not yet seen leave
 P2. FLUSH_BUSY clears and FLUSH_DONE is raised one cycle after all of these
@@ -1705,12 +1727,14 @@ its way, and a hold passed on. The rules are these.
   parked in the way, line or hold class) passes the hold to the oldest other
   waiter of the set whose mask holds the way and that holds no way yet. If
   there is none, the way is released. A hold is never dropped without
-  either. The hand-off happens one cycle after the outcome (see below).
+  either, except on a way that a flush operation keeps, which the end of
+  the keep releases. The hand-off happens one cycle after the outcome (see
+  below).
 * An owner that parks in the way class again and is woken at once, because
   a way of its set and mask was released during its flight, keeps its hold
-  and replays with it, as long as its current mask still holds the way. It
-  is then not a parked head, so handing its hold on would find nobody and
-  release the way, and for that cycle a write to a shared line in the way
+  and replays with it, as long as its current mask still holds the way and
+  no flush operation keeps it. It is then not a parked head, so handing its
+  hold on would find nobody and release the way, and for that cycle a write to a shared line in the way
   could pass P2 and lock it again. With the release landing in the owner's
   flight at every completion of the line's UPDATE, the owner lost its way
   to a stream of such writes for ever. Only releases from the coherence
@@ -1722,6 +1746,13 @@ its way, and a hold passed on. The rules are these.
 * A release of a way that already has an owner, the owner in flight
   included, gives no hold and wakes nobody for it. It counts only as an
   event for the park checks, so the owner, if it parks, is woken at once.
+* A way that a flush operation keeps is held for nobody until the
+  operation's slot frees (see Flush). A parker's claim passes over every
+  way event that found its way kept. The kept flag of each event is worked
+  out from the slots' registered keeps beside the age picks and stored with
+  the event, so the claim gains no compare. A keep that begins after the
+  event is not seen by the claim, and the claimed hold then goes to nobody
+  at the holder's next pass.
 * A way event between a parker's P1 and the cycle its park is recorded is
   matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The
@@ -1748,12 +1779,13 @@ Two details follow from the delay.
 
 * The giver may already be parked again in the way class when its hand-off
   is made. It is skipped unless no other waiter of the set can use the way,
-  and then it gets the way back. A giver that parks with a way event of
-  its own flight does not claim the way it is handing off.
+  and then it gets the way back, unless a flush operation keeps the way. A
+  giver that parks with a way event of its own flight does not claim the
+  way it is handing off.
 * A hand-off that no waiter takes is a way event for parkers, as is a
   hand-off in the same cycle as another release of its set, where the age
   picks may leave the way unheld. The end of a keep is always such an
-  event.
+  event, and the hand-off of a way that a flush operation keeps never is.
 
 For example, request A of class 0 holds way 2 of set 9, replays and now
 hits. Its outcome is acted on in cycle t, which registers the hand-off of

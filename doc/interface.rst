@@ -1675,7 +1675,10 @@ later writes cannot keep the line locked. In short, each flush operation
 waits at most for one fill into its way, one transaction of the line there,
 and the table entries that its eviction needs. The bound is counted in
 events. A miss to a set whose ways are all reserved or kept by waiting
-flush operations waits in the slice until one of them is free.
+flush operations waits in the slice until one of them is free. A way that a
+flush operation keeps is held for no miss, and when the operation has
+left, it is held for the oldest waiting miss of the set whose mask holds
+it.
 
 The drain after the walk is bounded in the same way. Once the last flush
 operation has left, no further write-back is added to those the flush waits
