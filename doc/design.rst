@@ -474,6 +474,18 @@ With 24 entries that held the rate at 0.245 lines per cycle, and every
 waiting miss was parked for a pending-write entry. The eight line buffers
 are not a limit because they free at the last W beat.
 
+Write misses need more of P0 than read misses. A WR that misses passes P0
+once to open its miss and park on its line, the fill passes once, and the
+write replays once as a hit. Every WR pass also keeps the slot four cycles
+later clear for a write wave, whether it hits or not (see Data array). A
+write miss therefore takes five P0 cycles where a read miss takes two, and a
+stream of write misses cannot pass 0.2 lines per cycle whatever the buffer
+sizes. With 16 wait-buffer places the limit is lower still, because each
+missing write keeps its wait slot until its fill, so no more than 16 write
+misses are in flight. test_write_miss_throughput measures 16 misses in
+flight and 0.156 lines per cycle, short of the specification's 24 and 0.25,
+which the read misses of test_miss_throughput meet.
+
 Coherence table, engine and sink
 ================================
 
@@ -522,9 +534,12 @@ beside the queue logic and stay off the sink's ready path.
 When a count reaches zero the held response goes to the completion queue.
 An ack completes at most one entry a cycle, and the path is ack register,
 count zero, formatter slot, flit out, which is how the write ack leaves
-within four cycles of the last coherence ack. A cleanup that went through
-the pipeline completes its entry at its own P2, and the four cycles are
-counted from there.
+within four cycles of the last coherence ack's handshake. A plain cleanup
+that an open invalidation counts takes the same path from the sink's port
+register. A cleanup that went through the pipeline completes its entry at
+its own P2, and the four cycles are counted from there. It reaches P2 five
+cycles after its handshake at the earliest: port register, sink queue,
+ingress cleanup queue (P0), P1 and P2.
 
 Invalidations are answered by plain cleanups and not by indexed acks. A late
 INVAL that reaches an L1 holding a newer copy of the line then acts as an
@@ -536,8 +551,11 @@ Flush
 
 A START from the registers makes the walker offer one flush operation per
 way on the ingress maintenance port, set 0 way 0 first, way by way and then
-set by set, at up to one a cycle. Each operation takes a wait-buffer slot
-like a new request. The walker knows the set and the way but not the tag, so
+set by set, at up to one a cycle. The pipeline and the write-back buffer
+read RANGE and the range registers directly while the flush runs, so the
+register block ignores writes to FLUSH_CTRL and the four range registers
+from the START write until FLUSH_BUSY clears. Each operation takes a
+wait-buffer slot like a new request. The walker knows the set and the way but not the tag, so
 an operation names its set and way (``by_way`` set, the way in
 ``maint_way``, the set in the line field, whose tag is zero). The wait
 buffer chains operations by the key {``by_way``, line, way}, so a flush
@@ -724,7 +742,7 @@ must see the B of that write before it is done. The bit is set in two ways:
   is zero, which is the first two conditions above.
 
 The bit clears when the entry frees at its B, whatever the response, so a
-write-back that receives SLVERR or DECERR ends the wait too. Its line is not
+write-back that receives an error response ends the wait too. Its line is not
 written again, and memory keeps older data for it at FLUSH_DONE, which
 software learns from IRQ_STATUS.AXI_BERR.
 
@@ -934,8 +952,9 @@ its own instance of one small unit, ``fel_dma_check``, because an AR and an
 AW can arrive in the same cycle. A refused burst takes a buffer
 line like an accepted one, so it keeps its place in the per-ID order, but it
 never reaches the ingress. Each unit reports a refusal to the registers in
-the cycle after its handshake, with its address, ID, kind and direction, and
-the registers count both in DMA_ERR_COUNT and capture the first.
+the cycle after its handshake, with its address, ID, kind and direction. The
+registers take the reports into flops first, so they count both in
+DMA_ERR_COUNT and capture the first in the second cycle after the handshake.
 
 Read side
 ---------

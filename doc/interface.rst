@@ -45,7 +45,9 @@ byte ``i`` is ``data[8i+7:8i]`` and 64-bit word ``w`` is
      - 20 bits.
 
 A line address (``line_t``, 34 bits) is ``addr[39:6]``. Its low six bits are
-the slice field.
+the slice field. A build with fewer sets takes its set from the low bits of
+the set field (``addr[12]`` with two sets) and gives the bits above them to
+the tag.
 
 Ports
 =====
@@ -125,6 +127,10 @@ arrives faster than that. No protocol state and no other port keeps it low, whic
 the deadlock argument needs.
 ``o_dreq_ready`` can be low at any time, and the slice makes no promise about
 when it returns high other than the latency bound in `Performance`_.
+While ``i_drsp_ready`` is low and every response slot is full, the slice
+performs no new write to a line with copies, so it sends no new coherence
+request until the direct response port drains. The coherence requests of
+writes already performed never wait for that port.
 
 Every port belongs to ``i_clk`` (533 MHz, 1,876 ps), and ``i_slice_id`` is a
 static strap. The port budgets count from the clock edge at the neighbouring
@@ -369,10 +375,11 @@ Coherence request
 Fields not listed for a message are zero. An UPDATE for a WR carries the same flits as the write (same ``beat``,
 ``be`` and ``data``), with ``last`` on the final one. An UPDATE for an SC,
 CAS or AMO is one flit: ``beat`` is ``addr[5:4]``, ``be`` covers the 4 or 8
-bytes of the word and the new value sits in those byte lanes. When the
-atomic writes nothing (a CAS that does not match, or a poisoned word), its
-UPDATE flit has ``be`` = 0 and ``data`` = 0 and is acked like any other. An
-L1 named twice by the directory gets two UPDATE messages and answers both.
+bytes of the word, the new value sits in those byte lanes and the other
+lanes carry no meaning. When the atomic writes nothing (a CAS that does not
+match, or a poisoned word), its UPDATE flit has ``be`` = 0 and ``data`` = 0
+and is acked like any other. An L1 named twice by the directory gets two
+UPDATE messages and answers both.
 
 Coherence acknowledgment and cleanup
 ------------------------------------
@@ -476,8 +483,8 @@ The network must keep these rules.
   destination in the order they were sent. There is no order between
   channels, or between different source and destination pairs.
 * The two flits of a WR are delivered back to back, with no other flit
-  between them on the slice's request port. The flits of one UPDATE reach
-  their L1 back to back.
+  between them on the slice's request port. Idle cycles may come between
+  them. The flits of one UPDATE reach their L1 back to back.
 * A flit with ``bcast`` = 1 is delivered exactly once to every present L1.
   The number of present L1s must equal the L1_PRESENT register.
 * Every flit is delivered within a bounded time, and the network never drops
@@ -861,10 +868,14 @@ more than one error applies, the first in this table is reported.
 Data errors and poison
 ----------------------
 
-Data is protected by a SECDED (72,64) code per 64-bit word. Every operation
-that reads a line from the data array (a request, the eviction of a victim or
-a flushed line) decodes all four beats, and each word with an error is an
-event for the ECC log. The log gives the byte address of the word, which is
+Data is protected by a SECDED (72,64) code per 64-bit word. An operation
+that reads a line from the data array decodes all four beats, and each word
+with an error is an event for the ECC log. Every request and DMA operation
+performed on a line in the slice reads it, an SC without a reservation
+included, except a whole-line DMA write, which replaces the line. A line
+that leaves dirty (a victim or a flushed line) is read too. A line that
+leaves clean is not read, and neither is a reader served at the fill. The
+log gives the byte address of the word, which is
 ``{line, beat, word, 3'b000}``. For example, word 1 of beat 2 of the line at
 ``0x12_3456_7840`` is logged as ``0x12_3456_7868``.
 
@@ -892,8 +903,8 @@ with fresh check bits.
   not counted. A new line that finds the queue full is dropped and counted in
   ECC_SCRUB_DROP_COUNT, the word stays as it is, and the next read corrects
   it again and queues it again.
-* A victim or flushed line leaves the slice with its corrected data and is
-  not scrubbed.
+* A dirty victim or flushed line is written back with its corrected data
+  and is not scrubbed.
 * A scrub waits behind earlier requests to its line and for the line's open
   transaction or fetch, like a request. If the line has left the slice by
   then, the scrub does nothing. A word found uncorrectable is written back
@@ -921,17 +932,18 @@ Poison travels with the data and is never laundered.
   answers with ``poison[0]`` set and writes nothing, so the stored word
   keeps its poison. On a line with copies it still runs its transaction
   (see `Atomics`_). Such an SC also reports failure. An SC without a
-  reservation does not read its word and answers without poison. LL on a
-  poisoned word answers poisoned and sets its reservation as usual.
+  reservation answers without poison, although its read counts the line's
+  poisoned words. LL on a poisoned word answers poisoned and sets its
+  reservation as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
   without an error count.
-* A read burst with RRESP SLVERR or DECERR on any beat installs the whole
+* A read burst with an RRESP other than OKAY on any beat installs the whole
   line poisoned, increments AXI_RERR_COUNT once and sets
   ``IRQ_STATUS.AXI_RERR``. Readers get the line with every ``poison`` bit
   set.
-* A BRESP of SLVERR or DECERR increments AXI_BERR_COUNT and sets
+* A BRESP other than OKAY increments AXI_BERR_COUNT and sets
   ``IRQ_STATUS.AXI_BERR``. The line's data is not retried.
 
 The L1 copies a word's poison bit with its fill, and the reference model
@@ -1052,7 +1064,8 @@ AXI4 master
      - Bit ``w`` is the poison of 64-bit word ``w`` of the beat.
    * - ``i_axi_rresp``, ``i_axi_bresp``
      - 2
-     - Bit 1 set (SLVERR, DECERR) is an error. OKAY and EXOKAY are success.
+     - OKAY is success and any other response is an error. The slice
+       issues no exclusive access, so an AXI4 memory never returns EXOKAY.
 
 ``o_axi_rready`` and ``o_axi_bready`` are high in every cycle outside reset,
 so R beats and B responses are always accepted. R beats of different IDs may
@@ -1224,11 +1237,11 @@ Handshakes and order
 
 The slice takes an AR or AW when it has a free read buffer line or write
 buffer line for it (32 and 8 lines), whether or not the burst is accepted.
-It takes the W beats of a write only after the write's AW, in AW order. A
-master may offer W before or with its AW, as AXI4 allows, and those beats
-then wait until the AW has been taken, so AW must never wait for WREADY. An
-exclusive access (AxLOCK = 1) is performed like a normal one and answered
-OKAY.
+It takes the W beats of a write from the cycle after the write's AW
+handshake, in AW order. A master may offer W before or with its AW, as AXI4
+allows, and those beats then wait until the AW has been taken, so AW must
+never wait for WREADY. An exclusive access (AxLOCK = 1) is performed like a
+normal one and answered OKAY.
 
 Reads return their beats in AR order per ARID, and reads of different ARIDs
 may pass each other. The beats of one burst are sent back to back, and
@@ -1415,14 +1428,16 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - THRESHOLD
      - RW
      - 4
-     - [2:0] multicast threshold, 1 to 4. Any other written value gives
-       PSLVERR and the register keeps its value.
+     - [2:0] multicast threshold, 1 to 4. Any other value of the field
+       gives PSLVERR and the register keeps its value.
    * - 0x00C
      - L1_PRESENT
      - RW
      - 512
      - [9:0] number of present L1s, 1 to 512, the answer count of a
-       FULL_INVAL. Any other written value gives PSLVERR.
+       FULL_INVAL. Any other value of the field gives PSLVERR. A build
+       with fewer L1s resets it to its L1 count and refuses a larger
+       value.
    * - 0x010
      - STATUS
      - RO
@@ -1435,7 +1450,8 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - 0
      - [0] PROTO_ERR, [1] ECC_CORR, [2] ECC_UNCORR, [3] AXI_RERR,
        [4] AXI_BERR, [5] FLUSH_DONE, [6] DIR_PARITY, [7] DMA_ERR. A bit is
-       set by each event of its kind and cleared by writing 1.
+       set by each event of its kind and cleared by writing 1. An event in
+       the cycle of the clear leaves the bit set.
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -1567,9 +1583,9 @@ bits, split into a low register holding ``addr[31:6]`` in bits [31:6] (bits
      - 0
      - Writing 1 to [0] clears DMA_ERR_COUNT, DMA_ERR_ADDR_LO and
        DMA_ERR_ADDR_HI and re-arms the capture. A refusal reaches the
-       registers in the cycle after its AR or AW handshake, and one that
-       reaches them in the cycle of the clear is counted and captured after
-       it. Reads 0.
+       registers in the second cycle after its AR or AW handshake, and one
+       that reaches them in the cycle of the clear is counted and captured
+       after it. Reads 0.
    * - 0x100 + 4n
      - CLASS_MAP n, n = 0 to 31
      - RW
@@ -1638,8 +1654,8 @@ opened has completed, and the directory holds no entry in range except for
 such lines fetched again. A line fetched again may be dirty at FLUSH_DONE,
 and its write-back is not waited for. A line in range that was evicted
 dirty by a miss before the walk reached its way is included, whether the
-eviction came before or after START. A write-back whose B carries SLVERR or
-DECERR also ends the wait for it, but its line is not written again, so
+eviction came before or after START. A write-back whose B carries an error
+response also ends the wait for it, but its line is not written again, so
 memory may hold older data for that line (see `Data errors and poison`_).
 
 Whether a line was fetched again depends on events inside the slice. The
@@ -1655,7 +1671,7 @@ R beat or its B is the last flit of its answer.
 * Every line in range that had no request open at START and received no
   request accepted at or after the START write matches the reference
   image in memory, poison included, unless an AXI write of that line
-  received SLVERR or DECERR after START. The slice holds no registration
+  received an error response after START. The slice holds no registration
   of it, and no L1 holds a valid copy of it.
 
 Lines in range that were requested during the flush, and lines of other
@@ -1928,13 +1944,19 @@ tests named in the test plan and are not claimed here as met.
        (four beats in consecutive cycles) 80 cycles after its AR and each B
        80 cycles after the last W beat.
    * - Write acknowledgment
-     - ``DRSP_WACK`` (or the SC or atomic answer) leaves within 4 cycles of
-       the last coherence ack. For a transaction completed by a cleanup that
-       passed through the pipeline, within 4 cycles of that cleanup's P2
-       stage.
+     - ``DRSP_WACK`` (or the SC or atomic answer) is offered at most 4
+       cycles after the handshake of the last coherence ack, or of the last
+       cleanup that an open INVAL or BCAST_INVAL counts. A cleanup whose
+       handshake came before its invalidation's first flit was sent may be
+       counted in the pipeline instead, which it reaches 5 cycles after the
+       handshake. The answer is then offered at most 9 cycles after that
+       handshake, plus each cycle in which the pipeline gives way to other
+       operations as `Ports`_ describes.
    * - Latency bound
      - No request over 4,000 cycles in the contention test, with network
-       hops up to 64 cycles and DRAM latency up to 200 cycles.
+       hops up to 64 cycles and DRAM latency up to 200 cycles. A request's
+       cycles count from the cycle the L1 sends the request to the cycle
+       the last flit of its answer reaches the L1, network hops included.
    * - DMA read bandwidth, hits
      - Line reads (INCR of four 16-byte beats from a line's start) with one
        ARID, every line present, ``i_dma_rready`` high: at least 90% of the

@@ -274,6 +274,19 @@ Tests
      - 24 misses in flight, 0.25 lines per cycle with whole bursts and
        80-cycle memory (checked); the other runs print their figure
      - passes
+   * - test_write_miss_throughput
+     - The miss figures on writes. Every way of 64 sets holds a dirty line,
+       then twelve L1s, each with up to 40 requests outstanding, send
+       one-flit WRs (beat 0, every strobe) to 2,048 new lines of those
+       sets, so every write misses and evicts a dirty line. Memory answers
+       as for test_miss_throughput on seed 9, and lines per cycle are
+       measured between the same completed reads.
+       Every line written back must match the reference model, and there
+       must be exactly one write-back per miss.
+     - 24 misses in flight, 0.25 lines per cycle (checked)
+     - fails (known issue) at 16 misses in flight and 0.156 lines per
+       cycle, because a missing write waits in the 16-place wait buffer
+       for its fill
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
        waiting write.
@@ -286,20 +299,35 @@ Tests
      - All three invariants
      - passes on every seed
    * - test_message_counts
-     - Shared writes in both modes at thresholds 1 to 4, message counts
-       compared with the reference model.
-     - Counting rules
-     - passes
+     - Shared writes in both modes at thresholds 1 to 4, one at a time and
+       with no cleanup crossing them, message counts compared with the
+       reference model. A write completed by UPDATE acks is timed from the
+       handshake of the last ack, and one completed by a BCAST_INVAL from
+       the handshake of the last cleanup of its line, each to the first
+       offer of its ``DRSP_WACK``.
+     - Counting rules, write ack within 4 cycles in both modes
+     - passes, 4 cycles in both modes at every threshold
    * - test_write_ack_latency
      - Cycles from the last coherence ack to the write ack for every shared
-       write.
+       write completed by UPDATE acks, under random traffic.
      - 4 cycles
      - passes
    * - test_crossing_cleanup_latency
-     - Transactions completed by a cleanup that went through the pipeline,
-       cycles from its P2 to the write ack.
-     - 4 cycles
-     - passes
+     - At thresholds 1 to 4, a sharer drops its copy 0 to 15 cycles after
+       the write leaves its L1. This is done in mode 0, in mode 1 with other
+       copies left to answer, and in mode 1 with the dropped copy the only
+       one left. A write completed by a cleanup counted on arrival is timed
+       from that cleanup's handshake. A cleanup that reached the slice
+       before the transaction opened goes through the pipeline and is
+       counted at its P2, which is read inside the slice, and the write is
+       then timed from that P2. Writes completed by UPDATE acks are timed
+       as in test_message_counts. The test fails unless both kinds of
+       cleanup completion occur.
+     - Write ack within 4 cycles of the last ack, of the last cleanup's
+       handshake, or of the P2 of a cleanup counted in the pipeline
+     - passes, 4 cycles for each kind at every threshold (5 writes a
+       threshold completed in the pipeline, acked 14 cycles after the
+       cleanup's handshake)
    * - test_lock_counter
      - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
        thresholds 4 and 1.
@@ -728,6 +756,39 @@ Tests
        writes (mutant M28) fails it, and so does a run with the second line
        answered OKAY.
      - passes
+   * - test_flush_regs_locked
+     - Six L1s hold copies of 24 dirty lines spread over the sets, all inside
+       the range 0x05_00abcdc0 to 0x07_0fffffc0, and a range flush of it is
+       started. While STATUS reads FLUSH_BUSY before and after each write,
+       FLUSH_BASE_LO/HI and FLUSH_LIMIT_LO/HI are written with an empty
+       range and FLUSH_CTRL with 0. The second row (seed 251) starts a
+       whole flush instead, adds eight dirty lines outside the range and
+       writes FLUSH_CTRL with RANGE set.
+     - No PSLVERR, the five registers read back their values at START on
+       every poll until FLUSH_DONE, and at FLUSH_DONE every line of the
+       flush is in memory as the reference model has it, in no L1 and not
+       in the slice
+     - fails on both seeds at the first read-back, 33 cycles after START
+       (FLUSH_CTRL reads the value written while busy)
+   * - test_flush_thrash_one_way
+     - Slice 37 with memory answering 40 cycles late and every ready high.
+       WAY_MASK0 is 0x0001 and L1 0 writes lines 0x04_8000_9940 (A) and
+       0x04_8010_9940 (B) of set 9 in turn, at most two writes outstanding,
+       so each write misses and evicts the other line. After A is made
+       dirty, a stream of 40 writes begins 0 to 63 cycles later, and its
+       first WR A and WR B are accepted in the two cycles before the access
+       phase of a whole-flush START. Four rounds. The second row (seed
+       253) runs three L1s of random reads and writes on four lines of one
+       set, with a one-way class in the first round and a two-way class in
+       the second, and two whole flushes in each round while the L1s are
+       kept busy.
+     - Every write answered and FLUSH_DONE set before the watchdog sees
+       3,000 cycles without a handshake while anything is outstanding, then
+       a quiet whole flush leaves the lines in memory as the reference model
+       has them and in no L1, and the end checks pass
+     - fails on both seeds with the watchdog: on seed 252 in round 1, two
+       writes are left unanswered about 200 cycles after START, and on seed
+       253 in the first round
    * - test_dma_refused
      - Every refused kind of the interface's table, as a read and as a
        write, to a line with two copies. The answer and the DMA error
@@ -962,10 +1023,9 @@ Tests
        model. The poison stays until all 8 bytes are written (SLVERR on the
        word's beat), and a corrected word is written back within 32 cycles
        of the B. The data read back is checked by the reference model.
-     - passes (seed 170). A copy of the RTL with mutant M32 or M33 (rows
-       since retired, when their lines moved into the ECC report unit) failed it,
-       and so does the test with the event of the 8-byte write left out of
-       the expectation.
+     - passes (seed 170). A copy of the RTL with mutant M32 or M33 failed
+       it, and so does the test with the event of the 8-byte write left out
+       of the expectation.
    * - test_dma_scrub_bound
      - On an idle slice, a single-bit error is injected into one word of a
        line and the line is read by DMA in one of seven shapes: a line read,
@@ -1328,6 +1388,9 @@ own file list. The product build sets none of them.
    * - Sets, ways
      - 2, 2
      - 256, 16
+   * - Set and tag bits
+     - ``addr[12]``, ``addr[39:13]``
+     - ``addr[19:12]``, ``addr[39:20]``
    * - Miss tracker, line buffers, pending writes
      - 2, 2, 2
      - 24, 8, 28
@@ -1954,6 +2017,10 @@ not need the three simulation-only folds, which the solver does not see.
        what P3 commands, still agree with the entries.
    * - a_csr_l1_present_range
      - L1_PRESENT stays between 1 and the L1 count.
+   * - a_csr_flush_range_held
+     - RANGE, FLUSH_BASE and FLUSH_LIMIT keep their values in every cycle
+       after one in which STATUS reads FLUSH_BUSY = 1, a START held by the
+       array clear included.
    * - a_wait_line_wake_bound, a_wait_class_wake_bound
      - Progress: a head waiter parked in the line class is ready to replay
        in the cycle after its line's table entry or miss retires, and a
@@ -2539,7 +2606,7 @@ means exactly that.
      - 5 s
    * - ``csr_kind``
      - smtbmc yices
-     - L1_PRESENT range proved
+     - L1_PRESENT range and the flush range held while busy proved
      - unbounded (induction, k = 3)
      - 1 s
    * - ``ingress_kind``
@@ -2649,7 +2716,9 @@ unfolded in ``fel_pipe_formal``, ``pipe_kind`` fails on
 opcode into ``ERR_OPCODE`` it fails on ``a_pipe_request_answered_once``,
 so the ingress's classification is really needed. With the APB data
 allowed to change between setup and access, ``csr_kind`` fails on
-``a_csr_l1_present_range``. On scratch copies of the RTL, a fill port
+``a_csr_l1_present_range``. On scratch copies of the RTL, flush registers
+that take writes while FLUSH_BUSY is set make ``csr_kind`` fail on
+``a_csr_flush_range_held``, a fill port
 that also signals ready while a cleanup is granted makes ``issue_kind``
 fail on ``a_issue_fill_into_p0``, a walker operation with a nonzero tag
 on ``a_issue_flush_formed``, and a scrub sent by set and way on

@@ -17,6 +17,7 @@
 `include "fel_tb_tests_partition.svh"
 `include "fel_tb_tests_partition_limits.svh"
 `include "fel_tb_tests_partition_holds.svh"
+`include "fel_tb_tests_flush_locks.svh"
 
 task automatic run_test(string name);
   int unsigned threshold = plus_value("THRESHOLD", 4);
@@ -30,12 +31,13 @@ task automatic run_test(string name);
     "test_hit_latency": test_hit_latency();
     "test_hit_stream_bandwidth": test_hit_stream_bandwidth();
     "test_miss_throughput": test_miss_throughput(plus_value("DRAM", 80), plus_value("WHOLE", 0));
+    "test_write_miss_throughput": test_write_miss_throughput();
     "test_merged_reads": test_merged_reads();
     "test_shared_random":
     test_shared_random(plus_value("L1S", 12), threshold, plus_value("OPS", 250));
     "test_message_counts": test_message_counts(threshold);
     "test_write_ack_latency": test_write_ack_latency(threshold);
-    "test_crossing_cleanup_latency": test_crossing_cleanup_latency();
+    "test_crossing_cleanup_latency": test_crossing_cleanup_latency(threshold);
     "test_lock_counter": test_lock_counter(threshold);
     "test_amo_cas_ops": test_amo_cas_ops();
     "test_sc_evicted_reservation": test_sc_evicted_reservation();
@@ -76,6 +78,8 @@ task automatic run_test(string name);
     "test_flush_parked_request": test_flush_parked_request(plus_value("PARKED_READ", 0));
     "test_flush_writeback_chain": test_flush_writeback_chain();
     "test_flush_error_b": test_flush_error_b();
+    "test_flush_regs_locked": test_flush_regs_locked(plus_value("WHOLE", 0));
+    "test_flush_thrash_one_way": test_flush_thrash_one_way(plus_value("RANDOM", 0));
     "test_duplicate_pointer": test_duplicate_pointer();
     "test_ecc_single_scrub": test_ecc_single_scrub();
     "test_ecc_single_bit_scrub_once": test_ecc_single_bit_scrub_once();
