@@ -106,6 +106,7 @@ module fel_ingress_wait
     logic                     wb_valid;
     set_way_t [WAY_SRC_N-1:0] freed;
     set_way_t                 fill;
+    logic [WAY_SRC_N-1:0]     freed_kept;
     hold_t                    drop;
     logic                     mask_write;
   } wake_event_t;
@@ -256,12 +257,23 @@ module fel_ingress_wait
   end
 
   assign o_free_valid = (free_first != '0);
-  assign o_free_slot = encode(free_first);
+  assign o_free_slot  = encode(free_first);
   assign o_new_follow = (new_match != '0);
-  assign alloc_mask = i_alloc_valid ? free_first : '0;
+  assign alloc_mask   = i_alloc_valid ? free_first : '0;
 
-  // Replay candidate
-  assign replay_pick = pick_first(ready, older_r);
+  // Replay candidate. A woken set-and-way operation goes ahead of woken requests, because a
+  // request's replay can renew the write-pass window of its set that the operation waits out at
+  // P0. The order goes into a copy of the age matrix that only this pick reads, which keeps it off
+  // the ready path. Table wake-ups and way hand-offs keep true age.
+  wait_mask_t [WAIT_N-1:0] replay_older;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      replay_older[i] = by_way_r[i] ? (older_r[i] & by_way_r) : (older_r[i] | by_way_r);
+    end
+  end
+
+  assign replay_pick = pick_first(ready, replay_older);
   assign o_replay_valid = (ready != '0);
   assign o_replay_slot = encode(replay_pick);
   assign o_replay_kind = kind_r[o_replay_slot];
@@ -301,6 +313,9 @@ module fel_ingress_wait
   way_mask_t  [     WAIT_N-1:0]                slot_class_mask;
   set_way_t   [EVENT_DEPTH-1:0][WAY_SRC_N-1:0] freed_history;
   set_way_t   [  WAY_SRC_N-1:0]                way_freed;
+  logic       [EVENT_DEPTH-1:0][WAY_SRC_N-1:0] freed_kept_history;
+  logic       [  WAY_SRC_N-1:0]                way_freed_kept;
+  set_way_t   [     WAIT_N-1:0]                keep;
   hold_t                                       hold_drop;
   wait_mask_t                                  resource_wake;
   wait_idx_t                                   handoff_slot;
@@ -313,6 +328,7 @@ module fel_ingress_wait
     end
     for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
       freed_history[d] = event_r[d].freed;
+      freed_kept_history[d] = event_r[d].freed_kept;
     end
   end
 
@@ -320,71 +336,75 @@ module fel_ingress_wait
       .SOURCE_N (WAY_SRC_N),
       .HISTORY_N(EVENT_DEPTH)
   ) u_hold (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ctab_free_valid (i_ctab_free_valid),
-      .i_ctab_free_line  (i_ctab_free_line),
-      .i_ctab_free_way   (i_ctab_free_way),
-      .i_mshr_free_valid (i_mshr_free_valid),
-      .i_mshr_free_line  (i_mshr_free_line),
-      .i_mshr_free_way   (i_mshr_free_way),
-      .i_wpass_done_valid(i_wpass_done_valid),
-      .i_wpass_done_set  (i_wpass_done_set),
-      .i_wpass_done_way  (i_wpass_done_way),
-      .i_wb_free         (i_wb_free),
-      .i_ctab_free_full  (i_ctab_free_full),
-      .i_parked          (parked),
-      .i_parked_head     (parked_head),
-      .i_alloc           (alloc_mask),
-      .i_wclass          (wclass_r),
-      .i_by_way          (by_way_r),
-      .i_key             (key_r),
-      .i_class_mask      (slot_class_mask),
-      .i_older           (older_r),
-      .i_way_mask_write  (i_way_mask_write),
-      .i_out_valid       (out_valid_r),
-      .i_out_mask        (out_mask),
-      .i_out_slot        (out_r.slot),
-      .i_out_park        (out_park),
-      .i_out_wclass      (out_r.wclass),
-      .i_out_line        (out_r.line),
-      .i_out_hit_way     (out_r.way),
-      .i_out_class_mask  (out_mask_now),
-      .i_out_by_way      (out_by_way),
-      .i_out_unused      (out_r.hold_unused),
-      .i_out_set         (out_set),
-      .i_out_keep_way    (out_keep_way),
-      .i_keep_end        (keep_end),
-      .i_victim_valid    (i_victim_valid),
-      .i_victim_way      (i_victim_way),
-      .i_park_woken      (park_woken),
-      .i_claim           (claim),
-      .i_freed_history   (freed_history),
-      .o_token           (token),
-      .o_token_way       (token_way),
-      .o_hold            (o_hold),
-      .o_held            (o_held),
-      .o_wake            (resource_wake),
-      .o_freed           (way_freed),
-      .o_drop            (hold_drop),
-      .o_handoff         (o_handoff),
-      .o_handoff_slot    (handoff_slot),
-      .o_park_hold_busy  (out_hold_busy),
-      .o_way_claim       (claim.way)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_ctab_free_valid   (i_ctab_free_valid),
+      .i_ctab_free_line    (i_ctab_free_line),
+      .i_ctab_free_way     (i_ctab_free_way),
+      .i_mshr_free_valid   (i_mshr_free_valid),
+      .i_mshr_free_line    (i_mshr_free_line),
+      .i_mshr_free_way     (i_mshr_free_way),
+      .i_wpass_done_valid  (i_wpass_done_valid),
+      .i_wpass_done_set    (i_wpass_done_set),
+      .i_wpass_done_way    (i_wpass_done_way),
+      .i_wb_free           (i_wb_free),
+      .i_ctab_free_full    (i_ctab_free_full),
+      .i_parked            (parked),
+      .i_parked_head       (parked_head),
+      .i_alloc             (alloc_mask),
+      .i_wclass            (wclass_r),
+      .i_by_way            (by_way_r),
+      .i_key               (key_r),
+      .i_class_mask        (slot_class_mask),
+      .i_older             (older_r),
+      .i_way_mask_write    (i_way_mask_write),
+      .i_out_valid         (out_valid_r),
+      .i_out_mask          (out_mask),
+      .i_out_slot          (out_r.slot),
+      .i_out_park          (out_park),
+      .i_out_wclass        (out_r.wclass),
+      .i_out_line          (out_r.line),
+      .i_out_hit_way       (out_r.way),
+      .i_out_class_mask    (out_mask_now),
+      .i_out_by_way        (out_by_way),
+      .i_out_unused        (out_r.hold_unused),
+      .i_out_set           (out_set),
+      .i_out_keep_way      (out_keep_way),
+      .i_keep_end          (keep_end),
+      .i_victim_valid      (i_victim_valid),
+      .i_victim_way        (i_victim_way),
+      .i_park_woken        (park_woken),
+      .i_claim             (claim),
+      .i_freed_history     (freed_history),
+      .i_freed_kept_history(freed_kept_history),
+      .i_keep              (keep),
+      .o_token             (token),
+      .o_token_way         (token_way),
+      .o_hold              (o_hold),
+      .o_held              (o_held),
+      .o_wake              (resource_wake),
+      .o_freed             (way_freed),
+      .o_freed_kept        (way_freed_kept),
+      .o_drop              (hold_drop),
+      .o_handoff           (o_handoff),
+      .o_handoff_slot      (handoff_slot),
+      .o_park_hold_busy    (out_hold_busy),
+      .o_way_claim         (claim.way)
   );
 
   // Ways kept for set-and-way operations, from the cycle after allocation until the cycle after
   // the slot is freed, and a way in hand-off on the slot that gave it
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
+      keep[i].valid = used[i] && by_way_r[i];
+      keep[i].set   = line_set(req_r[i].line);
+      keep[i].way   = maint_way_r[i];
       if (o_handoff.valid && handoff_slot == wait_idx_t'(i)) begin
         o_kept[i].valid = 1'b1;
         o_kept[i].set   = o_handoff.set;
         o_kept[i].way   = o_handoff.way;
       end else begin
-        o_kept[i].valid = used[i] && by_way_r[i];
-        o_kept[i].set   = line_set(req_r[i].line);
-        o_kept[i].way   = maint_way_r[i];
+        o_kept[i] = keep[i];
       end
     end
   end
@@ -429,6 +449,7 @@ module fel_ingress_wait
     event_now.mshr_line  = i_mshr_free_line;
     event_now.wb_valid   = i_wb_free;
     event_now.freed      = way_freed;
+    event_now.freed_kept = way_freed_kept;
     event_now.fill       = i_filled;
     event_now.drop       = hold_drop;
     event_now.mask_write = i_way_mask_write;
@@ -615,6 +636,18 @@ module fel_ingress_wait
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_issue |-> o_replay_valid)
   else $error("fel_ingress_wait: replay issued with no woken waiter");
+
+  // A woken set-and-way operation is the replay candidate
+  a_replay_by_way_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ready & by_way_r) != '0 |-> (replay_pick & by_way_r) != '0)
+  else $error("fel_ingress_wait: a woken request picked ahead of a woken set-and-way operation");
+
+  // The slot that gives a way in hand-off keeps no way, so the hand-off and the end of a keep are
+  // never judged kept by their own keep
+  a_handoff_giver_unkept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_handoff.valid |-> !keep[handoff_slot].valid)
+  else $error("fel_ingress_wait: a way in hand-off kept by the slot that gave it");
 
   a_token_placement :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) token_misplaced == '0)

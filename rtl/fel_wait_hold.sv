@@ -62,6 +62,10 @@ module fel_wait_hold
 
     // Ways freed in the cycles since the parking operation entered P0, latest first
     input set_way_t [HISTORY_N-1:0][SOURCE_N-1:0] i_freed_history,
+    input logic     [HISTORY_N-1:0][SOURCE_N-1:0] i_freed_kept_history,
+
+    // Ways that set-and-way operations keep out of victim choice
+    input set_way_t [WAIT_N-1:0] i_keep,
 
     // Tokens by slot, and every class held
     output hold_t    [WAIT_N-1:0] o_token,
@@ -73,6 +77,7 @@ module fel_wait_hold
     // waiter. A hand-off counts as freed only when no waiter takes it.
     output wait_mask_t                o_wake,
     output set_way_t   [SOURCE_N-1:0] o_freed,
+    output logic       [SOURCE_N-1:0] o_freed_kept,
     output hold_t                     o_drop,
 
     // Hand-off register
@@ -130,10 +135,20 @@ module fel_wait_hold
   // misses takes its victim and parks for the fill, so this covers parks too.
   assign took_other = out_token.way && i_victim_valid && i_victim_way != out_way;
 
-  // A freed way of the outcome's set that its class mask holds
-  function automatic logic fits_outcome(set_way_t way_freed);
-    return way_freed.valid && way_freed.set == line_set(i_out_line) &&
-        i_out_class_mask[way_freed.way];
+  // A freed way of a line's set that a class mask holds. Everything it reads comes in as an
+  // argument, so continuous assignments that call it follow every input.
+  function automatic logic fits_outcome(set_way_t way_freed, line_t line, way_mask_t class_mask);
+    return way_freed.valid && way_freed.set == line_set(line) && class_mask[way_freed.way];
+  endfunction
+
+  // A way that a set-and-way operation keeps
+  function automatic logic is_kept(set_way_t [WAIT_N-1:0] keep, set_t set, way_t way);
+    logic kept;
+    kept = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      kept = kept || (keep[i].valid && keep[i].set == set && keep[i].way == way);
+    end
+    return kept;
   endfunction
 
   // A way of the outcome's set and mask released during its flight by the table, the miss tracker
@@ -143,19 +158,24 @@ module fel_wait_hold
     flight_release = 1'b0;
     for (int unsigned d = 0; d < HISTORY_N; d++) begin
       for (int unsigned w = 0; w < SOURCE_N; w++) begin
-        flight_release = flight_release || fits_outcome(i_freed_history[d][w]);
+        flight_release = flight_release ||
+            fits_outcome(i_freed_history[d][w], i_out_line, i_out_class_mask);
       end
     end
     for (int unsigned w = 0; w < W_HANDOFF; w++) begin
-      flight_release = flight_release || fits_outcome(freed[w]);
+      flight_release = flight_release || fits_outcome(freed[w], i_out_line, i_out_class_mask);
     end
   end
 
   // A holder that parks for a way again and is woken at once keeps its way and replays with it.
   // It is no parked head then, so a hand-off would find nobody and leave the way free of holds
   // for a cycle, in which a write to a shared line there could open a transaction again.
+  // Holder's way kept by a flush operation
+  logic out_way_kept;
+
+  assign out_way_kept = is_kept(i_keep, line_set(i_out_line), out_way);
   assign rewoken_holder = i_out_park && i_out_wclass == WAIT_WAY && !i_out_by_way &&
-      out_token.way && flight_release && i_out_class_mask[out_way];
+      out_token.way && flight_release && i_out_class_mask[out_way] && !out_way_kept;
 
   // A holder that parks again for a table entry keeps its way, since the entry frees without
   // help from the set, and it could otherwise lose the way and the entry in turn for ever
@@ -299,6 +319,7 @@ module fel_wait_hold
   set_t       [SOURCE_N-1:0] way_set;
   way_t       [SOURCE_N-1:0] way_way;
   logic       [SOURCE_N-1:0] way_owned;
+  logic       [SOURCE_N-1:0] way_kept;
   wait_mask_t [SOURCE_N-1:0] way_candidate;
   wait_mask_t [SOURCE_N-1:0] way_mask;
   wait_mask_t [SOURCE_N-1:0] way_first;
@@ -331,7 +352,8 @@ module fel_wait_hold
   // second release of one way in one cycle gives nothing.
   always_comb begin
     for (int unsigned w = 0; w < SOURCE_N; w++) begin
-      way_owned[w] = 1'b0;
+      way_kept[w]  = is_kept(i_keep, way_set[w], way_way[w]);
+      way_owned[w] = way_kept[w];
       for (int unsigned v = 0; v < w; v++) begin
         way_owned[w] = way_owned[w] ||
             (way_event[v] && way_set[v] == way_set[w] && way_way[v] == way_way[w]);
@@ -433,6 +455,7 @@ module fel_wait_hold
   end
 
   assign o_freed = freed;
+  assign o_freed_kept = way_kept;
 
   // A hold-class waiter wakes in any cycle in which no slot holds its way of its set and the
   // hand-off register does not carry it. This is a level on registered state, so the park check
@@ -469,27 +492,30 @@ module fel_wait_hold
   // unless another slot holds it or an event of this cycle gives it away. Then it replays
   // without a hold. The claim is worked out from the way events alone, so the hold set does not
   // wait for the line compares of the other classes.
-  logic park_way_woken;
+  logic claim_found;
   set_t claim_set;
   logic claim_taken;
 
-  assign park_way_woken = flight_release || fits_outcome(freed[W_HANDOFF]);
-
   always_comb begin
-    claim_set = '0;
-    claim_way = '0;
+    claim_found = 1'b0;
+    claim_set   = '0;
+    claim_way   = '0;
     for (int d = HISTORY_N - 1; d >= 0; d--) begin
       for (int w = SOURCE_N - 1; w >= 0; w--) begin
-        if (fits_outcome(i_freed_history[d][w])) begin
-          claim_set = i_freed_history[d][w].set;
-          claim_way = i_freed_history[d][w].way;
+        if (fits_outcome(
+                i_freed_history[d][w], i_out_line, i_out_class_mask
+            ) && !i_freed_kept_history[d][w]) begin
+          claim_found = 1'b1;
+          claim_set   = i_freed_history[d][w].set;
+          claim_way   = i_freed_history[d][w].way;
         end
       end
     end
     for (int w = SOURCE_N - 1; w >= 0; w--) begin
-      if (fits_outcome(freed[w])) begin
-        claim_set = freed[w].set;
-        claim_way = freed[w].way;
+      if (fits_outcome(freed[w], i_out_line, i_out_class_mask) && !way_kept[w]) begin
+        claim_found = 1'b1;
+        claim_set   = freed[w].set;
+        claim_way   = freed[w].way;
       end
     end
   end
@@ -507,7 +533,7 @@ module fel_wait_hold
     claim_taken = claim_taken || (pass_way && i_out_set == claim_set && out_way == claim_way);
   end
 
-  assign claim = i_out_park && i_out_wclass == WAIT_WAY && !i_out_by_way && park_way_woken &&
+  assign claim = i_out_park && i_out_wclass == WAIT_WAY && !i_out_by_way && claim_found &&
       !claim_taken && !rewoken_holder;
   assign o_way_claim = claim;
 
@@ -650,6 +676,40 @@ module fel_wait_hold
       end
     end
   end
+
+  // A way that a set-and-way operation keeps is given to nobody
+  logic kept_given;
+
+  always_comb begin
+    kept_given = 1'b0;
+    for (int unsigned w = 0; w < SOURCE_N; w++) begin
+      kept_given = kept_given || (way_give[w] != '0 && is_kept(i_keep, way_set[w], way_way[w]));
+    end
+  end
+
+  a_kept_held_by_nobody :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !kept_given)
+  else $error("fel_wait_hold: a kept way held for a request");
+
+  // A release that leaves a waiter of its way asleep without a hold found the way owned or kept.
+  // The giver of a hand-off is no such waiter while another waiter of the set may use the way.
+  wait_mask_t                woken_for_way;
+  logic       [SOURCE_N-1:0] release_lost;
+
+  always_comb begin
+    woken_for_way = '0;
+    for (int unsigned w = 0; w < SOURCE_N; w++) begin
+      woken_for_way = woken_for_way | way_wake[w];
+    end
+    for (int unsigned w = 0; w < SOURCE_N; w++) begin
+      release_lost[w] = way_event[w] && !way_owned[w] && way_wake[w] == '0 &&
+          (way_mask[w] & ~woken_for_way) != '0;
+    end
+  end
+
+  a_release_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_way_mask_write |-> release_lost == '0)
+  else $error("fel_wait_hold: a released way gave no hold while a waiter of it slept");
 
   a_hold_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_owner_ok)
