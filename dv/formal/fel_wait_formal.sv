@@ -476,7 +476,10 @@ module fel_wait_formal
     for (int unsigned i = 0; i < WAIT_N; i++) begin
       keep_way_owned = keep_way_owned || (u_wait.u_hold.token_r[i].way &&
           line_set(u_wait.key_r[i]) == flush_left_set_r &&
-          u_wait.u_hold.token_way_r[i] == flush_left_way_r);
+          u_wait.u_hold.token_way_r[i] == flush_left_way_r) ||
+          (u_wait.used[i] && u_wait.by_way_r[i] &&
+           line_set(u_wait.req_r[i].line) == flush_left_set_r &&
+           u_wait.maint_way_r[i] == flush_left_way_r);
     end
   end
 
@@ -554,6 +557,7 @@ module fel_wait_formal
             line_set(u_wait.key_r[i]) == u_wait.u_hold.way_set[w] &&
             way_mask[u_wait.req_r[i].req_class][u_wait.u_hold.way_way[w]]);
       end
+      owned = owned || u_wait.u_hold.way_kept[w];
       release_due[w] = u_wait.u_hold.way_event[w] && alone && !owned && wanted &&
           !i_free.mask_write;
     end
@@ -670,6 +674,43 @@ module fel_wait_formal
     end
   end
 
+  // A woken flush operation is the replay candidate
+  logic flush_first_right;
+
+  assign flush_first_right = (u_wait.ready & by_way_r) == '0 ||
+      (replay_valid && by_way_r[replay_slot]);
+
+  // A release or hand-off holds no way that a flush operation keeps. A claim may still name an
+  // event from before the keep began, and a hold given before it stands until its owner's pass.
+  logic      [WAIT_N-1:0] parked_bare_r;
+  way_mask_t [WAIT_N-1:0] kept_ways;
+  way_mask_t [WAIT_N-1:0] kept_ways_r;
+  logic      [WAIT_N-1:0] kept_held;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      kept_ways[i] = '0;
+      for (int unsigned j = 0; j < WAIT_N; j++) begin
+        if (held_r[j] && by_way_r[j] && own_way_r[j].set == line_set(u_wait.key_r[i])) begin
+          kept_ways[i][own_way_r[j].way] = 1'b1;
+        end
+      end
+      kept_held[i] = parked_bare_r[i] && u_wait.u_hold.token_r[i].way &&
+          kept_ways_r[i][u_wait.u_hold.token_way_r[i]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_bare_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WAIT_N; i++) begin
+        parked_bare_r[i] <= u_wait.state_r[i] == SLOT_PARKED && !u_wait.u_hold.token_r[i].way;
+      end
+    end
+    kept_ways_r <= kept_ways;
+  end
+
   // ---------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------
@@ -700,6 +741,8 @@ module fel_wait_formal
       a_wait_hold_class_right : assert (hold_right == '1);
       a_wait_hold_free_wakes : assert ((hold_free_r & ~u_wait.ready) == '0);
       a_wait_hold_busy_sleeps : assert ((hold_busy_r & ~parked) == '0);
+      a_wait_replay_flush_first : assert (flush_first_right);
+      a_wait_kept_no_owner : assert (kept_held == '0);
     end
   end
 
@@ -820,6 +863,14 @@ module fel_wait_formal
   a_wait_hold_busy_sleeps :
   assert property (@(posedge i_clk) disable iff (!checking) (hold_busy_r & ~parked) == '0)
   else $error("hold-class waiter woken while its way was held");
+
+  a_wait_replay_flush_first :
+  assert property (@(posedge i_clk) disable iff (!checking) flush_first_right)
+  else $error("woken request is the replay candidate beside a woken flush operation");
+
+  a_wait_kept_no_owner :
+  assert property (@(posedge i_clk) disable iff (!checking) kept_held == '0)
+  else $error("a way kept by a flush operation held for a parked request");
 `endif
 
 endmodule
