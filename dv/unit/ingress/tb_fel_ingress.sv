@@ -68,6 +68,7 @@ module tb_fel_ingress;
     set_t     drop_set;
     way_t     drop_way;
     bit       mask_write;
+    bit       freed_kept[4];
   } tb_event_t;
 
   // A way hold given to a request
@@ -263,6 +264,8 @@ module tb_fel_ingress;
   int cov_pass_on;
   int cov_rewoken_keep;
   int cov_kept;
+  int cov_kept_release;
+  int cov_flush_first;
   int cov_way_op_wake;
   int cov_line_keyed;
   int cov_line_follow;
@@ -930,6 +933,24 @@ module tb_fel_ingress;
     return 1'b0;
   endfunction
 
+  // A way that a set-and-way operation in the buffer keeps. The hand-off register's report does
+  // not count, so neither a hand-off nor the end of a keep is judged by its own keep.
+  function automatic bit kept_by_flush(set_t set, way_t way);
+    for (int k = 0; k < WAIT_N; k++) begin
+      if (slot_owner[k] >= 0 && by_way_of[slot_owner[k]] &&
+          line_set(exp_req[slot_owner[k]].line) == set && way_of[slot_owner[k]] == way) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Replay order: woken set-and-way operations first, then by age
+  function automatic bit replays_before(int a, int b);
+    if (by_way_of[a] != by_way_of[b]) return by_way_of[a];
+    return age[a] < age[b];
+  endfunction
+
   function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip,
                                 int skip_also = -1);
     int best;
@@ -1156,7 +1177,7 @@ module tb_fel_ingress;
     m_replay_best = -1;
     foreach (buffer[k]) begin
       if (st[buffer[k]] == M_READY
-          && (m_replay_best < 0 || age[buffer[k]] < age[m_replay_best])) begin
+          && (m_replay_best < 0 || replays_before(buffer[k], m_replay_best))) begin
         m_replay_best = buffer[k];
       end
     end
@@ -1346,7 +1367,8 @@ module tb_fel_ingress;
         drop: '0,
         drop_set: handoff_set_q,
         drop_way: handoff_way_q,
-        mask_write: way_mask_write
+        mask_write: way_mask_write,
+        freed_kept: '{default: 1'b0}
     };
 
     // A holder that parks for a way again and is woken at once by a release in its set during its
@@ -1373,7 +1395,7 @@ module tb_fel_ingress;
           (now.wpass_valid && now.wpass_set == line_set(out.line))) begin
         flight_release = 1'b1;
       end
-      if (flight_release) begin
+      if (flight_release && !kept_by_flush(line_set(out.line), out_way)) begin
         keeps_way = 1'b1;
         pass.way  = 1'b0;
         cov_rewoken_keep++;
@@ -1444,6 +1466,11 @@ module tb_fel_ingress;
         end
       end
       way_rank[w] = rank;
+      now.freed_kept[w] = kept_by_flush(way_set[w], way_way[w]);
+      if (now.freed_kept[w]) begin
+        way_owned[w] = 1'b1;
+        cov_kept_release++;
+      end
       foreach (buffer[k]) begin
         if ((!out_valid || buffer[k] != out_uid || keeps_way) && tok[buffer[k]].way &&
             line_set(key[buffer[k]]) == way_set[w] &&
@@ -1578,7 +1605,7 @@ module tb_fel_ingress;
             '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
         };
         for (int w = 3; w >= 0; w--) begin
-          if (freed[w].valid && freed[w].set == line_set(out.line)) begin
+          if (freed[w].valid && freed[w].set == line_set(out.line) && !seen.freed_kept[w]) begin
             claim_found = 1'b1;
             claim       = freed[w];
           end
@@ -1614,11 +1641,11 @@ module tb_fel_ingress;
                ));
         end
         foreach (buffer[k]) begin
-          if (st[buffer[k]] == M_READY && age[buffer[k]] < age[issue_uid]) begin
+          if (st[buffer[k]] == M_READY && replays_before(buffer[k], issue_uid)) begin
             fail($sformatf(
-                 "replay of request %0d ahead of the older woken request %0d", issue_uid, buffer[k]
-                 ));
+                 "replay of request %0d ahead of the woken request %0d", issue_uid, buffer[k]));
           end
+          if (st[buffer[k]] == M_READY && age[buffer[k]] < age[issue_uid]) cov_flush_first++;
         end
         if (op.holder !== tok[issue_uid]) begin
           fail($sformatf("replay holder %b, model %b", op.holder, tok[issue_uid]));
@@ -1634,7 +1661,9 @@ module tb_fel_ingress;
       int best;
       best = -1;
       foreach (buffer[k]) begin
-        if (st[buffer[k]] == M_READY && (best < 0 || age[buffer[k]] < age[best])) best = buffer[k];
+        if (st[buffer[k]] == M_READY && (best < 0 || replays_before(buffer[k], best))) begin
+          best = buffer[k];
+        end
       end
       if (issue_uid >= 0 && m_offer_urgent) begin
         fail($sformatf("request %0d replayed ahead of an urgent DMA offer", issue_uid));
@@ -3407,6 +3436,9 @@ module tb_fel_ingress;
     $display(
         "coverage: slot-cycles with a kept way %0d, set-and-way operations woken by a fill %0d",
         cov_kept, cov_way_op_wake);
+    $display("coverage: way releases that found their way kept %0d", cov_kept_release);
+    $display("coverage: set-and-way operations replayed ahead of older woken requests %0d",
+             cov_flush_first);
     $display("coverage: set-and-way operations keyed by a line %0d, requests queued behind one %0d",
              cov_line_keyed, cov_line_follow);
     $display(
@@ -3441,6 +3473,8 @@ module tb_fel_ingress;
     if (cov_pass_on == 0) fail("no hold was passed on");
     if (cov_rewoken_keep == 0) fail("no holder parked for its way again and kept it, woken at once");
     if (cov_kept == 0) fail("no way was kept for a set-and-way operation");
+    if (cov_kept_release == 0) fail("no way release found its way kept");
+    if (cov_flush_first == 0) fail("no set-and-way operation replayed ahead of an older request");
     if (cov_way_op_wake == 0) fail("no set-and-way operation was woken by a fill into its way");
     if (cov_line_follow == 0) fail("no request queued behind a set-and-way operation on its line");
     if (cov_promote == 0) fail("no follower was promoted");
