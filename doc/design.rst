@@ -229,7 +229,8 @@ order.
   coherence table, way, FULL_INVAL, hold) and a key (its line, or its set
   for the way class). Waiters replay oldest first and keep their age when they park
   again. The one exception is a woken flush operation, which replays ahead
-  of every woken request (see Flush).
+  of every woken request (see Flush). Wake-ups for table entries and the
+  passing on of holds go by true age.
 
 Wake-up follows the resource that frees.
 
@@ -585,9 +586,20 @@ of the set would be picked first each time it was woken again, and its
 replay would open the window anew. No write of the set can then enter
 behind the flush operation, and it issues at most nine cycles after the
 stop began (for a new operation, after its patience ran out), plus the
-wait for one urgent DMA offer. The pick takes this order from the age
-matrix, in which flush operations count as older than every request, so
-nothing is added behind the ready flags. The stop
+wait for one urgent DMA offer. The replay pick reads its own copy of the
+age matrix, in which flush operations count as older than every request.
+The copy is worked out from registers, so nothing is added behind the ready
+flags. Nothing else reads it. A freed table entry still wakes its oldest
+waiter and a hold still passes to the oldest other waiter, so a request
+that parked for a write-back entry before the walk reached its set is not
+passed there by the flush operations that park for entries after it.
+
+A woken request does give way to every flush operation woken before it
+issues. Each of them takes the replay port for at most ten cycles (nine of
+window and its own issue), and each flush operation is woken a few times at
+most, so a request woken during a whole flush can wait about ten cycles for
+every flush operation woken meanwhile. The walk is finite, so this wait is
+too. The stop
 covers writes to every set, which keeps the rule a single gate on each port
 and costs at most nine cycles of write issue each time a flush operation
 waits on the window. A flush operation is woken only by events of its own
@@ -668,7 +680,12 @@ P1, a transaction on a valid line sends it to the line class, and so a way
 that is locked while its tag is invalid has been reserved by a miss. The
 pipeline therefore reports every fill pass with its set and way in P3, and
 a fill into the way of a flush operation that waits in the way class wakes
-that operation, without a token. Way releases of the set wake requests
+that operation, without a token. The invalidation of the victim that the
+miss took from the way does not lock the way past the fill, because the
+miss tracker offers a fill only after the coherence table has reported
+that invalidation retired (see Misses and write-backs). After the fill the
+way is locked at most by a transaction on the new line, which sends the
+operation to the line class keyed by that line. Way releases of the set wake requests
 only, the oldest with the token as before (a scrub counts as a request
 here), except that a kept way is held for nobody (see below). Like every
 waiter, a flush
@@ -693,16 +710,33 @@ flush operation waits for its fill.
 The free of the flush operation's slot is the release that hands the way
 on. In the cycle after it, the ingress treats the free as a way release in
 its set, which wakes the oldest request waiting for the way there and holds
-the way for it. This release also counts in the in-flight check of a
-request that parks in that cycle, so a miss that met the kept way in its P1
-is woken as it parks.
+the way for it. The keep report still stands in that cycle, so a miss whose
+P1 falls in it passes over the way. The release falls inside that miss's
+own park check, which covers every cycle from its P0 to the cycle its park
+is recorded, so the miss is woken as it parks and claims the way. For
+example, with the slot freed in cycle f, a miss with P0 in f and P1 in
+f + 1 finds no way, and its park is recorded in f + 3 with the release of
+f + 1 in its check.
+
+The release that ends a keep is never judged kept by that same keep. The
+kept flag comes from the slots in use, and the operation's slot is free
+from the cycle after its last outcome, so only another flush operation of
+the same set and way, chained behind the first, can still keep the way.
+That operation's own end releases it in turn.
 
 A flush operation that parks in the line class is keyed by the line in its
 way. From then until it leaves, the wait buffer chains new requests to that
 line behind it, as it would behind a request to the line. Otherwise a write
 that arrives just as the transaction completes could take a pass before the
 flush operation's replay and open the next transaction, and a stream of
-writes from several L1s could repeat that for ever. No miss can evict the
+writes from several L1s could repeat that for ever. A completion wakes every
+head waiter keyed by the line, the flush operation included, and the flush
+operation replays first. Requests to the line that entered the slice before
+the operation parked on it are not chained behind it, though, and one of
+them can be in flight or woken during the operation's pass. So each such
+request can open one transaction ahead of the operation, and the operation
+waits for the transaction it found and at most one more per such request.
+That is at most one fewer than the wait buffer's slots. No miss can evict the
 line from the kept way, so the requests behind the flush operation wait at
 most for its eviction and then miss. The chain uses the line read from the
 tag and never the operation's own set key, so a request still never waits
@@ -1768,12 +1802,16 @@ its way, and a hold passed on. The rules are these.
 * A way that a flush operation keeps is held for nobody until the
   operation's slot frees (see Flush). A parker's claim passes over every
   way event that found its way kept. The kept flag of each event is worked
-  out from the slots' registered keeps beside the age picks and stored with
-  the event, so the claim gains no compare. A keep that begins after the
-  event is not seen by the claim, and the claimed hold then goes to nobody
-  at the holder's next pass.
-* A way event between a parker's P1 and the cycle its park is recorded is
-  matched against the parker's mask, as the wait buffer already does for
+  out from the keeps of the slots in use beside the age picks and stored
+  with the event, so the claim gains no compare. The hand-off register's
+  report does not count, so neither a hand-off nor the end of a keep is
+  judged kept by its own keep (the giver of a hand-off is a request, which
+  keeps nothing). A keep that begins after the event is not seen by the
+  claim, and the claimed hold then goes to nobody at the holder's next
+  pass. A hold given before the keep began stands in the same way until
+  its owner's next pass.
+* A way event from a parker's P0 to the cycle its park is recorded, both
+  included, is matched against the parker's mask, as the wait buffer already does for
   parkers of every class, so a release in that window wakes it. The
   ``way_mask_write`` pulse counts as an event on every way for this check.
   The woken parker also claims the latest such way, which is then held for

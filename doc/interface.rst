@@ -1687,9 +1687,12 @@ reserved the way before the operation's first pass, and evicts the line
 that fill brings if it is in range. An operation that finds the line in its
 way with an open transaction waits for that transaction, and requests to
 that line that arrive after that wait began queue behind the operation, so
-later writes cannot keep the line locked. In short, each flush operation
-waits at most for one fill into its way, one transaction of the line there,
-and the table entries that its eviction needs. The bound is counted in
+later writes cannot keep the line locked. Each request to the line accepted
+before that wait began can still open one more transaction ahead of the
+operation. In short, each flush operation waits at most for one fill into
+its way, the transaction of the line there that it found plus one for each
+request to that line accepted before it waited, and the table entries that
+its eviction needs. The bound is counted in
 events. A miss to a set whose ways are all reserved or kept by waiting
 flush operations waits in the slice until one of them is free. A way that a
 flush operation keeps is held for no miss, and when the operation has

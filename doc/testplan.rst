@@ -682,8 +682,9 @@ Tests
        32 cycles (Data errors and poison), and we allow it an 8-cycle pass
        (the hit latency target), which gives 163,840 cycles for the 256
        sets of 16 ways. The Flush section lets each operation wait for one
-       fill, one transaction of its line and the entries of its eviction,
-       but it also keeps waiting operations in the slice while the walk
+       fill, the transaction of its line that it found plus one for each
+       earlier request to the line, and the entries of its eviction, but it
+       also keeps waiting operations in the slice while the walk
        goes on, so only the last operation adds its fill (84 cycles), an
        invalidation (two 8-cycle hops) and a write-back (84 cycles). A
        quarter is added on top. The drain after the walk is bounded in B
