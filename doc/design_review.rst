@@ -28,12 +28,15 @@ wait bound and the layout's hold buffers. Rows 94 and 95 are the two cases
 that the pipeline model found in way partitioning, and rows 96 to 102 come
 from a review of the rule that closes the first of them, by a reviewer who
 had only the requirements and the changed text. Row 103 comes from the
-top-level tests of that rule.
-Every finding below was fixed in the architecture, except rows 96, 100 and
-102, whose fix column says why not, and the interface and design documents
-describe the fixed version. The state after each test
-is that of the last ``make test`` run, except in rows 41 to 46, which give
-the state of the runs they name.
+top-level tests of that rule. Row 104 is a whole flush that never ended
+beside a class thrashing in its one way, and rows 105 to 109 come from a
+review of its design text by a reviewer who had only the requirements, the
+changed sections and the change.
+Every finding below was fixed in the architecture, except rows 96, 100,
+102, 107 and 109, whose fix column says why not, and the interface and
+design documents describe the fixed version. The state after each test
+is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
+109, which give the state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -1018,6 +1021,80 @@ the state of the runs they name.
        put the age picks in front of the hand-off register), needs the
        owner's current mask to hold the way, and yields to a WAY_MASK write.
      - test_partition_hold_write_stream; test_partition_hold_line_order
+   * - 104
+     - WAY_MASK0 = 0x0001 and one L1 writing two lines of set 9 in turn,
+       with a whole flush started beside them. The write that held way 0,
+       which the flush operation of set 9 way 0 kept, parked for a way
+       again on each pass and got the way back through the hand-off
+       register. It replayed every ten cycles as a read-modify-write of the
+       set and, as the older woken waiter, was picked ahead of the woken
+       flush operation each time, whose P0 stayed held by the set's
+       write-pass window. FLUSH_BUSY stayed set and two writes were never
+       answered.
+     - high
+     - A way that a flush operation keeps is held for nobody. Its releases
+       give no hold and wake nobody, its hand-off goes to nobody, the
+       kept-hold rule and the park claim pass over it, and the release after
+       the operation's slot frees hands it on. The replay pick also takes
+       woken flush operations ahead of woken requests.
+     - test_flush_thrash_one_way on seeds 252 and 253 (pass); ingress unit
+       test on seeds 1 and 3 (pass); wait_kind with the replay and kept-way
+       properties (pass)
+   * - 105
+     - Read literally, the text took the kept flag of the release that ends
+       a keep, and of every hand-off, from keeps that still held the ending
+       keep and the hand-off register's report. The release then woke
+       nobody, and a miss whose class has only that way slept beside a free
+       way for ever.
+     - high
+     - None needed in the RTL. The flag comes from the slots in use that
+       hold a flush operation, without the hand-off register's report, and
+       a slot is free from the cycle after its last outcome. The text now
+       says so. Assertions check that the slot giving a way in hand-off
+       keeps nothing, and that a release leaving an eligible waiter asleep
+       without a hold found its way held, released twice or kept.
+     - ingress unit test (pass); the top-level flush and partition tests
+       with those assertions (pass)
+   * - 106
+     - The way-class rule gave the park check of a parker as the cycles
+       after its P1, so the release at the end of a keep, in the cycle of a
+       miss's P1 that still saw the keep, looked unseen.
+     - medium
+     - None needed in the RTL, whose park check covers every cycle from P0
+       to the cycle the park is recorded. The text now says so, with the
+       case of a P1 in the release's cycle as an example.
+     - ingress unit test (pass); test_flush_thrash_one_way (pass)
+   * - 107
+     - A fill landing in a way while the invalidation of the line its miss
+       evicted there is still open would leave the way locked after the
+       fill, with the flush operation parked in the way class or keyed by
+       the wrong line.
+     - medium
+     - None, because it cannot happen. The miss tracker offers a fill only
+       once the coherence table's retire of that invalidation has set the
+       entry's done flag. The design text now says that the victim's
+       invalidation never locks the way past the fill.
+     - none (text)
+   * - 108
+     - The text placed flush-first in the age matrix that also orders
+       table entry wake-ups and hold hand-offs, so a request parked for a
+       write-back entry before the walk could be passed by every flush
+       operation of a whole flush.
+     - medium
+     - None needed in the RTL, whose replay pick reads its own copy of the
+       matrix. The text now limits the order to the replay pick and bounds
+       the wait of a woken request during a flush.
+     - ingress unit test (pass); wait_kind (pass)
+   * - 109
+     - A flush operation keyed by a line can wait behind a transaction for
+       each request to the line that entered before it parked there, not
+       one.
+     - medium
+     - The flush operation is not chained at the head of its line. A
+       completion wakes it with the line's oldest waiter and it replays
+       first, but the design and interface texts now state the bound as the
+       transaction found plus one for each earlier request to the line.
+     - none (text)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
