@@ -787,9 +787,8 @@ Tests
        3,000 cycles without a handshake while anything is outstanding, then
        a quiet whole flush leaves the lines in memory as the reference model
        has them and in no L1, and the end checks pass
-     - fails on both seeds with the watchdog: on seed 252 in round 1, two
-       writes are left unanswered about 200 cycles after START, and on seed
-       253 in the first round
+     - passes (each round of seed 252 answers its 40 writes about 2,180
+       cycles after START and sees FLUSH_DONE about 4,380 cycles after it)
    * - test_dma_refused
      - Every refused kind of the interface's table, as a read and as a
        write, to a line with two copies. The answer and the DMA error
