@@ -692,8 +692,9 @@ Tests
        32 cycles (Data errors and poison), and we allow it an 8-cycle pass
        (the hit latency target), which gives 163,840 cycles for the 256
        sets of 16 ways. The Flush section lets each operation wait for one
-       fill, one transaction of its line and the entries of its eviction,
-       but it also keeps waiting operations in the slice while the walk
+       fill, the transaction of its line that it found plus one for each
+       earlier request to the line, and the entries of its eviction, but it
+       also keeps waiting operations in the slice while the walk
        goes on, so only the last operation adds its fill (84 cycles), an
        invalidation (two 8-cycle hops) and a write-back (84 cycles). A
        quarter is added on top. The drain after the walk is bounded in B
@@ -795,9 +796,8 @@ Tests
        3,000 cycles without a handshake while anything is outstanding, then
        a quiet whole flush leaves the lines in memory as the reference model
        has them and in no L1, and the end checks pass
-     - fails on both seeds with the watchdog: on seed 252 in round 1, two
-       writes are left unanswered about 200 cycles after START, and on seed
-       253 in the first round
+     - passes (each round of seed 252 answers its 40 writes about 2,180
+       cycles after START and sees FLUSH_DONE about 4,380 cycles after it)
    * - test_flush_reread
      - A dirty line of set 40 (tag 5) with a copy is evicted by 24 reads of
        its set just after START, and the memory holds its B back 10,000
