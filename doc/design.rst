@@ -74,11 +74,11 @@ Units
    * - Ingress
      - Reassembles two-flit writes, gives each request its class,
        arbitrates new requests, DMA operations, replays, cleanups, fills and
-       maintenance operations into P0, holds the 16-entry wait buffer
+       maintenance operations into P0, holds the 25-entry wait buffer
        (``fel_ingress_wait``, whose tokens, way holds and table entry
        wake-ups sit in ``fel_wait_hold`` and ``fel_wait_table_wake``) and the
-       credits for response slots and data slots, and reserves the
-       write-wave slot of read-modify-write operations. Request reassembly
+       credits for response slots and data slots, and keeps free the
+       write-wave slot of each read-modify-write that writes. Request reassembly
        and classes sit in ``fel_ingress_request``, the flush and scrub
        candidate with its patience in ``fel_ingress_maint``, and the issue
        history behind the write-wave slot and the line holds in
@@ -271,14 +271,14 @@ Writes, atomics and scrubs are read-modify-write. The read wave runs D0 to
 D3. Each bank has a lane behind it: the decoded beat is registered, the next
 cycle picks the bytes of a WR or runs the atomic ALU on the word, and the
 merge stage (``fel_data_merge``) lays them over the old beat. The write wave
-starts at D0 + ``RMW_WAVE_GAP`` (4), so bank ``k`` is written at D0 + 4 + ``k``. When the ingress issues such an operation at P0 in
-cycle ``t``, it reserves the slot by letting no data-array operation into P0
-in cycle ``t + 4``, whose wave would meet the write wave bank for bank. It
-also holds any operation to the same line at P0 until the write wave has
-landed, which takes ``RMW_WAVE_GAP`` + 1 cycles after issue. The data unit
-publishes the ways with a write pass in flight, and victim choice treats
-them as locked, so a same-set miss cannot copy a line to the write-back
-buffer before a merge into it has landed.
+starts at D0 + ``RMW_WAVE_GAP`` (4), so bank ``k`` is written at
+D0 + 4 + ``k``. An operation that entered P0 in cycle ``t`` therefore
+writes the banks in the read wave of whatever enters P0 in cycle ``t + 4``,
+and the ingress keeps that slot free of data-array operations (cleanups,
+which never reach the banks, may still take it). The data unit publishes the
+ways with a write pass in flight, and victim choice treats them as locked,
+so a same-set miss cannot copy a line to the write-back buffer before a
+merge into it has landed.
 
 The merge keeps poison. A word that decodes as uncorrectable stays poisoned
 unless all eight of its bytes are written, and CAS, AMO and SC on it write
@@ -310,6 +310,77 @@ that too. The registers then register the counts once more before they add
 them. A scrub operation's own read is left out of the flags, because the
 read that queued it has already reported the error.
 
+Write-wave slot
+---------------
+
+Only the data command sent from P3 says whether an operation writes a
+second wave. The commands that do are ``DOP_RMW`` and ``DOP_SCRUB``, and P3
+sends them for:
+
+* a WR, a live SC, a CAS or an AMO that hits and goes ahead, whether it
+  answers at once or opens an UPDATE or invalidation (a CAS whose compare
+  fails and an atomic on a poisoned word still write the row back),
+* a partial DMA write that hits, whose bytes come from the write buffer,
+* a scrub of a present line with no open transaction and no fetch.
+
+Every other pass sends no second wave: a RD, a LL, a failed SC, a fill, a
+whole-line DMA write (a fill from the write buffer), a victim read, a flush
+eviction, and any pass that misses, parks or is answered with an error. At
+P0 the ingress cannot tell these apart from a write that will hit, so the
+slot is kept free by two flags that must both be set in cycle ``t + 4``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Flag
+     - Unit
+     - Set in cycle ``t + 4`` when
+   * - ``issued_rmw_r[RMW_WAVE_GAP-1]``
+     - ingress history
+     - The operation issued at P0 in cycle ``t`` may write: a WR, an SC,
+       CAS or AMO without an error, a partial DMA write or a scrub.
+   * - ``o_wave_due`` (``wave_due_r``)
+     - data unit
+     - The data command in D0 in cycle ``t + 3`` is ``DOP_RMW`` or
+       ``DOP_SCRUB``.
+
+The operation in D0 in cycle ``t + 3`` is the one that entered P0 in cycle
+``t``, so the two flags describe the same pass in the same cycle. The data
+unit registers its flag straight from the command, which comes from the P3
+register, so the ingress reads a flip-flop on its grant path and gains no
+path through the pipeline. The flag uses the same test as the write enables
+of the banks, so a write wave cannot run without it. For example, a WR that
+misses in cycle ``t`` leaves ``issued_rmw_r`` set but sends a victim read
+from P3, and any operation may enter P0 in cycle ``t + 4``.
+
+The ingress asserts that the data unit's flag is never set without the
+history's, so the rule can only free slots that the history reserved. The
+data unit asserts that no command enters D0 in the slot of a write wave and
+that each bank sees at most one read, fill write or write wave per cycle.
+
+The slot also keeps the write buffer's banks apart. A merged DMA write reads
+write-buffer bank ``k`` in D0 + 2 + ``k``, the same cycle in which a
+whole-line DMA write that entered P0 four cycles later reads it. The merged
+read runs only for a ``DOP_RMW``, so a partial write that misses or parks
+reads nothing and frees the slot safely.
+
+Everything else that counts a write pass still counts every operation that
+may write, from the history, because it is decided before the pass reaches
+P3. These rules stay as they were:
+
+* the same-line hold of ``RMW_WAVE_GAP`` + 1 cycles after issue,
+* the set window of by-way operations (flush operations and way waiters),
+  ``RMW_WAVE_GAP`` + ``BEATS`` + 1 cycles,
+* the two-cycle spacing between partial DMA writes and other
+  read-modify-writes,
+* the DMA pass rule's look at the next two slots, and the fence that a way
+  operation waiting out its set's write passes puts on the other port.
+
+A write that misses therefore still holds operations to its line and set
+for a few cycles. That costs a write miss stream nothing, because later
+operations to the line park behind the miss anyway.
+
 Scrub
 -----
 
@@ -331,9 +402,10 @@ goes ahead of new requests only after 32 cycles of waiting. Unlike a flush
 operation, it carries its real line, so the wait buffer chains it behind
 older requests to that line and a new request to the line follows it.
 
-At P0 the ingress treats a scrub as a read-modify-write: it keeps the write
-slot four cycles later free and holds other operations to the line until
-the write wave has landed. P2 decides from the lookup:
+At P0 the ingress treats a scrub as a read-modify-write: it reserves the
+write slot four cycles later, which stays free when P3 sends ``DOP_SCRUB``
+(see Write-wave slot), and holds other operations to the line until the
+write wave has landed. P2 decides from the lookup:
 
 .. list-table::
    :header-rows: 1
@@ -472,17 +544,22 @@ With 24 entries that held the rate at 0.245 lines per cycle, and every
 waiting miss was parked for a pending-write entry. The eight line buffers
 are not a limit because they free at the last W beat.
 
-Write misses need more of P0 than read misses. A WR that misses passes P0
-once to open its miss and park on its line, the fill passes once, and the
-write replays once as a hit. Every WR pass also keeps the slot four cycles
-later clear for a write wave, whether it hits or not (see Data array). A
-write miss therefore takes five P0 cycles where a read miss takes two, and a
-stream of write misses cannot pass 0.2 lines per cycle whatever the buffer
-sizes. With 16 wait-buffer places the limit is lower still, because each
-missing write keeps its wait slot until its fill, so no more than 16 write
-misses are in flight. test_write_miss_throughput measures 16 misses in
-flight and 0.156 lines per cycle, short of the specification's 24 and 0.25,
-which the read misses of test_miss_throughput meet.
+Write misses take more P0 cycles than read misses. A WR that misses passes
+P0 once to open its miss and park on its line, the fill passes once, and the
+write replays once as a hit, whose write wave keeps one more slot free. That
+is four cycles a line against two for a read miss, so a stream of write
+misses at 0.25 lines per cycle keeps P0 busy. It fits only because the pass
+that misses keeps no slot for a write wave (see Write-wave slot).
+
+A missing write also keeps its wait slot from its first pass until its
+replay leaves, so with 24 misses in flight 24 wait slots hold writes. The
+wait buffer has 25 places, 24 for the writes of the misses in flight and one
+for the next write. That write enters P0, parks for a tracker entry, and is
+woken with the entry held for it as soon as a fill frees one. With 24
+places it could enter only after the woken write had replayed and left its
+place, several cycles later on every line, which holds the rate below 0.25.
+test_write_miss_throughput measures 24 misses in flight and 0.250 lines per
+cycle, like the read misses of test_miss_throughput.
 
 Coherence table, engine and sink
 ================================
@@ -1405,7 +1482,7 @@ L1 answers. Inside the pipeline a DMA operation waits only as a request
 does, for a line lock, a table entry, a way or the FULL_INVAL slot. The
 invalidation a DMA write opens depends only on L1 cleanups, which never wait,
 and a write that installs without a read depends only on its victim's
-invalidation. DMA operations hold at most eight of the 16 wait slots, and no
+invalidation. DMA operations hold at most eight of the 25 wait slots, and no
 direct request waits for the DMA buffers, so the arguments of the Deadlock
 freedom section still hold for direct requests.
 
