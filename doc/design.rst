@@ -1840,6 +1840,12 @@ the cycle in between, the wait buffer reports the way as kept on the slot
 that gave it, so no P1 can choose it and the hold stays reserved. The new
 holder is therefore woken, and replays, one cycle later than it used to.
 
+The registered outcome also keeps its slot one-hot beside the index, and
+the outcome's fields and the replay candidate's fields are read through
+one-hot masks, not through the index. With 25 places an indexed read needs
+a decode of a 5-bit index in front of its mux, and on the path from the
+outcome to the hold set that cost more than the clock had to spare.
+
 Two details follow from the delay.
 
 * The giver may already be parked again in the way class when its hand-off

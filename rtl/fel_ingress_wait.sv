@@ -190,9 +190,11 @@ module fel_ingress_wait
     return matched;
   endfunction
 
-  // Registered P2 outcome and event history
+  // Registered P2 outcome and event history. The outcome's slot is also kept one-hot, so that
+  // its fields are read without a decode of the slot on the way to the token update.
   logic                          out_valid_r;
   p2_outcome_t                   out_r;
+  wait_mask_t                    out_sel_r;
   wake_event_t [EVENT_DEPTH-1:0] event_r;
   wake_event_t                   event_now;
 
@@ -264,14 +266,31 @@ module fel_ingress_wait
   assign replay_pick = pick_first(ready, older_r);
   assign o_replay_valid = (ready != '0);
   assign o_replay_slot = encode(replay_pick);
-  assign o_replay_kind = kind_r[o_replay_slot];
-  assign o_replay_req = req_r[o_replay_slot];
-  assign o_replay_maint_way = maint_way_r[o_replay_slot];
-  assign o_replay_by_way = by_way_r[o_replay_slot];
-  assign o_replay_holder = token[o_replay_slot];
-  assign o_replay_way       = token[o_replay_slot].way ||
-      (wclass_r[o_replay_slot] == WAIT_WAY && !by_way_r[o_replay_slot]);
   assign issue_mask = i_replay_issue ? replay_pick : '0;
+
+  // Fields of the candidate, read through its one-hot pick
+  logic [$bits(op_kind_e)-1:0] replay_kind;
+
+  assign o_replay_kind = op_kind_e'(replay_kind);
+
+  always_comb begin
+    replay_kind        = '0;
+    o_replay_req       = '0;
+    o_replay_maint_way = '0;
+    o_replay_by_way    = 1'b0;
+    o_replay_holder    = '0;
+    o_replay_way       = 1'b0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      replay_kind = replay_kind |
+          ($bits(op_kind_e)'(kind_r[i]) & {$bits(op_kind_e) {replay_pick[i]}});
+      o_replay_req = o_replay_req | (req_r[i] & req_t'({$bits(req_t) {replay_pick[i]}}));
+      o_replay_maint_way = o_replay_maint_way | (maint_way_r[i] & {$bits(way_t) {replay_pick[i]}});
+      o_replay_by_way = o_replay_by_way | (by_way_r[i] && replay_pick[i]);
+      o_replay_holder = o_replay_holder | (token[i] & hold_t'({$bits(hold_t) {replay_pick[i]}}));
+      o_replay_way = o_replay_way | (replay_pick[i] && (token[i].way ||
+          (wclass_r[i] == WAIT_WAY && !by_way_r[i])));
+    end
+  end
 
   // Outcome being acted on
   logic out_park;
@@ -283,16 +302,30 @@ module fel_ingress_wait
   way_mask_t out_mask_now;
   logic park_woken;
   hold_t claim;
+  line_t out_key;
+  req_class_t out_class;
 
-  assign out_mask     = out_valid_r ? wait_mask_t'(1) << out_r.slot : '0;
+  // Fields of the outcome's slot
+  always_comb begin
+    out_key      = '0;
+    out_by_way   = 1'b0;
+    out_keep_way = '0;
+    out_class    = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      out_key      = out_key | (key_r[i] & {$bits(line_t) {out_sel_r[i]}});
+      out_by_way   = out_by_way | (by_way_r[i] && out_sel_r[i]);
+      out_keep_way = out_keep_way | (maint_way_r[i] & {$bits(way_t) {out_sel_r[i]}});
+      out_class    = out_class | (req_r[i].req_class & {$bits(req_class_t) {out_sel_r[i]}});
+    end
+  end
+
+  assign out_mask     = out_sel_r;
   assign out_park     = out_valid_r && out_r.park;
   assign out_leave    = out_valid_r && !out_r.park;
   assign leave_mask   = out_leave ? out_mask : '0;
-  assign out_set      = line_set(key_r[out_r.slot]);
-  assign out_by_way   = by_way_r[out_r.slot];
+  assign out_set      = line_set(out_key);
   assign keep_end     = out_leave && out_by_way;
-  assign out_keep_way = maint_way_r[out_r.slot];
-  assign out_mask_now = i_way_mask[req_r[out_r.slot].req_class];
+  assign out_mask_now = i_way_mask[out_class];
 
   // Every waiter woken for a class holds a token of it, and a holder that does not take the
   // resource passes the token to the next waiter, so a freed resource never sits unclaimed while
@@ -342,7 +375,6 @@ module fel_ingress_wait
       .i_class_mask      (slot_class_mask),
       .i_older           (older_r),
       .i_way_mask_write  (i_way_mask_write),
-      .i_out_valid       (out_valid_r),
       .i_out_mask        (out_mask),
       .i_out_slot        (out_r.slot),
       .i_out_park        (out_park),
@@ -443,11 +475,11 @@ module fel_ingress_wait
       out_r.mask_used != out_mask_now;
 
   always_comb begin
-    park_woken = event_matches(event_now, out_r.wclass, out_r.line, out_by_way,
-                               maint_way_r[out_r.slot], out_mask_now);
+    park_woken =
+        event_matches(event_now, out_r.wclass, out_r.line, out_by_way, out_keep_way, out_mask_now);
     for (int unsigned d = 0; d < EVENT_DEPTH; d++) begin
       park_woken = park_woken || event_matches(event_r[d], out_r.wclass, out_r.line, out_by_way,
-                                               maint_way_r[out_r.slot], out_mask_now);
+                                               out_keep_way, out_mask_now);
     end
     park_woken = (park_woken || stale_mask || (out_r.wclass == WAIT_HOLD && !out_hold_busy)) &&
         out_park;
@@ -535,6 +567,7 @@ module fel_ingress_wait
       pred_r       <= '0;
       out_valid_r  <= 1'b0;
       out_r        <= '0;
+      out_sel_r    <= '0;
       event_r      <= '0;
     end else begin
       state_r      <= state_nxt;
@@ -547,6 +580,7 @@ module fel_ingress_wait
       pred_r       <= pred_nxt;
       out_valid_r  <= i_p2_valid;
       out_r        <= i_p2;
+      out_sel_r    <= i_p2_valid ? wait_mask_t'(1) << i_p2.slot : '0;
       event_r[0]   <= event_now;
       for (int unsigned d = 1; d < EVENT_DEPTH; d++) begin
         event_r[d] <= event_r[d-1];
@@ -585,6 +619,11 @@ module fel_ingress_wait
       way_token_by_way[i] = token[i].way && by_way_r[i] && state_r[i] != SLOT_FREE;
     end
   end
+
+  a_out_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_sel_r == (out_valid_r ? wait_mask_t'(1) << out_r.slot : '0))
+  else $error("fel_ingress_wait: one-hot outcome slot differs from the outcome");
 
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_free_valid)

@@ -42,7 +42,6 @@ module fel_wait_hold
     input logic                     i_way_mask_write,
 
     // Outcome being acted on, the victim it took, and what a parking slot claims
-    input logic        i_out_valid,
     input wait_mask_t  i_out_mask,
     input wait_idx_t   i_out_slot,
     input logic        i_out_park,
@@ -113,8 +112,15 @@ module fel_wait_hold
     end
   end
 
-  assign out_token = i_out_valid ? token_r[i_out_slot] : '0;
-  assign out_way   = token_way_r[i_out_slot];
+  // Token of the outcome's slot, through its one-hot mask, which is empty without an outcome
+  always_comb begin
+    out_token = '0;
+    out_way   = '0;
+    for (int unsigned i = 0; i < WAIT_N; i++) begin
+      out_token = out_token | (token_r[i] & hold_t'({$bits(hold_t) {i_out_mask[i]}}));
+      out_way   = out_way | (token_way_r[i] & {$bits(way_t) {i_out_mask[i]}});
+    end
+  end
 
   // Way token of the outcome
   logic claim;

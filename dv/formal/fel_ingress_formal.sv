@@ -621,6 +621,9 @@ module fel_ingress_formal
   logic [WAIT_N-1:0] slot_formed;
   logic [WAIT_N-1:0] carried_once;
   logic [WAIT_N-1:0] order_right;
+  logic [WAIT_N-1:0] out_sel;
+
+  assign out_sel = u_ingress.u_wait.out_valid_r ? (WAIT_N)'(1) << u_ingress.u_wait.out_r.slot : '0;
 
   // What the wait buffer proof takes of the ingress
   assign alloc_legal = !u_ingress.alloc_valid || (u_ingress.slot_free &&
@@ -702,6 +705,7 @@ module fel_ingress_formal
       a_ingress_op_formed : assert (op_formed);
       a_ingress_slot_formed : assert (slot_formed == '1);
       a_ingress_carried_once : assert (carried_once == '1);
+      a_ingress_out_sel : assert (u_ingress.u_wait.out_sel_r == out_sel);
       a_ingress_age_order : assert (order_right == '1);
       a_ingress_dma_once : assert (dma_once);
       a_ingress_dma_to_slot : assert (dma_to_slot);
@@ -777,6 +781,10 @@ module fel_ingress_formal
   a_ingress_slot_formed :
   assert property (@(posedge i_clk) disable iff (!checking) slot_formed == '1)
   else $error("wait slot holds an operation not in the form the pipeline takes");
+
+  a_ingress_out_sel :
+  assert property (@(posedge i_clk) disable iff (!checking) u_ingress.u_wait.out_sel_r == out_sel)
+  else $error("one-hot outcome slot differs from the outcome");
 
   a_ingress_carried_once :
   assert property (@(posedge i_clk) disable iff (!checking) carried_once == '1)

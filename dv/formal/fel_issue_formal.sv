@@ -184,6 +184,9 @@ module fel_issue_formal
   // keep outcomes and replays to slots in the right state.
   logic [WAIT_N-1:0] carried_once;
   logic [WAIT_N-1:0] order_right;
+  logic [WAIT_N-1:0] out_sel;
+
+  assign out_sel = u_ingress.u_wait.out_valid_r ? (WAIT_N)'(1) << u_ingress.u_wait.out_r.slot : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -349,6 +352,7 @@ module fel_issue_formal
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_issue_carried_once : assert (carried_once == '1);
+      a_issue_out_sel : assert (u_ingress.u_wait.out_sel_r == out_sel);
       a_issue_age_order : assert (order_right == '1);
       a_issue_first_classified : assert (first_right);
       a_issue_queue_shape : assert (queue_shape);

@@ -225,6 +225,11 @@ module fel_wait_formal
   logic     [WAIT_N-1:0] keyed_right;
   logic     [WAIT_N-1:0] chain_key_right;
 
+  // The outcome's slot as the wait buffer keeps it one-hot
+  wait_mask_t              out_sel;
+
+  assign out_sel = u_wait.out_valid_r ? wait_mask_t'(1) << u_wait.out_r.slot : '0;
+
   always_comb begin
     used_count = '0;
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -678,6 +683,7 @@ module fel_wait_formal
     if (checking) begin
       a_wait_no_op_lost : assert (accepted_r == left_r + used_count);
       a_wait_carried_once : assert (carried_once == '1);
+      a_wait_out_sel : assert (u_wait.out_sel_r == out_sel);
       a_wait_flight_line : assert (flight_right == '1);
       a_wait_followers : assert (follower_right == '1);
       a_wait_age_order : assert (order_right == '1);
@@ -730,6 +736,10 @@ module fel_wait_formal
   a_wait_no_op_lost :
   assert property (@(posedge i_clk) disable iff (!checking) accepted_r == left_r + used_count)
   else $error("wait buffer operation lost or left twice");
+
+  a_wait_out_sel :
+  assert property (@(posedge i_clk) disable iff (!checking) u_wait.out_sel_r == out_sel)
+  else $error("one-hot outcome slot differs from the outcome");
 
   a_wait_carried_once :
   assert property (@(posedge i_clk) disable iff (!checking) carried_once == '1)
