@@ -347,12 +347,14 @@ slot is kept free by two flags that must both be set in cycle ``t + 4``:
 
 The operation in D0 in cycle ``t + 3`` is the one that entered P0 in cycle
 ``t``, so the two flags describe the same pass in the same cycle. The data
-unit registers its flag straight from the command, which comes from the P3
-register, so the ingress reads a flip-flop on its grant path and gains no
-path through the pipeline. The flag uses the same test as the write enables
-of the banks, so a write wave cannot run without it. For example, a WR that
-misses in cycle ``t`` leaves ``issued_rmw_r`` set but sends a victim read
-from P3, and any operation may enter P0 in cycle ``t + 4``.
+unit registers its flag from the valid command in D0, which comes from the
+P3 register, so the ingress reads a flip-flop on its grant path and gains no
+path through the pipeline. Like the history, the flag is cleared by reset.
+It uses the same test as the write enables of the banks, so a write wave
+cannot run without it. For example, a WR that misses in cycle ``t`` leaves
+``issued_rmw_r`` set but sends at most a victim read from P3, so cycle
+``t + 4`` is open to any operation that the same-line hold and the set
+window below allow.
 
 The ingress asserts that the data unit's flag is never set without the
 history's, so the rule can only free slots that the history reserved. The

@@ -162,7 +162,13 @@ Tests
        cycles apart, each cap filled under held locks with a direct request
        still served, a direct read at the head entering P0 within two
        cycles beside a DMA stream, and DMA offers let in by patience alone
-       under a cleanup storm.
+       under a cleanup storm. The testbench's pipeline sends a write wave
+       for a read-modify-write pass that neither parks nor opens a miss
+       (for three in four SCs and scrubs, the fourth standing for a failed
+       SC or an absent line), and drives the confirmation four cycles after
+       the pass entered P0. No data-array operation may enter in a
+       confirmed slot, the model expects the others to use an unconfirmed
+       one, and the test fails if no replay ever takes such a slot.
      - Arrival order per line, DMA rules at P0
      - passes
    * - pipe (unit)

@@ -71,6 +71,9 @@ module fel_data
     output set_t               o_wpass_done_set,
     output way_t               o_wpass_done_way,
 
+    // Write wave due in the banks of the operation that enters P0 in this cycle
+    output logic o_wave_due,
+
     // ECC events of one cycle: counts, and the first word of each kind
     output logic  [ECC_EVENT_W-1:0] o_ecc_corr_count,
     output addr_t                   o_ecc_corr_addr,
@@ -529,6 +532,21 @@ module fel_data
   assign o_wpass_done_set   = stage[LAST_STAGE].set;
   assign o_wpass_done_way   = stage[LAST_STAGE].way;
 
+  // Write wave due. An RMW in D0 now writes bank 0 in RMW_WAVE_GAP cycles, which is the D0 of the
+  // operation that enters P0 in the next cycle. The flag is registered from the command itself,
+  // so the ingress reads a flip-flop on its grant path.
+  logic wave_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wave_due_r <= 1'b0;
+    end else begin
+      wave_due_r <= i_cmd_valid && op_writes_back(i_cmd.op);
+    end
+  end
+
+  assign o_wave_due = wave_due_r;
+
   // ---------------------------------------------------------------------
   // ECC events and scrub requests
   // ---------------------------------------------------------------------
@@ -591,6 +609,12 @@ module fel_data
     (stage_valid[RMW_WAVE_GAP] && op_writes_back(
       stage[RMW_WAVE_GAP].op
   )) |-> !i_cmd_valid);
+
+  // The flag names the slot of that wave
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wave_due == (stage_valid[RMW_WAVE_GAP-3] && op_writes_back(
+      stage[RMW_WAVE_GAP-3].op
+  )));
 
   // One fill on the miss tracker read port, and one on the beat register
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_mshr_now));

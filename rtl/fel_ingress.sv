@@ -94,6 +94,9 @@ module fel_ingress
     input way_t                   i_wpass_done_way,
     input fel_pipe_pkg::set_way_t i_filled,
 
+    // Write wave of the data command in D0 a cycle ago
+    input logic i_wave_due,
+
     // Victim taken in P3, and the class masks
     input logic         i_victim_valid,
     input way_t         i_victim_way,
@@ -233,8 +236,10 @@ module fel_ingress
 
   assign o_full_queued = full_queued_r;
 
-  // Issue history
+  // Issue history. The history reserves the write-wave slot of every RMW it issued, and the data
+  // array confirms it only for an RMW that sends a write wave, so a write that missed frees it.
   logic                    slot_reserved;
+  logic                    slot_rmw_issued;
   logic [RMW_WAVE_GAP-2:0] rmw_recent;
   logic                    issued_busy;
 
@@ -471,10 +476,12 @@ module fel_ingress
       .o_clnup_held   (clnup_held),
       .o_replay_held  (replay_held),
       .o_new_held     (new_held),
-      .o_slot_reserved(slot_reserved),
+      .o_slot_reserved(slot_rmw_issued),
       .o_rmw_recent   (rmw_recent),
       .o_busy         (issued_busy)
   );
+
+  assign slot_reserved = slot_rmw_issued && i_wave_due;
 
   assign replay_credit = credit_ok || !needs_credit(replay_kind);
   assign new_credit = credit_ok || !needs_credit(new_kind);
@@ -671,6 +678,10 @@ module fel_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid && slot_reserved |-> o_op.kind == OPK_CLNUP)
   else $error("fel_ingress: data-array op issued into a reserved write slot");
+
+  a_wave_in_rmw_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wave_due |-> slot_rmw_issued)
+  else $error("fel_ingress: write wave due in a slot that no RMW of the history reserved");
 
   a_way_wait_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

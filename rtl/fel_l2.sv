@@ -283,6 +283,7 @@ module fel_l2
   logic                           wpass_done_valid;
   set_t                           wpass_done_set;
   way_t                           wpass_done_way;
+  logic                           wave_due;
   logic         [ECC_EVENT_W-1:0] ecc_corr_count;
   addr_t                          ecc_corr_addr;
   logic         [      ECC_W-1:0] ecc_corr_synd;
@@ -465,6 +466,7 @@ module fel_l2
       .i_wpass_done_set  (wpass_done_set),
       .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_wave_due        (wave_due),
       .i_victim_valid    (mshr_alloc_valid),
       .i_victim_way      (mshr_alloc.way),
       .i_way_mask        (way_mask),
@@ -641,6 +643,7 @@ module fel_l2
       .o_wpass_done_valid(wpass_done_valid),
       .o_wpass_done_set  (wpass_done_set),
       .o_wpass_done_way  (wpass_done_way),
+      .o_wave_due        (wave_due),
       .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_corr_addr   (ecc_corr_addr),
       .o_ecc_corr_synd   (ecc_corr_synd),

@@ -89,6 +89,7 @@ package fel_formal_pkg;
     line_t       dma_wr_line;
     wbuf_idx_t   dma_wr_slot;
     logic        dma_wr_full;
+    logic        wave_due;
   } ingress_free_t;
 
   // Wait buffer inside the ingress, with the pipeline's outcome as a free choice

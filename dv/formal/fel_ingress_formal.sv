@@ -202,6 +202,15 @@ module fel_ingress_formal
     fill_r <= fill;
   end
 
+  // Write wave confirmed only in a slot that an RMW of the history reserved
+  logic wave_due;
+
+`ifdef FORMAL
+  assign wave_due = i_free.wave_due;
+`else
+  assign wave_due = i_free.wave_due && u_ingress.slot_rmw_issued;
+`endif
+
   // Flush operation of the walker
   pipe_op_t maint_op;
 
@@ -404,6 +413,7 @@ module fel_ingress_formal
       .i_wpass_done_set  (i_free.wpass_done_set),
       .i_wpass_done_way  ('0),
       .i_filled          (filled),
+      .i_wave_due        (wave_due),
       .i_victim_valid    (1'b0),
       .i_victim_way      ('0),
       .i_way_mask        ('1),

@@ -130,6 +130,7 @@ module tb_fel_ingress;
   line_t                    mshr_free_line;
   logic                     wb_free;
   logic                     wpass_done_valid;
+  logic                     wave_due;
   set_t                     wpass_done_set;
   way_t                     ctab_free_way;
   way_t                     mshr_free_way;
@@ -207,6 +208,7 @@ module tb_fel_ingress;
       .i_wpass_done_set  (wpass_done_set),
       .i_wpass_done_way  (wpass_done_way),
       .i_filled          (filled),
+      .i_wave_due        (wave_due),
       .i_victim_valid    (1'b0),
       .i_victim_way      ('0),
       .i_way_mask        ('1),
@@ -277,6 +279,7 @@ module tb_fel_ingress;
   int cov_holder_issue;
   int cov_credit_block;
   int cov_slot_block;
+  int cov_slot_freed;
   int cov_line_block;
   int cov_two_flit;
   int cov_err_slice;
@@ -756,6 +759,10 @@ module tb_fel_ingress;
     return kind == OPK_DMA_RD || kind == OPK_DMA_WR;
   endfunction
 
+  // Write waves of the passes decided at P2, on their way to the cycle of their slot: index 0 is
+  // the pass in P2 now, index 1 the one in P3
+  bit wave_q[2];
+
   // P2 decision of the behavioural pipeline for a slotted operation
   task automatic decide_p2(stage_t stage);
     pipe_op_t    item;
@@ -897,6 +904,11 @@ module tb_fel_ingress;
         end
       end
     end
+
+    // A pass that parks or opens a miss sends no write wave, and neither does a failed SC or a
+    // scrub of an absent line, which one pass in four stands for
+    wave_q[0] = rmw_op(item) && !park && !used.mshr;
+    if (wave_q[0] && (item.kind == OPK_SCRUB || item.req.op == DREQ_SC)) wave_q[0] = chance(75);
 
     p2_valid       <= 1'b1;
     p2.slot        <= item.slot;
@@ -1599,7 +1611,7 @@ module tb_fel_ingress;
 
     // Replay issued this cycle
     issue_uid = -1;
-    slot_reserved = rmw_hist[RMW_WAVE_GAP-1];
+    slot_reserved = rmw_hist[RMW_WAVE_GAP-1] && wave_due;
     if (op_valid && op.has_slot && !(dut.u_wait.i_alloc_valid && !dut.u_wait.i_alloc_park)) begin
       if (uid_of_op(op) < 0) begin
         fail("replay of an unknown request");
@@ -1682,6 +1694,7 @@ module tb_fel_ingress;
       end
       if (best >= 0 && credits_out == RSP_SLOTS) cov_credit_block++;
       if (best >= 0 && slot_reserved) cov_slot_block++;
+      if (issue_uid >= 0 && rmw_hist[RMW_WAVE_GAP-1] && !wave_due) cov_slot_freed++;
       if (best >= 0 && held_line(exp_req[best].line, by_way_of[best])) cov_line_block++;
       if (best >= 0 && by_way_of[best] && held_line(
               exp_req[best].line, 1'b1
@@ -1972,7 +1985,7 @@ module tb_fel_ingress;
   // Issue rules on every operation entering P0
   task automatic check_issue();
     if (!op_valid) return;
-    if (op.kind != OPK_CLNUP && rmw_hist[RMW_WAVE_GAP-1]) begin
+    if (op.kind != OPK_CLNUP && rmw_hist[RMW_WAVE_GAP-1] && wave_due) begin
       fail("data-array operation issued in a cycle reserved for a write wave");
     end
     if (held_line(op.req.line, op.by_way)) begin
@@ -2045,7 +2058,9 @@ module tb_fel_ingress;
                                                  && !dut.u_wait.i_alloc_park)))) begin
       head_clean = 1'b0;
     end
-    if (rmw_hist[RMW_WAVE_GAP-1] && !partial_dma_hist[RMW_WAVE_GAP-1]) head_clean = 1'b0;
+    if (rmw_hist[RMW_WAVE_GAP-1] && wave_due && !partial_dma_hist[RMW_WAVE_GAP-1]) begin
+      head_clean = 1'b0;
+    end
     // Urgent maintenance that parks behind a waiter of its line takes the new-operation position
     // for a cycle without a P0 pass, so it excuses the head like maintenance that enters P0
     if (dut.u_wait.i_alloc_valid && dut.u_wait.i_alloc_park
@@ -2485,6 +2500,11 @@ module tb_fel_ingress;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
     filled           <= '0;
+    wave_due         <= wave_q[1];
+
+    // Write waves one stage on
+    wave_q[1] = wave_q[0];
+    wave_q[0] = 1'b0;
 
     // P1 lock lookup
     if (stage_p1.valid) stage_p1.locked = line_locked(stage_p1.op.req.line);
@@ -2710,6 +2730,7 @@ module tb_fel_ingress;
       late_line_hist[k] = '0;
     end
     for (int d = 0; d < 3; d++) history[d] = '{default: '0};
+    wave_q = '{default: 1'b0};
     for (int s = 0; s < DELAYED_N; s++) delayed_way_q[s].valid = 1'b0;
     handoff_valid_q = 1'b0;
     took_valid_q    = 1'b0;
@@ -2753,6 +2774,7 @@ module tb_fel_ingress;
     wb_free          <= 1'b0;
     wpass_done_valid <= 1'b0;
     wpass_done_set   <= '0;
+    wave_due         <= 1'b0;
     ctab_free_way    <= '0;
     mshr_free_way    <= '0;
     wpass_done_way   <= '0;
@@ -3394,6 +3416,7 @@ module tb_fel_ingress;
         cov_err_align, cov_err_opcode, cov_token_drop);
     $display("coverage: FULL_INVAL opened %0d, second errors parked %0d, slot handed on %0d",
              cov_full_open, cov_full_park, cov_full_wake);
+    $display("coverage: replays into the slot of a write pass without a wave %0d", cov_slot_freed);
     $display("coverage: scrubs issued %0d, merged %0d, dropped %0d, beside a flush %0d",
              cov_scrub_issue, cov_scrub_merge, cov_scrub_drop, cov_scrub_beside_flush);
     $display("coverage: hold parks %0d, woken at the park %0d, passing a way token %0d",
@@ -3451,6 +3474,7 @@ module tb_fel_ingress;
     if (cov_holder_issue == 0) fail("no replay carried a hold");
     if (cov_credit_block == 0) fail("response credits never ran out");
     if (cov_slot_block == 0) fail("no replay met a reserved write slot");
+    if (cov_slot_freed == 0) fail("no replay took the slot of a write pass that sent no wave");
     if (cov_line_block == 0) fail("no replay met a same-line hold");
     if (cov_two_flit == 0) fail("no two-flit write");
     if (cov_err_slice == 0 || cov_err_align == 0 || cov_err_opcode == 0)
