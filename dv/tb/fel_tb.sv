@@ -471,6 +471,46 @@ module fel_tb;
   end
 `endif
 
+  // Use of P0 and of the wait buffer, read inside the slice while a test records it: running
+  // counts of new passes, replays, fills and cycles kept for a write wave, and the sum of the wait
+  // places in use, one record a cycle
+  typedef struct {
+    longint      at;
+    int unsigned news;
+    int unsigned replays;
+    int unsigned fills;
+    int unsigned kept;
+    longint      places;
+  } p0_use_t;
+
+  p0_use_t p0_use     [$];
+  p0_use_t p0_use_sum;
+  bit      p0_use_on;
+
+`ifndef FEL_GATE_LEVEL
+  always @(posedge clk) begin
+    if (rst_n && p0_use_on) begin
+      p0_use_sum.at = env.now;
+      p0_use_sum.news += dut.u_ingress.grant_new;
+      p0_use_sum.replays += dut.u_ingress.grant_replay;
+      p0_use_sum.fills += dut.u_ingress.grant_fill;
+      p0_use_sum.kept += dut.u_ingress.slot_reserved;
+      p0_use_sum.places += $countones(dut.u_ingress.wait_used);
+      p0_use.push_back(p0_use_sum);
+    end
+  end
+`endif
+
+  // The last record at or before a cycle
+  function automatic p0_use_t p0_use_at(longint cycle);
+    p0_use_t found;
+    found = '{default: 0};
+    foreach (p0_use[i]) begin
+      if (p0_use[i].at <= cycle) found = p0_use[i];
+    end
+    return found;
+  endfunction
+
   // FULL_INVAL entries that close while a plain cleanup of their line still waits in the sink or
   // ingress cleanup queue, read inside the slice
   int unsigned full_queued_sink_seen;

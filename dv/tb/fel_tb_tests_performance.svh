@@ -189,6 +189,9 @@ task automatic test_write_miss_throughput();
   int unsigned writes_before;
   int unsigned written_back;
   real rate;
+  p0_use_t use_first;
+  p0_use_t use_last;
+  real per_line;
   cfg.sink_stall_percent = 0;
   cfg.source_gap_percent = 0;
   cfg.axi_ready_percent  = 100;
@@ -216,9 +219,13 @@ task automatic test_write_miss_throughput();
   reads_before  = env.dram.reads_done;
   writes_before = env.dram.writes_done;
   started       = env.now;
+  p0_use.delete();
+  p0_use_sum = '{default: 0};
+  p0_use_on  = 1;
   foreach (new_lines[i])
     env.l1s[i%12].workload.push_back(store_op(new_lines[i], 0, '1, random_data()));
   run_programs();
+  p0_use_on = 0;
 
   // Figures
   cycles = env.dram.last_read_done - started;
@@ -230,6 +237,18 @@ task automatic test_write_miss_throughput();
       "MEASURED write-miss throughput, 80-cycle memory, whole-burst R beats: %0d lines read and %0d written in %0d cycles, %0.3f lines per cycle over the steady middle half (%0.3f over the whole run), peak %0d misses in flight (targets 0.25 and 24)",
       env.dram.reads_done - reads_before, env.dram.writes_done - writes_before, cycles, rate,
       real'(env.dram.reads_done - reads_before) / real'(cycles), env.dram.peak_reads);
+`ifndef FEL_GATE_LEVEL
+  use_first = p0_use_at(env.dram.read_done_cycles[first_done+lines/4]);
+  use_last  = p0_use_at(env.dram.read_done_cycles[first_done+3*lines/4]);
+  per_line  = real'(lines / 2);
+  $display(
+      "MEASURED write-miss P0 use per line over the steady middle half: %0.2f new passes, %0.2f replays, %0.2f fills, %0.2f cycles kept for a write wave, %0.1f wait places in use on average of %0d",
+      real'(use_last.news - use_first.news) / per_line,
+      real'(use_last.replays - use_first.replays) / per_line,
+      real'(use_last.fills - use_first.fills) / per_line,
+      real'(use_last.kept - use_first.kept) / per_line,
+      real'(use_last.places - use_first.places) / real'(use_last.at - use_first.at), WAIT_N);
+`endif
   tb_log::check(env.dram.reads_done - reads_before == lines, $sformatf(
                 "%0d memory reads for %0d missing writes", env.dram.reads_done - reads_before, lines
                 ));
