@@ -550,18 +550,30 @@ Write misses take more P0 cycles than read misses. A WR that misses passes
 P0 once to open its miss and park on its line, the fill passes once, and the
 write replays once as a hit, whose write wave keeps one more slot free. That
 is four cycles a line against two for a read miss, so a stream of write
-misses at 0.25 lines per cycle keeps P0 busy. It fits only because the pass
-that misses keeps no slot for a write wave (see Write-wave slot).
+misses at 0.25 lines per cycle keeps P0 busy in every cycle. It fits only
+because the pass that misses keeps no slot for a write wave (see Write-wave
+slot), and only while no write parks for a tracker entry, which would cost a
+fifth pass.
 
-A missing write also keeps its wait slot from its first pass until its
-replay leaves, so with 24 misses in flight 24 wait slots hold writes. The
-wait buffer has 25 places, 24 for the writes of the misses in flight and one
-for the next write. That write enters P0, parks for a tracker entry, and is
-woken with the entry held for it as soon as a fill frees one. With 24
-places it could enter only after the woken write had replayed and left its
-place, several cycles later on every line, which holds the rate below 0.25.
-test_write_miss_throughput measures 24 misses in flight and 0.250 lines per
-cycle, like the read misses of test_miss_throughput.
+A missing write keeps its wait slot from its first pass until its replay
+leaves at P2. That takes 3 cycles from P0 to the allocating P3, 87 of entry
+life with no reads queued on R (81 to the first beat, 3 to the last and 3
+to the free), and 5 from the fill's report to the replay's P2, because the
+line lock holds until the fill leaves P3. At 0.25 lines per cycle these 95
+cycles keep about 24 writes in the buffer. The 24 misses in flight need 24
+places, and one more covers the write whose entry has just been freed and
+whose replay has not left yet. The wait buffer therefore has 25 places. The
+next write can enter only when the replayed write leaves, and by then the
+entry is free, so it allocates at its first pass and never parks for the
+tracker. With 24 places every line waits a few cycles for a place and the
+rate stays below 0.25.
+
+25 places leave no margin. test_write_miss_throughput measures 24 misses in
+flight and 0.250 lines per cycle, like the read misses of
+test_miss_throughput, with three P0 passes and one kept slot per line and
+24.1 places in use on average. A scrub, a flush operation or a parked read
+that holds a place during such a stream costs rate, and more places do not
+raise the rate above 0.25, because P0 is then the limit.
 
 Coherence table, engine and sink
 ================================

@@ -1348,7 +1348,7 @@ Each accepted burst becomes one operation on its line, which the read side
 or the write side offers to the slice's pipeline, one offer per side at a
 time. An offered operation shares the pipeline with direct requests,
 cleanups, fills, woken requests and maintenance. The DMA port may hold at
-most 8 of the 16 places in which operations wait inside the slice, and at
+most 8 of the 25 places in which operations wait inside the slice, and at
 most 6 of them for reads and 6 for writes. While its kind and the port are
 below these shares and a place is free, an offered operation enters the
 pipeline within 159 cycles of the first cycle it is offered. After it has

@@ -288,11 +288,13 @@ Tests
        as for test_miss_throughput on seed 9, and lines per cycle are
        measured between the same completed reads.
        Every line written back must match the reference model, and there
-       must be exactly one write-back per miss.
+       must be exactly one write-back per miss. Over the same half it also
+       prints the P0 passes of each kind and the cycles kept for a write
+       wave per line, and the mean number of wait places in use.
      - 24 misses in flight, 0.25 lines per cycle (checked)
-     - fails (known issue) at 16 misses in flight and 0.156 lines per
-       cycle, because a missing write waits in the 16-place wait buffer
-       for its fill
+     - passes at 24 misses in flight and 0.250 lines per cycle, with one
+       new pass, one replay, one fill and one kept cycle per line and 24.1
+       of the 25 wait places in use on average
    * - test_merged_reads
      - Up to four RDs merged into a miss, a fifth waiting, RDs behind a
        waiting write.

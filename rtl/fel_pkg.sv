@@ -26,7 +26,7 @@
 `define FEL_RSV_N 32
 `endif
 `ifndef FEL_WAIT_N
-`define FEL_WAIT_N 16
+`define FEL_WAIT_N 25
 `endif
 `ifndef FEL_MSHR_TARGETS
 `define FEL_MSHR_TARGETS 4
