@@ -40,6 +40,7 @@ module fel_issue_formal
     input logic                   i_wpass_done_valid,
     input set_t                   i_wpass_done_set,
     input fel_pipe_pkg::set_way_t i_filled,
+    input logic                   i_wave_due,
     input logic                   i_dma_rd_valid,
     input line_t                  i_dma_rd_line,
     input rbuf_idx_t              i_dma_rd_slot,
@@ -142,6 +143,7 @@ module fel_issue_formal
       .i_wpass_done_set  (i_wpass_done_set),
       .i_wpass_done_way  ('0),
       .i_filled          (i_filled),
+      .i_wave_due        (i_wave_due),
       .i_victim_valid    (1'b0),
       .i_victim_way      ('0),
       .i_way_mask        ('1),
@@ -184,6 +186,9 @@ module fel_issue_formal
   // keep outcomes and replays to slots in the right state.
   logic [WAIT_N-1:0] carried_once;
   logic [WAIT_N-1:0] order_right;
+  logic [WAIT_N-1:0] out_sel;
+
+  assign out_sel = u_ingress.u_wait.out_valid_r ? (WAIT_N)'(1) << u_ingress.u_wait.out_r.slot : '0;
 
   always_comb begin
     for (int unsigned i = 0; i < WAIT_N; i++) begin
@@ -349,6 +354,7 @@ module fel_issue_formal
   always_ff @(posedge i_clk) begin
     if (checking) begin
       a_issue_carried_once : assert (carried_once == '1);
+      a_issue_out_sel : assert (u_ingress.u_wait.out_sel_r == out_sel);
       a_issue_age_order : assert (order_right == '1);
       a_issue_first_classified : assert (first_right);
       a_issue_queue_shape : assert (queue_shape);
