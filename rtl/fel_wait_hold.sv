@@ -332,6 +332,7 @@ module fel_wait_hold
   wait_mask_t                mask_wake;
   wait_mask_t                handoff_giver;
   wait_mask_t                handoff_others;
+  wait_mask_t                giver_wake;
   logic                      way_drop;
 
   assign way_event[W_CTAB]    = delayed_valid_r[W_CTAB];
@@ -389,6 +390,14 @@ module fel_wait_hold
       way_mask[W_HANDOFF] = handoff_others;
     end
   end
+
+  // A giver skipped beside another release of its set wakes without a hold. The earlier release
+  // may have taken the only other waiter, and then the age picks leave the way unheld while the
+  // giver sleeps. We do not look at those picks here, for timing, so the giver sometimes replays
+  // for nothing.
+  assign giver_wake = (handoff_valid_r && !handoff_keep_r && !way_owned[W_HANDOFF] &&
+                       way_rank[W_HANDOFF] != 2'd0 && handoff_others != '0) ?
+      way_candidate[W_HANDOFF] & handoff_giver : '0;
 
   // Releases in one set skip the waiter the first one took. The second release of a set takes
   // its oldest candidate unless the first took that one, and then its second oldest. Past two we
@@ -539,7 +548,7 @@ module fel_wait_hold
 
   // Every wake-up of a parked head but those of line locks and fills
   always_comb begin
-    o_wake = mask_wake | hold_wake;
+    o_wake = mask_wake | hold_wake | giver_wake;
     for (int unsigned t = 0; t < TABLE_N; t++) begin
       o_wake = o_wake | table_wake[t];
     end
@@ -691,19 +700,19 @@ module fel_wait_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !kept_given)
   else $error("fel_wait_hold: a kept way held for a request");
 
-  // A release that leaves a waiter of its way asleep without a hold found the way owned or kept.
-  // The giver of a hand-off is no such waiter while another waiter of the set may use the way.
+  // A release that gives no hold leaves no waiter of its way asleep, the giver of a hand-off
+  // included, unless it found the way owned or kept
   wait_mask_t                woken_for_way;
   logic       [SOURCE_N-1:0] release_lost;
 
   always_comb begin
-    woken_for_way = '0;
+    woken_for_way = giver_wake;
     for (int unsigned w = 0; w < SOURCE_N; w++) begin
       woken_for_way = woken_for_way | way_wake[w];
     end
     for (int unsigned w = 0; w < SOURCE_N; w++) begin
-      release_lost[w] = way_event[w] && !way_owned[w] && way_wake[w] == '0 &&
-          (way_mask[w] & ~woken_for_way) != '0;
+      release_lost[w] = way_event[w] && !way_owned[w] && way_give[w] == '0 &&
+          (way_candidate[w] & ~woken_for_way) != '0;
     end
   end
 
