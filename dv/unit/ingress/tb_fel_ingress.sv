@@ -139,6 +139,7 @@ module tb_fel_ingress;
   set_way_t    [WAIT_N-1:0] held;
   set_way_t                 handoff;
   logic                     way_mask_write;
+  class_masks_t             way_masks;
   set_way_t    [WAIT_N-1:0] kept;
   set_way_t                 filled;
   logic                     idle;
@@ -210,7 +211,7 @@ module tb_fel_ingress;
       .i_filled          (filled),
       .i_victim_valid    (1'b0),
       .i_victim_way      ('0),
-      .i_way_mask        ('1),
+      .i_way_mask        (way_masks),
       .i_way_mask_write  (way_mask_write),
       .o_hold            (hold),
       .o_held            (held),
@@ -313,6 +314,7 @@ module tb_fel_ingress;
   int cov_dma_held_slots;
   int cov_port_closed;
   int cov_closed_mid_write;
+  int cov_giver_wake;
 
   // -------------------------------------------------------------------------
   // Address pool
@@ -749,11 +751,16 @@ module tb_fel_ingress;
     P2_LEAVE,
     P2_HOLD_DMA,
     P2_HOLD_ALL,
-    P2_DMA_RANDOM
+    P2_DMA_RANDOM,
+    P2_SCRIPT
   } p2_mode_e;
 
   p2_mode_e p2_mode;
   longint   hold_until;
+  bit       class_map_held;
+
+  // Scripted passes: park in the way class (1) or leave with every hold used (0), by request
+  bit       script_park[UID_N][$];
 
   function automatic bit dma_kind(op_kind_e kind);
     return kind == OPK_DMA_RD || kind == OPK_DMA_WR;
@@ -786,6 +793,13 @@ module tb_fel_ingress;
 
     if (item.kind == OPK_REQ && item.req.err != ERR_NONE) begin
       park = 1'b0;
+    end else if (p2_mode == P2_SCRIPT) begin
+      if (script_park[p2_uid].size() > 0 && script_park[p2_uid].pop_front()) begin
+        park   = 1'b1;
+        wclass = WAIT_WAY;
+      end else begin
+        used = item.holder;
+      end
     end else if (p2_mode == P2_LEAVE || (p2_mode inside {P2_HOLD_DMA, P2_DMA_RANDOM} && !dma_kind(
             item.kind
         ))) begin
@@ -908,7 +922,7 @@ module tb_fel_ingress;
     p2.line        <= key_line;
     p2.way         <= held_way;
     p2.hold_unused <= item.holder & ~used;
-    p2.mask_used   <= '1;
+    p2.mask_used   <= way_masks[item.req.req_class];
     rsp_return     <= credit_op && (park || deferred);
     if (credit_op && !park && !deferred) begin
       slot_free_due.push_back(cycle + 1 + longint'(rnd(rsp_spread)));
@@ -951,8 +965,14 @@ module tb_fel_ingress;
     return age[a] < age[b];
   endfunction
 
+  // Ways a request's class may fill
+  function automatic way_mask_t mask_of(int uid);
+    return way_masks[exp_req[uid].req_class];
+  endfunction
+
+  // Oldest parked head of a class, and for a way (way >= 0) only a request whose mask holds it
   function automatic int oldest(wait_class_e wclass, bit by_set, set_t set, int skip,
-                                int skip_also = -1);
+                                int skip_also = -1, int way = -1);
     int best;
     best = -1;
     foreach (buffer[k]) begin
@@ -962,7 +982,8 @@ module tb_fel_ingress;
               uid
           ) && wcls[uid] == wclass && (!by_set || line_set(
               key[uid]
-          ) == set) && !(wclass == WAIT_WAY && by_way_of[uid])) begin
+          ) == set) && !(wclass == WAIT_WAY && by_way_of[uid]) &&
+          (way < 0 || mask_of(uid)[way])) begin
         if (best < 0 || age[uid] < age[best]) best = uid;
       end
     end
@@ -970,7 +991,7 @@ module tb_fel_ingress;
   endfunction
 
   function automatic bit event_hit(tb_event_t seen, wait_class_e wclass, line_t wait_key,
-                                   bit by_way, way_t way);
+                                   bit by_way, way_t way, way_mask_t mask);
     set_t wait_set;
     wait_set = line_set(wait_key);
     if (wclass == WAIT_WAY && by_way) begin
@@ -987,12 +1008,14 @@ module tb_fel_ingress;
       WAIT_HOLD: return 1'b0;
       WAIT_WAY:
       return seen.mask_write || (seen.delayed_way[DELAYED_CTAB].valid &&
-              seen.delayed_way[DELAYED_CTAB].set == wait_set) ||
+              seen.delayed_way[DELAYED_CTAB].set == wait_set &&
+              mask[seen.delayed_way[DELAYED_CTAB].way]) ||
           (seen.delayed_way[DELAYED_MSHR].valid &&
-           seen.delayed_way[DELAYED_MSHR].set == wait_set) ||
-          (seen.wpass_valid && seen.wpass_set == wait_set) ||
-          (seen.keep_valid && seen.keep_set == wait_set) ||
-          (seen.drop.way && seen.drop_set == wait_set);
+           seen.delayed_way[DELAYED_MSHR].set == wait_set &&
+           mask[seen.delayed_way[DELAYED_MSHR].way]) ||
+          (seen.wpass_valid && seen.wpass_set == wait_set && mask[seen.wpass_way]) ||
+          (seen.keep_valid && seen.keep_set == wait_set && mask[seen.keep_way]) ||
+          (seen.drop.way && seen.drop_set == wait_set && mask[seen.drop_way]);
       default: return 1'b1;
     endcase
   endfunction
@@ -1385,17 +1408,24 @@ module tb_fel_ingress;
             '{history[d].drop.way || history[d].keep_valid, history[d].drop_set, history[d].drop_way}
         };
         foreach (freed[w]) begin
-          if (freed[w].valid && freed[w].set == line_set(out.line)) flight_release = 1'b1;
+          if (freed[w].valid && freed[w].set == line_set(out.line) &&
+              mask_of(out_uid)[freed[w].way]) begin
+            flight_release = 1'b1;
+          end
         end
       end
       if ((now.delayed_way[DELAYED_CTAB].valid &&
-           now.delayed_way[DELAYED_CTAB].set == line_set(out.line)) ||
+           now.delayed_way[DELAYED_CTAB].set == line_set(out.line) &&
+           mask_of(out_uid)[now.delayed_way[DELAYED_CTAB].way]) ||
           (now.delayed_way[DELAYED_MSHR].valid &&
-           now.delayed_way[DELAYED_MSHR].set == line_set(out.line)) ||
-          (now.wpass_valid && now.wpass_set == line_set(out.line))) begin
+           now.delayed_way[DELAYED_MSHR].set == line_set(out.line) &&
+           mask_of(out_uid)[now.delayed_way[DELAYED_MSHR].way]) ||
+          (now.wpass_valid && now.wpass_set == line_set(out.line) &&
+           mask_of(out_uid)[now.wpass_way])) begin
         flight_release = 1'b1;
       end
-      if (flight_release && !kept_by_flush(line_set(out.line), out_way)) begin
+      if (flight_release && mask_of(out_uid)[out_way] &&
+          !kept_by_flush(line_set(out.line), out_way)) begin
         keeps_way = 1'b1;
         pass.way  = 1'b0;
         cov_rewoken_keep++;
@@ -1451,10 +1481,10 @@ module tb_fel_ingress;
       way_rank[w]  = 0;
       skip         = -1;
       if (w == 3 && handoff_valid_q &&
-          oldest(WAIT_WAY, 1'b1, way_set[w], handoff_uid_q) >= 0) begin
+          oldest(WAIT_WAY, 1'b1, way_set[w], handoff_uid_q, -1, way_way[w]) >= 0) begin
         skip = handoff_uid_q;
       end
-      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], skip);
+      way_first[w] = oldest(WAIT_WAY, 1'b1, way_set[w], skip, -1, way_way[w]);
       if (!way_valid[w]) continue;
       rank = 0;
       lead = -1;
@@ -1485,7 +1515,7 @@ module tb_fel_ingress;
       end else if (rank == 1) begin
         if (lead >= 0 && !way_owned[lead] && way_took[lead] >= 0 && way_took[lead] == way_first[w])
         begin
-          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w], skip);
+          way_took[w] = oldest(WAIT_WAY, 1'b1, way_set[w], way_first[w], skip, way_way[w]);
           if (way_took[w] >= 0) cov_way_second++;
         end else begin
           way_took[w] = way_first[w];
@@ -1496,13 +1526,26 @@ module tb_fel_ingress;
                   buffer[k]
               ) && wcls[buffer[k]] == WAIT_WAY && line_set(
                   key[buffer[k]]
-              ) == way_set[w] && !by_way_of[buffer[k]] && buffer[k] != skip) begin
+              ) == way_set[w] && !by_way_of[buffer[k]] && buffer[k] != skip &&
+              mask_of(buffer[k])[way_way[w]]) begin
             wake.push_back(buffer[k]);
           end
         end
       end
       if (way_took[w] >= 0) way_gives.push_back('{way_took[w], way_way[w], way_set[w]});
     end
+    // A giver skipped for other waiters beside another release of its set wakes without a hold,
+    // since the earlier release may have taken the only other waiter
+    if (handoff_valid_q && !handoff_keep_q && !way_owned[3] && way_rank[3] > 0 &&
+        handoff_uid_q >= 0 &&
+        oldest(WAIT_WAY, 1'b1, handoff_set_q, handoff_uid_q, -1, handoff_way_q) >= 0 &&
+        parked_head(handoff_uid_q) && wcls[handoff_uid_q] == WAIT_WAY &&
+        !by_way_of[handoff_uid_q] && line_set(key[handoff_uid_q]) == handoff_set_q &&
+        mask_of(handoff_uid_q)[handoff_way_q]) begin
+      wake.push_back(handoff_uid_q);
+      cov_giver_wake++;
+    end
+
     // A hand-off that nobody takes frees the way for parkers in flight, and so does one beside
     // another release of its set
     if (handoff_valid_q && !handoff_keep_q && !way_owned[3] &&
@@ -1579,10 +1622,11 @@ module tb_fel_ingress;
     // Park check against the events since P0
     woken = 1'b0;
     if (out_park) begin
-      woken = event_hit(now, out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
+      woken = event_hit(now, out.wclass, out.line, by_way_of[out_uid], way_of[out_uid],
+                        mask_of(out_uid));
       for (int d = 0; d < 3; d++) begin
-        woken = woken ||
-            event_hit(history[d], out.wclass, out.line, by_way_of[out_uid], way_of[out_uid]);
+        woken = woken || event_hit(history[d], out.wclass, out.line, by_way_of[out_uid],
+                                   way_of[out_uid], mask_of(out_uid));
       end
       if (woken) cov_window_wake++;
       // A hold-class park finds its way free of holds at once
@@ -1605,7 +1649,8 @@ module tb_fel_ingress;
             '{seen.drop.way || seen.keep_valid, seen.drop_set, seen.drop_way}
         };
         for (int w = 3; w >= 0; w--) begin
-          if (freed[w].valid && freed[w].set == line_set(out.line) && !seen.freed_kept[w]) begin
+          if (freed[w].valid && freed[w].set == line_set(out.line) &&
+              mask_of(out_uid)[freed[w].way] && !seen.freed_kept[w]) begin
             claim_found = 1'b1;
             claim       = freed[w];
           end
@@ -2605,7 +2650,7 @@ module tb_fel_ingress;
     end
 
     // A new L1 class map now and then, in force from the next cycle
-    if (cycle % 64 == 0) begin
+    if (cycle % 64 == 0 && !class_map_held) begin
       l1_class_map_t map;
       for (int k = 0; k < L1_COUNT; k++) map[k] = class_hash(k, int'(cycle));
       class_maps.push_back(map);
@@ -3245,6 +3290,96 @@ module tb_fel_ingress;
     rsp_spread   = 24;
   endtask
 
+  // Request G holds way X of a set and parks for a way again, so it hands X on. In the cycle of
+  // the hand-off a write pass releases way Y of the set, which goes to the other waiter O, and
+  // the hand-off skips G because O could use X. G's class may fill X alone and O's both ways, and
+  // nothing else happens afterwards. G must wake and replay with X held by nobody.
+  task automatic directed_handoff_giver();
+    localparam way_t GIVEN_WAY = way_t'(1);
+    localparam way_t OTHER_WAY = way_t'(2);
+    l1_class_map_t map;
+    int            giver;
+    int            other;
+    set_t          set;
+    longint        limit;
+    int            woken;
+    bit            handed;
+    bit            replayed;
+    p2_mode        = P2_SCRIPT;
+    port_percent   = 100;
+    rsp_spread     = 2;
+    woken          = cov_giver_wake;
+    giver          = uid_next;
+    other          = uid_next + 1;
+    set            = line_set(pool_line(1));
+
+    // Classes: G's source alone in class 1, which may fill only X
+    class_map_held = 1'b1;
+    for (int k = 0; k < L1_COUNT; k++) map[k] = req_class_t'(2);
+    map[giver%SRC_N] = req_class_t'(1);
+    class_maps.push_back(map);
+    map_version = class_maps.size() - 1;
+    l1_class <= map;
+    way_masks    = '1;
+    way_masks[1] = way_mask_t'(1) << GIVEN_WAY;
+    next_cycle();
+
+    // Both park for a way, then X goes to G, the older of the two
+    script_park[giver] = '{1'b1, 1'b1};
+    script_park[other] = '{1'b1};
+    make_request(DREQ_RD, 1);
+    make_request(DREQ_RD, 4);
+    limit = cycle + 200;
+    while (!(st[giver] == M_PARKED && st[other] == M_PARKED) && cycle < limit) next_cycle();
+    if (st[giver] != M_PARKED || st[other] != M_PARKED) fail("hand-off giver: no two waiters");
+    wpass_done_valid <= 1'b1;
+    wpass_done_set   <= set;
+    wpass_done_way   <= GIVEN_WAY;
+
+    // G replays, parks again and hands X on. Y is released in the hand-off's cycle.
+    handed = 1'b0;
+    limit  = cycle + 200;
+    while (!handed && cycle < limit) begin
+      next_cycle();
+      handed = handoff_valid_q && handoff_uid_q == giver;
+    end
+    if (!handed || handoff_way_q != GIVEN_WAY || st[giver] != M_PARKED ||
+        st[other] != M_PARKED) begin
+      fail("hand-off giver: G did not hand X on while both waited");
+    end
+    wpass_done_valid <= 1'b1;
+    wpass_done_set   <= set;
+    wpass_done_way   <= OTHER_WAY;
+
+    // G wakes and replays with X free of holds and keeps
+    replayed = 1'b0;
+    limit    = cycle + 100;
+    while (!replayed && cycle < limit) begin
+      next_cycle();
+      if (op_valid && op.has_slot && uid_of_op(op) == giver) begin
+        replayed = 1'b1;
+        if (handoff.valid && handoff.set == set && handoff.way == GIVEN_WAY) begin
+          fail("hand-off giver: X in hand-off at G's replay");
+        end
+        for (int k = 0; k < WAIT_N; k++) begin
+          if ((held[k].valid && held[k].set == set && held[k].way == GIVEN_WAY) ||
+              (kept[k].valid && kept[k].set == set && kept[k].way == GIVEN_WAY)) begin
+            fail($sformatf("hand-off giver: X held or kept by slot %0d at G's replay", k));
+          end
+        end
+      end
+    end
+    if (!replayed) fail("hand-off giver: G slept for 100 cycles with X free");
+    if (cov_giver_wake == woken) fail("hand-off giver: the model did not see the case");
+
+    drain("hand-off giver");
+    way_masks      = '1;
+    class_map_held = 1'b0;
+    p2_mode        = P2_RANDOM;
+    port_percent   = 80;
+    rsp_spread     = 24;
+  endtask
+
   task automatic run_traffic(int requests);
     int target;
     target  = uid_next + requests;
@@ -3284,6 +3419,8 @@ module tb_fel_ingress;
     hold_percent       = 0;
     mask_write_percent = 0;
     way_mask_write     = 1'b0;
+    way_masks          = '1;
+    class_map_held     = 1'b0;
     req_line_base      = 0;
     req_line_n         = LINE_N;
     dma_line_base      = 0;
@@ -3410,6 +3547,7 @@ module tb_fel_ingress;
     directed_partial_neighbours();
     directed_last_slot();
     directed_parked_cap();
+    directed_handoff_giver();
     p2_mode       = P2_RANDOM;
     offer_percent = 80;
 
@@ -3437,6 +3575,8 @@ module tb_fel_ingress;
         "coverage: slot-cycles with a kept way %0d, set-and-way operations woken by a fill %0d",
         cov_kept, cov_way_op_wake);
     $display("coverage: way releases that found their way kept %0d", cov_kept_release);
+    $display("coverage: hand-off givers woken beside another release of their set %0d",
+             cov_giver_wake);
     $display("coverage: set-and-way operations replayed ahead of older woken requests %0d",
              cov_flush_first);
     $display("coverage: set-and-way operations keyed by a line %0d, requests queued behind one %0d",
@@ -3474,6 +3614,7 @@ module tb_fel_ingress;
     if (cov_rewoken_keep == 0) fail("no holder parked for its way again and kept it, woken at once");
     if (cov_kept == 0) fail("no way was kept for a set-and-way operation");
     if (cov_kept_release == 0) fail("no way release found its way kept");
+    if (cov_giver_wake == 0) fail("no hand-off giver was woken beside another release of its set");
     if (cov_flush_first == 0) fail("no set-and-way operation replayed ahead of an older request");
     if (cov_way_op_wake == 0) fail("no set-and-way operation was woken by a fill into its way");
     if (cov_line_follow == 0) fail("no request queued behind a set-and-way operation on its line");
