@@ -1832,7 +1832,7 @@ the cycle in between, the wait buffer reports the way as kept on the slot
 that gave it, so no P1 can choose it and the hold stays reserved. The new
 holder is therefore woken, and replays, one cycle later than it used to.
 
-Two details follow from the delay.
+Three details follow from the delay.
 
 * The giver may already be parked again in the way class when its hand-off
   is made. It is skipped unless no other waiter of the set can use the way,
@@ -1843,12 +1843,27 @@ Two details follow from the delay.
   hand-off in the same cycle as another release of its set, where the age
   picks may leave the way unheld. The end of a keep is always such an
   event, and the hand-off of a way that a flush operation keeps never is.
+* A giver that was skipped is woken without a hold when another release
+  of its set comes in the cycle of the hand-off. That release may have
+  taken the only other waiter that can use the way, and then the way is
+  held for nobody. A giver whose mask holds only that way would sleep
+  beside it for ever, because nothing else will release it. The wake does
+  not wait for the age picks, which are close to the clock, so it also
+  comes when the hand-off did find another waiter. The giver then replays
+  once for nothing. The giver of a way that a flush operation keeps is not
+  woken.
 
 For example, request A of class 0 holds way 2 of set 9, replays and now
 hits. Its outcome is acted on in cycle t, which registers the hand-off of
 way 2. In cycle t + 1 way 2 is reported as kept on A's slot, and the
 hand-off gives it to B, the oldest waiter of set 9 whose mask holds way 2.
 From cycle t + 2 on B holds it, and B may replay in that cycle.
+
+Now suppose that A parks for a way again instead, that A's class may fill
+way 2 alone, and that B's mask holds ways 2 and 5. If a write pass of set 9
+ends on way 5 in cycle t + 1, way 5 goes to B, and the hand-off skips A
+because B could use way 2. It then finds nobody for way 2, and A is woken
+in cycle t + 1 and may take way 2 on its replay.
 
 Write passes and transactions of resident lines
 -----------------------------------------------

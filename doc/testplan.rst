@@ -162,7 +162,11 @@ Tests
        cycles apart, each cap filled under held locks with a direct request
        still served, a direct read at the head entering P0 within two
        cycles beside a DMA stream, and DMA offers let in by patience alone
-       under a cleanup storm.
+       under a cleanup storm. In the last directed case a holder whose
+       class may fill one way parks for a way again and hands that way on,
+       while a write pass of its set gives another way to the only other
+       waiter in the hand-off's cycle. The holder must wake and replay with
+       its way held by nobody.
      - Arrival order per line, DMA rules at P0
      - passes
    * - pipe (unit)
