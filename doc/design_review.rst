@@ -31,12 +31,13 @@ had only the requirements and the changed text. Row 103 comes from the
 top-level tests of that rule. Row 104 is a whole flush that never ended
 beside a class thrashing in its one way, and rows 105 to 109 come from a
 review of its design text by a reviewer who had only the requirements, the
-changed sections and the change.
+changed sections and the change. Row 110 was found by reasoning about the
+hand-off register and then checked in the ingress unit test.
 Every finding below was fixed in the architecture, except rows 96, 100,
 102, 107 and 109, whose fix column says why not, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
-109, which give the state of the runs they name.
+110, which give the state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1096,23 @@ is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
        first, but the design and interface texts now state the bound as the
        transaction found plus one for each earlier request to the line.
      - none (text)
+   * - 110
+     - A holder that parked for a way again handed its way on, and the
+       hand-off skipped it because another waiter could use the way. When
+       an earlier release of the set in the same cycle had given that
+       waiter another way, the hand-off found nobody, and with three
+       releases it woke the others only. The giver slept while its way was
+       free, and with a one-way mask and no other traffic on the way it
+       waited for ever, with every request behind it.
+     - high
+     - A skipped giver is also woken without a hold when another release of
+       its set comes in the hand-off's cycle. The wake does not look at the
+       age picks, so it sometimes costs the giver one replay. The assertion
+       that a release giving no hold leaves no waiter of its way asleep now
+       counts the giver too.
+     - ingress unit test, seeds 1 and 3, directed case with a one-way
+       class (failed before the change, passes after it); the top-level
+       flush and partition tests with the stricter assertion (pass)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
