@@ -168,7 +168,11 @@ Tests
        SC or an absent line), and drives the confirmation four cycles after
        the pass entered P0. No data-array operation may enter in a
        confirmed slot, the model expects the others to use an unconfirmed
-       one, and the test fails if no replay ever takes such a slot.
+       one, and the test fails if no replay ever takes such a slot. In the
+       last directed case a holder whose class may fill one way parks for a
+       way again and hands that way on, while a write pass of its set gives
+       another way to the only other waiter in the hand-off's cycle. The
+       holder must wake and replay with its way held by nobody.
      - Arrival order per line, DMA rules at P0
      - passes
    * - pipe (unit)
