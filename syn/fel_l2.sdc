@@ -13,11 +13,13 @@ set output_min [expr {0.05 * $clock_period}]
 # After clock tree synthesis the registers see their real tree and the ports keep this estimate,
 # except in the layout's repair after global routing, which times the ports against the tree as
 # the clock tree step estimates it.
-# The value is the mean clock latency at the slow corner over the register and macro clock pins of
-# the routed slice (make pnr, clock tree figures of the sign-off report). It changes no budget,
+# The value follows the mean clock latency at the slow corner over the register and macro clock
+# pins of the routed slice (make pnr, clock tree figures of the sign-off report), which the layout
+# figures require within 50 ps of it. The tree's mean moves by tens of picoseconds from one layout
+# to the next, so we keep a value near the middle of the recent layouts. It changes no budget,
 # period or uncertainty. At BC the tree is about half as deep, so the sign-off report times the
 # ports at BC a second time with the port clock at the BC mean.
-set tree_latency 520
+set tree_latency 490
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 create_clock -name clk_port -period $clock_period
