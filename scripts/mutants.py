@@ -336,7 +336,7 @@ def relocate(args):
     """Point every row at the place that holds its text now, and name the rows whose text is gone."""
     entries = read_table(args.table)
     files = design_files(args.rtl_list)
-    since = table_commit(args.table)
+    since = args.since or table_commit(args.table)
     owners = {path: (unit, test) for unit, (paths, test) in read_units(args.units).items() for path in paths}
     gone = []
     for row in [entry for entry in entries if isinstance(entry, dict)]:
@@ -387,6 +387,7 @@ def main():
     relocate_parser.add_argument("--table", required=True)
     relocate_parser.add_argument("--units", required=True, help="unit, its files, its test per line")
     relocate_parser.add_argument("--rtl-list", default="rtl/fel_l2.f")
+    relocate_parser.add_argument("--since", help="revision whose RTL the table's lines were drawn or last placed on (default: the table's last commit)")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "prove": prove, "relocate": relocate}[args.step](args)
 
