@@ -47,7 +47,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
 - 256 sets of 16 ways, 64-byte lines, 40-bit physical addresses, tree pseudo-LRU that skips locked ways.
 - Directory entry per line: 10-bit registration count, mode bit and four 9-bit L1 pointers, with parity.
 - Multicast UPDATE to the pointers up to a threshold of 1 to 4 sharers, counted broadcast invalidation above it.
-- 24 outstanding misses with merged readers, an 8-line write-back buffer and a 28-entry pending-write list.
+- 24 outstanding misses with merged readers, an 8-line write-back buffer and a 28-entry pending-write list. A
+  25-place wait buffer holds the writes that wait for their fills, and the data array's write slot is kept only
+  for a pass that writes, so write misses reach the same rate as read misses.
 - A 16-entry coherence table; the write acknowledgment leaves when the last answer is counted.
 - LL/SC with a 32-entry reservation table, compare-and-swap and the RISC-V AMOs on 32 and 64 bits, executed in an
   ALU stage of the data path at the pipeline rate.
@@ -70,7 +72,9 @@ Built and wired into the top (the Felling-L2 slice interface document in doc/ gi
   and goes ahead of woken waiters until it has entered.
 - Flush by address range or whole slice, ECC log by byte address, error counters and interrupt in the APB register
   block. A flush operation keeps its way out of victim choice while it waits, so it waits for at most one fill
-  however many misses reach its set. A flush is done once the walk is over, its invalidations have completed and the
+  however many misses reach its set. A way that a flush operation keeps is held for no request until the operation
+  leaves, and a woken flush operation replays ahead of woken requests, so no waiter of its set keeps it out of the
+  pipeline. FLUSH_CTRL and the range registers ignore writes while a flush runs. A flush is done once the walk is over, its invalidations have completed and the
   write-backs it waits for have their B: those in the slice at START and those of lines in range begun while the walk
   runs. Misses that go on after the walk do not hold it.
 
@@ -118,13 +122,15 @@ specification's target only where the last column says so.
 |---|---|---|---|
 | Hit, first beat after acceptance (test_hit_latency) | 6 cycles | at most 8 | met |
 | All-hit read stream from eight L1s, response beats busy (test_hit_stream_bandwidth) | 100% | at least 90% | met |
-| Misses in flight, 80-cycle memory (test_miss_throughput) | peak 24 | 24 | met |
-| Lines per cycle, 80-cycle memory returning whole bursts, dirty victims (test_miss_throughput, seed 9) | 0.250 over the steady middle half of 2,048 lines | 0.25 | met |
+| Misses in flight, 80-cycle memory, read misses (test_miss_throughput) | peak 24 | 24 | met |
+| Lines per cycle, 80-cycle memory returning whole bursts, dirty victims, read misses (test_miss_throughput, seed 9) | 0.250 over the steady middle half of 2,048 lines | 0.25 | met |
+| Misses in flight and lines per cycle, the same memory, one-flit writes that all miss with dirty victims, twelve L1s (test_write_miss_throughput, seed 98) | peak 24, 0.250 over the steady middle half of 2,048 lines, four P0 passes per line, 24.1 of 25 wait places in use | 24, 0.25 | met |
 | Lines per cycle, 80-cycle memory with interleaved R beats (test_miss_throughput, seed 81) | 0.249 | not specified | |
-| Lines per cycle, 200-cycle memory (test_miss_throughput, seed 10) | 0.113 | not specified | |
+| Lines per cycle, 200-cycle memory (test_miss_throughput, seed 10) | 0.114 | not specified | |
 | Miss entry lifetime, whole bursts (test_miss_throughput, seed 9) | AR 0, first R 86.1, last R 3.0, free 3.0, next allocation 4.0 cycles | | |
-| Write ack after the last coherence ack (test_write_ack_latency, test_message_counts) | 4 cycles | at most 4 | met |
-| Write ack after a crossing cleanup's P2 (test_crossing_cleanup_latency) | 4 cycles after the cleanup | at most 4 after its P2 | met |
+| Write ack after the handshake of the last UPDATE ack or of the last cleanup that a BCAST_INVAL counts, both modes at thresholds 1 to 4, no other completion in between (test_message_counts, test_crossing_cleanup_latency) | 4 cycles | at most 4 | met |
+| Write ack in random traffic at threshold 4, one cycle allowed for each completion sent in between (test_write_ack_latency) | 4 cycles after the last ack over 483 UPDATE writes, at most 6 over 70 broadcast writes with up to 3 completions ahead, none past its allowance | at most 4, plus one per completion in between | met |
+| Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 4 cycles after the cleanup's P2, 14 after its handshake | at most 4 after its P2 | met |
 | Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 507 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
@@ -201,14 +207,14 @@ the chain of unit assumptions):
 |---|---|
 | Coherence table with the sink (coh_kind) | proved by k-induction: every ack or cleanup takes exactly one count of the entry it names or is counted as a protocol error, and a transaction retires exactly once, at zero |
 | Response formatter (rsp_kind) | proved by k-induction: exactly one last flit for every target of every command and completion |
-| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle; a write parked in the hold class owns no token, waits on the way its outcome named, is woken in the cycle after no slot holds that way and no hand-off carries it, and is not woken while the way is held |
+| Wait buffer (wait_kind) | proved by k-induction: no operation lost or duplicated between its slot and leaving P2, a freed resource wakes a waiter of its class in the next cycle, a flush operation holds no way token and its way is reported kept exactly while it waits; with free class masks and mask writes, every held way has one owner whose class mask holds it, and a lone release or hand-off with an eligible waiter is held by such a waiter in the next cycle; a write parked in the hold class owns no token, waits on the way its outcome named, is woken in the cycle after no slot holds that way and no hand-off carries it, and is not woken while the way is held; a woken flush operation is the replay candidate, and no release or hand-off gives a hold on a way that a flush operation keeps |
 | Ingress (ingress_kind) | proved by k-induction: every request taken at the port gets a wait slot exactly once, in order and made of its own flits, and every cleanup taken from the sink enters P0 exactly once, in order and unchanged |
 | Ingress issue into P0 with the flush walker (issue_kind) | proved by k-induction: wait slots, operations into P0, fills and response credits in the form the wait buffer, pipeline, miss tracker and formatter proofs take |
 | Pipeline P0 to P3 (pipe_kind) | proved by k-induction: one answer in P3 for every request that leaves P2, none for a parked one, every cleanup ends once, and the table opens, response commands, P2 outcomes and miss tracker commands in the form the other unit proofs take; every victim that a miss or install takes lies in the mask its class had at P0 and was not locked, kept or held for another waiter, and every such victim is counted once for its class; no write opens a transaction in a way held for another waiter or in hand-off at its P2 |
 | DMA write side (dma_wr_kind) | proved by k-induction: every B answers the oldest unanswered write of its AWID with the response the burst rules give, so each accepted AW gets one B in AW order per AWID; an offer to the ingress is of a write whose W beats are in and whose earlier writes of its AWID have completed; a slot is free exactly when its B is taken and the data unit's read window is over |
 | DMA read side (dma_rd_kind) | proved by k-induction: every R beat is the next beat of the oldest read of its ARID with RLAST on the last alone, so every AR gets AxLEN + 1 beats in AR order per ARID; refused bursts carry their error on every beat; a slot is in use exactly from its AR to its last beat |
 | Miss tracker and write-back buffer (mshr_kind) | proved by k-induction: every target taken by an allocation or merge is answered exactly once by its entry's fill pass, never after the entry frees, and a fill from a line still in the write-back buffer is copied exactly once |
-| Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count under legal APB transfers |
+| Register block (csr_kind) | proved by k-induction: L1_PRESENT stays between 1 and the L1 count, and RANGE, FLUSH_BASE and FLUSH_LIMIT do not change while FLUSH_BUSY is set, under legal APB transfers |
 | Free environment, bounded model check (bmc) | every property holds to depth 14 |
 | One line, bounded model check (line_bmc) | every property holds to depth 24, which reaches a fill in P3 |
 | Fixed story (two reads, a write, an UPDATE ack, a cleanup), bounded model check | every property holds to depth 44 |
@@ -366,19 +372,19 @@ Targets and checks not met:
   offers, and DMA operations beside L1 reads in the pipeline, while accepted bursts are covered by the unit proofs,
   the cover job (dma_cover, which reaches both) and simulation. The other slice jobs still tie the DMA port off. The
   pipeline model leaves DMA operations out (the models document says what the message model's DMA agent leaves out).
-- Three drawn mutants (M124, M126 and M131, reset values of registered flags of the DMA rules) survive their test
-  and are proved equal to the RTL at every signal but the flag itself by `make mutant-equivalence`, which runs
-  Yosys's equivalence passes for about ten minutes each and is not part of CI.
+- Four drawn mutants (M124, M126 and M131, reset values of registered flags of the DMA rules, and M177, the reset
+  value of the class lookup's due flag) survive their test and are proved equal to the RTL at every signal but the
+  registers they change by `make mutant-equivalence`, which runs Yosys's equivalence passes in seconds each and is
+  not part of CI.
 - The direct request port opens one cycle after the DMA address channels, the coherence acknowledgment and cleanup
   ports when the array clear ends (the interface document states it).
 
 Weaknesses found by tests or reasoning and not fixed:
 
-- M177 survives its test and is waived as equivalent by reading, not by proof: a set reset value of the class
-  lookup's due flag loads the first-flit class register once after reset, and every read of that register follows a
-  reload. M148 (the second-oldest pick of a second way release in one set) survived seed 1 of the ingress unit test
-  once the kept hold changed that test's stimulus, and only seed 3 killed it, before its line moved into the wait
-  buffer's hold unit and the row was retired.
+- M147 survives its test and is waived: it changes the class lookup's id register only in cycles in which no
+  request waits for the lookup, so no test can see it, and Yosys's equivalence passes do not prove it. M148 (the
+  second-oldest pick of a second way release in one set) survives seed 1 of the ingress unit test and is run
+  against seed 3, which kills it.
 - The pipeline model does not hand on a way that is still locked, so it cannot reach the case that the top-level test
   test_partition_hold_write_stream found in the RTL (a way holder woken in the outcome in which it parked for the
   way again lost its hold to nobody, and a write to the shared line in that way opened a new UPDATE at each
@@ -391,12 +397,13 @@ Weaknesses found by tests or reasoning and not fixed:
   still locked, for example by an UPDATE that a write opened just before the hold was raised. The holder then
   replays and parks again every few cycles until the lock ends, and each replay stops new read-modify-writes for up
   to nine cycles. A third or later way release in one set in one cycle, or a hand-off in the same cycle as another
-  release of its set, wakes the waiters without a hold, and a write to a shared line in that way can then open a
-  transaction before them. Such coincidences would have to repeat at every release to keep a miss waiting; no test
+  release of its set, wakes the waiters without a hold (the giver of the hand-off among them), and a write to a
+  shared line in that way can then open a transaction before them. Such coincidences would have to repeat at every release to keep a miss waiting; no test
   drives them.
 - The ingress proof ties the class maps to zero, so the class a request takes at acceptance is checked only by the
   ingress unit test and the top-level tests. The slice formal jobs tie the held ways and masks to their reset values,
-  and the wait buffer's unit testbench does not draw random masks (the wait buffer proof takes them free).
+  and the wait buffer's unit testbench draws no random masks: only its directed case of a hand-off giver uses a
+  one-way mask (the wait buffer proof takes them free).
 - The victim check of the top-level tests accepts any mask written up to the cycle in which the tag array shows the
   new line, which is looser than the interface's rule, counted from acceptance.
 - A direct read accepted behind a read-modify-write that a woken way waiter holds back can miss the 8-cycle hit
@@ -437,6 +444,21 @@ Weaknesses found by tests or reasoning and not fixed:
   which the interface document does not state.
 - test_flush_miss_ahead never met a line that a miss filled before the flush operation of its way came (0 on its
   three seeds), so that case of the Flush section is not exercised.
+
+- A flush operation that waits for the transaction of the line in its way is not put at the head of the line's
+  waiters, so it can wait for one transaction more for each request to the line that was accepted before it parked
+  there (at most the wait buffer's places less one). The interface states the bound that way.
+- While flush operations are woken, each of them replays ahead of woken requests, so a woken request can wait about
+  ten cycles for each flush operation woken before it replays. The walk is finite, so the wait is too, but no test
+  prints it.
+- test_flush_thrash_one_way reaches the livelock that it guards against only for some offsets between the write
+  stream and the walk's arrival at the set, so it sweeps the offset over four rounds. A change of timing could let it
+  pass without the rule that it checks. The ingress unit test and the wait buffer proof check the rule directly.
+- During a write-miss stream at the full rate 24.1 of the wait buffer's 25 places are in use, so a parked read, a
+  scrub or a flush operation in the buffer at the same time costs rate. test_write_miss_throughput runs the stream
+  alone.
+- The check of a write ack after a cleanup counted in the pipeline reads that cleanup's P2 inside the slice, because
+  the interface gives the bound from P2 plus the cycles the pipeline gives way, which the ports do not show.
 
 One run is listed as failing in dv/known_issues.txt, in the open simulator only: test_partition_hold_across_mshr
 seed 230 misses its own setup condition (the miss tracker full at the miss's acceptance in two of three rounds) there.
