@@ -484,9 +484,10 @@ task automatic test_full_inval_pending_read();
   tb_op slow_read;
   tb_op late_read;
   int unsigned served;
+  int unsigned writers = WAIT_N / 2 + 1;
   cfg.store_buffer_depth = 8;
   cfg.core_issue_percent = 100;
-  start(12, 4);
+  start(3 + writers, 4);
   run_op(0, load_op(line, 0));
   run_op(1, load_op(line, 1));
 
@@ -500,8 +501,8 @@ task automatic test_full_inval_pending_read();
   tb_log::check(env.served_epochs[line].size() == served + 1, "slow read was not served");
   inject_dir_parity(line);
 
-  // Slow flagged answers keep the FULL_INVAL open while 27 writes arrive
-  for (int i = 3; i < 12; i++) begin
+  // Slow flagged answers keep the FULL_INVAL open while three writes per writer arrive
+  for (int i = 3; i < 3 + writers; i++) begin
     env.l1s[i].answer_delay = 400;
     for (int k = 0; k < 3; k++) env.l1s[i].workload.push_back(random_store(line, 30));
   end
