@@ -551,7 +551,9 @@ Tests
      - passes
    * - test_full_inval_pending_read
      - A read served before the error is delivered after the FULL_INVAL,
-       which slow answers keep open while 18 writes fill the wait buffer.
+       which slow answers keep open while writes fill the wait buffer. One
+       L1 for every two places, plus one, sends three writes each (13 L1s
+       and 39 writes for 25 places).
      - Epoch rule
      - passes
    * - test_full_inval_stale_fill
@@ -663,9 +665,9 @@ Tests
      - Cleanup crossing an INVAL, all three invariants
      - passes
    * - test_flush_miss_ahead
-     - 32 rounds, each a range flush of tags 0 to 3 of every set while
-       every way of the round's set holds a dirty line outside the range,
-       a third of them with a copy. As the walk comes to the set, an L1
+     - 64 rounds, each a range flush of tags 0 to 3 of every set while
+       every way of the round's set (16, 19, 22 and so on) holds a dirty
+       line outside the range, a third of them with a copy. As the walk comes to the set, an L1
        misses on a line of that set, in the range in even rounds and
        outside it in odd ones, reading in two rounds of four and writing in
        the others. Three rounds in four aim the miss one to three cycles
@@ -683,7 +685,7 @@ Tests
        not checked at FLUSH_DONE. A miss line outside the range, or one
        behind the operation, may stay. Both kinds of miss line must come
        directly ahead (P2 passes at most three cycles apart) at least once
-       (1 to 2 times in the range and 2 to 5 outside on seeds 87 to 90). A
+       (3 to 6 times in the range and 6 to 10 outside on seeds 87 to 89). A
        copy of the RTL in which a flush operation no longer waits for the
        fill of a reserved way fails it in the first round on those seeds.
      - The fill of a miss ahead of a flush operation is evicted if in range

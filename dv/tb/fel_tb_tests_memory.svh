@@ -770,7 +770,10 @@ endtask
 // of rounds writes instead of reading. The P2 passes of the miss and of the flush operations,
 // their wait-buffer slots and the fill (tag array) are read inside the slice. Kept as members
 // because each forked process gets its own copy of a task's locals.
-localparam int unsigned AHEAD_ROUNDS = 32;
+// The aim takes the victim way from the round before, and the victim often moves, so only about
+// one aimed miss in eight lands directly ahead. We run 64 rounds, three sets apart, to meet both
+// kinds of miss line a few times on every seed.
+localparam int unsigned AHEAD_ROUNDS = 64;
 localparam int unsigned AHEAD_RANGE_TAGS = 4;
 localparam int unsigned AHEAD_RESIDENT_TAG = 16;
 localparam int unsigned AHEAD_OUT_TAG = 40;
@@ -867,7 +870,7 @@ task automatic test_flush_miss_ahead();
   apb_write(REG_FLUSH_LIMIT_HI, 32'(limit[39:32]));
 
   for (int round = 0; round < AHEAD_ROUNDS; round++) begin
-    int unsigned set = 16 + 7 * round;
+    int unsigned set = 16 + 3 * round;
     bit in_range = round % 2 == 0;
     bit write = (round / 2) % 2 == 1;
     line_key_t miss_line = pool_line(set, in_range ? round % AHEAD_RANGE_TAGS : AHEAD_OUT_TAG);
