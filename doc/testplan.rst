@@ -686,8 +686,10 @@ Tests
        behind the operation, may stay. Both kinds of miss line must come
        directly ahead (P2 passes at most three cycles apart) at least once
        (3 to 6 times in the range and 6 to 10 outside on seeds 87 to 89). A
-       copy of the RTL in which a flush operation no longer waits for the
-       fill of a reserved way fails it in the first round on those seeds.
+       copy of an earlier RTL in which a flush operation no longer waits
+       for the fill of a reserved way failed it in the first round on those
+       seeds, which the present stimulus keeps. No such copy was made of
+       the present RTL.
      - The fill of a miss ahead of a flush operation is evicted if in range
      - passes
    * - test_flush_under_miss_stream
