@@ -154,31 +154,31 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,995 of 1,995), branches 100.0% (1,066 of 1,066), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 399cace | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 114 ps to spare by the synthesis estimate, latest path u_ingress.u_wait.out_r to u_ingress.u_wait.u_hold.token_way_r (the way claim of a parking outcome); 398,578 cells of which 91,920 registers, 451 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and age-matrix diagonals, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal (84 ps to spare on the atomic ALU before the last rewrite of the claim, which was proved equal, and 119 ps on commit 9979324, before the ingress splits), so the margin is not a stable figure | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout (make pnr, commit 9979324) | 1,876 ps met with 119 ps to spare by the synthesis estimate, 395,799 cells of which 91,920 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr, commit 9979324, before the ingress splits; see Known issues) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 1,065 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +77.5 ps at WC and +435.2 ps at BC, hold +46.3 ps at WC and +10.6 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 91,988 sinks, latency 387.9 to 502.3 ps at WC (mean 479.1 ps, 278.9 ps at BC), worst skew between a launching and a capturing register 132.3 ps; the constraints' port clock latency of 520 ps is 40.9 ps above the WC mean (at most 50 ps allowed) | | |
-| Hold buffers inserted by the layout (make pnr) | 5,734 (4,948 after the clock tree, 786 after global routing); counted by the register group of their final loads, 4,905 go to output ports, 446 to the data array, 87 to the DMA write buffer, 46 to the pipeline, 42 to one data bank, 39 to the coherence table, 27 to the class registers, 25 to the ECC log and 117 to 16 other groups | | |
-| Size after routing (make pnr) | 448,251 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 180,962 um2 of cells and macros, 56.5% of a 320,357 um2 core (570.2 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, 240 s | equivalent | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 104 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r to u_pipe.p2_r (victim choice into P2); 430,953 cells of which 96,660 registers, 469 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and the age-matrix diagonals of the 25 wait slots, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal, so the margin is not a stable figure | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout (make pnr, commit 5fc606b) | 1,876 ps met with 104 ps to spare by the synthesis estimate, 430,953 cells of which 96,660 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr, commit 5fc606b) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 718 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +109.2 ps at WC and +432.2 ps at BC, hold +43.0 ps at WC and +9.3 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 96,728 sinks, latency 428.2 to 546.5 ps at WC (mean 525.6 ps, 306.2 ps at BC), worst skew between a launching and a capturing register 137.0 ps; the constraints' port clock latency of 490 ps is 35.6 ps below the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 3,033 (2,100 after the clock tree, 933 after global routing); counted by the register group of their final loads, 1,932 go to output ports, 423 to the data array, 324 to the pipeline, 98 to the coherence table, 32 and 27 to two data banks, 30 to the DMA write buffer, 26 to the DMA error log and 141 to 17 other groups | | |
+| Size after routing (make pnr) | 487,213 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 186,059 um2 of cells and macros, 56.6% of a 328,755 um2 core (577.6 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, with every unknown of the RTL reference taken as a free input (the reference's only unknowns are the default inputs of eight multiplexers in front of registers that hold their value, which those registers never load), 283 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
-Timing of the routed slice by path group (`make pnr` on commit 9979324, extracted parasitics, 1,876 ps). The ports are timed against a
-virtual clock whose latency is the tree's mean at WC (the constraints say why), and at BC once more against the BC
-tree's mean, the last rows. A path that starts or ends at a macro counts in the macro group only.
+Timing of the routed slice by path group (`make pnr` on commit 5fc606b, extracted parasitics, 1,876 ps). The ports are timed against a
+virtual clock whose latency stands for the tree's mean at WC (the constraints say why), and at BC once more against
+the BC tree's mean, the last rows. A path that starts or ends at a macro counts in the macro group only.
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +77.5 ps | +142.9 ps | +425.4 ps | +157.5 ps | +169.3 ps |
-| WC hold | +158.7 ps | +46.3 ps | +429.3 ps | +465.6 ps | +122.0 ps |
-| BC setup | +492.3 ps | +953.9 ps | +1,091.7 ps | +435.2 ps | +606.1 ps |
-| BC hold | +311.4 ps | +10.6 ps | +43.6 ps | +326.4 ps | +28.5 ps |
-| BC setup, port clock at the BC tree | +733.4 ps | | +850.6 ps | +435.2 ps | |
-| BC hold, port clock at the BC tree | +70.3 ps | | +284.7 ps | +326.4 ps | |
+| WC setup | +134.5 ps | +109.2 ps | +435.7 ps | +148.7 ps | +162.9 ps |
+| WC hold | +88.7 ps | +43.0 ps | +376.7 ps | +543.1 ps | +116.7 ps |
+| BC setup | +532.9 ps | +950.9 ps | +1,061.2 ps | +432.2 ps | +619.6 ps |
+| BC hold | +260.9 ps | +9.3 ps | +30.3 ps | +368.8 ps | +23.5 ps |
+| BC setup, port clock at the BC tree | +716.7 ps | | +877.4 ps | +432.2 ps | |
+| BC hold, port clock at the BC tree | +77.0 ps | | +214.1 ps | +368.8 ps | |
 
-Every group has zero total negative slack and no failing end. The groups hold 26,811 input-to-register ends,
-98,542 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
+Every group has zero total negative slack and no failing end. The groups hold 28,030 input-to-register ends,
+103,282 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -270,49 +270,23 @@ were taken.
 Targets and checks not met:
 
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on 5 cores on a worktree of commit 9979324, the slice with the hold rule. The commits after it split the ingress and
-  its wait buffer into units of their own, each proved equal to the unit before by Yosys's equivalence passes, and
-  change documents and tests. Synthesis of the split RTL gave 400,201 cells (4,402 more) and 84 ps to spare (make
-  synth). Its layout was run twice and missed the layout figures' checks both times, so the last full pass is that of
-  commit 9979324. With the constraints' port clock latency at 520 ps it met timing at both corners (WC setup +38.9
-  ps, WC hold +39.5 ps, BC hold +10.1 ps, 6,791 hold buffers, 0 router violations) but its tree's WC mean was 459.1
-  ps, 60.9 ps off the constraints, past the 50 ps allowed. With the latency set to 460 ps it met timing (WC setup
-  +117.9 ps, WC hold +47.2 ps, BC hold +9.9 ps, 3,826 hold buffers) and the latency check (the tree's mean had grown
-  to 497.8 ps, 37.8 ps off), but left one maximum slew violation. The tree's mean moved by 39 ps between two runs of
-  the same RTL, so the 50 ps window is narrow. The constraints keep 520 ps. The previous layout with way partitioning (commit 92cda01) met timing
-  with +122.1 ps of WC setup and 5,158 hold buffers, and the constraints' port clock latency (520 ps) was 6.4 ps
-  below its tree's WC mean; in the layout of commit 9979324 the tree's mean fell to 479.1 ps, 40.9 ps below the
-  constraints, within the 50 ps that the layout figures allow.
-- The first layout of the slice with the DMA port missed WC setup by 12.0 ps on 12 input-to-register ends: the reset
-  input gated the write enable of the request queue, and the layout's hold repair had lengthened that path. The RTL
-  now keeps the reset off that enable. The second layout met setup but missed BC hold by 2.5 ps at one output, and
-  the port clock latency of the constraints (520 ps) was 51.1 ps below the grown tree's mean, past the 50 ps that
-  the layout figures allow. The third layout set the latency to 570 ps and widened the repair's output hold margin,
-  and met timing with 13,844 hold buffers. Its repair after global routing still timed the ports against 570 ps while
-  that step estimated the tree at 672 to 712 ps at WC, so the short paths from the request port into the request
-  queue and the first-flit register of the ingress seemed to miss WC hold. That repair put 10,330 hold buffers in,
-  6,279 of them leading to the request queue and 2,602 to other ingress registers, and 18 of them sat on the worst
-  setup path (+19.9 ps, from i_dreq_valid). The fourth layout times the ports of that repair against the estimated
-  tree, and inserts 987 hold buffers there. That repair still pads some ends after every end meets hold, and 18 of
-  its buffers sit on the fourth layout's worst setup path (+63.1 ps, from i_dreq_valid into the request queue),
-  whose end keeps 580 ps of WC hold slack.
-- The port clock keeps the slow corner's tree latency (520 ps) at both corners, which is pessimistic for output hold
-  and optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
-  ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The layout figures
-  fail when the constraints' latency is more than 50 ps off the tree's mean at WC. The latency has followed the tree
-  from 520 to 570 ps with the DMA port and back to 520 ps with way partitioning, and the worst input path has +133.0
-  ps of WC setup left.
-- Between the global routing estimate and the extracted routed layout the output paths lost up to 41 ps of hold at
-  BC in the release's layout and more than 60 ps in the slice with the DMA port, because the estimated clock wires are
-  slower than the routed ones and an output's hold at BC depends on the tree's absolute latency. The layout repairs
-  hold after the clock tree with 80 ps more uncertainty from the slice clock to the port clock. For the repair after
-  global routing it moves the port clock to the mean WC latency that the clock tree step estimates (646 ps in the
-  fourth layout with the DMA port, 76 ps past the constraints) and lowers that uncertainty by the same amount, so the outputs' hold is
-  checked as before and the inputs are checked against the tree they will see. Both are taken back before detailed
-  routing. The release's two layouts without such a margin failed BC hold at the outputs by
-  38.4 ps and 40.6 ps. A repair margin of 40 ps on every end instead padded most register paths at BC (61,469 hold
-  buffers after the clock tree) and that run was stopped.
-- The worst register-to-register hold slack at BC is +9.9 ps, and no hold margin was kept there beyond the repair's
+  on 5 cores on a worktree of commit 5fc606b.
+- The constraints' port clock latency (490 ps) stands for the clock tree's mean at WC, and the layout figures fail
+  when the two are more than 50 ps apart. The tree's mean moves by tens of picoseconds between layouts of the same RTL
+  and with the latency that the constraints give it (459.1 and 497.8 ps in two layouts of one earlier commit with 520
+  and 460 ps, and with 490 ps 516.1 ps in a layout of commit 9d774cf and 525.6 ps in this one), so the window is
+  narrow and a layout can miss it with no change to the RTL.
+- The port clock keeps the slow corner's latency at both corners, which is pessimistic for output hold and
+  optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
+  ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The worst input
+  path has +134.5 ps of WC setup left.
+- The estimated clock wires of global routing are slower than the routed ones, and an output's hold at BC depends on
+  the tree's absolute latency, so output hold at BC shrinks between the estimate and the extracted layout. The layout
+  therefore repairs hold after the clock tree with 80 ps more uncertainty from the slice clock to the port clock. For
+  the repair after global routing it times the ports against the mean WC latency that the clock tree step estimates
+  and lowers that uncertainty by the same amount, so the outputs' hold is checked as before and the inputs are checked
+  against the tree they will see. Both are taken back before detailed routing.
+- The worst register-to-register hold slack at BC is +9.3 ps, and no hold margin was kept there beyond the repair's
   own zero.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
