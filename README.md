@@ -131,23 +131,23 @@ specification's target only where the last column says so.
 | Write ack after the handshake of the last UPDATE ack or of the last cleanup that a BCAST_INVAL counts, both modes at thresholds 1 to 4, no other completion in between (test_message_counts, test_crossing_cleanup_latency) | 4 cycles | at most 4 | met |
 | Write ack in random traffic at threshold 4, one cycle allowed for each completion sent in between (test_write_ack_latency) | 4 cycles after the last ack over 483 UPDATE writes, at most 6 over 70 broadcast writes with up to 3 completions ahead, none past its allowance | at most 4, plus one per completion in between | met |
 | Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 4 cycles after the cleanup's P2, 14 after its handshake | at most 4 after its P2 | met |
-| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 507 cycles | at most 4,000 | met |
+| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 696 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
 | DMA line writes hitting lines without copies, one AWID (test_dma_write_hit_throughput, seed 142) | 0.200 lines per cycle | at least 0.15 | met |
 | DMA line writes hitting lines without copies, four AWIDs, W beats busy (test_dma_write_hit_throughput, seed 143) | 100% | at least 90% | met |
 | DMA line writes all missing, four AWIDs (test_dma_write_miss_throughput) | 0.250 lines per cycle, no memory read | at least 0.2, no AR | met |
 | L1 hit, first beat after acceptance, beside seven kinds of DMA stream (test_dma_hit_latency_beside_stream) | at most 8 cycles (8 beside read misses, write misses, partial writes and mixed traffic) | at most 8 | met |
-| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 526 cycles, DMA read 511 and DMA write 928 cycles | at most 4,000 | met |
-| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 522 cycles, DMA read 2,606 and DMA write 917 cycles, histograms printed | at most 4,000 | met |
-| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 57 cycles for reads and for writes, seen at the ports | at most 159 | met |
+| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 812 cycles, DMA read 505 and DMA write 787 cycles | at most 4,000 | met |
+| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 670 cycles, DMA read 2,190 and DMA write 1,265 cycles, histograms printed | at most 4,000 | met |
+| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 54 cycles for reads and 56 for writes, seen at the ports | at most 159 | met |
 | Scrub of a corrected word that a DMA read met, after the read's last R beat (test_dma_scrub_bound) | at most 10 cycles over seven burst shapes | at most 10 | met |
-| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 8.9% fewer per cycle, AMOADDs 7.2% fewer, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
+| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 10.3% fewer per cycle, AMOADDs 3.1% more, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
 | Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,540 installs | no miss of class A after warm-up | met |
 | Hit, first beat after acceptance, four classes on disjoint masks (test_partition_hit_latency) | 6 cycles | at most 8 | met |
 | Lines per cycle, 80-cycle memory, four classes on disjoint masks (test_partition_w4_miss_throughput) | 0.250, peak 24 misses | 0.25 | met |
-| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,456 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
-| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,435 cycles, histogram printed | at most 4,000 | met |
+| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,167 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
+| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,999 cycles, histogram printed | at most 4,000 | met |
 | Miss of a one-way class beside 480 AMOs from eight L1s to a line in its way (test_partition_w2_amo_stream, test_partition_write_waiter) | at most 102 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
@@ -389,13 +389,13 @@ Weaknesses found by tests or reasoning and not fixed:
   can wait for one urgent DMA offer on top of its nine cycles. The bound was not proved formally, because a bounded
   proof would need more than 160 steps of the ingress.
 - A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles.
-  Beside a stream of partial DMA writes with short hops, L1 stores fell from 0.381 to 0.347 a cycle (8.9%) and
-  AMOADDs from 0.097 to 0.090 (7.2%), and the contention test's hops hid the cost (test_dma_partial_write_cost).
+  Beside a stream of partial DMA writes with short hops, L1 stores fell from 0.389 to 0.349 a cycle (10.3%) while
+  AMOADDs went from 0.098 to 0.101, and the contention test's hops hid the cost (test_dma_partial_write_cost).
 - The interface's figure for direct traffic beside DMA does not exclude a read of a line that a partial DMA write has
   just entered the pipeline for, which waits out that write's same-line hold and can miss 8 cycles. The hit latency
   figure also does not say that it assumes no maintenance at the end of its patience.
-- With every ARID and AWID kept busy, DMA reads of the contention test took up to 2,603 cycles, within the 4,000-cycle
-  bound but about twice the DMA writes' 1,124, because the read and write turns favour writes under that load.
+- With every ARID and AWID kept busy, DMA reads of the contention test took up to 2,190 cycles, within the 4,000-cycle
+  bound but well above the DMA writes' 1,265, because the read and write turns favour writes under that load.
 - The L1 hit latency beside a DMA stream is at the limit of 8 cycles beside read misses, write misses, partial writes
   and mixed traffic, with no cycle to spare.
 - The scrub of a corrected word that a DMA read met is rewritten exactly 10 cycles after the read's last R beat in
