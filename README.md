@@ -419,6 +419,9 @@ Weaknesses found by tests or reasoning and not fixed:
 - test_flush_miss_ahead never met a line that a miss filled before the flush operation of its way came (0 on its
   three seeds), so that case of the Flush section is not exercised.
 
+- The pipeline model's hand-off passes the giver over unless no other waiter can use the way, and has no rule for a
+  hand-off whose other candidate a release of the same cycle took. In the RTL such a giver is woken without a hold,
+  which only the ingress unit test's directed case checks.
 - A flush operation that waits for the transaction of the line in its way is not put at the head of the line's
   waiters, so it can wait for one transaction more for each request to the line that was accepted before it parked
   there (at most the wait buffer's places less one). The interface states the bound that way.
