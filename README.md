@@ -101,7 +101,7 @@ make lint elab test coverage formal mutants
 
 `make lint` runs Verilator (-Wall) and slang on the design. `make elab` reads the whole design with synthesis and
 refuses latches, combinational loops, undriven and multiply driven nets. `make test` runs the unit testbenches and the
-top-level tests on fixed seeds in the team simulator, and seven of them again from a random register state.
+top-level tests on fixed seeds in the team simulator, and eight of them again from a random register state.
 `make coverage` runs every unit and top-level test in Verilator and fails below 90% of RTL lines or branches (every
 exclusion is in dv/coverage_waivers.txt with its reason). `make formal` runs the SymbiYosys jobs of dv/formal/ at three
 L1s and two sets of two ways. `make mutants` runs every deliberate one-line fault of dv/mutants/table.tsv against its
@@ -109,7 +109,7 @@ test. `make test-open` runs the unit testbenches and a subset of the top-level t
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
 equivalent) run outside CI. The README in tools/ names the tools behind each target. The CI run on a
-clean clone with an empty HOME on 8 cores (commit 399cace, lint, elab, test, coverage, formal and mutants) took 23.5
+clean clone with an empty HOME on 8 cores (commit ac80473, lint, elab, test, coverage, formal and mutants) took 17.9
 minutes.
 
 ## Measured results
@@ -152,8 +152,8 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (1,995 of 1,995), branches 100.0% (1,066 of 1,066), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit 399cace | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 131 of 136, two waived as equivalent faults (M61, a default arm that cannot run, and M177, a reset value whose effect is reloaded before it is read), three proved equivalent (make mutant-equivalence); 8 drawn on the lines of the hold rule and 12 on the lines that the ingress splits added, and 18 rows retired whose lines moved into new units or were replaced (M13, M32, M33, M76, M142 to M149, M152 to M154, M161, M162 and M164) | 30 drawn, at most two waived | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (2,053 of 2,053), branches 100.0% (1,070 of 1,070), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit ac80473 | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 150 of 156, two waived (M61, a default arm that cannot run, and M147, a change to the class lookup's id register in cycles in which no request waits for it), four proved equivalent (make mutant-equivalence: M124, M126, M131 and M177); 10 drawn on the lines of the flush-kept way, hand-off giver and write-wave slot changes, all killed; M62 retired because its line was rewritten under another name, M175 kept as a comment beside M154, whose fault it repeats | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 104 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r to u_pipe.p2_r (victim choice into P2); 430,953 cells of which 96,660 registers, 469 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and the age-matrix diagonals of the 25 wait slots, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal, so the margin is not a stable figure | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout (make pnr, commit 5fc606b) | 1,876 ps met with 104 ps to spare by the synthesis estimate, 430,953 cells of which 96,660 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr, commit 5fc606b) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 718 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
