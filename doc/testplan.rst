@@ -1928,6 +1928,12 @@ not need the three simulation-only folds, which the solver does not see.
        buffer's hand-off register agrees with these tails.
    * - a_wait_flush_no_way_token
      - A set-and-way operation never holds a way token.
+   * - a_wait_replay_flush_first, a_wait_kept_no_owner
+     - While a set-and-way operation is woken, the replay candidate is one,
+       and no slot holds a way that a release or hand-off gave while a
+       set-and-way operation kept it.
+   * - a_wait_out_sel
+     - The registered outcome's one-hot slot names the slot of its index.
    * - a_pipe_request_answered_once, a_pipe_parked_unanswered
      - A request that leaves at P2 is answered in P3 by exactly one of a
        response command, a transaction holding its response, a new miss
@@ -2555,6 +2561,12 @@ wall times were ``flush_cover`` 361 s, ``story_cover`` 238 s, ``line_bmc``
 seconds for the others. ``pipe_kind``, ``issue_kind`` and ``csr_kind`` read
 none of the changed files and were not run again. The rows of the new jobs
 below come from the same runs.
+
+In the CI run of commit ac80473 on a clean clone (8 cores, ``make formal``
+after the tests and coverage) all 27 jobs passed. The longest were
+``dma_cover`` 328 s, ``story_cover`` 216 s, ``dma_bmc`` 186 s,
+``flush_cover`` 175 s and ``line_bmc`` 116 s, and every unit job took under
+a minute (``ingress_kind`` 47 s, ``wait_kind`` 27 s).
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below
