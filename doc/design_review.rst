@@ -32,12 +32,15 @@ top-level tests of that rule. Row 104 is a whole flush that never ended
 beside a class thrashing in its one way, and rows 105 to 109 come from a
 review of its design text by a reviewer who had only the requirements, the
 changed sections and the change. Row 110 was found by reasoning about the
-hand-off register and then checked in the ingress unit test.
+hand-off register and then checked in the ingress unit test. Rows 111 to
+114 come from a review of the write-wave slot change and the 25-place wait
+buffer by a reviewer who had only the requirements, the changed sections
+and the change.
 Every finding below was fixed in the architecture, except rows 96, 100,
-102, 107 and 109, whose fix column says why not, and the interface and
+102, 107, 109, 111 and 112, whose fix column says why not, and the interface and
 design documents describe the fixed version. The state after each test
 is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
-110, which give the state of the runs they name.
+114, which give the state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -1113,6 +1116,48 @@ is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
      - ingress unit test, seeds 1 and 3, directed case with a one-way
        class (failed before the change, passes after it); the top-level
        flush and partition tests with the stricter assertion (pass)
+   * - 111
+     - With the write-wave slot kept only for a pass that writes and a
+       25-place wait buffer, a write miss that first parks for a miss
+       tracker entry takes five P0 passes (park, miss, fill, replay and the
+       replay's write slot), which holds a write-miss stream to 0.2 lines
+       per cycle, and the text counted four.
+     - high
+     - None in the RTL. In the steady state no write parks for a tracker
+       entry, because the next write takes a place only when the replayed
+       write leaves, by which time its entry is free, so each line takes
+       four P0 cycles. The text says so, and that a tracker park would
+       cost a fifth pass. The test prints P0 use per line and the places in
+       use.
+     - test_write_miss_throughput (24 in flight, 0.250 lines per cycle,
+       1.00 new pass, replay, fill and kept slot per line)
+   * - 112
+     - A write holds its place from P0 through its miss, the fill and its
+       replay, about 95 cycles, so 0.25 lines per cycle needs about 24
+       places busy, and the text's "24 for the misses and one for the next
+       write" left no margin for other waiters.
+     - medium
+     - The text derives the size from that time and states that 25 places
+       leave no margin. A parked read, a scrub or a flush operation during
+       a write-miss stream costs rate, which the known issues list.
+     - test_write_miss_throughput (24.1 of 25 places in use on average)
+   * - 113
+     - The text said that any operation may enter P0 in the freed slot,
+       against the same-line hold and set window that still count the
+       write, and that a missing write sends a victim read.
+     - low
+     - The text now names the slot as open to any operation that the
+       same-line hold and the set window allow, and the missing write as
+       sending at most a victim read.
+     - none (text)
+   * - 114
+     - The text gave no reset value for the data unit's write-wave flag,
+       whose unknown value after reset would fire the ingress's check that
+       the flag never comes without the history's reservation.
+     - low
+     - The flag resets to 0 and is registered from the valid data command,
+       as the RTL already did, and the text says so.
+     - none (text); the check a_wave_in_rmw_slot in every simulation
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full
