@@ -698,7 +698,7 @@ module fel_wait_hold
   always_comb begin
     kept_given = 1'b0;
     for (int unsigned w = 0; w < SOURCE_N; w++) begin
-      kept_given = kept_given || (way_give[w] != '0 && is_kept(i_keep, way_set[w], way_way[w]));
+      kept_given = kept_given || (way_give[w] != '0 && way_kept[w]);
     end
   end
 

@@ -129,8 +129,9 @@ def locate(row, files, since=None):
     number = int(row["line"])
     if holds(row["file"], number):
         return row["file"], number
-    if since and holds(row["file"], shifted(row["file"], number, since)):
-        return row["file"], shifted(row["file"], number, since)
+    moved = shifted(row["file"], number, since) if since else None
+    if holds(row["file"], moved):
+        return row["file"], moved
     places = [(path, index) for path in files
               for index, text in enumerate(open(path).read().split("\n"), 1) if text.strip() == row["old"]]
     if len(places) > 1:
