@@ -4,7 +4,8 @@
 // beats from the four bank ports into the slot's line buffer, and the slots send in allocation
 // order through one output register. The beat that the head slot needs next can bypass the buffer
 // straight from its bank port, so a hit's first flit leaves the cycle after its beat arrives.
-// Completions from the coherence table wait in their own queue and take any flit cycle first.
+// Completions from the coherence table take any flit cycle first. One that finds its queue empty
+// and the output register free goes straight to the register, and the others wait in the queue.
 // An LL or an atomic answered at once gets its value from the data array a few cycles after its
 // slot, and its slot waits for it.
 module fel_rsp
@@ -160,18 +161,16 @@ module fel_rsp
   logic      [CPL_CNT_W-1:0] cpl_count_r;
   logic                      cpl_push;
   logic                      cpl_pop;
+  logic                      cpl_direct;
   logic                      cpl_pending;
-  // The valid flag of a queued completion is implied by the queue itself
-  // verilator lint_off UNUSEDSIGNAL
   held_rsp_t                 cpl_head;
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic cpl_ptr_t next_cpl(cpl_ptr_t ptr);
     return (ptr == cpl_ptr_t'(CTAB_N - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   assign o_cpl_ready = (cpl_count_r != CPL_CNT_W'(CTAB_N));
-  assign cpl_push    = i_cpl_valid && o_cpl_ready;
+  assign cpl_push    = i_cpl_valid && o_cpl_ready && !cpl_direct;
   assign cpl_pending = (cpl_count_r != '0);
   assign cpl_head    = cpl_r[cpl_head_r];
 
@@ -284,21 +283,28 @@ module fel_rsp
   logic       out_free;
   logic       head_take;
   logic       slot_free_r;
+  // The valid flag of a completion is implied by the queue or by i_cpl_valid
+  // verilator lint_off UNUSEDSIGNAL
+  held_rsp_t  cpl_next;
+  // verilator lint_on UNUSEDSIGNAL
   drsp_flit_t cpl_flit;
 
   assign out_free     = !out_valid_r || i_drsp_ready;
   assign cpl_pop      = cpl_pending && out_free;
-  assign head_take    = head_flit_valid && out_free && !cpl_pending;
+  assign cpl_direct   = i_cpl_valid && !cpl_pending && out_free;
+  assign head_take    = head_flit_valid && out_free && !cpl_pending && !i_cpl_valid;
   assign slot_release = head_take && head_last_flit;
+
+  assign cpl_next     = cpl_pending ? cpl_head : i_cpl;
 
   always_comb begin
     cpl_flit        = '0;
-    cpl_flit.dst    = cpl_head.dst;
-    cpl_flit.tid    = cpl_head.tid;
-    cpl_flit.op     = cpl_head.op;
+    cpl_flit.dst    = cpl_next.dst;
+    cpl_flit.tid    = cpl_next.tid;
+    cpl_flit.op     = cpl_next.op;
     cpl_flit.last   = 1'b1;
-    cpl_flit.poison = cpl_head.poison;
-    cpl_flit.data   = data_t'(cpl_head.value);
+    cpl_flit.poison = cpl_next.poison;
+    cpl_flit.data   = data_t'(cpl_next.value);
   end
 
   always_ff @(posedge i_clk) begin
@@ -309,7 +315,7 @@ module fel_rsp
       slot_free_r <= 1'b0;
     end else begin
       if (out_free) begin
-        out_valid_r <= cpl_pending || head_flit_valid;
+        out_valid_r <= cpl_pending || i_cpl_valid || head_flit_valid;
       end
       if (head_take) begin
         if (slot_release) begin
@@ -327,7 +333,7 @@ module fel_rsp
   end
 
   always_ff @(posedge i_clk) begin
-    if (cpl_pop) begin
+    if (cpl_pop || cpl_direct) begin
       out_flit_r <= cpl_flit;
     end else if (head_take) begin
       out_flit_r <= head_flit;
@@ -367,6 +373,25 @@ module fel_rsp
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_count_r <= CPL_CNT_W'(CTAB_N));
+
+  // A completion offered is taken into the queue or the output register
+  a_cpl_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid && o_cpl_ready |-> $onehot(
+      {cpl_push, cpl_direct}
+  ))
+  else $error("fel_rsp: completion neither queued nor sent");
+
+  // A completion that finds the queue empty and the register free leaves it the next cycle
+  a_cpl_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_direct |=> o_drsp_valid && o_drsp_flit.op == $past(
+      i_cpl.op
+  ) && o_drsp_flit.tid == $past(
+      i_cpl.tid
+  ) && o_drsp_flit.dst == $past(
+      i_cpl.dst
+  ))
+  else $error("fel_rsp: completion with the port free not offered the next cycle");
 
   // Invariant of the induction proof: the send order holds every busy slot exactly once
   logic [RSP_SLOTS-1:0] in_order;

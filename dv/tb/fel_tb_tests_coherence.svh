@@ -184,9 +184,9 @@ task automatic time_broadcast_acks(string what);
 endtask
 
 // Write ack timing under contention. A write is due 4 cycles after the handshake of the last
-// answer counted on arrival, plus one cycle for every completion answer that took the response
-// port in between. Writes whose last cleanup was counted in the pipeline are left to
-// test_crossing_cleanup_latency, and a window with the port not ready is skipped.
+// answer counted on arrival, whatever other completions take the response port in between.
+// Writes whose last cleanup was counted in the pipeline are left to test_crossing_cleanup_latency,
+// and a window with the port not ready is skipped.
 task automatic time_write_acks(string what);
   string names[2] = '{"mode 0 (UPDATE acks)", "mode 1 (BCAST_INVAL cleanups)"};
   int unsigned checked[2] = '{0, 0};
@@ -224,7 +224,7 @@ task automatic time_write_acks(string what);
     if (env.completion_cycles[i] > ack.last_answer && env.completion_cycles[i] < ack.answered)
       completions++;
     gap = ack.answered - ack.last_answer;
-    excess = gap - 4 - completions;
+    excess = gap - 4;
     checked[mode]++;
     if (gap > worst_gap[mode]) worst_gap[mode] = gap;
     if (checked[mode] == 1 || excess > worst_excess[mode]) worst_excess[mode] = excess;
@@ -239,14 +239,14 @@ task automatic time_write_acks(string what);
             ack.last_answer,
             completions,
             ack.answered,
-            ack.last_answer + 4 + completions
+            ack.last_answer + 4
         );
     end
   end
 
   foreach (names[mode])
     $display(
-        "MEASURED %s, %s: worst gap %0d cycles, worst excess over the allowance %0d cycles, up to %0d completions in a window (%0d writes, %0d skipped with the port stalled)",
+        "MEASURED %s, %s: worst gap %0d cycles, worst excess over 4 cycles %0d, up to %0d completions in a window (%0d writes, %0d skipped with the port stalled)",
         what,
         names[mode],
         worst_gap[mode],
@@ -260,10 +260,8 @@ task automatic time_write_acks(string what);
   tb_log::check(
       checked[0] != 0 && checked[1] != 0, $sformatf(
       "%0d writes timed in mode 0 and %0d in mode 1, expected both modes", checked[0], checked[1]));
-  tb_log::check(
-      failures == 0, $sformatf(
-      "%0d write acks offered later than 4 cycles plus the completions sent ahead of them", failures
-      ));
+  tb_log::check(failures == 0, $sformatf(
+                "%0d write acks offered later than 4 cycles after their last answer", failures));
 endtask
 
 // Write ack timing under random traffic with the response port always ready
@@ -279,6 +277,89 @@ task automatic test_write_ack_latency(int unsigned threshold);
   $display("MEASURED write ack after the last UPDATE ack: worst %0d cycles over %0d shared writes",
            env.update_ack_latency_max, env.update_ack_latency_count);
   time_write_acks($sformatf("threshold %0d", threshold));
+  end_checks();
+endtask
+
+// Two shared writes whose last answers can be taken in one cycle. An UPDATE ack from L1 0 is the
+// last answer of a write to line A, and a plain cleanup from L1 1 the last answer of a
+// BCAST_INVAL of line B. The cleanup's delay is swept across the ack's, so that in some rounds
+// both are taken together. Each write ack is due 4 cycles after its own last answer.
+task automatic test_write_ack_pair();
+  localparam int unsigned DELAYS = 34;
+  localparam int unsigned ACK_DELAY = 8;
+  int unsigned together = 0;
+  int unsigned late = 0;
+  longint worst = 0;
+  longint worst_together = 0;
+  cfg.sink_stall_percent = 0;
+  cfg.source_gap_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.hop_min = 1;
+  cfg.hop_max = 1;
+  start(3, 1);
+  for (int delay = 0; delay < DELAYS; delay++) begin
+    line_key_t line_a = pool_line(232 + delay % 8, 1 + delay / 8);
+    line_key_t line_b = pool_line(240 + delay % 8, 1 + delay / 8);
+    int unsigned first = env.write_acks.size();
+    tb_write_ack ack_a;
+    tb_write_ack ack_b;
+    tb_write_ack pair[2];
+    tb_op write_a;
+    tb_op write_b;
+
+    // Line A in mode 0 with L1 0, line B in mode 1 with L1 1 and L1 2
+    run_op(0, load_op(line_a, 0));
+    run_op(1, load_op(line_b, 1));
+    run_op(2, load_op(line_b, 2));
+    wait_quiet();
+
+    env.l1s[0].answer_delay = ACK_DELAY + delay % 2;
+    env.l1s[1].answer_delay = delay / 2;
+    env.l1s[2].answer_delay = 0;
+    write_a = store_op(line_a, 1, '1, random_data());
+    write_b = store_op(line_b, 1, '1, random_data());
+    env.l1s[1].workload.push_back(write_a);
+    env.l1s[0].workload.push_back(write_b);
+    wait_op(write_a);
+    wait_op(write_b);
+    wait_quiet();
+    foreach (env.l1s[i]) env.l1s[i].answer_delay = 0;
+
+    for (int k = first; k < env.write_acks.size(); k++) begin
+      if (env.write_acks[k].line == line_a) ack_a = env.write_acks[k];
+      if (env.write_acks[k].line == line_b) ack_b = env.write_acks[k];
+    end
+    if (ack_a == null || ack_b == null) begin
+      tb_log::error($sformatf("delay %0d: write ack of line A or B not recorded", delay));
+      break;
+    end
+    tb_log::check(ack_a.kind == CREQ_UPDATE && ack_b.kind == CREQ_BCAST_INVAL, $sformatf(
+                  "delay %0d: line A completed by %s and line B by %s",
+                  delay,
+                  ack_a.kind.name(),
+                  ack_b.kind.name()
+                  ));
+    if (ack_a.last_answer == ack_b.last_answer) together++;
+    pair[0] = ack_a;
+    pair[1] = ack_b;
+    foreach (pair[i]) begin
+      tb_write_ack ack = pair[i];
+      longint gap = ack.answered - ack.last_answer;
+      if (gap > worst) worst = gap;
+      if (ack_a.last_answer == ack_b.last_answer && gap > worst_together) worst_together = gap;
+      if (gap > 4) begin
+        late++;
+        $display("delay %0d: %s ack of line %h offered at %0d, %0d cycles after its last answer",
+                 delay, ack.kind.name(), ack.line, ack.answered, gap);
+      end
+    end
+  end
+  $display(
+      "MEASURED two write acks: worst %0d cycles after the last answer, %0d with both last answers in one cycle (%0d of %0d rounds)",
+      worst, worst_together, together, DELAYS);
+  tb_log::check(together != 0, "no round had both last answers taken in one cycle");
+  tb_log::check(late == 0, $sformatf(
+                "%0d write acks offered later than 4 cycles after their last answer", late));
   end_checks();
 endtask
 

@@ -79,6 +79,10 @@ module tb_fel_rsp;
   int          cpl_accepted;
   int          cpl_sent;
   int          cpl_full_seen;
+  bit          cpl_taken;
+  bit          cpl_direct_due;
+  drsp_flit_t  cpl_direct_flit;
+  int          cpl_direct_checked;
 
   function automatic data_t random_data();
     data_t value;
@@ -216,6 +220,10 @@ module tb_fel_rsp;
     cpl_accepted = 0;
     cpl_sent = 0;
     cpl_full_seen = 0;
+    cpl_taken = 0;
+    cpl_direct_due = 0;
+    cpl_direct_flit = '0;
+    cpl_direct_checked = 0;
     last_valid = 1'b0;
     last_ready = 1'b0;
     last_flit = '0;
@@ -249,15 +257,8 @@ module tb_fel_rsp;
         freed++;
       end
 
-      // Port side
-      // A long stall of the port fills the completion queue
-      if (stall) drsp_ready = 1'b0;
-      else if (stream || quiet) drsp_ready = 1'b1;
-      else drsp_ready = ($urandom_range(0, 9) < 7);
-      check_port();
-
-      // Completions (held until taken)
-      if (cpl_valid && cpl_ready) begin
+      // Completion taken at the last rising edge
+      if (cpl_taken) begin
         drsp_flit_t flit;
         flit = '0;
         flit.dst = cpl.dst;
@@ -269,7 +270,28 @@ module tb_fel_rsp;
         exp_cpl_flits.push_back(flit);
         cpl_accepted++;
         cpl_valid = 1'b0;
+        cpl_direct_flit = flit;
       end
+
+      // A completion that found no completion ahead and the output register free is offered in
+      // the next cycle
+      if (cpl_direct_due) begin
+        if (!drsp_valid || drsp_flit !== cpl_direct_flit) begin
+          $error("cycle %0d: completion with the port free not offered the cycle after it was taken",
+                 cycle);
+          errors++;
+        end
+        cpl_direct_checked++;
+      end
+
+      // Port side
+      // A long stall of the port fills the completion queue
+      if (stall) drsp_ready = 1'b0;
+      else if (stream || quiet) drsp_ready = 1'b1;
+      else drsp_ready = ($urandom_range(0, 9) < 7);
+      check_port();
+
+      // Completions (held until taken)
       if (!cpl_valid && !stream && !quiet && (stall || $urandom_range(0, 9) == 0)) begin
         cpl_valid = 1'b1;
         cpl.valid = 1'b1;
@@ -279,6 +301,8 @@ module tb_fel_rsp;
         cpl.poison = '0;
         cpl.value = {$urandom(), $urandom()};
       end
+      cpl_taken = cpl_valid && cpl_ready;
+      cpl_direct_due = cpl_taken && exp_cpl_flits.size() == 0 && (!drsp_valid || drsp_ready);
 
       // Commands in P3
       cmd_valid = 1'b0;
@@ -322,7 +346,12 @@ module tb_fel_rsp;
       $error("no completion was sent");
       errors++;
     end
-    $display("%0d responses, %0d completions", issued, cpl_sent);
+    if (cpl_direct_checked == 0) begin
+      $error("no completion found the port free");
+      errors++;
+    end
+    $display("%0d responses, %0d completions, %0d of them timed with the port free", issued,
+             cpl_sent, cpl_direct_checked);
     $display("MEASURED response port busy in %0d of %0d cycles of an all-hit stream", busy_cycles,
              STREAM_TO - STREAM_FROM - 20);
     $display("MEASURED first flit of a hit %0d cycles after its D0", latency_seen);
