@@ -4,7 +4,7 @@
 // four decrements a cycle (acks, full-answers, sink and pipeline cleanups) are
 // summed per entry. An entry whose count reaches zero closes and then retires:
 // its held response goes to the formatter, the miss tracker is notified and the
-// entry frees, one entry a cycle with entries closed by an ack first. An entry
+// entry frees, one entry a cycle in the order the entries closed. An entry
 // opened by a DMA write holds its B instead of a response and hands the write
 // buffer slot to the DMA write side, which always has room for it. Lookups
 // read registered state only, so nothing that arrives this cycle changes them.
@@ -114,25 +114,9 @@ module fel_ctab
     return idx;
   endfunction
 
-  // Lowest request above the last grant, else the lowest request
-  function automatic entry_mask_t round_robin(entry_mask_t request, entry_mask_t above);
-    entry_mask_t source;
-    entry_mask_t pick;
-    logic        taken;
-    source = ((request & above) != '0) ? (request & above) : request;
-    pick   = '0;
-    taken  = 1'b0;
-    for (int unsigned k = 0; k < CTAB_N; k++) begin
-      pick[k] = source[k] & ~taken;
-      taken   = taken | source[k];
-    end
-    return pick;
-  endfunction
-
   // Entry state
   entry_mask_t              valid_r;
   entry_mask_t              closed_r;
-  entry_mask_t              by_ack_r;
   count_t      [CTAB_N-1:0] count_r;
   // The atomic answer held in an entry is one word, so its rsp.poison[1] stays zero
   ctab_open_t  [CTAB_N-1:0] entry_r;
@@ -141,11 +125,11 @@ module fel_ctab
   line_t                    full_line_r;
   errors_t                  error_count_r;
 
-  // Retirement state
+  // Retirement state. Bit i of older_r[j] is set when entry i closed before entry j, or in the
+  // same cycle with the lower index. Only pairs of closed entries are read.
   logic                     hold_r;
   entry_mask_t              hold_grant_r;
-  // Entries above the last retired one; entry 0 never is
-  logic        [CTAB_N-1:1] above_r;
+  entry_mask_t [CTAB_N-1:0] older_r;
 
   entry_mask_t              open_hit;
   count_t                   open_count;
@@ -214,7 +198,6 @@ module fel_ctab
   dec_t        [CTAB_N-1:0] excess;
   count_t      [CTAB_N-1:0] count_nxt;
   entry_mask_t              close;
-  entry_mask_t              ack_hit;
 
   always_comb begin
     for (int unsigned k = 0; k < CTAB_N; k++) begin
@@ -224,7 +207,6 @@ module fel_ctab
           dec[k] = dec[k] + dec_t'(1);
         end
       end
-      ack_hit[k] = source_valid[SRC_ACK] && source_ok[SRC_ACK] && (i_ack_idx == ctab_idx_t'(k));
       if (count_r[k] <= count_t'(dec[k])) begin
         excess[k] = dec[k] - dec_t'(count_r[k]);
         count_nxt[k] = '0;
@@ -259,15 +241,16 @@ module fel_ctab
     open_count = (i_open.type_ == TX_FULL_INVAL) ? count_t'(i_l1_present) : i_open.count;
   end
 
-  // Retirement, one closed entry a cycle, a completion held until the formatter takes it
+  // Retirement, oldest closed entry first, a completion held until the formatter takes it. Every
+  // write's ack is due a fixed time after its entry closed, so the oldest goes first.
   entry_mask_t              candidates;
-  entry_mask_t              candidates_ack;
+  entry_mask_t              oldest;
   entry_mask_t              grant;
   ctab_idx_t                grant_idx;
   logic                     retire_valid;
   logic                     retire;
   entry_mask_t              retire_mask;
-  logic        [CTAB_N-1:1] above_nxt;
+  entry_mask_t [CTAB_N-1:0] older_nxt;
 
   entry_mask_t              pending;
   entry_mask_t              full_entry;
@@ -280,16 +263,12 @@ module fel_ctab
       full_entry[k] = (entry_r[k].type_ == TX_FULL_INVAL);
     end
     candidates = valid_r & closed_r & ~pending & ~(full_entry &{CTAB_N{i_full_queued}});
-    candidates_ack = candidates & by_ack_r;
-    if (hold_r) begin
-      grant = hold_grant_r;
-    end else if (candidates_ack != '0) begin
-      grant = round_robin(candidates_ack, {above_r, 1'b0});
-    end else begin
-      grant = round_robin(candidates, {above_r, 1'b0});
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      oldest[k] = candidates[k] && ((candidates & older_r[k]) == '0);
     end
+    grant = hold_r ? hold_grant_r : oldest;
     grant_idx = encode(grant);
-    retire_valid = hold_r || (candidates != '0);
+    retire_valid = hold_r || (oldest != '0);
   end
 
   assign o_cpl = entry_r[grant_idx].rsp;
@@ -305,11 +284,17 @@ module fel_ctab
   assign o_free_way = entry_r[grant_idx].way;
   assign o_free_full = retire && (entry_r[grant_idx].type_ == TX_FULL_INVAL);
 
+  // Close order. An entry that closes is younger than every closed entry and than the entries of
+  // lower index that close with it, and older than every entry closed later.
   always_comb begin
-    above_nxt = above_r;
-    if (retire) begin
-      for (int unsigned k = 1; k < CTAB_N; k++) begin
-        above_nxt[k] = (grant & ((entry_mask_t'(1) << k) - entry_mask_t'(1))) != '0;
+    older_nxt = older_r;
+    for (int unsigned j = 0; j < CTAB_N; j++) begin
+      for (int unsigned i = 0; i < CTAB_N; i++) begin
+        if (close[j]) begin
+          older_nxt[j][i] = (valid_r[i] && closed_r[i]) || (close[i] && i < j);
+        end else if (close[i]) begin
+          older_nxt[j][i] = 1'b0;
+        end
       end
     end
   end
@@ -319,7 +304,6 @@ module fel_ctab
     if (!i_rst_n) begin
       valid_r <= '0;
       closed_r <= '0;
-      by_ack_r <= '0;
       count_r <= '0;
       epoch_r <= '0;
       full_open_r <= 1'b0;
@@ -327,13 +311,12 @@ module fel_ctab
       error_count_r <= '0;
       hold_r <= 1'b0;
       hold_grant_r <= '0;
-      above_r <= '0;
+      older_r <= '0;
     end else begin
       for (int unsigned k = 0; k < CTAB_N; k++) begin
         if (open_hit[k]) begin
           valid_r[k]  <= 1'b1;
           closed_r[k] <= (open_count == '0);
-          by_ack_r[k] <= 1'b0;
           count_r[k]  <= open_count;
         end else begin
           if (retire_mask[k]) begin
@@ -341,7 +324,6 @@ module fel_ctab
             closed_r[k] <= 1'b0;
           end else if (close[k]) begin
             closed_r[k] <= 1'b1;
-            by_ack_r[k] <= ack_hit[k];
           end
           count_r[k] <= count_nxt[k];
         end
@@ -356,7 +338,7 @@ module fel_ctab
       error_count_r <= error_new;
       hold_r <= o_cpl_valid && !i_cpl_ready;
       hold_grant_r <= grant;
-      above_r <= above_nxt;
+      older_r <= older_nxt;
     end
   end
 
@@ -504,10 +486,45 @@ module fel_ctab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_full |-> !i_full_queued)
   else $error("fel_ctab: FULL_INVAL retired with a plain cleanup of its line queued");
 
-  a_ack_first :
+  // Close order against a stamp of each entry's closing cycle
+  longint unsigned cycle;
+  longint unsigned closed_at       [CTAB_N];
+  logic            older_candidate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      for (int unsigned k = 0; k < CTAB_N; k++) begin
+        if (close[k] && !open_hit[k]) closed_at[k] <= cycle;
+      end
+    end
+  end
+
+  always_comb begin
+    older_candidate = 1'b0;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      older_candidate = older_candidate || (candidates[k] && closed_at[k] < closed_at[grant_idx]);
+    end
+  end
+
+  a_oldest_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire_valid && !hold_r && (candidates_ack != '0) |-> ((grant & by_ack_r) != '0))
-  else $error("fel_ctab: entry closed by an ack passed over");
+    retire_valid && !hold_r |-> !older_candidate)
+  else $error("fel_ctab: entry retired ahead of one that closed earlier");
+
+  for (genvar j = 0; j < CTAB_N; j++) begin : g_order_checks
+    for (genvar i = 0; i < CTAB_N; i++) begin : g_pair
+      if (i != j) begin : g_other
+        a_close_order_antisymmetric :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[i] && closed_r[i] && valid_r[j] && closed_r[j] |->
+            (older_r[j][i] != older_r[i][j]))
+        else $error("fel_ctab: entries %0d and %0d not ordered", i, j);
+      end
+    end
+  end
 
   // Invariant of the induction proof
   for (genvar k = 0; k < CTAB_N; k++) begin : g_free_checks

@@ -364,6 +364,7 @@ module fel_coh_formal
   logic              full_flag_right;
   logic              full_once;
   logic              hold_right;
+  logic              order_right;
   logic              queue_right;
 
   always_comb begin
@@ -387,6 +388,16 @@ module fel_coh_formal
       end
     end
     full_flag_right = (full_flag_right == u_ctab.full_open_r);
+
+    // Any two closed entries are in one order or the other
+    order_right = 1'b1;
+    for (int unsigned k = 0; k < CTAB_N; k++) begin
+      for (int unsigned j = k + 1; j < CTAB_N; j++) begin
+        if (u_ctab.valid_r[k] && u_ctab.closed_r[k] && u_ctab.valid_r[j] && u_ctab.closed_r[j]) begin
+          order_right = order_right && (u_ctab.older_r[k][j] != u_ctab.older_r[j][k]);
+        end
+      end
+    end
     hold_right = !u_ctab.hold_r || (u_ctab.hold_grant_r != '0 &&
         (u_ctab.hold_grant_r & (u_ctab.hold_grant_r - 1'b1)) == '0);
     for (int unsigned k = 0; k < CTAB_N; k++) begin
@@ -444,6 +455,7 @@ module fel_coh_formal
       a_coh_full_once : assert (full_once);
       a_coh_full_flag : assert (full_flag_right);
       a_coh_hold : assert (hold_right);
+      a_coh_close_order : assert (order_right);
       a_coh_sink_queue : assert (queue_right);
       a_coh_sink_one_outcome : assert ((sink_outcomes & (sink_outcomes - 1'b1)) == '0);
       a_coh_cpl_retires : assert (!(cpl_valid && i_free.cpl_ready) || free_valid);
@@ -464,7 +476,9 @@ module fel_coh_formal
 
   always_ff @(posedge i_clk) begin
     if (checking) begin
-      c_coh_update_closed_by_ack : cover (u_ctab.close[0] && u_ctab.ack_hit[0]);
+      c_coh_update_closed_by_ack :
+      cover (u_ctab.close[0] && ack_valid && ack_idx == '0 && entry[0].type_ == TX_UPDATE);
+      c_coh_older_entry_first : cover (u_ctab.retire && u_ctab.grant[1] && u_ctab.candidates[0]);
       c_coh_inval_closed_by_sink : cover (sink_dec_valid && u_ctab.close != '0);
       c_coh_full_retired : cover (free_full);
       c_coh_two_decrements : cover (u_ctab.dec[0] >= 2);
@@ -512,6 +526,10 @@ module fel_coh_formal
   a_coh_hold :
   assert property (@(posedge i_clk) disable iff (!checking) hold_right)
   else $error("held completion of an entry that cannot retire");
+
+  a_coh_close_order :
+  assert property (@(posedge i_clk) disable iff (!checking) order_right)
+  else $error("two closed entries without a close order");
 
   a_coh_sink_queue :
   assert property (@(posedge i_clk) disable iff (!checking) queue_right)

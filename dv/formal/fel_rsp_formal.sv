@@ -213,6 +213,7 @@ module fel_rsp_formal
       cover (drsp_valid && i_free.drsp_ready && drsp_flit.last && drsp_flit.dst == l1_id_t'(1));
       c_rsp_both_slots_busy : cover (u_rsp.slot_busy_r == '1);
       c_rsp_completion_between_beats : cover (u_rsp.cpl_pop && u_rsp.beat_r != '0);
+      c_rsp_completion_direct_ahead : cover (u_rsp.cpl_direct && u_rsp.head_flit_valid);
       c_rsp_value_waited : cover (value_valid && u_rsp.head_slot == i_free.value_slot);
     end
   end

@@ -39,6 +39,7 @@ task automatic run_test(string name);
     "test_message_counts": test_message_counts(threshold);
     "test_write_ack_latency": test_write_ack_latency(threshold);
     "test_write_ack_pair": test_write_ack_pair();
+    "test_write_ack_burst": test_write_ack_burst();
     "test_crossing_cleanup_latency": test_crossing_cleanup_latency(threshold);
     "test_lock_counter": test_lock_counter(threshold);
     "test_amo_cas_ops": test_amo_cas_ops();

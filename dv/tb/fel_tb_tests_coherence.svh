@@ -363,6 +363,107 @@ task automatic test_write_ack_pair();
   end_checks();
 endtask
 
+// Four shared writes whose last answers come in two cycles, two in each: UPDATE acks from L1 0
+// and L1 3 close lines A and C, and plain cleanups from L1 1 and L1 4 close the BCAST_INVALs of
+// lines B and D. L1 2 and L1 5, the other holders of B and D, answer at once. Each round moves
+// the answer delays by the distance between the last answers and their targets (B with A, C and
+// D one cycle later), until the rounds have met that pattern. Each write ack is due 4 cycles
+// after its own last answer.
+task automatic test_write_ack_burst();
+  localparam int unsigned ROUNDS = 80;
+  localparam int unsigned HITS = 3;
+  localparam int START_DELAY = 24;
+  int delay[4] = '{START_DELAY, START_DELAY, START_DELAY, START_DELAY};
+  int unsigned answerer[4] = '{0, 1, 3, 4};
+  int unsigned writer[4] = '{6, 7, 8, 9};
+  creq_op_e kind[4] = '{CREQ_UPDATE, CREQ_BCAST_INVAL, CREQ_UPDATE, CREQ_BCAST_INVAL};
+  int unsigned hits = 0;
+  int unsigned late = 0;
+  int unsigned rounds = 0;
+  longint worst = 0;
+  longint worst_hit = 0;
+  cfg.sink_stall_percent = 0;
+  cfg.source_gap_percent = 0;
+  cfg.core_issue_percent = 100;
+  cfg.hop_min = 1;
+  cfg.hop_max = 1;
+  start(10, 1);
+  while (rounds < ROUNDS && hits < HITS && tb_log::errors == 0) begin
+    line_key_t line[4];
+    tb_write_ack ack[4];
+    tb_op write[4];
+    int unsigned first = env.write_acks.size();
+    longint target[4];
+    bit hit = 1;
+
+    // A and C in mode 0 with one holder each, B and D in mode 1 with two
+    for (int k = 0; k < 4; k++) line[k] = pool_line(200 + k * 8 + rounds % 8, 1 + rounds / 8);
+    run_op(0, load_op(line[0], 0));
+    run_op(1, load_op(line[1], 1));
+    run_op(2, load_op(line[1], 2));
+    run_op(3, load_op(line[2], 0));
+    run_op(4, load_op(line[3], 1));
+    run_op(5, load_op(line[3], 2));
+    wait_quiet();
+
+    for (int k = 0; k < 4; k++) env.l1s[answerer[k]].answer_delay = delay[k];
+    for (int k = 0; k < 4; k++) begin
+      write[k] = store_op(line[k], 1, '1, random_data());
+      env.l1s[writer[k]].workload.push_back(write[k]);
+    end
+    for (int k = 0; k < 4; k++) wait_op(write[k]);
+    wait_quiet();
+    foreach (env.l1s[i]) env.l1s[i].answer_delay = 0;
+    rounds++;
+
+    for (int i = first; i < env.write_acks.size(); i++)
+    for (int k = 0; k < 4; k++) if (env.write_acks[i].line == line[k]) ack[k] = env.write_acks[i];
+    for (int k = 0; k < 4; k++) begin
+      if (ack[k] == null || ack[k].kind != kind[k] || ack[k].last_answer < 0) begin
+        tb_log::error(
+            $sformatf(
+            "round %0d: write %0d not completed by its %s answers", rounds, k, kind[k].name()));
+        hit = 0;
+      end
+    end
+    if (tb_log::errors != 0) break;
+
+    target[0] = ack[0].last_answer;
+    target[1] = target[0];
+    target[2] = target[0] + 1;
+    target[3] = target[0] + 1;
+    for (int k = 1; k < 4; k++) if (ack[k].last_answer != target[k]) hit = 0;
+    if (hit) hits++;
+    for (int k = 0; k < 4; k++) begin
+      longint gap = ack[k].answered - ack[k].last_answer;
+      if (gap > worst) worst = gap;
+      if (hit && gap > worst_hit) worst_hit = gap;
+      if (gap > 4) begin
+        late++;
+        $display("round %0d: %s ack of line %h offered at %0d, %0d cycles after its last answer",
+                 rounds, kind[k].name(), ack[k].line, ack[k].answered, gap);
+      end
+    end
+
+    // Steer the next round's delays towards the pattern
+    for (int k = 1; k < 4; k++) delay[k] += int'(target[k] - ack[k].last_answer);
+    for (int k = 0; k < 4; k++) begin
+      if (delay[k] < 0 || delay[k] > 2 * START_DELAY) begin
+        for (int j = 0; j < 4; j++) delay[j] = START_DELAY;
+        break;
+      end
+    end
+  end
+  $display(
+      "MEASURED four write acks in two cycles: worst %0d cycles after the last answer, %0d in the rounds that met the pattern (%0d of %0d rounds)",
+      worst, worst_hit, hits, rounds);
+  tb_log::check(hits != 0, $sformatf(
+                "no round of %0d had two last answers in a cycle and two in the next", rounds));
+  tb_log::check(late == 0, $sformatf(
+                "%0d write acks offered later than 4 cycles after their last answer", late));
+  end_checks();
+endtask
+
 // Shared writes crossed by a sharer's own drop, swept over the cycles around the write. Group 0
 // is in mode 0, group 1 in mode 1 with other copies left to answer, and group 2 in mode 1 with
 // one copy left, whose cleanup is then the only answer.

@@ -112,7 +112,7 @@ module tb_fel_ctab;
   // Count model
   bit         m_valid            [CTAB_N];
   bit         m_done             [CTAB_N];
-  bit         m_by_ack           [CTAB_N];
+  int         m_closed_at        [CTAB_N];
   bit         m_cpl_taken        [CTAB_N];
   int         m_count            [CTAB_N];
   tx_type_e   m_type             [CTAB_N];
@@ -128,6 +128,7 @@ module tb_fel_ctab;
   int         errors;
   int         checks;
   int         closes;
+  int         order_choices;
   int         multi_dec_cycles;
   int         four_source_cycles;
   int         multi_error_cycles;
@@ -190,11 +191,9 @@ module tb_fel_ctab;
   // Checks and model update, in the middle of the cycle
   task automatic observe();
     int sum[CTAB_N];
-    bit acked[CTAB_N];
     int sources;
     int errors_now;
     int k;
-    int waiting_ack;
     logic [CTAB_N-1:0] visible;
     bit dec_valid[4];
     ctab_idx_t dec_idx[4];
@@ -219,11 +218,7 @@ module tb_fel_ctab;
     end
     m_seen_errors += int'(proto_err_count);
 
-    // Retirement: ack-closed entries go first
-    waiting_ack = 0;
-    for (int e = 0; e < CTAB_N; e++) begin
-      if (m_valid[e] && m_done[e] && m_by_ack[e]) waiting_ack++;
-    end
+    // Retirement: the entry that closed first goes first
     k = -1;
     if (cpl_valid) begin
       k = entry_of_rsp(cpl);
@@ -255,8 +250,14 @@ module tb_fel_ctab;
     end
     if (dma_b_valid && !free_valid) fail("DMA B sent with no entry retiring");
     if (dma_b_valid && cpl_valid) fail("DMA B and a completion in one cycle");
-    if (k >= 0 && m_done[k] && !m_by_ack[k] && waiting_ack > 0 && !prev_cpl_hold) begin
-      fail($sformatf("entry %0d retired ahead of an ack-closed entry", k));
+    if (k >= 0 && m_done[k] && !prev_cpl_hold) begin
+      for (int e = 0; e < CTAB_N; e++) begin
+        if (m_valid[e] && m_done[e] && m_closed_at[e] < m_closed_at[k] &&
+            !(m_type[e] == TX_FULL_INVAL && full_queued)) begin
+          fail($sformatf("entry %0d retired ahead of entry %0d, which closed earlier", k, e));
+        end
+        if (e != k && m_valid[e] && m_done[e] && m_closed_at[e] > m_closed_at[k]) order_choices++;
+      end
     end
     if (free_valid && k >= 0 && m_type[k] == TX_FULL_INVAL && full_queued)
       fail($sformatf("FULL_INVAL entry %0d retired with a plain cleanup of its line queued", k));
@@ -283,15 +284,13 @@ module tb_fel_ctab;
     errors_now = 0;
     sources = 0;
     for (int e = 0; e < CTAB_N; e++) begin
-      sum[e]   = 0;
-      acked[e] = 1'b0;
+      sum[e] = 0;
     end
     for (int s = 0; s < 4; s++) begin
       if (dec_valid[s]) begin
         sources++;
         if (source_ok(int'(dec_idx[s]), s)) begin
           sum[dec_idx[s]]++;
-          if (s == 0) acked[dec_idx[s]] = 1'b1;
         end else begin
           errors_now++;
         end
@@ -308,8 +307,8 @@ module tb_fel_ctab;
       if (sum[e] > 0) begin
         m_count[e] -= sum[e];
         if (m_count[e] == 0 && !m_done[e]) begin
-          m_done[e]   = 1'b1;
-          m_by_ack[e] = acked[e];
+          m_done[e]      = 1'b1;
+          m_closed_at[e] = checks;
           closes++;
         end
       end
@@ -423,6 +422,7 @@ module tb_fel_ctab;
     errors = 0;
     checks = 0;
     closes = 0;
+    order_choices = 0;
     multi_dec_cycles = 0;
     four_source_cycles = 0;
     multi_error_cycles = 0;
@@ -469,6 +469,7 @@ module tb_fel_ctab;
            ));
     end
     if (full_waits == 0) fail("no closed FULL_INVAL ever waited for queued cleanups");
+    if (order_choices == 0) fail("no entry retired while a later-closed entry waited");
     $display(
         "ctab: %0d DMA B retirements, %0d with the formatter not ready, %0d closed by two decrements in a cycle",
         dma_b_retired, dma_b_unready, dma_b_multi_dec);
