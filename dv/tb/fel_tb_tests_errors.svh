@@ -841,7 +841,7 @@ endtask
 // ingress queue or, behind seven, in the sink queue while the FULL_INVAL round trip completes.
 // The offsets change from round to round.
 task automatic test_full_inval_queued_cleanup();
-  int unsigned rounds = 32;
+  int unsigned rounds = 64;
   cfg.hop_min = 1;
   cfg.hop_max = 1;
   cfg.source_gap_percent = 0;
@@ -853,7 +853,7 @@ task automatic test_full_inval_queued_cleanup();
     line_key_t line = pool_line(8 * round, 1);
     line_key_t blockers[$];
     int unsigned blocking = (round % 2 == 0) ? 4 : 7;
-    int unsigned drop_at = 2 + (round / 2) % 3 + (blocking - 4);
+    int unsigned drop_at = 2 + (round / 2) % 3 + (blocking - 4) + round / 32;
     int unsigned write_at = (round / 6) % 8;
     int unsigned log_start;
     int unsigned full;
