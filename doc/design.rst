@@ -203,9 +203,12 @@ the pipeline never has to stall.
 * A DMA operation takes a wait-buffer slot at P0 like a new request, within
   its kind's cap, and no response slot. It holds its read buffer line, or
   its write buffer line and B entry, from before P0 (see DMA port).
-* Completions from the coherence table use their own queue, 16 deep, and
-  take the next flit slot ahead of the response slots, those completed by an
-  ack first.
+* The coherence table retires its closed entries one a cycle, in the order
+  they closed. Completions from it use their own queue, 16 deep, and take
+  the next flit slot ahead of the response slots. A completion goes
+  straight to the output register when the queue held nothing at the start
+  of the cycle and the register is empty or its flit is taken in that
+  cycle.
 
 Tables allocate at P3 with the index chosen at P2. Each table exposes a free
 mask and lookup ports (by line, and a way-lock mask by set) that are
@@ -623,15 +626,39 @@ entry by ``t``. A cleanup granted from the ingress queue looks the table up
 in P1 in the next cycle, finds the entry, and P2 drops it. The compares run
 beside the queue logic and stay off the sink's ready path.
 
-When a count reaches zero the held response goes to the completion queue.
-An ack completes at most one entry a cycle, and the path is ack register,
-count zero, formatter slot, flit out, which is how the write ack leaves
-within four cycles of the last coherence ack's handshake. A plain cleanup
-that an open invalidation counts takes the same path from the sink's port
-register. A cleanup that went through the pipeline completes its entry at
-its own P2, and the four cycles are counted from there. It reaches P2 five
-cycles after its handshake at the earliest: port register, sink queue,
-ingress cleanup queue (P0), P1 and P2.
+When a count reaches zero the entry closes and its held response goes to
+the formatter. The path is ack register (the count reaches zero), retirement
+(the response is loaded into the formatter's output register) and the port,
+so a write that completes alone is answered 3 cycles after the handshake of
+its last ack. A plain cleanup that an open invalidation counts takes the
+same path from the sink's port register. A cleanup that went through the
+pipeline completes its entry at its own P2, and the cycles are counted from
+there. It reaches P2 five cycles after its handshake at the earliest: port
+register, sink queue, ingress cleanup queue (P0), P1 and P2.
+
+Entries retire one a cycle and the port sends one completion a cycle. An
+entry that has to wait for a retirement slot loses one cycle of its four,
+so every write is answered within four cycles as long as at most ``n + 1``
+entries become ready to retire in any ``n`` consecutive cycles. An entry
+becomes ready when it closes, or later if it is an atomic still waiting for
+its value or a FULL_INVAL waiting for queued cleanups. Entries that hold no
+response (a DMA write's B, an eviction's invalidation) count too, because
+they take a retirement slot. The table retires the ready entry that closed
+first, and among entries that closed in one cycle the one with the lower
+index, because every answer is due the same time after its entry closed.
+An age matrix keeps that order. When entry ``j`` closes, its row is written
+whole: bit ``i`` is set if entry ``i`` is already closed or closes in the
+same cycle with a lower index, and cleared otherwise. Bit ``j`` of every
+row whose entry does not close in that cycle is cleared. A ready entry is
+picked when no other ready entry has its bit set in the entry's row.
+
+The acks and cleanups of the ports can close two entries a cycle and the
+pipeline a third, so bursts beyond that rule are possible, and the
+four-cycle figure is then missed. For example, four writes whose last
+answers are taken two in one cycle and two in the next are answered after
+3, 4, 4 and 5 cycles. The worst case is all 16 entries closing from the
+ports two a cycle, where the last of them is answered 11 cycles after the
+handshake of its last answer.
 
 Invalidations are answered by plain cleanups and not by indexed acks. A late
 INVAL that reaches an L1 holding a newer copy of the line then acts as an
@@ -1335,7 +1362,7 @@ to the whole arbitration state.
 A DMA operation takes a wait-buffer slot at P0 and is chained by its line
 like a direct request, so a DMA operation and a direct request to one line
 are performed in the order they entered. DMA operations may hold at most
-``DMA_WAIT_MAX`` (8) of the 16 slots, DMA reads at most ``DMA_RD_WAIT_MAX``
+``DMA_WAIT_MAX`` (8) of the 25 slots, DMA reads at most ``DMA_RD_WAIT_MAX``
 (6) of them and DMA writes at most ``DMA_WR_WAIT_MAX`` (6), counted over
 every slot in flight or parked. The wait buffer marks the slots that hold
 each kind, and an offer is not a candidate while its kind or the total is at

@@ -35,12 +35,17 @@ changed sections and the change. Row 110 was found by reasoning about the
 hand-off register and then checked in the ingress unit test. Rows 111 to
 114 come from a review of the write-wave slot change and the 25-place wait
 buffer by a reviewer who had only the requirements, the changed sections
-and the change.
+and the change. Rows 115 to 123 come from a review of the coherence
+table's retirement in close order and the formatter's completion bypass,
+by a reviewer who had only the requirements and the changed design text,
+after the RTL of the change had been written.
 Every finding below was fixed in the architecture, except rows 96, 100,
-102, 107, 109, 111 and 112, whose fix column says why not, and the interface and
-design documents describe the fixed version. The state after each test
-is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
-114, which give the state of the runs they name.
+102, 107, 109, 111, 112 and 117, whose fix column says why not, and the
+interface and design documents describe the fixed version. Rows 115, 118
+and 120 to 123 found the text short of the RTL or of the interface, and
+the fix is to the text. The state after each test is that of the last
+``make test`` run, except in rows 41 to 46 and 104 to 114, which give the
+state of the runs they name.
 
 .. list-table::
    :header-rows: 1
@@ -1158,6 +1163,90 @@ is that of the last ``make test`` run, except in rows 41 to 46 and 104 to
      - The flag resets to 0 and is registered from the valid data command,
        as the RTL already did, and the text says so.
      - none (text); the check a_wave_in_rmw_slot in every simulation
+   * - 115
+     - The text said only which age bits a close sets. Read that way, a bit
+       set while entry 5 was closed survives both entries' retirement, and
+       when entries 3 and 5 later close in one cycle each blocks the other
+       and the table stops retiring.
+     - high (text)
+     - The RTL already writes the closing entry's whole row and clears its
+       bit in every other row. The text now says so.
+     - a_close_order_antisymmetric and a_oldest_first in every simulation,
+       a_coh_close_order proved by coh_kind, the ctab unit test's order
+       check
+   * - 116
+     - An atomic that closes with its value pending, or a FULL_INVAL that
+       waits for queued cleanups, becomes ready later than it closed and
+       then retires first, so two writes that closed after it are answered
+       after 4 and 5 cycles although the text's rule of n + 1 closes in n
+       cycles holds.
+     - medium
+     - The rule now counts entries from the cycle they become ready to
+       retire, and the text names both kinds. Retiring the late entry
+       first is kept, because its answer is the one most overdue.
+     - ctab unit test (order check with FULL_INVAL waits)
+   * - 117
+     - Acks and cleanups can close two entries a cycle from the ports, so
+       16 writes completed in eight cycles leave one a cycle and the last
+       is answered 11 cycles after its last answer, against the
+       requirement's four cycles.
+     - medium
+     - Not fixable with one response flit a cycle. The design text gives
+       the rule and the worst case, and the README lists the figure as not
+       met with the case that shows it.
+     - test_write_ack_burst (known issue, 5 cycles); test_write_ack_pair
+       and test_write_ack_latency (4 cycles)
+   * - 118
+     - A completion that retires while the output register holds the first
+       flit of a line response seemed to wait for the whole line.
+     - medium (text)
+     - None needed. Flits of different responses may interleave, which the
+       interface states, and the completion takes the next flit cycle.
+     - c_rsp_completion_between_beats (rsp_cover), the formatter unit test
+   * - 119
+     - The text did not say when the queue counts as empty and the
+       register as free for the bypass. Read as after this cycle's pop, a
+       completion would load the register together with the queue's last
+       entry and one would be lost.
+     - low
+     - The bypass takes the queue as it was at the start of the cycle and
+       the register as empty or being taken, as the RTL does, and the text
+       says so.
+     - a_cpl_taken and a_cpl_direct in every simulation, rsp_kind, the
+       formatter unit test's timing of completions on a free port
+   * - 120
+     - A cleanup counted in the pipeline is timed from its P2, which the
+       ports do not show.
+     - medium (text)
+     - The interface's Performance row gives the bound from the cleanup's
+       handshake and lists, in port terms, what the pipeline gives way to.
+     - test_crossing_cleanup_latency (13 cycles after the handshake)
+   * - 121
+     - The changed text said that the ack port is always ready, which would
+       let it take an ack in reset.
+     - medium (text)
+     - None needed in the RTL. The interface states that the port is ready
+       outside reset and the array clear only, and the review's text had
+       left that out.
+     - test_reset_clear, test_reset_mid_traffic
+   * - 122
+     - The text did not say that a held completion keeps its entry valid
+       and that the miss tracker notice, the DMA B and the free happen once,
+       when the formatter takes it.
+     - low (text)
+     - The table description states that retirement waits for the
+       formatter and that the write side always has room for a B. The RTL
+       gates all three on the retirement.
+     - a_coh_one_completion, a_coh_hold and a_coh_one_b (coh_kind), the
+       ctab unit test
+   * - 123
+     - A completion can overtake a line response to the same L1 waiting in
+       a response slot.
+     - low
+     - None needed. The interface gives no order between responses to
+       different requests except what follows from the perform order, and
+       this was so before the change.
+     - test_shared_random (reference model)
 
 One assumption remains. The FULL_INVAL epoch is 8 bits and compared modulo
 256, so a line response must be delivered before 128 later full

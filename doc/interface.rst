@@ -120,11 +120,13 @@ an acknowledgment only decrements a table entry. ``o_clnup_ready`` is high
 whenever the slice's cleanup queue has room. A cleanup that no open
 invalidation counts goes through the pipeline, which takes queued cleanups
 ahead of requests and gives way only to a fill, to one other operation after
-four cleanups in a row, for a few cycles after a write to the same line, and,
-while the queue has room, to a request that holds a freed miss tracker
-entry. The port is therefore low only while a burst of plain cleanups
-arrives faster than that. No protocol state and no other port keeps it low, which is what
-the deadlock argument needs.
+four cleanups in a row, for 5 cycles after each WR, SC, CAS, AMO, partial
+DMA write or scrub of the same line enters the pipeline, and, while the
+queue has room, to the requests that hold a miss tracker entry freed by a
+fill. A fill, and the entry it frees, follow the last beat (RLAST) of an AXI
+read burst. The port is therefore low only while a burst of plain cleanups
+arrives faster than that. No protocol state and no other port keeps it low,
+which is what the deadlock argument needs.
 ``o_dreq_ready`` can be low at any time, and the slice makes no promise about
 when it returns high other than the latency bound in `Performance`_.
 While ``i_drsp_ready`` is low and every response slot is full, the slice
@@ -871,8 +873,9 @@ Data errors and poison
 Data is protected by a SECDED (72,64) code per 64-bit word. An operation
 that reads a line from the data array decodes all four beats, and each word
 with an error is an event for the ECC log. Every request and DMA operation
-performed on a line in the slice reads it, an SC without a reservation
-included, except a whole-line DMA write, which replaces the line. A line
+performed on a line in the slice reads it, except an SC without a
+reservation, which fails without reading, and a whole-line DMA write, which
+replaces the line. A line
 that leaves dirty (a victim or a flushed line) is read too. A line that
 leaves clean is not read, and neither is a reader served at the fill. The
 log gives the byte address of the word, which is
@@ -932,9 +935,8 @@ Poison travels with the data and is never laundered.
   answers with ``poison[0]`` set and writes nothing, so the stored word
   keeps its poison. On a line with copies it still runs its transaction
   (see `Atomics`_). Such an SC also reports failure. An SC without a
-  reservation answers without poison, although its read counts the line's
-  poisoned words. LL on a poisoned word answers poisoned and sets its
-  reservation as usual.
+  reservation reads nothing and answers without poison. LL on a poisoned
+  word answers poisoned and sets its reservation as usual.
 * A line written back to memory carries ``WUSER[w]`` = 1 for each poisoned
   word ``w`` of the beat. The memory side must store it and return it on
   ``RUSER``. A read beat with ``RUSER[w]`` = 1 installs that word poisoned,
@@ -1953,11 +1955,15 @@ tests named in the test plan and are not claimed here as met.
        handshake came before its invalidation's first flit was sent may be
        counted in the pipeline instead, which it reaches 5 cycles after the
        handshake. The answer is then offered at most 9 cycles after that
-       handshake, plus each cycle in which the pipeline gives way to other
-       operations as `Ports`_ describes. These bounds hold while
-       ``i_drsp_ready`` is high. Completions go out one a cycle, ahead of
-       other responses, so each completion sent in the meantime delays the
-       answer by one more cycle.
+       handshake, plus the cycles in which the pipeline gives way to other
+       operations as `Ports`_ lists them: up to 5 cycles after each
+       read-modify-write of the line that enters the pipeline (the
+       invalidation's own write included), one cycle for each cleanup queued
+       ahead and one for every four of those, and, after each RLAST on the
+       AXI port, one cycle for the fill and one for each request that takes
+       its turn with the miss tracker entry the fill frees. The number of
+       such requests is free. These bounds hold while ``i_drsp_ready`` is
+       high.
    * - Latency bound
      - No request over 4,000 cycles in the contention test, with network
        hops up to 64 cycles and DRAM latency up to 200 cycles. A request's

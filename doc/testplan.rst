@@ -128,7 +128,10 @@ Tests
    * - coh and ctab (unit)
      - Coherence table and sink unit: acks by index, plain cleanups by line,
        flagged cleanups, counts to zero, completion order, the open
-       FULL_INVAL flag and the FULL_INVAL mark on a freed entry. In its
+       FULL_INVAL flag and the FULL_INVAL mark on a freed entry. ctab checks
+       that every retirement takes the eligible entry that closed first,
+       against the close cycle that its model records, and fails unless an
+       entry retires while one closed later waits. In its
        protocol-error phase coh also sends acks, plain cleanups and flagged
        cleanups to entries whose count the testbench's model has already
        taken to zero. Each one that reaches an open entry is a protocol
@@ -318,22 +321,41 @@ Tests
        the handshake of the last cleanup of its line, each to the first
        offer of its ``DRSP_WACK``.
      - Counting rules, write ack within 4 cycles in both modes
-     - passes, 4 cycles in both modes at every threshold
+     - passes, 3 cycles in both modes at every threshold
    * - test_write_ack_latency
      - Random traffic from twelve L1s at threshold 4 with the response port
        always ready. Every write completed by UPDATE acks or by cleanups of
        a BCAST_INVAL counted on arrival is timed from the handshake of its
-       last ack or cleanup to the first offer of its answer. Each completion
-       answer (``DRSP_WACK``, or an SC, CAS or AMO answer that closed a
-       transaction) sent in between adds one cycle to the allowance. Writes
-       whose last cleanup was counted in the pipeline are left out, as is
-       any window with ``i_drsp_ready`` low, and the test fails unless
-       writes of both modes are timed.
-     - Write ack within 4 cycles plus one for each completion sent ahead
-       of it
-     - passes. The worst gap is 4 cycles over 483 writes in mode 0 and
-       6 cycles over 70 writes in mode 1, with up to three completions in
-       a window. The worst excess over the allowance is 0 in both modes.
+       last ack or cleanup to the first offer of its answer, whatever other
+       completions are sent in between. Writes whose last cleanup was
+       counted in the pipeline are left out, as is any window with
+       ``i_drsp_ready`` low, and the test fails unless writes of both modes
+       are timed.
+     - Write ack within 4 cycles
+     - passes. The worst gap is 4 cycles over 510 writes in mode 0 and
+       over 67 writes in mode 1, with up to two completions in a window.
+   * - test_write_ack_pair
+     - At threshold 1, an UPDATE ack from L1 0 is the last answer of a write
+       to line A and a plain cleanup from L1 1 the last answer of a
+       BCAST_INVAL of line B. The cleanup's delay is swept across the ack's
+       over 34 rounds, so that in some rounds both are taken in one cycle.
+       The test fails unless at least one round has them together.
+     - Write ack within 4 cycles of its own last answer
+     - passes. 3 of the 34 rounds have both last answers in one cycle, and
+       their acks are offered 3 and 4 cycles after them. It failed on the
+       RTL before the formatter's completion bypass (5 cycles).
+   * - test_write_ack_burst
+     - At threshold 1, UPDATE acks close lines A and C and plain cleanups
+       close the BCAST_INVALs of lines B and D. Each round moves the answer
+       delays by the distance of the last answers from their targets (B
+       with A, C and D one cycle later), until three rounds have met that
+       pattern or 80 rounds have run. The test fails unless one round met
+       it.
+     - Write ack within 4 cycles of its own last answer
+     - fails, a known issue. Three of the first nine rounds met the
+       pattern, and in each the acks were offered 3, 4, 4 and 5 cycles
+       after their last answers. With entries closed by an ack retired
+       first, as before the close order, the worst was 6.
    * - test_crossing_cleanup_latency
      - At thresholds 1 to 4, a sharer drops its copy 0 to 15 cycles after
        the write leaves its L1. This is done in mode 0, in mode 1 with other
@@ -347,8 +369,8 @@ Tests
        cleanup completion occur.
      - Write ack within 4 cycles of the last ack, of the last cleanup's
        handshake, or of the P2 of a cleanup counted in the pipeline
-     - passes, 4 cycles for each kind at every threshold (5 writes a
-       threshold completed in the pipeline, acked 14 cycles after the
+     - passes, 3 cycles for each kind at every threshold (5 writes a
+       threshold completed in the pipeline, acked 13 cycles after the
        cleanup's handshake)
    * - test_lock_counter
      - Lock-and-counter on twelve L1s with LL/SC, CAS and AMOADD, at
@@ -584,11 +606,12 @@ Tests
      - Three L1s present and one-cycle hops. One L1 drops a line with bad
        parity while another drops and rewrites four or seven lines, so the
        plain cleanup waits in the ingress or the sink queue behind write
-       waves while the FULL_INVAL collects its answers. 32 rounds at varied
+       waves while the FULL_INVAL collects its answers. 64 rounds at varied
        offsets, and a probe counts FULL_INVALs that close with a cleanup of
-       their line in each queue.
+       their line in each queue. The test fails unless both queues are met.
      - No protocol error, one FULL_INVAL per round
-     - passes
+     - passes (31 closes with the cleanup in the ingress queue, 3 in the
+       sink queue)
    * - test_error_random
      - Twelve L1s of random traffic at thresholds 2 and 4, with a
        correctable, uncorrectable or parity error injected every 200 to
@@ -1441,7 +1464,7 @@ own file list. The product build sets none of them.
      - 24, 8, 28
    * - Coherence table, wait buffer, response slots
      - 2, 4, 2
-     - 16, 16, 8
+     - 16, 25, 8
    * - Miss targets, reservations, reservation timeout
      - 2, 2, 16 cycles
      - 4, 32, 16384 cycles
@@ -1879,11 +1902,12 @@ not need the three simulation-only folds, which the solver does not see.
      - A cleanup in the sink has at most one outcome (FULL_INVAL count,
        INVAL count, queue, protocol error, drop).
    * - a_coh_free_clean, a_coh_lines_unique, a_coh_full_once,
-       a_coh_full_flag, a_coh_hold, a_coh_sink_queue
+       a_coh_full_flag, a_coh_hold, a_coh_close_order, a_coh_sink_queue
      - Invariants: a free entry has count zero and is not closed, no two
        open entries share a line, at most one FULL_INVAL is open and the
        table's flag says so, a held completion belongs to one closed entry
-       with a response, and the sink queue's pointers agree with its count.
+       with a response, of any two closed entries exactly one is older in
+       the age matrix, and the sink queue's pointers agree with its count.
    * - a_coh_taken_by_open, a_coh_full_by_open
      - An entry that was free is taken only by an open of it in the cycle
        before, and the FULL_INVAL flag rises only after an open of a
@@ -2628,7 +2652,7 @@ means exactly that.
      - 4 s
    * - ``coh_cover``
      - btormc
-     - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count and a held completion reached
+     - An UPDATE closed by an ack, an INVAL closed by a sink cleanup, a FULL_INVAL retired, two answers to one entry in a cycle, an answer beyond the count, a held completion and entry 1 retired ahead of entry 0 that closed after it reached
      - 12
      - 2 s
    * - ``rsp_kind``
@@ -2638,7 +2662,7 @@ means exactly that.
      - 3 s
    * - ``rsp_cover``
      - btormc
-     - Both slots busy, a second target's last flit, a completion between beats and a value for the head slot reached
+     - Both slots busy, a second target's last flit, a completion between beats, a completion sent straight to the output register ahead of a slot's flit and a value for the head slot reached
      - 12
      - 4 s
    * - ``wait_kind``

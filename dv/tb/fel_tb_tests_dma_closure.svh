@@ -622,7 +622,7 @@ task automatic test_dma_wait_bound(bit lone_reads);
   cfg.dma_w_early_percent = 100;
 
   // With lone reads, at most eight direct requests are in the slice at once, so that the DMA port
-  // always finds one of the 16 places free, as the bound needs
+  // always finds one of the 25 places free, as the bound needs
   if (lone_reads) begin
     flood_l1s = 3;
     waiter_l1s = 2;

@@ -128,26 +128,28 @@ specification's target only where the last column says so.
 | Lines per cycle, 80-cycle memory with interleaved R beats (test_miss_throughput, seed 81) | 0.249 | not specified | |
 | Lines per cycle, 200-cycle memory (test_miss_throughput, seed 10) | 0.114 | not specified | |
 | Miss entry lifetime, whole bursts (test_miss_throughput, seed 9) | AR 0, first R 86.1, last R 3.0, free 3.0, next allocation 4.0 cycles | | |
-| Write ack after the handshake of the last UPDATE ack or of the last cleanup that a BCAST_INVAL counts, both modes at thresholds 1 to 4, no other completion in between (test_message_counts, test_crossing_cleanup_latency) | 4 cycles | at most 4 | met |
-| Write ack in random traffic at threshold 4, one cycle allowed for each completion sent in between (test_write_ack_latency) | 4 cycles after the last ack over 483 UPDATE writes, at most 6 over 70 broadcast writes with up to 3 completions ahead, none past its allowance | at most 4, plus one per completion in between | met |
-| Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 4 cycles after the cleanup's P2, 14 after its handshake | at most 4 after its P2 | met |
-| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 696 cycles | at most 4,000 | met |
+| Write ack after the handshake of the last UPDATE ack or of the last cleanup that a BCAST_INVAL counts, both modes at thresholds 1 to 4, no other completion in between (test_message_counts, test_crossing_cleanup_latency) | 3 cycles | at most 4 | met |
+| Write ack after its own last answer in random traffic at threshold 4 (test_write_ack_latency) | at most 4 cycles over 510 UPDATE writes and over 67 broadcast writes, up to two completions in a window | at most 4 | met |
+| Write acks of two writes whose last answers, an UPDATE ack and a counted cleanup, are taken in one cycle (test_write_ack_pair) | 3 and 4 cycles (3 of 34 rounds had both in one cycle) | at most 4 | met |
+| Write acks of four writes whose last answers are taken two in one cycle and two in the next (test_write_ack_burst, a known issue) | 3, 4, 4 and 5 cycles in each of the 3 rounds that met the pattern | at most 4 | not met |
+| Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 3 cycles after the cleanup's P2, 13 after its handshake | at most 4 after its P2 | met |
+| Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 574 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
 | DMA line writes hitting lines without copies, one AWID (test_dma_write_hit_throughput, seed 142) | 0.200 lines per cycle | at least 0.15 | met |
 | DMA line writes hitting lines without copies, four AWIDs, W beats busy (test_dma_write_hit_throughput, seed 143) | 100% | at least 90% | met |
 | DMA line writes all missing, four AWIDs (test_dma_write_miss_throughput) | 0.250 lines per cycle, no memory read | at least 0.2, no AR | met |
 | L1 hit, first beat after acceptance, beside seven kinds of DMA stream (test_dma_hit_latency_beside_stream) | at most 8 cycles (8 beside read misses, write misses, partial writes and mixed traffic) | at most 8 | met |
-| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 812 cycles, DMA read 505 and DMA write 787 cycles | at most 4,000 | met |
-| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 670 cycles, DMA read 2,190 and DMA write 1,265 cycles, histograms printed | at most 4,000 | met |
-| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 54 cycles for reads and 56 for writes, seen at the ports | at most 159 | met |
+| Worst request, contention test with a DMA master (test_dma_contention_latency, seed 151) | L1 request 534 cycles, DMA read 348 and DMA write 821 cycles | at most 4,000 | met |
+| Worst request, contention test with every ARID and AWID kept busy (test_dma_contention_latency, seed 162) | L1 request 524 cycles, DMA read 2,069 and DMA write 1,001 cycles, histograms printed | at most 4,000 | met |
+| Longest wait of a DMA offer to enter the pipeline, cleanup floods, woken requests and fills beside saturated offers of both kinds (test_dma_wait_bound, seed 178) | 54 cycles for reads and 55 for writes, seen at the ports | at most 159 | met |
 | Scrub of a corrected word that a DMA read met, after the read's last R beat (test_dma_scrub_bound) | at most 10 cycles over seven burst shapes | at most 10 | met |
-| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 10.3% fewer per cycle, AMOADDs 3.1% more, write ack at most 4 cycles after the last UPDATE ack | write ack at most 4 | met |
-| Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,540 installs | no miss of class A after warm-up | met |
+| L1 stores and AMOADDs beside partial DMA writes, short hops (test_dma_partial_write_cost, seed 171) | stores 10.8% fewer per cycle, AMOADDs 18.2% fewer, write ack at most 3 cycles after the last UPDATE ack | write ack at most 4 | met |
+| Isolation: class A (four L1s, ways 0 to 3) beside class B (eight L1s and the DMA port, ways 4 to 15) streaming misses over the same sets (test_partition_isolation) | class A took 32 ways in its first pass and none after it, CLASS_MISS_COUNT agrees, every victim in its class's mask over 3,541 installs | no miss of class A after warm-up | met |
 | Hit, first beat after acceptance, four classes on disjoint masks (test_partition_hit_latency) | 6 cycles | at most 8 | met |
 | Lines per cycle, 80-cycle memory, four classes on disjoint masks (test_partition_w4_miss_throughput) | 0.250, peak 24 misses | 0.25 | met |
-| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 1,167 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
-| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 1,999 cycles, histogram printed | at most 4,000 | met |
+| Worst request, contention test with a one-way class (test_partition_contention_one_way) | 2,138 cycles, histogram printed, at most 5 misses of the class outstanding in one set | at most 4,000 | met |
+| Worst request, contention test with a one-way class and an AMO stream to a line in its way (test_partition_contention_amo) | 2,283 cycles, histogram printed | at most 4,000 | met |
 | Miss of a one-way class beside 480 AMOs from eight L1s to a line in its way (test_partition_w2_amo_stream, test_partition_write_waiter) | at most 102 cycles | at most 4,000 | met |
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
@@ -180,7 +182,7 @@ the BC tree's mean, the last rows. A path that starts or ends at a macro counts 
 Every group has zero total negative slack and no failing end. The groups hold 28,030 input-to-register ends,
 103,282 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
-The shared random tests (test_shared_random) print a write-ack figure of up to 7 cycles because their response port
+The shared random tests (test_shared_random) print a write-ack figure of up to 6 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
 
 Protocol models (`make model`, run outside CI; the document Protocol and pipeline models says what each leaves out):
@@ -269,6 +271,14 @@ were taken.
 
 Targets and checks not met:
 
+- The write acknowledgment is not always offered within four cycles of the write's last answer. Entries of the
+  coherence table retire one a cycle and the response port sends one completion a cycle, the first 3 cycles after its
+  answer, so a write is late when more than n + 1 table entries become ready in n consecutive cycles. The ack and
+  cleanup ports can close two entries a cycle. test_write_ack_burst (four writes whose last answers come two in one
+  cycle and two in the next) answers the fourth after 5 cycles and fails. By the design document's reasoning, 16
+  writes completed from the ports in eight cycles would answer the last after 11 cycles; no test drives that. Two
+  writes completed in one cycle (test_write_ack_pair) and the random traffic of test_write_ack_latency meet the 4
+  cycles.
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
   on 5 cores on a worktree of commit 5fc606b.
 - The constraints' port clock latency (490 ps) stands for the clock tree's mean at WC, and the layout figures fail
@@ -389,20 +399,18 @@ Weaknesses found by tests or reasoning and not fixed:
   can wait for one urgent DMA offer on top of its nine cycles. The bound was not proved formally, because a bounded
   proof would need more than 160 steps of the ingress.
 - A partial DMA write holds every other read-modify-write (L1 writes, atomics, scrubs) out of P0 for two cycles.
-  Beside a stream of partial DMA writes with short hops, L1 stores fell from 0.389 to 0.349 a cycle (10.3%) while
-  AMOADDs went from 0.098 to 0.101, and the contention test's hops hid the cost (test_dma_partial_write_cost).
+  Beside a stream of partial DMA writes with short hops, L1 stores fell from 0.388 to 0.346 a cycle (10.8%) and
+  AMOADDs from 0.110 to 0.090 (18.2%), and the contention test's hops hid the cost (test_dma_partial_write_cost).
 - The interface's figure for direct traffic beside DMA does not exclude a read of a line that a partial DMA write has
   just entered the pipeline for, which waits out that write's same-line hold and can miss 8 cycles. The hit latency
   figure also does not say that it assumes no maintenance at the end of its patience.
-- With every ARID and AWID kept busy, DMA reads of the contention test took up to 2,190 cycles, within the 4,000-cycle
-  bound but well above the DMA writes' 1,265, because the read and write turns favour writes under that load.
+- With every ARID and AWID kept busy, DMA reads of the contention test took up to 2,069 cycles, within the 4,000-cycle
+  bound but well above the DMA writes' 1,001, because the read and write turns favour writes under that load.
 - The L1 hit latency beside a DMA stream is at the limit of 8 cycles beside read misses, write misses, partial writes
   and mixed traffic, with no cycle to spare.
 - The scrub of a corrected word that a DMA read met is rewritten exactly 10 cycles after the read's last R beat in
   the one-beat case, the interface's limit, with no cycle to spare. The flush beside a stream of DMA write misses
   prints its bound and relies on the testbench's watchdog.
-- The interface does not say whether a whole-line DMA write reads its line, so the ECC events of such a write are not
-  checked. Partial DMA writes into words with single-bit and double-bit errors are (test_dma_ecc_merge_log).
 - Counted as lines that are neither blank nor comments before a module's checks, every unit is below the 600-line
   guideline except the top level (941 lines, nearly all of them instances and port connections); the largest units
   are the P2 decision (591) and the register block (558). The data unit, the miss tracker, the ingress and its wait
