@@ -9,6 +9,9 @@ module tb_fel_rsp;
   localparam int unsigned STALL_FROM = 3000;
   localparam int unsigned STALL_TO = 3100;
   localparam int unsigned DRAIN_FROM = CYCLES - 300;
+  // Completions alone on an idle port, once the drain has emptied the slots
+  localparam int unsigned ALONE_FROM = DRAIN_FROM + 100;
+  localparam int unsigned ALONE_TO = DRAIN_FROM + 200;
   // First flit in the second cycle after D0 (cycle 6 for a hit accepted in cycle 0)
   localparam int unsigned FIRST_FLIT_DELAY = 2;
   localparam int unsigned BUSY_PERCENT_MIN = 90;
@@ -83,6 +86,7 @@ module tb_fel_rsp;
   bit          cpl_direct_due;
   drsp_flit_t  cpl_direct_flit;
   int          cpl_direct_checked;
+  int          cpl_alone_checked;
 
   function automatic data_t random_data();
     data_t value;
@@ -224,6 +228,7 @@ module tb_fel_rsp;
     cpl_direct_due = 0;
     cpl_direct_flit = '0;
     cpl_direct_checked = 0;
+    cpl_alone_checked = 0;
     last_valid = 1'b0;
     last_ready = 1'b0;
     last_flit = '0;
@@ -282,6 +287,7 @@ module tb_fel_rsp;
           errors++;
         end
         cpl_direct_checked++;
+        if (cycle > ALONE_FROM && cycle <= ALONE_TO) cpl_alone_checked++;
       end
 
       // Port side
@@ -292,7 +298,9 @@ module tb_fel_rsp;
       check_port();
 
       // Completions (held until taken)
-      if (!cpl_valid && !stream && !quiet && (stall || $urandom_range(0, 9) == 0)) begin
+      if (!cpl_valid && ((!stream && !quiet && (stall || $urandom_range(0, 9) == 0)) ||
+                         (cycle >= ALONE_FROM && cycle < ALONE_TO && $urandom_range(0, 7) == 0)))
+      begin
         cpl_valid = 1'b1;
         cpl.valid = 1'b1;
         cpl.dst = l1_id_t'($urandom());
@@ -346,12 +354,13 @@ module tb_fel_rsp;
       $error("no completion was sent");
       errors++;
     end
-    if (cpl_direct_checked == 0) begin
-      $error("no completion found the port free");
+    if (cpl_direct_checked == 0 || cpl_alone_checked == 0) begin
+      $error("%0d completions found the port free, %0d of them on an idle port", cpl_direct_checked,
+             cpl_alone_checked);
       errors++;
     end
-    $display("%0d responses, %0d completions, %0d of them timed with the port free", issued,
-             cpl_sent, cpl_direct_checked);
+    $display("%0d responses, %0d completions, %0d of them timed with the port free (%0d alone)",
+             issued, cpl_sent, cpl_direct_checked, cpl_alone_checked);
     $display("MEASURED response port busy in %0d of %0d cycles of an all-hit stream", busy_cycles,
              STREAM_TO - STREAM_FROM - 20);
     $display("MEASURED first flit of a hit %0d cycles after its D0", latency_seen);
