@@ -126,7 +126,8 @@ module fel_ctab
   errors_t                  error_count_r;
 
   // Retirement state. Bit i of older_r[j] is set when entry i closed before entry j, or in the
-  // same cycle with the lower index. Only pairs of closed entries are read.
+  // same cycle with the lower index. Only pairs of closed entries are read, and the diagonal
+  // stays zero, so synthesis removes its bits.
   logic                     hold_r;
   entry_mask_t              hold_grant_r;
   entry_mask_t [CTAB_N-1:0] older_r;
