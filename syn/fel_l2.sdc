@@ -19,7 +19,7 @@ set output_min [expr {0.05 * $clock_period}]
 # to the next, so we keep a value near the middle of the recent layouts. It changes no budget,
 # period or uncertainty. At BC the tree is about half as deep, so the sign-off report times the
 # ports at BC a second time with the port clock at the BC mean.
-set tree_latency 580
+set tree_latency 540
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 create_clock -name clk_port -period $clock_period
