@@ -156,31 +156,31 @@ specification's target only where the last column says so.
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
 | RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (2,053 of 2,053), branches 100.0% (1,070 of 1,070), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit ac80473 | at least 90% | met |
 | Deliberate one-line faults killed by their tests (make mutants) | 150 of 156, two waived (M61, a default arm that cannot run, and M147, a change to the class lookup's id register in cycles in which no request waits for it), four proved equivalent (make mutant-equivalence: M124, M126, M131 and M177); 10 drawn on the lines of the flush-kept way, hand-off giver and write-wave slot changes, all killed; M62 retired because its line was rewritten under another name, M175 kept as a comment beside M154, whose fault it repeats | 30 drawn, at most two waived | met |
-| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 104 ps to spare by the synthesis estimate, latest path u_pipe.u_tagdir.u_plru.rd_set_r to u_pipe.p2_r (victim choice into P2); 430,953 cells of which 96,660 registers, 469 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and the age-matrix diagonals of the 25 wait slots, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal, so the margin is not a stable figure | 533 MHz | met by the estimate |
-| Clock at the slow corner, synthesis for layout (make pnr, commit 5fc606b) | 1,876 ps met with 104 ps to spare by the synthesis estimate, 430,953 cells of which 96,660 registers | 533 MHz | met by the estimate |
-| Layout of the whole slice at WC and BC (make pnr, commit 5fc606b) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 718 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
-| Worst slack after routing, extracted parasitics (make pnr) | setup +109.2 ps at WC and +432.2 ps at BC, hold +43.0 ps at WC and +9.3 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
-| Clock tree after routing (make pnr) | 96,728 sinks, latency 428.2 to 546.5 ps at WC (mean 525.6 ps, 306.2 ps at BC), worst skew between a launching and a capturing register 137.0 ps; the constraints' port clock latency of 490 ps is 35.6 ps below the WC mean (at most 50 ps allowed) | | |
-| Hold buffers inserted by the layout (make pnr) | 3,033 (2,100 after the clock tree, 933 after global routing); counted by the register group of their final loads, 1,932 go to output ports, 423 to the data array, 324 to the pipeline, 98 to the coherence table, 32 and 27 to two data banks, 30 to the DMA write buffer, 26 to the DMA error log and 141 to 17 other groups | | |
-| Size after routing (make pnr) | 487,213 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 186,059 um2 of cells and macros, 56.6% of a 328,755 um2 core (577.6 um square die) | | |
-| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, with every unknown of the RTL reference taken as a free input (the reference's only unknowns are the default inputs of eight multiplexers in front of registers that hold their value, which those registers never load), 283 s | equivalent | met |
+| Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 78 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (a data lane's atomic ALU into the answer register); 435,694 cells of which 96,869 registers, 485 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and the age-matrix diagonals of the 25 wait slots and the 16 coherence table entries, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal, so the margin is not a stable figure | 533 MHz | met by the estimate |
+| Clock at the slow corner, synthesis for layout (make pnr, commit 5653bf8) | 1,876 ps met with 78 ps to spare by the synthesis estimate, 435,694 cells of which 96,869 registers | 533 MHz | met by the estimate |
+| Layout of the whole slice at WC and BC (make pnr, commit 5653bf8) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 640 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
+| Worst slack after routing, extracted parasitics (make pnr) | setup +81.4 ps at WC and +451.9 ps at BC, hold +39.5 ps at WC and +10.0 ps at BC, no failing end; by path group in the next table | no negative slack at 1,876 ps | met |
+| Clock tree after routing (make pnr) | 96,937 sinks, latency 458.7 to 585.5 ps at WC (mean 561.8 ps, 327.0 ps at BC), worst skew between a launching and a capturing register 152.2 ps; the constraints' port clock latency of 540 ps is 21.8 ps below the WC mean (at most 50 ps allowed) | | |
+| Hold buffers inserted by the layout (make pnr) | 5,738 (4,056 after the clock tree, 1,682 after global routing), 5,731 of them in the routed netlist; counted by the register group of their final loads, 3,766 go to output ports, 612 to the data array, 392 to the pipeline, 279 to the coherence table, 114, 104 and 46 to three data banks, 74 to the DMA write buffer and 344 to 18 other groups | | |
+| Size after routing (make pnr) | 498,035 standard cells (clock tree and hold buffers included, taps and fillers left out) and 68 macros, 186,765 um2 of cells and macros, 56.8% of a 329,034 um2 core (577.8 um square die) | | |
+| Equivalence of the routed netlist with the RTL (make pnr) | equivalent, whole slice, with every unknown of the RTL reference taken as a free input (the reference's only unknowns are the default inputs of eight multiplexers in front of registers that hold their value, which those registers never load), 294 s | equivalent | met |
 | Gate-level test of the synthesized netlist from unknown register values (make pnr) | test_hit_latency passed, every control output known after reset | | met |
 
-Timing of the routed slice by path group (`make pnr` on commit 5fc606b, extracted parasitics, 1,876 ps). The ports are timed against a
+Timing of the routed slice by path group (`make pnr` on commit 5653bf8, extracted parasitics, 1,876 ps). The ports are timed against a
 virtual clock whose latency stands for the tree's mean at WC (the constraints say why), and at BC once more against
 the BC tree's mean, the last rows. A path that starts or ends at a macro counts in the macro group only.
 
 | Corner, check | Input to register | Register to register | Register to output | Input to output | Macro |
 |---|---|---|---|---|---|
-| WC setup | +134.5 ps | +109.2 ps | +435.7 ps | +148.7 ps | +162.9 ps |
-| WC hold | +88.7 ps | +43.0 ps | +376.7 ps | +543.1 ps | +116.7 ps |
-| BC setup | +532.9 ps | +950.9 ps | +1,061.2 ps | +432.2 ps | +619.6 ps |
-| BC hold | +260.9 ps | +9.3 ps | +30.3 ps | +368.8 ps | +23.5 ps |
-| BC setup, port clock at the BC tree | +716.7 ps | | +877.4 ps | +432.2 ps | |
-| BC hold, port clock at the BC tree | +77.0 ps | | +214.1 ps | +368.8 ps | |
+| WC setup | +81.4 ps | +109.3 ps | +441.6 ps | +176.0 ps | +132.6 ps |
+| WC hold | +86.4 ps | +39.5 ps | +416.5 ps | +461.6 ps | +98.0 ps |
+| BC setup | +489.1 ps | +967.1 ps | +1,095.5 ps | +451.9 ps | +662.0 ps |
+| BC hold | +295.8 ps | +10.0 ps | +32.9 ps | +322.2 ps | +26.9 ps |
+| BC setup, port clock at the BC tree | +702.1 ps | | +882.4 ps | +451.9 ps | |
+| BC hold, port clock at the BC tree | +82.8 ps | | +245.9 ps | +322.2 ps | |
 
-Every group has zero total negative slack and no failing end. The groups hold 28,030 input-to-register ends,
-103,282 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
+Every group has zero total negative slack and no failing end. The groups hold 29,599 input-to-register ends,
+103,491 register-to-register, 765 register-to-output, 16 input-to-output and 32,540 macro ends.
 
 The shared random tests (test_shared_random) print a write-ack figure of up to 6 cycles because their response port
 is randomly held not ready, which the 4-cycle bound excludes.
@@ -280,24 +280,26 @@ Targets and checks not met:
   writes completed in one cycle (test_write_ack_pair) and the random traffic of test_write_ack_latency meet the 4
   cycles.
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on 5 cores on a worktree of commit 5fc606b.
-- The constraints' port clock latency (490 ps) stands for the clock tree's mean at WC, and the layout figures fail
+  on 5 cores on a worktree of commit 5653bf8. The commits after it change a comment in the coherence table, the
+  documents and the mutant table, and no logic.
+- The constraints' port clock latency (540 ps) stands for the clock tree's mean at WC, and the layout figures fail
   when the two are more than 50 ps apart. The tree's mean moves by tens of picoseconds between layouts of the same RTL
-  and with the latency that the constraints give it (459.1 and 497.8 ps in two layouts of one earlier commit with 520
-  and 460 ps, and with 490 ps 516.1 ps in a layout of commit 9d774cf and 525.6 ps in this one), so the window is
-  narrow and a layout can miss it with no change to the RTL.
+  and falls as the latency that the constraints give rises. Three layouts of the present RTL built means of 580.0,
+  516.1 and 561.8 ps with 490, 580 and 540 ps, and the first two missed the window by 90.0 and 63.9 ps while meeting
+  every timing group. So the window is narrow and a layout can miss it with no change to the RTL.
 - The port clock keeps the slow corner's latency at both corners, which is pessimistic for output hold and
   optimistic for input hold at BC, where the tree is about 40% shallower. The sign-off report therefore times the
   ports at BC a second time with the port clock at the BC tree's mean, and both timings must pass. The worst input
-  path has +134.5 ps of WC setup left.
+  path has +81.4 ps of WC setup left.
 - The estimated clock wires of global routing are slower than the routed ones, and an output's hold at BC depends on
   the tree's absolute latency, so output hold at BC shrinks between the estimate and the extracted layout. The layout
   therefore repairs hold after the clock tree with 80 ps more uncertainty from the slice clock to the port clock. For
   the repair after global routing it times the ports against the mean WC latency that the clock tree step estimates
   and lowers that uncertainty by the same amount, so the outputs' hold is checked as before and the inputs are checked
   against the tree they will see. Both are taken back before detailed routing.
-- The worst register-to-register hold slack at BC is +9.3 ps, and no hold margin was kept there beyond the repair's
-  own zero.
+- The worst register-to-register hold slack at BC is +10.0 ps, and no hold margin was kept there beyond the repair's
+  own zero. The higher port clock latency of the present constraints puts 3,766 hold buffers on the output ports,
+  where a layout of the same RTL with 490 ps put 2,308.
 - At BC the timer passes over one A-to-Y timing group of each XOR2 and XNOR2 cell, which the fast Liberty has and
   the slow one lacks. What this leaves out of the BC figures was not checked.
 - The gate-level test runs on the synthesized netlist only. In a gate-level run the testbench skips its backdoor
