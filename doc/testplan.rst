@@ -2586,11 +2586,11 @@ seconds for the others. ``pipe_kind``, ``issue_kind`` and ``csr_kind`` read
 none of the changed files and were not run again. The rows of the new jobs
 below come from the same runs.
 
-In the CI run of commit ac80473 on a clean clone (8 cores, ``make formal``
+In the CI run of commit bf271dc on a clean clone (8 cores, ``make formal``
 after the tests and coverage) all 27 jobs passed. The longest were
-``dma_cover`` 328 s, ``story_cover`` 216 s, ``dma_bmc`` 186 s,
-``flush_cover`` 175 s and ``line_bmc`` 116 s, and every unit job took under
-a minute (``ingress_kind`` 47 s, ``wait_kind`` 27 s).
+``flush_cover`` and ``dma_cover`` 398 s each, ``story_cover`` 235 s,
+``dma_bmc`` 213 s and ``line_bmc`` 140 s, and every unit job took under
+a minute (``ingress_kind`` 56 s, ``wait_kind`` 31 s).
 
 The cover jobs stop once every cover point is reached. A k-induction job passes only when both the base
 case and the induction step pass at its depth, and "unbounded" below

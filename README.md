@@ -109,7 +109,7 @@ test. `make test-open` runs the unit testbenches and a subset of the top-level t
 `make model`, `make synth`, `make pnr` (synthesis, layout at both corners, the equivalence check of the routed
 netlist and the gate-level test) and `make mutant-equivalence` (the proofs of the surviving mutants listed as
 equivalent) run outside CI. The README in tools/ names the tools behind each target. The CI run on a
-clean clone with an empty HOME on 8 cores (commit ac80473, lint, elab, test, coverage, formal and mutants) took 17.9
+clean clone with an empty HOME on 8 cores (commit bf271dc, lint, elab, test, coverage, formal and mutants) took 25.3
 minutes.
 
 ## Measured results
@@ -154,8 +154,8 @@ specification's target only where the last column says so.
 | AMOADD to one word from eight L1s (test_amo_rate) | 0.167 per cycle | not specified | |
 | AMOADD to eight different lines (test_amo_rate) | 0.474 per cycle | not specified | |
 | Ports ready after reset (test_reset_clear) | 259 cycles | not specified | |
-| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (2,053 of 2,053), branches 100.0% (1,070 of 1,070), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit ac80473 | at least 90% | met |
-| Deliberate one-line faults killed by their tests (make mutants) | 150 of 156, two waived (M61, a default arm that cannot run, and M147, a change to the class lookup's id register in cycles in which no request waits for it), four proved equivalent (make mutant-equivalence: M124, M126, M131 and M177); 10 drawn on the lines of the flush-kept way, hand-off giver and write-wave slot changes, all killed; M62 retired because its line was rewritten under another name, M175 kept as a comment beside M154, whose fault it repeats | 30 drawn, at most two waived | met |
+| RTL lines and branches covered over every test in Verilator (make coverage) | lines 100.0% (2,045 of 2,045), branches 100.0% (1,076 of 1,076), 33 of 33 counted cover points; four exclusions with their reasons (the SRAM macro models, property declarations and two default arms that cannot run). From the CI run of commit bf271dc | at least 90% | met |
+| Deliberate one-line faults killed by their tests (make mutants) | 158 of 164, two waived (M61, a default arm that cannot run, and M147, a change to the class lookup's id register in cycles in which no request waits for it), four proved equivalent (make mutant-equivalence: M124, M126, M131 and M177); 8 on the lines of the completion bypass and the close-order retirement (six drawn, M194 and M195 written on the bypass's own conditions), all killed; M62 retired because its line was rewritten under another name, M175 kept as a comment beside M154, whose fault it repeats. From the CI run of commit bf271dc | 30 drawn, at most two waived | met |
 | Clock at the slow corner, full size (make synth, built for a period 100 ps shorter than the clock to leave room for the layout) | 1,876 ps met with 78 ps to spare by the synthesis estimate, latest path u_data.stage_req_r to u_data.result_r (a data lane's atomic ALU into the answer register); 435,694 cells of which 96,869 registers, 485 register bits constant (dead fields of whole command types, the DMA fields of direct requests and of the fill register, and the age-matrix diagonals of the 25 wait slots and the 16 coherence table entries, each group with a comment in the RTL, and six more bits with way partitioning that were not traced one by one). The latest path and its margin move by tens of picoseconds with changes that keep the logic equal, so the margin is not a stable figure | 533 MHz | met by the estimate |
 | Clock at the slow corner, synthesis for layout (make pnr, commit 5653bf8) | 1,876 ps met with 78 ps to spare by the synthesis estimate, 435,694 cells of which 96,869 registers | 533 MHz | met by the estimate |
 | Layout of the whole slice at WC and BC (make pnr, commit 5653bf8) | completed to GDS, every net routed (0 unrouted nets), 0 router violations, no slew, capacitance or fanout limit violated; 640 s of layout on 5 cores of a machine shared with other runs | every net routed, no router violation | met |
@@ -280,8 +280,7 @@ Targets and checks not met:
   writes completed in one cycle (test_write_ack_pair) and the random traffic of test_write_ack_latency meet the 4
   cycles.
 - No DRC or LVS beyond the router's own check was run on the layout. The layout figures come from one run of make pnr
-  on 5 cores on a worktree of commit 5653bf8. The commits after it change a comment in the coherence table, the
-  documents and the mutant table, and no logic.
+  on 5 cores on a worktree of commit 5653bf8.
 - The constraints' port clock latency (540 ps) stands for the clock tree's mean at WC, and the layout figures fail
   when the two are more than 50 ps apart. The tree's mean moves by tens of picoseconds between layouts of the same RTL
   and falls as the latency that the constraints give rises. Three layouts of the present RTL built means of 580.0,
