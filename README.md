@@ -132,7 +132,7 @@ specification's target only where the last column says so.
 | Write ack after its own last answer in random traffic at threshold 4 (test_write_ack_latency) | at most 4 cycles over 510 UPDATE writes and over 67 broadcast writes, up to two completions in a window | at most 4 | met |
 | Write acks of two writes whose last answers, an UPDATE ack and a counted cleanup, are taken in one cycle (test_write_ack_pair) | 3 and 4 cycles (3 of 34 rounds had both in one cycle) | at most 4 | met |
 | Write acks of four writes whose last answers are taken two in one cycle and two in the next (test_write_ack_burst, a known issue) | 3, 4, 4 and 5 cycles in each of the 3 rounds that met the pattern | at most 4 | not met |
-| Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 3 cycles after the cleanup's P2, 13 after its handshake | at most 4 after its P2 | met |
+| Write ack after a cleanup counted in the pipeline, broadcast mode (test_crossing_cleanup_latency) | 13 cycles after the cleanup's handshake, 3 after its P2 | at most 9 after the cleanup's handshake, plus the cycles in which the pipeline gives way to other operations as the interface specification's section Ports lists them | met, checked as at most 4 after its P2 |
 | Worst request, contention test with 64-cycle hops and 200-cycle memory (test_contention_latency) | 574 cycles | at most 4,000 | met |
 | DMA line reads, one ARID, all hit, R beats busy (test_dma_read_hit_bandwidth) | 100% | at least 90% | met |
 | DMA line reads, one ARID, all miss, 80-cycle memory (test_dma_read_miss_throughput) | 0.250 lines per cycle, 24 misses in flight | at least 0.2 | met |
@@ -443,8 +443,9 @@ Weaknesses found by tests or reasoning and not fixed:
 - During a write-miss stream at the full rate 24.1 of the wait buffer's 25 places are in use, so a parked read, a
   scrub or a flush operation in the buffer at the same time costs rate. test_write_miss_throughput runs the stream
   alone.
-- The check of a write ack after a cleanup counted in the pipeline reads that cleanup's P2 inside the slice, because
-  the interface gives the bound from P2 plus the cycles the pipeline gives way, which the ports do not show.
+- The check of a write ack after a cleanup counted in the pipeline reads that cleanup's P2 inside the slice and allows
+  4 cycles from it. It does not count at the ports the cycles in which the pipeline gives way, so the figure from the
+  cleanup's handshake is printed but not checked against the interface's bound.
 
 One run is listed as failing in dv/known_issues.txt, in the open simulator only: test_partition_hold_across_mshr
 seed 230 misses its own setup condition (the miss tracker full at the miss's acceptance in two of three rounds) there.
